@@ -1,0 +1,33 @@
+// One-read one-write RAM wrapper with a per-bit write mask, registered read. A read of the
+// address written in the same cycle returns unknown data, so callers forward around it.
+module nk_ram_1r1w_mask #(
+    parameter int unsigned WIDTH = 64,
+    parameter int unsigned DEPTH = 256,
+    localparam int unsigned ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1
+) (
+    input logic clk,
+    input logic wr_en,
+    input logic [ADDR_W-1:0] wr_addr,
+    input logic [WIDTH-1:0] wr_data,
+    input logic [WIDTH-1:0] wr_mask,
+    input logic rd_en,
+    input logic [ADDR_W-1:0] rd_addr,
+    output logic [WIDTH-1:0] rd_data
+);
+
+  logic [WIDTH-1:0] mem[DEPTH];
+
+  always_ff @(posedge clk) begin
+    if (wr_en) mem[wr_addr] <= (mem[wr_addr] & ~wr_mask) | (wr_data & wr_mask);
+  end
+
+  always_ff @(posedge clk) begin
+    if (rd_en) begin
+      rd_data <= mem[rd_addr];
+`ifndef SYNTHESIS
+      if (wr_en && wr_addr == rd_addr) rd_data <= 'x;
+`endif
+    end
+  end
+
+endmodule

@@ -1,0 +1,578 @@
+// Nikko-NTB top level. Two PCIe transaction-layer ports, host (H) and chassis (C), joined
+// through windowed translation, per-port egress queues with ordering stamps, one non-posted
+// tracker per direction and, when TRACKER_EN is set, the dirty-page tracker on inbound writes.
+// Directions are named by their egress port.
+module nk_ntb_top
+  import nk_pkg::*;
+#(
+    parameter bit TRACKER_EN = 1'b1,
+    parameter bit SEGMENT_EN = 1'b1
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic h_link_up,
+    // H RX stream
+    input logic h_rx_valid,
+    input logic h_rx_sop,
+    input logic h_rx_eop,
+    input logic [DATA_W-1:0] h_rx_data,
+    input logic [DW_CNT_W-1:0] h_rx_dw_count,
+    // H RX credit return
+    output logic [CR_HDR_W-1:0] h_rx_cr_p_hdr,
+    output logic [CR_DATA_W-1:0] h_rx_cr_p_data,
+    output logic [CR_HDR_W-1:0] h_rx_cr_np_hdr,
+    output logic [CR_DATA_W-1:0] h_rx_cr_np_data,
+    output logic [CR_HDR_W-1:0] h_rx_cr_cpl_hdr,
+    output logic [CR_DATA_W-1:0] h_rx_cr_cpl_data,
+    // H TX stream
+    output logic h_tx_valid,
+    output logic h_tx_sop,
+    output logic h_tx_eop,
+    output logic [DATA_W-1:0] h_tx_data,
+    output logic [DW_CNT_W-1:0] h_tx_dw_count,
+    output logic h_tx_nullify,
+    // H TX credits
+    input logic [CR_HDR_W-1:0] h_tx_cr_p_hdr,
+    input logic [CR_DATA_W-1:0] h_tx_cr_p_data,
+    input logic h_tx_cr_p_hdr_inf,
+    input logic h_tx_cr_p_data_inf,
+    input logic [CR_HDR_W-1:0] h_tx_cr_np_hdr,
+    input logic [CR_DATA_W-1:0] h_tx_cr_np_data,
+    input logic h_tx_cr_np_hdr_inf,
+    input logic h_tx_cr_np_data_inf,
+    input logic [CR_HDR_W-1:0] h_tx_cr_cpl_hdr,
+    input logic [CR_DATA_W-1:0] h_tx_cr_cpl_data,
+    input logic h_tx_cr_cpl_hdr_inf,
+    input logic h_tx_cr_cpl_data_inf,
+    // H configuration sideband
+    input logic [15:0] h_cfg_bdf,
+    input logic [2:0] h_cfg_max_payload,
+    input logic [2:0] h_cfg_max_read_req,
+    input logic h_cfg_bus_master_en,
+    input logic h_cfg_mem_space_en,
+    input logic [ADDR_W-1:0] h_cfg_reg_bar_base,
+    input logic h_cfg_msix_en,
+    input logic h_cfg_msix_fn_mask,
+    // H error events
+    output logic h_err_cor,
+    output logic h_err_nonfatal,
+    output logic h_err_fatal,
+    input logic c_link_up,
+    // C RX stream
+    input logic c_rx_valid,
+    input logic c_rx_sop,
+    input logic c_rx_eop,
+    input logic [DATA_W-1:0] c_rx_data,
+    input logic [DW_CNT_W-1:0] c_rx_dw_count,
+    // C RX credit return
+    output logic [CR_HDR_W-1:0] c_rx_cr_p_hdr,
+    output logic [CR_DATA_W-1:0] c_rx_cr_p_data,
+    output logic [CR_HDR_W-1:0] c_rx_cr_np_hdr,
+    output logic [CR_DATA_W-1:0] c_rx_cr_np_data,
+    output logic [CR_HDR_W-1:0] c_rx_cr_cpl_hdr,
+    output logic [CR_DATA_W-1:0] c_rx_cr_cpl_data,
+    // C TX stream
+    output logic c_tx_valid,
+    output logic c_tx_sop,
+    output logic c_tx_eop,
+    output logic [DATA_W-1:0] c_tx_data,
+    output logic [DW_CNT_W-1:0] c_tx_dw_count,
+    output logic c_tx_nullify,
+    // C TX credits
+    input logic [CR_HDR_W-1:0] c_tx_cr_p_hdr,
+    input logic [CR_DATA_W-1:0] c_tx_cr_p_data,
+    input logic c_tx_cr_p_hdr_inf,
+    input logic c_tx_cr_p_data_inf,
+    input logic [CR_HDR_W-1:0] c_tx_cr_np_hdr,
+    input logic [CR_DATA_W-1:0] c_tx_cr_np_data,
+    input logic c_tx_cr_np_hdr_inf,
+    input logic c_tx_cr_np_data_inf,
+    input logic [CR_HDR_W-1:0] c_tx_cr_cpl_hdr,
+    input logic [CR_DATA_W-1:0] c_tx_cr_cpl_data,
+    input logic c_tx_cr_cpl_hdr_inf,
+    input logic c_tx_cr_cpl_data_inf,
+    // C configuration sideband
+    input logic [15:0] c_cfg_bdf,
+    input logic [2:0] c_cfg_max_payload,
+    input logic [2:0] c_cfg_max_read_req,
+    input logic c_cfg_bus_master_en,
+    input logic c_cfg_mem_space_en,
+    input logic [ADDR_W-1:0] c_cfg_reg_bar_base,
+    input logic c_cfg_msix_en,
+    input logic c_cfg_msix_fn_mask,
+    // C error events
+    output logic c_err_cor,
+    output logic c_err_nonfatal,
+    output logic c_err_fatal
+);
+
+  // configuration bundles
+  cfg_side_t cfg_h;
+  cfg_side_t cfg_c;
+
+  assign cfg_h = '{
+          link_up: h_link_up,
+          bdf: h_cfg_bdf,
+          max_payload: h_cfg_max_payload,
+          max_read_req: h_cfg_max_read_req,
+          bus_master_en: h_cfg_bus_master_en,
+          mem_space_en: h_cfg_mem_space_en,
+          reg_bar_base: h_cfg_reg_bar_base[ADDR_W-1:REG_ADDR_W],
+          msix_en: h_cfg_msix_en,
+          msix_fn_mask: h_cfg_msix_fn_mask
+      };
+
+  assign cfg_c = '{
+          link_up: c_link_up,
+          bdf: c_cfg_bdf,
+          max_payload: c_cfg_max_payload,
+          max_read_req: c_cfg_max_read_req,
+          bus_master_en: c_cfg_bus_master_en,
+          mem_space_en: c_cfg_mem_space_en,
+          reg_bar_base: c_cfg_reg_bar_base[ADDR_W-1:REG_ADDR_W],
+          msix_en: c_cfg_msix_en,
+          msix_fn_mask: c_cfg_msix_fn_mask
+      };
+
+  // unit connections
+  nk_ing_if ing_h ();
+  nk_ing_if ing_c ();
+  nk_qwr_if fp_to_h ();
+  nk_qwr_if fp_to_c ();
+  nk_qwr_if fc_to_h ();
+  nk_qwr_if fc_to_c ();
+  nk_qwr_if lp_log_to_h ();
+  nk_qwr_if lp_msg_to_h ();
+  nk_qwr_if lp_log_to_c ();
+  nk_qwr_if lp_msg_to_c ();
+  nk_npwr_if np_to_h ();
+  nk_npwr_if np_to_c ();
+  nk_tag_if tag_h ();
+  nk_tag_if tag_c ();
+  nk_lreq_if lreq_h ();
+  nk_lreq_if lreq_c ();
+  nk_tmo_if tmo_h ();
+  nk_tmo_if tmo_c ();
+  nk_lcwr_if lc_h ();
+  nk_lcwr_if lc_c ();
+  nk_reg_if reg_h ();
+  nk_reg_if reg_c ();
+  nk_tx_if tx_h ();
+  nk_tx_if tx_c ();
+  nk_desc_if desc ();
+  nk_desc_if desc_h_unused ();
+  nk_csr_if csr_xlat_h ();
+  nk_csr_if csr_xlat_c ();
+  nk_csr_if csr_npt_h ();
+  nk_csr_if csr_npt_c ();
+  nk_csr_if csr_err ();
+  nk_csr_if csr_trk ();
+  nk_csr_if csr_db_h ();
+  nk_csr_if csr_db_c ();
+  nk_csr_if csr_msix_h ();
+  nk_csr_if csr_msix_c ();
+
+  err_event_t [NUM_ERR_SRC-1:0] err_events;
+  cr_rel_t cr_xlat_h;
+  cr_rel_t cr_xlat_c;
+  cr_rel_t cr_egq_h;
+  cr_rel_t cr_egq_c;
+  cr_rel_t cr_lreq_h;
+  cr_rel_t cr_lreq_c;
+  cr_rel_t cr_npt_h;
+  cr_rel_t cr_npt_c;
+  logic trk_fp_left_h;
+  logic trk_fp_left_c;
+  logic desc_left;
+  logic epoch_parity;
+  cnt_event_t cnt_h;
+  cnt_event_t cnt_c;
+  logic [NUM_SIDES-1:0] contained;
+  logic [NUM_IRQ_SRC-1:0] irq_trk;
+  logic [NUM_IRQ_SRC-1:0] irq_err_h;
+  logic [NUM_IRQ_SRC-1:0] irq_err_c;
+  logic [NUM_DOORBELL-1:0] db_irq_h;
+  logic [NUM_DOORBELL-1:0] db_irq_c;
+
+  // RX framing
+  nk_rx_frame #(
+      .SIDE(SIDE_H)
+  ) u_rx_h (
+      .clk(clk),
+      .rst_n(rst_n),
+      .rx_valid(h_rx_valid),
+      .rx_sop(h_rx_sop),
+      .rx_eop(h_rx_eop),
+      .rx_data(h_rx_data),
+      .rx_dw_count(h_rx_dw_count),
+      .rx_cr_p_hdr(h_rx_cr_p_hdr),
+      .rx_cr_p_data(h_rx_cr_p_data),
+      .rx_cr_np_hdr(h_rx_cr_np_hdr),
+      .rx_cr_np_data(h_rx_cr_np_data),
+      .rx_cr_cpl_hdr(h_rx_cr_cpl_hdr),
+      .rx_cr_cpl_data(h_rx_cr_cpl_data),
+      .cfg_own(cfg_h),
+      .cfg_peer(cfg_c),
+      .contained(contained[SIDE_H]),
+      .epoch_parity(1'b0),
+      .cr_rel_xlat(cr_xlat_h),
+      .cr_rel_egress(cr_egq_c),
+      .cr_rel_local(cr_lreq_h),
+      .cr_rel_cpl(cr_npt_h),
+      .trk_fp_left(trk_fp_left_c),
+      .desc_left(1'b0),
+      .ing(ing_h),
+      .err(err_events[ERR_SRC_RX_H])
+  );
+
+  nk_rx_frame #(
+      .SIDE(SIDE_C)
+  ) u_rx_c (
+      .clk(clk),
+      .rst_n(rst_n),
+      .rx_valid(c_rx_valid),
+      .rx_sop(c_rx_sop),
+      .rx_eop(c_rx_eop),
+      .rx_data(c_rx_data),
+      .rx_dw_count(c_rx_dw_count),
+      .rx_cr_p_hdr(c_rx_cr_p_hdr),
+      .rx_cr_p_data(c_rx_cr_p_data),
+      .rx_cr_np_hdr(c_rx_cr_np_hdr),
+      .rx_cr_np_data(c_rx_cr_np_data),
+      .rx_cr_cpl_hdr(c_rx_cr_cpl_hdr),
+      .rx_cr_cpl_data(c_rx_cr_cpl_data),
+      .cfg_own(cfg_c),
+      .cfg_peer(cfg_h),
+      .contained(contained[SIDE_C]),
+      .epoch_parity(epoch_parity),
+      .cr_rel_xlat(cr_xlat_c),
+      .cr_rel_egress(cr_egq_h),
+      .cr_rel_local(cr_lreq_c),
+      .cr_rel_cpl(cr_npt_c),
+      .trk_fp_left(trk_fp_left_h),
+      .desc_left(desc_left),
+      .ing(ing_c),
+      .err(err_events[ERR_SRC_RX_C])
+  );
+
+  // translation and request routing
+  nk_xlat #(
+      .SIDE(SIDE_H),
+      .SEGMENT_EN(SEGMENT_EN),
+      .TRACK_EN(1'b0)
+  ) u_xlat_h (
+      .clk(clk),
+      .rst_n(rst_n),
+      .ing(ing_h),
+      .cfg_own(cfg_h),
+      .cfg_peer(cfg_c),
+      .peer_contained(contained[SIDE_C]),
+      .csr(csr_xlat_h),
+      .fp(fp_to_c),
+      .np(np_to_c),
+      .regs(reg_h),
+      .lreq(lreq_h),
+      .desc(desc_h_unused),
+      .cr_rel(cr_xlat_h),
+      .err(err_events[ERR_SRC_XLAT_H]),
+      .cnt(cnt_h)
+  );
+
+  nk_xlat #(
+      .SIDE(SIDE_C),
+      .SEGMENT_EN(SEGMENT_EN),
+      .TRACK_EN(TRACKER_EN)
+  ) u_xlat_c (
+      .clk(clk),
+      .rst_n(rst_n),
+      .ing(ing_c),
+      .cfg_own(cfg_c),
+      .cfg_peer(cfg_h),
+      .peer_contained(contained[SIDE_H]),
+      .csr(csr_xlat_c),
+      .fp(fp_to_h),
+      .np(np_to_h),
+      .regs(reg_c),
+      .lreq(lreq_c),
+      .desc(desc),
+      .cr_rel(cr_xlat_c),
+      .err(err_events[ERR_SRC_XLAT_C]),
+      .cnt(cnt_c)
+  );
+
+  // non-posted trackers, named by the port their requests leave on
+  nk_np_tracker #(
+      .REQ_SIDE(SIDE_H)
+  ) u_npt_c (
+      .clk(clk),
+      .rst_n(rst_n),
+      .cpl_ing(ing_c),
+      .fc(fc_to_h),
+      .tag(tag_c),
+      .tmo(tmo_h),
+      .csr(csr_npt_c),
+      .cfg_req(cfg_h),
+      .contained(contained),
+      .cr_rel(cr_npt_c),
+      .err(err_events[ERR_SRC_NPT_OUT])
+  );
+
+  nk_np_tracker #(
+      .REQ_SIDE(SIDE_C)
+  ) u_npt_h (
+      .clk(clk),
+      .rst_n(rst_n),
+      .cpl_ing(ing_h),
+      .fc(fc_to_c),
+      .tag(tag_h),
+      .tmo(tmo_c),
+      .csr(csr_npt_h),
+      .cfg_req(cfg_c),
+      .contained(contained),
+      .cr_rel(cr_npt_h),
+      .err(err_events[ERR_SRC_NPT_IN])
+  );
+
+  // requests answered by the bridge
+  nk_local_req #(
+      .SIDE(SIDE_H)
+  ) u_lreq_h (
+      .clk(clk),
+      .rst_n(rst_n),
+      .lreq(lreq_h),
+      .reg_rdata(reg_h.rdata),
+      .tmo(tmo_h),
+      .cfg_own(cfg_h),
+      .lc(lc_h),
+      .cr_rel(cr_lreq_h)
+  );
+
+  nk_local_req #(
+      .SIDE(SIDE_C)
+  ) u_lreq_c (
+      .clk(clk),
+      .rst_n(rst_n),
+      .lreq(lreq_c),
+      .reg_rdata(reg_c.rdata),
+      .tmo(tmo_c),
+      .cfg_own(cfg_c),
+      .lc(lc_c),
+      .cr_rel(cr_lreq_c)
+  );
+
+  // egress queues and TX framing
+  nk_egress_q #(
+      .SIDE(SIDE_H),
+      .LP_RAM(1'b1)
+  ) u_egq_h (
+      .clk(clk),
+      .rst_n(rst_n),
+      .fp(fp_to_h),
+      .np(np_to_h),
+      .fc(fc_to_h),
+      .lp_log(lp_log_to_h),
+      .lp_msg(lp_msg_to_h),
+      .lc(lc_h),
+      .tag(tag_h),
+      .tx(tx_h),
+      .contained(contained[SIDE_H]),
+      .cr_rel(cr_egq_h),
+      .trk_fp_left(trk_fp_left_h),
+      .err(err_events[ERR_SRC_EGR_H])
+  );
+
+  nk_egress_q #(
+      .SIDE(SIDE_C),
+      .LP_RAM(1'b0)
+  ) u_egq_c (
+      .clk(clk),
+      .rst_n(rst_n),
+      .fp(fp_to_c),
+      .np(np_to_c),
+      .fc(fc_to_c),
+      .lp_log(lp_log_to_c),
+      .lp_msg(lp_msg_to_c),
+      .lc(lc_c),
+      .tag(tag_c),
+      .tx(tx_c),
+      .contained(contained[SIDE_C]),
+      .cr_rel(cr_egq_c),
+      .trk_fp_left(trk_fp_left_c),
+      .err(err_events[ERR_SRC_EGR_C])
+  );
+
+  // C TX carries no log records
+  assign lp_log_to_c.valid = 1'b0;
+  assign lp_log_to_c.sop = 1'b0;
+  assign lp_log_to_c.eop = 1'b0;
+  assign lp_log_to_c.data = '0;
+  assign lp_log_to_c.dw_count = '0;
+  assign lp_log_to_c.payload_dw = '0;
+  assign lp_log_to_c.bad = 1'b0;
+  assign lp_log_to_c.tracked = 1'b0;
+
+  nk_tx_frame u_txf_h (
+      .clk(clk),
+      .rst_n(rst_n),
+      .link_up(h_link_up),
+      .tx(tx_h),
+      .tx_valid(h_tx_valid),
+      .tx_sop(h_tx_sop),
+      .tx_eop(h_tx_eop),
+      .tx_data(h_tx_data),
+      .tx_dw_count(h_tx_dw_count),
+      .tx_nullify(h_tx_nullify),
+      .cr_p_hdr(h_tx_cr_p_hdr),
+      .cr_p_data(h_tx_cr_p_data),
+      .cr_np_hdr(h_tx_cr_np_hdr),
+      .cr_np_data(h_tx_cr_np_data),
+      .cr_cpl_hdr(h_tx_cr_cpl_hdr),
+      .cr_cpl_data(h_tx_cr_cpl_data),
+      .cr_p_hdr_inf(h_tx_cr_p_hdr_inf),
+      .cr_p_data_inf(h_tx_cr_p_data_inf),
+      .cr_np_hdr_inf(h_tx_cr_np_hdr_inf),
+      .cr_np_data_inf(h_tx_cr_np_data_inf),
+      .cr_cpl_hdr_inf(h_tx_cr_cpl_hdr_inf),
+      .cr_cpl_data_inf(h_tx_cr_cpl_data_inf)
+  );
+
+  nk_tx_frame u_txf_c (
+      .clk(clk),
+      .rst_n(rst_n),
+      .link_up(c_link_up),
+      .tx(tx_c),
+      .tx_valid(c_tx_valid),
+      .tx_sop(c_tx_sop),
+      .tx_eop(c_tx_eop),
+      .tx_data(c_tx_data),
+      .tx_dw_count(c_tx_dw_count),
+      .tx_nullify(c_tx_nullify),
+      .cr_p_hdr(c_tx_cr_p_hdr),
+      .cr_p_data(c_tx_cr_p_data),
+      .cr_np_hdr(c_tx_cr_np_hdr),
+      .cr_np_data(c_tx_cr_np_data),
+      .cr_cpl_hdr(c_tx_cr_cpl_hdr),
+      .cr_cpl_data(c_tx_cr_cpl_data),
+      .cr_p_hdr_inf(c_tx_cr_p_hdr_inf),
+      .cr_p_data_inf(c_tx_cr_p_data_inf),
+      .cr_np_hdr_inf(c_tx_cr_np_hdr_inf),
+      .cr_np_data_inf(c_tx_cr_np_data_inf),
+      .cr_cpl_hdr_inf(c_tx_cr_cpl_hdr_inf),
+      .cr_cpl_data_inf(c_tx_cr_cpl_data_inf)
+  );
+
+  // registers, doorbells, MSI-X and errors
+  nk_regs #(
+      .TRACKER_EN(TRACKER_EN)
+  ) u_regs (
+      .clk(clk),
+      .rst_n(rst_n),
+      .reg_h(reg_h),
+      .reg_c(reg_c),
+      .cfg_h(cfg_h),
+      .cfg_c(cfg_c),
+      .cnt_h(cnt_h),
+      .cnt_c(cnt_c),
+      .csr_xlat_h(csr_xlat_h),
+      .csr_xlat_c(csr_xlat_c),
+      .csr_npt_h(csr_npt_h),
+      .csr_npt_c(csr_npt_c),
+      .csr_err(csr_err),
+      .csr_trk(csr_trk),
+      .csr_db_h(csr_db_h),
+      .csr_db_c(csr_db_c),
+      .csr_msix_h(csr_msix_h),
+      .csr_msix_c(csr_msix_c),
+      .err(err_events[ERR_SRC_REGS])
+  );
+
+  nk_doorbell #(
+      .SIDE(SIDE_H)
+  ) u_db_h (
+      .clk(clk),
+      .rst_n(rst_n),
+      .csr(csr_db_h),
+      .db_irq(db_irq_h)
+  );
+
+  nk_doorbell #(
+      .SIDE(SIDE_C)
+  ) u_db_c (
+      .clk(clk),
+      .rst_n(rst_n),
+      .csr(csr_db_c),
+      .db_irq(db_irq_c)
+  );
+
+  nk_msix #(
+      .SIDE(SIDE_H)
+  ) u_msix_h (
+      .clk(clk),
+      .rst_n(rst_n),
+      .csr(csr_msix_h),
+      .cfg_own(cfg_h),
+      .irq(irq_trk | irq_err_h),
+      .db_irq(db_irq_h),
+      .lp(lp_msg_to_h)
+  );
+
+  nk_msix #(
+      .SIDE(SIDE_C)
+  ) u_msix_c (
+      .clk(clk),
+      .rst_n(rst_n),
+      .csr(csr_msix_c),
+      .cfg_own(cfg_c),
+      .irq(irq_err_c),
+      .db_irq(db_irq_c),
+      .lp(lp_msg_to_c)
+  );
+
+  nk_err u_err (
+      .clk(clk),
+      .rst_n(rst_n),
+      .events(err_events),
+      .csr(csr_err),
+      .cfg_h(cfg_h),
+      .cfg_c(cfg_c),
+      .contained(contained),
+      .irq_h(irq_err_h),
+      .irq_c(irq_err_c),
+      .h_err_cor(h_err_cor),
+      .h_err_nonfatal(h_err_nonfatal),
+      .h_err_fatal(h_err_fatal),
+      .c_err_cor(c_err_cor),
+      .c_err_nonfatal(c_err_nonfatal),
+      .c_err_fatal(c_err_fatal)
+  );
+
+  // dirty-page tracker
+  if (TRACKER_EN) begin : g_tracker
+    nk_tracker u_trk (
+        .clk(clk),
+        .rst_n(rst_n),
+        .desc(desc),
+        .epoch_parity(epoch_parity),
+        .desc_left(desc_left),
+        .csr(csr_trk),
+        .cfg_h(cfg_h),
+        .host_contained(contained[SIDE_H]),
+        .lp(lp_log_to_h),
+        .irq(irq_trk)
+    );
+  end else begin : g_no_tracker
+    assign epoch_parity = 1'b0;
+    assign desc_left = 1'b0;
+    assign irq_trk = '0;
+    assign csr_trk.rdata = '0;
+    assign lp_log_to_h.valid = 1'b0;
+    assign lp_log_to_h.sop = 1'b0;
+    assign lp_log_to_h.eop = 1'b0;
+    assign lp_log_to_h.data = '0;
+    assign lp_log_to_h.dw_count = '0;
+    assign lp_log_to_h.payload_dw = '0;
+    assign lp_log_to_h.bad = 1'b0;
+    assign lp_log_to_h.tracked = 1'b0;
+  end
+
+endmodule
