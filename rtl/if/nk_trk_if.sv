@@ -1,0 +1,73 @@
+// Between the tracker core (descriptor FIFO, bin map, bitmap store) and tracker control
+// (epoch, drain, log writer, cut timer, registers)
+interface nk_trk_if;
+  import nk_pkg::*;
+
+  localparam int unsigned BIN_W = $clog2(NUM_BINS);
+  // {stash, sub-table, row}; a stash slot uses the row bits for its index
+  localparam int unsigned SLOT_W = 1 + $clog2(NUM_SUBTABLES) + $clog2(SUBTABLE_DEPTH);
+
+  // core status and events
+  logic init_done;
+  logic [1:0][NUM_BINS-1:0] nonempty;
+  logic bit_set;
+  logic bit_set_parity;
+  logic discard;
+  logic discard_parity;
+  logic parked;
+  logic park_start;
+
+  // control settings
+  logic enable;
+  logic ovf_sticky;
+  logic [31:0] stall_limit;
+
+  // drain read of one bin half and its reverse entry; data BIN_READ_LAT cycles later
+  logic rd_valid;
+  logic [BIN_W-1:0] rd_bin;
+  logic rd_parity;
+  logic rd_data_valid;
+  logic [BITMAP_WORDS-1:0][63:0] rd_words;
+  logic [KEY_W-1:0] rd_key;
+  logic [SLOT_W-1:0] rd_slot;
+
+  // masked clear of exactly the bits read
+  logic clr_valid;
+  logic clr_ready;
+  logic [BIN_W-1:0] clr_bin;
+  logic clr_parity;
+  logic [BITMAP_WORDS-1:0][63:0] clr_mask;
+  logic clr_done;
+
+  // free request, validated in the bin map pipeline
+  logic free_valid;
+  logic free_ready;
+  logic [BIN_W-1:0] free_bin;
+  logic [KEY_W-1:0] free_key;
+  logic [SLOT_W-1:0] free_slot;
+  logic free_done;
+  logic free_taken;
+
+  modport core(
+      output init_done, nonempty, bit_set, bit_set_parity, discard, discard_parity, parked,
+      park_start,
+      input enable, ovf_sticky, stall_limit,
+      input rd_valid, rd_bin, rd_parity,
+      output rd_data_valid, rd_words, rd_key, rd_slot,
+      input clr_valid, clr_bin, clr_parity, clr_mask,
+      output clr_ready, clr_done,
+      input free_valid, free_bin, free_key, free_slot,
+      output free_ready, free_done, free_taken
+  );
+  modport ctl(
+      input init_done, nonempty, bit_set, bit_set_parity, discard, discard_parity, parked,
+      park_start,
+      output enable, ovf_sticky, stall_limit,
+      output rd_valid, rd_bin, rd_parity,
+      input rd_data_valid, rd_words, rd_key, rd_slot,
+      output clr_valid, clr_bin, clr_parity, clr_mask,
+      input clr_ready, clr_done,
+      output free_valid, free_bin, free_key, free_slot,
+      input free_ready, free_done, free_taken
+  );
+endinterface
