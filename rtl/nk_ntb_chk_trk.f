@@ -1,0 +1,1 @@
+-f rtl/tracker/tracker_chk.f
