@@ -1,0 +1,611 @@
+Nikko-NTB interface specification
+=================================
+
+Nikko-NTB joins two PCIe transaction-layer ports through a non-transparent bridge. The
+host port (H) faces the local host, the chassis port (C) faces the accelerator and storage
+chassis. A memory request that hits one of a side's eight windows is translated and
+forwarded to the other side. Non-posted requests are proxied through a tag tracker, so
+the completer sees the bridge as the requester. Every posted write that the chassis sends
+into a tracked window is recorded at 4 KiB granularity, and at each cut the bridge writes
+the pages dirtied in the closing epoch into a log ring in host memory, behind the epoch's
+own data.
+
+Directions are named by their egress port. Inbound traffic goes from C RX to H TX and
+outbound traffic from H RX to C TX. Only inbound posted writes are tracked.
+
+This document specifies what is seen at the ports and in the registers. The register map
+itself is given in the Nikko-NTB register reference and in the C header that software
+includes.
+
+Clock and ports
+---------------
+
+There is one clock, ``clk``, at 533 MHz, and one synchronous active-low reset, ``rst_n``.
+Every other port is named with its side prefix ``h_`` or ``c_``. The table lists the host
+side; the chassis side has the same ports.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 8 10 54
+
+   * - Port
+     - Dir
+     - Width
+     - Meaning
+   * - ``h_link_up``
+     - in
+     - 1
+     - Link of this port is up. Low acts as a reset of this side only.
+   * - ``h_rx_valid``, ``h_rx_sop``, ``h_rx_eop``
+     - in
+     - 1
+     - RX beat valid, first beat of a TLP, last beat of a TLP.
+   * - ``h_rx_data``
+     - in
+     - 512
+     - RX beat, in the beat format below.
+   * - ``h_rx_dw_count``
+     - in
+     - 5
+     - Valid dwords of the last beat, counted from bit 0 (1 to 16).
+   * - ``h_rx_cr_p_hdr``, ``h_rx_cr_np_hdr``, ``h_rx_cr_cpl_hdr``
+     - out
+     - 8
+     - Header credits returned to the controller in this cycle.
+   * - ``h_rx_cr_p_data``, ``h_rx_cr_np_data``, ``h_rx_cr_cpl_data``
+     - out
+     - 12
+     - Data credits (16 bytes each) returned to the controller in this cycle.
+   * - ``h_tx_valid``, ``h_tx_sop``, ``h_tx_eop``, ``h_tx_data``, ``h_tx_dw_count``
+     - out
+     -
+     - TX beat, same format as RX.
+   * - ``h_tx_nullify``
+     - out
+     - 1
+     - With ``h_tx_eop``: the controller must discard the TLP.
+   * - ``h_tx_cr_p_hdr``, ``h_tx_cr_np_hdr``, ``h_tx_cr_cpl_hdr``
+     - in
+     - 8
+     - Header credits granted by the controller in this cycle.
+   * - ``h_tx_cr_p_data``, ``h_tx_cr_np_data``, ``h_tx_cr_cpl_data``
+     - in
+     - 12
+     - Data credits granted by the controller in this cycle.
+   * - ``h_tx_cr_*_hdr_inf``, ``h_tx_cr_*_data_inf``
+     - in
+     - 1
+     - Infinite credits for that type, header or data.
+   * - ``h_cfg_bdf``
+     - in
+     - 16
+     - The bridge's own bus, device and function number on this side.
+   * - ``h_cfg_max_payload``, ``h_cfg_max_read_req``
+     - in
+     - 3
+     - Max payload size and max read request size, PCIe encoding (0 is 128 bytes).
+   * - ``h_cfg_bus_master_en``, ``h_cfg_mem_space_en``
+     - in
+     - 1
+     - Command register bits of this side.
+   * - ``h_cfg_reg_bar_base``
+     - in
+     - 64
+     - Base of the 64 KiB register BAR on this side. Bits [15:0] are ignored.
+   * - ``h_cfg_msix_en``, ``h_cfg_msix_fn_mask``
+     - in
+     - 1
+     - MSI-X enable and function mask from the MSI-X capability.
+   * - ``h_err_cor``, ``h_err_nonfatal``, ``h_err_fatal``
+     - out
+     - 1
+     - One-cycle error pulses for the controller's error reporting.
+
+The parameters are ``TRACKER_EN`` (default 1) and ``SEGMENT_EN`` (default 1). Without the
+tracker, tracked windows behave as untracked, the tracker registers read as zero and no
+log is written. Without the segment table, window 0 cannot be put in segment mode.
+
+Beat format
+-----------
+
+At most one TLP starts per beat. The first beat carries the header in a fixed 128-bit slot
+in bits [127:0]. Header dword ``i`` is ``data[32*i +: 32]``, and inside a dword the bits are
+numbered as in the PCIe Base Specification, so dword 0 bits [31:29] hold Fmt, [28:24] Type
+and [9:0] Length. A 3-DW header leaves dword 3 as padding, which the bridge ignores on RX
+and drives to zero on TX. Payload byte ``k`` of the TLP is at ``data[128 + 8*k +: 8]`` of
+the first beat for ``k < 48``, and every later beat carries 64 payload bytes. The payload
+starts at the dword of the address, as on the link.
+
+A TLP with ``L`` payload bytes takes ``1 + ceil(max(0, L - 48) / 64)`` beats. For example a
+256-byte write takes five beats and a one-dword write one beat. Because the header slot is
+fixed, changing a header between the 3-DW and 4-DW forms never moves payload.
+
+The controller must send the beats of one TLP in consecutive cycles. The bridge does the
+same on TX.
+
+Flow control
+------------
+
+Flow control is credit-based in both directions and there is no ready signal.
+
+On TX the controller grants credits as increments, with a header count and data in
+16-byte units, per type (posted, non-posted, completion). A type may be marked infinite
+for headers or data, and then the bridge does not count it. The bridge starts a TLP only
+when it holds one header credit and the data credits for the whole TLP. The controller
+returns no credits for a TLP sent with nullify. The bridge restores the credits it charged
+for that TLP itself, when it sends the nullify.
+
+On RX the bridge returns credits for its own buffers. After reset, once ``link_up`` is high,
+it returns the full amounts below, spread over as many cycles as the field widths need.
+Later it returns credits as its buffers free. The controller must never exceed what has
+been returned.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Type
+     - Header credits
+     - Data credits
+     - Covers
+   * - Posted
+     - 32
+     - 256
+     - the forwarded posted queue (FP) of the other port and the tracker's descriptor queue
+   * - Non-posted
+     - 32
+     - 16
+     - the non-posted queue (NP) of the other port and this port's local request queue
+   * - Completion
+     - 32
+     - 256
+     - the forwarded completion queue (FC) of the other port
+
+A posted write returns its credits when it leaves FP, or at once when it is consumed or
+dropped at ingress. A tracked write returns its header credit only when it has left FP and
+its descriptor has left the descriptor queue. While the tracker is out of bins,
+descriptors stay queued and the chassis runs out of posted header credits, which is how
+tracked writes are stalled. A forwarded read returns its header credit when it leaves NP
+toward the other port. A request that the bridge answers itself returns its header credit
+when its completion enters the local completion queue, and any data credits at once.
+
+Forwarding and latency
+----------------------
+
+A posted write on an idle bridge with egress credit takes exactly 10 cycles from its first
+beat on the RX pins to its first beat on the TX pins, in both builds and whether the
+tracker hits or allocates. Forwarding is cut-through, so a TLP starts on TX while its later
+beats are still arriving.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cycle
+     - Unit
+     - Work
+   * - 0
+     - RX framing
+     - input register
+   * - 1
+     - RX framing
+     - decode, checks known at the header, register BAR compare, epoch attribution
+   * - 2 to 6
+     - translation
+     - window compares, window select, segment lookup, address add, header rewrite
+   * - 7
+     - egress queue
+     - queue write with bypass to the head, register access
+   * - 8
+     - egress queue
+     - arbitration and credit check
+   * - 9
+     - TX framing
+     - output register
+
+A completion takes the same path through the non-posted tracker instead of translation and
+also enters its egress queue in cycle 7.
+
+Payload length errors are found only at the last beat. Such a TLP has already started on
+TX, so it leaves with nullify on its last beat. A TLP rejected at the header never enters a
+queue.
+
+Translation
+-----------
+
+Each side has eight windows of 4 KiB granularity. A window has a 64-bit base, an inclusive
+64-bit limit, a 64-bit translated base and a control word with enable, tracked and
+segmented bits. A memory request whose address lies in an enabled window is forwarded with
+address = translated base + (address - base). When several windows match, the lowest
+numbered one wins.
+
+Window 0 can be put in segment mode. The window is then split into 32 segments of 2^S
+bytes, where S is the segment shift in its control word. Segment ``i = (address - base) >>
+S`` takes its translated base from entry ``i`` of the side's segment table, and the address
+becomes entry base + ((address - base) mod 2^S). An index of 32 or more, or an invalid
+entry, is a window miss.
+
+The requester-ID table holds 32 entries of source ID and translated ID with a valid bit.
+When the table is enabled, a request whose requester ID is in no valid entry is an
+unsupported request, and a forwarded request carries its entry's translated ID. When the
+table is disabled, a forwarded request carries the bridge's own ID on the egress side.
+
+The forwarded header uses the 3-DW form when the translated address is below 4 GiB and
+the 4-DW form otherwise. Fmt follows. Every other field is kept, except the requester ID,
+and the tag of a non-posted request (see below).
+
+Window registers are shadowed. Software writes the shadow set. A write to the window's
+control register commits the set. The commit takes effect between two TLPs, so every TLP
+is translated wholly with the old or wholly with the new window. While a commit is in
+progress its window's status bit is set and shadow writes to that window are held. The
+segment and requester-ID tables are written directly and take effect for the first TLP
+that reaches translation after the write is applied.
+
+Only chassis windows can be tracked.
+
+Ordering
+--------
+
+Each TX port has five queues. FP holds forwarded posted writes, LP the bridge's own posted
+writes (log records, producer index, completion record, MSI-X), NP forwarded non-posted
+requests, FC forwarded completions and LC the bridge's own completions (register read data,
+UR and CA answers, timeout completions).
+
+The bridge keeps these rules on each TX port.
+
+* No non-posted request and no completion passes a posted write, forwarded or bridge-made,
+  that entered the port's queues before it.
+* No bridge-made posted write passes a forwarded posted write that entered before it.
+* A timeout completion never passes a forwarded completion of the same request.
+* Forwarded posted writes may pass blocked reads and completions, so neither side can
+  deadlock the other.
+* Non-posted requests and completions do not wait for each other.
+* Within each queue, order is kept.
+
+An interrupt or record caused by an ingress event (an MSI-X after a doorbell write, a log
+record after a cut) enters LP only after every earlier posted write from that ingress port
+toward the same TX port has entered FP.
+
+The arbiter grants round robin among posted (FP and LP alternating), non-posted and
+completions (FC and LC alternating). A head without enough credit is skipped, so a blocked
+class never holds the port. Relaxed ordering and ID-based ordering attributes are carried
+but not used to reorder.
+
+Non-posted requests and completions
+-----------------------------------
+
+Each direction has a tracker of 256 tags. A forwarded read takes a tag when it leaves NP,
+and waits at the head of NP while all tags are live. The forwarded request carries the
+tracker tag (upper tag bits zero) and the translated requester ID. The tracker keeps the
+original requester ID and 10-bit tag, traffic class, attributes, expected byte count and
+lower address.
+
+A completion arriving on the other port is matched by its tag. The completion must carry
+the requester ID that the forwarded request carried, and its byte count and lower address
+must continue the request in order, because the completer may split one read into several
+completions and returns them in address order. A good completion is forwarded with the
+original requester ID and tag and the bridge's own completer ID on the requester's side.
+The tag is released by the completion that carries the last byte, or by any completion
+with an error status, which is forwarded. A completion that fails a check is dropped and
+logged and the tag stays live. A completion that is nullified or found short or long at its
+last beat changes nothing in the tracker.
+
+The completion timeout is programmable per direction with a prescaler and a limit in
+ticks. A tag whose age reaches the limit expires, and the tracker sends a completion with
+Completer Abort status and the remaining byte count to the requester. At most one tag
+expires per cycle. A completion that arrives after its tag expired is late, it is dropped
+and logged. The exact cycle boundary between a completion that counts and a late one is
+given in the Nikko-NTB non-posted tracker notes, section Timeout, as a cycle at the RX
+port.
+
+A tag that was retired without its last byte is quarantined for one more timeout period
+before it is reused, so a late completion can never be taken as the answer to a newer
+request on the same tag.
+
+Reads are forwarded unsplit, so both sides must run the same max payload size and the
+egress side's max read request size must cover the ingress side's. A mismatch is reported
+as a configuration error. A read larger than the egress side's max read request size gets a
+UR completion. A write or completion larger than the egress side's max payload size is
+dropped and logged, and the request then times out.
+
+Register accesses
+-----------------
+
+Software on either side reaches the register file through its register BAR. Accesses are
+one dword, or two dwords aligned to 8 bytes. Any other size or alignment is an error: a
+read gets a Completer Abort completion and a write is dropped and logged.
+
+A register access is applied in cycle 7, the cycle in which a posted write from the same
+port enters FP. So a register write takes effect no earlier than the data writes that came
+before it, and a register read's completion is stamped behind them. For example, when the
+chassis writes data to the host and then rings a host doorbell, a host read of the
+doorbell register that sees the bit set is answered only after the data has reached the
+host.
+
+When both sides write one register in the same cycle, the host's write is applied first
+and the chassis's second. The only exception is a doorbell bit, which stays set when a
+ring and a clear meet in one cycle. No register has a read side effect. Read completions
+wait in the local request queue until LC has room, so posted writes pass blocked register
+reads.
+
+Doorbells and MSI-X
+-------------------
+
+Each side has 32 doorbell bits, set by the peer's ring register and cleared by its own
+write-1-to-clear, with a mask. Eight scratchpads per side can be read and written from
+both sides. Each side has a 32-vector MSI-X table and pending-bit array in its own BAR.
+Every interrupt source (each doorbell bit, epoch complete, overflow, pool full, cut
+overrun, error and containment) has a programmable vector. A vector that is masked, or
+whose function is masked or has MSI-X disabled, sets its pending bit instead and sends
+when it becomes unmasked. Triggers of one vector before its message is sent coalesce. A
+message is a one-dword posted write of the vector's data to its address, with the side's
+own ID as requester, queued in that side's LP.
+
+Dirty-page tracker
+------------------
+
+Epochs and cuts
+~~~~~~~~~~~~~~~
+
+The tracker counts epochs. Each TLP arriving on the chassis port is given the current
+epoch's parity in cycle 1, the decode cycle of its first beat. A cut fires either when a
+write to the CUT register is applied, or in the cycle in which the 64-bit cycle timer
+equals the compare value (when compare cuts are enabled). A cut takes effect at the end of
+the cycle in which it fires. So a TLP whose first beat is decoded in the firing cycle or
+earlier belongs to epoch N, and every later one to N+1. Because at most one TLP starts per
+cycle, the cut falls at exactly one TLP boundary. The cut time recorded for epoch N is the
+timer value in the firing cycle. When CUT_PERIOD is nonzero the compare value advances by
+that many cycles after each timer cut.
+
+A cut that fires while the previous epoch is still being drained is refused. It sets the
+sticky cut-overrun status and raises the cut-overrun interrupt, and the epoch goes on.
+
+What is recorded
+~~~~~~~~~~~~~~~~
+
+A posted write is recorded when it arrives on the chassis port, hits a window whose
+tracked bit is set, has nonzero byte enables, is not poisoned, is forwarded and is good at
+its last beat. It dirties exactly one 4 KiB page, because a TLP never crosses 4 KiB. The
+page is named by the translated host address, and the record also carries the window
+number. So a window that is reprogrammed within an epoch still yields records that name
+the host pages that were written.
+
+Every recorded write of epoch N appears in epoch N's log and in no other, and no unwritten
+page is reported. The only exception is a declared overflow.
+
+Log ring and records
+~~~~~~~~~~~~~~~~~~~~
+
+After a cut the tracker writes the closing epoch's dirty pages into the log ring, a
+circular buffer of 16-byte slots in host memory at RING_BASE with RING_SIZE slots. The
+producer index RING_PROD and the consumer index RING_CONS count slots. The ring is full
+when producer + 1 equals consumer modulo the size, so it holds RING_SIZE - 1 slots.
+
+Pages are grouped by 2 MiB region. For each region with dirty pages the tracker writes a
+short record for each nonzero 64-bit word of the region's 512-bit page bitmap when fewer
+than five words are nonzero, and one full record otherwise. Records are little-endian,
+slot bits [7:0] at the lowest address.
+
+.. list-table:: Short record, one slot
+   :header-rows: 1
+
+   * - Bits
+     - Field
+   * - [1:0]
+     - type, 1
+   * - [4:2]
+     - word index ``w``
+   * - [7:5]
+     - window
+   * - [15:8]
+     - epoch number bits [7:0]
+   * - [58:16]
+     - region, translated address bits [63:21]
+   * - [63:59]
+     - zero
+   * - [127:64]
+     - bitmap word, bit ``i`` is page ``64*w + i`` of the region
+
+.. list-table:: Full record, five slots
+   :header-rows: 1
+
+   * - Slot
+     - Content
+   * - 0
+     - type 2 in bits [1:0], window in [7:5], epoch bits [7:0] in [15:8], region in [58:16],
+       zero elsewhere
+   * - 1 to 4
+     - the 512-bit page bitmap, word 0 in slot 1 bits [63:0], word 1 in slot 1 bits
+       [127:64], and so on
+
+Page ``p`` of region ``r`` is the host page at address ``(r << 21) + (p << 12)``.
+
+Records are packed into posted writes of up to the host side's max payload size, split at
+the ring end and at 4 KiB boundaries. When the epoch's records are written the tracker
+writes the producer index (one dword at PIDX_ADDR), then the completion record (32 bytes at
+CREC_ADDR), then raises the epoch interrupt. All of these enter H TX's LP queue behind
+every data write of the epoch.
+
+.. list-table:: Completion record
+   :header-rows: 1
+
+   * - Dword
+     - Content
+   * - 0
+     - epoch number
+   * - 1
+     - flags, bit 0 overflow
+   * - 2, 3
+     - cut time, low dword first
+   * - 4
+     - producer index after the epoch's records
+   * - 5 to 7
+     - zero
+
+Bins and stalls
+~~~~~~~~~~~~~~~
+
+Dirty pages are kept in a pool of 256 bins, each holding the bitmaps of one region for the
+two epoch parities. A bin is taken by the first write to a region and freed when both of
+its halves have been drained. When no bin is free, tracked writes wait in the descriptor
+queue, the chassis runs out of posted credits, and ingress stalls until the drain frees a
+bin. The pool-full interrupt is raised when this starts. If a stall limit is programmed
+and a write waits longer, overflow is declared and the write is discarded.
+
+Overflow
+~~~~~~~~
+
+Overflow tells the hypervisor to treat every tracked window as wholly dirty for the epoch.
+It is declared when a record does not fit in the ring (the remaining records of that epoch
+are dropped and their bits still cleared), when a write is discarded at the stall limit,
+while the sticky overflow is set and a write finds no bin, and when the host side enters
+containment. Overflow is kept twice. The sticky status bit stays set until software clears
+it. A per-parity bit records that the epoch lost something, is reported in that epoch's
+completion record and is cleared only by writing that record. So a write discarded after
+software cleared the sticky status is still declared in its own epoch's record.
+
+Errors
+------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Action
+     - Error type
+     - Severity
+   * - posted request misses every window
+     - dropped
+     - ERR_UR_WIN_MISS
+     - non-fatal
+   * - non-posted request misses every window
+     - UR completion
+     - ERR_UR_WIN_MISS
+     - non-fatal
+   * - requester ID not in the enabled table
+     - posted dropped, non-posted UR completion
+     - ERR_UR_RID
+     - non-fatal
+   * - malformed TLP (length, byte enables, 4 KiB crossing, max payload, unknown type)
+     - dropped, or nullified when found at the last beat
+     - ERR_MALFORMED
+     - fatal
+   * - poisoned posted request
+     - dropped, not tracked
+     - ERR_POISONED_P
+     - non-fatal
+   * - poisoned completion
+     - forwarded with EP
+     - ERR_POISONED_CPL
+     - non-fatal
+   * - I/O, configuration, locked and atomic requests
+     - UR completion
+     - ERR_UNSUP_TYPE
+     - non-fatal
+   * - message
+     - consumed and counted
+     - none
+     -
+   * - register access of unsupported size or alignment
+     - read CA completion, write dropped
+     - ERR_REG_ACCESS
+     - non-fatal
+   * - completion with error status
+     - forwarded, tag released
+     - ERR_CPL_STATUS
+     - correctable
+   * - unexpected completion (tag not live, wrong requester ID)
+     - dropped
+     - ERR_CPL_UNEXPECTED
+     - correctable
+   * - completion that does not continue its request
+     - dropped, tag stays live
+     - ERR_CPL_MISMATCH
+     - correctable
+   * - late completion
+     - dropped
+     - ERR_CPL_LATE
+     - correctable
+   * - completion timeout
+     - CA completion to the requester
+     - ERR_CPL_TIMEOUT
+     - non-fatal
+   * - write or completion over the egress max payload size, read over its max read request size
+     - write and completion dropped, read UR completion
+     - ERR_OVERSIZE
+     - fatal
+   * - request toward a contained side
+     - posted dropped, non-posted UR completion
+     - ERR_CONTAINED_DROP
+     - correctable
+   * - request toward a side whose bus master enable is clear
+     - posted dropped, non-posted UR completion
+     - ERR_BME_DROP
+     - correctable
+   * - max payload or max read request sizes of the two sides mismatched
+     - status only
+     - ERR_CFG_MISMATCH
+     - correctable
+
+Every error type has a status bit, a mask bit and a counter. The header of the first
+unmasked error is logged with its type and side until software clears the log. The error
+pulse goes to the controller of the side on which the offending TLP arrived. A masked type
+is counted but raises no pulse and no interrupt.
+
+Resets, link down and containment
+---------------------------------
+
+The global reset clears all control state. RAM contents are not reset, and every RAM bit
+is written before it is read, by traffic or by the tracker's initialization sweep, which
+runs after every global reset before the first tracked write is taken. During reset no RX
+credit is returned and TX is idle, so no port accepts a transfer while the logic behind it
+is in reset. The first access after reset is served normally once ``link_up`` is high and
+credits have been returned.
+
+Link down on one port is a reset of that side only. A TLP in progress on its RX is closed
+with a bad last beat in the same cycle, so a TLP already cut through to the other port
+leaves with nullify rather than without its end, and a tracked write is not recorded. The
+port's RX framing and TX credit state are reset. The occupancy of every buffer is kept.
+When the link comes back the controller grants its TX credits again and the bridge
+returns RX credits only for the space that is free. Entries accepted before the link went
+down return theirs as they leave.
+
+Link down also puts that side in containment. Software can enter and leave containment
+through the CONTAIN register, and a fatal error of a side enters it when enabled. While a
+side is contained, its own register BAR accesses are still served, with their completions,
+as long as its link is up. Everything else that arrives from it is dropped with its
+credits returned. Requests toward it are dropped if posted and answered with UR if
+non-posted. Containment of the host side also declares tracker overflow.
+
+Where requests meet
+-------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Case
+     - Outcome
+   * - both sides write one register in the same cycle
+     - host's write first, chassis's second, so the chassis's bytes win
+   * - a doorbell ring and a clear of the same bit in one cycle
+     - the bit stays set
+   * - a window commit while writes to that window are in flight
+     - each TLP is translated wholly with the old or wholly with the new window, in
+       arrival order at the first translation stage
+   * - a shadow write to a window whose commit is in progress
+     - held until the commit has passed, then applied
+   * - a cut in the same cycle as a tracked write's decode
+     - the write belongs to the closing epoch
+   * - a register cut and a timer cut in the same cycle
+     - one cut
+   * - a cut while the previous epoch drains
+     - refused, sticky cut overrun
+   * - two completions to one tag in consecutive cycles
+     - checked in arrival order, the second against the state left by the first
+   * - a completion and the expiry of its tag near the same cycle
+     - decided at one pipeline stage, boundary in the non-posted tracker notes
+   * - all 256 tags live
+     - the next read waits at the head of NP, posted writes and completions keep flowing
+   * - the ring fills in the middle of an epoch's records
+     - the rest of the epoch's records are dropped and overflow is declared for it
+   * - the bin pool is full
+     - tracked writes wait and the chassis is stalled by credits
