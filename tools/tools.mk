@@ -1,0 +1,24 @@
+# Commands and options of the simulator (Poppy), synthesis (gatesyn), the router (laypnr) and
+# the equivalence checker (eqcheck). The Makefile includes this file and names none of them.
+
+TOOL_PROGRAMS = poppy gatesyn laypnr eqcheck
+
+# Simulator templates, filled in by dv/run_tests.py. The compile check builds without running,
+# and every test of a suite then shares one compiled image through the cache folder.
+SIM_CHECK = poppy sim --lint-only -f {files} --top {top}
+SIM_RUN = poppy sim --threads 1 --cache {cache} -f {files} --top {top} --seed {seed}
+SIM_PARAM = -G {name}={value}
+SIM_RANDOM_STATE = --two-state=random:{seed} --two-state-module {module}
+
+# Synthesis lint for make elab: $(call elab_command,top,file list,overrides name=value)
+# The register-file macros are read from their models as trusted black boxes, because the
+# wrappers instantiate them under SYNTHESIS.
+ELAB_RULES = --rules chip --no-latches
+elab_command = gatesyn lint --top $(1) $(ELAB_RULES) \
+  $(addprefix --ours ,$(SYN_MACRO_MODELS)) $(addprefix --blackbox ,$(SYN_MACRO_NAMES)) \
+  $(addprefix -G ,$(3)) -f $(2)
+
+# Synthesis for make synth: $(call synth_command,top,output folder,file list,overrides)
+synth_command = SYN_CELL_LIBS='$(SYN_CELL_LIBS)' SYN_MACRO_LIBS='$(SYN_MACRO_LIBS)' \
+  SYN_DONT_USE='$(SYN_DONT_USE)' SYN_SDC='$(SYN_SDC)' SYN_THREADS=$(JOBS) \
+  gatesyn tools/synth.tcl $(1) $(2) $(3) $(4)
