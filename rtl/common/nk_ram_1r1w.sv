@@ -14,6 +14,35 @@ module nk_ram_1r1w #(
     output logic [WIDTH-1:0] rd_data
 );
 
+`ifdef SYNTHESIS
+  // Arrays over 4,096 bits use the masked wrapper's macro tiling with every bit enabled.
+  if (WIDTH * DEPTH > 4096) begin : g_macro
+    nk_ram_1r1w_mask #(
+        .WIDTH(WIDTH),
+        .DEPTH(DEPTH)
+    ) u_ram (
+        .clk(clk),
+        .wr_en(wr_en),
+        .wr_addr(wr_addr),
+        .wr_data(wr_data),
+        .wr_mask('1),
+        .rd_en(rd_en),
+        .rd_addr(rd_addr),
+        .rd_data(rd_data)
+    );
+  end else begin : g_flops
+    logic [WIDTH-1:0] mem[DEPTH];
+
+    always_ff @(posedge clk) begin
+      if (wr_en) mem[wr_addr] <= wr_data;
+    end
+
+    always_ff @(posedge clk) begin
+      if (rd_en) rd_data <= mem[rd_addr];
+    end
+  end
+`else
+
   logic [WIDTH-1:0] mem[DEPTH];
 
   always_ff @(posedge clk) begin
@@ -28,5 +57,6 @@ module nk_ram_1r1w #(
 `endif
     end
   end
+`endif
 
 endmodule

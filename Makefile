@@ -1,0 +1,116 @@
+# Nikko-NTB checks and flows. CI runs lint, test, elab and mutants-ci.
+
+SHELL := bash
+.SHELLFLAGS := -o pipefail -c
+.DEFAULT_GOAL := help
+
+include syn/asap7.mk
+include tools/tools.mk
+
+BUILD ?= build
+JOBS ?= $(shell nproc)
+TEST_TIMEOUT ?= 900
+MODEL_TIMEOUT ?= 300
+TESTS ?=
+
+# shipped builds
+TOP = nk_ntb_top
+BUILDS = default notrk
+default_LIST = rtl/nk_ntb.f
+default_PARAMS =
+default_CHECKERS = rtl/nk_ntb_chk.f rtl/nk_ntb_chk_trk.f
+notrk_LIST = rtl/nk_ntb_notrk.f
+notrk_PARAMS = TRACKER_EN=0
+notrk_CHECKERS = rtl/nk_ntb_chk.f
+
+RUN_TESTS = python3 dv/run_tests.py --jobs $(JOBS) --timeout $(TEST_TIMEOUT) \
+  --check '$(SIM_CHECK)' --run '$(SIM_RUN)' --param '$(SIM_PARAM)' \
+  --random-state '$(SIM_RANDOM_STATE)' \
+  $(foreach build,$(BUILDS),--build $(build) '$($(build)_LIST) $($(build)_CHECKERS)' '$($(build)_PARAMS)')
+
+.PHONY: help check-tools lint test elab model synth pnr mutants mutants-ci clean
+
+help:
+	@echo "make lint | test | elab | model | synth | pnr | mutants | mutants-ci | clean"
+	@echo "make test TESTS='top/smoke binmap/smoke' runs only those tests"
+
+check-tools:
+	@missing=0; \
+	for program in verilator slang verible-verilog-format $(TOOL_PROGRAMS); do \
+	  command -v $$program > /dev/null || { echo "missing on PATH: $$program"; missing=1; }; \
+	done; \
+	exit $$missing
+
+# Verilator and slang, each on every shipped build
+lint: $(addprefix lint-,$(BUILDS))
+
+lint-%:
+	verilator --lint-only -Wall lint/verilator.vlt -f $($*_LIST) --top-module $(TOP) \
+	  $(addprefix -G,$($*_PARAMS))
+	slang -q -f lint/slang.args -f $($*_LIST) --top $(TOP) $(addprefix -G ,$($*_PARAMS))
+	@echo "lint $*: clean"
+
+test:
+	rm -rf $(BUILD)/test
+	$(RUN_TESTS) --out $(BUILD)/test $(if $(TESTS),--only $(TESTS))
+
+# synthesis lint of every shipped build
+elab: $(addprefix elab-,$(BUILDS))
+
+elab-%:
+	mkdir -p $(BUILD)/elab
+	$(call elab_command,$(TOP),$($*_LIST),$($*_PARAMS)) 2>&1 | tee $(BUILD)/elab/$*.log
+	@echo "elab $*: clean"
+
+# protocol models, each under its own time limit
+model:
+	command -v rumur > /dev/null || apt-get install -y rumur
+	mkdir -p $(BUILD)/model
+	@models="$(wildcard model/*.m)"; \
+	if [ -z "$$models" ]; then echo "no model/*.m to check"; exit 1; fi; \
+	failed=0; \
+	for model in $$models; do \
+	  name=$$(basename $$model .m); out=$(BUILD)/model/$$name; \
+	  if ! rumur --output $$out.c $$model > $$out.rumur.log 2>&1 || \
+	     ! cc -O2 -mcx16 -o $$out $$out.c -lpthread > $$out.cc.log 2>&1; then \
+	    echo "model $$name: does not build, see $$out.rumur.log and $$out.cc.log"; failed=1; continue; \
+	  fi; \
+	  timeout $(MODEL_TIMEOUT) $$out > $$out.log 2>&1; code=$$?; \
+	  if [ $$code -eq 124 ]; then \
+	    echo "model $$name: time-out after $(MODEL_TIMEOUT) s"; failed=1; \
+	  elif [ $$code -ne 0 ] || ! grep -q "No error found" $$out.log; then \
+	    echo "model $$name: failed (exit $$code), see $$out.log"; failed=1; \
+	  else \
+	    echo "model $$name: $$(grep -m1 "states" $$out.log)"; \
+	  fi; \
+	done; \
+	exit $$failed
+
+# full design for ASAP7 at the slow corner
+synth:
+	rm -rf $(BUILD)/synth
+	mkdir -p $(BUILD)/synth
+	$(call synth_command,$(TOP),$(BUILD)/synth,$(default_LIST),$(default_PARAMS)) \
+	  2>&1 | tee $(BUILD)/synth/synth.log
+	@for report in summary timing area memories; do \
+	  test -s $(BUILD)/synth/$$report.rpt || { echo "synth: no $$report report"; exit 1; }; \
+	done
+	@cat $(BUILD)/synth/summary.rpt
+	@slack=$$(awk '/^worst slack/ {print $$3}' $(BUILD)/synth/summary.rpt); \
+	if ! awk -v slack="$$slack" 'BEGIN {exit !(slack ~ /^-?[0-9.]+$$/ && slack >= 0)}'; then \
+	  echo "synth: clock not met, worst slack $$slack ps"; exit 1; \
+	fi
+
+pnr:
+	@echo "make pnr: the layout flow is not set up yet"
+	@exit 1
+
+mutants:
+	python3 dv/mutants/run.py --runner "$(RUN_TESTS)" --jobs $(JOBS) --out $(BUILD)/mutants
+
+mutants-ci:
+	python3 dv/mutants/run.py --runner "$(RUN_TESTS)" --jobs $(JOBS) --out $(BUILD)/mutants \
+	  --units dv/mutants/ci_units.txt
+
+clean:
+	rm -rf $(addprefix $(BUILD)/,test elab model synth pnr mutants)

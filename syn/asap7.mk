@@ -1,0 +1,23 @@
+# ASAP7 libraries for synthesis, at the slow corner (SS, 0.63 V, 100 C) with regular-Vt cells.
+# The register-file macros come last because their Liberty files count time in ns and the
+# cell libraries in ps, and the first library read sets the units.
+FLOW_HOME ?= /opt/orfs/flow
+ASAP7_DIR ?= $(FLOW_HOME)/platforms/asap7
+ASAP7_LIB_DIR = $(ASAP7_DIR)/lib/NLDM
+
+SYN_CELL_LIBS = \
+  $(ASAP7_LIB_DIR)/asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz \
+  $(ASAP7_LIB_DIR)/asap7sc7p5t_INVBUF_RVT_SS_nldm_220122.lib.gz \
+  $(ASAP7_LIB_DIR)/asap7sc7p5t_OA_RVT_SS_nldm_211120.lib.gz \
+  $(ASAP7_LIB_DIR)/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib \
+  $(ASAP7_LIB_DIR)/asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz
+
+SYN_MACRO_NAMES = fakeregfile_128x64 fakeregfile_64x64 fakeregfile_32x46
+SYN_MACRO_LIBS = $(foreach macro,$(SYN_MACRO_NAMES),$(ASAP7_LIB_DIR)/$(macro).lib)
+SYN_MACRO_MODELS = $(foreach macro,$(SYN_MACRO_NAMES),syn/models/$(macro).sv)
+
+# The platform's own list: the smallest drive strengths congest the router, and scan and
+# clock-gate cells are not used.
+SYN_DONT_USE = *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
+
+SYN_SDC = syn/nk_ntb_top.sdc
