@@ -141,8 +141,8 @@ def main():
     builds = {name: (lists.split(), params.split()) for name, lists, params in args.build}
     entries = [line.split("#", 1)[0].strip() for line in args.suites.read_text().splitlines()]
     entries = [entry for entry in entries if entry]
-    found = ["top"] if Path("dv/top/tests.txt").exists() else []
-    found += sorted(f"unit/{path.parent.name}" for path in Path("dv/unit").glob("*/tests.txt"))
+    found = ["top"] if Path("dv/top").is_dir() else []
+    found += sorted(f"unit/{path.name}" for path in Path("dv/unit").glob("*") if path.is_dir())
     for entry in found:
         if entry not in entries:
             print(f"note: suite dv/{entry} is not in {args.suites}, run anyway")
@@ -153,7 +153,6 @@ def main():
         if not (Path("dv") / entry).is_dir():
             print(f"skip: suite dv/{entry} does not exist yet")
         elif not (Path("dv") / entry / "tests.txt").exists():
-            print(f"FAIL  suite dv/{entry} has no tests.txt")
             suites.append(Suite(Path(entry).name, Path("dv") / entry, "", False))
             suites[-1].problems.append("no tests.txt")
         else:
