@@ -1,0 +1,3 @@
+rtl/front/nk_rx_decode.sv
+rtl/front/nk_rx_credit.sv
+rtl/front/nk_rx_frame.sv

@@ -1,0 +1,65 @@
+// Credit accounting checks for one RX credit type
+module nk_rx_credit_chk #(
+    parameter int unsigned HDR_TOTAL  = 32,
+    parameter int unsigned DATA_TOTAL = 256,
+    parameter int unsigned HDR_CNT_W  = 8,
+    parameter int unsigned DATA_CNT_W = 12,
+    parameter int unsigned DATA_INC_W = 12,
+    parameter int unsigned HDR_REL_W  = 4,
+    parameter int unsigned DATA_REL_W = 10
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic link_up,
+    input logic consume,
+    input logic [DATA_INC_W-1:0] consume_data,
+    input logic [HDR_REL_W-1:0] release_hdr,
+    input logic [DATA_REL_W-1:0] release_data,
+    input logic [HDR_CNT_W-1:0] held_hdr,
+    input logic [DATA_CNT_W-1:0] held_data,
+    input logic [HDR_CNT_W-1:0] ctrl_hdr,
+    input logic [DATA_CNT_W-1:0] ctrl_data
+);
+
+  // the controller spends only what it was given
+  a_hdr_within_credit :
+  assert property (@(posedge clk) disable iff (!rst_n) consume && link_up |-> ctrl_hdr >= 1)
+  else $error("controller sent a header beyond the credits returned");
+
+  a_data_within_credit :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      consume && link_up |-> ctrl_data >= consume_data)
+  else $error("controller sent data beyond the credits returned");
+
+  // releases never exceed what was taken
+  a_hdr_release :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      32'(held_hdr) + 32'(consume) >= 32'(release_hdr))
+  else $error("header credits released beyond consumption");
+
+  a_data_release :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      32'(held_data) + (consume ? 32'(consume_data) : 0) >= 32'(release_data))
+  else $error("data credits released beyond consumption");
+
+  // advertised and held credit together never pass the buffer size
+  a_hdr_total :
+  assert property (@(posedge clk) disable iff (!rst_n) 32'(held_hdr) + 32'(ctrl_hdr) <= HDR_TOTAL)
+  else $error("header credit over the buffer size");
+
+  a_data_total :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      32'(held_data) + 32'(ctrl_data) <= DATA_TOTAL)
+  else $error("data credit over the buffer size");
+
+endmodule
+
+bind nk_rx_credit nk_rx_credit_chk #(
+    .HDR_TOTAL (HDR_TOTAL),
+    .DATA_TOTAL(DATA_TOTAL),
+    .HDR_CNT_W (HDR_CNT_W),
+    .DATA_CNT_W(DATA_CNT_W),
+    .DATA_INC_W(DATA_INC_W),
+    .HDR_REL_W (HDR_REL_W),
+    .DATA_REL_W(DATA_REL_W)
+) u_chk (.*);
