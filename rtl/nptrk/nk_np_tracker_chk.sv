@@ -1,0 +1,219 @@
+// Assertions for the non-posted tracker
+module nk_np_tracker_chk
+  import nk_pkg::*;
+  import nk_npt_pkg::*;
+#(
+    parameter  int unsigned TAGS  = 256,
+    localparam int unsigned IDX_W = $clog2(TAGS)
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // NP queue handshake
+    input logic tag_avail,
+    input logic tag_take,
+    input logic [IDX_W-1:0] tag_offer,
+
+    // free list
+    input logic init_active,
+    input logic free_push,
+    input logic [IDX_W-1:0] free_push_tag,
+    input logic free_full,
+    input logic take_valid_q,
+    input logic [IDX_W-1:0] take_tag_q,
+    input logic alloc_valid,
+    input logic [IDX_W-1:0] alloc_tag,
+    input logic [WBUF_DEPTH-1:0] wbuf_valid,
+    input logic wbuf_drain,
+
+    // tag flags
+    input logic [TAGS-1:0] live,
+    input logic [TAGS-1:0] busy,
+    input logic [TAGS-1:0] quar,
+    input logic [IDX_W:0] live_count,
+    input logic expire_valid,
+    input logic [IDX_W-1:0] expire_tag,
+    input logic unquar_valid,
+    input logic [IDX_W-1:0] unquar_tag,
+
+    // match stage
+    input logic head_beat,
+    input logic [IDX_W-1:0] head_tag,
+    input logic is_fwd,
+    input logic state_live,
+    input logic release_valid,
+    input logic commit_valid,
+
+    // outputs
+    input logic fc_valid,
+    input logic fc_sop,
+    input logic fc_eop,
+    input logic tmo_valid,
+    input logic tmo_ready,
+    input logic [15:0] tmo_req_id,
+    input logic [PCIE_TAG_W-1:0] tmo_tag,
+    input logic [12:0] tmo_byte_count,
+    input logic retire_valid,
+    input logic tmo_full,
+    input logic [1:0] events_now,
+    input logic [8:0] cr_data_backlog
+);
+
+  // shadow of free-list membership
+  logic [TAGS-1:0] in_free;
+  logic [TAGS-1:0] allocating;
+  logic [TAGS-1:0] one_state;
+  logic [TAGS-1:0] at_most_one;
+  logic fc_open;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      in_free <= '0;
+    end else begin
+      logic [TAGS-1:0] next;
+      next = in_free;
+      if (tag_take) next[tag_offer] = 1'b0;
+      if (free_push) next[free_push_tag] = 1'b1;
+      in_free <= next;
+    end
+  end
+
+  always_comb begin
+    allocating = '0;
+    if (take_valid_q) allocating[take_tag_q] = 1'b1;
+    if (alloc_valid) allocating[alloc_tag] = 1'b1;
+    for (int i = 0; i < TAGS; i++) begin
+      int unsigned states;
+      states = 32'(in_free[i]) + 32'(allocating[i]) + 32'(live[i]) + 32'(quar[i]);
+      one_state[i] = states == 1;
+      at_most_one[i] = states <= 1;
+    end
+  end
+
+  // tag states
+  a_take_when_avail :
+  assert property (@(posedge clk) disable iff (!rst_n) tag_take |-> tag_avail);
+
+  a_offer_is_free :
+  assert property (@(posedge clk) disable iff (!rst_n) tag_avail |-> in_free[tag_offer]);
+
+  a_one_state :
+  assert property (@(posedge clk) disable iff (!rst_n) !init_active |-> one_state == '1);
+
+  a_one_state_init :
+  assert property (@(posedge clk) disable iff (!rst_n) at_most_one == '1);
+
+  a_push_new :
+  assert property (@(posedge clk) disable iff (!rst_n) free_push |-> !in_free[free_push_tag]);
+
+  a_free_no_overflow :
+  assert property (@(posedge clk) disable iff (!rst_n) free_push |-> !free_full || tag_take);
+
+  a_busy_live :
+  assert property (@(posedge clk) disable iff (!rst_n) (busy & ~live) == '0);
+
+  a_live_count :
+  assert property (@(posedge clk) disable iff (!rst_n) live_count == ($countones(live)));
+
+  a_expire_live :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      expire_valid |-> live[expire_tag] && !busy[expire_tag]);
+
+  a_unquar_quar :
+  assert property (@(posedge clk) disable iff (!rst_n) unquar_valid |-> quar[unquar_tag]);
+
+  // A new header always follows the last beat of the one before, so its tag is never busy.
+  a_head_not_busy :
+  assert property (@(posedge clk) disable iff (!rst_n) head_beat |-> !busy[head_tag]);
+
+  a_fwd_live :
+  assert property (@(posedge clk) disable iff (!rst_n) is_fwd |-> state_live);
+
+  a_one_end :
+  assert property (@(posedge clk) disable iff (!rst_n) !(release_valid && commit_valid));
+
+  // write buffer
+  a_wbuf_no_overflow :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      alloc_valid |-> !wbuf_valid[WBUF_DEPTH-1] || wbuf_drain);
+
+  // FC framing
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      fc_open <= 1'b0;
+    end else if (fc_valid) begin
+      fc_open <= !fc_eop;
+    end
+  end
+
+  a_fc_sop :
+  assert property (@(posedge clk) disable iff (!rst_n) fc_valid |-> fc_sop == !fc_open);
+
+  // timeout requests
+  a_tmo_no_overflow :
+  assert property (@(posedge clk) disable iff (!rst_n) retire_valid |-> !tmo_full);
+
+  a_tmo_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      tmo_valid && !tmo_ready |=> tmo_valid && $stable(
+      tmo_req_id
+  ) && $stable(
+      tmo_tag
+  ) && $stable(
+      tmo_byte_count
+  ));
+
+  // error events and credits
+  a_events_fit :
+  assert property (@(posedge clk) disable iff (!rst_n) events_now <= 2'd2);
+
+  a_backlog_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) cr_data_backlog <= 9'd384);
+
+endmodule
+
+bind nk_np_tracker nk_np_tracker_chk #(
+    .TAGS(TAGS)
+) u_chk (
+    .clk(clk),
+    .rst_n(rst_n),
+    .tag_avail(tag.avail),
+    .tag_take(tag.take),
+    .tag_offer(tag_offer),
+    .init_active(u_alloc.init_active),
+    .free_push(u_alloc.free_push),
+    .free_push_tag(u_alloc.free_push_tag),
+    .free_full(u_alloc.free_full),
+    .take_valid_q(u_alloc.take_valid_q),
+    .take_tag_q(u_alloc.take_tag_q),
+    .alloc_valid(alloc_valid),
+    .alloc_tag(alloc_tag),
+    .wbuf_valid(u_alloc.wbuf_valid),
+    .wbuf_drain(u_alloc.wbuf_drain),
+    .live(u_state.live),
+    .busy(u_state.busy),
+    .quar(u_state.quar),
+    .live_count(live_count),
+    .expire_valid(expire_valid),
+    .expire_tag(expire_tag),
+    .unquar_valid(unquar_valid),
+    .unquar_tag(unquar_tag),
+    .head_beat(u_match.head_beat),
+    .head_tag(u_match.s3_head.tag),
+    .is_fwd(u_match.is_fwd),
+    .state_live(state_live),
+    .release_valid(release_valid),
+    .commit_valid(commit_valid),
+    .fc_valid(fc.valid),
+    .fc_sop(fc.sop),
+    .fc_eop(fc.eop),
+    .tmo_valid(tmo.valid),
+    .tmo_ready(tmo.ready),
+    .tmo_req_id(tmo.req_id),
+    .tmo_tag(tmo.tag),
+    .tmo_byte_count(tmo.byte_count),
+    .retire_valid(retire_valid),
+    .tmo_full(tmo_full),
+    .events_now(events_now),
+    .cr_data_backlog(cr_data_backlog)
+);

@@ -1,0 +1,270 @@
+// Tag allocation. Free tags wait in a FIFO that is filled with every tag after reset, and
+// the head is offered to the NP queue. A taken tag's entry is built from the request header
+// two cycles later, when the tag goes live, and waits in a small write buffer until the
+// entry RAM's write port is free of completion updates. Reads forward from the buffer.
+module nk_npt_alloc
+  import nk_pkg::*;
+  import nk_npt_pkg::*;
+#(
+    parameter int unsigned TAGS = 256,
+    localparam int unsigned IDX_W = $clog2(TAGS),
+    localparam int unsigned LOOKUPS = 2
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // NP queue head
+    output logic tag_avail,
+    output logic [IDX_W-1:0] tag_offer,
+    input logic tag_take,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // only the fields that the entry keeps are read
+    input logic [HDR_W-1:0] tag_hdr,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic [15:0] tag_orig_req_id,
+    input logic [PCIE_TAG_W-1:0] tag_orig_tag,
+
+    // freed tags, at most one per cycle
+    input logic release_valid,
+    input logic [IDX_W-1:0] release_tag,
+    input logic unquar_valid,
+    input logic [IDX_W-1:0] unquar_tag,
+    output logic unquar_room,
+
+    // a tag goes live with its entry
+    output logic alloc_valid,
+    output logic [IDX_W-1:0] alloc_tag,
+
+    // completion update, which owns the write port in its cycle
+    input logic commit_valid,
+    input logic [IDX_W-1:0] commit_tag,
+    input npt_entry_t commit_entry,
+
+    // entry RAM write port
+    output logic wr_valid,
+    output logic wr_full,
+    output logic [IDX_W-1:0] wr_tag,
+    output npt_entry_t wr_entry,
+
+    // buffer lookups, the youngest entry wins
+    input logic [LOOKUPS-1:0][IDX_W-1:0] lookup_tag,
+    output logic [LOOKUPS-1:0] lookup_hit,
+    output npt_entry_t [LOOKUPS-1:0] lookup_entry
+);
+
+  localparam int unsigned WBUF_CNT_W = $clog2(WBUF_DEPTH + 1);
+  localparam int unsigned WBUF_IDX_W = $clog2(WBUF_DEPTH);
+
+  // free list and its fill after reset
+  logic init_active;
+  logic [IDX_W-1:0] init_tag;
+  logic free_push;
+  logic [IDX_W-1:0] free_push_tag;
+  logic free_empty;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // read by the bound checker
+  logic free_full;
+  logic [IDX_W:0] free_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // request pipeline
+  logic take_valid_q;
+  logic [IDX_W-1:0] take_tag_q;
+  logic [15:0] take_xlat_rid_q;
+  logic [15:0] take_orig_rid_q;
+  logic [PCIE_TAG_W-1:0] take_orig_tag_q;
+  logic [2:0] take_tc_q;
+  logic [2:0] take_attr_q;
+  logic [9:0] take_length_q;
+  logic [3:0] take_first_be_q;
+  logic [3:0] take_last_be_q;
+  logic [6:2] take_addr_q;
+  npt_entry_t take_entry;
+  npt_entry_t alloc_entry;
+
+  // write buffer, slot 0 oldest
+  logic [WBUF_DEPTH-1:0] wbuf_valid;
+  logic [IDX_W-1:0] wbuf_tag[WBUF_DEPTH];
+  npt_entry_t wbuf_entry[WBUF_DEPTH];
+  logic [WBUF_CNT_W-1:0] wbuf_count;
+  logic wbuf_drain;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      init_active <= 1'b1;
+      init_tag <= '0;
+    end else if (init_active) begin
+      init_tag <= init_tag + 1'b1;
+      if (init_tag == IDX_W'(TAGS - 1)) init_active <= 1'b0;
+    end
+  end
+
+  // No tag is live while the list fills, so nothing else pushes then.
+  always_comb begin
+    free_push = 1'b1;
+    free_push_tag = init_tag;
+    unquar_room = 1'b0;
+    if (init_active) begin
+      free_push_tag = init_tag;
+    end else if (release_valid) begin
+      free_push_tag = release_tag;
+    end else begin
+      unquar_room = 1'b1;
+      free_push = unquar_valid;
+      free_push_tag = unquar_tag;
+    end
+  end
+
+  nk_fifo #(
+      .WIDTH(IDX_W),
+      .DEPTH(TAGS)
+  ) u_free (
+      .clk(clk),
+      .rst_n(rst_n),
+      .push(free_push),
+      .push_data(free_push_tag),
+      .pop(tag_take),
+      .head(tag_offer),
+      .empty(free_empty),
+      .full(free_full),
+      .count(free_count)
+  );
+
+  // The buffer must hold every take already in the pipeline.
+  assign tag_avail = !init_active && !free_empty &&
+      (32'(wbuf_count) + 32'(take_valid_q) + 32'(alloc_valid) < WBUF_DEPTH);
+
+  // request header to entry
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      take_valid_q <= 1'b0;
+    end else begin
+      take_valid_q <= tag_take;
+    end
+  end
+
+  // request header fields, dword 0 and 1, and the low address in dword 2 or 3
+  always_ff @(posedge clk) begin
+    if (tag_take) begin
+      take_tag_q <= tag_offer;
+      take_xlat_rid_q <= tag_hdr[63:48];
+      take_orig_rid_q <= tag_orig_req_id;
+      take_orig_tag_q <= tag_orig_tag;
+      take_tc_q <= tag_hdr[22:20];
+      take_attr_q <= {tag_hdr[18], tag_hdr[13:12]};
+      take_length_q <= tag_hdr[9:0];
+      take_first_be_q <= tag_hdr[35:32];
+      take_last_be_q <= tag_hdr[39:36];
+      take_addr_q <= tag_hdr[29] ? tag_hdr[102:98] : tag_hdr[70:66];
+    end
+  end
+
+  always_comb begin
+    take_entry.xlat_rid = take_xlat_rid_q;
+    take_entry.orig_rid = take_orig_rid_q;
+    take_entry.orig_tag = take_orig_tag_q;
+    take_entry.tc = take_tc_q;
+    take_entry.attr = take_attr_q;
+    take_entry.byte_count = read_byte_count(take_length_q, take_first_be_q, take_last_be_q);
+    take_entry.lower_addr = read_lower_addr(take_addr_q, take_first_be_q);
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      alloc_valid <= 1'b0;
+    end else begin
+      alloc_valid <= take_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (take_valid_q) begin
+      alloc_tag   <= take_tag_q;
+      alloc_entry <= take_entry;
+    end
+  end
+
+  // write buffer
+  assign wbuf_drain = !commit_valid && wbuf_valid[0];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      wbuf_valid <= '0;
+      wbuf_count <= '0;
+    end else begin
+      logic [WBUF_DEPTH-1:0] valid_next;
+      logic [WBUF_CNT_W-1:0] count_next;
+
+      valid_next = wbuf_valid;
+      count_next = wbuf_count;
+      if (wbuf_drain) begin
+        valid_next = wbuf_valid >> 1;
+        count_next = count_next - 1'b1;
+      end
+      if (alloc_valid) begin
+        valid_next[WBUF_IDX_W'(count_next)] = 1'b1;
+        count_next = count_next + 1'b1;
+      end
+      wbuf_valid <= valid_next;
+      wbuf_count <= count_next;
+    end
+  end
+
+  // A completion update of a buffered tag is copied into the buffer, because the buffered
+  // allocation is written to the RAM after the update.
+  always_ff @(posedge clk) begin
+    npt_entry_t entry_next[WBUF_DEPTH];
+    logic [IDX_W-1:0] tag_next[WBUF_DEPTH];
+    logic [WBUF_CNT_W-1:0] slot;
+
+    for (int i = 0; i < WBUF_DEPTH; i++) begin
+      entry_next[i] = wbuf_entry[i];
+      tag_next[i]   = wbuf_tag[i];
+      if (commit_valid && wbuf_valid[i] && wbuf_tag[i] == commit_tag) begin
+        entry_next[i].byte_count = commit_entry.byte_count;
+        entry_next[i].lower_addr = commit_entry.lower_addr;
+      end
+    end
+    slot = wbuf_count;
+    if (wbuf_drain) begin
+      for (int i = 0; i < WBUF_DEPTH - 1; i++) begin
+        entry_next[i] = entry_next[i+1];
+        tag_next[i]   = tag_next[i+1];
+      end
+      slot = slot - 1'b1;
+    end
+    if (alloc_valid) begin
+      entry_next[WBUF_IDX_W'(slot)] = alloc_entry;
+      tag_next[WBUF_IDX_W'(slot)]   = alloc_tag;
+    end
+    for (int i = 0; i < WBUF_DEPTH; i++) begin
+      wbuf_entry[i] <= entry_next[i];
+      wbuf_tag[i]   <= tag_next[i];
+    end
+  end
+
+  // write port
+  assign wr_valid = commit_valid || wbuf_drain;
+  assign wr_full  = !commit_valid;
+  assign wr_tag   = commit_valid ? commit_tag : wbuf_tag[0];
+  assign wr_entry = commit_valid ? commit_entry : wbuf_entry[0];
+
+  // lookups see the entry going live this cycle as the youngest
+  always_comb begin
+    for (int port = 0; port < LOOKUPS; port++) begin
+      lookup_hit[port]   = 1'b0;
+      lookup_entry[port] = wbuf_entry[0];
+      for (int i = 0; i < WBUF_DEPTH; i++) begin
+        if (wbuf_valid[i] && wbuf_tag[i] == lookup_tag[port]) begin
+          lookup_hit[port]   = 1'b1;
+          lookup_entry[port] = wbuf_entry[i];
+        end
+      end
+      if (alloc_valid && alloc_tag == lookup_tag[port]) begin
+        lookup_hit[port]   = 1'b1;
+        lookup_entry[port] = alloc_entry;
+      end
+    end
+  end
+
+endmodule

@@ -1,0 +1,178 @@
+// Tag state and completion timeout. Every tag is free, allocating, live or quarantined, and
+// live and quarantined tags age by one per prescaled tick. A live tag that is not busy with a
+// completion expires when its age reaches the limit, and a quarantined one is freed then.
+// Two registered priority encoders pick the next expiry and the next quarantine release, so
+// each retires at most one tag per cycle without a scan.
+module nk_npt_timeout
+  import nk_pkg::*;
+  import nk_npt_pkg::*;
+#(
+    parameter  int unsigned TAGS  = 256,
+    localparam int unsigned IDX_W = $clog2(TAGS)
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // settings
+    input logic [PRESCALE_W-1:0] prescale,
+    input logic prescale_write,
+    input logic [AGE_W-1:0] limit,
+
+    // a tag becomes live
+    input logic live_set,
+    input logic [IDX_W-1:0] live_set_tag,
+
+    // match stage
+    input logic [IDX_W-1:0] match_tag,
+    output logic match_live,
+    output logic match_quar,
+    input logic busy_set,
+    input logic busy_clear,
+    input logic release_tag,
+
+    // expiry
+    input logic expire_room,
+    output logic expire_valid,
+    output logic [IDX_W-1:0] expire_tag,
+
+    // quarantine release
+    input logic unquar_room,
+    output logic unquar_valid,
+    output logic [IDX_W-1:0] unquar_tag,
+
+    output logic [IDX_W:0] live_count
+);
+
+  logic [TAGS-1:0] live;
+  logic [TAGS-1:0] busy;
+  logic [TAGS-1:0] quar;
+  logic [AGE_W-1:0] age[TAGS];
+  logic [TAGS-1:0] aged_out;
+
+  logic [PRESCALE_W-1:0] prescale_count;
+  logic tick;
+
+  logic [TAGS-1:0] expire_req;
+  logic [TAGS-1:0] unquar_req;
+  logic expire_found;
+  logic [IDX_W-1:0] expire_next;
+  logic unquar_found;
+  logic [IDX_W-1:0] unquar_next;
+  logic expire_cand_valid;
+  logic [IDX_W-1:0] expire_cand;
+  logic unquar_cand_valid;
+  logic [IDX_W-1:0] unquar_cand;
+
+  // prescaler, restarted by a write
+  assign tick = (prescale_count + 1'b1) >= prescale;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      prescale_count <= '0;
+    end else if (prescale_write || tick) begin
+      prescale_count <= '0;
+    end else begin
+      prescale_count <= prescale_count + 1'b1;
+    end
+  end
+
+  // ages
+  always_comb begin
+    for (int i = 0; i < TAGS; i++) begin
+      aged_out[i] = (limit != '0) && (age[i] >= limit);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int i = 0; i < TAGS; i++) age[i] <= '0;
+    end else begin
+      for (int i = 0; i < TAGS; i++) begin
+        if ((live_set && live_set_tag == IDX_W'(i)) || (expire_valid && expire_tag == IDX_W'(i))) begin
+          age[i] <= '0;
+        end else if (tick && (live[i] || quar[i]) && age[i] != '1) begin
+          age[i] <= age[i] + 1'b1;
+        end
+      end
+    end
+  end
+
+  // candidates, one cycle ahead of their use
+  always_comb begin
+    expire_req = live & ~busy & aged_out;
+    unquar_req = quar & aged_out;
+    if (expire_valid) expire_req[expire_tag] = 1'b0;
+    if (unquar_valid) unquar_req[unquar_tag] = 1'b0;
+  end
+
+  nk_prio_enc #(
+      .N(TAGS)
+  ) u_expire_enc (
+      .req  (expire_req),
+      .found(expire_found),
+      .index(expire_next)
+  );
+
+  nk_prio_enc #(
+      .N(TAGS)
+  ) u_unquar_enc (
+      .req  (unquar_req),
+      .found(unquar_found),
+      .index(unquar_next)
+  );
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      expire_cand_valid <= 1'b0;
+      expire_cand <= '0;
+      unquar_cand_valid <= 1'b0;
+      unquar_cand <= '0;
+    end else begin
+      expire_cand_valid <= expire_found;
+      expire_cand <= expire_next;
+      unquar_cand_valid <= unquar_found;
+      unquar_cand <= unquar_next;
+    end
+  end
+
+  // A candidate was picked from last cycle's flags, so it is checked again before it acts.
+  assign expire_valid = expire_cand_valid && live[expire_cand] && !busy[expire_cand] &&
+      aged_out[expire_cand] && expire_room;
+  assign expire_tag = expire_cand;
+  assign unquar_valid = unquar_cand_valid && quar[unquar_cand] && aged_out[unquar_cand] &&
+      unquar_room;
+  assign unquar_tag = unquar_cand;
+
+  // match stage view
+  assign match_live = live[match_tag];
+  assign match_quar = quar[match_tag];
+
+  // flags
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      live <= '0;
+      busy <= '0;
+      quar <= '0;
+    end else begin
+      if (live_set) live[live_set_tag] <= 1'b1;
+      if (busy_set) busy[match_tag] <= 1'b1;
+      if (busy_clear) busy[match_tag] <= 1'b0;
+      if (release_tag) live[match_tag] <= 1'b0;
+      if (expire_valid) begin
+        live[expire_tag] <= 1'b0;
+        quar[expire_tag] <= 1'b1;
+      end
+      if (unquar_valid) quar[unquar_tag] <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      live_count <= '0;
+    end else begin
+      live_count <= live_count + (IDX_W + 1)'(live_set) - (IDX_W + 1)'(release_tag) -
+          (IDX_W + 1)'(expire_valid);
+    end
+  end
+
+endmodule

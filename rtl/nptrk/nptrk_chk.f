@@ -1,0 +1,1 @@
+rtl/nptrk/nk_np_tracker_chk.sv
