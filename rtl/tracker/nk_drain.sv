@@ -1,0 +1,321 @@
+// Drain of the old parity. A priority encoder picks the next non-empty bin every cycle while
+// earlier reads are in flight; returned words are compacted into records, then the bits that
+// were read are cleared with a masked write, and once the clear has landed a bin whose new
+// half is empty too is offered for freeing. A bin stays out of the scan from its pick until
+// its clear is done, so a late bit set brings it back only for the bits the clear left.
+module nk_drain
+  import nk_pkg::*;
+#(
+    parameter int unsigned RESULT_DEPTH = 4,
+    parameter int unsigned CLEAR_DEPTH = 8,
+    parameter int unsigned FREE_DEPTH = 4,
+    localparam int unsigned BIN_W = $clog2(NUM_BINS),
+    localparam int unsigned SLOT_W = 1 + $clog2(NUM_SUBTABLES) + $clog2(SUBTABLE_DEPTH)
+) (
+    input logic clk,
+    input logic rst_n,
+
+    input logic active,
+    input logic old_parity,
+    input logic [7:0] epoch_tag,
+    input logic [1:0][NUM_BINS-1:0] nonempty,
+
+    // bin read
+    output logic rd_valid,
+    output logic [BIN_W-1:0] rd_bin,
+    output logic rd_parity,
+    input logic rd_data_valid,
+    input logic [BITMAP_WORDS-1:0][63:0] rd_words,
+    input logic [KEY_W-1:0] rd_key,
+    input logic [SLOT_W-1:0] rd_slot,
+
+    // masked clear
+    output logic clr_valid,
+    input logic clr_ready,
+    output logic [BIN_W-1:0] clr_bin,
+    output logic clr_parity,
+    output logic [BITMAP_WORDS-1:0][63:0] clr_mask,
+    input logic clr_done,
+
+    // free request
+    output logic free_valid,
+    input logic free_ready,
+    output logic [BIN_W-1:0] free_bin,
+    output logic [KEY_W-1:0] free_key,
+    output logic [SLOT_W-1:0] free_slot,
+    input logic free_done,
+
+    // records to the log writer
+    input logic rec_ready,
+    output logic rec_push,
+    output logic [4:0][127:0] rec_slots,
+    output logic [2:0] rec_count,
+    output logic rec_full,
+
+    output logic idle
+);
+
+  localparam int unsigned RESULT_CNT_W = $clog2(RESULT_DEPTH + 1);
+  localparam int unsigned FREE_CNT_W = $clog2(FREE_DEPTH + CLEAR_DEPTH + 2);
+  localparam int unsigned CLEAR_CNT_W = $clog2(CLEAR_DEPTH + 2);
+
+  typedef struct packed {
+    logic [BIN_W-1:0]  bin;
+    logic [KEY_W-1:0]  key;
+    logic [SLOT_W-1:0] slot;
+  } bin_ref_t;
+
+  typedef struct packed {
+    bin_ref_t ref_;
+    logic [BITMAP_WORDS-1:0][63:0] words;
+  } result_t;
+
+  // scan
+  logic [NUM_BINS-1:0] busy;
+  logic [NUM_BINS-1:0] candidates;
+  logic found;
+  logic [BIN_W-1:0] found_bin;
+  logic pick_valid;
+  logic [BIN_W-1:0] pick_bin;
+  logic pick_load;
+  logic [RESULT_CNT_W-1:0] outstanding;
+  logic result_pop;
+
+  assign candidates = active ? (nonempty[old_parity] & ~busy) : '0;
+
+  nk_prio_enc #(
+      .N(NUM_BINS)
+  ) u_scan (
+      .req  (candidates),
+      .found(found),
+      .index(found_bin)
+  );
+
+  // reads go out only with room for their data, since the core cannot be stalled
+  assign rd_valid = pick_valid && (outstanding != RESULT_CNT_W'(RESULT_DEPTH));
+  assign rd_bin = pick_bin;
+  assign rd_parity = old_parity;
+  assign pick_load = !pick_valid || rd_valid;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      pick_valid <= 1'b0;
+      pick_bin <= '0;
+      outstanding <= '0;
+    end else begin
+      if (pick_load) begin
+        pick_valid <= found;
+        pick_bin   <= found_bin;
+      end
+      outstanding <= outstanding + RESULT_CNT_W'(rd_valid) - RESULT_CNT_W'(result_pop);
+    end
+  end
+
+  // Queue depths are covered by the read credit and the stage stalls, so some status
+  // outputs stay open.
+  /* verilator lint_off PINCONNECTEMPTY */
+
+  // bins in flight, in read order
+  logic inflight_empty;
+  logic [BIN_W-1:0] inflight_bin;
+  logic result_empty;
+  result_t result_in;
+  result_t result_head;
+
+  nk_fifo #(
+      .WIDTH(BIN_W),
+      .DEPTH(RESULT_DEPTH)
+  ) u_inflight (
+      .clk(clk),
+      .rst_n(rst_n),
+      .push(rd_valid),
+      .push_data(pick_bin),
+      .pop(rd_data_valid),
+      .head(inflight_bin),
+      .empty(inflight_empty),
+      .full(),
+      .count()
+  );
+
+  assign result_in = '{
+          ref_: '{bin: inflight_bin, key: rd_key, slot: rd_slot},
+          words: rd_words
+      };
+
+  nk_fifo #(
+      .WIDTH($bits(result_t)),
+      .DEPTH(RESULT_DEPTH)
+  ) u_result (
+      .clk(clk),
+      .rst_n(rst_n),
+      .push(rd_data_valid),
+      .push_data(result_in),
+      .pop(result_pop),
+      .head(result_head),
+      .empty(result_empty),
+      .full(),
+      .count()
+  );
+
+  // compaction
+  logic [4:0][127:0] built_slots;
+  logic [2:0] built_count;
+  logic built_full;
+
+  nk_compact u_compact (
+      .words(result_head.words),
+      .key(result_head.ref_.key),
+      .epoch_tag(epoch_tag),
+      .slots(built_slots),
+      .slot_count(built_count),
+      .full(built_full)
+  );
+
+  // record stage: records first, then the clear of the same bits
+  logic stage_valid;
+  logic stage_sent;
+  bin_ref_t stage_ref;
+  logic [BITMAP_WORDS-1:0][63:0] stage_words;
+  logic [4:0][127:0] stage_slots;
+  logic [2:0] stage_count;
+  logic stage_full;
+  logic stage_load;
+  logic clear_fire;
+  logic clear_room;
+  logic [CLEAR_CNT_W-1:0] clear_count;
+
+  assign rec_push = stage_valid && !stage_sent && rec_ready;
+  assign rec_slots = stage_slots;
+  assign rec_count = stage_count;
+  assign rec_full = stage_full;
+
+  assign clr_valid = stage_valid && (stage_sent || rec_ready) && clear_room;
+  assign clr_bin = stage_ref.bin;
+  assign clr_parity = old_parity;
+  assign clr_mask = stage_words;
+  assign clear_fire = clr_valid && clr_ready;
+
+  assign stage_load = !stage_valid || clear_fire;
+  assign result_pop = !result_empty && stage_load;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      stage_valid <= 1'b0;
+      stage_sent  <= 1'b0;
+    end else begin
+      if (stage_load) begin
+        stage_valid <= !result_empty;
+        stage_sent  <= 1'b0;
+      end else if (rec_push) begin
+        stage_sent <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (result_pop) begin
+      stage_ref   <= result_head.ref_;
+      stage_words <= result_head.words;
+      stage_slots <= built_slots;
+      stage_count <= built_count;
+      stage_full  <= built_full;
+    end
+  end
+
+  // clears waiting for clr_done, in issue order
+  logic clear_empty;
+  bin_ref_t clear_head;
+  logic [CLEAR_CNT_W-1:0] done_count;
+  logic clear_pop;
+  logic head_done;
+  logic head_needs_free;
+  logic free_room;
+
+  assign clear_room = (clear_count < CLEAR_CNT_W'(CLEAR_DEPTH));
+
+  nk_fifo #(
+      .WIDTH($bits(bin_ref_t)),
+      .DEPTH(CLEAR_DEPTH)
+  ) u_clear (
+      .clk(clk),
+      .rst_n(rst_n),
+      .push(clear_fire),
+      .push_data(stage_ref),
+      .pop(clear_pop),
+      .head(clear_head),
+      .empty(clear_empty),
+      .full(),
+      .count(clear_count)
+  );
+
+  assign head_done = !clear_empty && (done_count != '0);
+  assign head_needs_free = !nonempty[!old_parity][clear_head.bin];
+  assign clear_pop = head_done && (!head_needs_free || free_room);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      done_count <= '0;
+    end else begin
+      done_count <= done_count + CLEAR_CNT_W'(clr_done) - CLEAR_CNT_W'(clear_pop);
+    end
+  end
+
+  // scan exclusion
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      busy <= '0;
+    end else begin
+      for (int b = 0; b < NUM_BINS; b++) begin
+        if (pick_load && found && found_bin == BIN_W'(b)) begin
+          busy[b] <= 1'b1;
+        end else if (clear_pop && clear_head.bin == BIN_W'(b)) begin
+          busy[b] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // free requests
+  logic free_empty;
+  logic free_full;
+  logic free_fire;
+  bin_ref_t free_head;
+  logic [FREE_CNT_W-1:0] frees_open;
+
+  assign free_room = !free_full;
+  assign free_fire = free_valid && free_ready;
+
+  nk_fifo #(
+      .WIDTH($bits(bin_ref_t)),
+      .DEPTH(FREE_DEPTH)
+  ) u_free (
+      .clk(clk),
+      .rst_n(rst_n),
+      .push(clear_pop && head_needs_free),
+      .push_data(clear_head),
+      .pop(free_fire),
+      .head(free_head),
+      .empty(free_empty),
+      .full(free_full),
+      .count()
+  );
+
+  assign free_valid = !free_empty;
+  assign free_bin   = free_head.bin;
+  assign free_key   = free_head.key;
+  assign free_slot  = free_head.slot;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      frees_open <= '0;
+    end else begin
+      frees_open <= frees_open + FREE_CNT_W'(free_fire) - FREE_CNT_W'(free_done);
+    end
+  end
+
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  assign idle = !pick_valid && (outstanding == '0) && !stage_valid && clear_empty && free_empty
+      && (frees_open == '0) && inflight_empty;
+
+endmodule

@@ -1,0 +1,239 @@
+// Dirty-page tracker: the core (descriptor queue, bin map, bitmap store) and its control
+// (registers, cut timer, epochs, drain and log writer).
+module nk_tracker
+  import nk_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    nk_desc_if.dst desc,
+    output logic epoch_parity,
+    output logic desc_left,
+
+    nk_csr_if.slave csr,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // the log writer needs only the host's ID and max payload size
+    input cfg_side_t cfg_h,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic host_contained,
+
+    nk_qwr_if.src lp,
+    output logic [NUM_IRQ_SRC-1:0] irq
+);
+
+  localparam int unsigned RING_IDX_W = 20;
+
+  nk_trk_if trk ();
+
+  nk_trk_core u_core (
+      .clk(clk),
+      .rst_n(rst_n),
+      .desc(desc),
+      .desc_left(desc_left),
+      .trk(trk)
+  );
+
+  // registers
+  logic [ADDR_W-1:4] ring_base;
+  logic [RING_IDX_W-1:0] ring_mask;
+  logic [RING_IDX_W-1:0] ring_cons;
+  logic [RING_IDX_W-1:0] ring_prod;
+  logic [ADDR_W-1:2] crec_addr;
+  logic [ADDR_W-1:2] pidx_addr;
+  logic cut_write;
+  logic timer_load;
+  logic [TIME_W-1:0] timer_load_value;
+  logic cmp_write;
+  logic [TIME_W-1:0] cmp_value;
+  logic cmp_enable_next;
+  logic [31:0] period_next;
+  logic [TIME_W-1:0] timer;
+  logic [TIME_W-1:0] cmp;
+  logic timer_fire;
+  logic [EPOCH_W-1:0] epoch;
+  logic draining;
+  logic old_parity;
+  logic [EPOCH_W-1:0] closing_epoch;
+  logic [TIME_W-1:0] cut_time;
+  logic pipe_clear;
+  logic drain_done;
+  logic overrun;
+  logic drain_idle;
+  logic [1:0] ovf_parity;
+  logic ovf_set;
+  logic [2:0] records_written;
+  logic epoch_done;
+  logic ovf_irq;
+
+  nk_trk_regs #(
+      .RING_IDX_W(RING_IDX_W)
+  ) u_regs (
+      .clk(clk),
+      .rst_n(rst_n),
+      .csr(csr),
+      .enable(trk.enable),
+      .stall_limit(trk.stall_limit),
+      .ring_base(ring_base),
+      .ring_mask(ring_mask),
+      .ring_cons(ring_cons),
+      .crec_addr(crec_addr),
+      .pidx_addr(pidx_addr),
+      .cut_write(cut_write),
+      .timer_load(timer_load),
+      .timer_load_value(timer_load_value),
+      .cmp_write(cmp_write),
+      .cmp_value(cmp_value),
+      .cmp_enable_next(cmp_enable_next),
+      .period_next(period_next),
+      .init_done(trk.init_done),
+      .draining(draining),
+      .parity(epoch_parity),
+      .pool_full(trk.parked),
+      .ring_prod(ring_prod),
+      .epoch(epoch),
+      .timer(timer),
+      .cmp(cmp),
+      .ovf_parity(ovf_parity),
+      .ovf_set(ovf_set),
+      .overrun_set(overrun),
+      .records_written(records_written),
+      .epoch_done(epoch_done),
+      .park_start(trk.park_start),
+      .discard(trk.discard),
+      .ovf_sticky(trk.ovf_sticky),
+      .ovf_irq(ovf_irq)
+  );
+
+  nk_cut_timer u_timer (
+      .clk(clk),
+      .rst_n(rst_n),
+      .load(timer_load),
+      .load_value(timer_load_value),
+      .cmp_write(cmp_write),
+      .cmp_value(cmp_value),
+      .cmp_enable_next(cmp_enable_next),
+      .period_next(period_next),
+      .timer(timer),
+      .cmp(cmp),
+      .fire(timer_fire)
+  );
+
+  nk_epoch u_epoch (
+      .clk(clk),
+      .rst_n(rst_n),
+      .cut_write(cut_write),
+      .timer_fire(timer_fire),
+      .timer(timer),
+      .pend_inc(desc.pend_inc),
+      .pend_inc_parity(desc.pend_inc_parity),
+      .pend_drop(desc.pend_drop),
+      .pend_drop_parity(desc.pend_drop_parity),
+      .bit_set(trk.bit_set),
+      .bit_set_parity(trk.bit_set_parity),
+      .discard(trk.discard),
+      .discard_parity(trk.discard_parity),
+      .pipe_busy(desc.pipe_busy),
+      .nonempty(trk.nonempty),
+      .drain_idle(drain_idle),
+      .epoch_done(epoch_done),
+      .parity(epoch_parity),
+      .epoch(epoch),
+      .draining(draining),
+      .old_parity(old_parity),
+      .closing_epoch(closing_epoch),
+      .cut_time(cut_time),
+      .pipe_clear(pipe_clear),
+      .drain_done(drain_done),
+      .overrun(overrun)
+  );
+
+  // drain to log writer
+  logic rec_ready;
+  logic rec_push;
+  logic [4:0][127:0] rec_slots;
+  logic [2:0] rec_count;
+  logic rec_full;
+
+  nk_drain u_drain (
+      .clk(clk),
+      .rst_n(rst_n),
+      .active(draining),
+      .old_parity(old_parity),
+      .epoch_tag(closing_epoch[7:0]),
+      .nonempty(trk.nonempty),
+      .rd_valid(trk.rd_valid),
+      .rd_bin(trk.rd_bin),
+      .rd_parity(trk.rd_parity),
+      .rd_data_valid(trk.rd_data_valid),
+      .rd_words(trk.rd_words),
+      .rd_key(trk.rd_key),
+      .rd_slot(trk.rd_slot),
+      .clr_valid(trk.clr_valid),
+      .clr_ready(trk.clr_ready),
+      .clr_bin(trk.clr_bin),
+      .clr_parity(trk.clr_parity),
+      .clr_mask(trk.clr_mask),
+      .clr_done(trk.clr_done),
+      .free_valid(trk.free_valid),
+      .free_ready(trk.free_ready),
+      .free_bin(trk.free_bin),
+      .free_key(trk.free_key),
+      .free_slot(trk.free_slot),
+      .free_done(trk.free_done),
+      .rec_ready(rec_ready),
+      .rec_push(rec_push),
+      .rec_slots(rec_slots),
+      .rec_count(rec_count),
+      .rec_full(rec_full),
+      .idle(drain_idle)
+  );
+
+  nk_logwr #(
+      .RING_IDX_W(RING_IDX_W)
+  ) u_logwr (
+      .clk(clk),
+      .rst_n(rst_n),
+      .rec_ready(rec_ready),
+      .rec_push(rec_push),
+      .rec_slots(rec_slots),
+      .rec_count(rec_count),
+      .rec_full(rec_full),
+      .drain_idle(drain_idle),
+      .pipe_clear(pipe_clear),
+      .drain_done(drain_done),
+      .old_parity(old_parity),
+      .parity(epoch_parity),
+      .closing_epoch(closing_epoch),
+      .cut_time(cut_time),
+      .ring_base(ring_base),
+      .ring_mask(ring_mask),
+      .ring_cons(ring_cons),
+      .crec_addr(crec_addr),
+      .pidx_addr(pidx_addr),
+      .requester_id(cfg_h.bdf),
+      .max_payload(cfg_h.max_payload),
+      .discard(trk.discard),
+      .discard_parity(trk.discard_parity),
+      .host_contained(host_contained),
+      .lp(lp),
+      .ring_prod(ring_prod),
+      .ovf_parity(ovf_parity),
+      .ovf_set(ovf_set),
+      .records_written(records_written),
+      .epoch_done(epoch_done)
+  );
+
+  // interrupts
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      irq <= '0;
+    end else begin
+      irq <= '0;
+      irq[int'(IRQ_EPOCH)] <= epoch_done;
+      irq[int'(IRQ_OVERFLOW)] <= ovf_irq;
+      irq[int'(IRQ_POOL_FULL)] <= trk.park_start;
+      irq[int'(IRQ_CUT_OVERRUN)] <= overrun;
+    end
+  end
+
+endmodule

@@ -1,0 +1,307 @@
+// Tracker registers at RB_TRACKER. Both register channels can write in one cycle; we apply
+// the host channel and then the chassis channel to the same next-state values, so the
+// chassis write wins on a plain register. Reads return the state before the cycle's writes.
+module nk_trk_regs
+  import nk_pkg::*;
+#(
+    parameter int unsigned RING_IDX_W = 20
+) (
+    input logic clk,
+    input logic rst_n,
+
+    nk_csr_if.slave csr,
+
+    // settings
+    output logic enable,
+    output logic [31:0] stall_limit,
+    output logic [ADDR_W-1:4] ring_base,
+    output logic [RING_IDX_W-1:0] ring_mask,
+    output logic [RING_IDX_W-1:0] ring_cons,
+    output logic [ADDR_W-1:2] crec_addr,
+    output logic [ADDR_W-1:2] pidx_addr,
+
+    // cut and timer controls
+    output logic cut_write,
+    output logic timer_load,
+    output logic [TIME_W-1:0] timer_load_value,
+    output logic cmp_write,
+    output logic [TIME_W-1:0] cmp_value,
+    output logic cmp_enable_next,
+    output logic [31:0] period_next,
+
+    // state shown in the registers
+    input logic init_done,
+    input logic draining,
+    input logic parity,
+    input logic pool_full,
+    input logic [RING_IDX_W-1:0] ring_prod,
+    input logic [EPOCH_W-1:0] epoch,
+    input logic [TIME_W-1:0] timer,
+    input logic [TIME_W-1:0] cmp,
+    input logic [1:0] ovf_parity,
+
+    // status and counter events
+    input logic ovf_set,
+    input logic overrun_set,
+    input logic [2:0] records_written,
+    input logic epoch_done,
+    input logic park_start,
+    input logic discard,
+
+    output logic ovf_sticky,
+    output logic ovf_irq
+);
+
+  localparam int unsigned QW_W = 4;
+  localparam logic [CSR_QW_ADDR_W-1:0] BLOCK_QW = CSR_QW_ADDR_W'(RB_TRACKER >> 3);
+  localparam int unsigned RING_SIZE_W = RING_IDX_W + 1;
+
+  // quadword offsets in the block; the low dword is the first name
+  localparam logic [QW_W-1:0] Q_CTRL_STATUS = 4'd0;
+  localparam logic [QW_W-1:0] Q_RING_BASE = 4'd1;
+  localparam logic [QW_W-1:0] Q_SIZE_CONS = 4'd2;
+  localparam logic [QW_W-1:0] Q_PROD = 4'd3;
+  localparam logic [QW_W-1:0] Q_CREC = 4'd4;
+  localparam logic [QW_W-1:0] Q_PIDX = 4'd5;
+  localparam logic [QW_W-1:0] Q_CUT_EPOCH = 4'd6;
+  localparam logic [QW_W-1:0] Q_TIMER = 4'd7;
+  localparam logic [QW_W-1:0] Q_TIMER_LOAD = 4'd8;
+  localparam logic [QW_W-1:0] Q_CMP = 4'd9;
+  localparam logic [QW_W-1:0] Q_TCTRL_PERIOD = 4'd10;
+  localparam logic [QW_W-1:0] Q_STALL_OVF = 4'd11;
+  localparam logic [QW_W-1:0] Q_CNT_RECORDS_EPOCHS = 4'd12;
+  localparam logic [QW_W-1:0] Q_CNT_POOL_DISCARD = 4'd13;
+
+  localparam logic [RING_SIZE_W-1:0] RING_SIZE_RESET = RING_SIZE_W'(16);
+
+  // byte-strobed merge of one dword
+  function automatic logic [31:0] merge(input logic [31:0] old, input logic [31:0] data,
+                                        input logic [3:0] strb);
+    logic [31:0] result;
+    for (int b = 0; b < 4; b++) begin
+      result[8*b+:8] = strb[b] ? data[8*b+:8] : old[8*b+:8];
+    end
+    return result;
+  endfunction
+
+  // register state
+  logic [ADDR_W-1:0] crec_q;
+  logic [ADDR_W-1:0] pidx_q;
+  logic [RING_SIZE_W-1:0] ring_size;
+  logic [TIME_W-1:0] load_q;
+  logic cmp_enable;
+  logic overrun_sticky;
+  logic [31:0] period;
+  logic [31:0] records_cnt;
+  logic [31:0] epochs_cnt;
+  logic [31:0] poolfull_cnt;
+  logic [31:0] discard_cnt;
+
+  // next state
+  logic enable_n;
+  logic [31:0] stall_limit_n;
+  logic [ADDR_W-1:4] ring_base_n;
+  logic [RING_SIZE_W-1:0] ring_size_n;
+  logic [RING_IDX_W-1:0] ring_cons_n;
+  logic [ADDR_W-1:0] crec_n;
+  logic [ADDR_W-1:0] pidx_n;
+  logic [TIME_W-1:0] load_n;
+  logic [TIME_W-1:0] cmp_n;
+  logic [31:0] period_n;
+  logic cmp_enable_n;
+  logic ovf_clear;
+  logic overrun_clear;
+  logic [3:0] cnt_clear;
+
+  assign crec_addr = {crec_q[ADDR_W-1:5], 3'd0};
+  assign pidx_addr = pidx_q[ADDR_W-1:2];
+  assign cmp_enable_next = cmp_enable_n;
+  assign period_next = period_n;
+  assign cmp_value = cmp_n;
+  assign timer_load_value = load_n;
+
+  // writes, host channel first
+  always_comb begin
+    logic [QW_W-1:0] qw;
+    logic [3:0] strb_lo;
+    logic [3:0] strb_hi;
+    logic [31:0] data_lo;
+    logic [31:0] data_hi;
+    logic hit;
+
+    enable_n = enable;
+    stall_limit_n = stall_limit;
+    ring_base_n = ring_base;
+    ring_size_n = ring_size;
+    ring_cons_n = ring_cons;
+    crec_n = crec_q;
+    pidx_n = pidx_q;
+    load_n = load_q;
+    cmp_n = cmp;
+    period_n = period;
+    cmp_enable_n = cmp_enable;
+    cut_write = 1'b0;
+    timer_load = 1'b0;
+    cmp_write = 1'b0;
+    ovf_clear = 1'b0;
+    overrun_clear = 1'b0;
+    cnt_clear = '0;
+
+    for (int side = 0; side < NUM_SIDES; side++) begin
+      qw = csr.addr[side][QW_W-1:0];
+      hit = csr.req[side] && csr.write[side]
+          && (csr.addr[side][CSR_QW_ADDR_W-1:QW_W] == BLOCK_QW[CSR_QW_ADDR_W-1:QW_W]);
+      strb_lo = hit ? csr.strb[side][3:0] : 4'd0;
+      strb_hi = hit ? csr.strb[side][7:4] : 4'd0;
+      data_lo = csr.wdata[side][31:0];
+      data_hi = csr.wdata[side][63:32];
+
+      case (qw)
+        Q_CTRL_STATUS: begin
+          if (strb_lo[0]) enable_n = data_lo[0];
+        end
+        Q_RING_BASE: begin
+          ring_base_n[31:4]  = 28'(merge({ring_base_n[31:4], 4'd0}, data_lo, strb_lo) >> 4);
+          ring_base_n[63:32] = merge(ring_base_n[63:32], data_hi, strb_hi);
+        end
+        Q_SIZE_CONS: begin
+          ring_size_n = RING_SIZE_W'(merge(32'(ring_size_n), data_lo, strb_lo));
+          ring_cons_n = RING_IDX_W'(merge(32'(ring_cons_n), data_hi, strb_hi));
+        end
+        Q_CREC: begin
+          crec_n[31:0]  = merge(crec_n[31:0], data_lo, strb_lo) & 32'hFFFF_FFE0;
+          crec_n[63:32] = merge(crec_n[63:32], data_hi, strb_hi);
+        end
+        Q_PIDX: begin
+          pidx_n[31:0]  = merge(pidx_n[31:0], data_lo, strb_lo) & 32'hFFFF_FFFC;
+          pidx_n[63:32] = merge(pidx_n[63:32], data_hi, strb_hi);
+        end
+        Q_CUT_EPOCH: begin
+          if (strb_lo[0] && data_lo[0]) cut_write = 1'b1;
+        end
+        Q_TIMER_LOAD: begin
+          load_n[31:0]  = merge(load_n[31:0], data_lo, strb_lo);
+          load_n[63:32] = merge(load_n[63:32], data_hi, strb_hi);
+          if (strb_hi != '0) timer_load = 1'b1;
+        end
+        Q_CMP: begin
+          cmp_n[31:0]  = merge(cmp_n[31:0], data_lo, strb_lo);
+          cmp_n[63:32] = merge(cmp_n[63:32], data_hi, strb_hi);
+          if ((strb_lo | strb_hi) != '0) cmp_write = 1'b1;
+        end
+        Q_TCTRL_PERIOD: begin
+          if (strb_lo[0]) cmp_enable_n = data_lo[0];
+          period_n = merge(period_n, data_hi, strb_hi);
+        end
+        Q_STALL_OVF: begin
+          stall_limit_n = merge(stall_limit_n, data_lo, strb_lo);
+          if (strb_hi[0] && data_hi[0]) ovf_clear = 1'b1;
+          if (strb_hi[0] && data_hi[1]) overrun_clear = 1'b1;
+        end
+        Q_CNT_RECORDS_EPOCHS: begin
+          if (strb_lo != '0) cnt_clear[0] = 1'b1;
+          if (strb_hi != '0) cnt_clear[1] = 1'b1;
+        end
+        Q_CNT_POOL_DISCARD: begin
+          if (strb_lo != '0) cnt_clear[2] = 1'b1;
+          if (strb_hi != '0) cnt_clear[3] = 1'b1;
+        end
+        default: ;
+      endcase
+    end
+  end
+
+  // settings
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      enable <= 1'b0;
+      stall_limit <= '0;
+      ring_base <= '0;
+      ring_size <= RING_SIZE_RESET;
+      ring_mask <= RING_IDX_W'(RING_SIZE_RESET - 1'b1);
+      ring_cons <= '0;
+      crec_q <= '0;
+      pidx_q <= '0;
+      load_q <= '0;
+      period <= '0;
+      cmp_enable <= 1'b0;
+    end else begin
+      enable <= enable_n;
+      stall_limit <= stall_limit_n;
+      ring_base <= ring_base_n;
+      ring_size <= ring_size_n;
+      ring_mask <= RING_IDX_W'(ring_size_n - 1'b1);
+      ring_cons <= ring_cons_n;
+      crec_q <= crec_n;
+      pidx_q <= pidx_n;
+      load_q <= load_n;
+      period <= period_n;
+      cmp_enable <= cmp_enable_n;
+    end
+  end
+
+  // sticky status; a hardware set wins over a clear in the same cycle
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      ovf_sticky <= 1'b0;
+      overrun_sticky <= 1'b0;
+      ovf_irq <= 1'b0;
+    end else begin
+      ovf_sticky <= ovf_set || (ovf_sticky && !ovf_clear);
+      overrun_sticky <= overrun_set || (overrun_sticky && !overrun_clear);
+      ovf_irq <= ovf_set && !ovf_sticky;
+    end
+  end
+
+  // counters; a write clears, and an event of the same cycle counts after the clear
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      records_cnt  <= '0;
+      epochs_cnt   <= '0;
+      poolfull_cnt <= '0;
+      discard_cnt  <= '0;
+    end else begin
+      records_cnt  <= (cnt_clear[0] ? 32'd0 : records_cnt) + 32'(records_written);
+      epochs_cnt   <= (cnt_clear[1] ? 32'd0 : epochs_cnt) + 32'(epoch_done);
+      poolfull_cnt <= (cnt_clear[2] ? 32'd0 : poolfull_cnt) + 32'(park_start);
+      discard_cnt  <= (cnt_clear[3] ? 32'd0 : discard_cnt) + 32'(discard);
+    end
+  end
+
+  // reads
+  function automatic logic [63:0] read_qword(input logic [QW_W-1:0] qw);
+    case (qw)
+      Q_CTRL_STATUS: return {28'd0, pool_full, parity, draining, init_done, 31'd0, enable};
+      Q_RING_BASE: return {ring_base, 4'd0};
+      Q_SIZE_CONS: return {32'(ring_cons), 32'(ring_size)};
+      Q_PROD: return {32'd0, 32'(ring_prod)};
+      Q_CREC: return crec_q;
+      Q_PIDX: return pidx_q;
+      Q_CUT_EPOCH: return {epoch, 32'd0};
+      Q_TIMER: return timer;
+      Q_TIMER_LOAD: return load_q;
+      Q_CMP: return cmp;
+      Q_TCTRL_PERIOD: return {period, 31'd0, cmp_enable};
+      Q_STALL_OVF: return {28'd0, ovf_parity, overrun_sticky, ovf_sticky, stall_limit};
+      Q_CNT_RECORDS_EPOCHS: return {epochs_cnt, records_cnt};
+      Q_CNT_POOL_DISCARD: return {discard_cnt, poolfull_cnt};
+      default: return '0;
+    endcase
+  endfunction
+
+  for (genvar side = 0; side < NUM_SIDES; side++) begin : g_read
+    logic read_hit;
+
+    assign read_hit = csr.req[side] && !csr.write[side]
+        && (csr.addr[side][CSR_QW_ADDR_W-1:QW_W] == BLOCK_QW[CSR_QW_ADDR_W-1:QW_W]);
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        csr.rdata[side] <= '0;
+      end else begin
+        csr.rdata[side] <= read_hit ? read_qword(csr.addr[side][QW_W-1:0]) : '0;
+      end
+    end
+  end
+
+endmodule
