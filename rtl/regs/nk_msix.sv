@@ -1,0 +1,240 @@
+// MSI-X table, pending bits and vector map of one side. A trigger marks its vector as owed;
+// an owed vector that is unmasked while MSI-X is enabled and the function unmasked is picked
+// round robin, one per cycle, and its message is built from the table into the LP stream.
+// An owed vector that cannot send shows as pending, and several triggers coalesce into one.
+module nk_msix
+  import nk_pkg::*;
+#(
+    parameter side_e SIDE = SIDE_H
+) (
+    input logic clk,
+    input logic rst_n,
+    nk_csr_if.slave csr,
+    // only the MSI-X and bdf fields are used here
+    /* verilator lint_off UNUSEDSIGNAL */
+    input cfg_side_t cfg_own,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic [NUM_IRQ_SRC-1:0] irq,
+    input logic [NUM_DOORBELL-1:0] db_irq,
+    nk_qwr_if.src lp
+);
+
+  localparam int unsigned OWN = int'(SIDE);
+  localparam int unsigned SRC_MAP_QWORDS = (NUM_IRQ_SRC + 1) / 2;
+  localparam int unsigned DB_MAP_QWORDS = NUM_DOORBELL / 2;
+  localparam int unsigned MSG_HDR_DW = 4;
+
+  localparam logic [CSR_QW_ADDR_W-1:0] QW_TABLE = CSR_QW_ADDR_W'(RB_MSIX_TABLE >> 3);
+  localparam logic [CSR_QW_ADDR_W-1:0] QW_PBA = CSR_QW_ADDR_W'(RB_MSIX_PBA >> 3);
+  localparam logic [CSR_QW_ADDR_W-1:0] QW_SRC_MAP = CSR_QW_ADDR_W'(RB_MSIX_VECMAP >> 3);
+  localparam logic [CSR_QW_ADDR_W-1:0] QW_DB_MAP = CSR_QW_ADDR_W'((RB_MSIX_VECMAP + 16'h0080) >> 3);
+
+  // table and map
+  logic [NUM_VEC-1:0][31:2] addr_lo;
+  logic [NUM_VEC-1:0][31:0] addr_hi;
+  logic [NUM_VEC-1:0][31:0] msg_data;
+  logic [NUM_VEC-1:0] vec_mask;
+  logic [2*SRC_MAP_QWORDS-1:0][VEC_W-1:0] src_map;
+  logic [NUM_DOORBELL-1:0][VEC_W-1:0] db_map;
+
+  function automatic logic [31:0] byte_mask(input logic [3:0] strb);
+    logic [31:0] result;
+    for (int b = 0; b < 4; b++) result[8*b+:8] = {8{strb[b]}};
+    return result;
+  endfunction
+
+  function automatic logic [31:0] merge(input logic [31:0] old, input logic [31:0] data,
+                                        input logic [3:0] strb);
+    return (old & ~byte_mask(strb)) | (data & byte_mask(strb));
+  endfunction
+
+  // register writes
+  logic write_en;
+  logic [CSR_QW_ADDR_W-1:0] write_qword;
+  logic [31:0] write_low;
+  logic [31:0] write_high;
+  logic [3:0] low_strb;
+  logic [3:0] high_strb;
+
+  assign write_en = csr.req[OWN] && csr.write[OWN];
+  assign write_qword = csr.addr[OWN];
+  assign write_low = csr.wdata[OWN][31:0];
+  assign write_high = csr.wdata[OWN][63:32];
+  assign low_strb = csr.strb[OWN][3:0];
+  assign high_strb = csr.strb[OWN][7:4];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      addr_lo  <= '0;
+      addr_hi  <= '0;
+      msg_data <= '0;
+      vec_mask <= '1;
+      for (int s = 0; s < 2 * SRC_MAP_QWORDS; s++) src_map[s] <= VEC_W'(s);
+      for (int i = 0; i < NUM_DOORBELL; i++) db_map[i] <= VEC_W'(i);
+    end else if (write_en) begin
+      for (int v = 0; v < NUM_VEC; v++) begin
+        if (write_qword == QW_TABLE + CSR_QW_ADDR_W'(2 * v)) begin
+          addr_lo[v] <= 30'(merge({addr_lo[v], 2'b00}, write_low, low_strb) >> 2);
+          addr_hi[v] <= merge(addr_hi[v], write_high, high_strb);
+        end
+        if (write_qword == QW_TABLE + CSR_QW_ADDR_W'(2 * v + 1)) begin
+          msg_data[v] <= merge(msg_data[v], write_low, low_strb);
+          if (high_strb[0]) vec_mask[v] <= write_high[0];
+        end
+      end
+      for (int q = 0; q < SRC_MAP_QWORDS; q++) begin
+        if (write_qword == QW_SRC_MAP + CSR_QW_ADDR_W'(q)) begin
+          if (low_strb[0]) src_map[2*q] <= write_low[VEC_W-1:0];
+          if (high_strb[0]) src_map[2*q+1] <= write_high[VEC_W-1:0];
+        end
+      end
+      for (int q = 0; q < DB_MAP_QWORDS; q++) begin
+        if (write_qword == QW_DB_MAP + CSR_QW_ADDR_W'(q)) begin
+          if (low_strb[0]) db_map[2*q] <= write_low[VEC_W-1:0];
+          if (high_strb[0]) db_map[2*q+1] <= write_high[VEC_W-1:0];
+        end
+      end
+    end
+  end
+
+  // triggers by vector
+  logic [NUM_VEC-1:0] trigger;
+  logic [NUM_VEC-1:0] trigger_q;
+
+  always_comb begin
+    trigger = '0;
+    for (int s = 0; s < NUM_IRQ_SRC; s++) begin
+      if (irq[s]) trigger[src_map[s]] = 1'b1;
+    end
+    for (int i = 0; i < NUM_DOORBELL; i++) begin
+      if (db_irq[i]) trigger[db_map[i]] = 1'b1;
+    end
+  end
+
+  // owed vectors and the pick
+  logic [NUM_VEC-1:0] owed;
+  logic [NUM_VEC-1:0] eligible;
+  logic [NUM_VEC-1:0] grant;
+  logic [NUM_VEC-1:0] taken;
+  logic [VEC_W-1:0] grant_index;
+  logic function_open;
+  logic out_free;
+  logic pick_free;
+  logic pick_valid_q;
+  logic [VEC_W-1:0] pick_vec_q;
+
+  assign function_open = cfg_own.msix_en && !cfg_own.msix_fn_mask;
+  assign eligible = function_open ? (owed & ~vec_mask) : '0;
+  assign out_free = !lp.valid || lp.ready;
+  assign pick_free = !pick_valid_q || out_free;
+  assign taken = pick_free ? grant : '0;
+
+  nk_rr_arb #(
+      .N(NUM_VEC)
+  ) u_arb (
+      .clk(clk),
+      .rst_n(rst_n),
+      .req(eligible),
+      .advance(pick_free),
+      .grant(grant)
+  );
+
+  always_comb begin
+    grant_index = '0;
+    for (int v = 0; v < NUM_VEC; v++) begin
+      if (grant[v]) grant_index |= VEC_W'(v);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      trigger_q <= '0;
+      owed <= '0;
+      pick_valid_q <= 1'b0;
+      pick_vec_q <= '0;
+    end else begin
+      trigger_q <= trigger;
+      owed <= (owed & ~taken) | trigger_q;
+      if (pick_free) begin
+        pick_valid_q <= eligible != '0;
+        pick_vec_q   <= grant_index;
+      end
+    end
+  end
+
+  // message beat
+  logic [31:0] sel_addr_lo;
+  logic [31:0] sel_addr_hi;
+  logic [MSG_HDR_DW-1:0][31:0] msg_hdr;
+
+  assign sel_addr_lo = {addr_lo[pick_vec_q], 2'b00};
+  assign sel_addr_hi = addr_hi[pick_vec_q];
+
+  always_comb begin
+    logic wide;
+    wide = sel_addr_hi != '0;
+    msg_hdr[0] = {wide ? FT_MWR64 : FT_MWR32, 14'd0, 10'd1};
+    msg_hdr[1] = {cfg_own.bdf, 8'd0, 4'h0, 4'hF};
+    msg_hdr[2] = wide ? sel_addr_hi : sel_addr_lo;
+    msg_hdr[3] = wide ? sel_addr_lo : 32'd0;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      lp.valid <= 1'b0;
+      lp.data  <= '0;
+    end else if (out_free) begin
+      lp.valid <= pick_valid_q;
+      if (pick_valid_q) begin
+        lp.data <= '0;
+        lp.data[HDR_W-1:0] <= msg_hdr;
+        lp.data[HDR_W+:32] <= msg_data[pick_vec_q];
+      end
+    end
+  end
+
+  assign lp.sop = 1'b1;
+  assign lp.eop = 1'b1;
+  assign lp.dw_count = DW_CNT_W'(HDR_SLOT_DW + 1);
+  assign lp.payload_dw = 11'd1;
+  assign lp.bad = 1'b0;
+  assign lp.tracked = 1'b0;
+
+  // read data, taken before this cycle's writes
+  logic [NUM_VEC-1:0] pending;
+
+  assign pending = owed & (vec_mask | {NUM_VEC{!function_open}});
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      csr.rdata <= '0;
+    end else begin
+      csr.rdata <= '0;
+      if (csr.req[OWN] && !csr.write[OWN]) begin
+        logic [63:0] word;
+        word = '0;
+        for (int v = 0; v < NUM_VEC; v++) begin
+          if (csr.addr[OWN] == QW_TABLE + CSR_QW_ADDR_W'(2 * v)) begin
+            word = {addr_hi[v], addr_lo[v], 2'b00};
+          end
+          if (csr.addr[OWN] == QW_TABLE + CSR_QW_ADDR_W'(2 * v + 1)) begin
+            word = {31'd0, vec_mask[v], msg_data[v]};
+          end
+        end
+        if (csr.addr[OWN] == QW_PBA) word = {32'd0, pending};
+        for (int q = 0; q < SRC_MAP_QWORDS; q++) begin
+          if (csr.addr[OWN] == QW_SRC_MAP + CSR_QW_ADDR_W'(q)) begin
+            word = {27'd0, src_map[2*q+1], 27'd0, src_map[2*q]};
+          end
+        end
+        for (int q = 0; q < DB_MAP_QWORDS; q++) begin
+          if (csr.addr[OWN] == QW_DB_MAP + CSR_QW_ADDR_W'(q)) begin
+            word = {27'd0, db_map[2*q+1], 27'd0, db_map[2*q]};
+          end
+        end
+        csr.rdata[OWN] <= word;
+      end
+    end
+  end
+
+endmodule
