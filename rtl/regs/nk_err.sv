@@ -1,0 +1,348 @@
+// Error status, masks, counters and first-error log, error pulses toward each controller,
+// and the containment state of both sides. Events are sorted by type and side in a first
+// stage and applied to the registers in the second, so a report shows up in the registers
+// and on the pulse outputs two cycles after it arrives. Link down is detected here from the
+// configuration sideband and treated as one more source behind the external ones.
+module nk_err
+  import nk_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+    input err_event_t [NUM_ERR_SRC-1:0] events,
+    nk_csr_if.slave csr,
+    // only link_up is used here
+    /* verilator lint_off UNUSEDSIGNAL */
+    input cfg_side_t cfg_h,
+    input cfg_side_t cfg_c,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output logic [NUM_SIDES-1:0] contained,
+    output logic [NUM_IRQ_SRC-1:0] irq_h,
+    output logic [NUM_IRQ_SRC-1:0] irq_c,
+    output logic h_err_cor,
+    output logic h_err_nonfatal,
+    output logic h_err_fatal,
+    output logic c_err_cor,
+    output logic c_err_nonfatal,
+    output logic c_err_fatal
+);
+
+  localparam int unsigned NUM_IN = NUM_ERR_SRC + NUM_SIDES;
+  localparam int unsigned EVENT_CNT_W = $clog2(NUM_IN + 1);
+  localparam int unsigned TYPE_W = $bits(err_type_e);
+  localparam int unsigned ERR_CNT_QWORDS = (NUM_ERR_TYPES + 1) / 2;
+
+  // quadword addresses
+  localparam logic [CSR_QW_ADDR_W-1:0] QW_STATUS_MASK = CSR_QW_ADDR_W'(RB_ERR >> 3);
+  localparam logic [CSR_QW_ADDR_W-1:0] QW_FIRST_INFO = CSR_QW_ADDR_W'((RB_ERR + 16'h0010) >> 3);
+  localparam logic [CSR_QW_ADDR_W-1:0] QW_FIRST_HDR = CSR_QW_ADDR_W'((RB_ERR + 16'h0020) >> 3);
+  localparam logic [CSR_QW_ADDR_W-1:0] QW_ERR_CNT = CSR_QW_ADDR_W'((RB_ERR + 16'h0040) >> 3);
+  localparam logic [CSR_QW_ADDR_W-1:0] QW_CONTAIN = CSR_QW_ADDR_W'((RB_ERR + 16'h00C0) >> 3);
+
+  // FIRST_INFO and CONTAIN fields
+  localparam int unsigned INFO_VALID_BIT = 31;
+  localparam int unsigned INFO_SIDE_BIT = 8;
+  localparam int unsigned CONTAIN_FATAL_LSB = 4;
+
+  function automatic err_sev_e severity(input err_type_e etype);
+    case (etype)
+      ERR_MALFORMED, ERR_OVERSIZE: return SEV_FATAL;
+      ERR_UR_WIN_MISS, ERR_UR_RID, ERR_UNSUP_TYPE, ERR_POISONED_P, ERR_POISONED_CPL,
+      ERR_REG_ACCESS, ERR_CPL_TIMEOUT:
+      return SEV_NONFATAL;
+      ERR_CPL_STATUS, ERR_CPL_UNEXPECTED, ERR_CPL_LATE, ERR_CPL_MISMATCH, ERR_CONTAINED_DROP,
+      ERR_BME_DROP, ERR_CFG_MISMATCH:
+      return SEV_COR;
+      default: return SEV_NONE;
+    endcase
+  endfunction
+
+  // link down as extra sources
+  logic [NUM_SIDES-1:0] link_up;
+  logic [NUM_SIDES-1:0] link_up_q;
+  logic [NUM_SIDES-1:0] link_down;
+  err_event_t [NUM_IN-1:0] inputs;
+
+  assign link_up[SIDE_H] = cfg_h.link_up;
+  assign link_up[SIDE_C] = cfg_c.link_up;
+  assign link_down = link_up_q & ~link_up;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      link_up_q <= '0;
+    end else begin
+      link_up_q <= link_up;
+    end
+  end
+
+  always_comb begin
+    inputs[NUM_ERR_SRC-1:0] = events;
+    for (int s = 0; s < NUM_SIDES; s++) begin
+      inputs[NUM_ERR_SRC+s] = '{
+          valid: link_down[s],
+          etype: ERR_LINK_DOWN,
+          side: side_e'(s),
+          hdr: '0
+      };
+    end
+  end
+
+  // register state
+  logic [NUM_ERR_TYPES-1:0] err_status;
+  logic [NUM_ERR_TYPES-1:0] err_mask;
+  logic [NUM_ERR_TYPES-1:0][31:0] err_count;
+  logic first_valid;
+  side_e first_side;
+  err_type_e first_type;
+  logic [HDR_W-1:0] first_hdr;
+  logic [NUM_SIDES-1:0] fatal_contain_en;
+
+  // sort stage
+  logic [NUM_ERR_TYPES-1:0][EVENT_CNT_W-1:0] type_count;
+  logic [NUM_SIDES-1:0] side_any;
+  logic [NUM_SIDES-1:0][2:0] side_sev;
+  logic pick_found;
+  logic [$clog2(NUM_IN)-1:0] pick_index;
+  logic [NUM_IN-1:0] unmasked;
+
+  always_comb begin
+    type_count = '0;
+    side_any   = '0;
+    side_sev   = '0;
+    for (int i = 0; i < NUM_IN; i++) begin
+      unmasked[i] = inputs[i].valid && !err_mask[inputs[i].etype];
+      for (int t = 0; t < NUM_ERR_TYPES; t++) begin
+        if (inputs[i].valid && inputs[i].etype == err_type_e'(t)) begin
+          type_count[t] = type_count[t] + 1'b1;
+        end
+      end
+      if (unmasked[i]) begin
+        side_any[inputs[i].side] = 1'b1;
+        case (severity(
+            inputs[i].etype
+        ))
+          SEV_COR: side_sev[inputs[i].side][0] = 1'b1;
+          SEV_NONFATAL: side_sev[inputs[i].side][1] = 1'b1;
+          SEV_FATAL: side_sev[inputs[i].side][2] = 1'b1;
+          default: ;
+        endcase
+      end
+    end
+  end
+
+  nk_prio_enc #(
+      .N(NUM_IN)
+  ) u_first_pick (
+      .req  (unmasked),
+      .found(pick_found),
+      .index(pick_index)
+  );
+
+  logic [NUM_ERR_TYPES-1:0][EVENT_CNT_W-1:0] type_count_q;
+  logic [NUM_SIDES-1:0] side_any_q;
+  logic [NUM_SIDES-1:0][2:0] side_sev_q;
+  logic pick_valid_q;
+  err_type_e pick_type_q;
+  side_e pick_side_q;
+  logic [HDR_W-1:0] pick_hdr_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      type_count_q <= '0;
+      side_any_q   <= '0;
+      side_sev_q   <= '0;
+      pick_valid_q <= 1'b0;
+      pick_type_q  <= ERR_UR_WIN_MISS;
+      pick_side_q  <= SIDE_H;
+      pick_hdr_q   <= '0;
+    end else begin
+      type_count_q <= type_count;
+      side_any_q   <= side_any;
+      side_sev_q   <= side_sev;
+      pick_valid_q <= pick_found;
+      if (pick_found) begin
+        pick_type_q <= inputs[pick_index].etype;
+        pick_side_q <= inputs[pick_index].side;
+        pick_hdr_q  <= inputs[pick_index].hdr;
+      end
+    end
+  end
+
+  // software writes, host channel first
+  logic [NUM_ERR_TYPES-1:0] status_clear;
+  logic [NUM_ERR_TYPES-1:0] mask_next;
+  logic [2*ERR_CNT_QWORDS-1:0] count_clear;
+  logic first_clear;
+  logic [NUM_SIDES-1:0] contain_write;
+  logic [NUM_SIDES-1:0] contain_value;
+  logic [NUM_SIDES-1:0] fatal_en_next;
+
+  function automatic logic [31:0] merge(input logic [31:0] old, input logic [31:0] data,
+                                        input logic [3:0] strb);
+    logic [31:0] result;
+    for (int b = 0; b < 4; b++) result[8*b+:8] = strb[b] ? data[8*b+:8] : old[8*b+:8];
+    return result;
+  endfunction
+
+  function automatic logic [31:0] byte_mask(input logic [3:0] strb);
+    logic [31:0] result;
+    for (int b = 0; b < 4; b++) result[8*b+:8] = {8{strb[b]}};
+    return result;
+  endfunction
+
+  always_comb begin
+    status_clear = '0;
+    mask_next = err_mask;
+    count_clear = '0;
+    first_clear = 1'b0;
+    contain_write = '0;
+    contain_value = '0;
+    fatal_en_next = fatal_contain_en;
+    for (int s = 0; s < NUM_SIDES; s++) begin
+      logic [31:0] low;
+      logic [31:0] high;
+      logic [ 3:0] low_strb;
+      logic [ 3:0] high_strb;
+      low = csr.wdata[s][31:0];
+      high = csr.wdata[s][63:32];
+      low_strb = csr.strb[s][3:0];
+      high_strb = csr.strb[s][7:4];
+
+      if (csr.req[s] && csr.write[s]) begin
+        if (csr.addr[s] == QW_STATUS_MASK) begin
+          status_clear |= NUM_ERR_TYPES'(low & byte_mask(low_strb));
+          mask_next = NUM_ERR_TYPES'(merge(32'(mask_next), high, high_strb));
+        end
+
+        if (csr.addr[s] == QW_FIRST_INFO && low_strb[3] && low[INFO_VALID_BIT]) begin
+          first_clear = 1'b1;
+        end
+
+        for (int q = 0; q < ERR_CNT_QWORDS; q++) begin
+          if (csr.addr[s] == QW_ERR_CNT + CSR_QW_ADDR_W'(q)) begin
+            if (|low_strb) count_clear[2*q] = 1'b1;
+            if (|high_strb) count_clear[2*q+1] = 1'b1;
+          end
+        end
+
+        if (csr.addr[s] == QW_CONTAIN && low_strb[0]) begin
+          contain_write = '1;
+          contain_value = low[NUM_SIDES-1:0];
+          fatal_en_next = low[CONTAIN_FATAL_LSB+:NUM_SIDES];
+        end
+      end
+    end
+  end
+
+  // status, mask, counters and first-error log
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      err_status <= '0;
+      err_mask <= '0;
+      err_count <= '0;
+      first_valid <= 1'b0;
+      first_side <= SIDE_H;
+      first_type <= ERR_UR_WIN_MISS;
+      first_hdr <= '0;
+      fatal_contain_en <= '0;
+    end else begin
+      for (int t = 0; t < NUM_ERR_TYPES; t++) begin
+        err_status[t] <= (err_status[t] && !status_clear[t]) || type_count_q[t] != '0;
+        err_count[t]  <= (count_clear[t] ? 32'd0 : err_count[t]) + 32'(type_count_q[t]);
+      end
+      err_mask <= mask_next;
+      fatal_contain_en <= fatal_en_next;
+      if (pick_valid_q && (!first_valid || first_clear)) begin
+        first_valid <= 1'b1;
+        first_side  <= pick_side_q;
+        first_type  <= pick_type_q;
+        first_hdr   <= pick_hdr_q;
+      end else if (first_clear) begin
+        first_valid <= 1'b0;
+        first_side  <= SIDE_H;
+        first_type  <= ERR_UR_WIN_MISS;
+        first_hdr   <= '0;
+      end
+    end
+  end
+
+  // containment; hardware entry wins over a software exit in the same cycle
+  logic [NUM_SIDES-1:0] contain_enter;
+  logic [NUM_SIDES-1:0] contained_next;
+  logic [NUM_SIDES-1:0] contain_rise_q;
+
+  always_comb begin
+    for (int s = 0; s < NUM_SIDES; s++) begin
+      contain_enter[s]  = link_down[s] || (side_sev_q[s][2] && fatal_contain_en[s]);
+      contained_next[s] = contain_enter[s] || (contain_write[s] ? contain_value[s] : contained[s]);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      contained <= '0;
+      contain_rise_q <= '0;
+    end else begin
+      contained <= contained_next;
+      contain_rise_q <= contained_next & ~contained;
+    end
+  end
+
+  // pulses
+  always_comb begin
+    irq_h = '0;
+    irq_c = '0;
+    irq_h[int'(IRQ_ERROR)] = side_any_q[SIDE_H];
+    irq_c[int'(IRQ_ERROR)] = side_any_q[SIDE_C];
+    irq_h[int'(IRQ_CONTAIN)] = contain_rise_q[SIDE_H];
+    irq_c[int'(IRQ_CONTAIN)] = contain_rise_q[SIDE_C];
+  end
+
+  assign h_err_cor = side_sev_q[SIDE_H][0];
+  assign h_err_nonfatal = side_sev_q[SIDE_H][1];
+  assign h_err_fatal = side_sev_q[SIDE_H][2];
+  assign c_err_cor = side_sev_q[SIDE_C][0];
+  assign c_err_nonfatal = side_sev_q[SIDE_C][1];
+  assign c_err_fatal = side_sev_q[SIDE_C][2];
+
+  // read data, taken before this cycle's writes
+  logic [31:0] first_info;
+  logic [31:0] contain_word;
+
+  always_comb begin
+    first_info = '0;
+    first_info[INFO_VALID_BIT] = first_valid;
+    first_info[INFO_SIDE_BIT] = first_side;
+    first_info[TYPE_W-1:0] = first_type;
+    contain_word = '0;
+    contain_word[NUM_SIDES-1:0] = contained;
+    contain_word[CONTAIN_FATAL_LSB+:NUM_SIDES] = fatal_contain_en;
+  end
+
+  function automatic logic [31:0] count_word(input logic [NUM_ERR_TYPES-1:0][31:0] counts,
+                                             input int unsigned index);
+    return (index < NUM_ERR_TYPES) ? counts[index] : 32'd0;
+  endfunction
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      csr.rdata <= '0;
+    end else begin
+      for (int s = 0; s < NUM_SIDES; s++) begin
+        logic [63:0] word;
+        word = '0;
+        if (csr.addr[s] == QW_STATUS_MASK) word = {32'(err_mask), 32'(err_status)};
+        if (csr.addr[s] == QW_FIRST_INFO) word = {32'd0, first_info};
+        if (csr.addr[s] == QW_FIRST_HDR) word = first_hdr[63:0];
+        if (csr.addr[s] == QW_FIRST_HDR + 1'b1) word = first_hdr[127:64];
+        for (int q = 0; q < ERR_CNT_QWORDS; q++) begin
+          if (csr.addr[s] == QW_ERR_CNT + CSR_QW_ADDR_W'(q)) begin
+            word = {count_word(err_count, 2 * q + 1), count_word(err_count, 2 * q)};
+          end
+        end
+        if (csr.addr[s] == QW_CONTAIN) word = {32'd0, contain_word};
+        csr.rdata[s] <= (csr.req[s] && !csr.write[s]) ? word : 64'd0;
+      end
+    end
+  end
+
+endmodule

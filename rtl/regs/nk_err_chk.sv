@@ -1,0 +1,86 @@
+// Assertions for nk_err
+module nk_err_chk
+  import nk_pkg::*;
+#(
+    parameter int unsigned COUNT_W = 4
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic [NUM_SIDES-1:0] contained,
+    input logic [NUM_SIDES-1:0] link_down,
+    input logic [NUM_SIDES-1:0] contain_write,
+    input logic [NUM_SIDES-1:0] contain_value,
+    input logic [NUM_SIDES-1:0][2:0] side_sev_q,
+    input logic [NUM_SIDES-1:0] fatal_contain_en,
+    input logic [NUM_ERR_TYPES-1:0] err_status,
+    input logic [NUM_ERR_TYPES-1:0] status_clear,
+    input logic [NUM_ERR_TYPES-1:0][COUNT_W-1:0] type_count_q,
+    input logic first_valid,
+    input logic first_clear,
+    input logic pick_valid_q,
+    input logic [HDR_W-1:0] first_hdr
+);
+
+  for (genvar s = 0; s < NUM_SIDES; s++) begin : g_side
+    // containment has a cause
+    a_contain_entry :
+    assert property (@(posedge clk) disable iff (!rst_n) !contained[s] ##1 contained[s] |-> $past(
+        link_down[s] || (side_sev_q[s][2] && fatal_contain_en[s]) ||
+              (contain_write[s] && contain_value[s])
+    ));
+
+    a_contain_exit :
+    assert property (@(posedge clk) disable iff (!rst_n) contained[s] ##1 !contained[s] |-> $past(
+        contain_write[s] && !contain_value[s]
+    ));
+
+    a_link_down_contains :
+    assert property (@(posedge clk) disable iff (!rst_n) link_down[s] |=> contained[s]);
+  end
+
+  // a status bit rises only with an event of its type, and a clear loses no event
+  for (genvar t = 0; t < NUM_ERR_TYPES; t++) begin : g_type
+    a_status_rise :
+    assert property (@(posedge clk) disable iff (!rst_n) !err_status[t] ##1 err_status[t] |-> $past(
+        type_count_q[t] != '0
+    ));
+
+    a_status_kept :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        err_status[t] && !status_clear[t] |=> err_status[t]);
+
+    a_event_lands :
+    assert property (@(posedge clk) disable iff (!rst_n) type_count_q[t] != '0 |=> err_status[t]);
+  end
+
+  // the first-error log holds until software clears it
+  a_first_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      first_valid && !first_clear |=> first_valid && $stable(
+      first_hdr
+  ));
+
+  a_first_taken :
+  assert property (@(posedge clk) disable iff (!rst_n) pick_valid_q |=> first_valid);
+
+endmodule
+
+bind nk_err nk_err_chk #(
+    .COUNT_W(EVENT_CNT_W)
+) u_chk (
+    .clk(clk),
+    .rst_n(rst_n),
+    .contained(contained),
+    .link_down(link_down),
+    .contain_write(contain_write),
+    .contain_value(contain_value),
+    .side_sev_q(side_sev_q),
+    .fatal_contain_en(fatal_contain_en),
+    .err_status(err_status),
+    .status_clear(status_clear[NUM_ERR_TYPES-1:0]),
+    .type_count_q(type_count_q),
+    .first_valid(first_valid),
+    .first_clear(first_clear),
+    .pick_valid_q(pick_valid_q),
+    .first_hdr(first_hdr)
+);
