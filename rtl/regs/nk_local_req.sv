@@ -1,0 +1,249 @@
+// Completions made by the bridge for one RX port. Requests answered locally are held for one
+// cycle so that a register read's data can join them, then queued in arrival order. The queue
+// head and the non-posted tracker's timeout requests share the LC write port round robin, and
+// every completion written from the queue releases one NP header credit.
+module nk_local_req
+  import nk_pkg::*;
+#(
+    // both instances behave alike; the side is kept for the top level's naming
+    /* verilator lint_off UNUSEDPARAM */
+    parameter side_e SIDE = SIDE_H
+    /* verilator lint_on UNUSEDPARAM */
+) (
+    input logic clk,
+    input logic rst_n,
+    nk_lreq_if.dst lreq,
+    input logic [63:0] reg_rdata,
+    nk_tmo_if.dst tmo,
+    // only bdf is used here
+    /* verilator lint_off UNUSEDSIGNAL */
+    input cfg_side_t cfg_own,
+    /* verilator lint_on UNUSEDSIGNAL */
+    nk_lcwr_if.src lc,
+    output cr_rel_t cr_rel
+);
+
+  localparam logic [4:0] TYPE_FETCHADD = 5'h0C;
+  localparam logic [4:0] TYPE_SWAP = 5'h0D;
+  localparam logic [4:0] TYPE_CAS = 5'h0E;
+
+  typedef struct packed {
+    logic with_data;
+    logic [2:0] status;
+    logic [15:0] req_id;
+    logic [PCIE_TAG_W-1:0] tag;
+    logic [2:0] tc;
+    logic [2:0] attr;
+    logic [11:0] byte_count;
+    logic [6:0] lower_addr;
+    logic [1:0] data_dw;
+  } cpl_fields_t;
+
+  typedef struct packed {
+    cpl_fields_t fields;
+    logic [63:0] data;
+  } entry_t;
+
+  // byte enable helpers
+  function automatic logic [1:0] first_enabled(input logic [3:0] be);
+    casez (be)
+      4'b???1: return 2'd0;
+      4'b??10: return 2'd1;
+      4'b?100: return 2'd2;
+      4'b1000: return 2'd3;
+      default: return 2'd0;
+    endcase
+  endfunction
+
+  function automatic logic [1:0] last_enabled(input logic [3:0] be);
+    casez (be)
+      4'b1???: return 2'd3;
+      4'b01??: return 2'd2;
+      4'b001?: return 2'd1;
+      default: return 2'd0;
+    endcase
+  endfunction
+
+  function automatic logic memory_read(input logic [7:0] fmt_type);
+    return fmt_type == FT_MRD32 || fmt_type == FT_MRD64 || fmt_type == FT_MRDLK32 ||
+        fmt_type == FT_MRDLK64;
+  endfunction
+
+  // byte count of a request's whole answer; 12-bit arithmetic wraps 4096 to 0 as in the field
+  function automatic logic [11:0] request_byte_count(
+      input logic [7:0] fmt_type, input logic [9:0] length, input logic [3:0] first_be,
+      input logic [3:0] last_be);
+    logic [11:0] bytes;
+    bytes = {length, 2'b00};
+    if (memory_read(fmt_type)) begin
+      if (length == 10'd1) begin
+        if (first_be == 4'h0) return 12'd1;
+        return 12'(last_enabled(first_be)) - 12'(first_enabled(first_be)) + 12'd1;
+      end
+      return bytes - 12'(first_enabled(first_be)) - (12'd3 - 12'(last_enabled(last_be)));
+    end
+    if (fmt_type[6] && fmt_type[4:0] == TYPE_CAS) return {1'b0, length, 1'b0};
+    if (fmt_type[6] && (fmt_type[4:0] == TYPE_FETCHADD || fmt_type[4:0] == TYPE_SWAP)) begin
+      return bytes;
+    end
+    return 12'd4;
+  endfunction
+
+  function automatic logic [6:0] request_lower_addr(
+      input logic [7:0] fmt_type, input logic [6:2] addr, input logic [3:0] first_be);
+    if (!memory_read(fmt_type)) return 7'd0;
+    return {addr, first_enabled(first_be)};
+  endfunction
+
+  // capture stage, waiting one cycle for register read data
+  logic stage_valid;
+  cpl_fields_t stage_fields;
+  logic stage_upper_dw;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      stage_valid <= 1'b0;
+      stage_fields <= '0;
+      stage_upper_dw <= 1'b0;
+    end else begin
+      stage_valid <= lreq.valid;
+      if (lreq.valid) begin
+        stage_fields.with_data <= lreq.reg_read;
+        stage_fields.status <= lreq.reg_read ? CPL_SC : lreq.status;
+        stage_fields.req_id <= lreq.hdr.req_id;
+        stage_fields.tag <= lreq.hdr.tag;
+        stage_fields.tc <= lreq.hdr.tc;
+        stage_fields.attr <= lreq.hdr.attr;
+        stage_fields.byte_count <= request_byte_count(
+            lreq.hdr.fmt_type, lreq.hdr.length, lreq.hdr.first_be, lreq.hdr.last_be
+        );
+        stage_fields.lower_addr <= request_lower_addr(
+            lreq.hdr.fmt_type, lreq.hdr.addr[6:2], lreq.hdr.first_be
+        );
+        stage_fields.data_dw <= !lreq.reg_read ? 2'd0 : (lreq.hdr.length == 10'd2) ? 2'd2 : 2'd1;
+        stage_upper_dw <= lreq.hdr.addr[2];
+      end
+    end
+  end
+
+  // request queue
+  entry_t push_entry;
+  entry_t head;
+  logic queue_empty;
+  logic pop;
+  // read by the bound checker
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic queue_full;
+  logic [$clog2(LOCAL_REQ_ENTRIES+1)-1:0] queue_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always_comb begin
+    push_entry.fields = stage_fields;
+    case (stage_fields.data_dw)
+      2'd2: push_entry.data = reg_rdata;
+      2'd1: push_entry.data = {32'd0, stage_upper_dw ? reg_rdata[63:32] : reg_rdata[31:0]};
+      default: push_entry.data = '0;
+    endcase
+  end
+
+  nk_fifo #(
+      .WIDTH($bits(entry_t)),
+      .DEPTH(LOCAL_REQ_ENTRIES)
+  ) u_queue (
+      .clk(clk),
+      .rst_n(rst_n),
+      .push(stage_valid),
+      .push_data(push_entry),
+      .pop(pop),
+      .head(head),
+      .empty(queue_empty),
+      .full(queue_full),
+      .count(queue_count)
+  );
+
+  // queue and timeouts take turns
+  logic out_free;
+  logic take_queue;
+  logic take_timeout;
+  logic timeout_turn;
+  cpl_fields_t timeout_fields;
+  cpl_fields_t out_fields;
+  logic [63:0] out_data;
+  logic out_from_queue;
+
+  assign out_free = !lc.valid || lc.ready;
+  assign tmo.ready = out_free && (queue_empty || timeout_turn);
+  assign take_timeout = tmo.ready && tmo.valid;
+  assign take_queue = out_free && !queue_empty && (!timeout_turn || !tmo.valid);
+  assign pop = take_queue;
+
+  always_comb begin
+    timeout_fields = '0;
+    timeout_fields.with_data = 1'b0;
+    timeout_fields.status = CPL_CA;
+    timeout_fields.req_id = tmo.req_id;
+    timeout_fields.tag = tmo.tag;
+    timeout_fields.tc = tmo.tc;
+    timeout_fields.attr = tmo.attr;
+    timeout_fields.byte_count = tmo.byte_count[11:0];
+    timeout_fields.lower_addr = tmo.lower_addr;
+    timeout_fields.data_dw = 2'd0;
+    out_fields = take_timeout ? timeout_fields : head.fields;
+    out_data = take_timeout ? 64'd0 : head.data;
+  end
+
+  function automatic logic [HDR_W-1:0] completion_header(input cpl_fields_t fields,
+                                                         input logic [15:0] completer);
+    logic [3:0][31:0] dw;
+    dw[0] = {
+      fields.with_data ? FT_CPLD : FT_CPL,
+      fields.tag[9],
+      fields.tc,
+      fields.tag[8],
+      fields.attr[2],
+      4'b0000,
+      fields.attr[1:0],
+      2'b00,
+      8'd0,
+      fields.data_dw
+    };
+    dw[1] = {completer, fields.status, 1'b0, fields.byte_count};
+    dw[2] = {fields.req_id, fields.tag[7:0], 1'b0, fields.lower_addr};
+    dw[3] = 32'd0;
+    return dw;
+  endfunction
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      lc.valid <= 1'b0;
+      lc.hdr <= '0;
+      lc.data <= '0;
+      lc.data_dw <= '0;
+      out_from_queue <= 1'b0;
+      timeout_turn <= 1'b0;
+    end else begin
+      if (out_free) begin
+        lc.valid <= take_queue || take_timeout;
+        out_from_queue <= take_queue;
+        if (take_queue || take_timeout) begin
+          lc.hdr <= completion_header(out_fields, cfg_own.bdf);
+          lc.data <= out_data;
+          lc.data_dw <= out_fields.data_dw;
+        end
+      end
+      if (take_queue) timeout_turn <= 1'b1;
+      else if (take_timeout) timeout_turn <= 1'b0;
+    end
+  end
+
+  // NP header credit back when a queued completion leaves
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      cr_rel <= CR_REL_NONE;
+    end else begin
+      cr_rel <= CR_REL_NONE;
+      cr_rel.np_hdr <= 2'(lc.valid && lc.ready && out_from_queue);
+    end
+  end
+
+endmodule

@@ -1,0 +1,76 @@
+// Assertions for nk_local_req
+module nk_local_req_chk
+  import nk_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+    input logic stage_valid,
+    input logic pop,
+    input logic queue_full,
+    input logic queue_empty,
+    input logic lc_valid,
+    input logic lc_ready,
+    input logic out_free,
+    input logic [HDR_W-1:0] lc_hdr,
+    input logic [63:0] lc_data,
+    input logic tmo_valid,
+    input logic tmo_ready,
+    input logic take_queue,
+    input logic take_timeout
+);
+
+  // the queue covers every NP header credit
+  a_no_overflow :
+  assert property (@(posedge clk) disable iff (!rst_n) stage_valid && queue_full |-> pop);
+
+  a_no_underflow :
+  assert property (@(posedge clk) disable iff (!rst_n) pop |-> !queue_empty);
+
+  a_one_winner :
+  assert property (@(posedge clk) disable iff (!rst_n) !(take_queue && take_timeout));
+
+  // LC handshake
+  a_lc_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      lc_valid && !lc_ready |=> lc_valid && $stable(
+      lc_hdr
+  ) && $stable(
+      lc_data
+  ));
+
+  // neither side waits more than one turn while LC drains
+  a_timeout_served :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      tmo_valid && out_free ##1 tmo_valid && out_free |-> take_timeout || $past(
+      take_timeout
+  ));
+
+  a_queue_served :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !queue_empty && out_free ##1 !queue_empty && out_free |-> take_queue || $past(
+      take_queue
+  ));
+
+  // the tracker's timeout requests follow valid and ready
+  m_tmo_hold :
+  assume property (@(posedge clk) disable iff (!rst_n) tmo_valid && !tmo_ready |=> tmo_valid);
+
+endmodule
+
+bind nk_local_req nk_local_req_chk u_chk (
+    .clk(clk),
+    .rst_n(rst_n),
+    .stage_valid(stage_valid),
+    .pop(pop),
+    .queue_full(queue_full),
+    .queue_empty(queue_empty),
+    .lc_valid(lc.valid),
+    .lc_ready(lc.ready),
+    .out_free(out_free),
+    .lc_hdr(lc.hdr),
+    .lc_data(lc.data),
+    .tmo_valid(tmo.valid),
+    .tmo_ready(tmo.ready),
+    .take_queue(take_queue),
+    .take_timeout(take_timeout)
+);
