@@ -463,7 +463,8 @@ module nk_ntb_top
 
   // registers, doorbells, MSI-X and errors
   nk_regs #(
-      .TRACKER_EN(TRACKER_EN)
+      .TRACKER_EN(TRACKER_EN),
+      .SEGMENT_EN(SEGMENT_EN)
   ) u_regs (
       .clk(clk),
       .rst_n(rst_n),
