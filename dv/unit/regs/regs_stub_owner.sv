@@ -1,0 +1,48 @@
+// Stand-in for a unit that owns registers: answers reads with a tag of the block, channel and
+// address, and keeps the last write and a count of requests per channel.
+module regs_stub_owner
+  import nk_pkg::*;
+#(
+    parameter logic [7:0] BLOCK = 8'h00
+) (
+    input logic clk,
+    input logic rst_n,
+    nk_csr_if.slave csr
+);
+
+  logic [NUM_SIDES-1:0][CSR_QW_ADDR_W-1:0] last_addr;
+  logic [NUM_SIDES-1:0][63:0] last_wdata;
+  logic [NUM_SIDES-1:0][7:0] last_strb;
+  int unsigned writes[NUM_SIDES];
+  int unsigned reads[NUM_SIDES];
+
+  function automatic logic [63:0] signature(input int side, input logic [CSR_QW_ADDR_W-1:0] addr);
+    return {BLOCK, 8'(side), 16'h5A5A, 19'd0, addr};
+  endfunction
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      csr.rdata <= '0;
+      for (int s = 0; s < NUM_SIDES; s++) begin
+        writes[s] <= 0;
+        reads[s]  <= 0;
+      end
+    end else begin
+      for (int s = 0; s < NUM_SIDES; s++) begin
+        csr.rdata[s] <= '0;
+        if (csr.req[s]) begin
+          last_addr[s] <= csr.addr[s];
+          if (csr.write[s]) begin
+            last_wdata[s] <= csr.wdata[s];
+            last_strb[s] <= csr.strb[s];
+            writes[s] <= writes[s] + 1;
+          end else begin
+            csr.rdata[s] <= signature(s, csr.addr[s]);
+            reads[s] <= reads[s] + 1;
+          end
+        end
+      end
+    end
+  end
+
+endmodule
