@@ -1,0 +1,1231 @@
+// Directed and random unit tests of window translation and routing (chassis side)
+`timescale 1ns / 1ps
+
+module tb;
+  import nk_pkg::*;
+
+  localparam bit SEGMENT_EN = 1'b1;
+  localparam bit TRACK_EN = 1'b1;
+  localparam logic [15:0] BLOCK = RB_XLAT_C;
+  localparam int LATENCY = 5;
+  localparam logic [15:0] PEER_BDF = 16'hB1D0;
+  localparam logic [63:0] REG_BAR = 64'h0000_00F0_1234_0000;
+  localparam int WATCHDOG_CYCLES = 200000;
+
+  typedef enum {
+    RT_NONE,
+    RT_FP,
+    RT_NP,
+    RT_REG_WR,
+    RT_REG_RD,
+    RT_LOCAL,
+    RT_DROP,
+    RT_MSG
+  } route_e;
+
+  typedef struct {
+    logic [63:0] base;
+    logic [63:0] limit;
+    logic [63:0] xlat;
+    bit en;
+    bit tracked;
+    bit seg;
+    int shift;
+  } win_t;
+
+  typedef struct {
+    int   from_cycle;
+    win_t win[NUM_WIN];
+  } commit_t;
+
+  typedef struct {
+    logic [7:0] ft;
+    logic [63:0] addr;
+    logic [9:0] length;
+    logic [15:0] req_id;
+    logic [7:0] tag;
+    logic [3:0] first_be;
+    logic [3:0] last_be;
+    logic [1:0] hint;
+    bit ep;
+    bit td;
+    bit hdr_err;
+    err_type_e hdr_err_type;
+    bit bad;
+    bit parity;
+  } tlp_t;
+
+  typedef struct {
+    logic valid;
+    logic sop;
+    logic eop;
+    logic [DATA_W-1:0] data;
+    logic [DW_CNT_W-1:0] dw_count;
+    logic bad;
+    logic tracked;
+    logic [10:0] payload_dw;
+  } fp_beat_t;
+
+  typedef struct {
+    route_e route;
+    logic [HDR_W-1:0] new_hdr;
+    logic [HDR_W-1:0] raw_hdr;
+    tlp_hdr_t hdr;
+    logic [2:0] status;
+    bit err;
+    err_type_e etype;
+    bit posted;
+    bit track;
+    logic [KEY_W-1:0] key;
+    logic [PAGE_IDX_W-1:0] page;
+    logic [15:0] orig_id;
+    logic [63:0] reg_wdata;
+    logic [7:0] reg_strb;
+  } expect_t;
+
+  // stimulus tables
+  logic [15:0] csr_unmapped[] = '{BLOCK + 16'h288, BLOCK + 16'h3F8, BLOCK - 16'h8, 16'h0C00};
+  int edge_offsets[] = '{0, 4, 4092, 4096, -4, -4096};
+  logic [7:0] np_unsup_types[] = '{
+      8'h01,
+      8'h21,
+      8'h02,
+      8'h42,
+      8'h04,
+      8'h44,
+      8'h05,
+      8'h45,
+      8'h4C,
+      8'h6C,
+      8'h4D,
+      8'h6D,
+      8'h4E,
+      8'h6E
+  };
+  logic [7:0] other_types[] = '{8'h30, 8'h34, 8'h72, 8'h0A, 8'h4A, 8'h0B, 8'h4B, 8'h1F, 8'h9A};
+  err_type_e hdr_errors[] = '{ERR_MALFORMED, ERR_POISONED_P, ERR_OVERSIZE, ERR_CONTAINED_DROP};
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  int cycle = 0;
+  int errors = 0;
+  int checks = 0;
+
+  always #1 clk = ~clk;
+  always @(posedge clk) cycle <= cycle + 1;
+
+  initial begin
+    #(2 * WATCHDOG_CYCLES);
+    $fatal(1, "TEST FAILED: watchdog after %0d cycles", WATCHDOG_CYCLES);
+  end
+
+  // DUT
+  nk_ing_if ing ();
+  nk_csr_if csr ();
+  nk_qwr_if fp ();
+  nk_npwr_if np ();
+  nk_reg_if regs ();
+  nk_lreq_if lreq ();
+  nk_desc_if desc ();
+  cfg_side_t cfg_own;
+  cfg_side_t cfg_peer;
+  logic peer_contained;
+  cr_rel_t cr_rel;
+  err_event_t err;
+  cnt_event_t cnt;
+
+  assign fp.ready   = 1'b1;
+  assign regs.rdata = '0;
+
+  nk_xlat #(
+      .SIDE(SIDE_C),
+      .SEGMENT_EN(SEGMENT_EN),
+      .TRACK_EN(TRACK_EN)
+  ) dut (
+      .clk(clk),
+      .rst_n(rst_n),
+      .ing(ing),
+      .cfg_own(cfg_own),
+      .cfg_peer(cfg_peer),
+      .peer_contained(peer_contained),
+      .csr(csr),
+      .fp(fp),
+      .np(np),
+      .regs(regs),
+      .lreq(lreq),
+      .desc(desc),
+      .cr_rel(cr_rel),
+      .err(err),
+      .cnt(cnt)
+  );
+
+  // reporting
+  function automatic void fail(string what);
+    errors++;
+    $error("cycle %0d: %s", cycle, what);
+  endfunction
+
+  function automatic void check(bit ok, string what);
+    checks++;
+    if (!ok) fail(what);
+  endfunction
+
+  // model state
+  commit_t history[$];
+  win_t shadow_model[NUM_WIN];
+  logic [63:0] seg_base_m[NUM_SEG];
+  bit seg_valid_m[NUM_SEG];
+  logic [15:0] rid_src_m[NUM_RID];
+  logic [15:0] rid_xlat_m[NUM_RID];
+  bit rid_valid_m[NUM_RID];
+  bit rid_en_m;
+
+  function automatic win_t windows_at(int ing_cycle, int w);
+    win_t result;
+    result = '{base: 0, limit: 64'hFFF, xlat: 0, en: 0, tracked: 0, seg: 0, shift: 0};
+    foreach (history[i]) begin
+      if (history[i].from_cycle <= ing_cycle) result = history[i].win[w];
+    end
+    return result;
+  endfunction
+
+  // CSR access, one cycle per call
+  task automatic csr_idle();
+    csr.req   = '0;
+    csr.write = '0;
+    csr.addr  = '0;
+    csr.strb  = '0;
+    csr.wdata = '0;
+  endtask
+
+  task automatic csr_write(int ch, logic [15:0] byte_addr, logic [63:0] wdata, logic [7:0] strb,
+                           output int at_cycle);
+    @(negedge clk);
+    at_cycle = cycle;
+    csr_idle();
+    csr.req[ch]   = 1'b1;
+    csr.write[ch] = 1'b1;
+    csr.addr[ch]  = byte_addr[15:3];
+    csr.strb[ch]  = strb;
+    csr.wdata[ch] = wdata;
+    @(negedge clk);
+    csr_idle();
+  endtask
+
+  task automatic csr_read(int ch, logic [15:0] byte_addr, output logic [63:0] rdata);
+    @(negedge clk);
+    csr_idle();
+    csr.req[ch]  = 1'b1;
+    csr.addr[ch] = byte_addr[15:3];
+    @(negedge clk);
+    csr_idle();
+    rdata = csr.rdata[ch];
+  endtask
+
+  function automatic logic [31:0] ctrl_word(bit en, bit tracked, bit seg, int shift);
+    return {18'h0, 6'(shift), 5'h0, seg, tracked, en};
+  endfunction
+
+  // program the shadow set of one window and commit it
+  task automatic program_window(int w, win_t value, int ch = 0);
+    int at;
+    commit_t next;
+    csr_write(ch, BLOCK + 16'(32 * w), value.base, 8'hFF, at);
+    csr_write(ch, BLOCK + 16'(32 * w + 8), value.limit, 8'hFF, at);
+    csr_write(ch, BLOCK + 16'(32 * w + 16), value.xlat, 8'hFF, at);
+    csr_write(ch, BLOCK + 16'(32 * w + 24), {
+              32'h0, ctrl_word(value.en, value.tracked, value.seg, value.shift)}, 8'h0F, at);
+    value.base[11:0] = '0;
+    value.xlat[11:0] = '0;
+    value.limit[11:0] = 12'hFFF;
+    value.seg = value.seg && SEGMENT_EN && w == 0;
+    value.tracked = value.tracked && TRACK_EN;
+    shadow_model[w] = value;
+    // the first stage reads the new set from two cycles after the CTRL write
+    next.from_cycle = at + 2;
+    for (int i = 0; i < NUM_WIN; i++)
+      next.win[i] = (history.size() > 0) ? history[$].win[i] : '{
+          base: 0,
+          limit: 64'hFFF,
+          xlat: 0,
+          en: 0,
+          tracked: 0,
+          seg: 0,
+          shift: 0
+      };
+    next.win[w] = value;
+    history.push_back(next);
+    repeat (6) @(negedge clk);
+  endtask
+
+  task automatic program_segment(int i, logic [63:0] base, bit valid);
+    int at;
+    csr_write(1, BLOCK + 16'h100 + 16'(8 * i), {base[63:12], 11'h0, valid}, 8'hFF, at);
+    seg_base_m[i]  = {base[63:12], 12'h0};
+    seg_valid_m[i] = valid;
+  endtask
+
+  task automatic program_rid(int i, logic [15:0] src, logic [15:0] xid);
+    int at;
+    csr_write(0, BLOCK + 16'h200 + 16'(4 * i), {xid, src, xid, src}, (i % 2) ? 8'hF0 : 8'h0F, at);
+    rid_src_m[i]  = src;
+    rid_xlat_m[i] = xid;
+  endtask
+
+  task automatic program_rid_ctrl(logic [31:0] valid, bit enable);
+    int at;
+    csr_write(0, BLOCK + 16'h280, {31'h0, enable, valid}, 8'hFF, at);
+    for (int i = 0; i < NUM_RID; i++) rid_valid_m[i] = valid[i];
+    rid_en_m = enable;
+  endtask
+
+  // bench-side header encode and decode
+  function automatic logic [HDR_W-1:0] encode(tlp_t t);
+    logic [31:0] dw0;
+    logic [31:0] dw1;
+    logic [31:0] dw2;
+    logic [31:0] dw3;
+    dw0 = {t.ft, 1'b0, 3'h0, 1'b0, 1'b0, 1'b0, 1'b0, t.td, t.ep, 2'b00, 2'b00, t.length};
+    dw1 = {t.req_id, t.tag, t.last_be, t.first_be};
+    if (t.ft[5]) begin
+      dw2 = t.addr[63:32];
+      dw3 = {t.addr[31:2], t.hint};
+    end else begin
+      dw2 = {t.addr[31:2], t.hint};
+      dw3 = $urandom;
+    end
+    return {dw3, dw2, dw1, dw0};
+  endfunction
+
+  function automatic tlp_kind_e kind_of(logic [7:0] ft);
+    if (ft == 8'h40 || ft == 8'h60) return TK_MWR;
+    if (ft == 8'h00 || ft == 8'h20) return TK_MRD;
+    if (ft == 8'h0A || ft == 8'h4A) return TK_CPL;
+    if (ft == 8'h0B || ft == 8'h4B) return TK_CPL_UNSUP;
+    if (ft inside {8'h01, 8'h21, 8'h02, 8'h42, 8'h04, 8'h44, 8'h05, 8'h45, 8'h4C, 8'h6C, 8'h4D,
+                   8'h6D, 8'h4E, 8'h6E})
+      return TK_NP_UNSUP;
+    if ((ft[7:5] == 3'b001 || ft[7:5] == 3'b011) && ft[4:3] == 2'b10) return TK_MSG;
+    return TK_MALFORMED;
+  endfunction
+
+  function automatic int payload_of(tlp_t t);
+    if (!t.ft[6]) return 0;
+    return (t.length == 0) ? 1024 : int'(t.length);
+  endfunction
+
+  function automatic tlp_hdr_t decode(tlp_t t);
+    tlp_hdr_t h;
+    h = '0;
+    h.kind = kind_of(t.ft);
+    h.fmt_type = t.ft;
+    h.is_4dw = t.ft[5];
+    h.has_data = t.ft[6];
+    h.td = t.td;
+    h.ep = t.ep;
+    h.length = t.length;
+    h.req_id = t.req_id;
+    h.tag = {2'b00, t.tag};
+    h.last_be = t.last_be;
+    h.first_be = t.first_be;
+    h.addr = t.ft[5] ? {t.addr[63:2], 2'b00} : {32'h0, t.addr[31:2], 2'b00};
+    return h;
+  endfunction
+
+  // reference model of one TLP, with the configuration its sop saw
+  function automatic expect_t predict(tlp_t t, int ing_cycle);
+    expect_t e;
+    tlp_kind_e kind;
+    logic [63:0] addr;
+    logic [63:0] taddr;
+    logic [63:0] offset;
+    logic [63:0] index;
+    int hit;
+    bit miss;
+    bit sop_bad;
+    bit reg_hit;
+    bit reg_ok;
+    win_t w;
+    logic [31:0] dw0;
+    logic [15:0] new_id;
+    bit rid_found;
+
+    e = '{route: RT_DROP, status: CPL_UR, etype: ERR_UR_WIN_MISS, default: '0};
+    kind = kind_of(t.ft);
+    e.raw_hdr = encode(t);
+    e.hdr = decode(t);
+    addr = e.hdr.addr;
+    e.posted = kind inside {TK_MWR, TK_MSG, TK_MALFORMED};
+    sop_bad = t.bad && payload_of(t) <= 12;
+    reg_hit = (kind inside {TK_MWR, TK_MRD}) && cfg_own.mem_space_en &&
+        addr[63:16] == REG_BAR[63:16];
+    reg_ok = (t.length == 1) || (t.length == 2 && addr[2] == 1'b0);
+
+    // window lookup
+    hit = -1;
+    for (int i = NUM_WIN - 1; i >= 0; i--) begin
+      w = windows_at(ing_cycle, i);
+      if (w.en && addr >= w.base && addr <= w.limit) hit = i;
+    end
+    miss = (hit < 0);
+    if (!miss) begin
+      w = windows_at(ing_cycle, hit);
+      offset = addr - w.base;
+      if (hit == 0 && w.seg) begin
+        index = offset >> w.shift;
+        if (index >= 32 || !seg_valid_m[index[4:0]]) miss = 1;
+        else taddr = seg_base_m[index[4:0]] + (offset & ((64'd1 << w.shift) - 1));
+      end else begin
+        taddr = w.xlat + offset;
+      end
+    end
+
+    // requester ID
+    rid_found = 0;
+    new_id = PEER_BDF;
+    for (int i = NUM_RID - 1; i >= 0; i--) begin
+      if (rid_valid_m[i] && rid_src_m[i] == t.req_id) begin
+        rid_found = 1;
+        new_id = rid_xlat_m[i];
+      end
+    end
+    if (!rid_en_m) new_id = PEER_BDF;
+
+    // routing
+    if (kind inside {TK_CPL, TK_CPL_UNSUP}) begin
+      e.route = RT_NONE;
+    end else if (t.hdr_err) begin
+      e.route = (kind == TK_MRD && t.hdr_err_type == ERR_OVERSIZE) ? RT_LOCAL : RT_DROP;
+    end else if (kind == TK_MSG) begin
+      e.route = RT_MSG;
+    end else if (kind == TK_NP_UNSUP) begin
+      e.route = RT_LOCAL;
+      e.err   = 1;
+      e.etype = ERR_UNSUP_TYPE;
+    end else if (kind == TK_MALFORMED) begin
+      e.route = RT_DROP;
+    end else if (reg_hit) begin
+      if (reg_ok) begin
+        e.route  = (kind == TK_MWR) ? RT_REG_WR : RT_REG_RD;
+        e.status = CPL_SC;
+      end else begin
+        e.route = (kind == TK_MWR) ? RT_DROP : RT_LOCAL;
+        e.status = CPL_CA;
+        e.err = 1;
+        e.etype = ERR_REG_ACCESS;
+      end
+    end else begin
+      e.err = 1;
+      if (peer_contained) e.etype = ERR_CONTAINED_DROP;
+      else if (!cfg_peer.bus_master_en) e.etype = ERR_BME_DROP;
+      else if (miss) e.etype = ERR_UR_WIN_MISS;
+      else if (rid_en_m && !rid_found) e.etype = ERR_UR_RID;
+      else e.err = 0;
+      if (!e.err) e.route = (kind == TK_MWR) ? RT_FP : RT_NP;
+      else e.route = (kind == TK_MWR) ? RT_DROP : RT_LOCAL;
+    end
+    if (sop_bad && e.route != RT_NONE && e.route != RT_FP) begin
+      e.route = RT_DROP;
+      e.err   = 0;
+    end
+
+    // rewritten header
+    if (e.route inside {RT_FP, RT_NP}) begin
+      dw0 = e.raw_hdr[31:0];
+      dw0[29] = (taddr[63:32] != 0);
+      dw0[15] = 1'b0;
+      e.new_hdr[31:0] = dw0;
+      e.new_hdr[63:32] = {new_id, e.raw_hdr[47:32]};
+      if (taddr[63:32] != 0) begin
+        e.new_hdr[95:64]  = taddr[63:32];
+        e.new_hdr[127:96] = {taddr[31:2], t.hint};
+      end else begin
+        e.new_hdr[95:64]  = {taddr[31:2], t.hint};
+        e.new_hdr[127:96] = 32'h0;
+      end
+      e.track = TRACK_EN && e.route == RT_FP && w.tracked && !sop_bad &&
+          (t.first_be != 0 || t.last_be != 0);
+      e.key = {3'(hit), taddr[63:21]};
+      e.page = taddr[20:12];
+    end
+
+    // register access
+    if (t.length == 2) begin
+      e.reg_strb = {t.last_be, t.first_be};
+    end else begin
+      e.reg_strb = addr[2] ? {t.first_be, 4'h0} : {4'h0, t.first_be};
+    end
+    return e;
+  endfunction
+
+  // expected outputs, keyed by the cycle they appear
+  fp_beat_t fp_expect[int];
+  expect_t sop_expect[int];
+  bit desc_expect[int];
+  bit desc_drop_expect[int];
+  expect_t desc_info[int];
+  int exp_p_hdr = 0;
+  int exp_p_data = 0;
+  int exp_np_hdr = 0;
+  int exp_np_data = 0;
+  int got_p_hdr = 0;
+  int got_p_data = 0;
+  int got_np_hdr = 0;
+  int got_np_data = 0;
+  int sent = 0;
+
+  function automatic void count_credits(expect_t e, int payload);
+    int data_cr;
+    data_cr = (payload + 3) / 4;
+    case (e.route)
+      RT_REG_WR, RT_MSG: begin
+        exp_p_hdr += 1;
+        exp_p_data += data_cr;
+      end
+      RT_REG_RD, RT_LOCAL: exp_np_data += data_cr;
+      RT_DROP: begin
+        if (e.posted) begin
+          exp_p_hdr += 1;
+          exp_p_data += data_cr;
+        end else begin
+          exp_np_hdr += 1;
+          exp_np_data += data_cr;
+        end
+      end
+      default: ;
+    endcase
+  endfunction
+
+  task automatic ing_idle();
+    ing.valid = 1'b0;
+    ing.sop = 1'b0;
+    ing.eop = 1'b0;
+    ing.bad = 1'b0;
+    ing.hdr_err = 1'b0;
+    ing.reg_hit = 1'b0;
+    ing.data = {16{$urandom}};
+  endtask
+
+  // drive one TLP from the next cycle on, one beat per cycle
+  task automatic send(tlp_t t);
+    int payload;
+    int beats;
+    int last_dw;
+    logic [31:0] words[];
+    logic [DATA_W-1:0] beat;
+    expect_t e;
+    int sop_cycle;
+    fp_beat_t fb;
+
+    payload = payload_of(t);
+    beats   = (payload <= 12) ? 1 : 1 + (payload - 12 + 15) / 16;
+    last_dw = (payload <= 12) ? payload + 4 : ((payload - 13) % 16) + 1;
+    words   = new[payload];
+    foreach (words[i]) words[i] = $urandom;
+
+    for (int b = 0; b < beats; b++) begin
+      @(negedge clk);
+      if (b == 0) begin
+        sop_cycle = cycle;
+        e = predict(t, cycle);
+        e.orig_id = 16'(t.parity);
+        sent++;
+      end
+      beat = {16{$urandom}};
+      if (b == 0) begin
+        beat[HDR_W-1:0] = e.raw_hdr;
+        for (int k = 0; k < 12 && k < payload; k++) beat[HDR_W+32*k+:32] = words[k];
+      end else begin
+        for (int k = 0; k < 16 && 12 + 16 * (b - 1) + k < payload; k++) begin
+          beat[32*k+:32] = words[12+16*(b-1)+k];
+        end
+      end
+      ing.valid = 1'b1;
+      ing.sop = (b == 0);
+      ing.eop = (b == beats - 1);
+      ing.data = beat;
+      ing.dw_count = (b == beats - 1) ? DW_CNT_W'(last_dw) : DW_CNT_W'(16);
+      ing.bad = (b == beats - 1) && t.bad;
+      ing.hdr = (b == 0) ? e.hdr : tlp_hdr_t'({$urandom, $urandom, $urandom, $urandom,
+                                                $urandom, $urandom});
+      ing.payload_dw = (b == 0) ? 11'(payload) : 11'($urandom);
+      ing.reg_hit = (b == 0) && (e.hdr.kind inside {TK_MWR, TK_MRD}) && cfg_own.mem_space_en &&
+          e.hdr.addr[63:16] == REG_BAR[63:16];
+      ing.hdr_err = (b == 0) && t.hdr_err;
+      ing.hdr_err_type = t.hdr_err_type;
+      ing.parity = (b == 0) ? t.parity : 1'($urandom);
+
+      if (b == 0) begin
+        sop_expect[cycle+LATENCY] = e;
+        count_credits(e, payload);
+        if (e.route == RT_REG_WR) begin
+          e.reg_wdata = (t.length == 2) ? {words[1], words[0]} :
+              (e.hdr.addr[2] ? {words[0], 32'h0} : {32'h0, words[0]});
+          sop_expect[cycle+LATENCY] = e;
+        end
+      end
+      if (e.route == RT_FP) begin
+        fb.valid = 1;
+        fb.sop = (b == 0);
+        fb.eop = (b == beats - 1);
+        fb.data = (b == 0) ? {beat[DATA_W-1:HDR_W], e.new_hdr} : beat;
+        fb.dw_count = ing.dw_count;
+        fb.bad = fb.eop && t.bad;
+        fb.tracked = fb.eop && e.track && !t.bad;
+        fb.payload_dw = 11'(payload);
+        fp_expect[cycle+LATENCY] = fb;
+      end
+      if (e.track && b == beats - 1) begin
+        if (t.bad) desc_drop_expect[cycle+LATENCY] = 1;
+        else desc_expect[cycle+LATENCY] = 1;
+        desc_info[cycle+LATENCY] = e;
+      end
+    end
+    @(negedge clk);
+    ing_idle();
+  endtask
+
+  // output monitor
+  always @(negedge clk) begin
+    if (rst_n) begin
+      got_p_hdr += cr_rel.p_hdr;
+      got_p_data += cr_rel.p_data;
+      got_np_hdr += cr_rel.np_hdr;
+      got_np_data += cr_rel.np_data;
+      check(cr_rel.cpl_hdr == 0 && cr_rel.cpl_data == 0, "completion credits released");
+
+      // FP beats
+      if (fp_expect.exists(cycle)) begin
+        fp_beat_t fb;
+        fb = fp_expect[cycle];
+        fp_expect.delete(cycle);
+        check(fp.valid && fp.sop == fb.sop && fp.eop == fb.eop, "FP framing");
+        check(fp.data == fb.data, $sformatf(
+              "FP data, header got %h expected %h", fp.data[127:0], fb.data[127:0]));
+        check(!fb.eop || fp.dw_count == fb.dw_count, "FP dw_count");
+        check(!fb.eop || (fp.bad == fb.bad && fp.tracked == fb.tracked), "FP bad or tracked");
+        check(!fb.sop || fp.payload_dw == fb.payload_dw, "FP payload_dw");
+      end else begin
+        check(!fp.valid, "unexpected FP beat");
+      end
+
+      // sop decisions
+      if (sop_expect.exists(cycle)) begin
+        expect_t e;
+        e = sop_expect[cycle];
+        sop_expect.delete(cycle);
+        check(np.valid == (e.route == RT_NP), $sformatf("np.valid, route %s", e.route.name()));
+        if (e.route == RT_NP) begin
+          check(np.hdr == e.new_hdr, $sformatf("NP header got %h expected %h", np.hdr, e.new_hdr));
+          check(np.orig_req_id == e.hdr.req_id && np.orig_tag == e.hdr.tag, "NP original ID");
+        end
+        check(regs.valid == (e.route inside {RT_REG_WR, RT_REG_RD}), $sformatf(
+              "regs.valid, route %s", e.route.name()));
+        if (e.route inside {RT_REG_WR, RT_REG_RD}) begin
+          check(regs.write == (e.route == RT_REG_WR), "regs.write");
+          check(regs.addr == e.hdr.addr[15:3], "regs.addr");
+          check(regs.strb == e.reg_strb, "regs.strb");
+          check(e.route != RT_REG_WR || regs.wdata == e.reg_wdata, $sformatf(
+                "regs.wdata got %h expected %h", regs.wdata, e.reg_wdata));
+        end
+        check(lreq.valid == (e.route inside {RT_LOCAL, RT_REG_RD}), $sformatf(
+              "lreq.valid, route %s", e.route.name()));
+        if (e.route inside {RT_LOCAL, RT_REG_RD}) begin
+          check(lreq.status == e.status, $sformatf(
+                "lreq.status got %0d expected %0d", lreq.status, e.status));
+          check(lreq.reg_read == (e.route == RT_REG_RD), "lreq.reg_read");
+          check(lreq.hdr == e.hdr, "lreq.hdr");
+        end
+        check(err.valid == e.err, $sformatf("err.valid, expected %0d", e.err));
+        if (e.err) begin
+          check(err.etype == e.etype, $sformatf(
+                "err type got %s expected %s", err.etype.name(), e.etype.name()));
+          check(err.side == SIDE_C && err.hdr == e.raw_hdr, "err side or header");
+        end
+        check(
+            cnt.fwd_p == (e.route == RT_FP) && cnt.fwd_np == (e.route == RT_NP) &&
+                  cnt.drop_p == (e.route == RT_DROP && e.posted) &&
+                  cnt.drop_np == (e.route == RT_DROP && !e.posted) &&
+                  cnt.msg == (e.route == RT_MSG) &&
+                  cnt.local_cpl == (e.route inside {RT_LOCAL, RT_REG_RD}) &&
+                  !cnt.fwd_cpl && !cnt.drop_cpl,
+            "counter event");
+        check(desc.pend_inc == e.track, "pend_inc");
+        check(!e.track || desc.pend_inc_parity == e.orig_id[0], "pend_inc parity");
+      end else begin
+        check(!np.valid && !regs.valid && !lreq.valid && !err.valid && cnt == '0 && !desc.pend_inc,
+              "unexpected sop output");
+      end
+
+      // descriptors
+      if (desc_expect.exists(cycle) || desc_drop_expect.exists(cycle)) begin
+        expect_t e;
+        e = desc_info[cycle];
+        check(desc.valid == desc_expect.exists(cycle), "desc.valid");
+        check(desc.pend_drop == desc_drop_expect.exists(cycle), "pend_drop");
+        if (desc.valid) begin
+          check(desc.key == e.key && desc.page == e.page, $sformatf(
+                "descriptor key %h page %h expected %h %h", desc.key, desc.page, e.key, e.page));
+          check(desc.parity == e.orig_id[0], "descriptor parity");
+        end
+        desc_expect.delete(cycle);
+        desc_drop_expect.delete(cycle);
+        desc_info.delete(cycle);
+      end else begin
+        check(!desc.valid && !desc.pend_drop, "unexpected descriptor");
+      end
+    end
+  end
+
+  // random stimulus helpers
+  function automatic tlp_t mk_write(logic [63:0] addr, int dwords);
+    tlp_t t;
+    t = '{
+        ft: (addr[63:32] != 0 || $urandom_range(0, 3) == 0) ? FT_MWR64 : FT_MWR32,
+        addr: addr,
+        length: 10'(dwords),
+        req_id: 16'($urandom),
+        tag: 8'($urandom),
+        first_be: 4'hF,
+        last_be: (dwords > 1) ? 4'hF : 4'h0,
+        hint: 2'($urandom),
+        hdr_err_type: ERR_MALFORMED,
+        parity: 1'($urandom),
+        default: '0
+    };
+    return t;
+  endfunction
+
+  function automatic tlp_t mk_read(logic [63:0] addr, int dwords);
+    tlp_t t;
+    t = mk_write(addr, dwords);
+    t.ft = t.ft & 8'h3F;
+    return t;
+  endfunction
+
+  function automatic logic [63:0] rand_addr_in(win_t w);
+    logic [63:0] span;
+    logic [63:0] pick;
+    span = w.limit - w.base;
+    pick = {$urandom, $urandom} % (span + 1);
+    return (w.base + pick) & ~64'h3;
+  endfunction
+
+  function automatic win_t rand_window(int w);
+    win_t v;
+    logic [63:0] size;
+    v.base = {$urandom_range(0, 3) == 0 ? 32'h0 : 32'($urandom_range(1, 255)), 32'($urandom)};
+    v.base[11:0] = '0;
+    size = 64'(($urandom_range(1, 1 << 12))) << 12;
+    v.limit = v.base + size - 1;
+    v.xlat = {$urandom_range(0, 1) ? 32'h0 : 32'($urandom), 32'($urandom)};
+    v.xlat[11:0] = '0;
+    v.en = 1;
+    v.tracked = $urandom_range(0, 1);
+    v.seg = 0;
+    v.shift = 12;
+    return v;
+  endfunction
+
+  // keeps a write inside one 4 KiB page
+  function automatic int fit_dwords(logic [63:0] addr, int want);
+    int room;
+    room = (4096 - int'(addr[11:0])) / 4;
+    return (want < room) ? want : room;
+  endfunction
+
+  task automatic wait_drain();
+    repeat (LATENCY + 4) @(negedge clk);
+  endtask
+
+  // tests
+  task automatic test_regs();
+    logic [63:0] value;
+    logic [63:0] expect_value;
+    logic [31:0] mask_ctrl;
+    int at;
+    for (int w = 0; w < NUM_WIN; w++) begin
+      for (int pair = 0; pair < 3; pair++) begin
+        value = {$urandom, $urandom};
+        csr_write(w % 2, BLOCK + 16'(32 * w + 8 * pair), value, 8'hFF, at);
+        csr_read(1 - w % 2, BLOCK + 16'(32 * w + 8 * pair), expect_value);
+        value[11:0] = (pair == 1) ? 12'hFFF : 12'h000;
+        check(expect_value == value, $sformatf(
+              "window %0d pair %0d read %h expected %h", w, pair, expect_value, value));
+      end
+      csr_write(0, BLOCK + 16'(32 * w + 24), {32'hFFFF_FFFF, 32'hFFFF_FFFE}, 8'hFF, at);
+      repeat (6) @(negedge clk);
+      csr_read(0, BLOCK + 16'(32 * w + 24), value);
+      mask_ctrl = {30'h0, TRACK_EN, 1'b0};
+      if (w == 0 && SEGMENT_EN) mask_ctrl |= 32'h0000_3F04;
+      check(value == {32'h0, mask_ctrl}, $sformatf("window %0d CTRL read %h", w, value));
+      repeat (6) @(negedge clk);
+    end
+
+    // held writes while the commit travels
+    csr_write(0, BLOCK + 16'h0038, 64'h1, 8'h0F, at);
+    csr_idle();
+    csr.req = 2'b11;
+    csr.write = 2'b10;
+    csr.addr[0] = 13'((BLOCK + 16'h0038) >> 3);
+    csr.addr[1] = 13'((BLOCK + 16'h0020) >> 3);
+    csr.strb[1] = 8'h0F;
+    csr.wdata[1] = 64'hAAAA_5000;
+    @(negedge clk);
+    check(csr.rdata[0][32], "WSTATUS busy after a commit");
+    csr_idle();
+    csr.req[0]  = 1'b1;
+    csr.addr[0] = 13'((BLOCK + 16'h0020) >> 3);
+    @(negedge clk);
+    csr_idle();
+    check(csr.rdata[0][31:0] != 32'hAAAA_5000, "shadow write applied while busy");
+    repeat (8) @(negedge clk);
+    csr_read(0, BLOCK + 16'h0038, value);
+    check(!value[32], "WSTATUS busy stays set");
+    csr_read(0, BLOCK + 16'h0020, value);
+    check(value[31:0] == 32'hAAAA_5000, "held shadow write lost");
+
+    // tables, byte strobes and unmapped offsets
+    for (int i = 0; i < NUM_SEG; i++) begin
+      value = {$urandom, $urandom};
+      csr_write(i % 2, BLOCK + 16'h100 + 16'(8 * i), value, 8'hFF, at);
+      csr_read(0, BLOCK + 16'h100 + 16'(8 * i), expect_value);
+      check(expect_value == (SEGMENT_EN ? (value & 64'hFFFF_FFFF_FFFF_F001) : 64'h0), $sformatf(
+            "segment %0d read %h", i, expect_value));
+    end
+    for (int i = 0; i < NUM_RID; i += 2) begin
+      value = {$urandom, $urandom};
+      csr_write(1, BLOCK + 16'h200 + 16'(4 * i), value, 8'hFF, at);
+      csr_write(0, BLOCK + 16'h200 + 16'(4 * i), 64'h0000_0000_00CC_0000, 8'h04, at);
+      csr_read(1, BLOCK + 16'h200 + 16'(4 * i), expect_value);
+      value[23:16] = 8'hCC;
+      check(expect_value == value, $sformatf("RID pair %0d read %h", i, expect_value));
+    end
+    csr_write(0, BLOCK + 16'h280, 64'hFFFF_FFFF_FFFF_FFFF, 8'hFF, at);
+    csr_read(1, BLOCK + 16'h280, value);
+    check(value == 64'h1_FFFF_FFFF, $sformatf("RID_VALID and XCTRL read %h", value));
+    foreach (csr_unmapped[i]) begin
+      csr_write(0, csr_unmapped[i], 64'hFFFF_FFFF_FFFF_FFFF, 8'hFF, at);
+      csr_read(1, csr_unmapped[i], value);
+      check(value == 0, $sformatf("offset %h read %h", csr_unmapped[i], value));
+    end
+
+    // both channels in one cycle, host first
+    @(negedge clk);
+    csr_idle();
+    csr.req = 2'b11;
+    csr.write = 2'b11;
+    csr.addr[0] = 13'((BLOCK + 16'h200) >> 3);
+    csr.addr[1] = 13'((BLOCK + 16'h200) >> 3);
+    csr.strb = {8'h0F, 8'h0F};
+    csr.wdata[0] = 64'h1111_1111;
+    csr.wdata[1] = 64'h2222_2222;
+    @(negedge clk);
+    csr_idle();
+    csr_read(0, BLOCK + 16'h200, value);
+    check(value[31:0] == 32'h2222_2222, "chassis channel write not applied last");
+  endtask
+
+  task automatic setup_defaults();
+    win_t w;
+    for (int i = 0; i < NUM_RID; i++) begin
+      rid_valid_m[i] = 0;
+      rid_src_m[i]   = 0;
+      rid_xlat_m[i]  = 0;
+    end
+    for (int i = 0; i < NUM_SEG; i++) begin
+      seg_valid_m[i] = 0;
+      seg_base_m[i]  = 0;
+    end
+    rid_en_m = 0;
+    for (int i = 0; i < NUM_WIN; i++) begin
+      w = rand_window(i);
+      w.base = {32'(i + 1), 32'h1000_0000};
+      w.limit = w.base + 64'h00FF_FFFF;
+      program_window(i, w, i % 2);
+    end
+  endtask
+
+  task automatic test_windows();
+    win_t w;
+    tlp_t t;
+    logic [63:0] addr;
+    // one window below 4 GiB translating above it, and one the other way
+    w = '{
+        base: 64'h0000_0000_8000_0000,
+        limit: 64'h0000_0000_80FF_FFFF,
+        xlat: 64'h0000_0012_3400_0000,
+        en: 1,
+        tracked: 0,
+        seg: 0,
+        shift: 12
+    };
+    program_window(3, w);
+    w = '{
+        base: 64'h0000_0044_0000_0000,
+        limit: 64'h0000_0044_0000_FFFF,
+        xlat: 64'h0000_0000_0010_0000,
+        en: 1,
+        tracked: 0,
+        seg: 0,
+        shift: 12
+    };
+    program_window(6, w);
+    for (int i = 0; i < NUM_WIN; i++) begin
+      w = windows_at(cycle + 1, i);
+      foreach (edge_offsets[k]) begin
+        addr = (edge_offsets[k] >= 0) ? w.base + 64'(edge_offsets[k]) :
+            w.limit + 64'(edge_offsets[k]) + 1;
+        t = mk_write(addr, fit_dwords(addr, $urandom_range(1, 40)));
+        send(t);
+        t = mk_read(addr, fit_dwords(addr, $urandom_range(1, 32)));
+        send(t);
+      end
+      for (int k = 0; k < 20; k++) begin
+        addr = rand_addr_in(w);
+        t = mk_write(addr, fit_dwords(addr, $urandom_range(1, 64)));
+        send(t);
+        t = mk_read(addr, fit_dwords(addr, $urandom_range(1, 32)));
+        send(t);
+      end
+      // just outside
+      send(mk_write(w.base - 4, 1));
+      send(mk_read(w.limit + 1, 1));
+    end
+
+    // overlapping windows: the lower number wins
+    w = '{
+        base: 64'h0000_0000_4000_0000,
+        limit: 64'h0000_0000_4FFF_FFFF,
+        xlat: 64'h0000_0001_0000_0000,
+        en: 1,
+        tracked: 0,
+        seg: 0,
+        shift: 12
+    };
+    program_window(5, w);
+    w.base = 64'h0000_0000_4800_0000;
+    w.xlat = 64'h0000_0002_0000_0000;
+    program_window(2, w);
+    for (int k = 0; k < 40; k++) begin
+      addr = 64'h4000_0000 + 64'($urandom_range(0, 32'h0FFF_FFFF)) & ~64'h3;
+      send(mk_write(addr, fit_dwords(addr, $urandom_range(1, 16))));
+    end
+    // a disabled window does not hit
+    w.en = 0;
+    program_window(2, w);
+    for (int k = 0; k < 10; k++) begin
+      addr = 64'h4800_0000 + 64'($urandom_range(0, 32'h07FF_FFFF)) & ~64'h3;
+      send(mk_write(addr, 1));
+    end
+  endtask
+
+  task automatic test_segment();
+    win_t w;
+    logic [63:0] addr;
+    int shift;
+    for (int round = 0; round < 4; round++) begin
+      shift = (round == 3) ? 40 : $urandom_range(12, 22);
+      w.base = {32'h0000_0030, 32'h0};
+      w.limit = w.base + (64'd1 << (shift + 5)) + 64'h3_FFFF;
+      w.xlat = 64'h0000_0077_0000_0000;
+      w.en = 1;
+      w.tracked = 1;
+      w.seg = 1;
+      w.shift = shift;
+      for (int i = 0; i < NUM_SEG; i++) begin
+        program_segment(i, {$urandom_range(0, 1) ? 32'h0 : 32'($urandom), 32'($urandom)},
+                        $urandom_range(0, 3) != 0);
+      end
+      program_window(0, w);
+      for (int k = 0; k < 80; k++) begin
+        addr = w.base + (({$urandom, $urandom} % ((64'd1 << (shift + 5)) + 64'h4_0000)) & ~64'h3);
+        if (k % 2) send(mk_write(addr, fit_dwords(addr, $urandom_range(1, 24))));
+        else send(mk_read(addr, fit_dwords(addr, $urandom_range(1, 8))));
+      end
+    end
+    // shift values outside 12..40 act as the nearest bound
+    w.shift = 5;
+    w.limit = w.base + (64'd1 << 17) - 1;
+    program_window(0, w);
+    w.shift = 12;
+    history[$].win[0].shift = 12;
+    for (int k = 0; k < 20; k++) begin
+      addr = w.base + 64'($urandom_range(0, (1 << 17) - 4)) & ~64'h3;
+      send(mk_write(addr, 1));
+    end
+  endtask
+
+  task automatic test_rid();
+    tlp_t t;
+    win_t w;
+    logic [63:0] addr;
+    logic [31:0] valid;
+    for (int i = 0; i < NUM_RID; i++) program_rid(i, 16'(16'h0100 + i * 3), 16'($urandom));
+    // a duplicate source ID: the lower entry wins
+    program_rid(20, 16'h0100 + 16'(4 * 3), 16'hDEAD);
+    valid = $urandom;
+    valid[4] = 1'b1;
+    valid[20] = 1'b1;
+    for (int pass = 0; pass < 3; pass++) begin
+      program_rid_ctrl(valid, pass != 1);
+      for (int k = 0; k < 120; k++) begin
+        w = windows_at(cycle + 1, $urandom_range(0, NUM_WIN - 1));
+        if (!w.en) continue;
+        addr = rand_addr_in(w);
+        t = (k % 3 == 0) ? mk_read(addr, 1) : mk_write(addr, fit_dwords(addr, 4));
+        t.req_id = (k % 4 == 0) ? 16'($urandom) : 16'h0100 + 16'(3 * $urandom_range(0, 31));
+        send(t);
+      end
+    end
+    program_rid_ctrl('0, 0);
+  endtask
+
+  task automatic test_routing();
+    tlp_t t;
+    logic [63:0] addr;
+    win_t w;
+    w = windows_at(cycle + 1, 1);
+
+    // register BAR accesses of every size and alignment
+    for (int len = 1; len <= 3; len++) begin
+      for (int a = 0; a < 4; a++) begin
+        addr = REG_BAR + 64'h3000 + 64'(4 * a);
+        t = mk_write(addr, len);
+        t.first_be = 4'($urandom_range(1, 15));
+        if (len == 2 && a % 2 == 0) t.last_be = 4'($urandom_range(1, 15));
+        send(t);
+        send(mk_read(addr, len));
+      end
+    end
+    // the BAR is not decoded with memory space off
+    cfg_own.mem_space_en = 1'b0;
+    send(mk_write(REG_BAR + 64'h10, 1));
+    send(mk_read(REG_BAR + 64'h10, 1));
+    cfg_own.mem_space_en = 1'b1;
+
+    // unsupported types, messages, completions and unknown types
+    foreach (np_unsup_types[i]) begin
+      t = mk_write(rand_addr_in(w), 1);
+      t.ft = np_unsup_types[i];
+      t.length = (t.ft[3:0] == 4'hE) ? 10'd2 : 10'd1;
+      send(t);
+    end
+    foreach (other_types[i]) begin
+      t = mk_write(rand_addr_in(w), $urandom_range(1, 30));
+      t.ft = other_types[i];
+      if (!t.ft[6]) t.length = 10'($urandom);
+      send(t);
+    end
+
+    // header errors
+    foreach (hdr_errors[i]) begin
+      t = mk_write(rand_addr_in(w), 2);
+      t.hdr_err = 1;
+      t.hdr_err_type = hdr_errors[i];
+      send(t);
+      t = mk_read(rand_addr_in(w), 2);
+      t.hdr_err = 1;
+      t.hdr_err_type = hdr_errors[i];
+      send(t);
+    end
+
+    // bad at eop, one beat and several
+    for (int k = 0; k < 6; k++) begin
+      addr = rand_addr_in(w) & ~64'hFFF;
+      t = mk_write(addr, (k < 3) ? 4 : 60);
+      t.bad = 1;
+      send(t);
+      t = mk_read(addr, 1);
+      t.bad = 1;
+      send(t);
+      t = mk_write(REG_BAR + 64'h3008, 1);
+      t.bad = 1;
+      send(t);
+    end
+
+    // contained peer and cleared bus master enable, held while the TLPs pass
+    wait_drain();
+    peer_contained = 1'b1;
+    send(mk_write(rand_addr_in(w), 2));
+    send(mk_read(rand_addr_in(w), 2));
+    send(mk_write(REG_BAR + 64'h3000, 1));
+    wait_drain();
+    peer_contained = 1'b0;
+    cfg_peer.bus_master_en = 1'b0;
+    send(mk_write(rand_addr_in(w), 2));
+    send(mk_read(rand_addr_in(w), 2));
+    send(mk_read(REG_BAR + 64'h3000, 2));
+    send(mk_write(64'h10, 1));
+    wait_drain();
+    cfg_peer.bus_master_en = 1'b1;
+
+    // zero byte enables are forwarded but not tracked
+    t = mk_write(rand_addr_in(w), 1);
+    t.first_be = 4'h0;
+    send(t);
+  endtask
+
+  // commits while traffic runs at full rate into the window being changed
+  task automatic test_commit();
+    win_t w;
+    win_t old_w;
+    tlp_t t;
+    logic [63:0] addr;
+    bit stop;
+    stop  = 0;
+    old_w = windows_at(cycle + 1, 1);
+    fork
+      begin
+        for (int round = 0; round < 24; round++) begin
+          w = old_w;
+          w.xlat = {32'($urandom_range(0, 3)), $urandom} & ~64'hFFF;
+          w.base = (round % 2) ? old_w.base : old_w.base + 64'h0000_0100_0000_0000;
+          w.limit = w.base + 64'h00FF_FFFF;
+          w.tracked = $urandom_range(0, 1);
+          program_window(1, w, round % 2);
+          repeat ($urandom_range(0, 5)) @(negedge clk);
+        end
+        stop = 1;
+      end
+      begin
+        while (!stop) begin
+          w = windows_at(cycle + 1, 1);
+          addr = ($urandom_range(0, 1) ? old_w.base : old_w.base + 64'h0000_0100_0000_0000) +
+              64'($urandom_range(0, 32'h00FF_FFFC) & ~32'h3);
+          if ($urandom_range(0, 3) == 0) t = mk_read(addr, 1);
+          else t = mk_write(addr, fit_dwords(addr, $urandom_range(1, 20)));
+          t.parity = 1'($urandom);
+          send(t);
+        end
+      end
+    join
+  endtask
+
+  task automatic test_track();
+    win_t w;
+    tlp_t t;
+    logic [63:0] addr;
+    for (int i = 0; i < NUM_WIN; i++) begin
+      w = windows_at(cycle + 1, i);
+      w.tracked = (i % 2 == 0);
+      program_window(i, w);
+    end
+    for (int k = 0; k < 300; k++) begin
+      w = windows_at(cycle + 1, $urandom_range(0, NUM_WIN - 1));
+      addr = rand_addr_in(w);
+      t = mk_write(addr, fit_dwords(addr, $urandom_range(1, 80)));
+      t.bad = ($urandom_range(0, 7) == 0);
+      if ($urandom_range(0, 9) == 0) t.first_be = 4'h0;
+      if (t.length == 1 && t.first_be == 0) t.last_be = 0;
+      send(t);
+      if ($urandom_range(0, 3) == 0) @(negedge clk);
+    end
+  endtask
+
+  task automatic test_random();
+    win_t w;
+    tlp_t t;
+    logic [63:0] addr;
+    int pick;
+    for (int k = 0; k < 1500; k++) begin
+      pick = $urandom_range(0, 99);
+      if (pick < 2) begin
+        w = rand_window($urandom_range(0, NUM_WIN - 1));
+        program_window($urandom_range(1, NUM_WIN - 1), w, $urandom_range(0, 1));
+        continue;
+      end
+      w = windows_at(cycle + 1, $urandom_range(0, NUM_WIN - 1));
+      addr = (pick < 90) ? rand_addr_in(w) : {$urandom, $urandom} & ~64'h3;
+      if (pick < 95 && pick >= 90) addr = REG_BAR + 64'($urandom_range(0, 16'hFFFC));
+      if (pick % 3 == 0) t = mk_read(addr, fit_dwords(addr, $urandom_range(1, 64)));
+      else t = mk_write(addr, fit_dwords(addr, $urandom_range(1, 128)));
+      t.bad = ($urandom_range(0, 15) == 0);
+      t.hdr_err = ($urandom_range(0, 15) == 0);
+      t.hdr_err_type = hdr_errors[$urandom_range(0, hdr_errors.size()-1)];
+      if ($urandom_range(0, 40) == 0) begin
+        wait_drain();
+        peer_contained = $urandom_range(0, 1);
+        cfg_peer.bus_master_en = $urandom_range(0, 1);
+        send(t);
+        wait_drain();
+        peer_contained = 1'b0;
+        cfg_peer.bus_master_en = 1'b1;
+      end else begin
+        send(t);
+      end
+    end
+  endtask
+
+  // main
+  initial begin
+    string name;
+    if (!$value$plusargs("test=%s", name)) name = "windows";
+    ing_idle();
+    ing.dw_count = '0;
+    ing.hdr = '0;
+    ing.payload_dw = '0;
+    ing.hdr_err_type = ERR_MALFORMED;
+    ing.parity = 1'b0;
+    csr_idle();
+    cfg_own = '0;
+    cfg_own.link_up = 1'b1;
+    cfg_own.mem_space_en = 1'b1;
+    cfg_own.reg_bar_base = REG_BAR[63:16];
+    cfg_own.bdf = 16'hC0DE;
+    cfg_peer = '0;
+    cfg_peer.link_up = 1'b1;
+    cfg_peer.bdf = PEER_BDF;
+    cfg_peer.bus_master_en = 1'b1;
+    peer_contained = 1'b0;
+    repeat (4) @(negedge clk);
+    rst_n = 1'b1;
+    // a TLP in the first cycle after reset meets the reset windows
+    send(mk_write(64'h1000, 1));
+    wait_drain();
+
+    if (name == "regs") begin
+      test_regs();
+    end else begin
+      setup_defaults();
+      case (name)
+        "windows": test_windows();
+        "segment": test_segment();
+        "rid": test_rid();
+        "routing": test_routing();
+        "commit": test_commit();
+        "track": test_track();
+        "random": begin
+          test_segment();
+          test_rid();
+          test_random();
+        end
+        default: fail($sformatf("unknown test %s", name));
+      endcase
+    end
+    wait_drain();
+    repeat (8) @(negedge clk);
+
+    check(exp_p_hdr == got_p_hdr && exp_np_hdr == got_np_hdr, $sformatf(
+          "header credits released P %0d NP %0d, expected %0d %0d",
+          got_p_hdr,
+          got_np_hdr,
+          exp_p_hdr,
+          exp_np_hdr
+          ));
+    check(exp_p_data == got_p_data && exp_np_data == got_np_data, $sformatf(
+          "data credits released P %0d NP %0d, expected %0d %0d",
+          got_p_data,
+          got_np_data,
+          exp_p_data,
+          exp_np_data
+          ));
+    check(fp_expect.size() == 0 && sop_expect.size() == 0 && desc_expect.size() == 0,
+          "expected outputs left over");
+    $display("%0d TLPs, %0d checks", sent, checks);
+    if (errors == 0) $display("TEST PASSED");
+    else $display("TEST FAILED: %0d mismatches", errors);
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,422 @@
+// Window translation and request routing of one side. Every beat goes through five register
+// stages: the address is compared against all windows in two 32-bit halves, the lowest hit is
+// selected with its offset (or its segment in segment mode), the translated address is added
+// in two halves, and the last stage rewrites the header and routes the TLP. Window registers
+// change only through a commit that reaches each stage one cycle after the one before.
+
+// cfg_own belongs to the fixed port list and is not needed here
+// verilog_format: off
+`pragma diagnostic push
+`pragma diagnostic ignore="-Wunused-port"
+// verilog_format: on
+module nk_xlat
+  import nk_pkg::*;
+#(
+    parameter side_e SIDE = SIDE_H,
+    parameter bit SEGMENT_EN = 1'b1,
+    parameter bit TRACK_EN = 1'b0
+) (
+    input logic clk,
+    input logic rst_n,
+    nk_ing_if.dst ing,
+    // only the peer's ID and bus master enable are used here
+    /* verilator lint_off UNUSEDSIGNAL */
+    input cfg_side_t cfg_own,
+    input cfg_side_t cfg_peer,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic peer_contained,
+    nk_csr_if.slave csr,
+    nk_qwr_if.src fp,
+    nk_npwr_if.src np,
+    nk_reg_if.src regs,
+    nk_lreq_if.src lreq,
+    nk_desc_if.src desc,
+    output cr_rel_t cr_rel,
+    output err_event_t err,
+    output cnt_event_t cnt
+);
+
+  localparam int unsigned PAGE_W = ADDR_W - PAGE_SHIFT;
+  localparam int unsigned LO_PAGE_W = 32 - PAGE_SHIFT;
+  localparam int unsigned HI_PAGE_W = PAGE_W - LO_PAGE_W;
+  localparam int unsigned SEG_SHIFT_MIN = 12;
+  localparam int unsigned SEG_SHIFT_MAX = 40;
+
+  // one beat with the header fields that travel with it
+  typedef struct packed {
+    logic sop;
+    logic eop;
+    logic [DATA_W-1:0] data;
+    logic [DW_CNT_W-1:0] dw_count;
+    logic bad;
+    tlp_hdr_t hdr;
+    logic [10:0] payload_dw;
+    logic reg_hit;
+    logic hdr_err;
+    err_type_e hdr_err_type;
+    logic parity;
+    logic mwr;
+  } beat_t;
+
+  // committed windows and tables
+  logic [NUM_WIN-1:0][LO_PAGE_W-1:0] s1_base_lo;
+  logic [NUM_WIN-1:0][LO_PAGE_W-1:0] s1_limit_lo;
+  logic [NUM_WIN-1:0][31:0] s2_base_hi;
+  logic [NUM_WIN-1:0][31:0] s2_limit_hi;
+  logic [NUM_WIN-1:0] s2_enable;
+  logic [NUM_WIN-1:0] s3_tracked;
+  logic s3_seg_en;
+  logic [5:0] s3_seg_shift;
+  logic [NUM_WIN-1:0][PAGE_W-1:0] s4_xlat;
+  logic [NUM_SEG-1:0] seg_valid;
+  logic [NUM_SEG-1:0][PAGE_W-1:0] seg_base;
+  logic [NUM_RID-1:0] rid_valid;
+  logic [NUM_RID-1:0][15:0] rid_src;
+  logic [NUM_RID-1:0][15:0] rid_xlat;
+  logic rid_en;
+
+  nk_xlat_regs #(
+      .SIDE(SIDE),
+      .SEGMENT_EN(SEGMENT_EN),
+      .TRACK_EN(TRACK_EN)
+  ) u_regs (
+      .clk(clk),
+      .rst_n(rst_n),
+      .csr(csr),
+      .s1_base_lo(s1_base_lo),
+      .s1_limit_lo(s1_limit_lo),
+      .s2_base_hi(s2_base_hi),
+      .s2_limit_hi(s2_limit_hi),
+      .s2_enable(s2_enable),
+      .s3_tracked(s3_tracked),
+      .s3_seg_en(s3_seg_en),
+      .s3_seg_shift(s3_seg_shift),
+      .s4_xlat(s4_xlat),
+      .seg_valid(seg_valid),
+      .seg_base(seg_base),
+      .rid_valid(rid_valid),
+      .rid_src(rid_src),
+      .rid_xlat(rid_xlat),
+      .rid_en(rid_en)
+  );
+
+  // input beat; later beats inherit the kind and parity of their sop
+  logic  in_valid;
+  beat_t in_beat;
+  logic  in_mwr_hold;
+  logic  in_parity_hold;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      in_mwr_hold <= 1'b0;
+      in_parity_hold <= 1'b0;
+    end else if (ing.valid && ing.sop) begin
+      in_mwr_hold <= (ing.hdr.kind == TK_MWR);
+      in_parity_hold <= ing.parity;
+    end
+  end
+
+  assign in_valid = ing.valid;
+
+  always_comb begin
+    in_beat.sop = ing.sop;
+    in_beat.eop = ing.eop;
+    in_beat.data = ing.data;
+    in_beat.dw_count = ing.dw_count;
+    in_beat.bad = ing.bad;
+    in_beat.hdr = ing.hdr;
+    in_beat.payload_dw = ing.payload_dw;
+    in_beat.reg_hit = ing.reg_hit;
+    in_beat.hdr_err = ing.hdr_err;
+    in_beat.hdr_err_type = ing.hdr_err_type;
+    in_beat.parity = ing.sop ? ing.parity : in_parity_hold;
+    in_beat.mwr = ing.sop ? (ing.hdr.kind == TK_MWR) : in_mwr_hold;
+  end
+
+  // S1: low halves of the base and limit compares, requester-ID lookup
+  logic st1_valid;
+  beat_t st1;
+  logic [NUM_WIN-1:0][LO_PAGE_W-1:0] st1_diff_lo;
+  logic [NUM_WIN-1:0] st1_borrow_lo;
+  logic [NUM_WIN-1:0] st1_le_lo;
+  logic st1_rid_en;
+  logic st1_rid_hit;
+  logic [15:0] st1_rid_new;
+
+  logic [NUM_WIN-1:0][LO_PAGE_W-1:0] s1_diff_lo;
+  logic [NUM_WIN-1:0] s1_borrow_lo;
+  logic [NUM_WIN-1:0] s1_le_lo;
+  logic [NUM_RID-1:0] s1_rid_match;
+  logic [NUM_RID-1:0] s1_rid_first;
+  logic [15:0] s1_rid_new;
+
+  always_comb begin
+    for (int w = 0; w < NUM_WIN; w++) begin
+      {s1_borrow_lo[w], s1_diff_lo[w]} = {1'b0, in_beat.hdr.addr[31:PAGE_SHIFT]} -
+          {1'b0, s1_base_lo[w]};
+      s1_le_lo[w] = (in_beat.hdr.addr[31:PAGE_SHIFT] <= s1_limit_lo[w]);
+    end
+    for (int i = 0; i < NUM_RID; i++) begin
+      s1_rid_match[i] = rid_valid[i] && (rid_src[i] == in_beat.hdr.req_id);
+    end
+    s1_rid_first = s1_rid_match & (~s1_rid_match + 1'b1);
+    s1_rid_new   = '0;
+    for (int i = 0; i < NUM_RID; i++) begin
+      s1_rid_new |= s1_rid_first[i] ? rid_xlat[i] : 16'h0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      st1_valid <= 1'b0;
+    end else begin
+      st1_valid <= in_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    st1 <= in_beat;
+    st1_diff_lo <= s1_diff_lo;
+    st1_borrow_lo <= s1_borrow_lo;
+    st1_le_lo <= s1_le_lo;
+    st1_rid_en <= rid_en;
+    st1_rid_hit <= (s1_rid_match != '0);
+    st1_rid_new <= s1_rid_new;
+  end
+
+  // S2: high halves with the borrow, hit vector
+  logic st2_valid;
+  beat_t st2;
+  logic [NUM_WIN-1:0][PAGE_W-1:0] st2_offset;
+  logic [NUM_WIN-1:0] st2_hit;
+  logic st2_rid_en;
+  logic st2_rid_hit;
+  logic [15:0] st2_rid_new;
+
+  logic [NUM_WIN-1:0][31:0] s2_diff_hi;
+  logic [NUM_WIN-1:0] s2_borrow_hi;
+  logic [NUM_WIN-1:0] s2_hit;
+
+  always_comb begin
+    for (int w = 0; w < NUM_WIN; w++) begin
+      {s2_borrow_hi[w], s2_diff_hi[w]} = {1'b0, st1.hdr.addr[63:32]} - {1'b0, s2_base_hi[w]} -
+          33'(st1_borrow_lo[w]);
+      s2_hit[w] = s2_enable[w] && !s2_borrow_hi[w] &&
+          ((st1.hdr.addr[63:32] < s2_limit_hi[w]) ||
+           (st1.hdr.addr[63:32] == s2_limit_hi[w] && st1_le_lo[w]));
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      st2_valid <= 1'b0;
+    end else begin
+      st2_valid <= st1_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    st2 <= st1;
+    for (int w = 0; w < NUM_WIN; w++) st2_offset[w] <= {s2_diff_hi[w], st1_diff_lo[w]};
+    st2_hit <= s2_hit;
+    st2_rid_en <= st1_rid_en;
+    st2_rid_hit <= st1_rid_hit;
+    st2_rid_new <= st1_rid_new;
+  end
+
+  // S3: lowest hit, its offset, segment index of window 0
+  logic st3_valid;
+  beat_t st3;
+  logic st3_any_hit;
+  logic [WIN_IDX_W-1:0] st3_win;
+  logic st3_use_seg;
+  logic st3_seg_oor;
+  logic [SEG_IDX_W-1:0] st3_seg_idx;
+  logic [PAGE_W-1:0] st3_offset;
+  logic st3_tracked;
+  logic st3_rid_en;
+  logic st3_rid_hit;
+  logic [15:0] st3_rid_new;
+
+  logic [NUM_WIN-1:0] s3_first;
+  logic [WIN_IDX_W-1:0] s3_win;
+  logic s3_any_hit;
+  logic [PAGE_W-1:0] s3_offset_win;
+  logic [5:0] s3_shift_rel;
+  logic [PAGE_W-1:0] s3_in_seg_mask;
+  logic [PAGE_W-1:0] s3_above_mask;
+  logic [SEG_IDX_W-1:0] s3_seg_shifted;
+  logic s3_use_seg;
+
+  nk_prio_enc #(
+      .N(NUM_WIN)
+  ) u_win_enc (
+      .req  (st2_hit),
+      .found(s3_any_hit),
+      .index(s3_win)
+  );
+
+  always_comb begin
+    s3_first = st2_hit & (~st2_hit + 1'b1);
+    s3_offset_win = '0;
+    for (int w = 0; w < NUM_WIN; w++) begin
+      s3_offset_win |= s3_first[w] ? st2_offset[w] : '0;
+    end
+
+    // S counts bytes; the offset here is in pages, so the page shift comes off
+    if (s3_seg_shift < 6'(SEG_SHIFT_MIN)) s3_shift_rel = '0;
+    else if (s3_seg_shift > 6'(SEG_SHIFT_MAX)) s3_shift_rel = 6'(SEG_SHIFT_MAX - SEG_SHIFT_MIN);
+    else s3_shift_rel = s3_seg_shift - 6'(SEG_SHIFT_MIN);
+    s3_in_seg_mask = ~({PAGE_W{1'b1}} << s3_shift_rel);
+    s3_above_mask = {PAGE_W{1'b1}} << (s3_shift_rel + 6'(SEG_IDX_W));
+    s3_seg_shifted = SEG_IDX_W'(st2_offset[0] >> s3_shift_rel);
+    s3_use_seg = SEGMENT_EN && s3_seg_en && s3_first[0];
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      st3_valid <= 1'b0;
+    end else begin
+      st3_valid <= st2_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    st3 <= st2;
+    st3_any_hit <= s3_any_hit;
+    st3_win <= s3_win;
+    st3_use_seg <= s3_use_seg;
+    st3_seg_oor <= (st2_offset[0] & s3_above_mask) != '0;
+    st3_seg_idx <= s3_seg_shifted;
+    st3_offset <= s3_use_seg ? (st2_offset[0] & s3_in_seg_mask) : s3_offset_win;
+    st3_tracked <= TRACK_EN && ((s3_first & s3_tracked) != '0);
+    st3_rid_en <= st2_rid_en;
+    st3_rid_hit <= st2_rid_hit;
+    st3_rid_new <= st2_rid_new;
+  end
+
+  // S4: segment entry or window base, low half of the add
+  logic st4_valid;
+  beat_t st4;
+  logic st4_miss;
+  logic [WIN_IDX_W-1:0] st4_win;
+  logic [LO_PAGE_W-1:0] st4_sum_lo;
+  logic st4_carry;
+  logic [HI_PAGE_W-1:0] st4_base_hi;
+  logic [HI_PAGE_W-1:0] st4_offset_hi;
+  logic st4_tracked;
+  logic st4_rid_en;
+  logic st4_rid_hit;
+  logic [15:0] st4_rid_new;
+
+  logic [PAGE_W-1:0] s4_base;
+  logic s4_seg_valid;
+
+  always_comb begin
+    if (SEGMENT_EN && st3_use_seg) begin
+      s4_base = seg_base[st3_seg_idx];
+      s4_seg_valid = seg_valid[st3_seg_idx];
+    end else begin
+      s4_base = s4_xlat[st3_win];
+      s4_seg_valid = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      st4_valid <= 1'b0;
+    end else begin
+      st4_valid <= st3_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    st4 <= st3;
+    st4_miss <= !st3_any_hit || (st3_use_seg && (st3_seg_oor || !s4_seg_valid));
+    st4_win <= st3_win;
+    {st4_carry, st4_sum_lo} <= {1'b0, s4_base[LO_PAGE_W-1:0]} + {1'b0, st3_offset[LO_PAGE_W-1:0]};
+    st4_base_hi <= s4_base[PAGE_W-1:LO_PAGE_W];
+    st4_offset_hi <= st3_offset[PAGE_W-1:LO_PAGE_W];
+    st4_tracked <= st3_tracked;
+    st4_rid_en <= st3_rid_en;
+    st4_rid_hit <= st3_rid_hit;
+    st4_rid_new <= st3_rid_new;
+  end
+
+  // S5: high half of the add, header rewrite, routing
+  logic out_mwr;
+  logic out_parity;
+
+  nk_xlat_route #(
+      .SIDE(SIDE),
+      .TRACK_EN(TRACK_EN)
+  ) u_route (
+      .clk(clk),
+      .rst_n(rst_n),
+      .valid(st4_valid),
+      .sop(st4.sop),
+      .eop(st4.eop),
+      .data(st4.data),
+      .dw_count(st4.dw_count),
+      .bad(st4.bad),
+      .hdr(st4.hdr),
+      .payload_dw(st4.payload_dw),
+      .reg_hit(st4.reg_hit),
+      .hdr_err(st4.hdr_err),
+      .hdr_err_type(st4.hdr_err_type),
+      .parity(st4.parity),
+      .mwr(st4.mwr),
+      .miss(st4_miss),
+      .win(st4_win),
+      .sum_lo(st4_sum_lo),
+      .carry(st4_carry),
+      .base_hi(st4_base_hi),
+      .offset_hi(st4_offset_hi),
+      .tracked(st4_tracked),
+      .rid_en(st4_rid_en),
+      .rid_hit(st4_rid_hit),
+      .rid_new(st4_rid_new),
+      .bridge_id(cfg_peer.bdf),
+      .peer_bme(cfg_peer.bus_master_en),
+      .peer_contained(peer_contained),
+      .fp(fp),
+      .np(np),
+      .regs(regs),
+      .lreq(lreq),
+      .desc_valid(desc.valid),
+      .desc_key(desc.key),
+      .desc_page(desc.page),
+      .desc_parity(desc.parity),
+      .pend_inc(desc.pend_inc),
+      .pend_inc_parity(desc.pend_inc_parity),
+      .pend_drop(desc.pend_drop),
+      .pend_drop_parity(desc.pend_drop_parity),
+      .out_mwr(out_mwr),
+      .out_parity(out_parity),
+      .cr_rel(cr_rel),
+      .err(err),
+      .cnt(cnt)
+  );
+
+  // posted writes of each parity between the input and the FP write
+  logic [1:0] busy;
+
+  always_comb begin
+    busy = '0;
+    if (TRACK_EN) begin
+      if (in_valid && in_beat.mwr) busy[in_beat.parity] = 1'b1;
+      if (st1_valid && st1.mwr) busy[st1.parity] = 1'b1;
+      if (st2_valid && st2.mwr) busy[st2.parity] = 1'b1;
+      if (st3_valid && st3.mwr) busy[st3.parity] = 1'b1;
+      if (st4_valid && st4.mwr) busy[st4.parity] = 1'b1;
+      if (out_mwr) busy[out_parity] = 1'b1;
+    end
+  end
+
+  assign desc.pipe_busy = busy;
+
+endmodule
+
+// verilog_format: off
+`pragma diagnostic pop
+// verilog_format: on

@@ -1,0 +1,134 @@
+// Translation checks: output exclusivity, FP beat structure, tracker bookkeeping
+module nk_xlat_chk #(
+    parameter bit TRACK_EN = 1'b0
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic fp_valid,
+    input logic fp_sop,
+    input logic fp_eop,
+    input logic fp_bad,
+    input logic fp_tracked,
+    input logic np_valid,
+    input logic regs_valid,
+    input logic regs_write,
+    input logic lreq_valid,
+    input logic lreq_reg_read,
+    input logic desc_valid,
+    input logic desc_parity,
+    input logic pend_inc,
+    input logic pend_inc_parity,
+    input logic pend_drop,
+    input logic pend_drop_parity,
+    input logic [1:0] pipe_busy
+);
+
+  logic fp_open;
+  logic trk_open;
+  logic trk_parity;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      fp_open <= 1'b0;
+    end else if (fp_valid) begin
+      fp_open <= !fp_eop;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      trk_open   <= 1'b0;
+      trk_parity <= 1'b0;
+    end else begin
+      if (pend_inc) trk_parity <= pend_inc_parity;
+      trk_open <= (trk_open || pend_inc) && !(desc_valid || pend_drop);
+    end
+  end
+
+  // FP beats are contiguous and framed
+  a_fp_contiguous :
+  assert property (@(posedge clk) disable iff (!rst_n) fp_open |-> fp_valid)
+  else $error("FP beat gap inside a TLP");
+
+  a_fp_sop_order :
+  assert property (@(posedge clk) disable iff (!rst_n) fp_valid |-> (fp_sop == !fp_open))
+  else $error("FP sop out of place");
+
+  a_fp_flags_eop :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (fp_bad || fp_tracked) |-> fp_valid && fp_eop)
+  else $error("FP bad or tracked off the eop beat");
+
+  // one destination per TLP; a register read also queues its completion
+  a_one_target :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
+      {fp_valid && fp_sop, np_valid, lreq_valid && !lreq_reg_read, regs_valid}
+  ))
+  else $error("TLP sent to two places");
+
+  a_reg_read_pair :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (regs_valid && !regs_write) == (lreq_valid && lreq_reg_read))
+  else $error("register read without its local request");
+
+  // every pend_inc ends in exactly one descriptor or pend_drop, with its parity
+  a_trk_end_once :
+  assert property (@(posedge clk) disable iff (!rst_n) !(desc_valid && pend_drop))
+  else $error("descriptor and pend_drop together");
+
+  a_trk_end_matched :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (desc_valid || pend_drop) |-> (trk_open || pend_inc))
+  else $error("descriptor or pend_drop without pend_inc");
+
+  a_trk_no_overlap :
+  assert property (@(posedge clk) disable iff (!rst_n) pend_inc |-> !trk_open)
+  else $error("pend_inc while another tracked write is open");
+
+  a_trk_parity :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (desc_valid || pend_drop) && trk_open |->
+          (desc_valid ? desc_parity : pend_drop_parity) == trk_parity)
+  else $error("descriptor parity differs from its pend_inc");
+
+  a_tracked_desc :
+  assert property (@(posedge clk) disable iff (!rst_n) fp_tracked == desc_valid)
+  else $error("fp.tracked without its descriptor");
+
+  a_trk_busy :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (desc_valid || pend_drop || pend_inc) |-> pipe_busy != 2'b00)
+  else $error("tracked write outside pipe_busy");
+
+  if (!TRACK_EN) begin : g_no_track
+    a_no_desc :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        !desc_valid && !pend_inc && !pend_drop && pipe_busy == 2'b00 && !fp_tracked)
+    else $error("tracker outputs active without tracking");
+  end
+
+endmodule
+
+bind nk_xlat nk_xlat_chk #(
+    .TRACK_EN(TRACK_EN)
+) u_chk (
+    .clk(clk),
+    .rst_n(rst_n),
+    .fp_valid(fp.valid),
+    .fp_sop(fp.sop),
+    .fp_eop(fp.eop),
+    .fp_bad(fp.bad),
+    .fp_tracked(fp.tracked),
+    .np_valid(np.valid),
+    .regs_valid(regs.valid),
+    .regs_write(regs.write),
+    .lreq_valid(lreq.valid),
+    .lreq_reg_read(lreq.reg_read),
+    .desc_valid(desc.valid),
+    .desc_parity(desc.parity),
+    .pend_inc(desc.pend_inc),
+    .pend_inc_parity(desc.pend_inc_parity),
+    .pend_drop(desc.pend_drop),
+    .pend_drop_parity(desc.pend_drop_parity),
+    .pipe_busy(desc.pipe_busy)
+);

@@ -1,0 +1,323 @@
+// Translation registers of one side. Software writes a window's shadow set, and a write to its
+// CTRL commits the set: the copy read by the first pipeline stage is loaded one cycle later and
+// each later stage's copy one cycle after that. While a commit travels, writes to the window
+// are kept in a pending copy and move to the shadow once the commit has reached the last stage.
+module nk_xlat_regs
+  import nk_pkg::*;
+#(
+    parameter side_e SIDE = SIDE_H,
+    parameter bit SEGMENT_EN = 1'b1,
+    parameter bit TRACK_EN = 1'b0,
+    localparam int unsigned PAGE_W = ADDR_W - PAGE_SHIFT,
+    localparam int unsigned LO_PAGE_W = 32 - PAGE_SHIFT
+) (
+    input logic clk,
+    input logic rst_n,
+    nk_csr_if.slave csr,
+    // committed window fields, each held for the stage that reads it
+    output logic [NUM_WIN-1:0][LO_PAGE_W-1:0] s1_base_lo,
+    output logic [NUM_WIN-1:0][LO_PAGE_W-1:0] s1_limit_lo,
+    output logic [NUM_WIN-1:0][31:0] s2_base_hi,
+    output logic [NUM_WIN-1:0][31:0] s2_limit_hi,
+    output logic [NUM_WIN-1:0] s2_enable,
+    output logic [NUM_WIN-1:0] s3_tracked,
+    output logic s3_seg_en,
+    output logic [5:0] s3_seg_shift,
+    output logic [NUM_WIN-1:0][PAGE_W-1:0] s4_xlat,
+    // tables written directly
+    output logic [NUM_SEG-1:0] seg_valid,
+    output logic [NUM_SEG-1:0][PAGE_W-1:0] seg_base,
+    output logic [NUM_RID-1:0] rid_valid,
+    output logic [NUM_RID-1:0][15:0] rid_src,
+    output logic [NUM_RID-1:0][15:0] rid_xlat,
+    output logic rid_en
+);
+
+  // window registers, in address order
+  localparam int unsigned NUM_WREG = 7;
+  localparam int unsigned WR_BASE_LO = 0;
+  localparam int unsigned WR_BASE_HI = 1;
+  localparam int unsigned WR_LIMIT_LO = 2;
+  localparam int unsigned WR_LIMIT_HI = 3;
+  localparam int unsigned WR_XLAT_LO = 4;
+  localparam int unsigned WR_XLAT_HI = 5;
+  localparam int unsigned WR_CTRL = 6;
+
+  // CTRL fields
+  localparam int unsigned CTRL_ENABLE = 0;
+  localparam int unsigned CTRL_TRACKED = 1;
+  localparam int unsigned CTRL_SEGMENTED = 2;
+  localparam int unsigned CTRL_SHIFT_LSB = 8;
+
+  localparam int unsigned COMMIT_STAGES = 4;
+  localparam logic [REG_ADDR_W-1:0] BLOCK_BASE = (SIDE == SIDE_H) ? RB_XLAT_H : RB_XLAT_C;
+  localparam int unsigned LOCAL_QW_W = $clog2(RB_XLAT_BYTES / 8);
+  localparam logic [31:0] LO_MASK = 32'hFFFF_F000;
+
+  function automatic logic [31:0] wreg_mask(input int unsigned win, input int unsigned reg_idx);
+    logic [31:0] mask;
+    case (reg_idx)
+      WR_BASE_LO, WR_LIMIT_LO, WR_XLAT_LO: mask = LO_MASK;
+      WR_CTRL: begin
+        mask = '0;
+        mask[CTRL_ENABLE] = 1'b1;
+        mask[CTRL_TRACKED] = TRACK_EN;
+        if (SEGMENT_EN && win == 0) begin
+          mask[CTRL_SEGMENTED] = 1'b1;
+          mask[CTRL_SHIFT_LSB+:6] = 6'h3F;
+        end
+      end
+      default: mask = '1;
+    endcase
+    return mask;
+  endfunction
+
+  function automatic logic [31:0] merge_dw(input logic [31:0] old, input logic [31:0] wdata,
+                                           input logic [3:0] strb, input logic [31:0] mask);
+    logic [31:0] result;
+    for (int b = 0; b < 4; b++) begin
+      result[8*b+:8] = strb[b] ? wdata[8*b+:8] : old[8*b+:8];
+    end
+    return result & mask;
+  endfunction
+
+  // state
+  logic [NUM_WIN-1:0][NUM_WREG-1:0][31:0] shadow;
+  logic [NUM_WIN-1:0][NUM_WREG-1:0][31:0] pending;
+  logic [NUM_WIN-1:0][NUM_WREG-1:0] dirty;
+  logic [NUM_WIN-1:0] pend_commit;
+  logic [COMMIT_STAGES:1][NUM_WIN-1:0] token;
+  logic [NUM_SEG-1:0][31:0] seg_lo;
+  logic [NUM_SEG-1:0][31:0] seg_hi;
+  logic [NUM_RID-1:0][31:0] rid_entry;
+  logic [NUM_RID-1:0] rid_valid_q;
+  logic xctrl_rid_en;
+
+  logic [NUM_WIN-1:0][NUM_WREG-1:0][31:0] shadow_next;
+  logic [NUM_WIN-1:0][NUM_WREG-1:0][31:0] pending_next;
+  logic [NUM_WIN-1:0][NUM_WREG-1:0] dirty_next;
+  logic [NUM_WIN-1:0] pend_commit_next;
+  logic [NUM_WIN-1:0] go;
+  logic [NUM_SEG-1:0][31:0] seg_lo_next;
+  logic [NUM_SEG-1:0][31:0] seg_hi_next;
+  logic [NUM_RID-1:0][31:0] rid_entry_next;
+  logic [NUM_RID-1:0] rid_valid_next;
+  logic xctrl_rid_en_next;
+  logic [NUM_WIN-1:0] in_flight;
+
+  always_comb begin
+    in_flight = '0;
+    for (int k = 1; k <= COMMIT_STAGES; k++) in_flight |= token[k];
+  end
+
+  // address decode per channel
+  logic [NUM_SIDES-1:0] block_hit;
+  logic [NUM_SIDES-1:0][LOCAL_QW_W-1:0] local_qw;
+
+  always_comb begin
+    for (int ch = 0; ch < NUM_SIDES; ch++) begin
+      block_hit[ch] = csr.req[ch] &&
+          (csr.addr[ch][CSR_QW_ADDR_W-1:LOCAL_QW_W] == BLOCK_BASE[REG_ADDR_W-1:LOCAL_QW_W+3]);
+      local_qw[ch] = csr.addr[ch][LOCAL_QW_W-1:0];
+    end
+  end
+
+  // writes, host channel first; a pending commit moves to the shadow before new writes land
+  always_comb begin
+    logic [LOCAL_QW_W-1:0] qw;
+    int unsigned win;
+    int unsigned idx;
+    int unsigned reg_idx;
+    logic [31:0] old;
+
+    qw = '0;
+    win = 0;
+    idx = 0;
+    reg_idx = 0;
+    old = '0;
+    shadow_next = shadow;
+    pending_next = pending;
+    dirty_next = dirty;
+    pend_commit_next = pend_commit;
+    go = '0;
+    seg_lo_next = seg_lo;
+    seg_hi_next = seg_hi;
+    rid_entry_next = rid_entry;
+    rid_valid_next = rid_valid_q;
+    xctrl_rid_en_next = xctrl_rid_en;
+
+    for (int w = 0; w < NUM_WIN; w++) begin
+      if (!in_flight[w] && (dirty[w] != '0 || pend_commit[w])) begin
+        for (int r = 0; r < NUM_WREG; r++) begin
+          if (dirty[w][r]) shadow_next[w][r] = pending[w][r];
+        end
+        go[w] = pend_commit[w];
+        dirty_next[w] = '0;
+        pend_commit_next[w] = 1'b0;
+      end
+    end
+
+    for (int ch = 0; ch < NUM_SIDES; ch++) begin
+      qw = local_qw[ch];
+      if (block_hit[ch] && csr.write[ch]) begin
+        if (qw < LOCAL_QW_W'(32)) begin
+          win = int'(qw[4:2]);
+          for (int half = 0; half < 2; half++) begin
+            reg_idx = 2 * int'(qw[1:0]) + half;
+            if (reg_idx < NUM_WREG && csr.strb[ch][4*half+:4] != 4'h0) begin
+              if (in_flight[win] || go[win]) begin
+                old = dirty_next[win][reg_idx] ? pending_next[win][reg_idx] :
+                    shadow_next[win][reg_idx];
+                pending_next[win][reg_idx] = merge_dw(old, csr.wdata[ch][32*half+:32], csr.strb[ch][
+                                                      4*half+:4], wreg_mask(win, reg_idx));
+                dirty_next[win][reg_idx] = 1'b1;
+                if (reg_idx == WR_CTRL) pend_commit_next[win] = 1'b1;
+              end else begin
+                shadow_next[win][reg_idx] = merge_dw(
+                  shadow_next[win][reg_idx],
+                  csr.wdata[ch][32*half+:32],
+                  csr.strb[ch][4*half+:4],
+                  wreg_mask(
+                    win, reg_idx)
+                );
+                if (reg_idx == WR_CTRL) go[win] = 1'b1;
+              end
+            end
+          end
+        end else if (qw < LOCAL_QW_W'(64)) begin
+          if (SEGMENT_EN) begin
+            idx = int'(qw[4:0]);
+            seg_lo_next[idx] =
+                merge_dw(seg_lo_next[idx], csr.wdata[ch][31:0], csr.strb[ch][3:0], LO_MASK | 32'h1);
+            seg_hi_next[idx] =
+                merge_dw(seg_hi_next[idx], csr.wdata[ch][63:32], csr.strb[ch][7:4], '1);
+          end
+        end else if (qw < LOCAL_QW_W'(80)) begin
+          for (int half = 0; half < 2; half++) begin
+            idx = 2 * int'(qw[3:0]) + half;
+            rid_entry_next[idx] = merge_dw(rid_entry_next[idx], csr.wdata[ch][32*half+:32],
+                                           csr.strb[ch][4*half+:4], '1);
+          end
+        end else if (qw == LOCAL_QW_W'(80)) begin
+          rid_valid_next = merge_dw(rid_valid_next, csr.wdata[ch][31:0], csr.strb[ch][3:0], '1);
+          xctrl_rid_en_next = csr.strb[ch][4] ? csr.wdata[ch][32] : xctrl_rid_en_next;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      shadow <= '0;
+      pending <= '0;
+      dirty <= '0;
+      pend_commit <= '0;
+      token <= '0;
+      seg_lo <= '0;
+      seg_hi <= '0;
+      rid_entry <= '0;
+      rid_valid_q <= '0;
+      xctrl_rid_en <= 1'b0;
+    end else begin
+      shadow <= shadow_next;
+      pending <= pending_next;
+      dirty <= dirty_next;
+      pend_commit <= pend_commit_next;
+      token[1] <= go;
+      for (int k = 2; k <= COMMIT_STAGES; k++) token[k] <= token[k-1];
+      seg_lo <= seg_lo_next;
+      seg_hi <= seg_hi_next;
+      rid_entry <= rid_entry_next;
+      rid_valid_q <= rid_valid_next;
+      xctrl_rid_en <= xctrl_rid_en_next;
+    end
+  end
+
+  // stage copies, loaded as the commit passes each stage
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      s1_base_lo <= '0;
+      s1_limit_lo <= '0;
+      s2_base_hi <= '0;
+      s2_limit_hi <= '0;
+      s2_enable <= '0;
+      s3_tracked <= '0;
+      s3_seg_en <= 1'b0;
+      s3_seg_shift <= '0;
+      s4_xlat <= '0;
+    end else begin
+      for (int w = 0; w < NUM_WIN; w++) begin
+        if (token[1][w]) begin
+          s1_base_lo[w]  <= shadow[w][WR_BASE_LO][31:PAGE_SHIFT];
+          s1_limit_lo[w] <= shadow[w][WR_LIMIT_LO][31:PAGE_SHIFT];
+        end
+        if (token[2][w]) begin
+          s2_base_hi[w]  <= shadow[w][WR_BASE_HI];
+          s2_limit_hi[w] <= shadow[w][WR_LIMIT_HI];
+          s2_enable[w]   <= shadow[w][WR_CTRL][CTRL_ENABLE];
+        end
+        if (token[3][w]) begin
+          s3_tracked[w] <= shadow[w][WR_CTRL][CTRL_TRACKED];
+        end
+        if (token[4][w]) begin
+          s4_xlat[w] <= {shadow[w][WR_XLAT_HI], shadow[w][WR_XLAT_LO][31:PAGE_SHIFT]};
+        end
+      end
+      if (token[3][0]) begin
+        s3_seg_en <= shadow[0][WR_CTRL][CTRL_SEGMENTED];
+        s3_seg_shift <= shadow[0][WR_CTRL][CTRL_SHIFT_LSB+:6];
+      end
+    end
+  end
+
+  // read data, from the state before this cycle's writes
+  function automatic logic [63:0] read_qw(input logic [LOCAL_QW_W-1:0] qw);
+    logic [63:0] value;
+    int unsigned win;
+    int unsigned pair;
+    value = '0;
+    if (qw < LOCAL_QW_W'(32)) begin
+      win  = int'(qw[4:2]);
+      pair = int'(qw[1:0]);
+      case (pair)
+        0: value = {shadow[win][WR_BASE_HI], shadow[win][WR_BASE_LO]};
+        1: value = {shadow[win][WR_LIMIT_HI], shadow[win][WR_LIMIT_LO] | 32'h0000_0FFF};
+        2: value = {shadow[win][WR_XLAT_HI], shadow[win][WR_XLAT_LO]};
+        default: value = {31'h0, in_flight[win] || pend_commit[win], shadow[win][WR_CTRL]};
+      endcase
+    end else if (qw < LOCAL_QW_W'(64)) begin
+      if (SEGMENT_EN) value = {seg_hi[qw[4:0]], seg_lo[qw[4:0]]};
+    end else if (qw < LOCAL_QW_W'(80)) begin
+      value = {rid_entry[{qw[3:0], 1'b1}], rid_entry[{qw[3:0], 1'b0}]};
+    end else if (qw == LOCAL_QW_W'(80)) begin
+      value = {31'h0, xctrl_rid_en, rid_valid_q};
+    end
+    return value;
+  endfunction
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      csr.rdata <= '0;
+    end else begin
+      for (int ch = 0; ch < NUM_SIDES; ch++) begin
+        csr.rdata[ch] <= (block_hit[ch] && !csr.write[ch]) ? read_qw(local_qw[ch]) : '0;
+      end
+    end
+  end
+
+  // table outputs
+  always_comb begin
+    for (int i = 0; i < NUM_SEG; i++) begin
+      seg_valid[i] = seg_lo[i][0];
+      seg_base[i]  = {seg_hi[i], seg_lo[i][31:PAGE_SHIFT]};
+    end
+    for (int i = 0; i < NUM_RID; i++) begin
+      rid_src[i]  = rid_entry[i][15:0];
+      rid_xlat[i] = rid_entry[i][31:16];
+    end
+  end
+
+  assign rid_valid = rid_valid_q;
+  assign rid_en = xctrl_rid_en;
+
+endmodule

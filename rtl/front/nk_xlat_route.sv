@@ -1,0 +1,367 @@
+// Last translation stage: finishes the translated address, rewrites the header and sends each
+// TLP to the FP queue, the NP queue, the register port or the local request queue, or drops it.
+// The decision is taken at the sop beat and held for the rest of the TLP. All outputs are
+// registered.
+module nk_xlat_route
+  import nk_pkg::*;
+#(
+    parameter side_e SIDE = SIDE_H,
+    parameter bit TRACK_EN = 1'b0,
+    localparam int unsigned LO_PAGE_W = 32 - PAGE_SHIFT,
+    localparam int unsigned HI_PAGE_W = 32
+) (
+    input logic clk,
+    input logic rst_n,
+    // beat from S4
+    input logic valid,
+    input logic sop,
+    input logic eop,
+    input logic [DATA_W-1:0] data,
+    input logic [DW_CNT_W-1:0] dw_count,
+    input logic bad,
+    input tlp_hdr_t hdr,
+    input logic [10:0] payload_dw,
+    input logic reg_hit,
+    input logic hdr_err,
+    input err_type_e hdr_err_type,
+    input logic parity,
+    input logic mwr,
+    // translation results
+    input logic miss,
+    input logic [WIN_IDX_W-1:0] win,
+    input logic [LO_PAGE_W-1:0] sum_lo,
+    input logic carry,
+    input logic [HI_PAGE_W-1:0] base_hi,
+    input logic [HI_PAGE_W-1:0] offset_hi,
+    input logic tracked,
+    input logic rid_en,
+    input logic rid_hit,
+    input logic [15:0] rid_new,
+    // egress side state
+    input logic [15:0] bridge_id,
+    input logic peer_bme,
+    input logic peer_contained,
+    nk_qwr_if.src fp,
+    nk_npwr_if.src np,
+    nk_reg_if.src regs,
+    nk_lreq_if.src lreq,
+    output logic desc_valid,
+    output logic [KEY_W-1:0] desc_key,
+    output logic [PAGE_IDX_W-1:0] desc_page,
+    output logic desc_parity,
+    output logic pend_inc,
+    output logic pend_inc_parity,
+    output logic pend_drop,
+    output logic pend_drop_parity,
+    output logic out_mwr,
+    output logic out_parity,
+    output cr_rel_t cr_rel,
+    output err_event_t err,
+    output cnt_event_t cnt
+);
+
+  typedef enum logic [2:0] {
+    RT_NONE,
+    RT_FP,
+    RT_NP,
+    RT_REG_WR,
+    RT_REG_RD,
+    RT_LOCAL,
+    RT_DROP,
+    RT_MSG
+  } route_e;
+
+  localparam int unsigned REL_DATA_MAX = 127;
+  localparam int unsigned OWED_W = CR_DATA_W + 1;
+
+  // translated address and rewritten header
+  logic [31:0] sum_hi;
+  logic [ADDR_W-1:2] xaddr;
+  logic new_4dw;
+  logic [15:0] new_req_id;
+  logic [1:0] hint;
+  logic [HDR_W-1:0] new_hdr;
+
+  assign sum_hi = base_hi + offset_hi + 32'(carry);
+  assign xaddr = {sum_hi, sum_lo, hdr.addr[PAGE_SHIFT-1:2]};
+  assign new_4dw = (sum_hi != 32'h0);
+  assign new_req_id = rid_en ? rid_new : bridge_id;
+  assign hint = hdr.is_4dw ? data[97:96] : data[65:64];
+
+  // Fmt follows the new address width; TD is cleared because no digest travels with the beats
+  always_comb begin
+    new_hdr = data[HDR_W-1:0];
+    new_hdr[29] = new_4dw;
+    new_hdr[15] = 1'b0;
+    new_hdr[63:48] = new_req_id;
+    if (new_4dw) begin
+      new_hdr[95:64]  = xaddr[63:32];
+      new_hdr[127:96] = {xaddr[31:2], hint};
+    end else begin
+      new_hdr[95:64]  = {xaddr[31:2], hint};
+      new_hdr[127:96] = 32'h0;
+    end
+  end
+
+  // routing at sop
+  logic posted_class;
+  logic is_cpl;
+  logic sop_bad;
+  logic reg_size_ok;
+  route_e route;
+  logic [2:0] local_status;
+  logic rt_err;
+  err_type_e rt_err_type;
+
+  assign posted_class = (hdr.kind == TK_MWR) || (hdr.kind == TK_MSG) || (hdr.kind == TK_MALFORMED);
+  assign is_cpl = (hdr.kind == TK_CPL) || (hdr.kind == TK_CPL_UNSUP);
+
+  // A short TLP that does not end in its first beat will be bad at eop, so it is treated as
+  // bad now. Only posted writes can still be forwarded, and they get nullified downstream.
+  assign sop_bad = bad || (!eop && payload_dw <= 11'(BEAT_DW - HDR_SLOT_DW));
+  assign reg_size_ok = (hdr.length == 10'd1) || (hdr.length == 10'd2 && !hdr.addr[2]);
+
+  always_comb begin
+    route = RT_DROP;
+    local_status = CPL_UR;
+    rt_err = 1'b0;
+    rt_err_type = ERR_UR_WIN_MISS;
+    if (is_cpl) begin
+      route = RT_NONE;
+    end else if (hdr_err) begin
+      if (hdr.kind == TK_MRD && hdr_err_type == ERR_OVERSIZE) route = RT_LOCAL;
+    end else if (hdr.kind == TK_MSG) begin
+      route = RT_MSG;
+    end else if (hdr.kind == TK_NP_UNSUP) begin
+      route = RT_LOCAL;
+      rt_err = 1'b1;
+      rt_err_type = ERR_UNSUP_TYPE;
+    end else if (hdr.kind == TK_MWR || hdr.kind == TK_MRD) begin
+      rt_err = 1'b1;
+      if (reg_hit) begin
+        rt_err_type = ERR_REG_ACCESS;
+        if (reg_size_ok) begin
+          rt_err = 1'b0;
+          route  = (hdr.kind == TK_MWR) ? RT_REG_WR : RT_REG_RD;
+        end else if (hdr.kind == TK_MRD) begin
+          route = RT_LOCAL;
+          local_status = CPL_CA;
+        end
+      end else begin
+        if (peer_contained) rt_err_type = ERR_CONTAINED_DROP;
+        else if (!peer_bme) rt_err_type = ERR_BME_DROP;
+        else if (miss) rt_err_type = ERR_UR_WIN_MISS;
+        else if (rid_en && !rid_hit) rt_err_type = ERR_UR_RID;
+        else rt_err = 1'b0;
+        if (!rt_err) route = (hdr.kind == TK_MWR) ? RT_FP : RT_NP;
+        else if (hdr.kind == TK_MRD) route = RT_LOCAL;
+      end
+    end
+
+    // a bad TLP other than a forwarded write goes no further; RX framing has logged it
+    if (sop_bad && route != RT_NONE && route != RT_FP) begin
+      route  = RT_DROP;
+      rt_err = 1'b0;
+    end
+  end
+
+  // tracking
+  logic track_now;
+
+  assign track_now = TRACK_EN && tracked && route == RT_FP && !sop_bad &&
+      (hdr.first_be != 4'h0 || hdr.last_be != 4'h0);
+
+  // state held for the later beats
+  logic fwd_hold;
+  logic trk_hold;
+  logic [KEY_W-1:0] key_hold;
+  logic [PAGE_IDX_W-1:0] page_hold;
+  logic parity_hold;
+  logic start;
+  logic fwd_now;
+  logic trk_now;
+  logic [KEY_W-1:0] key_now;
+  logic [PAGE_IDX_W-1:0] page_now;
+  logic parity_now;
+
+  assign start = valid && sop;
+  assign fwd_now = start ? (route == RT_FP) : fwd_hold;
+  assign trk_now = start ? track_now : trk_hold;
+  assign key_now = start ? {win, xaddr[ADDR_W-1:REGION_SHIFT]} : key_hold;
+  assign page_now = start ? xaddr[REGION_SHIFT-1:PAGE_SHIFT] : page_hold;
+  assign parity_now = start ? parity : parity_hold;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      fwd_hold <= 1'b0;
+      trk_hold <= 1'b0;
+      parity_hold <= 1'b0;
+    end else if (start) begin
+      fwd_hold <= fwd_now;
+      trk_hold <= trk_now;
+      parity_hold <= parity_now;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (start) begin
+      key_hold  <= key_now;
+      page_hold <= page_now;
+    end
+  end
+
+  // credits freed here; data releases above the per-cycle field width carry over
+  logic [1:0] rel_p_hdr;
+  logic [1:0] rel_np_hdr;
+  logic [CR_DATA_W-1:0] rel_p_data;
+  logic [CR_DATA_W-1:0] rel_np_data;
+  logic [CR_DATA_W-1:0] tlp_data_cr;
+  logic [OWED_W-1:0] owed_p;
+  logic [OWED_W-1:0] owed_np;
+  logic [OWED_W-1:0] owed_p_sum;
+  logic [OWED_W-1:0] owed_np_sum;
+  logic [6:0] give_p;
+  logic [6:0] give_np;
+
+  assign tlp_data_cr = data_credits(payload_dw);
+
+  always_comb begin
+    rel_p_hdr   = '0;
+    rel_np_hdr  = '0;
+    rel_p_data  = '0;
+    rel_np_data = '0;
+    if (start) begin
+      case (route)
+        RT_REG_WR, RT_MSG: begin
+          rel_p_hdr  = 2'd1;
+          rel_p_data = tlp_data_cr;
+        end
+        RT_REG_RD, RT_LOCAL: rel_np_data = tlp_data_cr;
+        RT_DROP: begin
+          if (posted_class) begin
+            rel_p_hdr  = 2'd1;
+            rel_p_data = tlp_data_cr;
+          end else begin
+            rel_np_hdr  = 2'd1;
+            rel_np_data = tlp_data_cr;
+          end
+        end
+        default: ;
+      endcase
+    end
+  end
+
+  assign owed_p_sum = owed_p + OWED_W'(rel_p_data);
+  assign owed_np_sum = owed_np + OWED_W'(rel_np_data);
+  assign give_p = (owed_p_sum > OWED_W'(REL_DATA_MAX)) ? 7'(REL_DATA_MAX) : 7'(owed_p_sum);
+  assign give_np = (owed_np_sum > OWED_W'(REL_DATA_MAX)) ? 7'(REL_DATA_MAX) : 7'(owed_np_sum);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      owed_p  <= '0;
+      owed_np <= '0;
+      cr_rel  <= CR_REL_NONE;
+    end else begin
+      owed_p <= owed_p_sum - OWED_W'(give_p);
+      owed_np <= owed_np_sum - OWED_W'(give_np);
+      cr_rel <= '{
+          p_hdr: rel_p_hdr,
+          p_data: give_p,
+          np_hdr: rel_np_hdr,
+          np_data: give_np,
+          cpl_hdr: 2'd0,
+          cpl_data: 7'd0
+      };
+    end
+  end
+
+  // register access: one dword in its lane, or an aligned pair
+  logic [63:0] reg_wdata;
+  logic [ 7:0] reg_strb;
+
+  always_comb begin
+    if (hdr.length == 10'd2) begin
+      reg_wdata = data[HDR_W+:64];
+      reg_strb  = {hdr.last_be, hdr.first_be};
+    end else if (hdr.addr[2]) begin
+      reg_wdata = {data[HDR_W+:32], 32'h0};
+      reg_strb  = {hdr.first_be, 4'h0};
+    end else begin
+      reg_wdata = {32'h0, data[HDR_W+:32]};
+      reg_strb  = {4'h0, hdr.first_be};
+    end
+  end
+
+  // output registers
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      fp.valid <= 1'b0;
+      fp.sop <= 1'b0;
+      fp.eop <= 1'b0;
+      fp.bad <= 1'b0;
+      fp.tracked <= 1'b0;
+      np.valid <= 1'b0;
+      regs.valid <= 1'b0;
+      regs.write <= 1'b0;
+      lreq.valid <= 1'b0;
+      lreq.reg_read <= 1'b0;
+      lreq.status <= CPL_SC;
+      desc_valid <= 1'b0;
+      pend_inc <= 1'b0;
+      pend_drop <= 1'b0;
+      out_mwr <= 1'b0;
+      out_parity <= 1'b0;
+      err <= '0;
+      cnt <= '0;
+    end else begin
+      fp.valid <= valid && fwd_now;
+      fp.sop <= sop;
+      fp.eop <= eop;
+      fp.bad <= valid && fwd_now && eop && bad;
+      fp.tracked <= valid && eop && trk_now && !bad;
+      np.valid <= start && route == RT_NP;
+      regs.valid <= start && (route == RT_REG_WR || route == RT_REG_RD);
+      regs.write <= (route == RT_REG_WR);
+      lreq.valid <= start && (route == RT_LOCAL || route == RT_REG_RD);
+      lreq.reg_read <= (route == RT_REG_RD);
+      lreq.status <= (route == RT_REG_RD) ? CPL_SC : local_status;
+      desc_valid <= valid && eop && trk_now && !bad;
+      pend_inc <= start && track_now;
+      pend_drop <= valid && eop && trk_now && bad;
+      out_mwr <= valid && mwr;
+      out_parity <= parity;
+      err <= '{valid: start && rt_err, etype: rt_err_type, side: SIDE, hdr: data[HDR_W-1:0]};
+      cnt.fwd_p <= start && route == RT_FP;
+      cnt.fwd_np <= start && route == RT_NP;
+      cnt.fwd_cpl <= 1'b0;
+      cnt.drop_p <= start && route == RT_DROP && posted_class;
+      cnt.drop_np <= start && route == RT_DROP && !posted_class;
+      cnt.drop_cpl <= 1'b0;
+      cnt.msg <= start && route == RT_MSG;
+      cnt.local_cpl <= start && (route == RT_LOCAL || route == RT_REG_RD);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    fp.data <= sop ? {data[DATA_W-1:HDR_W], new_hdr} : data;
+    fp.dw_count <= dw_count;
+    fp.payload_dw <= payload_dw;
+    np.hdr <= new_hdr;
+    np.orig_req_id <= hdr.req_id;
+    np.orig_tag <= hdr.tag;
+    regs.addr <= hdr.addr[REG_ADDR_W-1:3];
+    regs.strb <= reg_strb;
+    regs.wdata <= reg_wdata;
+    lreq.hdr <= hdr;
+  end
+
+  // descriptor fields stay zero without the tracker
+  always_ff @(posedge clk) begin
+    desc_key <= TRACK_EN ? key_now : '0;
+    desc_page <= TRACK_EN ? page_now : '0;
+    desc_parity <= TRACK_EN && parity_now;
+    pend_inc_parity <= TRACK_EN && parity;
+    pend_drop_parity <= TRACK_EN && parity_now;
+  end
+
+endmodule
