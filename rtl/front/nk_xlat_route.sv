@@ -84,7 +84,10 @@ module nk_xlat_route
 
   assign sum_hi = base_hi + offset_hi + 32'(carry);
   assign xaddr = {sum_hi, sum_lo, hdr.addr[PAGE_SHIFT-1:2]};
-  assign new_4dw = (sum_hi != 32'h0);
+  // The sum is zero exactly when every sum bit's carry-in equals a ^ b, and that carry-in is
+  // then a | b of the bit below. Checking this in parallel keeps the 3-DW or 4-DW choice off
+  // the carry chain, which would otherwise feed the header multiplexer.
+  assign new_4dw = ((base_hi ^ offset_hi) != {base_hi[30:0] | offset_hi[30:0], carry});
   assign new_req_id = rid_en ? rid_new : bridge_id;
   assign hint = hdr.is_4dw ? data[97:96] : data[65:64];
 
