@@ -54,11 +54,14 @@ MSI-X
 -----
 
 Each vector has one "owed" bit. A trigger sets it, a send clears it, and the PBA is the
-owed bits of vectors that cannot send. A round-robin arbiter picks among owed vectors that
-can send, the pick is registered, and the message is built from the table in the next
-stage into the LP output register. The arbiter is a masked priority encoder, so a busy low
-vector cannot starve a high one. The table has 32 entries of 97 bits, 3,104 bits in all,
-and is kept in flops.
+owed bits of vectors that cannot send. The pick is round robin: one priority encoder looks
+at the owed vectors that can send above the last one picked, a second at all of them, and
+the first wins if it found one. So a busy low vector cannot starve a high one, and no
+carry chain sits on the path (the common ``nk_rr_arb`` has two in series and missed the
+clock here). The pick is registered, and the message is built from the table in the next
+stage into the LP output register. MSI-X enable and function mask are registered before
+use, so a change takes effect one cycle later. The table has 32 entries of 97 bits, 3,104
+bits in all, and is kept in flops.
 
 Local completions
 -----------------

@@ -247,7 +247,8 @@ module nk_err
     end else begin
       for (int t = 0; t < NUM_ERR_TYPES; t++) begin
         err_status[t] <= (err_status[t] && !status_clear[t]) || type_count_q[t] != '0;
-        err_count[t]  <= (count_clear[t] ? 32'd0 : err_count[t]) + 32'(type_count_q[t]);
+        // the add does not wait for the address decode of a clear
+        err_count[t] <= count_clear[t] ? 32'(type_count_q[t]) : err_count[t] + 32'(type_count_q[t]);
       end
       err_mask <= mask_next;
       fatal_contain_en <= fatal_en_next;

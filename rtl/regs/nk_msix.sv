@@ -114,51 +114,66 @@ module nk_msix
   // owed vectors and the pick
   logic [NUM_VEC-1:0] owed;
   logic [NUM_VEC-1:0] eligible;
-  logic [NUM_VEC-1:0] grant;
+  logic [NUM_VEC-1:0] after_last;
   logic [NUM_VEC-1:0] taken;
+  logic [VEC_W-1:0] last_vec;
+  logic [VEC_W-1:0] upper_index;
+  logic [VEC_W-1:0] lowest_index;
   logic [VEC_W-1:0] grant_index;
+  logic upper_found;
+  logic any_found;
   logic function_open;
   logic out_free;
   logic pick_free;
   logic pick_valid_q;
   logic [VEC_W-1:0] pick_vec_q;
 
-  assign function_open = cfg_own.msix_en && !cfg_own.msix_fn_mask;
-  assign eligible = function_open ? (owed & ~vec_mask) : '0;
-  assign out_free = !lp.valid || lp.ready;
+  assign eligible  = function_open ? (owed & ~vec_mask) : '0;
+  assign out_free  = !lp.valid || lp.ready;
   assign pick_free = !pick_valid_q || out_free;
-  assign taken = pick_free ? grant : '0;
 
-  nk_rr_arb #(
+  // round robin: the lowest eligible vector above the last one picked, else the lowest
+  always_comb begin
+    for (int v = 0; v < NUM_VEC; v++) after_last[v] = VEC_W'(v) > last_vec;
+  end
+
+  nk_prio_enc #(
       .N(NUM_VEC)
-  ) u_arb (
-      .clk(clk),
-      .rst_n(rst_n),
-      .req(eligible),
-      .advance(pick_free),
-      .grant(grant)
+  ) u_upper_pick (
+      .req  (eligible & after_last),
+      .found(upper_found),
+      .index(upper_index)
   );
 
-  always_comb begin
-    grant_index = '0;
-    for (int v = 0; v < NUM_VEC; v++) begin
-      if (grant[v]) grant_index |= VEC_W'(v);
-    end
-  end
+  nk_prio_enc #(
+      .N(NUM_VEC)
+  ) u_lowest_pick (
+      .req  (eligible),
+      .found(any_found),
+      .index(lowest_index)
+  );
+
+  assign grant_index = upper_found ? upper_index : lowest_index;
+  assign taken = (pick_free && any_found) ? NUM_VEC'(1) << grant_index : '0;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
+      function_open <= 1'b0;
       trigger_q <= '0;
       owed <= '0;
+      last_vec <= '1;
       pick_valid_q <= 1'b0;
       pick_vec_q <= '0;
     end else begin
+      // the enable and function mask come from a top-level input, so they are registered first
+      function_open <= cfg_own.msix_en && !cfg_own.msix_fn_mask;
       trigger_q <= trigger;
       owed <= (owed & ~taken) | trigger_q;
       if (pick_free) begin
-        pick_valid_q <= eligible != '0;
+        pick_valid_q <= any_found;
         pick_vec_q   <= grant_index;
       end
+      if (pick_free && any_found) last_vec <= grant_index;
     end
   end
 

@@ -300,9 +300,8 @@ module nk_regs
     end else begin
       for (int bank = 0; bank < NUM_SIDES; bank++) begin
         for (int k = 0; k < NUM_CNT; k++) begin
-          logic [31:0] base;
-          base = counter_clear[bank][k] ? 32'd0 : counter[bank][k];
-          counter[bank][k] <= base + 32'(counter_inc[bank][k]);
+          counter[bank][k] <= counter_clear[bank][k] ? 32'(counter_inc[bank][k]) :
+              counter[bank][k] + 32'(counter_inc[bank][k]);
         end
       end
     end
