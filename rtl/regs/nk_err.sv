@@ -29,6 +29,7 @@ module nk_err
   localparam int unsigned NUM_IN = NUM_ERR_SRC + NUM_SIDES;
   localparam int unsigned EVENT_CNT_W = $clog2(NUM_IN + 1);
   localparam int unsigned TYPE_W = $bits(err_type_e);
+  localparam int unsigned PICK_W = $clog2(NUM_IN);
   localparam int unsigned ERR_CNT_QWORDS = (NUM_ERR_TYPES + 1) / 2;
 
   // quadword addresses
@@ -101,15 +102,24 @@ module nk_err
   logic [NUM_SIDES-1:0] side_any;
   logic [NUM_SIDES-1:0][2:0] side_sev;
   logic pick_found;
-  logic [$clog2(NUM_IN)-1:0] pick_index;
+  logic [PICK_W-1:0] pick_index;
   logic [NUM_IN-1:0] unmasked;
+  logic [2**TYPE_W-1:0] mask_by_code;
+  err_event_t [2**PICK_W-1:0] pick_inputs;
+
+  // padded to the index ranges, so codes past the last type read as unmasked and empty
+  assign mask_by_code = (2 ** TYPE_W)'(err_mask);
+  always_comb begin
+    pick_inputs = '0;
+    pick_inputs[NUM_IN-1:0] = inputs;
+  end
 
   always_comb begin
     type_count = '0;
     side_any   = '0;
     side_sev   = '0;
     for (int i = 0; i < NUM_IN; i++) begin
-      unmasked[i] = inputs[i].valid && !err_mask[inputs[i].etype];
+      unmasked[i] = inputs[i].valid && !mask_by_code[inputs[i].etype];
       for (int t = 0; t < NUM_ERR_TYPES; t++) begin
         if (inputs[i].valid && inputs[i].etype == err_type_e'(t)) begin
           type_count[t] = type_count[t] + 1'b1;
@@ -160,9 +170,9 @@ module nk_err
       side_sev_q   <= side_sev;
       pick_valid_q <= pick_found;
       if (pick_found) begin
-        pick_type_q <= inputs[pick_index].etype;
-        pick_side_q <= inputs[pick_index].side;
-        pick_hdr_q  <= inputs[pick_index].hdr;
+        pick_type_q <= pick_inputs[pick_index].etype;
+        pick_side_q <= pick_inputs[pick_index].side;
+        pick_hdr_q  <= pick_inputs[pick_index].hdr;
       end
     end
   end
