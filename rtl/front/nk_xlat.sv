@@ -39,6 +39,10 @@ module nk_xlat
   localparam int unsigned PAGE_W = ADDR_W - PAGE_SHIFT;
   localparam int unsigned LO_PAGE_W = 32 - PAGE_SHIFT;
   localparam int unsigned HI_PAGE_W = PAGE_W - LO_PAGE_W;
+  // the compares split the 52-bit page number into 32 low and 20 high bits
+  localparam int unsigned CMP_LO_W = 32;
+  localparam int unsigned CMP_HI_W = PAGE_W - CMP_LO_W;
+  localparam int unsigned CMP_SPLIT = PAGE_SHIFT + CMP_LO_W;
   localparam int unsigned SEG_SHIFT_MIN = 12;
   localparam int unsigned SEG_SHIFT_MAX = 40;
 
@@ -59,10 +63,10 @@ module nk_xlat
   } beat_t;
 
   // committed windows and tables
-  logic [NUM_WIN-1:0][LO_PAGE_W-1:0] s1_base_lo;
-  logic [NUM_WIN-1:0][LO_PAGE_W-1:0] s1_limit_lo;
-  logic [NUM_WIN-1:0][31:0] s2_base_hi;
-  logic [NUM_WIN-1:0][31:0] s2_limit_hi;
+  logic [NUM_WIN-1:0][CMP_LO_W-1:0] s1_base_lo;
+  logic [NUM_WIN-1:0][CMP_LO_W-1:0] s1_limit_lo;
+  logic [NUM_WIN-1:0][CMP_HI_W-1:0] s2_base_hi;
+  logic [NUM_WIN-1:0][CMP_HI_W-1:0] s2_limit_hi;
   logic [NUM_WIN-1:0] s2_enable;
   logic [NUM_WIN-1:0] s3_tracked;
   logic s3_seg_en;
@@ -136,14 +140,14 @@ module nk_xlat
   // S1: low halves of the base and limit compares, requester-ID lookup
   logic st1_valid;
   beat_t st1;
-  logic [NUM_WIN-1:0][LO_PAGE_W-1:0] st1_diff_lo;
+  logic [NUM_WIN-1:0][CMP_LO_W-1:0] st1_diff_lo;
   logic [NUM_WIN-1:0] st1_borrow_lo;
   logic [NUM_WIN-1:0] st1_le_lo;
   logic st1_rid_en;
   logic st1_rid_hit;
   logic [15:0] st1_rid_new;
 
-  logic [NUM_WIN-1:0][LO_PAGE_W-1:0] s1_diff_lo;
+  logic [NUM_WIN-1:0][CMP_LO_W-1:0] s1_diff_lo;
   logic [NUM_WIN-1:0] s1_borrow_lo;
   logic [NUM_WIN-1:0] s1_le_lo;
   logic [NUM_RID-1:0] s1_rid_match;
@@ -152,9 +156,9 @@ module nk_xlat
 
   always_comb begin
     for (int w = 0; w < NUM_WIN; w++) begin
-      {s1_borrow_lo[w], s1_diff_lo[w]} = {1'b0, in_beat.hdr.addr[31:PAGE_SHIFT]} -
+      {s1_borrow_lo[w], s1_diff_lo[w]} = {1'b0, in_beat.hdr.addr[CMP_SPLIT-1:PAGE_SHIFT]} -
           {1'b0, s1_base_lo[w]};
-      s1_le_lo[w] = (in_beat.hdr.addr[31:PAGE_SHIFT] <= s1_limit_lo[w]);
+      s1_le_lo[w] = (in_beat.hdr.addr[CMP_SPLIT-1:PAGE_SHIFT] <= s1_limit_lo[w]);
     end
     for (int i = 0; i < NUM_RID; i++) begin
       s1_rid_match[i] = rid_valid[i] && (rid_src[i] == in_beat.hdr.req_id);
@@ -193,17 +197,17 @@ module nk_xlat
   logic st2_rid_hit;
   logic [15:0] st2_rid_new;
 
-  logic [NUM_WIN-1:0][31:0] s2_diff_hi;
+  logic [NUM_WIN-1:0][CMP_HI_W-1:0] s2_diff_hi;
   logic [NUM_WIN-1:0] s2_borrow_hi;
   logic [NUM_WIN-1:0] s2_hit;
 
   always_comb begin
     for (int w = 0; w < NUM_WIN; w++) begin
-      {s2_borrow_hi[w], s2_diff_hi[w]} = {1'b0, st1.hdr.addr[63:32]} - {1'b0, s2_base_hi[w]} -
-          33'(st1_borrow_lo[w]);
+      {s2_borrow_hi[w], s2_diff_hi[w]} = {1'b0, st1.hdr.addr[ADDR_W-1:CMP_SPLIT]} - {1'b0, s2_base_hi[w]} -
+          (CMP_HI_W + 1)'(st1_borrow_lo[w]);
       s2_hit[w] = s2_enable[w] && !s2_borrow_hi[w] &&
-          ((st1.hdr.addr[63:32] < s2_limit_hi[w]) ||
-           (st1.hdr.addr[63:32] == s2_limit_hi[w] && st1_le_lo[w]));
+          ((st1.hdr.addr[ADDR_W-1:CMP_SPLIT] < s2_limit_hi[w]) ||
+           (st1.hdr.addr[ADDR_W-1:CMP_SPLIT] == s2_limit_hi[w] && st1_le_lo[w]));
     end
   end
 

@@ -9,16 +9,17 @@ module nk_xlat_regs
     parameter bit SEGMENT_EN = 1'b1,
     parameter bit TRACK_EN = 1'b0,
     localparam int unsigned PAGE_W = ADDR_W - PAGE_SHIFT,
-    localparam int unsigned LO_PAGE_W = 32 - PAGE_SHIFT
+    localparam int unsigned CMP_LO_W = 32,
+    localparam int unsigned CMP_HI_W = PAGE_W - CMP_LO_W
 ) (
     input logic clk,
     input logic rst_n,
     nk_csr_if.slave csr,
     // committed window fields, each held for the stage that reads it
-    output logic [NUM_WIN-1:0][LO_PAGE_W-1:0] s1_base_lo,
-    output logic [NUM_WIN-1:0][LO_PAGE_W-1:0] s1_limit_lo,
-    output logic [NUM_WIN-1:0][31:0] s2_base_hi,
-    output logic [NUM_WIN-1:0][31:0] s2_limit_hi,
+    output logic [NUM_WIN-1:0][CMP_LO_W-1:0] s1_base_lo,
+    output logic [NUM_WIN-1:0][CMP_LO_W-1:0] s1_limit_lo,
+    output logic [NUM_WIN-1:0][CMP_HI_W-1:0] s2_base_hi,
+    output logic [NUM_WIN-1:0][CMP_HI_W-1:0] s2_limit_hi,
     output logic [NUM_WIN-1:0] s2_enable,
     output logic [NUM_WIN-1:0] s3_tracked,
     output logic s3_seg_en,
@@ -50,6 +51,7 @@ module nk_xlat_regs
   localparam int unsigned CTRL_SHIFT_LSB = 8;
 
   localparam int unsigned COMMIT_STAGES = 4;
+  localparam int unsigned LO_BITS = 32 - PAGE_SHIFT;
   localparam logic [REG_ADDR_W-1:0] BLOCK_BASE = (SIDE == SIDE_H) ? RB_XLAT_H : RB_XLAT_C;
   localparam int unsigned LOCAL_QW_W = $clog2(RB_XLAT_BYTES / 8);
   localparam logic [31:0] LO_MASK = 32'hFFFF_F000;
@@ -248,12 +250,16 @@ module nk_xlat_regs
     end else begin
       for (int w = 0; w < NUM_WIN; w++) begin
         if (token[1][w]) begin
-          s1_base_lo[w]  <= shadow[w][WR_BASE_LO][31:PAGE_SHIFT];
-          s1_limit_lo[w] <= shadow[w][WR_LIMIT_LO][31:PAGE_SHIFT];
+          s1_base_lo[w] <= {
+            shadow[w][WR_BASE_HI][CMP_LO_W-LO_BITS-1:0], shadow[w][WR_BASE_LO][31:PAGE_SHIFT]
+          };
+          s1_limit_lo[w] <= {
+            shadow[w][WR_LIMIT_HI][CMP_LO_W-LO_BITS-1:0], shadow[w][WR_LIMIT_LO][31:PAGE_SHIFT]
+          };
         end
         if (token[2][w]) begin
-          s2_base_hi[w]  <= shadow[w][WR_BASE_HI];
-          s2_limit_hi[w] <= shadow[w][WR_LIMIT_HI];
+          s2_base_hi[w]  <= shadow[w][WR_BASE_HI][31:CMP_LO_W-LO_BITS];
+          s2_limit_hi[w] <= shadow[w][WR_LIMIT_HI][31:CMP_LO_W-LO_BITS];
           s2_enable[w]   <= shadow[w][WR_CTRL][CTRL_ENABLE];
         end
         if (token[3][w]) begin
