@@ -1,0 +1,318 @@
+Ingress front end
+=================
+
+Each port has its own RX framing (``nk_rx_frame``) and window translation (``nk_xlat``). A
+beat that reaches the RX pins in cycle *t* is on the ingress interface in *t+2* and on the
+FP, NP, register, local-request and descriptor outputs in *t+7*. Beats are never stalled and
+never reordered, and every beat of a TLP travels through the same registers as its header.
+
+RX framing
+----------
+
+The first register (``in_*``) takes the pins as they are. In the next cycle the header is
+decoded (``nk_rx_decode``) and checked, the epoch parity is sampled, and the result goes to
+the output register that drives ``nk_ing_if``. All header fields, ``reg_hit``, ``hdr_err``,
+``hdr_err_type``, ``payload_dw`` and ``parity`` are valid on the sop beat only.
+
+Kinds follow the Fmt and Type fields. Messages must use the 4-DW form, and every encoding
+not listed below is ``TK_MALFORMED``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - kind
+     - TLPs
+     - credit type
+   * - ``TK_MWR``
+     - MWr32, MWr64
+     - posted
+   * - ``TK_MRD``
+     - MRd32, MRd64
+     - non-posted
+   * - ``TK_CPL``
+     - Cpl, CplD
+     - completion
+   * - ``TK_CPL_UNSUP``
+     - CplLk, CplDLk
+     - completion
+   * - ``TK_MSG``
+     - Msg, MsgD
+     - posted
+   * - ``TK_NP_UNSUP``
+     - MRdLk, IORd, IOWr, CfgRd0/1, CfgWr0/1, FetchAdd, Swap, CAS
+     - non-posted
+   * - ``TK_MALFORMED``
+     - anything else
+     - posted
+
+A TLP carries at most one header error. When several apply, the first in this order wins:
+
+.. list-table::
+   :header-rows: 1
+
+   * - error
+     - condition
+   * - ``ERR_CONTAINED_DROP``
+     - the side is contained and the TLP is not a register-BAR access
+   * - ``ERR_MALFORMED``
+     - unknown type; I/O or configuration Length not 1; FetchAdd or Swap Length not 1 or 2;
+       CAS Length not 2, 4 or 8; payload above this side's max payload size; for memory
+       requests (MRd, MWr, MRdLk) a byte-enable violation or a 4 KiB crossing
+   * - ``ERR_POISONED_P``
+     - MWr or MsgD with EP set
+   * - ``ERR_OVERSIZE``
+     - not a register-BAR access, and an MWr or CplD payload above the peer's max payload
+       size, or an MRd Length above the peer's max read request size
+
+The byte-enable rules are those of the PCIe Base Specification (First/Last DW Byte Enables
+Rules): Last DW BE is zero for a one-dword request, neither field is zero for longer ones,
+and both must be contiguous unless the request is one dword, or two dwords aligned to 8
+bytes. A register-BAR hit is an MRd or MWr whose address bits [63:16] equal the BAR base
+while memory space is enabled. A poisoned CplD is not a header error, but it is reported on
+``err`` as ``ERR_POISONED_CPL``.
+
+The payload length is checked at the last beat. We keep the beat index of the current TLP and
+compare it, with the last beat's ``dw_count``, against what the Length field implies (the
+first beat holds 12 payload dwords, every later one 16). A mismatch sets ``bad`` on the eop
+beat and reports ``ERR_MALFORMED`` then, unless the TLP already had a header error. A TLP of
+one beat reports its header error, its length error or its poisoned completion, in that
+order. ``err`` leaves with the beat it belongs to.
+
+Link drop
+~~~~~~~~~
+
+While ``link_up`` is low nothing is taken from the input register. If a TLP is open on the
+ingress interface in the cycle that the decode stage sees the link low, that same cycle
+produces a closing beat with ``eop`` and ``bad`` set (``dw_count`` 16, payload don't care),
+so a TLP already cut through is nullified downstream and its descriptor is discarded. After
+that, beats are ignored until a sop arrives with the link up. A drop before the sop has
+passed decode leaves no trace on the ingress interface.
+
+Credit return
+~~~~~~~~~~~~~
+
+``nk_rx_credit`` handles one credit type. It counts the credit held by received TLPs
+(consumed at the sop in decode, returned by the releases) and the credit that the controller
+still holds (advertised and not yet spent). Each cycle with the link up it advertises the
+difference between the buffer size and the sum of the two, capped at 255 headers and 4,095
+data credits. Link down clears only the controller's part, so at link up exactly the free
+space is advertised, and buffers still held return their credit as they free. After reset
+this gives the full ``RX_*_CREDITS`` in the first cycle with the link up, and nothing during
+reset.
+
+Releases from translation, the egress queue, the local-request unit and the non-posted
+tracker are added per type. A tracked write returns its P header through two pulses instead:
+``trk_fp_left`` when its FP entry leaves and ``desc_left`` when its descriptor leaves the
+tracker's FIFO. Both streams are in write order, so we count the pulses of each and release
+one header whenever both counts are nonzero. At most one of the two counts is nonzero after
+any cycle.
+
+Window translation
+------------------
+
+Stages
+~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - stage
+     - cycle
+     - work
+     - registered at its end
+   * - S1
+     - *t+2*
+     - address bits [43:12] minus each window's base, and compared with each limit;
+       requester-ID CAM, lowest matching valid entry
+     - 8 low differences with their borrows, 8 low limit results, ID hit and translated ID
+   * - S2
+     - *t+3*
+     - bits [63:44] minus each base with the borrow, compared with each limit; hit vector
+       with the enables
+     - 8 page offsets (52 bits each), hit vector
+   * - S3
+     - *t+4*
+     - lowest hit, its offset; segment index, in-segment offset and range check of window 0
+     - window number, selected offset, segment index, out-of-range flag, tracked bit
+   * - S4
+     - *t+5*
+     - segment entry or translated base, low 20 bits of the add
+     - low sum and carry, high halves of base and offset, miss flag
+   * - S5
+     - *t+6*
+     - high 32 bits of the add, header rewrite, routing, credit and counter events
+     - every output (``fp``, ``np``, ``regs``, ``lreq``, ``desc``, ``cr_rel``, ``err``, ``cnt``)
+
+Bits [11:0] of every base are zero, so both compares and the add work on the 52-bit page
+number and the low 12 address bits pass through. The compares split the page number into its
+low 32 and high 20 bits, so that each of S1 and S2 holds at most one 32-bit subtraction. The subtraction that gives each window's offset is the
+same one that gives its lower-bound compare, which is why all eight offsets exist after S2
+and S3 only has to select one. In S5 the 4-DW decision is taken from the operands of the high
+add (the sum is zero exactly when ``a ^ b`` equals ``{(a | b)[30:0], carry}``), not from the
+sum, to keep it off the carry chain.
+
+Commits
+~~~~~~~
+
+Each window field is held in exactly one active copy, read by exactly one stage: base and
+limit bits [43:12] by S1, base and limit bits [63:44] and the enable by S2, the tracked bit
+and window 0's segment mode and shift by S3, and the translated base by S4. A write to CTRL
+in cycle *W* updates the shadow and starts a token. S1's copy is loaded from the shadow at the
+end of *W+1*, S2's at the end of *W+2*, and so on to S4 at *W+4*. A TLP whose sop is on the
+ingress interface in cycle *W+2* or later is translated wholly with the new set, and one
+that was there in *W+1* or earlier wholly with the old set.
+
+While the token travels (and while a second commit waits), writes to that window go to a
+pending copy with a dirty bit per register instead of the shadow, and ``WSTATUS`` bit 0 reads
+1. Reads return the shadow. In the first cycle with no token in flight the dirty registers
+move to the shadow, and if the pending copy holds a CTRL write, its commit starts then. A
+CTRL write on the chassis channel in the same cycle as a host-channel CTRL write to the same
+window is held the same way, so the two commits stay in order. The segment and requester-ID
+tables are written directly: S1 reads the requester-ID table and S4 the segment table.
+
+Routing
+~~~~~~~
+
+The decision is taken at the sop in S5 and held for the later beats. A TLP that has a payload
+of at most 12 dwords but does not end in its first beat is treated as bad at the sop, because
+it will be bad at its eop.
+
+.. list-table::
+   :header-rows: 1
+
+   * - TLP
+     - result
+     - ``err``
+     - ``cnt``
+   * - ``TK_CPL``, ``TK_CPL_UNSUP``
+     - nothing (the non-posted tracker takes it)
+     - none
+     - none
+   * - header error, MRd with ``ERR_OVERSIZE``
+     - lreq UR
+     - none (RX framing reported it)
+     - ``local_cpl``
+   * - other header error
+     - dropped
+     - none
+     - ``drop_p`` or ``drop_np``
+   * - ``TK_MSG``
+     - consumed
+     - none
+     - ``msg``
+   * - ``TK_NP_UNSUP``
+     - lreq UR
+     - ``ERR_UNSUP_TYPE``
+     - ``local_cpl``
+   * - register-BAR MWr or MRd, one dword, or two dwords aligned to 8 bytes
+     - ``regs`` (write), or ``regs`` and lreq SC with ``reg_read`` (read)
+     - none
+     - ``local_cpl`` for reads
+   * - register-BAR access of another size or alignment
+     - write dropped, read lreq CA
+     - ``ERR_REG_ACCESS``
+     - ``drop_p`` or ``local_cpl``
+   * - MWr or MRd, peer contained
+     - write dropped, read lreq UR
+     - ``ERR_CONTAINED_DROP``
+     - ``drop_p`` or ``local_cpl``
+   * - peer bus master enable clear
+     - as above
+     - ``ERR_BME_DROP``
+     - as above
+   * - no window hit, or an invalid or out-of-range segment
+     - as above
+     - ``ERR_UR_WIN_MISS``
+     - as above
+   * - requester-ID table enabled and no valid entry matches
+     - as above
+     - ``ERR_UR_RID``
+     - as above
+   * - MWr hitting a window
+     - ``fp``, header rewritten
+     - none
+     - ``fwd_p``
+   * - MRd hitting a window
+     - ``np``, header rewritten
+     - none
+     - ``fwd_np``
+
+The rows are checked top to bottom. A bad TLP that would go anywhere but ``fp`` is dropped
+without an ``err`` event (RX framing reported it). A forwarded write that is bad still goes
+to ``fp`` with ``bad`` on its eop beat.
+
+The rewritten header keeps every field but these: Fmt bit 0 says 4-DW when the translated
+address is at or above 4 GiB, TD is cleared (the beats carry no digest), the requester ID is
+the table's translated ID (or the peer's ``bdf`` when the table is off), and the address
+dwords hold the translated address with the original processing-hint bits. In the 3-DW form
+dword 3 is zero. ``np`` also carries the original requester ID and tag.
+
+A register access of two dwords puts the payload in ``wdata[63:0]`` with strobes
+``{last_be, first_be}``. A one-dword access uses the half that address bit 2 selects.
+
+Credits released by translation go out on ``cr_rel`` at the sop in S5. Consumed and dropped
+posted TLPs return their header and data credit, dropped non-posted TLPs theirs, and
+non-posted TLPs sent to the local-request queue return only their data credit, since the
+header comes back when the answer is made. Data above 127 credits in one cycle carries over
+to the next cycles.
+
+Tracking
+~~~~~~~~
+
+With ``TRACK_EN`` set, a forwarded MWr into a window whose CTRL bit 1 is set, with nonzero
+byte enables and not bad at its sop, raises ``pend_inc`` with its parity at the sop. At the
+eop it gives either a descriptor (and ``fp.tracked``) or, if the eop is bad, ``pend_drop``.
+The key is the window number and translated address bits [63:21], the page is bits [20:12].
+``pipe_busy[p]`` is set while any beat of an MWr of parity *p* is on the ingress interface or
+in S1 to S5, the last of which is the FP write. Without ``TRACK_EN`` all descriptor outputs
+are zero and CTRL bit 1 reads 0.
+
+Registers
+~~~~~~~~~
+
+Both channels are served each cycle, host first. Reads see the state before either channel's
+write of that cycle and return data in the next cycle. Offsets outside the block read 0.
+
+.. list-table::
+   :header-rows: 1
+
+   * - field
+     - behaviour
+   * - BASE_LO, XLAT_LO, LIMIT_LO bits [11:0]
+     - read 0, 0 and 0xFFF, ignore writes
+   * - CTRL bit 1 (tracked)
+     - exists only with ``TRACK_EN`` (chassis side of the default build)
+   * - CTRL bit 2 and bits [13:8]
+     - exist only in window 0 with ``SEGMENT_EN``; a shift below 12 acts as 12 and above 40
+       as 40, and reads back as written
+   * - SEG_LO
+     - bit 0 and bits [31:12] stored, the rest read 0; the table reads 0 without
+       ``SEGMENT_EN``
+   * - RID entries, RID_VALID, XCTRL bit 0
+     - stored as written
+
+Design choices
+--------------
+
+These go beyond what the interface specification fixes, and the other units and the
+testbench depend on them:
+
+* Header errors are ranked containment, malformed, poisoned, oversize.
+* Unknown types take posted credit, header and the data that Fmt and Length give.
+* Oversize checks skip register-BAR accesses, which never reach the peer.
+* An invalid or out-of-range segment is a miss of the whole request. A higher window that
+  also matches is not tried.
+* Peer containment and bus master enable are ranked before the window miss, and the window
+  miss before the requester-ID check. Non-posted requests answered with UR for any of these
+  also raise the ``err`` event.
+* A valid register write is counted in none of the counters.
+* The link-drop closing beat raises no ``err`` event.
+
+Unit tests
+----------
+
+``dv/unit/rx_frame`` drives the RX pins and checks every ingress beat, the decode, the errors
+and the credit totals against a model in the testbench. ``dv/unit/xlat`` drives the ingress
+interface and checks every output beat and event of ``nk_xlat`` at its exact cycle against a
+reference translation in the testbench, including commits at full traffic rate, where the
+expected result of each TLP comes from the window set in force at its ingress cycle.
