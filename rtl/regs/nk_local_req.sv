@@ -171,8 +171,19 @@ module nk_local_req
   logic [63:0] out_data;
   logic out_from_queue;
 
+  // timeout requests are refused until the first cycle after reset
+  logic running;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      running <= 1'b0;
+    end else begin
+      running <= 1'b1;
+    end
+  end
+
   assign out_free = !lc.valid || lc.ready;
-  assign tmo.ready = out_free && (queue_empty || timeout_turn);
+  assign tmo.ready = running && out_free && (queue_empty || timeout_turn);
   assign take_timeout = tmo.ready && tmo.valid;
   assign take_queue = out_free && !queue_empty && (!timeout_turn || !tmo.valid);
   assign pop = take_queue;

@@ -51,6 +51,10 @@ module nk_local_req_chk
       take_queue
   ));
 
+  // the reset has taken hold from its second cycle
+  a_no_timeout_in_reset :
+  assert property (@(posedge clk) !rst_n ##1 !rst_n |-> !tmo_ready);
+
   // the tracker's timeout requests follow valid and ready
   m_tmo_hold :
   assume property (@(posedge clk) disable iff (!rst_n) tmo_valid && !tmo_ready |=> tmo_valid);
