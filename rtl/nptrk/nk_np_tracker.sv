@@ -47,7 +47,6 @@ module nk_np_tracker
   logic alloc_valid;
   logic [IDX_W-1:0] alloc_tag;
   logic [IDX_W-1:0] tag_offer;
-  logic unquar_room;
 
   // entry RAM write port
   logic wr_valid;
@@ -100,7 +99,6 @@ module nk_np_tracker
       .release_tag(state_tag),
       .unquar_valid(unquar_valid),
       .unquar_tag(unquar_tag),
-      .unquar_room(unquar_room),
       .alloc_valid(alloc_valid),
       .alloc_tag(alloc_tag),
       .commit_valid(commit_valid),
@@ -195,7 +193,6 @@ module nk_np_tracker
       .expire_room(expire_room),
       .expire_valid(expire_valid),
       .expire_tag(expire_tag),
-      .unquar_room(unquar_room),
       .unquar_valid(unquar_valid),
       .unquar_tag(unquar_tag),
       .live_count(live_count)

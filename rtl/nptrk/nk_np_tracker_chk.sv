@@ -74,6 +74,7 @@ module nk_np_tracker_chk
       next = in_free;
       if (tag_take) next[tag_offer] = 1'b0;
       if (free_push) next[free_push_tag] = 1'b1;
+      if (unquar_valid) next[unquar_tag] = 1'b1;
       in_free <= next;
     end
   end
@@ -107,7 +108,11 @@ module nk_np_tracker_chk
   assert property (@(posedge clk) disable iff (!rst_n) free_push |-> !in_free[free_push_tag]);
 
   a_free_no_overflow :
-  assert property (@(posedge clk) disable iff (!rst_n) free_push |-> !free_full || tag_take);
+  assert property (@(posedge clk) disable iff (!rst_n) (free_push || unquar_valid) |-> !free_full);
+
+  a_unquar_new :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      unquar_valid |-> !in_free[unquar_tag] && !(free_push && free_push_tag == unquar_tag));
 
   a_busy_live :
   assert property (@(posedge clk) disable iff (!rst_n) (busy & ~live) == '0);

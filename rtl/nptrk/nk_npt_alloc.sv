@@ -29,7 +29,6 @@ module nk_npt_alloc
     input logic [IDX_W-1:0] release_tag,
     input logic unquar_valid,
     input logic [IDX_W-1:0] unquar_tag,
-    output logic unquar_room,
 
     // a tag goes live with its entry
     output logic alloc_valid,
@@ -61,10 +60,10 @@ module nk_npt_alloc
   logic free_push;
   logic [IDX_W-1:0] free_push_tag;
   logic free_empty;
+  logic [IDX_W:0] free_count;
   /* verilator lint_off UNUSEDSIGNAL */
   // read by the bound checker
   logic free_full;
-  logic [IDX_W:0] free_count;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // request pipeline
@@ -99,36 +98,39 @@ module nk_npt_alloc
     end
   end
 
-  // No tag is live while the list fills, so nothing else pushes then.
-  always_comb begin
-    free_push = 1'b1;
-    free_push_tag = init_tag;
-    unquar_room = 1'b0;
-    if (init_active) begin
-      free_push_tag = init_tag;
-    end else if (release_valid) begin
-      free_push_tag = release_tag;
+  if (TAGS != 2 ** IDX_W) begin : g_tags_check
+    $error("TAGS must be a power of two");
+  end
+
+  // The free list takes two tags a cycle, so a quarantined tag is never held back by a
+  // stream of releases. No tag is live while the list fills after reset.
+  logic [IDX_W-1:0] free_store  [TAGS];
+  logic [IDX_W-1:0] free_wr_ptr;
+  logic [IDX_W-1:0] free_rd_ptr;
+
+  assign free_push = init_active || release_valid;
+  assign free_push_tag = init_active ? init_tag : release_tag;
+  assign free_empty = free_count == '0;
+  assign free_full = free_count == (IDX_W + 1)'(TAGS);
+  assign tag_offer = free_store[free_rd_ptr];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      free_wr_ptr <= '0;
+      free_rd_ptr <= '0;
+      free_count  <= '0;
     end else begin
-      unquar_room = 1'b1;
-      free_push = unquar_valid;
-      free_push_tag = unquar_tag;
+      free_wr_ptr <= free_wr_ptr + IDX_W'(free_push) + IDX_W'(unquar_valid);
+      free_rd_ptr <= free_rd_ptr + IDX_W'(tag_take);
+      free_count <= free_count + (IDX_W + 1)'(free_push) + (IDX_W + 1)'(unquar_valid) -
+          (IDX_W + 1)'(tag_take);
     end
   end
 
-  nk_fifo #(
-      .WIDTH(IDX_W),
-      .DEPTH(TAGS)
-  ) u_free (
-      .clk(clk),
-      .rst_n(rst_n),
-      .push(free_push),
-      .push_data(free_push_tag),
-      .pop(tag_take),
-      .head(tag_offer),
-      .empty(free_empty),
-      .full(free_full),
-      .count(free_count)
-  );
+  always_ff @(posedge clk) begin
+    if (free_push) free_store[free_wr_ptr] <= free_push_tag;
+    if (unquar_valid) free_store[free_wr_ptr+IDX_W'(free_push)] <= unquar_tag;
+  end
 
   // The buffer must hold every take already in the pipeline.
   assign tag_avail = !init_active && !free_empty &&

@@ -36,7 +36,6 @@ module nk_npt_timeout
     output logic [IDX_W-1:0] expire_tag,
 
     // quarantine release
-    input logic unquar_room,
     output logic unquar_valid,
     output logic [IDX_W-1:0] unquar_tag,
 
@@ -139,8 +138,7 @@ module nk_npt_timeout
   assign expire_valid = expire_cand_valid && live[expire_cand] && !busy[expire_cand] &&
       aged_out[expire_cand] && expire_room;
   assign expire_tag = expire_cand;
-  assign unquar_valid = unquar_cand_valid && quar[unquar_cand] && aged_out[unquar_cand] &&
-      unquar_room;
+  assign unquar_valid = unquar_cand_valid && quar[unquar_cand] && aged_out[unquar_cand];
   assign unquar_tag = unquar_cand;
 
   // match stage view

@@ -1,0 +1,742 @@
+// Unit testbench of the non-posted tracker
+module tb;
+  import nk_pkg::*;
+  import npt_tb_pkg::*;
+
+  localparam int unsigned WATCHDOG_CYCLES = 400000;
+  localparam int unsigned RESET_CYCLES = 10;
+  localparam logic [15:0] BDF_H = 16'h1a08;
+  localparam logic [15:0] BDF_C = 16'h2c10;
+
+  logic clk;
+  logic rst_n;
+  int unsigned cycle;
+  string test_name;
+
+  initial clk = 1'b0;
+  always #1 clk = ~clk;
+
+  always @(posedge clk) cycle <= cycle + 1;
+  initial cycle = 0;
+
+  initial begin
+    repeat (WATCHDOG_CYCLES) @(posedge clk);
+    nk_report::fatal("tb", $sformatf("watchdog after %0d cycles", WATCHDOG_CYCLES));
+  end
+
+  // one tracker for each direction; the test drives one of them
+  nk_ing_if ing[2] ();
+  nk_qwr_if fc[2] ();
+  nk_tag_if tag[2] ();
+  nk_tmo_if tmo[2] ();
+  nk_csr_if csr[2] ();
+  cfg_side_t cfg[2];
+  cr_rel_t cr_rel[2];
+  err_event_t err[2];
+
+  always_comb begin
+    cfg[0] = '0;
+    cfg[0].bdf = BDF_H;
+    cfg[0].link_up = 1'b1;
+    cfg[1] = '0;
+    cfg[1].bdf = BDF_C;
+    cfg[1].link_up = 1'b1;
+  end
+
+  nk_np_tracker #(
+      .REQ_SIDE(SIDE_H)
+  ) u_npt_c (
+      .clk(clk),
+      .rst_n(rst_n),
+      .cpl_ing(ing[0]),
+      .fc(fc[0]),
+      .tag(tag[0]),
+      .tmo(tmo[0]),
+      .csr(csr[0]),
+      .cfg_req(cfg[0]),
+      .contained(2'b00),
+      .cr_rel(cr_rel[0]),
+      .err(err[0])
+  );
+
+  nk_np_tracker #(
+      .REQ_SIDE(SIDE_C)
+  ) u_npt_h (
+      .clk(clk),
+      .rst_n(rst_n),
+      .cpl_ing(ing[1]),
+      .fc(fc[1]),
+      .tag(tag[1]),
+      .tmo(tmo[1]),
+      .csr(csr[1]),
+      .cfg_req(cfg[1]),
+      .contained(2'b00),
+      .cr_rel(cr_rel[1]),
+      .err(err[1])
+  );
+
+  assign fc[0].ready = 1'b1;
+  assign fc[1].ready = 1'b1;
+
+  npt_model model;
+  npt_env env;
+  int unsigned dut;
+
+  // the other tracker idles
+  npt_model spare_model;
+  npt_env spare;
+
+  always @(negedge clk) begin
+    if (env != null) env.tick(err[dut], cr_rel[dut]);
+  end
+
+  // helpers
+  task automatic wait_cycles(int unsigned n);
+    repeat (n) @(posedge clk);
+  endtask
+
+  task automatic wait_quiet();
+    while (env.cpl_q.size() > 0 || env.sending.size() > 0 || env.csr_q.size() > 0) @(posedge clk);
+    wait_cycles(12);
+  endtask
+
+  task automatic wait_taken();
+    while (env.np_q.size() > 0) @(posedge clk);
+    wait_cycles(4);
+  endtask
+
+  function automatic npt_read new_read(int unsigned max_dw);
+    npt_read r = new();
+    r.max_dw = max_dw;
+    if (!r.randomize()) nk_report::fatal("tb", "read randomization failed");
+    return r;
+  endfunction
+
+  task automatic issue(int unsigned n, int unsigned max_dw = 32);
+    repeat (n) env.np_q.push_back(new_read(max_dw));
+  endtask
+
+  task automatic set_timeout(int unsigned prescale, int unsigned limit);
+    env.reg_write(0, 'h00, prescale);
+    env.reg_write(0, 'h04, limit);
+    wait_cycles(4);
+  endtask
+
+  task automatic read_all_registers();
+    for (int unsigned offset = 0; offset < 'h18; offset += 8) begin
+      env.reg_read(0, offset);
+      env.reg_read(1, offset);
+    end
+    wait_cycles(10);
+  endtask
+
+  // every outstanding read answered, in random order, with random splits
+  task automatic complete_all(bit split = 1'b1, int unsigned gap = 0);
+    int unsigned tags[$];
+    forever begin
+      tags.delete();
+      foreach (env.outstanding[t]) if (env.outstanding[t]) tags.push_back(t);
+      if (tags.size() == 0) break;
+      tags.shuffle();
+      foreach (tags[i]) begin
+        env.send(env.next_cpl(tags[i], split), cycle + gap);
+        while (env.cpl_q.size() > 4) @(posedge clk);
+      end
+      wait_quiet();
+    end
+  endtask
+
+  // a wrong variant of the next completion of tag t, which must not advance it
+  function automatic npt_cpl wrong_cpl(int unsigned t, int unsigned kind);
+    npt_cpl c = env.next_cpl(t, 1'b0, 1024, 1'b0);
+    case (kind)
+      0: c.byte_count = (c.byte_count + 4) % 4096;
+      1: c.byte_count = (c.byte_count > 4) ? c.byte_count - 4 : c.byte_count + 8;
+      2: c.lower_addr ^= 7'h04;
+      3: c.req_id ^= 16'h0100;
+      4: c.tag = c.tag | 10'h100;
+      5: c.unsup = 1'b1;
+      6: begin
+        c.hdr_err = 1'b1;
+        c.hdr_err_type = ERR_OVERSIZE;
+      end
+      7: c.payload_dw = c.payload_dw + 1;
+      8: c.has_data = 1'b0;
+      default: c.tag = c.tag | 10'h200;
+    endcase
+    return c;
+  endfunction
+
+  // tests
+  task automatic test_alloc_all();
+    set_timeout(100, 0);
+    issue(300);
+    while (env.takes < TAGS) @(posedge clk);
+    wait_cycles(20);
+    if (env.model.live_tags() != TAGS) nk_report::error("tb", "not every tag went live");
+    if (env.np_q.size() != 300 - TAGS) nk_report::error("tb", "reads did not wait for a tag");
+    read_all_registers();
+    // free 20 tags one by one, each taken again by a waiting read
+    for (int i = 0; i < 20; i++) begin
+      int unsigned t = $urandom_range(TAGS - 1);
+      while (!env.outstanding[t]) t = (t + 1) % TAGS;
+      while (env.outstanding[t]) env.send(env.next_cpl(t, 1'b1));
+      wait_quiet();
+    end
+    complete_all();
+    wait_taken();
+    complete_all();
+    read_all_registers();
+    if (env.takes != 300) nk_report::error("tb", $sformatf("%0d takes", env.takes));
+  endtask
+
+  task automatic test_split();
+    set_timeout(100, 0);
+    env.take_percent = 70;
+    for (int round = 0; round < 12; round++) begin
+      issue(48, 128);
+      wait_taken();
+      begin
+        int unsigned tags[$];
+        forever begin
+          tags.delete();
+          foreach (env.outstanding[t]) if (env.outstanding[t]) tags.push_back(t);
+          if (tags.size() == 0) break;
+          env.send(env.next_cpl(tags[$urandom_range(tags.size()-1)], 1'b1), cycle + $urandom_range(3
+                   ));
+          if ($urandom_range(9) == 0) env.send_other($urandom_range(40));
+          while (env.cpl_q.size() > 3) @(posedge clk);
+        end
+      end
+      wait_quiet();
+    end
+    read_all_registers();
+  endtask
+
+  task automatic test_bad_fields();
+    set_timeout(100, 0);
+    issue(40, 64);
+    wait_taken();
+    for (int pass = 0; pass < 3; pass++) begin
+      foreach (env.outstanding[t]) begin
+        if (!env.outstanding[t]) continue;
+        env.send(wrong_cpl(t, $urandom_range(9)));
+        env.send(env.next_cpl(t, 1'b1));
+      end
+      // tags that were never taken
+      env.send(env.next_cpl(0, 1'b0, 1024, 1'b0));
+      for (int i = 0; i < 8; i++) begin
+        npt_cpl c = new();
+        c.tag = 200 + i;
+        c.req_id = $urandom;
+        c.byte_count = 4 * (i + 1);
+        c.payload_dw = i + 1;
+        env.send(c);
+      end
+      wait_quiet();
+    end
+    complete_all();
+    read_all_registers();
+    if (env.count_outcome(
+            OUT_MISMATCH
+        ) == 0 || env.count_outcome(
+            OUT_UNEXP
+        ) == 0 || env.count_outcome(
+            OUT_HDR_ERR
+        ) == 0)
+      nk_report::error("tb", "a kind of wrong completion was not produced");
+  endtask
+
+  task automatic test_short_long();
+    set_timeout(100, 0);
+    issue(48, 96);
+    wait_taken();
+    for (int pass = 0; pass < 4; pass++) begin
+      foreach (env.outstanding[t]) begin
+        npt_cpl c;
+        if (!env.outstanding[t]) continue;
+        c = env.next_cpl(t, pass[0], 1024, 1'b0);
+        c.bad = 1'b1;
+        env.send(c);
+        if ($urandom_range(1)) env.send(env.next_cpl(t, 1'b1));
+      end
+      wait_quiet();
+    end
+    complete_all();
+    read_all_registers();
+  endtask
+
+  task automatic test_status();
+    set_timeout(100, 0);
+    issue(64, 64);
+    wait_taken();
+    foreach (env.outstanding[t]) begin
+      npt_cpl c;
+      if (!env.outstanding[t]) continue;
+      if (t % 3 == 1) env.send(env.next_cpl(t, 1'b1));
+      c = env.next_cpl(t, 1'b0, 1024, 1'b0);
+      case (t % 4)
+        0: begin
+          c.status   = CPL_UR;
+          c.has_data = 1'b0;
+        end
+        1: begin
+          c.status   = CPL_CA;
+          c.has_data = 1'b0;
+        end
+        2: c.status = CPL_CA;
+        default: begin
+          c.status = CPL_UR;
+          c.has_data = 1'b0;
+          c.bad = 1'b1;
+        end
+      endcase
+      env.send(c);
+      if (!c.bad) env.consume(c);
+    end
+    wait_quiet();
+    complete_all();
+    read_all_registers();
+  endtask
+
+  // one-beat completions at full rate to one tag, to adjacent tags, and to tags taken a
+  // cycle before, while reads take tags every cycle
+  task automatic test_b2b();
+    set_timeout(100, 0);
+    issue(8, 128);
+    wait_taken();
+    foreach (env.outstanding[t]) begin
+      if (!env.outstanding[t]) continue;
+      while (env.outstanding[t]) env.send(env.next_cpl(t, 1'b1, 12));
+      wait_quiet();
+    end
+    issue(16, 128);
+    wait_taken();
+    begin
+      int unsigned tags[$];
+      foreach (env.outstanding[t]) if (env.outstanding[t]) tags.push_back(t);
+      for (int i = 0; i + 1 < tags.size(); i += 2) begin
+        while (env.outstanding[tags[i]] || env.outstanding[tags[i+1]]) begin
+          if (env.outstanding[tags[i]]) env.send(env.next_cpl(tags[i], 1'b1, 12));
+          if (env.outstanding[tags[i+1]]) env.send(env.next_cpl(tags[i+1], 1'b1, 12));
+        end
+      end
+      wait_quiet();
+    end
+    // takes every cycle while one-beat updates hold the write port
+    for (int round = 0; round < 20; round++) begin
+      issue(12, 128);
+      @(posedge clk);
+      foreach (env.outstanding[t]) begin
+        if (env.outstanding[t] && env.cpl_q.size() < 24) begin
+          env.send(env.next_cpl(t, 1'b1, 12));
+        end
+      end
+      wait_quiet();
+    end
+    complete_all();
+    // a completion placed d cycles after the take of its tag
+    for (int d = -2; d <= 4; d++) begin
+      repeat (4) begin
+        npt_read r = new_read(8);
+        npt_cpl c = new();
+        int unsigned at;
+        wait_quiet();
+        @(posedge clk);
+        at = cycle + 2;
+        c.cpl_id = $urandom;
+        c.req_id = r.xlat_rid;
+        c.tag = env.model.offer();
+        c.tc = r.tc;
+        c.attr = r.attr;
+        c.byte_count = r.byte_count();
+        c.lower_addr = r.lower_addr();
+        c.payload_dw = (r.lower_addr() % 4 + r.byte_count() + 3) / 4;
+        env.send(c, at + d);
+        while (cycle < at - 1) @(posedge clk);
+        env.np_q.push_back(r);
+        wait_quiet();
+        if (env.outstanding[c.tag]) complete_all();
+      end
+    end
+    read_all_registers();
+  endtask
+
+  task automatic test_expiry();
+    set_timeout(2, 3);
+    issue(64, 64);
+    wait_taken();
+    // some reads get part of their data first
+    foreach (env.outstanding[t])
+      if (env.outstanding[t] && t % 2 == 0) env.send(env.next_cpl(t, 1'b1));
+    wait_cycles(200);
+    if (env.model.tmo_count != 64 - env.model.releases)
+      nk_report::error("tb", $sformatf("%0d expiries", env.model.tmo_count));
+    // backpressure on the timeout port, and unexpected completions meeting expiries
+    env.ready_percent = 30;
+    issue(64, 64);
+    wait_taken();
+    for (int i = 0; i < 40; i++) begin
+      npt_cpl c = new();
+      c.tag = 10'h300;
+      c.byte_count = 4;
+      c.payload_dw = 1;
+      env.send(c);
+    end
+    wait_cycles(400);
+    env.ready_percent = 100;
+    wait_cycles(100);
+    begin
+      int unsigned gaps = 0;
+      for (int i = 1; i < env.model.expiry_cycles.size(); i++)
+      if (env.model.expiry_cycles[i] == env.model.expiry_cycles[i-1] + 1) gaps++;
+      nk_report::info(
+          "tb", $sformatf(
+          "%0d expiries, %0d in consecutive cycles", env.model.expiry_cycles.size(), gaps));
+      if (gaps == 0) nk_report::error("tb", "no expiries in consecutive cycles");
+    end
+    read_all_registers();
+  endtask
+
+  // Three tags expire in consecutive cycles while every tag is live and a read waits. Their
+  // completions reach the match stage one cycle before, in, and one cycle after the expiry.
+  task automatic test_tmo_boundary();
+    int unsigned first;
+    int unsigned targets[3];
+    set_timeout(64, 0);
+    issue(3, 12);
+    wait_taken();
+    targets = '{0, 1, 2};
+    foreach (targets[i]) if (!env.outstanding[targets[i]]) nk_report::fatal("tb", "target tag");
+    wait_cycles(140);
+    issue(TAGS - 3 + 1, 12);
+    while (env.takes < TAGS) @(posedge clk);
+    wait_cycles(8);
+    env.reg_write(0, 'h04, env.model.age[0] + 2);
+    wait_cycles(4);
+    first = env.model.predict_expiry(0);
+    nk_report::info("tb", $sformatf("tag 0 expires in cycle %0d", first));
+    for (int i = 0; i < 3; i++) begin
+      npt_cpl c = env.next_cpl(targets[i], 1'b0);
+      // match stage in first - 1, first + 1 (tag 1 expires then) and first + 3
+      env.send(c, first - 1 + 2 * i - CPL_TO_STAGE3);
+    end
+    wait_cycles(first + 10 - cycle);
+    if (env.find_outcome(0, first - 1) != OUT_FWD)
+      nk_report::error("tb", "completion before the expiry was not forwarded");
+    if (env.find_outcome(1, first + 1) != OUT_LATE)
+      nk_report::error("tb", "completion in the expiry cycle was not late");
+    if (env.find_outcome(2, first + 3) != OUT_LATE)
+      nk_report::error("tb", "completion after the expiry was not late");
+    if (env.model.expiries.size() < 2 || env.model.expiries[0] != 1 ||
+        env.model.expiry_cycles[0] != first + 1)
+      nk_report::error("tb", "tag 1 did not expire in the cycle after tag 0's expiry");
+    if (env.np_q.size() != 0) nk_report::error("tb", "the waiting read did not take tag 0");
+    // let everything else expire and leave quarantine
+    wait_cycles(64 * 8);
+    read_all_registers();
+  endtask
+
+  // One tag expires while the other tags churn. It leaves quarantine one timeout period
+  // after its expiry and is taken again.
+  task automatic test_quarantine();
+    int unsigned expiry;
+    int unsigned released;
+    int unsigned period = 64;
+    int unsigned limit = 3;
+    set_timeout(period, 0);
+    issue(1, 8);
+    wait_taken();
+    wait_cycles(70);
+    env.reg_write(0, 'h04, limit);
+    wait_cycles(2);
+    expiry = env.model.predict_expiry(0);
+    issue(TAGS, 8);
+    while (cycle < expiry + period * (limit + 2) || env.issue_cycle[0] < expiry) begin
+      @(posedge clk);
+      foreach (env.outstanding[t]) begin
+        if (t != 0 && env.outstanding[t] && cycle > env.issue_cycle[t] + 100 &&
+            env.cpl_q.size() < 2)
+          env.send(env.next_cpl(t, 1'b0));
+      end
+      if (env.np_q.size() < 2) issue(4, 8);
+      if (cycle == expiry + 50) env.send(env.next_cpl(0, 1'b0, 1024, 1'b0));
+    end
+    if (env.model.expiries.size() == 0 || env.model.expiries[0] != 0 ||
+        env.model.expiry_cycles[0] != expiry)
+      nk_report::error("tb", "tag 0 did not expire as predicted");
+    if (env.count_outcome(OUT_LATE) != 1) nk_report::error("tb", "no late completion");
+    if (env.model.unquar_tags.size() == 0 || env.model.unquar_tags[0] != 0) begin
+      nk_report::error("tb", "tag 0 did not leave quarantine");
+    end else begin
+      released = env.model.unquar_cycles[0];
+      nk_report::info("tb", $sformatf(
+                      "tag 0 expired in %0d, left quarantine in %0d, taken again in %0d",
+                      expiry,
+                      released,
+                      env.issue_cycle[0]
+                      ));
+      if (released < expiry + (limit - 1) * period + 2 || released > expiry + limit * period + 2)
+        nk_report::error("tb", "quarantine did not last one timeout period");
+    end
+    env.reg_write(0, 'h04, 0);
+    env.np_q.delete();
+    wait_quiet();
+    complete_all(1'b0);
+    read_all_registers();
+  endtask
+
+  task automatic test_random(int unsigned completions);
+    int unsigned sent = 0;
+    set_timeout($urandom_range(1, 6), $urandom_range(12, 40));
+    env.take_percent  = $urandom_range(50, 100);
+    env.ready_percent = $urandom_range(40, 100);
+    while (sent < completions) begin
+      int unsigned tags[$];
+      @(posedge clk);
+      if (env.np_q.size() < 4) issue($urandom_range(1, 4), $urandom_range(4, 128));
+      foreach (env.outstanding[t])
+      if (env.outstanding[t] && cycle > env.issue_cycle[t] + 20) tags.push_back(t);
+      if (tags.size() > 0 && env.cpl_q.size() < 3 && $urandom_range(3) != 0) begin
+        int unsigned t = tags[$urandom_range(tags.size()-1)];
+        int unsigned pick = $urandom_range(19);
+        if (pick == 0) env.send(wrong_cpl(t, $urandom_range(9)));
+        else if (pick == 1) begin
+          npt_cpl c = env.next_cpl(t, 1'b1, 1024, 1'b0);
+          c.bad = 1'b1;
+          env.send(c);
+        end else if (pick == 2) begin
+          npt_cpl c = env.next_cpl(t, 1'b0, 1024, 1'b0);
+          c.status   = CPL_CA;
+          c.has_data = 1'b0;
+          env.send(c);
+          env.consume(c);
+        end else begin
+          env.send(env.next_cpl(t, 1'b1, ($urandom_range(3) == 0) ? 12 : 1024));
+        end
+        sent++;
+      end
+      if ($urandom_range(49) == 0) env.send_other($urandom_range(64));
+      if ($urandom_range(99) == 0) env.reg_read($urandom_range(1), 8 * $urandom_range(2));
+      if ($urandom_range(999) == 0)
+        env.reg_write($urandom_range(1), 'h0c + 4 * $urandom_range(2), 0);
+      if ($urandom_range(1999) == 0) env.reg_write(0, 'h04, $urandom_range(12, 40));
+    end
+    wait_quiet();
+    env.reg_write(0, 'h04, 4);
+    wait_cycles(2000);
+    read_all_registers();
+    nk_report::info("tb", $sformatf(
+                    "%0d forwarded, %0d late, %0d unexpected, %0d mismatched, %0d expiries",
+                    env.count_outcome(
+                        OUT_FWD
+                    ),
+                    env.count_outcome(
+                        OUT_LATE
+                    ),
+                    env.count_outcome(
+                        OUT_UNEXP
+                    ),
+                    env.count_outcome(
+                        OUT_MISMATCH
+                    ),
+                    env.model.tmo_count
+                    ));
+  endtask
+
+  task automatic test_regs();
+    // widths, strobes and both channels in one cycle
+    env.reg_write(0, 'h00, 32'hffff_ffff);
+    env.reg_write(1, 'h04, 32'h1234_5678, 4'b0001);
+    read_all_registers();
+    env.reg_write(0, 'h00, 32'h0000_0a0b, 4'b0001);
+    read_all_registers();
+    begin
+      csr_in_t c = '0;
+      int unsigned base = (env.model.req_side == SIDE_C) ? 'h0c00 : 'h0d00;
+      c.req = 2'b11;
+      c.write = 2'b11;
+      c.addr[0] = CSR_QW_ADDR_W'(base >> 3);
+      c.addr[1] = CSR_QW_ADDR_W'(base >> 3);
+      c.strb[0] = 8'hff;
+      c.strb[1] = 8'h13;
+      c.wdata[0] = 64'h0000_0011_0000_0100;
+      c.wdata[1] = 64'h0000_0022_0000_0200;
+      env.csr_q.push_back(c);
+      // the other block's address and a read beside a write
+      c = '0;
+      c.req = 2'b11;
+      c.write = 2'b01;
+      c.addr[0] = CSR_QW_ADDR_W'((base ^ 'h0100) >> 3);
+      c.addr[1] = CSR_QW_ADDR_W'(base >> 3);
+      c.strb = '1;
+      c.wdata[0] = '1;
+      env.csr_q.push_back(c);
+      c = '0;
+      c.req = 2'b01;
+      c.addr[0] = CSR_QW_ADDR_W'((base ^ 'h0100) >> 3);
+      env.csr_q.push_back(c);
+    end
+    read_all_registers();
+    // counters count, and a write clears them
+    set_timeout(1, 2);
+    issue(8, 8);
+    wait_taken();
+    for (int i = 0; i < 4; i++) env.send(wrong_cpl(0, 3));
+    wait_cycles(100);
+    read_all_registers();
+    env.reg_write(1, 'h0c, 0);
+    env.reg_write(0, 'h10, 0, 4'b0010);
+    env.reg_write(1, 'h14, 5);
+    read_all_registers();
+    env.reg_write(0, 'h08, 5);
+    read_all_registers();
+  endtask
+
+  // 512-byte reads answered by one completion each after 800 cycles, at the rate the
+  // completions can return
+  task automatic test_throughput();
+    int unsigned start_cycle;
+    int unsigned start_bytes;
+    int unsigned max_live = 0;
+    int unsigned waits_before;
+    real bytes_per_cycle;
+    int unsigned pending_tags[$];
+    int unsigned pending_due[$];
+    set_timeout(53300, 100);
+    env.take_gap = 9;
+    for (int i = 0; i < 1200; i++) begin
+      npt_read r = new();
+      if (!r.randomize() with {
+            length == 128;
+            first_be == 4'hf;
+            last_be == 4'hf;
+            addr[8:0] == 0;
+          })
+        nk_report::fatal("tb", "read randomization failed");
+      env.np_q.push_back(r);
+    end
+    waits_before = 0;
+    start_cycle  = 0;
+    while (env.np_q.size() > 0 || env.outstanding_count() > 0) begin
+      @(posedge clk);
+      foreach (env.outstanding[t]) begin
+        if (env.outstanding[t] && cycle == env.issue_cycle[t] + 800)
+          env.send(env.next_cpl(t, 1'b0));
+      end
+      if (env.model.live_tags() > max_live) max_live = env.model.live_tags();
+      if (cycle == 3000) begin
+        start_cycle  = cycle;
+        start_bytes  = env.fc_payload_bytes;
+        waits_before = env.waited_cycles;
+      end
+      if (cycle == 9000) begin
+        bytes_per_cycle = real'(env.fc_payload_bytes - start_bytes) / real'(cycle - start_cycle);
+        nk_report::info("tb", $sformatf(
+                        "read data %0.1f bytes a cycle, %0d reads in flight at most, %0d cycles a read waited for a tag",
+                        bytes_per_cycle,
+                        max_live,
+                        env.waited_cycles - waits_before
+                        ));
+        $display("TARGET npt_read_bytes_per_cycle %0.1f 53.2 %s", bytes_per_cycle,
+                 (bytes_per_cycle >= 53.2) ? "PASS" : "MISS");
+      end
+    end
+    wait_quiet();
+  endtask
+
+  task automatic test_latency();
+    set_timeout(100, 0);
+    issue(32, 64);
+    wait_taken();
+    complete_all();
+    nk_report::info("tb", $sformatf(
+                    "fc latency from cpl_ing %0d to %0d cycles", env.latency_min, env.latency_max));
+    $display("TARGET npt_fc_latency_cycles %0d 5 %s", env.latency_max,
+             (env.latency_min == 5 && env.latency_max == 5) ? "PASS" : "MISS");
+  endtask
+
+  // end of test: nothing left that the model expects
+  task automatic final_checks();
+    wait_quiet();
+    wait_cycles(20);
+    if (env.model.exp_fc.size() != 0) nk_report::error("tb", "forwarded beats missing");
+    if (env.model.tmo_q.size() != 0) nk_report::error("tb", "timeout requests left");
+    if (env.model.fwd_entry_cycles.size() != 0) nk_report::error("tb", "headers missing on fc");
+    nk_report::info("tb", $sformatf(
+                    "%0d fc beats, %0d headers, fc latency %0d..%0d, %0d timeout requests, %0d error events, %0d cpl header credits",
+                    env.fc_beats,
+                    env.fc_sops,
+                    env.latency_min,
+                    env.latency_max,
+                    env.tmo_seen,
+                    env.err_seen,
+                    env.cr_hdr_total
+                    ));
+    if (env.fc_sops > 0 && (env.latency_min != 5 || env.latency_max != 5))
+      nk_report::error("tb", "fc latency is not 5 cycles");
+  endtask
+
+  initial begin
+    string side;
+    if (!$value$plusargs("test=%s", test_name)) test_name = "random";
+    if (!$value$plusargs("side=%s", side)) side = "h";
+    dut = (side == "c") ? 1 : 0;
+    model = new((dut == 1) ? SIDE_C : SIDE_H, (dut == 1) ? BDF_C : BDF_H);
+    env = new(model);
+    spare_model = new((dut == 1) ? SIDE_H : SIDE_C, 16'h0);
+    spare = new(spare_model);
+    if (dut == 0) begin
+      env.ing = ing[0];
+      env.tag_port = tag[0];
+      env.tmo = tmo[0];
+      env.csr = csr[0];
+      env.fc = fc[0];
+      spare.ing = ing[1];
+      spare.tag_port = tag[1];
+      spare.tmo = tmo[1];
+      spare.csr = csr[1];
+      spare.fc = fc[1];
+    end else begin
+      env.ing = ing[1];
+      env.tag_port = tag[1];
+      env.tmo = tmo[1];
+      env.csr = csr[1];
+      env.fc = fc[1];
+      spare.ing = ing[0];
+      spare.tag_port = tag[0];
+      spare.tmo = tmo[0];
+      spare.csr = csr[0];
+      spare.fc = fc[0];
+    end
+    spare.idle();
+
+    rst_n = 1'b0;
+    env.idle();
+    repeat (RESET_CYCLES) @(negedge clk);
+    rst_n = 1'b1;
+    env.start(cycle);
+    @(posedge clk);
+
+    case (test_name)
+      "alloc_all": test_alloc_all();
+      "split": test_split();
+      "bad_fields": test_bad_fields();
+      "short_long": test_short_long();
+      "status": test_status();
+      "b2b": test_b2b();
+      "expiry": test_expiry();
+      "tmo_boundary": test_tmo_boundary();
+      "quarantine": test_quarantine();
+      "random": test_random(3000);
+      "regs": test_regs();
+      "throughput": test_throughput();
+      "latency": test_latency();
+      default: nk_report::fatal("tb", {"unknown test ", test_name});
+    endcase
+    final_checks();
+    nk_report::finish();
+    $finish;
+  end
+
+endmodule
