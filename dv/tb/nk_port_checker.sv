@@ -1,0 +1,49 @@
+// Pin-level rules of one port that hold in every test
+module nk_port_checker (
+    nk_sys_if  sys,
+    nk_port_if port
+);
+
+  logic was_reset;
+  always @(posedge sys.clk) was_reset <= !sys.rst_n;
+
+  // reset: TX idle and no RX credits once reset has been seen for a cycle
+  a_tx_idle_in_reset :
+  assert property (@(posedge sys.clk) (was_reset && !sys.rst_n) |-> !port.tx_valid);
+  a_no_credit_in_reset :
+  assert property (@(posedge sys.clk) (was_reset && !sys.rst_n) |->
+      (port.rx_cr_p_hdr == 0 && port.rx_cr_p_data == 0 && port.rx_cr_np_hdr == 0 &&
+       port.rx_cr_np_data == 0 && port.rx_cr_cpl_hdr == 0 && port.rx_cr_cpl_data == 0));
+
+  // TX stream
+  a_tx_known :
+  assert property (@(posedge sys.clk) sys.rst_n |-> !$isunknown(port.tx_valid));
+  a_tx_flags_known :
+  assert property (@(posedge sys.clk) (sys.rst_n && port.tx_valid) |-> !$isunknown(
+      {port.tx_sop, port.tx_eop, port.tx_nullify}
+  ));
+  a_nullify_at_eop :
+  assert property (@(posedge sys.clk) (sys.rst_n && port.tx_valid && port.tx_nullify) |->
+      port.tx_eop);
+  a_dw_count :
+  assert property (@(posedge sys.clk) (sys.rst_n && port.tx_valid && port.tx_eop) |->
+      (port.tx_dw_count >= 1 && port.tx_dw_count <= 16));
+
+  // error pulses and credit returns are never unknown out of reset
+  a_err_known :
+  assert property (@(posedge sys.clk) sys.rst_n |-> !$isunknown(
+      {port.err_cor, port.err_nonfatal, port.err_fatal}
+  ));
+  a_credit_known :
+  assert property (@(posedge sys.clk) sys.rst_n |-> !$isunknown(
+      {
+        port.rx_cr_p_hdr,
+        port.rx_cr_p_data,
+        port.rx_cr_np_hdr,
+        port.rx_cr_np_data,
+        port.rx_cr_cpl_hdr,
+        port.rx_cr_cpl_data
+      }
+  ));
+
+endmodule

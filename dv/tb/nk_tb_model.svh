@@ -1,0 +1,1349 @@
+// Transaction-level reference model of the bridge. It sees every TLP as it arrives on RX,
+// keeps the registers, windows, tables and tag state, and tells the scoreboard what each
+// TX port must carry.
+
+typedef struct {
+  bit [15:0] bdf;
+  bit [2:0] max_payload;
+  bit [2:0] max_read_req;
+  bit bus_master_en;
+  bit mem_space_en;
+  bit [63:0] reg_bar_base;
+  bit msix_en;
+  bit msix_fn_mask;
+  bit link_up;
+} nk_cfg_t;
+
+typedef struct {
+  bit [63:0] base;
+  bit [63:0] limit;
+  bit [63:0] xlat;
+  bit [31:0] ctrl;
+} nk_window_t;
+
+// one tag of a non-posted tracker, as the model mirrors it
+class nk_tag_state;
+  bit live;
+  bit quarantined;
+  longint alloc_edge;
+  longint expire_edge;
+  longint release_edge;
+  nk_expect request;
+  bit [15:0] fwd_req_id;
+  int unsigned remaining;
+  bit [6:0] next_lower;
+endclass
+
+// where the first error log may have come from
+typedef struct {
+  err_type_e etype;
+  side_e side;
+  bit [31:0] hdr[4];
+  bit hdr_known;
+  longint at_cycle;
+} nk_err_candidate_t;
+
+class nk_model;
+  // cycles from taking a tag to the request's first beat on TX
+  localparam int TAG_TO_TX = 2;
+
+  nk_scoreboard sb;
+  nk_trk_model trk;
+  bit tracker_en;
+  bit segment_en;
+
+  nk_cfg_t cfg[2];
+
+  // arrivals not yet fully processed, in arrival order
+  nk_tlp inflight[$];
+
+  // translation
+  nk_window_t windows[2][NUM_WIN];
+  nk_window_t shadow[2][NUM_WIN];
+  bit [31:0] seg_lo[2][NUM_SEG];
+  bit [31:0] seg_hi[2][NUM_SEG];
+  bit [31:0] rid_entry[2][NUM_RID];
+  bit [31:0] rid_valid[2];
+  bit [31:0] xctrl[2];
+  int unsigned xlat_version[2];
+  longint xlat_change_edge[2];
+  int unsigned translate_band = 1;
+
+  // counters and trackers
+  bit [31:0] counters[2][NUM_CNT];
+  bit [31:0] npt_prescale[2];
+  bit [31:0] npt_limit[2];
+  bit [31:0] npt_late[2];
+  bit [31:0] npt_unexpected[2];
+  bit [31:0] npt_timeouts[2];
+  nk_tag_state tags[2][NUM_TAGS];
+  int unsigned timeout_band = 2;
+
+  // errors
+  bit [31:0] err_status;
+  bit [31:0] err_mask;
+  bit first_valid;
+  nk_err_candidate_t first_candidates[$];
+  longint first_edge;
+  int unsigned first_band = 16;
+  bit [31:0] err_count[NUM_ERR_TYPES];
+  bit contained[2];
+  bit contain_on_fatal[2];
+  // edges of unmasked reports per side and severity, for the pulse count
+  longint report_edges[2][4][$];
+  bit [2:0] mismatch_seen;
+
+  // doorbells, scratchpads, MSI-X
+  bit [31:0] db_status[2];
+  bit [31:0] ring_now[2];
+  bit [31:0] clear_now[2];
+  bit [3:0] write_enables;
+  bit [31:0] db_mask[2];
+  bit [31:0] spad[2][NUM_SPAD];
+  bit [31:0] msix_addr_lo[2][NUM_VEC];
+  bit [31:0] msix_addr_hi[2][NUM_VEC];
+  bit [31:0] msix_data[2][NUM_VEC];
+  bit [31:0] msix_vctrl[2][NUM_VEC];
+  bit [31:0] src_vec[2][NUM_IRQ_SRC];
+  bit [31:0] db_vec[2][NUM_DOORBELL];
+
+  longint edge_now;
+  longint reset_edge;
+
+  function new(bit tracker_en, bit segment_en);
+    this.tracker_en = tracker_en;
+    this.segment_en = segment_en;
+    trk = new(tracker_en);
+    foreach (tags[side, tag]) tags[side][tag] = new();
+    reset(0);
+  endfunction
+
+  // global reset: every register to its reset value
+  function void reset(longint release_edge);
+    nk_window_t zero_window;
+    inflight.delete();
+    zero_window.base  = 0;
+    zero_window.limit = 64'hFFF;
+    zero_window.xlat  = 0;
+    zero_window.ctrl  = 0;
+    for (int side = 0; side < 2; side++) begin
+      for (int w = 0; w < NUM_WIN; w++) begin
+        windows[side][w] = zero_window;
+        shadow[side][w]  = zero_window;
+      end
+      for (int i = 0; i < NUM_SEG; i++) begin
+        seg_lo[side][i] = 0;
+        seg_hi[side][i] = 0;
+      end
+      for (int i = 0; i < NUM_RID; i++) rid_entry[side][i] = 0;
+      rid_valid[side] = 0;
+      xctrl[side] = 0;
+      xlat_version[side]++;
+      xlat_change_edge[side] = -100;
+      for (int i = 0; i < NUM_CNT; i++) counters[side][i] = 0;
+      npt_prescale[side] = 53300;
+      npt_limit[side] = 100;
+      npt_late[side] = 0;
+      npt_unexpected[side] = 0;
+      npt_timeouts[side] = 0;
+      for (int tag = 0; tag < NUM_TAGS; tag++) tags[side][tag] = new();
+      contained[side] = 0;
+      contain_on_fatal[side] = 0;
+      db_status[side] = 0;
+      db_mask[side] = 0;
+      for (int i = 0; i < NUM_SPAD; i++) spad[side][i] = 0;
+      for (int v = 0; v < NUM_VEC; v++) begin
+        msix_addr_lo[side][v] = 0;
+        msix_addr_hi[side][v] = 0;
+        msix_data[side][v] = 0;
+        msix_vctrl[side][v] = 1;
+      end
+      for (int s = 0; s < NUM_IRQ_SRC; s++) src_vec[side][s] = s;
+      for (int i = 0; i < NUM_DOORBELL; i++) db_vec[side][i] = i;
+      for (int k = 0; k < 4; k++) report_edges[side][k].delete();
+    end
+    err_status = 0;
+    err_mask = 0;
+    first_valid = 0;
+    first_candidates.delete();
+    for (int t = 0; t < NUM_ERR_TYPES; t++) err_count[t] = 0;
+    mismatch_seen = 0;
+    trk.reset(release_edge);
+    reset_edge = release_edge;
+    check_cfg(release_edge);
+  endfunction
+
+  // Link down of one side: its RX and TX credit state go, and the side is contained.
+  function void link_down(side_e side, longint at_cycle);
+    bit [31:0] none[4];
+    edge_now = at_cycle;
+    cfg[side].link_up = 0;
+    log_error(ERR_LINK_DOWN, side, none, 1, at_cycle);
+    enter_containment(side, null);
+    check_cfg(at_cycle);
+  endfunction
+
+  function void enter_containment(side_e side, nk_tlp cause);
+    if (contained[side]) return;
+    contained[side] = 1;
+    irq_trigger(side, IRQ_CONTAIN, edge_now, cause);
+    if (side == SIDE_H) trk_declare_overflow();
+  endfunction
+
+  function bit [2:0] mismatch_bits();
+    bit both_up = cfg[SIDE_H].link_up && cfg[SIDE_C].link_up;
+    return {
+      both_up && size_code_bytes(
+          cfg[SIDE_H].max_read_req
+      ) != size_code_bytes(
+          cfg[SIDE_C].max_read_req
+      ),
+      both_up && size_code_bytes(
+          cfg[SIDE_H].max_payload
+      ) != size_code_bytes(
+          cfg[SIDE_C].max_payload
+      ),
+      1'b0
+    };
+  endfunction
+
+  function void set_cfg(side_e side, nk_cfg_t value, longint at_cycle);
+    cfg[side] = value;
+    check_cfg(at_cycle);
+  endfunction
+
+  function void check_cfg(longint at_cycle);
+    bit [2:0] now_bits = mismatch_bits();
+    edge_now = at_cycle;
+    if ((now_bits[1] && !mismatch_seen[1]) || (now_bits[2] && !mismatch_seen[2])) begin
+      bit [31:0] none[4];
+      log_error(ERR_CFG_MISMATCH, SIDE_H, none, 1, at_cycle);
+    end
+    mismatch_seen = now_bits;
+  endfunction
+
+  // ---------------------------------------------------------------------------------------
+  // arrivals and the cycle-by-cycle order of decisions
+
+  function void arrive(nk_tlp tlp);
+    inflight.push_back(tlp);
+  endfunction
+
+  // Work of the cycle that ends at this edge: epoch attribution (decode), translation and
+  // forwarding decisions, register accesses, then timer cuts and timeouts.
+  function void advance(longint at_cycle);
+    edge_now = at_cycle;
+    foreach (inflight[i])
+    if (inflight[i].rx_side == SIDE_C && inflight[i].rx_time + 1 == at_cycle)
+      inflight[i].epoch = trk.epoch;
+    foreach (inflight[i]) if (inflight[i].rx_time + 2 == at_cycle) decide(inflight[i]);
+    register_cycle(at_cycle);
+    while (inflight.size() != 0 && inflight[0].rx_time + 7 <= at_cycle) void'(inflight.pop_front());
+    if (trk.compare_fires(at_cycle)) begin
+      void'(fire_cut(at_cycle));
+      trk.after_compare_cut();
+    end
+    expire_tags(at_cycle);
+  endfunction
+
+  function bit fire_cut(longint at_cycle);
+    if (!trk.built) return 0;
+    if (trk.cut(at_cycle)) begin
+      sb.cut_taken(trk.epoch - 1, at_cycle);
+      return 1;
+    end
+    irq_trigger(SIDE_H, IRQ_CUT_OVERRUN, at_cycle, null);
+    return 0;
+  endfunction
+
+  // ---------------------------------------------------------------------------------------
+  // translation
+
+  function bit bar_hit(side_e side, bit [63:0] addr);
+    return addr[63:16] == cfg[side].reg_bar_base[63:16];
+  endfunction
+
+  function bit window_lookup(side_e side, bit [63:0] addr, output int window,
+                             output bit [63:0] translated);
+    window = -1;
+    translated = 0;
+    for (int w = 0; w < NUM_WIN; w++) begin
+      nk_window_t win = windows[side][w];
+      if (!win.ctrl[0]) continue;
+      if (addr < win.base || addr > win.limit) continue;
+      window = w;
+      if (w == 0 && segment_en && win.ctrl[2]) begin
+        int unsigned shift = win.ctrl[13:8];
+        bit [63:0] offset = addr - win.base;
+        bit [63:0] index = offset >> shift;
+        if (index >= NUM_SEG || !seg_lo[side][index][0]) return 0;
+        translated = {seg_hi[side][index], seg_lo[side][index][31:12], 12'h000} +
+            (offset & ((64'h1 << shift) - 1));
+        return 1;
+      end
+      translated = win.xlat + (addr - win.base);
+      return 1;
+    end
+    return 0;
+  endfunction
+
+  function bit rid_lookup(side_e side, bit [15:0] req_id, output bit [15:0] translated);
+    for (int i = 0; i < NUM_RID; i++) begin
+      if (rid_valid[side][i] && rid_entry[side][i][15:0] == req_id) begin
+        translated = rid_entry[side][i][31:16];
+        return 1;
+      end
+    end
+    translated = 0;
+    return 0;
+  endfunction
+
+  // ---------------------------------------------------------------------------------------
+  // ingress decisions
+
+  function bit header_malformed(nk_tlp tlp);
+    int unsigned bytes;
+    bit known;
+    known = tlp.is_mem_rd() || tlp.is_mem_wr() || tlp.is_mem_rd_lock() || tlp.is_cpl() ||
+        tlp.is_msg() || tlp.is_io() || tlp.is_cfg() || tlp.is_atomic();
+    if (!known || tlp.raw_header && tlp.note == "unknown") return 1;
+    if (tlp.is_mem_rd() || tlp.is_mem_wr() || tlp.is_mem_rd_lock()) begin
+      int unsigned length_dw = (tlp.length == 0) ? 1024 : tlp.length;
+      if (length_dw == 1 && tlp.last_be != 0) return 1;
+      if (length_dw > 1 && (tlp.first_be == 0 || tlp.last_be == 0)) return 1;
+      if (int'(tlp.addr[11:0]) + 4 * length_dw > 4096) return 1;
+    end
+    if (tlp.has_data()) begin
+      bytes = 4 * tlp.length_dw();
+      if (bytes > size_code_bytes(cfg[tlp.rx_side].max_payload)) return 1;
+    end
+    return 0;
+  endfunction
+
+  function void header_of(nk_tlp tlp, output bit [31:0] dw[4]);
+    tlp.header_dwords(dw);
+  endfunction
+
+  function void error_for(nk_tlp tlp, err_type_e etype);
+    bit [31:0] dw[4];
+    tlp.header_dwords(dw);
+    log_error(etype, tlp.rx_side, dw, 1, edge_now);
+  endfunction
+
+  function void count(side_e side, int index);
+    counters[side][index]++;
+  endfunction
+
+  // a completion made by the bridge for a request it answers itself
+  function nk_tlp make_local_cpl(nk_tlp request, bit [2:0] status, bit with_data);
+    nk_tlp cpl = new();
+    cpl.fmt_type = with_data ? FT_CPLD : FT_CPL;
+    cpl.tc = request.tc;
+    cpl.attr = request.attr;
+    cpl.req_id = request.req_id;
+    cpl.tag = request.tag;
+    cpl.cpl_id = cfg[request.rx_side].bdf;
+    cpl.status = status;
+    if (request.is_mem_rd() || request.is_mem_rd_lock()) begin
+      cpl.byte_count =
+          12'(nk_read_byte_count(request.length_dw_any(), request.first_be, request.last_be));
+      cpl.lower_addr = nk_read_lower_addr(request.addr, request.first_be);
+    end else if (request.is_io() || request.is_cfg()) begin
+      cpl.byte_count = 4;
+      cpl.lower_addr = 0;
+    end else begin
+      int unsigned operand = (request.fmt_type[4:0] == FT_CAS32[4:0]) ? 2 : 4;
+      cpl.byte_count = 12'(operand * request.length_dw_any());
+      cpl.lower_addr = 0;
+    end
+    cpl.length = 0;
+    return cpl;
+  endfunction
+
+  function void answer_locally(nk_tlp request, bit [2:0] status, err_type_e etype, bit log_it);
+    nk_tlp cpl = make_local_cpl(request, status, 0);
+    nk_expect entry = new(EXP_LOCAL_CPL, request.rx_side, request, cpl);
+    if (log_it) error_for(request, etype);
+    count(request.rx_side, CNT_DROP_NP);
+    count(request.rx_side, CNT_LOCAL_CPL);
+    sb.expect_local(entry);
+  endfunction
+
+  function void decide(nk_tlp tlp);
+    side_e side = tlp.rx_side;
+    side_e peer = other_side(side);
+
+    // a contained side keeps only its own register accesses
+    if (contained[side] && !((tlp.is_mem_rd() || tlp.is_mem_wr()) && bar_hit(side, tlp.addr))) begin
+      error_for(tlp, ERR_CONTAINED_DROP);
+      if (tlp.is_posted()) count(side, CNT_DROP_P);
+      else if (tlp.is_cpl()) count(side, CNT_DROP_CPL);
+      else count(side, CNT_DROP_NP);
+      sb.note_dropped(tlp);
+      return;
+    end
+
+    if (header_malformed(tlp)) begin
+      error_for(tlp, ERR_MALFORMED);
+      if (tlp.is_posted()) count(side, CNT_DROP_P);
+      else if (tlp.is_cpl()) count(side, CNT_DROP_CPL);
+      else count(side, CNT_DROP_NP);
+      sb.note_dropped(tlp);
+      return;
+    end
+
+    if (tlp.is_msg()) begin
+      count(side, CNT_MSG);
+      if (tlp.payload_length_bad()) error_for(tlp, ERR_MALFORMED);
+      return;
+    end
+
+    if (tlp.is_cpl()) begin
+      completion_arrives(tlp);
+      return;
+    end
+
+    if (tlp.is_io() || tlp.is_cfg() || tlp.is_atomic() || tlp.is_mem_rd_lock()) begin
+      answer_locally(tlp, CPL_UR, ERR_UNSUP_TYPE, 1);
+      return;
+    end
+
+    // memory requests from here on
+    if (bar_hit(side, tlp.addr)) begin
+      register_decide(tlp);
+      return;
+    end
+    forward_request(tlp);
+  endfunction
+
+  function void forward_request(nk_tlp tlp);
+    side_e side = tlp.rx_side;
+    side_e peer = other_side(side);
+    int window;
+    int alt_window;
+    bit [63:0] translated;
+    bit [63:0] alt_translated;
+    bit hit;
+    bit alt_hit;
+    bit [15:0] new_rid;
+    bit near_change;
+    nk_expect entry;
+    nk_tlp form;
+
+    if (tlp.is_posted() && tlp.payload_length_bad() && !tlp.is_mem_wr()) return;
+
+    hit = window_lookup(side, tlp.addr, window, translated);
+    near_change = (edge_now - xlat_change_edge[side]) <= translate_band;
+    if (!hit) begin
+      if (near_change) sb.note_uncertain(tlp, "window miss next to a table change");
+      if (tlp.is_posted()) begin
+        error_for(tlp, ERR_UR_WIN_MISS);
+        count(side, CNT_DROP_P);
+        sb.note_dropped(tlp);
+      end else answer_locally(tlp, CPL_UR, ERR_UR_WIN_MISS, 1);
+      return;
+    end
+
+    if (xctrl[side][0]) begin
+      if (!rid_lookup(side, tlp.req_id, new_rid)) begin
+        if (tlp.is_posted()) begin
+          error_for(tlp, ERR_UR_RID);
+          count(side, CNT_DROP_P);
+          sb.note_dropped(tlp);
+        end else answer_locally(tlp, CPL_UR, ERR_UR_RID, 1);
+        return;
+      end
+    end else new_rid = cfg[peer].bdf;
+
+    if (tlp.is_mem_wr() && tlp.ep) begin
+      error_for(tlp, ERR_POISONED_P);
+      count(side, CNT_DROP_P);
+      sb.note_dropped(tlp);
+      return;
+    end
+
+    // egress side conditions
+    if (contained[peer] || !cfg[peer].bus_master_en) begin
+      err_type_e etype = contained[peer] ? ERR_CONTAINED_DROP : ERR_BME_DROP;
+      if (tlp.is_posted()) begin
+        error_for(tlp, etype);
+        count(side, CNT_DROP_P);
+        sb.note_dropped(tlp);
+      end else answer_locally(tlp, CPL_UR, etype, 1);
+      return;
+    end
+    if (tlp.is_mem_wr() && 4 * tlp.length_dw() > size_code_bytes(cfg[peer].max_payload)) begin
+      error_for(tlp, ERR_OVERSIZE);
+      count(side, CNT_DROP_P);
+      sb.note_dropped(tlp);
+      return;
+    end
+    if (tlp.is_mem_rd() && nk_read_byte_count(
+            tlp.length_dw_any(), tlp.first_be, tlp.last_be
+        ) > size_code_bytes(
+            cfg[peer].max_read_req
+        )) begin
+      answer_locally(tlp, CPL_UR, ERR_OVERSIZE, 1);
+      return;
+    end
+
+    form = tlp.copy();
+    form.set_addr_form(translated);
+    form.req_id  = new_rid;
+    form.pad_dw3 = 0;
+    if (tlp.is_mem_rd()) form.tag = 0;
+    entry = new(tlp.is_posted() ? EXP_FWD_P : EXP_FWD_NP, peer, tlp, form);
+    entry.window = window;
+    entry.version = xlat_version[side];
+    entry.must_nullify = tlp.payload_length_bad();
+
+    // a table change close to this TLP: the bridge may use either state
+    if (near_change && prev_valid[side]) begin
+      alt_hit = window_lookup_prev(side, tlp.addr, alt_window, alt_translated);
+      if (alt_hit && (alt_translated != translated || alt_window != window)) begin
+        entry.alt = form.copy();
+        entry.alt.set_addr_form(alt_translated);
+        entry.alt_window  = alt_window;
+        entry.alt_version = xlat_version[side] - 1;
+      end
+    end
+
+    if (tlp.is_posted()) begin
+      count(side, CNT_FWD_P);
+      if (tlp.payload_length_bad()) error_for_at_eop(tlp);
+      if (side == SIDE_C && tracker_en && trk.enable && windows[side][window].ctrl[1] &&
+          !(tlp.length_dw() == 1 && tlp.first_be == 0)) begin
+        entry.tracked = 1;
+        entry.epoch   = tlp.epoch;
+        trk.log_of(tlp.epoch).writes.push_back(entry);
+      end
+    end else begin
+      count(side, CNT_FWD_NP);
+      entry.tracker_tag = -1;
+    end
+    sb.expect_forward(entry);
+  endfunction
+
+  function void error_for_at_eop(nk_tlp tlp);
+    error_for(tlp, ERR_MALFORMED);
+  endfunction
+
+  // the window set before the last change, for TLPs that meet a change
+  nk_window_t prev_windows[2][NUM_WIN];
+  bit [31:0] prev_seg_lo[2][NUM_SEG];
+  bit [31:0] prev_seg_hi[2][NUM_SEG];
+  bit prev_valid[2];
+
+  function void save_prev(side_e side);
+    prev_windows[side] = windows[side];
+    prev_seg_lo[side]  = seg_lo[side];
+    prev_seg_hi[side]  = seg_hi[side];
+    prev_valid[side]   = 1;
+    xlat_version[side]++;
+    xlat_change_edge[side] = edge_now;
+  endfunction
+
+  function bit window_lookup_prev(side_e side, bit [63:0] addr, output int window,
+                                  output bit [63:0] translated);
+    nk_window_t keep_windows[NUM_WIN];
+    bit [31:0] keep_lo[NUM_SEG];
+    bit [31:0] keep_hi[NUM_SEG];
+    bit hit;
+    keep_windows = windows[side];
+    keep_lo = seg_lo[side];
+    keep_hi = seg_hi[side];
+    windows[side] = prev_windows[side];
+    seg_lo[side] = prev_seg_lo[side];
+    seg_hi[side] = prev_seg_hi[side];
+    hit = window_lookup(side, addr, window, translated);
+    windows[side] = keep_windows;
+    seg_lo[side] = keep_lo;
+    seg_hi[side] = keep_hi;
+    return hit;
+  endfunction
+
+  // ---------------------------------------------------------------------------------------
+  // completions from a completer, matched against the tracker of their port
+
+  function void completion_arrives(nk_tlp cpl);
+    side_e side = cpl.rx_side;
+    side_e requester = other_side(side);
+    nk_tag_state state;
+    nk_tlp form;
+    nk_expect entry;
+    int unsigned delivered;
+    bit is_last;
+
+    if (cpl.tag >= NUM_TAGS) begin
+      unexpected_completion(cpl, side);
+      return;
+    end
+    state = tags[side][cpl.tag];
+    if (state.quarantined) begin
+      late_completion(cpl, side);
+      return;
+    end
+    if (!state.live || state.fwd_req_id != cpl.req_id) begin
+      // A completion meeting its own timeout may be taken either way.
+      if (!state.live && state.request != null && state.release_edge >= 0 &&
+          edge_now - state.release_edge <= timeout_band) begin
+        sb.note_uncertain(cpl, "completion at its tag's timeout");
+      end
+      unexpected_completion(cpl, side);
+      return;
+    end
+
+    if (cpl.status != CPL_SC) begin
+      form = forwarded_completion(cpl, state);
+      entry = new(EXP_FWD_CPL, requester, cpl, form);
+      entry.must_nullify = cpl.payload_length_bad();
+      error_for(cpl, ERR_CPL_STATUS);
+      count(side, CNT_FWD_CPL);
+      if (!entry.must_nullify) release_tag(side, cpl.tag, 0);
+      sb.expect_forward(entry);
+      return;
+    end
+
+    if (cpl.byte_count != 12'(state.remaining) || cpl.lower_addr != state.next_lower) begin
+      error_for(cpl, ERR_CPL_MISMATCH);
+      count(side, CNT_DROP_CPL);
+      sb.note_dropped(cpl);
+      return;
+    end
+    if (cpl.has_data() && 4 * cpl.length_dw() > size_code_bytes(cfg[requester].max_payload)) begin
+      error_for(cpl, ERR_OVERSIZE);
+      count(side, CNT_DROP_CPL);
+      sb.note_dropped(cpl);
+      return;
+    end
+
+    form = forwarded_completion(cpl, state);
+    entry = new(EXP_FWD_CPL, requester, cpl, form);
+    entry.must_nullify = cpl.payload_length_bad();
+    count(side, CNT_FWD_CPL);
+    if (cpl.ep) error_for(cpl, ERR_POISONED_CPL);
+    if (entry.must_nullify) begin
+      error_for_at_eop(cpl);
+      sb.expect_forward(entry);
+      return;
+    end
+    delivered = 4 * cpl.length_dw() - (cpl.lower_addr % 4);
+    if (delivered > state.remaining) delivered = state.remaining;
+    entry.delivered_bytes = delivered;
+    is_last = (delivered >= state.remaining);
+    state.remaining -= delivered;
+    state.next_lower = 7'(cpl.lower_addr + delivered);
+    if (is_last) release_tag(side, cpl.tag, 0);
+    sb.expect_forward(entry);
+  endfunction
+
+  function nk_tlp forwarded_completion(nk_tlp cpl, nk_tag_state state);
+    nk_tlp form = cpl.copy();
+    form.req_id = state.request.src.req_id;
+    form.tag = state.request.src.tag;
+    form.cpl_id = cfg[other_side(cpl.rx_side)].bdf;
+    form.pad_dw3 = 0;
+    return form;
+  endfunction
+
+  function void unexpected_completion(nk_tlp cpl, side_e side);
+    error_for(cpl, ERR_CPL_UNEXPECTED);
+    count(side, CNT_DROP_CPL);
+    npt_unexpected[side]++;
+    sb.note_dropped(cpl);
+  endfunction
+
+  function void late_completion(nk_tlp cpl, side_e side);
+    error_for(cpl, ERR_CPL_LATE);
+    count(side, CNT_DROP_CPL);
+    npt_late[side]++;
+    sb.note_dropped(cpl);
+  endfunction
+
+  // A forwarded read took a tag; the scoreboard tells us when it saw the request on TX.
+  function void tag_taken(side_e egress, int tag, nk_expect request, longint tx_edge);
+    nk_tag_state state = tags[egress][tag];
+    if (state.live)
+      nk_report::error("model", $sformatf("tag %0d of %s TX given out twice", tag, side_name(egress)
+                       ));
+    if (state.quarantined)
+      nk_report::error("model", $sformatf(
+                       "tag %0d of %s TX reused while quarantined", tag, side_name(egress)));
+    state.live = 1;
+    state.quarantined = 0;
+    state.request = request;
+    state.fwd_req_id = request.seen_form().req_id;
+    state.remaining =
+        nk_read_byte_count(request.src.length_dw_any(), request.src.first_be, request.src.last_be);
+    state.next_lower = nk_read_lower_addr(request.seen_form().addr, request.src.first_be);
+    state.alloc_edge = tx_edge - TAG_TO_TX;
+    state.release_edge = -1;
+    state.expire_edge = timeout_edge(egress, state.alloc_edge);
+  endfunction
+
+  function longint timeout_period(side_e egress);
+    longint prescale = (npt_prescale[egress] == 0) ? 1 : npt_prescale[egress];
+    return prescale * longint'(npt_limit[egress][7:0]);
+  endfunction
+
+  function longint timeout_edge(side_e egress, longint start);
+    if (npt_limit[egress][7:0] == 0) return -1;
+    return start + timeout_period(egress);
+  endfunction
+
+  function void release_tag(side_e egress, int tag, bit quarantine);
+    nk_tag_state state = tags[egress][tag];
+    state.live = 0;
+    state.release_edge = edge_now;
+    if (quarantine) begin
+      state.quarantined = 1;
+      state.expire_edge = edge_now + timeout_period(egress);
+    end
+  endfunction
+
+  function int unsigned live_tags(side_e egress);
+    int unsigned count_live;
+    for (int tag = 0; tag < NUM_TAGS; tag++) if (tags[egress][tag].live) count_live++;
+    return count_live;
+  endfunction
+
+  function void expire_tags(longint at_cycle);
+    for (int side = 0; side < 2; side++) begin
+      for (int tag = 0; tag < NUM_TAGS; tag++) begin
+        nk_tag_state state = tags[side][tag];
+        if (state.quarantined && state.expire_edge >= 0 && at_cycle >= state.expire_edge) begin
+          state.quarantined = 0;
+          state.request = null;
+        end
+        if (state.live && state.expire_edge >= 0 && at_cycle >= state.expire_edge) begin
+          nk_tlp cpl;
+          nk_expect entry;
+          nk_tlp request = state.request.src;
+          cpl = new();
+          cpl.fmt_type = FT_CPL;
+          cpl.tc = request.tc;
+          cpl.attr = request.attr;
+          cpl.req_id = request.req_id;
+          cpl.tag = request.tag;
+          cpl.cpl_id = cfg[request.rx_side].bdf;
+          cpl.status = CPL_CA;
+          cpl.byte_count = 12'(state.remaining);
+          cpl.lower_addr = state.next_lower;
+          entry = new(EXP_LOCAL_CPL, request.rx_side, request, cpl);
+          entry.may_vanish = 0;
+          npt_timeouts[side]++;
+          begin
+            bit [31:0] none[4];
+            log_error(ERR_CPL_TIMEOUT, request.rx_side, none, 0, at_cycle);
+          end
+          edge_now = at_cycle;
+          release_tag(side_e'(side), tag, 1);
+          sb.expect_timeout(entry);
+        end
+      end
+    end
+  endfunction
+
+  // ---------------------------------------------------------------------------------------
+  // errors
+
+  static function err_sev_e severity(err_type_e etype);
+    case (etype)
+      ERR_MALFORMED, ERR_OVERSIZE: return SEV_FATAL;
+      ERR_CPL_STATUS, ERR_CPL_UNEXPECTED, ERR_CPL_LATE, ERR_CPL_MISMATCH, ERR_CONTAINED_DROP,
+          ERR_BME_DROP, ERR_CFG_MISMATCH:
+      return SEV_COR;
+      ERR_LINK_DOWN: return SEV_NONE;
+      default: return SEV_NONFATAL;
+    endcase
+  endfunction
+
+  // One error report. The header is the TLP's as it arrived, or zero for reports that
+  // have none; hdr_known is clear where the specification leaves the logged header open.
+  function void log_error(err_type_e etype, side_e side, bit [31:0] hdr[4], bit hdr_known,
+                          longint at_cycle);
+    nk_err_candidate_t candidate;
+    err_sev_e level = severity(etype);
+    err_status[etype] = 1;
+    err_count[etype]++;
+    if (err_mask[etype]) return;
+    if (level != SEV_NONE) begin
+      report_edges[side][level].push_back(at_cycle);
+      irq_trigger(side, IRQ_ERROR, at_cycle, null);
+    end
+    candidate.etype = etype;
+    candidate.side = side;
+    candidate.hdr = hdr;
+    candidate.hdr_known = hdr_known;
+    candidate.at_cycle = at_cycle;
+    if (!first_valid) begin
+      first_valid = 1;
+      first_edge  = at_cycle;
+      first_candidates.delete();
+      first_candidates.push_back(candidate);
+    end else if (at_cycle - first_edge <= first_band && first_candidates.size() != 0) begin
+      first_candidates.push_back(candidate);
+    end
+    if (level == SEV_FATAL && contain_on_fatal[side]) enter_containment(side, null);
+  endfunction
+
+  // Reports of one side in one cycle give one pulse per severity, so reports close
+  // together may share a pulse; the fewest pulses is the number of clusters.
+  function void pulse_bounds(side_e side, err_sev_e level, output int unsigned fewest,
+                             output int unsigned most);
+    longint previous = -1000;
+    fewest = 0;
+    most   = report_edges[side][level].size();
+    for (int i = 0; i < report_edges[side][level].size(); i++) begin
+      if (report_edges[side][level][i] - previous > first_band) fewest++;
+      previous = report_edges[side][level][i];
+    end
+  endfunction
+
+  function void trk_declare_overflow();
+    if (!trk.built) return;
+    trk.overflow_sticky = 1;
+    trk.overflow_pending[trk.epoch%2] = 1;
+    begin
+      nk_epoch_log current = trk.log_of(trk.epoch);
+      current.overflow_possible = 1;
+    end
+  endfunction
+
+  // ---------------------------------------------------------------------------------------
+  // MSI-X
+
+  function void irq_trigger(side_e side, irq_src_e source, longint at_cycle, nk_tlp cause);
+    int vector = src_vec[side][source][4:0];
+    vector_trigger(side, vector, at_cycle, cause);
+  endfunction
+
+  function void vector_trigger(side_e side, int vector, longint at_cycle, nk_tlp cause);
+    sb.trigger(side, vector, at_cycle, cause);
+  endfunction
+
+  function bit vector_masked(side_e side, int vector);
+    return msix_vctrl[side][vector][0] || !cfg[side].msix_en || cfg[side].msix_fn_mask;
+  endfunction
+
+  function bit is_msix_addr(side_e side, bit [63:0] addr, output int vector);
+    for (int v = 0; v < NUM_VEC; v++) begin
+      if ((msix_addr_lo[side][v] != 0 || msix_addr_hi[side][v] != 0) && vector_addr(
+              side, v
+          ) == addr) begin
+        vector = v;
+        return 1;
+      end
+    end
+    vector = -1;
+    return 0;
+  endfunction
+
+  // ---------------------------------------------------------------------------------------
+  // register accesses
+
+  function bit reg_access_ok(nk_tlp tlp);
+    int unsigned length_dw = tlp.length_dw_any();
+    if (length_dw == 1) return 1;
+    if (length_dw == 2 && tlp.addr[2] == 0) return 1;
+    return 0;
+  endfunction
+
+  // checks made at decode; the access itself waits for the register stage
+  function void register_decide(nk_tlp tlp);
+    if (!reg_access_ok(tlp)) begin
+      if (tlp.is_mem_rd()) begin
+        answer_locally(tlp, CPL_CA, ERR_REG_ACCESS, 1);
+      end else begin
+        error_for(tlp, ERR_REG_ACCESS);
+        count(tlp.rx_side, CNT_DROP_P);
+        sb.note_dropped(tlp);
+      end
+      tlp.note = "bad register access";
+      return;
+    end
+    if (tlp.is_mem_wr() && (tlp.ep || tlp.payload_length_bad())) begin
+      if (tlp.payload_length_bad()) error_for_at_eop(tlp);
+      else error_for(tlp, ERR_POISONED_P);
+      count(tlp.rx_side, CNT_DROP_P);
+      tlp.note = "bad register access";
+      return;
+    end
+    tlp.note = "register access";
+  endfunction
+
+  // Register accesses of one cycle: reads see the registers as they were before either
+  // write, then the host's write is applied and the chassis's after it.
+  function void register_cycle(longint at_cycle);
+    nk_tlp accesses[$];
+    for (int side = 0; side < 2; side++)
+    foreach (inflight[i])
+    if (inflight[i].rx_side == side && inflight[i].rx_time + 7 == at_cycle &&
+            inflight[i].note == "register access")
+      accesses.push_back(inflight[i]);
+    foreach (accesses[i]) if (accesses[i].is_mem_rd()) register_read(accesses[i]);
+    ring_now[SIDE_H]  = 0;
+    ring_now[SIDE_C]  = 0;
+    clear_now[SIDE_H] = 0;
+    clear_now[SIDE_C] = 0;
+    foreach (accesses[i]) begin
+      if (!accesses[i].is_mem_wr()) continue;
+      for (int k = 0; k < accesses[i].length_dw_any(); k++) begin
+        bit [15:0] offset;
+        bit [31:0] value;
+        register_dword(accesses[i], k, offset, value);
+        if (offset == R_DB_RING) ring_now[other_side(accesses[i].rx_side)] |= value;
+        if (offset == R_DB_STATUS) clear_now[accesses[i].rx_side] |= value;
+      end
+    end
+    foreach (accesses[i]) begin
+      if (!accesses[i].is_mem_wr()) continue;
+      for (int k = 0; k < accesses[i].length_dw_any(); k++) begin
+        bit [15:0] offset;
+        bit [31:0] value;
+        register_dword(accesses[i], k, offset, value);
+        reg_write(accesses[i].rx_side, offset, value, write_enables, accesses[i]);
+      end
+    end
+  endfunction
+
+  // one dword of a register write, with the disabled bytes of the value zero
+  function void register_dword(nk_tlp tlp, int k, output bit [15:0] offset,
+                               output bit [31:0] value);
+    bit [3:0] enables = (k == 0) ? tlp.first_be : tlp.last_be;
+    offset = 16'(tlp.addr[15:0] + 4 * k);
+    for (int b = 0; b < 4; b++) value[8*b+:8] = enables[b] ? tlp.payload[4*k+b] : 8'h00;
+    write_enables = enables;
+  endfunction
+
+  function void register_read(nk_tlp tlp);
+    nk_tlp cpl = make_local_cpl(tlp, CPL_SC, 1);
+    nk_expect entry;
+    bit [31:0] known;
+    cpl.length = 10'(tlp.length_dw_any());
+    for (int i = 0; i < tlp.length_dw_any(); i++) begin
+      bit [31:0] value = reg_read(tlp.rx_side, 16'(tlp.addr[15:0] + 4 * i), known);
+      for (int b = 0; b < 4; b++) cpl.payload.push_back(value[8*b+:8]);
+      sb.note_read_mask(cpl, i, known);
+    end
+    entry = new(EXP_LOCAL_CPL, tlp.rx_side, tlp, cpl);
+    count(tlp.rx_side, CNT_LOCAL_CPL);
+    sb.expect_local(entry);
+  endfunction
+
+  // value of a register and the bits of it that the model can vouch for
+  function bit [31:0] reg_read(side_e side, bit [15:0] offset, output bit [31:0] known);
+    bit [15:0] base;
+    int index;
+    known = '1;
+    offset[1:0] = 0;
+    if (offset == R_ID) return ID_VALUE;
+    if (offset == R_BUILD) return {30'h0, segment_en, tracker_en};
+    if (offset == R_STATUS) begin
+      bit [2:0] mismatch = mismatch_bits();
+      return {
+        26'h0,
+        contained[SIDE_C],
+        contained[SIDE_H],
+        mismatch[2],
+        mismatch[1],
+        cfg[SIDE_C].link_up,
+        cfg[SIDE_H].link_up
+      };
+    end
+    if (offset >= R_CNT_H && offset < R_CNT_H + 16'h80) begin
+      side_e bank = (offset >= R_CNT_C) ? SIDE_C : SIDE_H;
+      return counters[bank][(offset-((bank==SIDE_C)?R_CNT_C : R_CNT_H))/4];
+    end
+    for (int s = 0; s < 2; s++) begin
+      base = xlat_block(side_e'(s));
+      if (offset >= base && offset < base + 16'h400)
+        return xlat_read(side_e'(s), offset - base, known);
+    end
+    for (int s = 0; s < 2; s++) begin
+      base = npt_block(side_e'(s));
+      if (offset >= base && offset < base + 16'h100) begin
+        case (offset - base)
+          N_PRESCALE: return {8'h0, npt_prescale[s][23:0]};
+          N_LIMIT: return {24'h0, npt_limit[s][7:0]};
+          N_LIVE: return live_tags(side_e'(s));
+          N_LATE_CNT: return npt_late[s];
+          N_UNEXP_CNT: return npt_unexpected[s];
+          N_TMO_CNT: return npt_timeouts[s];
+          default: return 0;
+        endcase
+      end
+    end
+    if (offset == R_ERR_STATUS) return err_status;
+    if (offset == R_ERR_MASK) return err_mask;
+    if (offset == R_ERR_FIRST_INFO) begin
+      if (!first_valid) return 0;
+      if (first_candidates.size() > 1) known = 0;
+      return {1'b1, 22'h0, first_candidates[0].side, 3'h0, first_candidates[0].etype};
+    end
+    if (offset >= R_ERR_FIRST_HDR && offset < R_ERR_FIRST_HDR + 16) begin
+      if (!first_valid) begin
+        known = 0;
+        return 0;
+      end
+      if (first_candidates.size() > 1 || !first_candidates[0].hdr_known) known = 0;
+      return first_candidates[0].hdr[(offset-R_ERR_FIRST_HDR)/4];
+    end
+    if (offset >= R_ERR_CNT && offset < R_ERR_CNT + 4 * NUM_ERR_TYPES)
+      return err_count[(offset-R_ERR_CNT)/4];
+    if (offset == R_ERR_CONTAIN)
+      return {
+        26'h0,
+        contain_on_fatal[SIDE_C],
+        contain_on_fatal[SIDE_H],
+        2'b00,
+        contained[SIDE_C],
+        contained[SIDE_H]
+      };
+    if (offset >= R_TRK_CTRL && offset <= R_TRK_LAST) return trk_read(offset, known);
+    if (offset == R_DB_STATUS) return db_status[side];
+    if (offset == R_DB_MASK) return db_mask[side];
+    if (offset == R_DB_RING) return 0;
+    if (offset >= R_SPAD_OWN && offset < R_SPAD_OWN + 4 * NUM_SPAD)
+      return spad[side][(offset-R_SPAD_OWN)/4];
+    if (offset >= R_SPAD_PEER && offset < R_SPAD_PEER + 4 * NUM_SPAD)
+      return spad[other_side(side)][(offset-R_SPAD_PEER)/4];
+    if (offset >= R_MSIX_TABLE && offset < R_MSIX_TABLE + 16 * NUM_VEC) begin
+      index = (offset - R_MSIX_TABLE) / 16;
+      case ((offset - R_MSIX_TABLE) % 16)
+        0: return {msix_addr_lo[side][index][31:2], 2'b00};
+        4: return msix_addr_hi[side][index];
+        8: return msix_data[side][index];
+        default: return {31'h0, msix_vctrl[side][index][0]};
+      endcase
+    end
+    if (offset == R_MSIX_PBA) begin
+      bit [31:0] pending;
+      for (int v = 0; v < NUM_VEC; v++)
+      pending[v] = sb.triggers[side][v].size() != 0 && vector_masked(side_e'(side), v);
+      known = '0;
+      return pending;
+    end
+    if (offset >= R_MSIX_SRC_VEC && offset < R_MSIX_SRC_VEC + 4 * NUM_IRQ_SRC)
+      return {27'h0, src_vec[side][(offset-R_MSIX_SRC_VEC)/4][4:0]};
+    if (offset >= R_MSIX_DB_VEC && offset < R_MSIX_DB_VEC + 4 * NUM_DOORBELL)
+      return {27'h0, db_vec[side][(offset-R_MSIX_DB_VEC)/4][4:0]};
+    return 0;
+  endfunction
+
+  function bit [31:0] xlat_read(side_e side, bit [15:0] offset, output bit [31:0] known);
+    known = '1;
+    if (offset < 16'h100) begin
+      int w = offset / 32;
+      nk_window_t win = shadow[side][w];
+      case (offset % 32)
+        W_BASE_LO: return {win.base[31:12], 12'h000};
+        W_BASE_HI: return win.base[63:32];
+        W_LIMIT_LO: return {win.limit[31:12], 12'hFFF};
+        W_LIMIT_HI: return win.limit[63:32];
+        W_XLAT_LO: return {win.xlat[31:12], 12'h000};
+        W_XLAT_HI: return win.xlat[63:32];
+        W_CTRL: return windows[side][w].ctrl;
+        default: begin
+          known = '0;
+          return 0;
+        end
+      endcase
+    end
+    if (offset < 16'h200) begin
+      int index = (offset - 16'h100) / 8;
+      if (offset[2] == 0) return {seg_lo[side][index][31:12], 11'h0, seg_lo[side][index][0]};
+      return seg_hi[side][index];
+    end
+    if (offset < 16'h280) return rid_entry[side][(offset-16'h200)/4];
+    if (offset == X_RID_VALID) return rid_valid[side];
+    if (offset == X_XCTRL) return {31'h0, xctrl[side][0]};
+    return 0;
+  endfunction
+
+  function bit [31:0] trk_read(bit [15:0] offset, output bit [31:0] known);
+    known = '1;
+    if (!trk.built) return 0;
+    case (offset)
+      R_TRK_CTRL: return {31'h0, trk.enable};
+      R_TRK_STATUS: begin
+        known = 32'h4;
+        return {29'h0, trk.epoch[0], 2'b00};
+      end
+      R_RING_BASE_LO: return {trk.ring_base[31:4], 4'h0};
+      R_RING_BASE_HI: return trk.ring_base[63:32];
+      R_RING_SIZE: return trk.ring_size;
+      R_RING_CONS: return trk.ring_cons;
+      R_RING_PROD: begin
+        known = 0;
+        return trk.producer;
+      end
+      R_CREC_ADDR_LO: return {trk.crec_addr[31:5], 5'h0};
+      R_CREC_ADDR_HI: return trk.crec_addr[63:32];
+      R_PIDX_ADDR_LO: return {trk.pidx_addr[31:2], 2'h0};
+      R_PIDX_ADDR_HI: return trk.pidx_addr[63:32];
+      R_CUT: return 0;
+      R_EPOCH: return trk.epoch;
+      R_TIMER_LO: begin
+        known = 0;
+        return trk.timer_at(edge_now) [31:0];
+      end
+      R_TIMER_HI: begin
+        known = 0;
+        return trk.timer_at(edge_now) [63:32];
+      end
+      R_TIMER_LOAD_LO: return trk.load_lo;
+      R_TIMER_LOAD_HI: begin
+        known = 0;
+        return 0;
+      end
+      R_CMP_LO: return trk.compare[31:0];
+      R_CMP_HI: return trk.compare[63:32];
+      R_TIMER_CTRL: return {31'h0, trk.compare_cut};
+      R_CUT_PERIOD: return trk.cut_period;
+      R_STALL_LIMIT: return trk.stall_limit;
+      R_TRK_OVF: begin
+        known = 32'h2;
+        return {
+          28'h0,
+          trk.overflow_pending[1],
+          trk.overflow_pending[0],
+          trk.cut_overrun,
+          trk.overflow_sticky
+        };
+      end
+      R_EPOCHS_CNT: return trk.epochs_count;
+      default: begin
+        known = 0;
+        return 0;
+      end
+    endcase
+  endfunction
+
+  function bit [31:0] merge(bit [31:0] old_value, bit [31:0] value, bit [3:0] enables);
+    bit [31:0] result = old_value;
+    for (int b = 0; b < 4; b++) if (enables[b]) result[8*b+:8] = value[8*b+:8];
+    return result;
+  endfunction
+
+  function void reg_write(side_e side, bit [15:0] offset, bit [31:0] value, bit [3:0] enables,
+                          nk_tlp cause);
+    bit [15:0] base;
+    bit [31:0] bytes_mask;
+    offset[1:0] = 0;
+    for (int b = 0; b < 4; b++) bytes_mask[8*b+:8] = {8{enables[b]}};
+    if (enables == 0) return;
+    if (offset >= R_CNT_H && offset < R_CNT_H + 16'h80) begin
+      side_e bank = (offset >= R_CNT_C) ? SIDE_C : SIDE_H;
+      counters[bank][(offset-((bank==SIDE_C)?R_CNT_C : R_CNT_H))/4] = 0;
+      return;
+    end
+    for (int s = 0; s < 2; s++) begin
+      base = xlat_block(side_e'(s));
+      if (offset >= base && offset < base + 16'h400) begin
+        xlat_write(side_e'(s), offset - base, value, enables);
+        return;
+      end
+    end
+    for (int s = 0; s < 2; s++) begin
+      base = npt_block(side_e'(s));
+      if (offset >= base && offset < base + 16'h100) begin
+        case (offset - base)
+          N_PRESCALE: npt_prescale[s] = merge(npt_prescale[s], value, enables) & 32'hFF_FFFF;
+          N_LIMIT: npt_limit[s] = merge(npt_limit[s], value, enables) & 32'hFF;
+          N_LATE_CNT: npt_late[s] = 0;
+          N_UNEXP_CNT: npt_unexpected[s] = 0;
+          N_TMO_CNT: npt_timeouts[s] = 0;
+          default: ;
+        endcase
+        return;
+      end
+    end
+    if (offset == R_ERR_STATUS) begin
+      err_status &= ~(value & bytes_mask & ERR_TYPES_MASK);
+      return;
+    end
+    if (offset == R_ERR_MASK) begin
+      err_mask = merge(err_mask, value, enables) & ERR_TYPES_MASK;
+      return;
+    end
+    if (offset == R_ERR_FIRST_INFO) begin
+      if (value[31] && enables[3]) begin
+        first_valid = 0;
+        first_candidates.delete();
+      end
+      return;
+    end
+    if (offset >= R_ERR_CNT && offset < R_ERR_CNT + 4 * NUM_ERR_TYPES) begin
+      err_count[(offset-R_ERR_CNT)/4] = 0;
+      return;
+    end
+    if (offset == R_ERR_CONTAIN) begin
+      bit [31:0] merged = merge(
+          {
+            26'h0,
+            contain_on_fatal[SIDE_C],
+            contain_on_fatal[SIDE_H],
+            2'b00,
+            contained[SIDE_C],
+            contained[SIDE_H]
+          },
+          value,
+          enables
+      );
+      for (int s = 0; s < 2; s++) begin
+        if (merged[s]) enter_containment(side_e'(s), cause);
+        else contained[s] = 0;
+      end
+      contain_on_fatal[SIDE_H] = merged[4];
+      contain_on_fatal[SIDE_C] = merged[5];
+      return;
+    end
+    if (offset >= R_TRK_CTRL && offset <= R_TRK_LAST) begin
+      trk_write(offset, value, enables, cause);
+      return;
+    end
+    if (offset == R_DB_STATUS) begin
+      db_status[side] &= ~(value & bytes_mask & ~ring_now[side]);
+      return;
+    end
+    if (offset == R_DB_MASK) begin
+      bit [31:0] unmasked = db_mask[side];
+      db_mask[side] = merge(db_mask[side], value, enables);
+      unmasked &= ~db_mask[side];
+      for (int i = 0; i < NUM_DOORBELL; i++)
+      if (unmasked[i] && db_status[side][i])
+        vector_trigger(side, db_vec[side][i][4:0], edge_now, cause);
+      return;
+    end
+    if (offset == R_DB_RING) begin
+      side_e peer = other_side(side);
+      bit [31:0] ring = value & bytes_mask;
+      for (int i = 0; i < NUM_DOORBELL; i++) begin
+        if (!ring[i]) continue;
+        if (db_status[peer][i] && !clear_now[peer][i]) continue;
+        db_status[peer][i] = 1;
+        if (!db_mask[peer][i]) vector_trigger(peer, db_vec[peer][i][4:0], edge_now, cause);
+      end
+      return;
+    end
+    if (offset >= R_SPAD_OWN && offset < R_SPAD_OWN + 4 * NUM_SPAD) begin
+      int index = (offset - R_SPAD_OWN) / 4;
+      spad[side][index] = merge(spad[side][index], value, enables);
+      return;
+    end
+    if (offset >= R_SPAD_PEER && offset < R_SPAD_PEER + 4 * NUM_SPAD) begin
+      int index = (offset - R_SPAD_PEER) / 4;
+      side_e peer = other_side(side);
+      spad[peer][index] = merge(spad[peer][index], value, enables);
+      return;
+    end
+    if (offset >= R_MSIX_TABLE && offset < R_MSIX_TABLE + 16 * NUM_VEC) begin
+      int index = (offset - R_MSIX_TABLE) / 16;
+      case ((offset - R_MSIX_TABLE) % 16)
+        0: msix_addr_lo[side][index] = merge(msix_addr_lo[side][index], value, enables) & ~32'h3;
+        4: msix_addr_hi[side][index] = merge(msix_addr_hi[side][index], value, enables);
+        8: msix_data[side][index] = merge(msix_data[side][index], value, enables);
+        default: msix_vctrl[side][index] = merge(msix_vctrl[side][index], value, enables) & 32'h1;
+      endcase
+      return;
+    end
+    if (offset >= R_MSIX_SRC_VEC && offset < R_MSIX_SRC_VEC + 4 * NUM_IRQ_SRC) begin
+      int index = (offset - R_MSIX_SRC_VEC) / 4;
+      src_vec[side][index] = merge(src_vec[side][index], value, enables) & 32'h1F;
+      return;
+    end
+    if (offset >= R_MSIX_DB_VEC && offset < R_MSIX_DB_VEC + 4 * NUM_DOORBELL) begin
+      int index = (offset - R_MSIX_DB_VEC) / 4;
+      db_vec[side][index] = merge(db_vec[side][index], value, enables) & 32'h1F;
+      return;
+    end
+  endfunction
+
+  function void xlat_write(side_e side, bit [15:0] offset, bit [31:0] value, bit [3:0] enables);
+    if (offset < 16'h100) begin
+      int w = offset / 32;
+      nk_window_t win = shadow[side][w];
+      case (offset % 32)
+        W_BASE_LO: win.base[31:0] = merge(win.base[31:0], value, enables) & 32'hFFFF_F000;
+        W_BASE_HI: win.base[63:32] = merge(win.base[63:32], value, enables);
+        W_LIMIT_LO: win.limit[31:0] = merge(win.limit[31:0], value, enables) | 32'h0000_0FFF;
+        W_LIMIT_HI: win.limit[63:32] = merge(win.limit[63:32], value, enables);
+        W_XLAT_LO: win.xlat[31:0] = merge(win.xlat[31:0], value, enables) & 32'hFFFF_F000;
+        W_XLAT_HI: win.xlat[63:32] = merge(win.xlat[63:32], value, enables);
+        W_CTRL: begin
+          bit [31:0] ctrl = merge(windows[side][w].ctrl, value, enables);
+          bit [31:0] keep = 32'h0000_3F01;
+          if (side == SIDE_C) keep |= CTRL_TRACKED;
+          if (w == 0 && segment_en) keep |= CTRL_SEGMENTED;
+          win.ctrl = ctrl & keep;
+          save_prev(side);
+          windows[side][w] = win;
+        end
+        default: ;
+      endcase
+      shadow[side][w] = win;
+      return;
+    end
+    if (offset < 16'h200) begin
+      int index = (offset - 16'h100) / 8;
+      save_prev(side);
+      if (offset[2] == 0)
+        seg_lo[side][index] = merge(seg_lo[side][index], value, enables) & 32'hFFFF_F001;
+      else seg_hi[side][index] = merge(seg_hi[side][index], value, enables);
+      return;
+    end
+    if (offset < 16'h280) begin
+      int index = (offset - 16'h200) / 4;
+      xlat_change_edge[side] = edge_now;
+      rid_entry[side][index] = merge(rid_entry[side][index], value, enables);
+      return;
+    end
+    if (offset == X_RID_VALID) begin
+      xlat_change_edge[side] = edge_now;
+      rid_valid[side] = merge(rid_valid[side], value, enables);
+    end
+    if (offset == X_XCTRL) begin
+      xlat_change_edge[side] = edge_now;
+      xctrl[side] = merge(xctrl[side], value, enables) & 32'h1;
+    end
+  endfunction
+
+  function void trk_write(bit [15:0] offset, bit [31:0] value, bit [3:0] enables, nk_tlp cause);
+    if (!trk.built) return;
+    case (offset)
+      R_TRK_CTRL: trk.enable = merge({31'h0, trk.enable}, value, enables) & 1;
+      R_RING_BASE_LO: trk.ring_base[31:0] = merge(trk.ring_base[31:0], value, enables) & ~32'hF;
+      R_RING_BASE_HI: trk.ring_base[63:32] = merge(trk.ring_base[63:32], value, enables);
+      R_RING_SIZE: trk.ring_size = merge(trk.ring_size, value, enables);
+      R_RING_CONS: trk.ring_cons = merge(trk.ring_cons, value, enables);
+      R_CREC_ADDR_LO: trk.crec_addr[31:0] = merge(trk.crec_addr[31:0], value, enables) & ~32'h1F;
+      R_CREC_ADDR_HI: trk.crec_addr[63:32] = merge(trk.crec_addr[63:32], value, enables);
+      R_PIDX_ADDR_LO: trk.pidx_addr[31:0] = merge(trk.pidx_addr[31:0], value, enables) & ~32'h3;
+      R_PIDX_ADDR_HI: trk.pidx_addr[63:32] = merge(trk.pidx_addr[63:32], value, enables);
+      R_CUT: if (value[0] && enables[0]) void'(fire_cut(edge_now));
+      R_TIMER_LOAD_LO: trk.load_lo = merge(trk.load_lo, value, enables);
+      R_TIMER_LOAD_HI: begin
+        trk.timer_value = {merge(32'h0, value, enables), trk.load_lo};
+        trk.timer_edge  = edge_now + 1;
+      end
+      R_CMP_LO: trk.compare[31:0] = merge(trk.compare[31:0], value, enables);
+      R_CMP_HI: trk.compare[63:32] = merge(trk.compare[63:32], value, enables);
+      R_TIMER_CTRL: trk.compare_cut = merge({31'h0, trk.compare_cut}, value, enables) & 1;
+      R_CUT_PERIOD: trk.cut_period = merge(trk.cut_period, value, enables);
+      R_STALL_LIMIT: trk.stall_limit = merge(trk.stall_limit, value, enables);
+      R_TRK_OVF: begin
+        bit [31:0] clear = value & {{8{enables[3]}}, {8{enables[2]}}, {8{enables[1]}}, {8{enables[0]}}};
+        if (clear[0]) trk.overflow_sticky = 0;
+        if (clear[1]) trk.cut_overrun = 0;
+      end
+      R_EPOCHS_CNT: trk.epochs_count = 0;
+      default: ;
+    endcase
+  endfunction
+
+  // MSI-X address of a source, for the scoreboard
+  function bit [63:0] vector_addr(side_e side, int vector);
+    return {msix_addr_hi[side][vector], msix_addr_lo[side][vector][31:2], 2'b00};
+  endfunction
+endclass

@@ -1,0 +1,699 @@
+// Checks every TLP that leaves a TX port against the model, with the ordering rules, the
+// one-answer rule for requests and the dirty-page log
+
+typedef class nk_model;
+
+class nk_msix_trigger;
+  longint at_cycle;
+  nk_tlp  cause;
+endclass
+
+class nk_scoreboard;
+  nk_model model;
+  nk_mem host_mem;
+
+  // forwarded TLPs still to come, per TX port and class
+  nk_expect forwarded[2][3][$];
+  // requests in flight per requester side, keyed by {requester ID, tag}
+  nk_outstanding outstanding[2][bit [25:0]];
+  // bits of register read data the model vouches for, by completion id and dword
+  bit [31:0] read_known[int unsigned][int unsigned];
+
+  // MSI-X triggers waiting for their message, and messages seen
+  nk_msix_trigger triggers[2][NUM_VEC][$];
+  int unsigned messages[2][NUM_VEC];
+  longint last_message[2][NUM_VEC];
+
+  // counts
+  longint matched[2][5];
+  longint nullified_seen[2];
+  longint uncertain_events;
+  longint local_posted_seen[2];
+  int unsigned max_version_seen[2][NUM_WIN];
+
+  // for throughput figures
+  longint fwd_payload_bytes[2];
+  longint cpl_payload_bytes[2];
+
+  // log ring processing
+  bit auto_consume = 1;
+  int unsigned consume_requests;
+  bit [31:0] consume_value;
+  nk_epoch_log completed_logs[$];
+
+  function new(nk_mem host_mem);
+    this.host_mem = host_mem;
+  endfunction
+
+  function void flush();
+    foreach (forwarded[side, kind]) forwarded[side][kind].delete();
+    foreach (outstanding[side]) outstanding[side].delete();
+    finished.delete();
+    read_known.delete();
+    foreach (triggers[side, vector]) begin
+      triggers[side][vector].delete();
+      messages[side][vector] = 0;
+    end
+  endfunction
+
+  static function bit [25:0] key_of(bit [15:0] req_id, bit [9:0] tag);
+    return {req_id, tag};
+  endfunction
+
+  // ---------------------------------------------------------------------------------------
+  // from the model
+
+  function void expect_forward(nk_expect entry);
+    int kind = (entry.kind == EXP_FWD_P) ? 0 : (entry.kind == EXP_FWD_NP) ? 1 : 2;
+    forwarded[entry.tx_side][kind].push_back(entry);
+    if (entry.kind == EXP_FWD_NP) begin
+      nk_outstanding request = find_outstanding(entry.src);
+      if (request != null) request.forwarded = 1;
+    end
+  endfunction
+
+  function nk_outstanding find_outstanding(nk_tlp request);
+    bit [25:0] key = key_of(request.req_id, request.tag);
+    if (!outstanding[request.rx_side].exists(key)) return null;
+    return outstanding[request.rx_side][key];
+  endfunction
+
+  function void expect_local(nk_expect entry);
+    nk_outstanding request = find_outstanding(entry.src);
+    if (request == null) begin
+      nk_report::error("scoreboard", {"local answer for a request never sent: ", entry.src.sprint()
+                       });
+      return;
+    end
+    request.local_answer = entry;
+  endfunction
+
+  function void expect_timeout(nk_expect entry);
+    nk_outstanding request = find_outstanding(entry.src);
+    if (request == null) begin
+      nk_report::error("scoreboard", {"timeout for a request never sent: ", entry.src.sprint()});
+      return;
+    end
+    request.timeout_allowed = 1;
+    request.local_answer = entry;
+  endfunction
+
+  function void note_dropped(nk_tlp tlp);
+    nk_report::debug("model", {"dropped ", tlp.sprint()});
+  endfunction
+
+  function void note_uncertain(nk_tlp tlp, string reason);
+    uncertain_events++;
+    nk_report::info("model", {reason, ": ", tlp.sprint()});
+  endfunction
+
+  function void note_read_mask(nk_tlp cpl, int unsigned dword, bit [31:0] known);
+    read_known[cpl.id][dword] = known;
+  endfunction
+
+  function void cut_taken(int unsigned epoch, longint at_cycle);
+    nk_report::debug("model", $sformatf("cut closes epoch %0d at at_cycle %0d", epoch, at_cycle));
+  endfunction
+
+  function void trigger(side_e side, int vector, longint at_cycle, nk_tlp cause);
+    nk_msix_trigger entry = new();
+    entry.at_cycle = at_cycle;
+    entry.cause = cause;
+    triggers[side][vector].push_back(entry);
+  endfunction
+
+  // ---------------------------------------------------------------------------------------
+  // from the requesters
+
+  function nk_outstanding request_sent(nk_tlp request);
+    nk_outstanding entry;
+    bit [25:0] key = key_of(request.req_id, request.tag);
+    if (outstanding[request.rx_side].exists(key))
+      nk_report::error("scoreboard", {"testbench reused a live tag: ", request.sprint()});
+    entry = new(request, request.rx_side);
+    entry.total_bytes = request.is_mem_rd() ?
+        nk_read_byte_count(request.length_dw_any(), request.first_be, request.last_be) : 4;
+    outstanding[request.rx_side][key] = entry;
+    return entry;
+  endfunction
+
+  function int unsigned open_requests(side_e side);
+    return outstanding[side].num();
+  endfunction
+
+  // ---------------------------------------------------------------------------------------
+  // ordering
+
+  // No request or completion may pass a posted write that entered the queues before it.
+  function void check_posted_ahead(side_e side, longint reference, string what);
+    for (int i = 0; i < forwarded[side][0].size(); i++) begin
+      nk_expect write = forwarded[side][0][i];
+      if (write.src.aborted || write.may_vanish) continue;
+      if (write.src.rx_time < reference) begin
+        nk_report::error("ordering", $sformatf(
+                         "%s passed the posted write %s that arrived %0d cycles before it",
+                         what,
+                         write.src.sprint(),
+                         reference - write.src.rx_time
+                         ));
+        return;
+      end
+    end
+  endfunction
+
+  // ---------------------------------------------------------------------------------------
+  // TLPs seen on TX
+
+  function void observe(side_e side, nk_tlp tlp);
+    if (tlp.nullified) begin
+      observe_nullified(side, tlp);
+      return;
+    end
+    if (tlp.is_cpl()) observe_completion(side, tlp);
+    else if (tlp.is_mem_wr()) observe_posted(side, tlp);
+    else if (tlp.is_mem_rd()) observe_request(side, tlp);
+    else
+      nk_report::error({"TX ", side_name(side)}, {
+                       "TLP of a kind the bridge never sends: ", tlp.sprint()});
+  endfunction
+
+  // drop heads that were cut short at RX and never left
+  function void skip_vanished(side_e side, int kind, nk_tlp seen);
+    while (forwarded[side][kind].size() != 0) begin
+      nk_expect head = forwarded[side][kind][0];
+      if (!(head.src.aborted || head.may_vanish)) return;
+      if (head.exp.compare(
+              seen, kind != 1
+          ) == "" || (head.alt != null && head.alt.compare(
+              seen, kind != 1
+          ) == ""))
+        return;
+      void'(forwarded[side][kind].pop_front());
+    end
+  endfunction
+
+  function void observe_nullified(side_e side, nk_tlp tlp);
+    int kind = tlp.is_cpl() ? 2 : 0;
+    nullified_seen[side]++;
+    while (forwarded[side][kind].size() != 0) begin
+      nk_expect head = forwarded[side][kind][0];
+      void'(forwarded[side][kind].pop_front());
+      if (head.must_nullify || head.src.aborted) begin
+        head.chosen = -2;
+        return;
+      end
+      if (head.may_vanish) continue;
+      nk_report::error({"TX ", side_name(side)}, {"nullified a TLP that was good: ", head.sprint()
+                       });
+      return;
+    end
+    nk_report::error({"TX ", side_name(side)}, {"nullified TLP that no one expected: ", tlp.sprint()
+                     });
+  endfunction
+
+  function bit match_form(nk_expect entry, nk_tlp seen, bit check_tag, output string problem);
+    string second;
+    problem = entry.exp.compare(seen, check_tag);
+    if (problem == "") begin
+      entry.chosen = 0;
+      return 1;
+    end
+    if (entry.alt != null) begin
+      second = entry.alt.compare(seen, check_tag);
+      if (second == "") begin
+        entry.chosen = 1;
+        return 1;
+      end
+    end
+    return 0;
+  endfunction
+
+  // Once a TLP was translated with a newer window set, no later one may use an older set.
+  function void check_version(side_e ingress, nk_expect entry);
+    int unsigned used = (entry.chosen == 1) ? entry.alt_version : entry.version;
+    if (entry.alt == null) return;
+    if (used < max_version_seen[ingress][0])
+      nk_report::error(
+          "translation", {
+          "TLP translated with the old window after one with the new: ", entry.src.sprint()});
+    if (used > max_version_seen[ingress][0]) max_version_seen[ingress][0] = used;
+  endfunction
+
+  function void observe_posted(side_e side, nk_tlp tlp);
+    nk_expect head;
+    string problem;
+    int vector;
+    if (model.is_msix_addr(side, tlp.addr, vector)) begin
+      observe_msix(side, tlp, vector);
+      return;
+    end
+    if (side == SIDE_H && model.trk.is_local_addr(tlp.addr)) begin
+      observe_log_write(tlp);
+      return;
+    end
+    skip_vanished(side, 0, tlp);
+    if (forwarded[side][0].size() == 0) begin
+      nk_report::error({"TX ", side_name(side)}, {
+                       "posted write that no one expected: ", tlp.sprint()});
+      return;
+    end
+    head = forwarded[side][0][0];
+    if (head.must_nullify) begin
+      nk_report::error({"TX ", side_name(side)}, {
+                       "write with a bad payload length left without nullify: ", head.sprint()});
+      void'(forwarded[side][0].pop_front());
+      return;
+    end
+    if (!match_form(head, tlp, 1, problem)) begin
+      nk_report::error({"TX ", side_name(side)}, $sformatf(
+                       "posted write differs (%s)\n  expected %s\n  seen     %s",
+                       problem,
+                       head.sprint(),
+                       tlp.sprint()
+                       ));
+    end
+    void'(forwarded[side][0].pop_front());
+    head.src.forwarded_as = tlp;
+    check_version(head.src.rx_side, head);
+    matched[side][EXP_FWD_P]++;
+    fwd_payload_bytes[side] += tlp.payload.size();
+    host_or_device_write(side, tlp);
+  endfunction
+
+  function void host_or_device_write(side_e side, nk_tlp tlp);
+    if (side == SIDE_H) host_mem.write_tlp(tlp);
+  endfunction
+
+  function void observe_request(side_e side, nk_tlp tlp);
+    nk_expect head;
+    string problem;
+    skip_vanished(side, 1, tlp);
+    if (forwarded[side][1].size() == 0) begin
+      nk_report::error({"TX ", side_name(side)}, {"read that no one expected: ", tlp.sprint()});
+      return;
+    end
+    head = forwarded[side][1][0];
+    if (!match_form(head, tlp, 0, problem)) begin
+      nk_report::error({"TX ", side_name(side)}, $sformatf(
+                       "forwarded read differs (%s)\n  expected %s\n  seen     %s",
+                       problem,
+                       head.sprint(),
+                       tlp.sprint()
+                       ));
+    end
+    void'(forwarded[side][1].pop_front());
+    head.src.forwarded_as = tlp;
+    check_version(head.src.rx_side, head);
+    if (tlp.tag >= NUM_TAGS)
+      nk_report::error({"TX ", side_name(side)}, {"tracker tag with upper bits set: ", tlp.sprint()
+                       });
+    check_posted_ahead(side, head.src.rx_time, {"read ", head.src.sprint()});
+    head.tracker_tag = tlp.tag[7:0];
+    model.tag_taken(side, tlp.tag[7:0], head, tlp.tx_time);
+    matched[side][EXP_FWD_NP]++;
+  endfunction
+
+  function void observe_completion(side_e side, nk_tlp tlp);
+    bit [25:0] key = key_of(tlp.req_id, tlp.tag);
+    nk_outstanding request;
+    string problem;
+    if (!outstanding[side].exists(key)) begin
+      nk_report::error({"TX ", side_name(side)}, {"completion for no open request: ", tlp.sprint()
+                       });
+      return;
+    end
+    request = outstanding[side][key];
+
+    // the bridge's own answer: register data, UR, CA, or a timeout
+    if (request.local_answer != null && (!request.forwarded || request.timeout_allowed &&
+                                         tlp.status == CPL_CA && !tlp.has_data())) begin
+      nk_expect answer = request.local_answer;
+      if (request.timeout_allowed) begin
+        for (int i = 0; i < forwarded[side][2].size(); i++)
+        if (forwarded[side][2][i].exp.req_id == tlp.req_id &&
+              forwarded[side][2][i].exp.tag == tlp.tag && !forwarded[side][2][i].src.aborted)
+          nk_report::error("ordering", {
+                           "timeout completion passed a forwarded completion of its request: ",
+                           forwarded[side][2][i].sprint()
+                           });
+      end else begin
+        check_posted_ahead(side, answer.src.rx_time, {"completion to ", answer.src.sprint()});
+      end
+      problem = compare_local(answer, tlp);
+      if (problem != "")
+        nk_report::error({"TX ", side_name(side)}, $sformatf(
+                         "bridge completion differs (%s)\n  expected %s\n  seen     %s",
+                         problem,
+                         answer.sprint(),
+                         tlp.sprint()
+                         ));
+      matched[side][EXP_LOCAL_CPL]++;
+      finish_request(side, key, request, tlp, 1);
+      return;
+    end
+
+    skip_vanished(side, 2, tlp);
+    if (forwarded[side][2].size() == 0) begin
+      nk_report::error({"TX ", side_name(side)}, {
+                       "forwarded completion that no one expected: ", tlp.sprint()});
+      return;
+    end
+    begin
+      nk_expect head = forwarded[side][2][0];
+      if (head.must_nullify)
+        nk_report::error(
+            {"TX ", side_name(side)}, {
+            "completion with a bad payload length left without nullify: ", head.sprint()});
+      else if (!match_form(head, tlp, 1, problem))
+        nk_report::error({"TX ", side_name(side)}, $sformatf(
+                         "forwarded completion differs (%s)\n  expected %s\n  seen     %s",
+                         problem,
+                         head.sprint(),
+                         tlp.sprint()
+                         ));
+      void'(forwarded[side][2].pop_front());
+      head.src.forwarded_as = tlp;
+      check_posted_ahead(side, head.src.rx_time, {"completion ", head.src.sprint()});
+      matched[side][EXP_FWD_CPL]++;
+      cpl_payload_bytes[side] += tlp.payload.size();
+      request.received_bytes += head.delivered_bytes;
+      finish_request(side, key, request, tlp,
+                     tlp.status != CPL_SC || request.received_bytes >= request.total_bytes);
+    end
+  endfunction
+
+  function string compare_local(nk_expect answer, nk_tlp seen);
+    nk_tlp expected = answer.exp;
+    string problem;
+    if (read_known.exists(expected.id)) begin
+      // register data: only the bits the model vouches for
+      nk_tlp masked = expected.copy();
+      nk_tlp seen_masked = seen.copy();
+      if (seen.payload.size() == expected.payload.size()) begin
+        for (int dword = 0; dword < read_known[expected.id].size(); dword++) begin
+          for (int b = 0; b < 4; b++) begin
+            bit [7:0] keep = read_known[expected.id][dword][8*b+:8];
+            masked.payload[4*dword+b] &= keep;
+            seen_masked.payload[4*dword+b] &= keep;
+          end
+        end
+      end
+      masked.tag = expected.tag;
+      return masked.compare(seen_masked);
+    end
+    // A locked read may be refused with CplLk or Cpl.
+    if (expected.fmt_type == FT_CPLLK && seen.fmt_type == FT_CPL) begin
+      nk_tlp relaxed = expected.copy();
+      relaxed.fmt_type = FT_CPL;
+      return relaxed.compare(seen);
+    end
+    if (answer.src.is_atomic()) begin
+      nk_tlp relaxed = expected.copy();
+      relaxed.byte_count = seen.byte_count;
+      relaxed.lower_addr = seen.lower_addr;
+      return relaxed.compare(seen);
+    end
+    return expected.compare(seen);
+  endfunction
+
+  function void finish_request(side_e side, bit [25:0] key, nk_outstanding request, nk_tlp answer,
+                               bit complete);
+    request.request.answer = answer;
+    if (!complete) return;
+    request.done = 1;
+    request.request.answered = 1;
+    outstanding[side].delete(key);
+    finished.push_back(request.request);
+  endfunction
+
+  nk_tlp finished[$];
+
+  // ---------------------------------------------------------------------------------------
+  // MSI-X
+
+  function void observe_msix(side_e side, nk_tlp tlp, int vector);
+    nk_tlp expected = new();
+    bit [31:0] values[$];
+    string problem;
+    local_posted_seen[side]++;
+    expected.addr = tlp.addr;
+    expected.fmt_type = (tlp.addr[63:32] != 0) ? FT_MWR64 : FT_MWR32;
+    expected.req_id = model.cfg[side].bdf;
+    expected.length = 1;
+    expected.first_be = 4'hF;
+    for (int b = 0; b < 4; b++) expected.payload.push_back(model.msix_data[side][vector][8*b+:8]);
+    problem = expected.compare(tlp);
+    if (problem != "")
+      nk_report::error("MSI-X", $sformatf(
+                       "message for vector %0d differs (%s): %s", vector, problem, tlp.sprint()));
+    if (triggers[side][vector].size() == 0 || triggers[side][vector][0].at_cycle >= tlp.tx_time) begin
+      nk_report::error(
+          "MSI-X", $sformatf(
+          "message for vector %0d of %s with no trigger: %s", vector, side_name(side), tlp.sprint()
+          ));
+      return;
+    end
+    if (triggers[side][vector][0].cause != null)
+      check_posted_ahead(side, triggers[side][vector][0].cause.rx_time, $sformatf(
+                         "MSI-X %0d", vector));
+    while (triggers[side][vector].size() != 0 && triggers[side][vector][0].at_cycle < tlp.tx_time)
+    void'(triggers[side][vector].pop_front());
+    messages[side][vector]++;
+    last_message[side][vector] = tlp.tx_time;
+    trk_msix(side, vector, tlp);
+  endfunction
+
+  // ---------------------------------------------------------------------------------------
+  // dirty-page log
+
+  function void check_epoch_data_ahead(int unsigned epoch, string what);
+    for (int i = 0; i < forwarded[SIDE_H][0].size(); i++) begin
+      nk_expect write = forwarded[SIDE_H][0][i];
+      if (write.src.aborted || write.may_vanish) continue;
+      if (write.src.rx_side == SIDE_C && write.src.epoch >= 0 && write.src.epoch <= int'(epoch)) begin
+        nk_report::error("tracker", $sformatf(
+                         "%s of epoch %0d passed its data write %s", what, epoch, write.src.sprint()
+                         ));
+        return;
+      end
+    end
+  endfunction
+
+  function nk_epoch_log draining_log(string what, nk_tlp tlp);
+    int number = model.trk.oldest_open_drain();
+    if (number < 0) begin
+      nk_report::error("tracker", {what, " with no epoch closed: ", tlp.sprint()});
+      return null;
+    end
+    return model.trk.logs[number];
+  endfunction
+
+  function void observe_log_write(nk_tlp tlp);
+    nk_trk_model trk = model.trk;
+    nk_epoch_log log;
+    local_posted_seen[SIDE_H]++;
+    host_mem.write_tlp(tlp);
+    if (tlp.req_id != model.cfg[SIDE_H].bdf)
+      nk_report::error("tracker", {"log write with another requester ID: ", tlp.sprint()});
+    if (trk.in_ring(tlp.addr)) begin
+      log = draining_log("log record", tlp);
+      if (log == null) return;
+      if (log.first_lp_time < 0) begin
+        log.first_lp_time = tlp.tx_time;
+        check_epoch_data_ahead(log.number, "log record");
+      end
+      log.seen_record = 1;
+      if (log.seen_pidx) nk_report::error("tracker", "log record after the producer index");
+      return;
+    end
+    if (tlp.addr == trk.pidx_addr) begin
+      log = draining_log("producer index", tlp);
+      if (log == null) return;
+      if (log.first_lp_time < 0) begin
+        log.first_lp_time = tlp.tx_time;
+        check_epoch_data_ahead(log.number, "producer index");
+      end
+      if (tlp.payload.size() != 4)
+        nk_report::error("tracker", {"producer index write is not one dword: ", tlp.sprint()});
+      log.seen_pidx = 1;
+      read_records(log, {tlp.payload[3], tlp.payload[2], tlp.payload[1], tlp.payload[0]});
+      return;
+    end
+    log = draining_log("completion record", tlp);
+    if (log == null) return;
+    if (!log.seen_pidx) nk_report::error("tracker", "completion record before the producer index");
+    if (log.first_lp_time < 0) begin
+      log.first_lp_time = tlp.tx_time;
+      check_epoch_data_ahead(log.number, "completion record");
+    end
+    if (tlp.addr != trk.crec_addr || tlp.payload.size() != CREC_BYTES) begin
+      nk_report::error("tracker", {"completion record is not one 32-byte write: ", tlp.sprint()});
+      return;
+    end
+    log.crec_time = tlp.tx_time;
+    log.seen_crec = 1;
+    check_crec(log, tlp);
+  endfunction
+
+  function void read_records(nk_epoch_log log, bit [31:0] new_producer);
+    nk_trk_model trk = model.trk;
+    bit [31:0] slot = trk.producer;
+    if (new_producer >= trk.ring_size) begin
+      nk_report::error("tracker", $sformatf("producer index %0d beyond the ring", new_producer));
+      return;
+    end
+    while (slot != new_producer) begin
+      bit [127:0] data = read_slot(slot);
+      bit [  1:0] kind = data[1:0];
+      bit [ 45:0] key = {data[7:5], data[58:16]};
+      if (data[15:8] != log.number[7:0])
+        nk_report::error(
+            "tracker", $sformatf(
+            "record at slot %0d names epoch %0d in epoch %0d", slot, data[15:8], log.number));
+      if (kind == 1) begin
+        int unsigned word = data[4:2];
+        if (data[63:59] != 0) nk_report::error("tracker", "short record with reserved bits set");
+        if (data[127:64] == 0) nk_report::error("tracker", "short record of an empty word");
+        if (!log.reported.exists(key)) log.reported[key] = '0;
+        log.reported[key][64*word+:64] |= data[127:64];
+        log.record_slots++;
+        slot = (slot + 1) & (trk.ring_size - 1);
+      end else if (kind == 2) begin
+        if (data[4:2] != 0 || data[127:59] != 0)
+          nk_report::error("tracker", "full record header with reserved bits set");
+        if (!log.reported.exists(key)) log.reported[key] = '0;
+        for (int i = 1; i <= 4; i++) begin
+          bit [127:0] words;
+          slot = (slot + 1) & (trk.ring_size - 1);
+          if (slot == new_producer) begin
+            nk_report::error("tracker", "full record cut short by the producer index");
+            break;
+          end
+          words = read_slot(slot);
+          log.reported[key][128*(i-1)+:128] |= words;
+        end
+        log.record_slots += FULL_RECORD_SLOTS;
+        if (slot != new_producer) slot = (slot + 1) & (trk.ring_size - 1);
+      end else begin
+        nk_report::error("tracker", $sformatf("record of type %0d at slot %0d", kind, slot));
+        slot = (slot + 1) & (trk.ring_size - 1);
+      end
+    end
+    trk.producer = new_producer;
+  endfunction
+
+  function bit [127:0] read_slot(bit [31:0] slot);
+    bit [63:0] addr = model.trk.ring_base + 64'(slot) * SLOT_BYTES;
+    return {host_mem.read_qword(addr + 8), host_mem.read_qword(addr)};
+  endfunction
+
+  function void check_crec(nk_epoch_log log, nk_tlp tlp);
+    nk_trk_model trk = model.trk;
+    bit [31:0] dw[8];
+    bit [511:0] expected[bit [45:0]];
+    int unsigned lost;
+    bit overflow;
+    for (int i = 0; i < 8; i++)
+    dw[i] = {tlp.payload[4*i+3], tlp.payload[4*i+2], tlp.payload[4*i+1], tlp.payload[4*i]};
+    if (dw[0] != log.number)
+      nk_report::error("tracker", $sformatf(
+                       "completion record names epoch %0d, expected %0d", dw[0], log.number));
+    if ({dw[3], dw[2]} != log.cut_time)
+      nk_report::error(
+          "tracker", $sformatf(
+          "cut time of epoch %0d is %0d, expected %0d", log.number, {dw[3], dw[2]}, log.cut_time));
+    if (dw[4] != trk.producer)
+      nk_report::error(
+          "tracker", $sformatf(
+          "completion record producer index %0d, producer index write %0d", dw[4], trk.producer));
+    if (dw[5] != 0 || dw[6] != 0 || dw[7] != 0 || dw[1][31:1] != 0)
+      nk_report::error("tracker", "completion record with reserved bits set");
+    overflow = dw[1][0];
+    if (!overflow && log.overflow_certain)
+      nk_report::error("tracker", $sformatf(
+                       "epoch %0d lost records but declares no overflow", log.number));
+    if (overflow && !log.overflow_possible)
+      nk_report::error("tracker", $sformatf(
+                       "epoch %0d declares an overflow the model cannot see", log.number));
+    trk.expected_pages(log, expected, lost);
+
+    // reported pages must have been written in this epoch
+    foreach (log.reported[key]) begin
+      bit [511:0] extra;
+      extra = expected.exists(key) ? (log.reported[key] & ~expected[key]) : log.reported[key];
+      if (extra != 0)
+        nk_report::error("tracker", $sformatf(
+                         "epoch %0d reports unwritten pages in window %0d region %h: %h",
+                         log.number,
+                         key[45:43],
+                         key[42:0],
+                         extra
+                         ));
+    end
+    // and, without overflow, every written page is reported
+    if (!overflow) begin
+      foreach (expected[key]) begin
+        bit [511:0] missing;
+        missing = log.reported.exists(key) ? (expected[key] & ~log.reported[key]) : expected[key];
+        if (missing != 0)
+          nk_report::error("tracker", $sformatf(
+                           "epoch %0d misses written pages in window %0d region %h: %h",
+                           log.number,
+                           key[45:43],
+                           key[42:0],
+                           missing
+                           ));
+      end
+    end
+    completed_logs.push_back(log);
+    if (auto_consume) begin
+      consume_requests++;
+      consume_value = trk.producer;
+    end
+  endfunction
+
+  function void trk_msix(side_e side, int vector, nk_tlp tlp);
+    nk_epoch_log log;
+    if (side != SIDE_H || !model.trk.built) return;
+    if (vector != model.src_vec[SIDE_H][IRQ_EPOCH][4:0]) return;
+    log = draining_log("epoch interrupt", tlp);
+    if (log == null) return;
+    if (!log.seen_crec) begin
+      nk_report::error("tracker", $sformatf(
+                       "epoch %0d interrupt before its completion record", log.number));
+    end
+    log.msix_time = tlp.tx_time;
+    log.seen_msix = 1;
+    log.completed = 1;
+    model.trk.epochs_count++;
+  endfunction
+
+  // ---------------------------------------------------------------------------------------
+  // end of test
+
+  function void final_checks(longint now);
+    for (int side = 0; side < 2; side++) begin
+      for (int kind = 0; kind < 3; kind++) begin
+        for (int i = 0; i < forwarded[side][kind].size(); i++) begin
+          nk_expect entry = forwarded[side][kind][i];
+          if (entry.src.aborted || entry.may_vanish) continue;
+          nk_report::error("scoreboard", {"never seen on TX: ", entry.sprint()});
+        end
+      end
+      for (int key = 0; key < outstanding[side].size(); key++)
+      nk_report::error("scoreboard", {
+                       "request never answered: ", outstanding[side][key].request.sprint()});
+      for (int vector = 0; vector < NUM_VEC; vector++) begin
+        if (triggers[side][vector].size() != 0 && !model.vector_masked(side_e'(side), vector))
+          nk_report::error("MSI-X", $sformatf(
+                           "vector %0d of %s triggered at at_cycle %0d, no message",
+                           vector,
+                           side_name(
+                               side_e'(side)
+                           ),
+                           triggers[side][vector][0].at_cycle
+                           ));
+      end
+    end
+  endfunction
+endclass

@@ -1,0 +1,250 @@
+// Controller side of one TX port: collects TLPs, checks the beat protocol and the bridge's
+// use of credits, and grants credits back with delays
+
+class nk_tx_monitor;
+  string name;
+  side_e side;
+  virtual nk_port_if vif;
+  virtual nk_sys_if sys;
+
+  // credit settings of the controller
+  int unsigned init_hdr[NUM_CR_TYPES];
+  int unsigned init_data[NUM_CR_TYPES];
+  bit inf_hdr[NUM_CR_TYPES];
+  bit inf_data[NUM_CR_TYPES];
+  int unsigned delay_min;
+  int unsigned delay_max;
+  int unsigned init_delay = 4;
+  bit withhold;
+
+  // what the bridge holds, as the controller counts it
+  longint granted_hdr[NUM_CR_TYPES];
+  longint granted_data[NUM_CR_TYPES];
+  longint charged_hdr[NUM_CR_TYPES];
+  longint charged_data[NUM_CR_TYPES];
+
+  typedef struct {
+    longint due;
+    int kind;
+    int hdr;
+    int data;
+  } credit_return_t;
+  credit_return_t returns[$];
+  int carry_hdr[NUM_CR_TYPES];
+  int carry_data[NUM_CR_TYPES];
+  bit granted_initial;
+  int unsigned up_cycles;
+
+  // TLP being collected
+  bit in_tlp;
+  nk_beat_t beats[$];
+  longint sop_time;
+
+  // finished TLPs, taken by the environment every cycle
+  nk_tlp received[$];
+  longint beats_seen;
+  longint nullified_count;
+
+  function new(string name, side_e side, virtual nk_port_if vif, virtual nk_sys_if sys);
+    this.name = name;
+    this.side = side;
+    this.vif  = vif;
+    this.sys  = sys;
+    foreach (init_hdr[kind]) begin
+      init_hdr[kind]  = 64;
+      init_data[kind] = 1024;
+    end
+  endfunction
+
+  function void set_infinite(bit value);
+    foreach (inf_hdr[kind]) begin
+      inf_hdr[kind]  = value;
+      inf_data[kind] = value;
+    end
+  endfunction
+
+  function void reset_credits();
+    foreach (granted_hdr[kind]) begin
+      granted_hdr[kind] = 0;
+      granted_data[kind] = 0;
+      charged_hdr[kind] = 0;
+      charged_data[kind] = 0;
+      carry_hdr[kind] = 0;
+      carry_data[kind] = 0;
+    end
+    returns.delete();
+    granted_initial = 0;
+    up_cycles = 0;
+  endfunction
+
+  function void drive_zero();
+    vif.tx_cr_p_hdr <= '0;
+    vif.tx_cr_p_data <= '0;
+    vif.tx_cr_np_hdr <= '0;
+    vif.tx_cr_np_data <= '0;
+    vif.tx_cr_cpl_hdr <= '0;
+    vif.tx_cr_cpl_data <= '0;
+  endfunction
+
+  function void drive_flags();
+    vif.tx_cr_p_hdr_inf <= inf_hdr[CR_P];
+    vif.tx_cr_p_data_inf <= inf_data[CR_P];
+    vif.tx_cr_np_hdr_inf <= inf_hdr[CR_NP];
+    vif.tx_cr_np_data_inf <= inf_data[CR_NP];
+    vif.tx_cr_cpl_hdr_inf <= inf_hdr[CR_CPL];
+    vif.tx_cr_cpl_data_inf <= inf_data[CR_CPL];
+  endfunction
+
+  function void drive_grants(int hdr[NUM_CR_TYPES], int data[NUM_CR_TYPES]);
+    vif.tx_cr_p_hdr <= CR_HDR_W'(hdr[CR_P]);
+    vif.tx_cr_p_data <= CR_DATA_W'(data[CR_P]);
+    vif.tx_cr_np_hdr <= CR_HDR_W'(hdr[CR_NP]);
+    vif.tx_cr_np_data <= CR_DATA_W'(data[CR_NP]);
+    vif.tx_cr_cpl_hdr <= CR_HDR_W'(hdr[CR_CPL]);
+    vif.tx_cr_cpl_data <= CR_DATA_W'(data[CR_CPL]);
+    foreach (hdr[kind]) begin
+      granted_hdr[kind] += hdr[kind];
+      granted_data[kind] += data[kind];
+    end
+  endfunction
+
+  // Grants of this cycle, from the returns that are due, within the field widths.
+  function void grant();
+    int hdr[NUM_CR_TYPES];
+    int data[NUM_CR_TYPES];
+    longint now = longint'(sys.cycle);
+    if (!granted_initial) begin
+      if (up_cycles < init_delay) begin
+        drive_zero();
+        return;
+      end
+      foreach (hdr[kind]) begin
+        carry_hdr[kind] += init_hdr[kind];
+        carry_data[kind] += init_data[kind];
+      end
+      granted_initial = 1;
+    end
+    if (!withhold) begin
+      for (int i = returns.size() - 1; i >= 0; i--) begin
+        if (returns[i].due <= now) begin
+          carry_hdr[returns[i].kind] += returns[i].hdr;
+          carry_data[returns[i].kind] += returns[i].data;
+          returns.delete(i);
+        end
+      end
+    end
+    foreach (hdr[kind]) begin
+      hdr[kind]  = (carry_hdr[kind] > 255) ? 255 : carry_hdr[kind];
+      data[kind] = (carry_data[kind] > 4095) ? 4095 : carry_data[kind];
+      carry_hdr[kind] -= hdr[kind];
+      carry_data[kind] -= data[kind];
+    end
+    drive_grants(hdr, data);
+  endfunction
+
+  function void check_credit(nk_tlp header_only);
+    nk_cr_type_e kind = header_only.cr_type();
+    charged_hdr[kind] += 1;
+    charged_data[kind] += header_only.data_credits();
+    if (!inf_hdr[kind] && charged_hdr[kind] > granted_hdr[kind])
+      nk_report::error(name, $sformatf(
+                       "TLP started without a header credit (%s, charged %0d, granted %0d)",
+                       header_only.sprint(),
+                       charged_hdr[kind],
+                       granted_hdr[kind]
+                       ));
+    if (!inf_data[kind] && charged_data[kind] > granted_data[kind])
+      nk_report::error(name, $sformatf(
+                       "TLP started without data credits (%s, charged %0d, granted %0d)",
+                       header_only.sprint(),
+                       charged_data[kind],
+                       granted_data[kind]
+                       ));
+  endfunction
+
+  task run();
+    drive_zero();
+    drive_flags();
+    forever begin
+      @(posedge vif.clk);
+      step();
+    end
+  endtask
+
+  function void step();
+    bit valid;
+    valid = vif.tx_valid;
+    drive_flags();
+    if (sys.rst_n !== 1'b1 || vif.link_up !== 1'b1) begin
+      in_tlp = 0;
+      beats.delete();
+      reset_credits();
+      drive_zero();
+      return;
+    end
+    up_cycles++;
+    collect(valid);
+    grant();
+  endfunction
+
+  function void collect(bit valid);
+    nk_tlp tlp;
+    string problem;
+    if (valid !== 1'b1) begin
+      if (valid !== 1'b0) nk_report::error(name, "tx_valid is unknown");
+      if (in_tlp) nk_report::error(name, "gap inside a TLP on TX");
+      return;
+    end
+    beats_seen++;
+    if (vif.tx_sop) begin
+      if (in_tlp) nk_report::error(name, "start of a TLP inside another");
+      in_tlp = 1;
+      beats.delete();
+      sop_time = longint'(sys.cycle);
+      begin
+        nk_tlp header_only = new();
+        bit [31:0] dw[4];
+        for (int i = 0; i < 4; i++) dw[i] = vif.tx_data[32*i+:32];
+        header_only.set_from_header(dw);
+        check_credit(header_only);
+      end
+    end else if (!in_tlp) begin
+      nk_report::error(name, "TX beat outside a TLP");
+      return;
+    end
+    if ($isunknown(vif.tx_data)) nk_report::error(name, "TX data has unknown bits");
+    beats.push_back(vif.tx_data);
+    if (vif.tx_nullify && !vif.tx_eop) nk_report::error(name, "nullify without eop");
+    if (!vif.tx_eop) return;
+
+    in_tlp = 0;
+    tlp = new();
+    problem = tlp.from_beats(beats, vif.tx_dw_count);
+    tlp.tx_time = sop_time;
+    tlp.eop_time = longint'(sys.cycle);
+    tlp.nullified = vif.tx_nullify;
+    if (problem != "") begin
+      if (!tlp.nullified) nk_report::error(name, {"bad TLP on TX: ", problem});
+    end else if (!tlp.nullified) begin
+      if (!tlp.is_4dw() && beats[0][127:96] != 0)
+        nk_report::error(name, $sformatf("padding dword of a 3-DW header is %08h", beats[0][127:96]
+                         ));
+      if (tlp.payload_length_bad())
+        nk_report::error(name, {"payload does not match Length: ", tlp.sprint()});
+    end
+    if (tlp.nullified) begin
+      // the bridge takes back its own charge for a nullified TLP
+      charged_hdr[tlp.cr_type()] -= 1;
+      charged_data[tlp.cr_type()] -= tlp.data_credits();
+      nullified_count++;
+    end else begin
+      credit_return_t entry;
+      entry.due  = longint'(sys.cycle) + $urandom_range(delay_min, delay_max);
+      entry.kind = tlp.cr_type();
+      entry.hdr  = 1;
+      entry.data = tlp.data_credits();
+      returns.push_back(entry);
+    end
+    received.push_back(tlp);
+  endfunction
+endclass

@@ -1,0 +1,138 @@
+// Top-level testbench: the bridge between two controller models
+module tb_top
+  import nk_pkg::*;
+  import nk_tb_pkg::*;
+#(
+    parameter bit TRACKER_EN = 1'b1
+);
+
+  logic clk;
+  initial clk = 1'b0;
+  always #1 clk = ~clk;
+
+  nk_sys_if sys (.clk(clk));
+  nk_port_if h_port (.clk(clk));
+  nk_port_if c_port (.clk(clk));
+
+  initial sys.rst_n = 1'b0;
+
+  nk_ntb_top #(
+      .TRACKER_EN(TRACKER_EN)
+  ) dut (
+      .clk(clk),
+      .rst_n(sys.rst_n),
+      .h_link_up(h_port.link_up),
+      .h_rx_valid(h_port.rx_valid),
+      .h_rx_sop(h_port.rx_sop),
+      .h_rx_eop(h_port.rx_eop),
+      .h_rx_data(h_port.rx_data),
+      .h_rx_dw_count(h_port.rx_dw_count),
+      .h_rx_cr_p_hdr(h_port.rx_cr_p_hdr),
+      .h_rx_cr_p_data(h_port.rx_cr_p_data),
+      .h_rx_cr_np_hdr(h_port.rx_cr_np_hdr),
+      .h_rx_cr_np_data(h_port.rx_cr_np_data),
+      .h_rx_cr_cpl_hdr(h_port.rx_cr_cpl_hdr),
+      .h_rx_cr_cpl_data(h_port.rx_cr_cpl_data),
+      .h_tx_valid(h_port.tx_valid),
+      .h_tx_sop(h_port.tx_sop),
+      .h_tx_eop(h_port.tx_eop),
+      .h_tx_data(h_port.tx_data),
+      .h_tx_dw_count(h_port.tx_dw_count),
+      .h_tx_nullify(h_port.tx_nullify),
+      .h_tx_cr_p_hdr(h_port.tx_cr_p_hdr),
+      .h_tx_cr_p_data(h_port.tx_cr_p_data),
+      .h_tx_cr_p_hdr_inf(h_port.tx_cr_p_hdr_inf),
+      .h_tx_cr_p_data_inf(h_port.tx_cr_p_data_inf),
+      .h_tx_cr_np_hdr(h_port.tx_cr_np_hdr),
+      .h_tx_cr_np_data(h_port.tx_cr_np_data),
+      .h_tx_cr_np_hdr_inf(h_port.tx_cr_np_hdr_inf),
+      .h_tx_cr_np_data_inf(h_port.tx_cr_np_data_inf),
+      .h_tx_cr_cpl_hdr(h_port.tx_cr_cpl_hdr),
+      .h_tx_cr_cpl_data(h_port.tx_cr_cpl_data),
+      .h_tx_cr_cpl_hdr_inf(h_port.tx_cr_cpl_hdr_inf),
+      .h_tx_cr_cpl_data_inf(h_port.tx_cr_cpl_data_inf),
+      .h_cfg_bdf(h_port.cfg_bdf),
+      .h_cfg_max_payload(h_port.cfg_max_payload),
+      .h_cfg_max_read_req(h_port.cfg_max_read_req),
+      .h_cfg_bus_master_en(h_port.cfg_bus_master_en),
+      .h_cfg_mem_space_en(h_port.cfg_mem_space_en),
+      .h_cfg_reg_bar_base(h_port.cfg_reg_bar_base),
+      .h_cfg_msix_en(h_port.cfg_msix_en),
+      .h_cfg_msix_fn_mask(h_port.cfg_msix_fn_mask),
+      .h_err_cor(h_port.err_cor),
+      .h_err_nonfatal(h_port.err_nonfatal),
+      .h_err_fatal(h_port.err_fatal),
+      .c_link_up(c_port.link_up),
+      .c_rx_valid(c_port.rx_valid),
+      .c_rx_sop(c_port.rx_sop),
+      .c_rx_eop(c_port.rx_eop),
+      .c_rx_data(c_port.rx_data),
+      .c_rx_dw_count(c_port.rx_dw_count),
+      .c_rx_cr_p_hdr(c_port.rx_cr_p_hdr),
+      .c_rx_cr_p_data(c_port.rx_cr_p_data),
+      .c_rx_cr_np_hdr(c_port.rx_cr_np_hdr),
+      .c_rx_cr_np_data(c_port.rx_cr_np_data),
+      .c_rx_cr_cpl_hdr(c_port.rx_cr_cpl_hdr),
+      .c_rx_cr_cpl_data(c_port.rx_cr_cpl_data),
+      .c_tx_valid(c_port.tx_valid),
+      .c_tx_sop(c_port.tx_sop),
+      .c_tx_eop(c_port.tx_eop),
+      .c_tx_data(c_port.tx_data),
+      .c_tx_dw_count(c_port.tx_dw_count),
+      .c_tx_nullify(c_port.tx_nullify),
+      .c_tx_cr_p_hdr(c_port.tx_cr_p_hdr),
+      .c_tx_cr_p_data(c_port.tx_cr_p_data),
+      .c_tx_cr_p_hdr_inf(c_port.tx_cr_p_hdr_inf),
+      .c_tx_cr_p_data_inf(c_port.tx_cr_p_data_inf),
+      .c_tx_cr_np_hdr(c_port.tx_cr_np_hdr),
+      .c_tx_cr_np_data(c_port.tx_cr_np_data),
+      .c_tx_cr_np_hdr_inf(c_port.tx_cr_np_hdr_inf),
+      .c_tx_cr_np_data_inf(c_port.tx_cr_np_data_inf),
+      .c_tx_cr_cpl_hdr(c_port.tx_cr_cpl_hdr),
+      .c_tx_cr_cpl_data(c_port.tx_cr_cpl_data),
+      .c_tx_cr_cpl_hdr_inf(c_port.tx_cr_cpl_hdr_inf),
+      .c_tx_cr_cpl_data_inf(c_port.tx_cr_cpl_data_inf),
+      .c_cfg_bdf(c_port.cfg_bdf),
+      .c_cfg_max_payload(c_port.cfg_max_payload),
+      .c_cfg_max_read_req(c_port.cfg_max_read_req),
+      .c_cfg_bus_master_en(c_port.cfg_bus_master_en),
+      .c_cfg_mem_space_en(c_port.cfg_mem_space_en),
+      .c_cfg_reg_bar_base(c_port.cfg_reg_bar_base),
+      .c_cfg_msix_en(c_port.cfg_msix_en),
+      .c_cfg_msix_fn_mask(c_port.cfg_msix_fn_mask),
+      .c_err_cor(c_port.err_cor),
+      .c_err_nonfatal(c_port.err_nonfatal),
+      .c_err_fatal(c_port.err_fatal)
+  );
+
+  nk_port_checker h_checker (
+      .sys (sys),
+      .port(h_port)
+  );
+  nk_port_checker c_checker (
+      .sys (sys),
+      .port(c_port)
+  );
+
+  initial begin
+    nk_env  env;
+    nk_test test;
+    string  name;
+    if (!$value$plusargs("TEST=%s", name)) name = "smoke";
+    if ($test$plusargs("VERBOSE")) nk_report::verbose = 1;
+    env  = new(sys, h_port, c_port, TRACKER_EN);
+    test = nk_tests_pkg::create(name, env);
+    if (test == null) begin
+      nk_report::error("tb_top", {"no test named ", name});
+      nk_report::finish();
+      $finish;
+    end
+    $display("test %s, %s build", name, TRACKER_EN ? "default" : "notrk");
+    env.start();
+    test.run();
+    test.finish();
+    nk_report::finish();
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,118 @@
+// Address plan and window sets shared by the tests
+
+// Host-side addresses that H windows take, and the chassis addresses they lead to
+localparam bit [63:0] H_WIN_BASE = 64'h0000_0040_0000_0000;
+localparam bit [63:0] H_WIN_LOW_BASE = 64'h0000_0000_4000_0000;
+localparam bit [63:0] C_MEM_BASE = 64'h0000_0000_2000_0000;
+localparam bit [63:0] C_MEM_HIGH = 64'h0000_0020_0000_0000;
+
+// Chassis-side addresses that C windows take, and the host addresses they lead to
+localparam bit [63:0] C_WIN_BASE = 64'h0000_0000_8000_0000;
+localparam bit [63:0] C_WIN_HIGH_BASE = 64'h0000_0050_0000_0000;
+localparam bit [63:0] H_MEM_BASE = 64'h0000_0010_0000_0000;
+localparam bit [63:0] H_MEM_LOW = 64'h0000_0000_1000_0000;
+
+localparam bit [63:0] WINDOW_SIZE = 64'h0000_0000_0100_0000;
+
+// A window set that takes every path: 3-DW to 3-DW, 3-DW to 4-DW, 4-DW to 3-DW and
+// 4-DW to 4-DW, on both sides. Window w of side s covers base(s, w) .. + WINDOW_SIZE.
+class nk_window_plan;
+  bit [63:0] base[2][NUM_WIN];
+  bit [63:0] size[2][NUM_WIN];
+  bit [63:0] xlat[2][NUM_WIN];
+  bit tracked[2][NUM_WIN];
+  bit enabled[2][NUM_WIN];
+
+  function new();
+    for (int w = 0; w < NUM_WIN; w++) begin
+      bit low_in = (w % 2) == 0;
+      bit low_out = (w % 4) < 2;
+      base[SIDE_H][w] = (low_in ? H_WIN_LOW_BASE : H_WIN_BASE) + 64'(w) * WINDOW_SIZE * 2;
+      xlat[SIDE_H][w] = (low_out ? C_MEM_BASE : C_MEM_HIGH) + 64'(w) * WINDOW_SIZE * 4;
+      base[SIDE_C][w] = (low_in ? C_WIN_BASE : C_WIN_HIGH_BASE) + 64'(w) * WINDOW_SIZE * 2;
+      xlat[SIDE_C][w] = (low_out ? H_MEM_LOW : H_MEM_BASE) + 64'(w) * WINDOW_SIZE * 4;
+      size[SIDE_H][w] = WINDOW_SIZE;
+      size[SIDE_C][w] = WINDOW_SIZE;
+      enabled[SIDE_H][w] = 1;
+      enabled[SIDE_C][w] = 1;
+      tracked[SIDE_H][w] = 0;
+      tracked[SIDE_C][w] = (w % 2) == 1;
+    end
+  endfunction
+
+  task apply(nk_env env);
+    for (int side = 0; side < 2; side++)
+      for (int w = 0; w < NUM_WIN; w++)
+        if (enabled[side][w])
+          env.program_window(side_e'(side), w, base[side][w], size[side][w], xlat[side][w],
+                             CTRL_ENABLE | (tracked[side][w] ? CTRL_TRACKED : 0));
+  endtask
+
+  function bit [63:0] address(side_e side, int window, bit [63:0] offset);
+    return base[side][window] + offset;
+  endfunction
+endclass
+
+// A random memory request through one window, drawn as a descriptor; the payload is filled
+// afterwards.
+class nk_request_desc;
+  rand bit is_read;
+  rand int unsigned window;
+  rand bit [23:0] offset;
+  rand int unsigned dwords;
+  rand bit [3:0] first_be;
+  rand bit [3:0] last_be;
+  rand bit [2:0] tc;
+  rand bit [1:0] attr;
+  rand bit [3:0] requester;
+  int unsigned max_dwords = 64;
+  int unsigned read_percent = 30;
+  bit [NUM_WIN-1:0] windows_allowed = '1;
+
+  constraint c_window {
+    window < NUM_WIN;
+    windows_allowed[window] == 1'b1;
+  }
+  constraint c_size {
+    dwords inside {[1 : max_dwords]};
+    dwords dist {
+      1 := 3,
+      [2 : 16] := 4,
+      [17 : max_dwords] := 3
+    };
+    offset[1:0] == 0;
+    {12'h0, offset[11:0]} + 4 * dwords <= 4096;
+  }
+  constraint c_be {
+    dwords == 1 -> last_be == 0;
+    dwords > 1 -> first_be != 0 && last_be != 0;
+    dwords == 1 -> first_be != 0;
+  }
+  constraint c_read {
+    is_read dist {
+      1 := read_percent,
+      0 := 100 - read_percent
+    };
+  }
+
+  nk_tlp tlp;
+
+  function void build(nk_env env, nk_window_plan plan, side_e side, bit [15:0] req_id_base);
+    bit [63:0] addr = plan.address(side, window, {40'h0, offset});
+    tlp = new();
+    tlp.req_id = req_id_base + requester;
+    tlp.addr = addr;
+    tlp.length = 10'(dwords);
+    tlp.first_be = first_be;
+    tlp.last_be = last_be;
+    tlp.tc = tc;
+    tlp.attr = {1'b0, attr};
+    if (is_read) begin
+      tlp.fmt_type = (addr[63:32] != 0) ? FT_MRD64 : FT_MRD32;
+      tlp.tag = env.take_tag(tlp.req_id);
+    end else begin
+      tlp.fmt_type = (addr[63:32] != 0) ? FT_MWR64 : FT_MWR32;
+      for (int k = 0; k < 4 * dwords; k++) tlp.payload.push_back(8'($urandom()));
+    end
+  endfunction
+endclass

@@ -1,0 +1,59 @@
+// Posted-write latency, chassis RX to host TX, on an idle bridge with credit: untracked,
+// tracked on a new region (allocate) and tracked on the same region again (hit)
+
+class test_latency extends nk_test;
+  localparam int unsigned SPEC_LATENCY = 10;
+  localparam int unsigned TARGET_LATENCY = 12;
+
+  function new(string name, nk_env env);
+    super.new(name, env);
+  endfunction
+
+  task measure(bit [63:0] addr, string what, inout int unsigned worst, inout int unsigned best);
+    bit [31:0] values[$];
+    nk_tlp write;
+    int unsigned latency;
+    nk_fill(values, 1, 32'hCAFE_0000);
+    write = env.make_write(SIDE_C, addr, values, 16'h0230);
+    env.send(SIDE_C, write);
+    env.wait_idle();
+    if (write.forwarded_as == null) begin
+      nk_report::error(name, {what, ": write never reached H TX"});
+      return;
+    end
+    latency = int'(write.forwarded_as.tx_time - write.rx_time);
+    $display("latency %s: %0d cycles", what, latency);
+    if (latency != SPEC_LATENCY)
+      nk_report::error(
+          name, $sformatf(
+          "%s write took %0d cycles, the specification gives %0d", what, latency, SPEC_LATENCY));
+    if (latency > worst) worst = latency;
+    if (latency < best) best = latency;
+  endtask
+
+  virtual task run();
+    nk_window_plan plan = new();
+    int unsigned   worst = 0;
+    int unsigned   best = 1000;
+    bring_up();
+    env.monitor[SIDE_H].set_infinite(1);
+    plan.apply(env);
+    env.sync(SIDE_C);
+    env.sync(SIDE_H);
+    env.cycles(200);
+    env.phase = "latency";
+
+    measure(plan.address(SIDE_C, 0, 64'h40), "untracked", worst, best);
+    measure(plan.address(SIDE_C, 1, 64'h200_0040), "tracked, new region", worst, best);
+    measure(plan.address(SIDE_C, 1, 64'h200_3080), "tracked, same region", worst, best);
+    measure(plan.address(SIDE_C, 3, 64'h0), "tracked, another new region", worst, best);
+
+    $display("TARGET posted_latency %0d %0d %s", worst, TARGET_LATENCY,
+             (worst <= TARGET_LATENCY) ? "PASS" : "MISS");
+    if (worst > TARGET_LATENCY)
+      nk_report::error(name, $sformatf("posted-write latency %0d above %0d", worst, TARGET_LATENCY
+                       ));
+    if (worst != best)
+      nk_report::error(name, $sformatf("latency varies from %0d to %0d cycles", best, worst));
+  endtask
+endclass
