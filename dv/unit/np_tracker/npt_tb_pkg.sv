@@ -804,6 +804,7 @@ package npt_tb_pkg;
     int unsigned issue_cycle[TAGS];
     int unsigned takes;
     int unsigned waited_cycles;
+    int unsigned no_tag_cycles;
 
     // measurements
     int unsigned latency_min = '1;
@@ -902,7 +903,6 @@ package npt_tb_pkg;
                 e.byte_count,
                 e.lower_addr
                 ));
-        if (tmo.ready) tmo_seen++;
       end
 
       exp_err = '0;
@@ -1007,6 +1007,7 @@ package npt_tb_pkg;
           takes++;
         end else begin
           waited_cycles++;
+          if (!model.avail()) no_tag_cycles++;
         end
       end
       tag_port.take = tk.take;
@@ -1016,6 +1017,7 @@ package npt_tb_pkg;
 
       ready = $urandom_range(99) < ready_percent;
       tmo.ready = ready;
+      if (ready && model.tmo_valid()) tmo_seen++;
 
       c = '0;
       if (csr_q.size() > 0) c = csr_q.pop_front();

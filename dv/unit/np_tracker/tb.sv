@@ -593,18 +593,18 @@ module tb;
     read_all_registers();
   endtask
 
-  // 512-byte reads answered by one completion each after 800 cycles, at the rate the
-  // completions can return
+  // 512-byte reads answered by one completion each, 800 cycles after the read leaves. Reads
+  // leave every eight cycles, faster than nine-beat completions can return, so the
+  // completion stream is the limit and the reads in flight grow past 93.
   task automatic test_throughput();
-    int unsigned start_cycle;
-    int unsigned start_bytes;
+    localparam int unsigned WINDOW_START = 3000;
+    localparam int unsigned WINDOW_END = 9000;
+    int unsigned start_bytes = 0;
+    int unsigned start_no_tag = 0;
     int unsigned max_live = 0;
-    int unsigned waits_before;
     real bytes_per_cycle;
-    int unsigned pending_tags[$];
-    int unsigned pending_due[$];
     set_timeout(53300, 100);
-    env.take_gap = 9;
+    env.take_gap = 8;
     for (int i = 0; i < 1200; i++) begin
       npt_read r = new();
       if (!r.randomize() with {
@@ -616,33 +616,38 @@ module tb;
         nk_report::fatal("tb", "read randomization failed");
       env.np_q.push_back(r);
     end
-    waits_before = 0;
-    start_cycle  = 0;
-    while (env.np_q.size() > 0 || env.outstanding_count() > 0) begin
+    while (cycle < WINDOW_END) begin
       @(posedge clk);
       foreach (env.outstanding[t]) begin
         if (env.outstanding[t] && cycle == env.issue_cycle[t] + 800)
           env.send(env.next_cpl(t, 1'b0));
       end
-      if (env.model.live_tags() > max_live) max_live = env.model.live_tags();
-      if (cycle == 3000) begin
-        start_cycle  = cycle;
+      if (cycle == WINDOW_START) begin
         start_bytes  = env.fc_payload_bytes;
-        waits_before = env.waited_cycles;
+        start_no_tag = env.no_tag_cycles;
       end
-      if (cycle == 9000) begin
-        bytes_per_cycle = real'(env.fc_payload_bytes - start_bytes) / real'(cycle - start_cycle);
-        nk_report::info("tb", $sformatf(
-                        "read data %0.1f bytes a cycle, %0d reads in flight at most, %0d cycles a read waited for a tag",
-                        bytes_per_cycle,
-                        max_live,
-                        env.waited_cycles - waits_before
-                        ));
-        $display("TARGET npt_read_bytes_per_cycle %0.1f 53.2 %s", bytes_per_cycle,
-                 (bytes_per_cycle >= 53.2) ? "PASS" : "MISS");
+      if (cycle > WINDOW_START && env.model.live_tags() > max_live)
+        max_live = env.model.live_tags();
+    end
+    bytes_per_cycle = real'(env.fc_payload_bytes - start_bytes) / real'(WINDOW_END - WINDOW_START);
+    nk_report::info("tb", $sformatf(
+                    "read data %0.1f bytes a cycle, up to %0d reads in flight, %0d cycles a read found no tag",
+                    bytes_per_cycle,
+                    max_live,
+                    env.no_tag_cycles - start_no_tag
+                    ));
+    if (max_live < 93) nk_report::error("tb", "fewer than 93 reads in flight");
+    if (env.no_tag_cycles != start_no_tag) nk_report::error("tb", "a read waited for a tag");
+    $display("TARGET npt_read_bytes_per_cycle %0.1f 53.2 %s", bytes_per_cycle,
+             (bytes_per_cycle >= 53.2) ? "PASS" : "MISS");
+    env.np_q.delete();
+    while (env.outstanding_count() > 0) begin
+      @(posedge clk);
+      foreach (env.outstanding[t]) begin
+        if (env.outstanding[t] && cycle >= env.issue_cycle[t] + 800 && env.cpl_q.size() < 2)
+          env.send(env.next_cpl(t, 1'b0));
       end
     end
-    wait_quiet();
   endtask
 
   task automatic test_latency();
@@ -679,8 +684,10 @@ module tb;
 
   initial begin
     string side;
+    int unsigned completions;
     if (!$value$plusargs("test=%s", test_name)) test_name = "random";
     if (!$value$plusargs("side=%s", side)) side = "h";
+    if (!$value$plusargs("completions=%d", completions)) completions = 3000;
     dut = (side == "c") ? 1 : 0;
     model = new((dut == 1) ? SIDE_C : SIDE_H, (dut == 1) ? BDF_C : BDF_H);
     env = new(model);
@@ -728,7 +735,7 @@ module tb;
       "expiry": test_expiry();
       "tmo_boundary": test_tmo_boundary();
       "quarantine": test_quarantine();
-      "random": test_random(3000);
+      "random": test_random(completions);
       "regs": test_regs();
       "throughput": test_throughput();
       "latency": test_latency();

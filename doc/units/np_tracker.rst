@@ -1,0 +1,444 @@
+Nikko-NTB non-posted tracker notes
+==================================
+
+Each direction has one tracker, ``nk_np_tracker``. It hands out tags to reads leaving the
+NP queue, checks the completions that come back against what the read asked for, forwards
+the good ones to FC with the original requester ID and tag, and answers reads that never
+complete with a timeout request to the requester's side. The top level has two instances:
+``u_npt_c`` (``REQ_SIDE = SIDE_H``) serves host reads that leave on C TX, and ``u_npt_h``
+(``REQ_SIDE = SIDE_C``) serves chassis reads that leave on H TX.
+
+The design is split into four modules under ``rtl/nptrk``:
+
+* ``nk_npt_alloc`` holds the free list, builds the entry of a taken tag and owns the write
+  buffer in front of the entry RAM.
+* ``nk_npt_match`` is the completion path, five register stages from ``cpl_ing`` to ``fc``.
+* ``nk_npt_timeout`` holds the per-tag flags and ages and picks expiries and quarantine
+  releases with two priority encoders.
+* ``nk_np_tracker`` joins them, holds the two RAM copies, the timeout request queue, the
+  error output, the credit release and the registers.
+
+The number of tags is the parameter ``TAGS`` (256, a power of two, so proofs can run at 16).
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 20 60
+
+   * - Port
+     - Type
+     - Use
+   * - ``cpl_ing``
+     - ``nk_ing_if.dst``
+     - beats from RX framing of the completion side; only TLPs of kind ``TK_CPL`` and
+       ``TK_CPL_UNSUP`` are taken, everything else belongs to translation
+   * - ``fc``
+     - ``nk_qwr_if.src``
+     - forwarded completions into FC of the requester's port; ``ready`` is not used
+   * - ``tag``
+     - ``nk_tag_if.tracker``
+     - tag offer to the NP queue head and the take with the request header
+   * - ``tmo``
+     - ``nk_tmo_if.src``
+     - timeout requests to the local request unit of the requester's side
+   * - ``csr``
+     - ``nk_csr_if.slave``
+     - registers, see Registers
+   * - ``cfg_req``
+     - ``cfg_side_t``
+     - configuration of the requester's side; only ``bdf`` is used
+   * - ``contained``
+     - per side
+     - not used in this release, see Containment
+   * - ``cr_rel``
+     - ``cr_rel_t``
+     - CPL credits of dropped completions; the other fields are zero
+   * - ``err``
+     - ``err_event_t``
+     - at most one error event per cycle
+
+Tags
+----
+
+Every tag is in exactly one of four states: free (in the free list), allocating (taken,
+entry being built), live (waiting for its completions) or quarantined.
+
+After reset the free list is filled with tags 0 to ``TAGS - 1``, one per cycle, and no tag is
+offered until it is full. The first cycle out of reset is called r below, so the first offer
+is in cycle r + ``TAGS`` and it is tag 0. ``tag.avail`` is high when the free list is not
+empty and the write buffer has room for every take still in flight (see below), and
+``tag.tag`` is the head of the list. A take in cycle c pops the head. The tag is allocating in
+c + 1 and c + 2 and live from c + 3. Tags are handed out in the order they were freed. A
+completion release and a quarantine release in the same cycle are both pushed, the release
+first.
+
+The entry of a tag is built from the request header at the take and kept in the entry RAM.
+It holds the translated requester ID (dword 1 of the header, as forwarded), the original
+requester ID and 10-bit tag from the NP queue, the traffic class and attributes, and the
+byte count and lower address that the completer will report for the first completion. Byte
+count and lower address follow the PCIe rules for a memory read. For example, a read of
+Length 3 at address 0x1004 with first byte enables 0b1100 and last byte enables 0b0011
+has byte count 8 and lower address 0x06, and a zero-length read (Length 1, byte enables
+0) has byte count 1. The request's side is not stored, because each instance serves one
+side only.
+
+The entry RAM is kept twice, because two readers need it in the same cycle. The match copy
+(translated and original IDs, tag, byte count, lower address) is read by completion
+headers. The retire copy (original IDs, tag, traffic class, attributes, byte count, lower
+address) is read by expiries. Both take the same writes. A completion update rewrites only
+the byte count and lower address of the retire copy, through its write mask.
+
+Allocations and completion updates meet on the one write port. The completion path always
+wins, so allocations wait in a four-entry write buffer and drain in a cycle without a
+completion update. A take in cycle c enters the buffer at the end of c + 2.
+``tag.avail`` in cycle c requires the buffer fill plus the takes of c - 1 and c - 2 to be
+below four. The buffer forwards its contents, and the entry that goes live in the current
+cycle, to both readers (the youngest copy of a tag wins), and a completion update of a tag
+that is still buffered is also copied into the buffer. Under a continuous stream of split
+completions that update the RAM in every cycle, the buffer does not drain and reads wait for
+a tag. Only partial completions update the RAM. A completion that releases its tag writes
+nothing, so the usual one-completion read costs one write.
+
+Completion path
+---------------
+
+The completion path has exactly five register stages, the same as translation, so an FC
+write and an FP write of TLPs that arrived in the same cycle happen in the same cycle. A
+first beat on ``cpl_ing`` in cycle t0 is on ``fc`` in t0 + 5, that is seven cycles after the
+RX pins. Every beat of a forwarded completion moves one stage per cycle, and the payload is
+never shifted.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 15 85
+
+   * - Cycle
+     - Work
+   * - t0
+     - beat on ``cpl_ing``; a completion header reads the match copy at its tag
+   * - t0 + 1
+     - RAM data, corrected for the RAM write of t0; byte span and next byte count and lower
+       address computed from the header alone
+   * - t0 + 2
+     - newer updates forwarded into the entry: the completion update of this cycle, the
+       entry going live this cycle, the write buffer and the RAM write of t0 + 1; requester
+       ID, byte count and lower address compared
+   * - t0 + 3
+     - match stage: decision against the tag flags and the expiry of this cycle, busy mark,
+       and at a good last beat the update or release; error event and credit release
+   * - t0 + 4
+     - header rewrite
+   * - t0 + 5
+     - beat on ``fc``
+
+The header rewrite replaces the completer ID with ``cfg_req.bdf`` (the bridge's ID on the
+requester's side), the requester ID with the original one, and the tag with the original
+10-bit tag (T9 and T8 in dword 0, the low byte in dword 2). All other bits are forwarded
+as received, including EP.
+
+Because the arithmetic in t0 + 1 uses the completion's own byte count and lower address,
+and they must equal the entry's for the completion to be used, the entry compare can wait
+until t0 + 2, where the forwarding happens.
+
+Checks
+~~~~~~
+
+The match stage decides one outcome for each completion header, in this order.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 45 20 35
+
+   * - Condition
+     - Outcome
+     - Logged as
+   * - ``hdr_err`` set by RX framing
+     - dropped
+     - ``hdr_err_type``
+   * - kind ``TK_CPL_UNSUP``, tag bits above the tag index nonzero
+     - dropped
+     - ERR_CPL_UNEXPECTED
+   * - requester ID equal to the entry's, tag quarantined or expiring in this cycle
+     - dropped
+     - ERR_CPL_LATE
+   * - requester ID equal, tag live, error status (anything but SC)
+     - forwarded
+     - ERR_CPL_STATUS at a good last beat
+   * - requester ID equal, tag live, SC, in order
+     - forwarded
+     - none
+   * - requester ID equal, tag live, SC, not in order
+     - dropped, tag stays live
+     - ERR_CPL_MISMATCH
+   * - anything else (tag free or allocating, requester ID different)
+     - dropped
+     - ERR_CPL_UNEXPECTED
+
+A successful completion is in order when it carries data, its byte count (0 meaning 4096)
+equals the remaining byte count, its lower address equals the expected one, and its length
+does not run past the last byte. With L payload dwords and lower address a, the completion
+covers 4L - (a mod 4) bytes. If that is less than the remaining byte count, the completion is
+a partial one. Otherwise it is the last one, and it must cover fewer than four bytes beyond
+the remaining count. An error-status completion is checked on its tag and requester ID
+only.
+
+Commit at the last beat
+~~~~~~~~~~~~~~~~~~~~~~~
+
+The header only decides and marks a multi-beat completion's tag busy. The tag state changes
+at the completion's last beat, in the match stage, and only if that beat is not bad. A
+partial completion then sets the remaining byte count to the old one minus the bytes it
+carried and the expected lower address to (a rounded down to a dword) + 4L, modulo 128. A
+last completion, or any error-status completion, releases the tag to the free list. A
+forwarded completion whose last beat is bad is nullified downstream, so nothing changes and
+the tag stays live. Busy ends at the last beat in either case.
+
+Two one-beat completions to one tag in consecutive cycles are checked in arrival order, the
+second against the state that the first leaves. The second reads the RAM before the first
+has written it, and gets the first one's update by forwarding in t0 + 2.
+
+A completion header on ``cpl_ing`` in cycle t0 finds its tag live if the tag was taken in or
+before cycle t0, and not live if it was released by a completion whose last beat was on
+``cpl_ing`` before t0.
+
+Timeout
+-------
+
+The prescaler counts cycles and ticks every ``TMO_PRESCALE`` cycles (0 counts as 1). It
+restarts from zero after reset and after every write to ``TMO_PRESCALE``. Every live and
+every quarantined tag has an 8-bit age, which is set to zero when the tag goes live and when
+it expires, and goes up by one at each tick, up to 255. ``TMO_LIMIT`` of zero turns the
+timeout off.
+
+A live tag that is not busy expires when its age is at least ``TMO_LIMIT``. A priority
+encoder picks the lowest such tag in every cycle, and the pick is applied in the next cycle
+if the tag still qualifies, so tags retire one per cycle. For a lone tag, the expiry is
+applied two cycles after the tick that brings its age to the limit. Expiries are also held
+back when the timeout request queue or the error output has no room:
+
+* The timeout request queue holds three requests. An expiry is applied in a cycle only if
+  the requests queued plus the one being read for the previous cycle's expiry are fewer
+  than three. With ``tmo.ready`` held high this never holds an expiry back.
+* The error output sends one event per cycle. An expiry is applied only if the events on
+  hand in that cycle (an event still waiting, the match stage event of the previous cycle
+  and the timeout event of the previous cycle's expiry) are fewer than two.
+
+An applied expiry makes the tag quarantined and sets its age to zero. The retire copy is
+read in the same cycle, so the timeout request is on ``tmo`` two cycles after the expiry
+(original requester ID and tag, traffic class, attributes, remaining byte count and lower
+address). ERR_CPL_TIMEOUT is logged with the header of the CA completion that the request
+will produce (completer ID ``cfg_req.bdf``, status CA, remaining byte count), on the
+requester's side.
+
+Expiries are applied in the match stage, serialized with completions there. An expiry and a
+completion header for the same tag in the same cycle make the completion late. The boundary
+at the RX port is therefore:
+
+   A completion whose first beat is on the RX pins in cycle t is late if the expiry of its
+   tag is applied in or before cycle t + 5, and it is checked as usual otherwise.
+
+On ``cpl_ing`` this is a header in cycle t0 = t + 2 against an expiry in or before t0 + 3.
+For example, if tag 17's age reaches the limit at a tick in cycle 1000 and no other tag
+expires, the expiry is applied in 1002 and the timeout request is on ``tmo`` in 1004. A
+completion for tag 17 with its first beat on the RX pins in cycle 996 is checked and can
+complete the read, and one on the pins in 997 is late.
+
+A completion that reaches the match stage after the expiry finds the tag quarantined. A
+quarantined tag is freed when its age reaches ``TMO_LIMIT`` again, that is after one more
+timeout period counted in ticks, two cycles after that tick, one tag per cycle by the second
+encoder. Completions to it before then are late. While ``TMO_LIMIT`` is zero quarantined tags
+stay quarantined, because the period that protects them is not defined.
+
+Errors and credits
+------------------
+
+At most one error event leaves per cycle. Match stage events come out two cycles after the
+match stage. When a match event and a timeout event meet, the older waits one cycle in a
+one-entry holding register, which is why expiries are held back as described above. Events
+of completions carry the received header and the completion side. Under a continuous stream
+of logged drops in every cycle, expiries therefore wait until the stream has a gap.
+
+Every dropped completion releases one CPL header credit and ceil(payload bytes / 16) data
+credits on ``cr_rel`` in the cycle after the match stage. ``cr_rel.cpl_data`` carries at most
+127 per cycle, and the rest follows in later cycles. Forwarded completions are released by
+the egress queue when they leave FC.
+
+Registers
+---------
+
+The block sits at 0x0C00 for ``u_npt_h`` (reads leaving on H TX) and at 0x0D00 for
+``u_npt_c`` (reads leaving on C TX). Accesses come from both BARs. The host channel is
+applied first and the chassis channel second, so the chassis's bytes win. A read returns the
+value from before any write in the same cycle, on ``csr.rdata`` one cycle after the request.
+Other addresses read as zero.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 18 10 12 50
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Description
+   * - 0x00
+     - TMO_PRESCALE
+     - RW
+     - 53300
+     - [23:0] cycles per tick, 0 counts as 1; [31:24] read as zero; a write restarts the
+       prescaler
+   * - 0x04
+     - TMO_LIMIT
+     - RW
+     - 100
+     - [7:0] timeout in ticks, 0 turns the timeout off
+   * - 0x08
+     - LIVE
+     - RO
+     - 0
+     - number of live tags
+   * - 0x0C
+     - LATE_CNT
+     - RO, write clears
+     - 0
+     - late completions, saturating
+   * - 0x10
+     - UNEXP_CNT
+     - RO, write clears
+     - 0
+     - unexpected completions, saturating
+   * - 0x14
+     - TMO_CNT
+     - RO, write clears
+     - 0
+     - expiries, saturating
+
+The reset values give a tick of 100 us and a timeout of 10 ms at 533 MHz. A counter write
+with any byte strobe of its dword clears it, and an event in the same cycle counts from
+zero.
+
+Containment
+-----------
+
+Retiring and quarantining tags on containment is not built in this release. The
+``contained`` input is unused and carries a lint waiver that says so.
+
+Limitations
+-----------
+
+These follow from the design and were found by reasoning, not by a failing test:
+
+* Expiries wait while the match stage logs an event in every cycle, because the error output
+  carries one event per cycle and a drop cannot wait. They resume at the first gap.
+* Reads wait for a tag while partial completions update the entry RAM in every cycle,
+  because allocations drain from the write buffer only in cycles without an update.
+* Tags quarantined while ``TMO_LIMIT`` is written to zero stay quarantined until it is set
+  again.
+
+Rules for the specification
+---------------------------
+
+These are the facts at the ports that verification relies on, for the specification:
+
+* A completion is checked on tag, requester ID, byte count, lower address and length, with
+  the outcomes in the Checks table, and error-status completions on tag and requester ID
+  only.
+* The tag state changes only at a good last beat. A completion with a bad last beat changes
+  nothing.
+* A completion whose first beat is on the RX pins in cycle t is late if the expiry of its tag
+  is applied in or before cycle t + 5. The expiry of a lone tag is applied two cycles after
+  the tick that brings its age to ``TMO_LIMIT``.
+* A completion whose first beat is on the RX pins in cycle t finds its tag live if the tag
+  was taken in or before cycle t + 2.
+* Tags retire one per cycle, lowest tag first. A quarantined tag is reused after one more
+  timeout period.
+* The completion path is five cycles from ``cpl_ing`` to ``fc``.
+
+Verification
+------------
+
+The unit testbench in ``dv/unit/np_tracker`` is class-based. Its reference model was written
+from the rules above. It is stepped once per cycle with the inputs of that cycle and predicts
+every output cycle by cycle: ``tag.avail`` and ``tag.tag``, every ``fc`` beat with its
+rewritten header, every ``tmo`` request, every ``err`` event, ``cr_rel`` and ``csr.rdata``.
+The driver sends completions on ``cpl_ing`` (with posted writes mixed in, which the tracker
+must ignore), takes tags for queued reads, and toggles ``tmo.ready``. The checker
+``nk_np_tracker_chk`` is bound in every test. It checks, among other things, that every tag
+is in exactly one state, that no tag is offered twice, that busy tags are live, that the live
+count matches the flags, and that no queue overflows.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Test
+     - What it does
+   * - alloc_all
+     - 300 reads for 256 tags; the rest wait and take tags as completions free them
+   * - split
+     - random split completions, in order per tag and out of order across tags
+   * - bad_fields
+     - wrong byte count, lower address, requester ID, upper tag bits, unsupported kind,
+       header error, too long, no data, and tags never taken
+   * - short_long
+     - completions bad at the last beat, single and split, then the good ones
+   * - status
+     - UR and CA completions, alone and after partial completions, with and without data
+   * - b2b
+     - one-beat completions at full rate to one tag and alternating between two tags, takes
+       in every cycle while updates hold the write port, and completions from two cycles
+       before to four cycles after the take of their tag
+   * - expiry
+     - 64 tags expiring together, one per cycle, with ``tmo.ready`` backpressure and
+       unexpected completions meeting the expiries
+   * - tmo_boundary
+     - all tags live and a read waiting; three tags expire in consecutive cycles and their
+       completions reach the match stage one cycle before, in, and one cycle after the
+       expiry
+   * - quarantine
+     - one tag expires while the others churn; a late completion during quarantine, and the
+       release one period later
+   * - regs, regs_c
+     - register widths, strobes, both channels in one cycle, counters; both instances
+   * - random_a, random_b, random_c
+     - random reads, completions, wrong completions, expiries, register accesses
+   * - random_init
+     - as random, from a random initial state of the tracker
+   * - latency
+     - measures the ``fc`` latency
+   * - throughput
+     - 512-byte reads, one completion each 800 cycles after the read, a read every eight
+       cycles
+   * - random_long
+     - as random, ten times longer
+
+All tests run with ``make test``. The measured figures, from
+``make test TESTS='np_tracker/latency np_tracker/throughput'``:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 20 40
+
+   * - Figure
+     - Measured
+     - Requirement
+   * - ``fc`` latency from ``cpl_ing``
+     - 5 cycles
+     - exactly 5
+   * - read data at the ``fc`` output, 800-cycle completion latency
+     - 56.8 bytes per cycle
+     - 53.2 bytes per cycle
+   * - reads in flight in that test, at most
+     - 212
+     - at least 93 without a read waiting for a tag
+
+In the throughput test reads leave every eight cycles, faster than nine-beat completions can
+return, so the reads in flight grow past 93 and no read waits for a tag in the measuring
+window (cycles 3,000 to 9,000). The limit is the ``cpl_ing`` stream of nine-beat
+completions (56.9 bytes per cycle), not the tracker.
+
+The tests use ``u_npt_c``'s parameters (``REQ_SIDE = SIDE_H``) except regs_c and random_c,
+which drive ``u_npt_h``. The unit tests run at 256 tags only. The formal proofs at 16 tags
+are not written yet.
