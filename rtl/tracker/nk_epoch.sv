@@ -114,7 +114,7 @@ module nk_epoch
       end else if (settle != SETTLE_W'(SETTLE_CYCLES)) begin
         settle <= settle + 1'b1;
       end
-      pipe_clear <= draining && !cut && (settle == SETTLE_W'(SETTLE_CYCLES))
+      pipe_clear <= draining && !cut && !epoch_done && (settle == SETTLE_W'(SETTLE_CYCLES))
           && !pipe_busy[old_parity];
       old_empty <= (nonempty[old_parity] == '0) && (pending[old_parity] == '0);
       old_idle <= drain_idle;

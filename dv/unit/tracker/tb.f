@@ -1,0 +1,14 @@
+rtl/pkg/nk_pkg.sv
+-f rtl/if/if.f
+-f rtl/common/common.f
+dv/unit/tracker/trk_core_standin.sv
+rtl/tracker/nk_cut_timer.sv
+rtl/tracker/nk_epoch.sv
+rtl/tracker/nk_compact.sv
+rtl/tracker/nk_drain.sv
+rtl/tracker/nk_logwr.sv
+rtl/tracker/nk_trk_regs.sv
+rtl/tracker/nk_tracker.sv
+-f rtl/tracker/tracker_chk.f
+dv/unit/tracker/tb_trk_model.sv
+dv/unit/tracker/tb.sv

@@ -1,0 +1,997 @@
+// Unit testbench of the tracker control with a core behind nk_trk_if
+`timescale 1ns / 1ps
+module tb;
+  import nk_pkg::*;
+  import tb_trk_model_pkg::*;
+
+  localparam int unsigned PIPE_FP_CYCLE = 6;
+  localparam int unsigned PIPE_PEND_CYCLE = 4;
+  localparam longint unsigned SLOT_BYTES = 16;
+
+  // register offsets in the tracker block
+  localparam int unsigned R_CTRL = 'h00;
+  localparam int unsigned R_STATUS = 'h04;
+  localparam int unsigned R_BASE_LO = 'h08;
+  localparam int unsigned R_BASE_HI = 'h0C;
+  localparam int unsigned R_SIZE = 'h10;
+  localparam int unsigned R_CONS = 'h14;
+  localparam int unsigned R_PROD = 'h18;
+  localparam int unsigned R_CREC_LO = 'h20;
+  localparam int unsigned R_CREC_HI = 'h24;
+  localparam int unsigned R_PIDX_LO = 'h28;
+  localparam int unsigned R_PIDX_HI = 'h2C;
+  localparam int unsigned R_CUT = 'h30;
+  localparam int unsigned R_EPOCH = 'h34;
+  localparam int unsigned R_TIMER_LO = 'h38;
+  localparam int unsigned R_LOAD_LO = 'h40;
+  localparam int unsigned R_LOAD_HI = 'h44;
+  localparam int unsigned R_CMP_LO = 'h48;
+  localparam int unsigned R_CMP_HI = 'h4C;
+  localparam int unsigned R_TCTRL = 'h50;
+  localparam int unsigned R_PERIOD = 'h54;
+  localparam int unsigned R_STALL = 'h58;
+  localparam int unsigned R_OVF = 'h5C;
+  localparam int unsigned R_RECORDS = 'h60;
+  localparam int unsigned R_EPOCHS = 'h64;
+  localparam int unsigned R_POOLFULL = 'h68;
+  localparam int unsigned R_DISCARD = 'h6C;
+
+  logic clk;
+  logic rst_n;
+  cfg_side_t cfg_h;
+  logic host_contained;
+  logic epoch_parity;
+  logic desc_left;
+  logic [NUM_IRQ_SRC-1:0] irq;
+
+  nk_desc_if desc ();
+  nk_csr_if csr ();
+  nk_qwr_if lp ();
+
+  nk_tracker dut (
+      .clk(clk),
+      .rst_n(rst_n),
+      .desc(desc),
+      .epoch_parity(epoch_parity),
+      .desc_left(desc_left),
+      .csr(csr),
+      .cfg_h(cfg_h),
+      .host_contained(host_contained),
+      .lp(lp),
+      .irq(irq)
+  );
+
+  initial clk = 1'b0;
+  always #1 clk = ~clk;
+
+  trk_model model;
+  host_memory mem;
+  string test_name;
+  int unsigned errors;
+  int unsigned cycle;
+  int unsigned watchdog_cycles;
+
+  function automatic void fail(string msg);
+    errors++;
+    $error("%0d: %s", cycle, msg);
+  endfunction
+
+  // ---------------------------------------------------------------------------------------
+  // knobs
+  int unsigned load_pct;
+  int unsigned lp_ready_pct;
+  int unsigned bad_pct;
+  int unsigned max_beats;
+  bit traffic_on;
+  bit consume;
+  bit exact;
+  bit ring_pressure;
+  bit [KEY_W-1:0] regions[$];
+  int unsigned words_per_region;  // 0 for any word
+
+  // ring and record addresses, chosen per test
+  longint unsigned ring_base;
+  int unsigned ring_size;
+  longint unsigned crec_addr;
+  longint unsigned pidx_addr;
+
+  // ---------------------------------------------------------------------------------------
+  // register channels
+  typedef struct {
+    bit write;
+    int unsigned offset;
+    bit [31:0] data;
+    bit timed;
+    longint unsigned at_timer;
+  } csr_op_t;
+
+  csr_op_t csr_queue[2][$];
+  bit [1:0] read_issued;
+  bit [1:0] read_returning;
+  bit [31:0] read_result[2][$];
+  bit [1:0] read_hi;
+  bit [1:0] read_hi_q;
+
+  // called at each edge after the model step, so model.timer is the coming cycle's timer
+  task automatic csr_drive();
+    for (int side = 0; side < 2; side++) begin
+      csr.req[side] <= 1'b0;
+      csr.write[side] <= 1'b0;
+      read_issued[side] <= 1'b0;
+      read_returning[side] <= read_issued[side];
+      if (read_returning[side]) begin
+        read_result[side].push_back(
+            read_hi_q[side] ? csr.rdata[side][63:32] : csr.rdata[side][31:0]);
+      end
+      read_hi_q[side] <= read_hi[side];
+      if (rst_n && csr_queue[side].size() > 0
+          && (!csr_queue[side][0].timed || csr_queue[side][0].at_timer == model.timer)) begin
+        csr_op_t op;
+        op = csr_queue[side].pop_front();
+        csr.req[side] <= 1'b1;
+        csr.write[side] <= op.write;
+        csr.addr[side] <= CSR_QW_ADDR_W'((RB_TRACKER + op.offset) >> 3);
+        csr.strb[side] <= op.offset[2] ? 8'hF0 : 8'h0F;
+        csr.wdata[side] <= op.offset[2] ? {op.data, 32'h0} : {32'h0, op.data};
+        read_issued[side] <= !op.write;
+        read_hi[side] <= op.offset[2];
+      end
+    end
+  endtask
+
+  task automatic csr_write(int side, int unsigned offset, bit [31:0] data);
+    csr_op_t op;
+    op.write  = 1;
+    op.offset = offset;
+    op.data   = data;
+    op.timed  = 0;
+    csr_queue[side].push_back(op);
+    while (csr_queue[side].size() != 0) @(posedge clk);
+    repeat (2) @(posedge clk);
+  endtask
+
+  // a write applied in the cycle in which the timer holds the given value
+  task automatic csr_write_at(int side, int unsigned offset, bit [31:0] data,
+                              longint unsigned at_timer);
+    csr_op_t op;
+    op.write = 1;
+    op.offset = offset;
+    op.data = data;
+    op.timed = 1;
+    op.at_timer = at_timer;
+    csr_queue[side].push_back(op);
+    while (csr_queue[side].size() != 0) @(posedge clk);
+    repeat (2) @(posedge clk);
+  endtask
+
+  task automatic csr_read(int side, int unsigned offset, output bit [31:0] data);
+    csr_op_t op;
+    op.write  = 0;
+    op.offset = offset;
+    op.data   = 0;
+    op.timed  = 0;
+    read_result[side].delete();
+    csr_queue[side].push_back(op);
+    while (read_result[side].size() == 0) @(posedge clk);
+    data = read_result[side].pop_front();
+  endtask
+
+  // ---------------------------------------------------------------------------------------
+  // chassis ingress pipeline model
+  typedef struct {
+    int unsigned decode;
+    int unsigned beats;
+    int unsigned epoch;
+    bit parity;
+    bit [KEY_W-1:0] key;
+    int unsigned page;
+    bit bad;
+  } tlp_t;
+
+  tlp_t inflight[$];
+  int unsigned queued_descs;
+  int unsigned next_decode;
+  int unsigned tlps_sent;
+
+  function automatic bit [KEY_W-1:0] random_key();
+    return {3'($urandom_range(7)), 11'($urandom), 32'($urandom)};
+  endfunction
+
+  function automatic int unsigned pick_page(bit [KEY_W-1:0] key);
+    int unsigned word;
+    if (words_per_region == 0) return $urandom_range(511);
+    // each region uses its own few words
+    word = (key[7:0] + $urandom_range(words_per_region - 1)) % 8;
+    return word * 64 + $urandom_range(63);
+  endfunction
+
+  // pages that must be written, one single-beat TLP each, ahead of random traffic
+  bit [KEY_W+PAGE_IDX_W-1:0] forced_pages[$];
+
+  task automatic traffic();
+    bit [1:0] busy;
+    desc.valid <= 1'b0;
+    desc.pend_inc <= 1'b0;
+    desc.pend_drop <= 1'b0;
+    if (!rst_n) begin
+      inflight.delete();
+      queued_descs = 0;
+      next_decode  = 0;
+      desc.pipe_busy <= '0;
+    end else begin
+      // posted header credits cover the pipeline and the descriptor queue
+      if (desc.valid) queued_descs++;
+      if (desc_left) queued_descs--;
+
+      // a TLP decoded in the cycle that ends now
+      if (cycle >= next_decode && inflight.size() + queued_descs < RX_P_HDR_CREDITS && (forced_pages.size() > 0 || (traffic_on && regions.size() > 0
+          && $urandom_range(
+              99
+          ) < load_pct))) begin
+        tlp_t t;
+        t.decode = cycle;
+        t.epoch  = model.epoch;
+        t.parity = epoch_parity;
+        if (forced_pages.size() > 0) begin
+          {t.key, t.page} = {forced_pages.pop_front(), 23'd0} >> 23;
+          t.beats = 1;
+          t.bad = 0;
+        end else begin
+          t.beats = $urandom_range(max_beats, 1);
+          t.key   = regions[$urandom_range(regions.size()-1)];
+          t.page  = pick_page(t.key);
+          t.bad   = ($urandom_range(99) < bad_pct);
+        end
+        if (epoch_parity !== model.parity()) fail("epoch parity differs from the model");
+        inflight.push_back(t);
+        next_decode = cycle + t.beats;
+        tlps_sent++;
+      end
+
+      // events in the coming cycle
+      busy = '0;
+      foreach (inflight[i]) begin
+        int unsigned d;
+        d = inflight[i].decode;
+        if (cycle + 1 == d + PIPE_PEND_CYCLE) begin
+          desc.pend_inc <= 1'b1;
+          desc.pend_inc_parity <= inflight[i].parity;
+        end
+        if (cycle + 1 > d && cycle + 1 <= d + PIPE_FP_CYCLE) busy[inflight[i].parity] = 1'b1;
+        if (cycle + 1 == d + inflight[i].beats - 1 + PIPE_FP_CYCLE) begin
+          if (inflight[i].bad) begin
+            desc.pend_drop <= 1'b1;
+            desc.pend_drop_parity <= inflight[i].parity;
+          end else begin
+            desc.valid <= 1'b1;
+            desc.key <= inflight[i].key;
+            desc.page <= PAGE_IDX_W'(inflight[i].page);
+            desc.parity <= inflight[i].parity;
+            model.add_page(inflight[i].epoch, inflight[i].key, inflight[i].page);
+          end
+        end
+      end
+      desc.pipe_busy <= busy;
+      while (inflight.size() > 0
+             && cycle + 1 > inflight[0].decode + inflight[0].beats - 1 + PIPE_FP_CYCLE) begin
+        void'(inflight.pop_front());
+      end
+    end
+  endtask
+
+  function automatic bit old_epoch_in_pipe(int unsigned ep);
+    foreach (inflight[i]) begin
+      if (inflight[i].epoch == ep && inflight[i].decode + PIPE_FP_CYCLE >= cycle) return 1;
+    end
+    return 0;
+  endfunction
+
+  // ---------------------------------------------------------------------------------------
+  // register effects on the model, decoded independently, and the epoch checks
+  bit [31:0] load_lo_shadow;
+  bit [31:0] load_hi_shadow;
+  bit cmp_enable_shadow;
+  bit [31:0] period_shadow;
+  int unsigned overrun_expected[$];
+  int unsigned overrun_seen;
+  int unsigned cut_cycles[$];
+  int unsigned contained_epochs[$];
+
+  task automatic model_step();
+    if (!rst_n) begin
+      model.reset();
+      load_lo_shadow = 0;
+      load_hi_shadow = 0;
+      cmp_enable_shadow = 0;
+      period_shadow = 0;
+      cycle <= 0;
+    end else begin
+      bit cut_write;
+      bit load;
+      bit cmp_write;
+      longint unsigned cmp_value;
+      int result;
+      cycle <= cycle + 1;
+
+      if (epoch_parity !== model.parity()) fail("epoch_parity differs from the model");
+      if (irq[IRQ_EPOCH]) model.epoch_irq();
+      if (irq[IRQ_CUT_OVERRUN]) begin
+        overrun_seen++;
+        if (overrun_expected.size() == 0) fail("cut-overrun interrupt with no refused cut");
+        else void'(overrun_expected.pop_front());
+      end
+      foreach (overrun_expected[i]) begin
+        if (cycle > overrun_expected[i] + 4) fail("refused cut raised no interrupt");
+      end
+      if (host_contained) model.mark_lost(model.epoch);
+
+      cut_write = 0;
+      load = 0;
+      cmp_write = 0;
+      cmp_value = model.cmp;
+      for (int side = 0; side < 2; side++) begin
+        if (csr.req[side] && csr.write[side]) begin
+          int unsigned offset;
+          bit [31:0] data;
+          offset = (int'(csr.addr[side]) << 3) - RB_TRACKER + (csr.strb[side][4] ? 4 : 0);
+          data   = csr.strb[side][4] ? csr.wdata[side][63:32] : csr.wdata[side][31:0];
+          case (offset)
+            R_CUT: if (data[0]) cut_write = 1;
+            R_LOAD_LO: load_lo_shadow = data;
+            R_LOAD_HI: begin
+              load_hi_shadow = data;
+              load = 1;
+            end
+            R_CMP_LO: begin
+              cmp_value[31:0] = data;
+              cmp_write = 1;
+            end
+            R_CMP_HI: begin
+              cmp_value[63:32] = data;
+              cmp_write = 1;
+            end
+            R_TCTRL: cmp_enable_shadow = data[0];
+            R_PERIOD: period_shadow = data;
+            default: ;
+          endcase
+        end
+      end
+      result = model.step(
+          cut_write,
+          load,
+          {
+            load_hi_shadow, load_lo_shadow
+          },
+          cmp_write,
+          cmp_value,
+          cmp_enable_shadow,
+          period_shadow,
+          cycle
+      );
+      if (result == 1) cut_cycles.push_back(cycle);
+      if (result == 2) overrun_expected.push_back(cycle);
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------------------
+  // LP receiver, host memory and record checks
+  typedef enum {
+    WAIT_RECORDS,
+    WAIT_CREC,
+    WAIT_IRQ
+  } close_state_e;
+
+  close_state_e close_state;
+  int unsigned ring_wp;
+  int unsigned ring_epoch_start;
+  bit [31:0] pidx_seen;
+  int unsigned crecs_seen;
+  int unsigned records_seen;
+  int unsigned crec_cycles[int unsigned];
+  int unsigned last_drain_cycles;
+  int unsigned max_drain_cycles;
+
+  bit in_tlp;
+  bit [HDR_W-1:0] tlp_header;
+  int unsigned tlp_payload_dw;
+  int unsigned tlp_beat;
+  int unsigned tlp_sop_cycle;
+  byte unsigned tlp_bytes[$];
+
+  task automatic lp_receive();
+    if (!rst_n) begin
+      lp.ready <= 1'b0;
+      in_tlp = 0;
+    end else begin
+      lp.ready <= ($urandom_range(99) < lp_ready_pct);
+      if (lp.valid && lp.ready) receive_beat();
+      if (irq[IRQ_EPOCH]) begin
+        if (close_state != WAIT_IRQ) fail("epoch interrupt before its completion record");
+        close_state = WAIT_RECORDS;
+        ring_epoch_start = ring_wp;
+      end
+    end
+  endtask
+
+  task automatic receive_beat();
+    int unsigned first;
+    if (lp.sop) begin
+      if (in_tlp) fail("sop inside a TLP");
+      in_tlp = 1;
+      tlp_header = lp.data[HDR_W-1:0];
+      tlp_payload_dw = lp.payload_dw;
+      tlp_beat = 0;
+      tlp_sop_cycle = cycle;
+      tlp_bytes.delete();
+      for (int k = 0; k < FIRST_BEAT_BYTES; k++) tlp_bytes.push_back(lp.data[128+8*k+:8]);
+    end else begin
+      if (!in_tlp) fail("beat outside a TLP");
+      tlp_beat++;
+      for (int k = 0; k < BEAT_BYTES; k++) tlp_bytes.push_back(lp.data[8*k+:8]);
+    end
+    if (lp.bad || lp.tracked) fail("LP beat marked bad or tracked");
+    if (lp.eop) begin
+      int unsigned beats;
+      int unsigned last_dw;
+      beats = tlp_beats(11'(tlp_payload_dw));
+      if (tlp_beat + 1 != beats)
+        fail($sformatf("TLP of %0d dwords took %0d beats", tlp_payload_dw, tlp_beat + 1));
+      first = (tlp_beat == 0) ? HDR_SLOT_DW : 0;
+      last_dw = (tlp_beat == 0) ? HDR_SLOT_DW + tlp_payload_dw
+          : tlp_payload_dw - 12 - 16 * (tlp_beat - 1);
+      if (lp.dw_count != last_dw)
+        fail($sformatf("dw_count %0d, expected %0d", lp.dw_count, last_dw));
+      in_tlp = 0;
+      tlp_done();
+    end
+  endtask
+
+  task automatic tlp_done();
+    bit [31:0] dw0;
+    bit [31:0] dw1;
+    bit is_4dw;
+    longint unsigned addr;
+    int unsigned length;
+    int unsigned bytes;
+    byte unsigned payload[$];
+    dw0 = tlp_header[31:0];
+    dw1 = tlp_header[63:32];
+    is_4dw = (dw0[31:24] == FT_MWR64);
+    if (dw0[31:24] != FT_MWR32 && dw0[31:24] != FT_MWR64) fail("LP TLP is not a memory write");
+    if (dw0[23:10] != 0) fail("TC, attributes or flags not zero");
+    length = (dw0[9:0] == 0) ? 1024 : dw0[9:0];
+    if (length != tlp_payload_dw) fail("Length differs from payload_dw");
+    if (dw1[31:16] != cfg_h.bdf) fail("requester ID is not the host's ID");
+    if (dw1[15:8] != 0) fail("tag not zero");
+    if (dw1[3:0] != 4'hF) fail("first byte enables not 0xF");
+    if (dw1[7:4] != ((length == 1) ? 4'h0 : 4'hF)) fail("last byte enables wrong");
+    addr = is_4dw ? {tlp_header[95:64], tlp_header[127:98], 2'b00}
+        : {32'd0, tlp_header[95:66], 2'b00};
+    if (is_4dw && addr[63:32] == 0) fail("4-DW header below 4 GiB");
+    if (!is_4dw && tlp_header[127:96] != 0) fail("3-DW header with nonzero dword 3");
+    bytes = length * 4;
+    for (int i = 0; i < bytes; i++) payload.push_back(tlp_bytes[i]);
+    mem.write(addr, payload);
+
+    if (addr == pidx_addr) begin
+      if (close_state != WAIT_RECORDS || length != 1) fail("producer index out of order");
+      pidx_seen   = mem.dword(addr);
+      close_state = WAIT_CREC;
+    end else if (addr == crec_addr) begin
+      if (close_state != WAIT_CREC || length != 8) fail("completion record out of order");
+      close_state = WAIT_IRQ;
+      check_epoch();
+    end else begin
+      int unsigned slots;
+      longint unsigned offset;
+      slots  = bytes / 16;
+      offset = addr - ring_base;
+      if (close_state != WAIT_RECORDS) fail("record write after the producer index");
+      if (model.next_to_close >= model.epoch) fail("record write with no epoch closing");
+      if (old_epoch_in_pipe(model.next_to_close)) fail("record ahead of its epoch's data");
+      if (bytes > size_code_bytes(cfg_h.max_payload)) fail("record write above max payload");
+      if ((addr & 'hFFF) + bytes > 4096) fail("record write crosses 4 KiB");
+      if (addr < ring_base || offset % 16 != 0) fail("record write outside the ring");
+      if (offset / 16 != ring_wp)
+        fail($sformatf("record write at slot %0d, expected %0d", offset / 16, ring_wp));
+      if (ring_wp + slots > ring_size) fail("record write past the ring end");
+      ring_wp = (ring_wp + slots) % ring_size;
+    end
+  endtask
+
+  // expand the epoch's records and compare its pages with the model
+  task automatic check_epoch();
+    int unsigned ep;
+    bit [31:0] flags;
+    longint unsigned cut_time;
+    int unsigned prod;
+    bit got[page_id_t];
+    epoch_rec expected;
+    int unsigned index;
+    int unsigned slots_used;
+    int unsigned slots_needed;
+    int unsigned missing;
+    int unsigned extra;
+
+    ep = mem.dword(crec_addr);
+    flags = mem.dword(crec_addr + 4);
+    cut_time = {mem.dword(crec_addr + 12), mem.dword(crec_addr + 8)};
+    prod = mem.dword(crec_addr + 16);
+    crecs_seen++;
+    if (ep != model.next_to_close)
+      fail($sformatf("completion record for epoch %0d, expected %0d", ep, model.next_to_close));
+    if (!model.open_epochs.exists(ep)) begin
+      fail("completion record for an unknown epoch");
+      return;
+    end
+    expected = model.open_epochs[ep];
+    crec_cycles[ep] = cycle;
+    last_drain_cycles = tlp_sop_cycle - expected.cut_cycle;
+    if (last_drain_cycles > max_drain_cycles) max_drain_cycles = last_drain_cycles;
+    if (cut_time != expected.cut_time)
+      fail($sformatf("cut time %0d, expected %0d", cut_time, expected.cut_time));
+    if (prod != pidx_seen) fail("producer index differs between its write and the record");
+    if (prod != ring_wp) fail($sformatf("producer index %0d, ring written to %0d", prod, ring_wp));
+    if (mem.dword(
+            crec_addr + 20
+        ) != 0 || mem.dword(
+            crec_addr + 24
+        ) != 0 || mem.dword(
+            crec_addr + 28
+        ) != 0)
+      fail("completion record dwords 5 to 7 not zero");
+    if (flags[31:1] != 0) fail("completion record flags have unknown bits");
+
+    index = ring_epoch_start;
+    slots_used = 0;
+    while (index != prod) begin
+      bit [127:0] s;
+      s = mem.slot(ring_base + index * SLOT_BYTES);
+      if (s[15:8] != ep[7:0]) fail("record carries the wrong epoch bits");
+      if (s[63:59] != 0) fail("record bits [63:59] not zero");
+      if (s[1:0] == 2'd1) begin
+        bit [KEY_W-1:0] key;
+        key = {s[7:5], s[58:16]};
+        if (s[127:64] == 0) fail("short record with an empty word");
+        for (int b = 0; b < 64; b++) if (s[64+b]) got[page_id(key, 64*s[4:2]+b)] = 1;
+        index = (index + 1) % ring_size;
+        slots_used++;
+        records_seen++;
+      end else if (s[1:0] == 2'd2) begin
+        bit [KEY_W-1:0] key;
+        bit [511:0] bits;
+        int unsigned nonzero;
+        key = {s[7:5], s[58:16]};
+        if (s[4:2] != 0 || s[127:64] != 0) fail("full record header has stray bits");
+        for (int i = 1; i <= 4; i++) begin
+          bits[128*(i-1)+:128] = mem.slot(ring_base + ((index + i) % ring_size) * SLOT_BYTES);
+        end
+        nonzero = 0;
+        for (int w = 0; w < 8; w++) nonzero += (bits[64*w+:64] != 0);
+        if (nonzero < 5) fail("full record with fewer than five words");
+        for (int p = 0; p < 512; p++) if (bits[p]) got[page_id(key, p)] = 1;
+        index = (index + 5) % ring_size;
+        slots_used += 5;
+        records_seen++;
+      end else begin
+        fail($sformatf("record of unknown type at slot %0d", index));
+        break;
+      end
+    end
+
+    missing = 0;
+    extra   = 0;
+    foreach (got[p]) if (!expected.pages.exists(p)) extra++;
+    foreach (expected.pages[p]) if (!got.exists(p)) missing++;
+    if (extra != 0) fail($sformatf("epoch %0d reports %0d unwritten pages", ep, extra));
+    if (flags[0]) begin
+      if (!expected.lost && !ring_pressure) fail($sformatf("epoch %0d overflow unexplained", ep));
+    end else begin
+      if (missing != 0) fail($sformatf("epoch %0d misses %0d pages", ep, missing));
+      if (expected.lost) fail($sformatf("epoch %0d lost writes but reports no overflow", ep));
+    end
+
+    if (exact && !flags[0]) begin
+      bit [511:0] region_bits[bit [KEY_W-1:0]];
+      slots_needed = 0;
+      foreach (expected.pages[p]) region_bits[p[KEY_W+PAGE_IDX_W-1:PAGE_IDX_W]][p[8:0]] = 1;
+      foreach (region_bits[k]) begin
+        int unsigned nonzero;
+        nonzero = 0;
+        for (int w = 0; w < 8; w++) nonzero += (region_bits[k][64*w+:64] != 0);
+        slots_needed += (nonzero < 5) ? nonzero : 5;
+      end
+      if (slots_needed != slots_used)
+        fail($sformatf("epoch %0d used %0d slots, expected %0d", ep, slots_used, slots_needed));
+    end
+    $display("%0d: epoch %0d closed: %0d pages, %0d slots, overflow %0d, cut to record %0d cycles",
+             cycle, ep, got.size(), slots_used, flags[0], last_drain_cycles);
+    model.next_to_close++;
+    if (consume)
+      csr_queue[SIDE_C].push_back('{write: 1, offset: R_CONS, data: prod, timed: 0, at_timer: 0
+                                  });
+  endtask
+
+  // ---------------------------------------------------------------------------------------
+  // interrupts other than the epoch's
+  int unsigned overflow_irqs;
+  int unsigned pool_irqs;
+
+  // one ordered pass per edge, so every part sees the same pre-edge state
+  always @(posedge clk) begin
+    lp_receive();
+    if (rst_n && dut.u_core.trk.discard) begin
+      model.mark_lost(model.epoch_of_parity(dut.u_core.trk.discard_parity));
+    end
+    traffic();
+    model_step();
+    csr_drive();
+  end
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (irq[IRQ_OVERFLOW]) overflow_irqs++;
+      if (irq[IRQ_POOL_FULL]) pool_irqs++;
+      if (irq[IRQ_ERROR] || irq[IRQ_CONTAIN]) fail("tracker raised a foreign interrupt");
+      if ($isunknown(irq) || $isunknown(epoch_parity) || $isunknown(lp.valid))
+        fail("unknown control output");
+    end
+  end
+
+  always @(posedge clk) begin
+    if (cycle > watchdog_cycles) $fatal(1, "TEST FAILED: watchdog at cycle %0d", cycle);
+  end
+
+  // ---------------------------------------------------------------------------------------
+  // test steps
+  task automatic wait_cycles(int unsigned n);
+    repeat (n) @(posedge clk);
+  endtask
+
+  task automatic quiesce();
+    traffic_on = 0;
+    while (inflight.size() != 0) @(posedge clk);
+    while (dut.u_core.queue.size() != 0 || dut.u_core.sets.size() != 0) @(posedge clk);
+    wait_cycles(4);
+  endtask
+
+  task automatic wait_closed();
+    while (model.next_to_close < model.epoch || model.draining) @(posedge clk);
+    wait_cycles(4);
+  endtask
+
+  task automatic cut_now();
+    csr_write($urandom_range(1), R_CUT, 1);
+  endtask
+
+  task automatic program_ring(int unsigned size);
+    ring_size = size;
+    csr_write(SIDE_H, R_BASE_LO, ring_base[31:0]);
+    csr_write(SIDE_H, R_BASE_HI, ring_base[63:32]);
+    csr_write(SIDE_H, R_SIZE, size);
+  endtask
+
+  task automatic setup();
+    bit [31:0] status;
+    ring_base = $urandom_range(1) ? {32'h0, 16'($urandom), 12'h000, 4'h0} :
+        {20'h0, 12'($urandom_range(4095, 1)), 32'($urandom) & 32'hFFFF_FF00};
+    ring_base += 16 * $urandom_range(255);
+    crec_addr = $urandom_range(1) ?
+        {32'h0000_0010, 27'($urandom), 5'h0} : {32'h0, 4'h8, 23'($urandom), 5'h0};
+    pidx_addr = $urandom_range(1) ?
+        {32'h0000_0020, 30'($urandom), 2'h0} : {32'h0, 4'h9, 26'($urandom), 2'h0};
+    program_ring(ring_size);
+    csr_write(SIDE_C, R_CREC_LO, crec_addr[31:0]);
+    csr_write(SIDE_C, R_CREC_HI, crec_addr[63:32]);
+    csr_write(SIDE_H, R_PIDX_LO, pidx_addr[31:0]);
+    csr_write(SIDE_H, R_PIDX_HI, pidx_addr[63:32]);
+    csr_write(SIDE_H, R_CONS, 0);
+    csr_write(SIDE_H, R_CTRL, 1);
+    do begin
+      csr_read(SIDE_H, R_STATUS, status);
+    end while (!status[0]);
+  endtask
+
+  task automatic make_regions(int unsigned n);
+    regions.delete();
+    for (int i = 0; i < n; i++) regions.push_back(random_key());
+  endtask
+
+  // every region of the set gets the given words written, page by page
+  task automatic write_regions(int unsigned words);
+    int unsigned pages[$];
+    foreach (regions[r]) begin
+      for (int w = 0; w < words; w++)
+      pages.push_back(r * 512 + ((r + w) % 8) * 64 + $urandom_range(63));
+    end
+    pages.shuffle();
+    foreach (pages[i]) forced_pages.push_back({regions[pages[i]/512], 9'(pages[i] % 512)});
+    while (forced_pages.size() != 0) @(posedge clk);
+  endtask
+
+  task automatic check_counters();
+    bit [31:0] value;
+    csr_read(SIDE_H, R_EPOCHS, value);
+    if (value != crecs_seen) fail($sformatf("EPOCHS_CNT %0d, expected %0d", value, crecs_seen));
+    csr_read(SIDE_C, R_RECORDS, value);
+    if (value != records_seen)
+      fail($sformatf("RECORDS_CNT %0d, expected %0d", value, records_seen));
+    csr_read(SIDE_H, R_PROD, value);
+    if (value != ring_wp) fail($sformatf("RING_PROD %0d, expected %0d", value, ring_wp));
+    csr_read(SIDE_H, R_EPOCH, value);
+    if (value != model.epoch) fail($sformatf("EPOCH %0d, expected %0d", value, model.epoch));
+  endtask
+
+  // ---------------------------------------------------------------------------------------
+  // tests
+  task automatic test_basic();
+    make_regions(40);
+    traffic_on = 1;
+    repeat (6) begin
+      wait_cycles($urandom_range(1500, 300));
+      cut_now();
+      wait_closed();
+    end
+  endtask
+
+  task automatic test_exact();
+    exact = 1;
+    make_regions(60);
+    repeat (4) begin
+      words_per_region = $urandom_range(8, 1);
+      traffic_on = 1;
+      wait_cycles($urandom_range(2000, 200));
+      quiesce();
+      cut_now();
+      wait_closed();
+    end
+  endtask
+
+  task automatic test_drain_time(int unsigned words);
+    exact = 1;
+    lp_ready_pct = 50;
+    make_regions(256);
+    repeat (2) begin
+      if (words == 0) begin
+        traffic_on = 0;
+        foreach (regions[r]) begin
+          words_per_region = (r % 3 == 0) ? 6 : $urandom_range(4, 1);
+        end
+        write_regions(3);
+        write_regions(2);
+      end else begin
+        write_regions(words);
+      end
+      quiesce();
+      cut_now();
+      wait_closed();
+      if (last_drain_cycles > 1500)
+        fail($sformatf("cut to completion record took %0d cycles", last_drain_cycles));
+    end
+  endtask
+
+  task automatic test_ring_overflow();
+    bit [31:0] value;
+    ring_pressure = 1;
+    consume = 0;
+    program_ring(64);
+    make_regions(50);
+    words_per_region = 8;
+    traffic_on = 1;
+    wait_cycles(800);
+    cut_now();
+    wait_closed();
+    csr_read(SIDE_H, R_OVF, value);
+    if (!value[0]) fail("ring overflow did not set the sticky overflow");
+    if (value[3:2] != 0) fail("per-parity overflow not cleared by the completion record");
+    if (overflow_irqs == 0) fail("no overflow interrupt");
+
+    // software catches up; the next epochs are whole again
+    csr_write(SIDE_H, R_OVF, 1);
+    csr_write(SIDE_H, R_CONS, ring_wp);
+    ring_pressure = 0;
+    consume = 1;
+    words_per_region = 1;
+    make_regions(8);
+    wait_cycles(300);
+    cut_now();
+    wait_closed();
+    csr_read(SIDE_H, R_OVF, value);
+    if (value[0]) fail("sticky overflow did not clear");
+  endtask
+
+  task automatic test_overrun();
+    bit [31:0] value;
+    make_regions(30);
+    traffic_on = 1;
+    wait_cycles(600);
+    cut_now();
+    cut_now();
+    wait_cycles(3);
+    cut_now();
+    wait_closed();
+    csr_read(SIDE_H, R_OVF, value);
+    if (!value[1]) fail("cut overrun not sticky");
+    csr_write(SIDE_C, R_OVF, 2);
+    csr_read(SIDE_H, R_OVF, value);
+    if (value[1]) fail("cut overrun did not clear");
+    wait_cycles(300);
+    cut_now();
+    wait_closed();
+    if (overrun_seen != 2) fail($sformatf("%0d overrun interrupts, expected 2", overrun_seen));
+  endtask
+
+  // timer cuts: low-half carry, register cut in the firing cycle, periodic cuts
+  task automatic test_timer();
+    longint unsigned start;
+    bit [31:0] value;
+    make_regions(20);
+    traffic_on = 1;
+    csr_write(SIDE_H, R_LOAD_LO, 32'hFFFF_FF00);
+    csr_write(SIDE_H, R_LOAD_HI, 32'h0000_0007);
+    csr_write(SIDE_H, R_CMP_LO, 32'h0000_0040);
+    csr_write(SIDE_H, R_CMP_HI, 32'h0000_0008);
+    csr_write(SIDE_C, R_TCTRL, 1);
+    while (model.cuts < 1) @(posedge clk);
+    wait_closed();
+
+    // register cut applied in the compare cycle; the driver issues one cycle after the push
+    start = model.timer;
+    csr_write(SIDE_H, R_CMP_HI, 32'(((start + 200) >> 32)));
+    csr_write(SIDE_H, R_CMP_LO, 32'(start + 200));
+    csr_write_at(SIDE_C, R_CUT, 1, start + 200);
+    while (model.cuts < 2) @(posedge clk);
+    wait_cycles(2);
+    if (overrun_expected.size() != 0 || overrun_seen != 0) fail("same-cycle cuts overran");
+    if (model.open_epochs[1].cut_time != start + 200) fail("same-cycle cut at the wrong time");
+    wait_closed();
+
+    // periodic cuts, some refused while the drain runs
+    csr_write(SIDE_H, R_PERIOD, 1200);
+    start = model.timer + 100;
+    csr_write(SIDE_H, R_CMP_LO, 32'(start));
+    csr_write(SIDE_H, R_CMP_HI, 32'(start >> 32));
+    while (model.cuts < 6) @(posedge clk);
+    csr_write(SIDE_H, R_PERIOD, 3);
+    while (model.overruns < 3) @(posedge clk);
+    csr_write(SIDE_H, R_TCTRL, 0);
+    csr_read(SIDE_H, R_CMP_LO, value);
+    if (value != 32'(model.cmp)) fail("CMP_LO differs from the model");
+    wait_closed();
+  endtask
+
+  // pool full with a few bins, then a stall limit that discards
+  task automatic test_pool();
+    bit [31:0] value;
+    make_regions(48);
+    traffic_on = 1;
+    wait_cycles(1500);
+    cut_now();
+    wait_closed();
+    if (pool_irqs == 0) fail("no pool-full interrupt");
+    csr_write(SIDE_H, R_STALL, 40);
+    wait_cycles(1500);
+    cut_now();
+    wait_closed();
+    csr_read(SIDE_H, R_DISCARD, value);
+    if (value == 0) $display("no write was discarded at the stall limit");
+    csr_write(SIDE_H, R_STALL, 0);
+    csr_write(SIDE_H, R_OVF, 1);
+    wait_cycles(800);
+    cut_now();
+    wait_closed();
+  endtask
+
+  // containment of the host side declares overflow for the open epoch
+  task automatic test_contained();
+    bit [31:0] value;
+    make_regions(20);
+    traffic_on = 1;
+    wait_cycles(500);
+    @(posedge clk);
+    host_contained <= 1'b1;
+    @(posedge clk);
+    host_contained <= 1'b0;
+    wait_cycles(300);
+    cut_now();
+    wait_closed();
+    csr_read(SIDE_H, R_OVF, value);
+    if (!value[0]) fail("containment did not set the sticky overflow");
+    csr_write(SIDE_H, R_OVF, 1);
+    wait_cycles(300);
+    cut_now();
+    wait_closed();
+  endtask
+
+  task automatic test_random();
+    make_regions($urandom_range(200, 4));
+    traffic_on = 1;
+    repeat (8) begin
+      case ($urandom_range(
+          3
+      ))
+        0: cut_now();
+        1: begin
+          longint unsigned at;
+          at = model.timer + $urandom_range(300, 3);
+          csr_write(SIDE_H, R_CMP_HI, 32'(at >> 32));
+          csr_write(SIDE_C, R_CMP_LO, 32'(at));
+          csr_write(SIDE_H, R_TCTRL, 1);
+        end
+        2: begin
+          cut_now();
+          wait_cycles($urandom_range(40));
+          cut_now();
+        end
+        default: lp_ready_pct = $urandom_range(100, 10);
+      endcase
+      wait_cycles($urandom_range(1500, 50));
+    end
+    csr_write(SIDE_H, R_TCTRL, 0);
+    wait_closed();
+  endtask
+
+  // ---------------------------------------------------------------------------------------
+  initial begin
+    int unsigned seed;
+    int unsigned value;
+    errors = 0;
+    model = new();
+    mem = new();
+    if (!$value$plusargs("TEST=%s", test_name)) test_name = "basic";
+    watchdog_cycles = 200000;
+    void'($value$plusargs("WATCHDOG=%d", watchdog_cycles));
+    load_pct = 40;
+    lp_ready_pct = 80;
+    bad_pct = 2;
+    max_beats = 5;
+    consume = 1;
+    ring_size = 4096;
+    cfg_h = '0;
+    cfg_h.bdf = 16'h1A08;
+    cfg_h.max_payload = 3'($urandom_range(3));
+    if ($value$plusargs("MPS=%d", value)) cfg_h.max_payload = 3'(value);
+    if ($value$plusargs("LOAD=%d", value)) load_pct = value;
+    if ($value$plusargs("LP_READY=%d", value)) lp_ready_pct = value;
+    if ($value$plusargs("READ_LAT=%d", value)) dut.u_core.read_latency = value;
+    if ($value$plusargs("BINS=%d", value)) dut.u_core.bins_usable = value;
+    if ($value$plusargs("RING=%d", value)) ring_size = value;
+    ring_pressure = $test$plusargs("RING_PRESSURE");
+    host_contained = 1'b0;
+    traffic_on = 0;
+
+    rst_n = 1'b0;
+    repeat (6) @(posedge clk);
+    rst_n <= 1'b1;
+    @(posedge clk);
+    setup();
+
+    case (test_name)
+      "basic": test_basic();
+      "exact": test_exact();
+      "dense256": test_drain_time(6);
+      "mixed256": test_drain_time(0);
+      "ring_overflow": test_ring_overflow();
+      "overrun": test_overrun();
+      "timer": test_timer();
+      "pool": test_pool();
+      "contained": test_contained();
+      "random": test_random();
+      default: fail($sformatf("unknown test %s", test_name));
+    endcase
+
+    quiesce();
+    wait_closed();
+    cut_now();
+    wait_closed();
+    check_counters();
+    if (close_state != WAIT_RECORDS) fail("last epoch did not finish");
+    if (overrun_expected.size() != 0) fail("refused cut without interrupt");
+    $display("%0d TLPs, %0d epochs, %0d records, longest cut to completion record %0d cycles",
+             tlps_sent, crecs_seen, records_seen, max_drain_cycles);
+    if (errors == 0) $display("TEST PASSED");
+    else $display("TEST FAILED: %0d errors", errors);
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,76 @@
+// Drain assertions
+module nk_drain_chk
+  import nk_pkg::*;
+#(
+    parameter int unsigned RESULT_DEPTH = 4,
+    parameter int unsigned CLEAR_DEPTH = 8,
+    localparam int unsigned BIN_W = $clog2(NUM_BINS),
+    localparam int unsigned RESULT_CNT_W = $clog2(RESULT_DEPTH + 1),
+    localparam int unsigned CLEAR_CNT_W = $clog2(CLEAR_DEPTH + 2)
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic active,
+    input logic old_parity,
+    input logic rd_valid,
+    input logic rd_parity,
+    input logic [BIN_W-1:0] rd_bin,
+    input logic rd_data_valid,
+    input logic inflight_empty,
+    input logic clr_valid,
+    input logic clr_ready,
+    input logic [BIN_W-1:0] clr_bin,
+    input logic free_valid,
+    input logic free_ready,
+    input logic [BIN_W-1:0] free_bin,
+    input logic rec_push,
+    input logic rec_ready,
+    input logic [2:0] rec_count,
+    input logic rec_full,
+    input logic [RESULT_CNT_W-1:0] outstanding,
+    input logic [CLEAR_CNT_W-1:0] clear_count,
+    input logic [NUM_BINS-1:0] busy,
+    input logic idle
+);
+
+  a_read_credit :
+  assert property (@(posedge clk) disable iff (!rst_n) outstanding <= RESULT_CNT_W'(RESULT_DEPTH));
+
+  a_data_expected :
+  assert property (@(posedge clk) disable iff (!rst_n) rd_data_valid |-> !inflight_empty);
+
+  a_read_old_parity :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rd_valid |-> active && rd_parity == old_parity && busy[rd_bin]);
+
+  a_clear_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rst_n && clr_valid && !clr_ready |=> clr_valid && clr_bin == $past(
+      clr_bin
+  ));
+
+  a_free_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rst_n && free_valid && !free_ready |=> free_valid && free_bin == $past(
+      free_bin
+  ));
+
+  a_clear_room :
+  assert property (@(posedge clk) disable iff (!rst_n) clear_count <= CLEAR_CNT_W'(CLEAR_DEPTH));
+
+  a_push_ready :
+  assert property (@(posedge clk) disable iff (!rst_n) rec_push |-> rec_ready);
+
+  a_record_shape :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rec_push |-> (rec_full ? rec_count == 3'd5 : rec_count <= 3'd4));
+
+  a_idle_means_no_busy :
+  assert property (@(posedge clk) disable iff (!rst_n) idle |-> busy == '0);
+
+endmodule
+
+bind nk_drain nk_drain_chk #(
+    .RESULT_DEPTH(RESULT_DEPTH),
+    .CLEAR_DEPTH (CLEAR_DEPTH)
+) u_chk (.*);

@@ -1,0 +1,39 @@
+// Tracker register block assertions
+module nk_trk_regs_chk
+  import nk_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+    nk_csr_if csr,
+    input logic ovf_set,
+    input logic ovf_sticky,
+    input logic ovf_irq
+);
+
+  for (genvar side = 0; side < NUM_SIDES; side++) begin : g_side
+    a_read_quiet :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        rst_n && !(csr.req[side] && !csr.write[side]) |=> csr.rdata[side] == '0);
+  end
+
+  a_overflow_irq :
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && ovf_set && !ovf_sticky |=> ovf_irq);
+
+  a_overflow_irq_only_on_rise :
+  assert property (@(posedge clk) disable iff (!rst_n) ovf_irq |-> $past(
+      rst_n && ovf_set && !ovf_sticky
+  ));
+
+  a_sticky_holds :
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && ovf_set |=> ovf_sticky);
+
+endmodule
+
+bind nk_trk_regs nk_trk_regs_chk u_chk (
+    .clk(clk),
+    .rst_n(rst_n),
+    .csr(csr),
+    .ovf_set(ovf_set),
+    .ovf_sticky(ovf_sticky),
+    .ovf_irq(ovf_irq)
+);

@@ -1,0 +1,6 @@
+rtl/tracker/nk_cut_timer_chk.sv
+rtl/tracker/nk_epoch_chk.sv
+rtl/tracker/nk_drain_chk.sv
+rtl/tracker/nk_logwr_chk.sv
+rtl/tracker/nk_trk_regs_chk.sv
+rtl/tracker/nk_tracker_chk.sv
