@@ -37,6 +37,11 @@ static const struct entry entries[] = {
 
 static unsigned missing;
 
+/* some simulators build this file as C++ */
+#ifdef __cplusplus
+extern "C" {
+#endif
+
 unsigned int nk_hdr(const char *name) {
   for (size_t i = 0; i < sizeof(entries) / sizeof(entries[0]); i++) {
     if (strcmp(entries[i].name, name) == 0) return (unsigned int)entries[i].value;
@@ -65,3 +70,7 @@ unsigned int nk_hdr_at(const char *name, int index) {
 }
 
 unsigned int nk_hdr_missing(void) { return missing; }
+
+#ifdef __cplusplus
+}
+#endif

@@ -1,3 +1,4 @@
++incdir+dv/unit/regs
 rtl/pkg/nk_pkg.sv
 -f rtl/if/if.f
 -f rtl/common/common.f

@@ -903,6 +903,16 @@ task automatic expect_cpl(input logic [127:0] hdr, input logic [63:0] data, inpu
   void'(cpl_dw.pop_front());
 endtask
 
+// one locally answered request of the lreq test
+typedef struct {
+  logic [7:0]  fmt_type;
+  logic [9:0]  length;
+  logic [3:0]  first_be;
+  logic [3:0]  last_be;
+  logic [63:0] addr;
+  logic [2:0]  status;
+} local_case_t;
+
 task automatic test_lreq();
   logic [63:0] bar;
   bar = 64'h0000_0040_1234_0000;
@@ -927,15 +937,7 @@ task automatic test_lreq();
 
   // UR and CA answers follow the memory read rules
   begin
-    typedef struct {
-      logic [7:0]  fmt_type;
-      logic [9:0]  length;
-      logic [3:0]  first_be;
-      logic [3:0]  last_be;
-      logic [63:0] addr;
-      logic [2:0]  status;
-    } case_t;
-    case_t cases[$];
+    local_case_t cases[$];
     cases.push_back('{FT_MRD32, 10'd16, 4'hF, 4'hF, 64'h1000_0040, CPL_UR});
     cases.push_back('{FT_MRD64, 10'd1, 4'h6, 4'h0, 64'h1_0000_0044, CPL_CA});
     cases.push_back('{FT_MRD64, 10'd0, 4'hF, 4'hF, 64'h2_0000_0000, CPL_UR});
