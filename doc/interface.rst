@@ -235,9 +235,17 @@ and the tag of a non-posted request (see below).
 Window registers are shadowed. Software writes the shadow set. A write to the window's
 control register commits the set. The commit takes effect between two TLPs, so every TLP
 is translated wholly with the old or wholly with the new window. While a commit is in
-progress its window's status bit is set and shadow writes to that window are held. The
-segment and requester-ID tables are written directly and take effect for the first TLP
-that reaches translation after the write is applied.
+progress its window's status bit is set and shadow writes to that window are held, then
+applied once the commit has passed. A commit applied in cycle 7 of its register write (the
+cycle ``W``) governs every TLP whose first beat reaches the RX pins of either port in
+cycle ``W`` or later, that is 7 or more cycles after the committing write itself. The
+segment and requester-ID tables are written directly and take effect in the same way.
+
+When window 0 is in segment mode and the segment is out of range or invalid, the request
+is a window miss. Higher windows are not tried. A segment shift below 12 acts as 12 and one
+above 40 as 40.
+
+Forwarded headers have TD cleared. ECRC is not supported.
 
 Only chassis windows can be tracked.
 
@@ -586,6 +594,8 @@ Where requests meet
      - Outcome
    * - both sides write one register in the same cycle
      - host's write first, chassis's second, so the chassis's bytes win
+   * - one side reads a register in the cycle the other writes it
+     - the read returns the value before the write
    * - a doorbell ring and a clear of the same bit in one cycle
      - the bit stays set
    * - a window commit while writes to that window are in flight
