@@ -4,7 +4,7 @@ module nk_logwr_chk
 (
     input logic clk,
     input logic rst_n,
-    nk_qwr_if lp,
+    nk_qwr_if.src lp,
     input logic rec_push,
     input logic rec_ready,
     input logic [2:0] accept,
@@ -41,9 +41,9 @@ module nk_logwr_chk
 
   a_lp_payload :
   assert property (@(posedge clk) disable iff (!rst_n)
-      lp.valid && lp.sop |-> {lp.payload_dw, 2'b00} <= 13'(size_code_bytes(
+      lp.valid && lp.sop |-> {lp.payload_dw, 2'b00} <= size_code_bytes(
       max_payload
-  )));
+  ));
 
   a_buffer_bounds :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -4,7 +4,7 @@ module nk_trk_regs_chk
 (
     input logic clk,
     input logic rst_n,
-    nk_csr_if csr,
+    nk_csr_if.slave csr,
     input logic ovf_set,
     input logic ovf_sticky,
     input logic ovf_irq
