@@ -242,13 +242,15 @@ producer index and the order of records, producer index, completion record and i
      - parking with 16 bins, stall-limit discards, host containment
    * - random, random_small_ring, random_mps4k
      - random cut sources and LP readiness, a 32-slot ring, 4 KiB max payload at 90% load
+   * - random_init
+     - the random test from a random initial state of every flop in ``nk_tracker``
 
-All fourteen pass with the stand-in core. The random test was also run from a random
-initial state of every flop in ``nk_tracker`` (four seeds). The real core had not landed
-when these were run, so the bench has not run against it yet.
+All fifteen pass with the stand-in core in ``make test``. The real core had not landed when
+they were run, so the bench has not yet run against it.
 
-Drain time (unit bench, stand-in core, LP ready 50% of cycles, 256-byte max payload),
-from the cut to the completion record's first beat at the LP port:
+Drain time from the cut to the completion record's first beat at the LP port, as the
+``trk_cut_to_crec_lp_cycles`` target lines of ``make test`` (stand-in core, LP ready half
+of the cycles, 256-byte max payload, two epochs each):
 
 .. list-table::
    :header-rows: 1
