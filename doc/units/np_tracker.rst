@@ -63,7 +63,8 @@ Tags
 ----
 
 Every tag is in exactly one of four states: free (in the free list), allocating (taken,
-entry being built), live (waiting for its completions) or quarantined.
+entry being built), live (waiting for its completions) or quarantined. A tag released by a
+completion spends one cycle on its way to the free list.
 
 After reset the free list is filled with tags 0 to ``TAGS - 1``, one per cycle, and no tag is
 offered until it is full. The first cycle out of reset is called r below, so the first offer
@@ -71,8 +72,9 @@ is in cycle r + ``TAGS`` and it is tag 0. ``tag.avail`` is high when the free li
 empty and the write buffer has room for every take still in flight (see below), and
 ``tag.tag`` is the head of the list. A take in cycle c pops the head. The tag is allocating in
 c + 1 and c + 2 and live from c + 3. Tags are handed out in the order they were freed. A
-completion release and a quarantine release in the same cycle are both pushed, the release
-first.
+tag released by a completion in the match stage in cycle x is pushed at the end of x + 1 and
+can be offered from x + 2. A quarantine release in cycle x is pushed at the end of x, after a
+completion release pushed in the same cycle.
 
 The entry of a tag is built from the request header at the take and kept in the entry RAM.
 It holds the translated requester ID (dword 1 of the header, as forwarded), the original
@@ -206,16 +208,18 @@ before cycle t0, and not live if it was released by a completion whose last beat
 Timeout
 -------
 
-The prescaler counts cycles and ticks every ``TMO_PRESCALE`` cycles (0 counts as 1). It
-restarts from zero after reset and after every write to ``TMO_PRESCALE``. Every live and
-every quarantined tag has an 8-bit age, which is set to zero when the tag goes live and when
-it expires, and goes up by one at each tick, up to 255. ``TMO_LIMIT`` of zero turns the
-timeout off.
+The prescaler counts cycles and ticks every ``TMO_PRESCALE`` cycles (0 counts as 1), in the
+cycle in which its count reaches ``TMO_PRESCALE`` - 1. It restarts from zero after reset and
+after every write to ``TMO_PRESCALE``. Every live and every quarantined tag has an 8-bit age,
+which is set to zero when the tag goes live and when it expires. The tick is registered once
+before it reaches the 256 age counters, so the ages of the tags that are live or quarantined
+in the cycle after a tick go up by one at the end of that cycle, up to 255. ``TMO_LIMIT`` of
+zero turns the timeout off.
 
 A live tag that is not busy expires when its age is at least ``TMO_LIMIT``. A priority
 encoder picks the lowest such tag in every cycle, and the pick is applied in the next cycle
 if the tag still qualifies, so tags retire one per cycle. For a lone tag, the expiry is
-applied two cycles after the tick that brings its age to the limit. Expiries are also held
+applied three cycles after the tick that brings its age to the limit. Expiries are also held
 back when the timeout request queue or the error output has no room:
 
 * The timeout request queue holds three requests. An expiry is applied in a cycle only if
@@ -240,15 +244,15 @@ at the RX port is therefore:
    tag is applied in or before cycle t + 5, and it is checked as usual otherwise.
 
 On ``cpl_ing`` this is a header in cycle t0 = t + 2 against an expiry in or before t0 + 3.
-For example, if tag 17's age reaches the limit at a tick in cycle 1000 and no other tag
-expires, the expiry is applied in 1002 and the timeout request is on ``tmo`` in 1004. A
-completion for tag 17 with its first beat on the RX pins in cycle 996 is checked and can
-complete the read, and one on the pins in 997 is late.
+For example, if the tick in cycle 1000 brings tag 17's age to the limit and no other tag
+expires, the expiry is applied in 1003 and the timeout request is on ``tmo`` in 1005. A
+completion for tag 17 with its first beat on the RX pins in cycle 997 is checked and can
+complete the read, and one on the pins in 998 is late.
 
 A completion that reaches the match stage after the expiry finds the tag quarantined. A
 quarantined tag is freed when its age reaches ``TMO_LIMIT`` again, that is after one more
-timeout period counted in ticks, two cycles after that tick, one tag per cycle by the second
-encoder. Completions to it before then are late. While ``TMO_LIMIT`` is zero quarantined tags
+timeout period counted in ticks, three cycles after that tick, one tag per cycle by the
+second encoder. Completions to it before then are late. While ``TMO_LIMIT`` is zero quarantined tags
 stay quarantined, because the period that protects them is not defined.
 
 Errors and credits
@@ -317,7 +321,8 @@ Other addresses read as zero.
 
 The reset values give a tick of 100 us and a timeout of 10 ms at 533 MHz. A counter write
 with any byte strobe of its dword clears it, and an event in the same cycle counts from
-zero.
+zero. LATE_CNT and UNEXP_CNT count in the cycle after the match stage, TMO_CNT in the cycle
+after the expiry.
 
 Containment
 -----------
@@ -348,8 +353,8 @@ These are the facts at the ports that verification relies on, for the specificat
 * The tag state changes only at a good last beat. A completion with a bad last beat changes
   nothing.
 * A completion whose first beat is on the RX pins in cycle t is late if the expiry of its tag
-  is applied in or before cycle t + 5. The expiry of a lone tag is applied two cycles after
-  the tick that brings its age to ``TMO_LIMIT``.
+  is applied in or before cycle t + 5. The expiry of a lone tag is applied three cycles
+  after the tick that brings its age to ``TMO_LIMIT``.
 * A completion whose first beat is on the RX pins in cycle t finds its tag live if the tag
   was taken in or before cycle t + 2.
 * Tags retire one per cycle, lowest tag first. A quarantined tag is reused after one more

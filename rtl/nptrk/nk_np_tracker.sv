@@ -467,15 +467,29 @@ module nk_np_tracker
     end
   end
 
+  // Counting waits a cycle, to keep the match stage decision off the counters.
+  logic late_inc_q;
+  logic unexp_inc_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      late_inc_q  <= 1'b0;
+      unexp_inc_q <= 1'b0;
+    end else begin
+      late_inc_q  <= late_inc;
+      unexp_inc_q <= unexp_inc;
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       late_count  <= '0;
       unexp_count <= '0;
       tmo_count   <= '0;
     end else begin
-      late_count  <= count_up(late_count, clear_any[REG_LATE_CNT], late_inc);
-      unexp_count <= count_up(unexp_count, clear_any[REG_UNEXP_CNT], unexp_inc);
-      tmo_count   <= count_up(tmo_count, clear_any[REG_TMO_CNT], expire_valid);
+      late_count  <= count_up(late_count, clear_any[REG_LATE_CNT], late_inc_q);
+      unexp_count <= count_up(unexp_count, clear_any[REG_UNEXP_CNT], unexp_inc_q);
+      tmo_count   <= count_up(tmo_count, clear_any[REG_TMO_CNT], retire_valid);
     end
   end
 

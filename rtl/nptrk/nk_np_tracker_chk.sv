@@ -23,6 +23,8 @@ module nk_np_tracker_chk
     input logic [IDX_W-1:0] take_tag_q,
     input logic alloc_valid,
     input logic [IDX_W-1:0] alloc_tag,
+    input logic release_q,
+    input logic [IDX_W-1:0] release_tag_q,
     input logic [WBUF_DEPTH-1:0] wbuf_valid,
     input logic wbuf_drain,
 
@@ -83,6 +85,7 @@ module nk_np_tracker_chk
     allocating = '0;
     if (take_valid_q) allocating[take_tag_q] = 1'b1;
     if (alloc_valid) allocating[alloc_tag] = 1'b1;
+    if (release_q) allocating[release_tag_q] = 1'b1;
     for (int i = 0; i < TAGS; i++) begin
       int unsigned states;
       states = 32'(in_free[i]) + 32'(allocating[i]) + 32'(live[i]) + 32'(quar[i]);
@@ -193,6 +196,8 @@ bind nk_np_tracker nk_np_tracker_chk #(
     .take_tag_q(u_alloc.take_tag_q),
     .alloc_valid(alloc_valid),
     .alloc_tag(alloc_tag),
+    .release_q(u_alloc.release_q),
+    .release_tag_q(u_alloc.release_tag_q),
     .wbuf_valid(u_alloc.wbuf_valid),
     .wbuf_drain(u_alloc.wbuf_drain),
     .live(u_state.live),

@@ -24,7 +24,7 @@ module nk_npt_alloc
     input logic [15:0] tag_orig_req_id,
     input logic [PCIE_TAG_W-1:0] tag_orig_tag,
 
-    // freed tags, at most one per cycle
+    // freed tags, one released and one out of quarantine
     input logic release_valid,
     input logic [IDX_W-1:0] release_tag,
     input logic unquar_valid,
@@ -104,12 +104,28 @@ module nk_npt_alloc
 
   // The free list takes two tags a cycle, so a quarantined tag is never held back by a
   // stream of releases. No tag is live while the list fills after reset.
-  logic [IDX_W-1:0] free_store  [TAGS];
+  logic [IDX_W-1:0] free_store[TAGS];
   logic [IDX_W-1:0] free_wr_ptr;
   logic [IDX_W-1:0] free_rd_ptr;
+  logic release_q;
+  logic [IDX_W-1:0] release_tag_q;
 
-  assign free_push = init_active || release_valid;
-  assign free_push_tag = init_active ? init_tag : release_tag;
+  // A release is pushed a cycle later, to keep the match stage decision off the list's
+  // write enables.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      release_q <= 1'b0;
+    end else begin
+      release_q <= release_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    release_tag_q <= release_tag;
+  end
+
+  assign free_push = init_active || release_q;
+  assign free_push_tag = init_active ? init_tag : release_tag_q;
   assign free_empty = free_count == '0;
   assign free_full = free_count == (IDX_W + 1)'(TAGS);
   assign tag_offer = free_store[free_rd_ptr];

@@ -50,6 +50,7 @@ module nk_npt_timeout
 
   logic [PRESCALE_W-1:0] prescale_count;
   logic tick;
+  logic tick_q;
 
   logic [TAGS-1:0] expire_req;
   logic [TAGS-1:0] unquar_req;
@@ -62,16 +63,21 @@ module nk_npt_timeout
   logic unquar_cand_valid;
   logic [IDX_W-1:0] unquar_cand;
 
-  // prescaler, restarted by a write
+  // Prescaler, restarted by a write. The tick is registered before it reaches the ages,
+  // because it fans out to every age counter.
   assign tick = (prescale_count + 1'b1) >= prescale;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       prescale_count <= '0;
-    end else if (prescale_write || tick) begin
-      prescale_count <= '0;
+      tick_q <= 1'b0;
     end else begin
-      prescale_count <= prescale_count + 1'b1;
+      tick_q <= tick;
+      if (prescale_write || tick) begin
+        prescale_count <= '0;
+      end else begin
+        prescale_count <= prescale_count + 1'b1;
+      end
     end
   end
 
@@ -89,7 +95,7 @@ module nk_npt_timeout
       for (int i = 0; i < TAGS; i++) begin
         if ((live_set && live_set_tag == IDX_W'(i)) || (expire_valid && expire_tag == IDX_W'(i))) begin
           age[i] <= '0;
-        end else if (tick && (live[i] || quar[i]) && age[i] != '1) begin
+        end else if (tick_q && (live[i] || quar[i]) && age[i] != '1) begin
           age[i] <= age[i] + 1'b1;
         end
       end

@@ -272,6 +272,11 @@ package npt_tb_pkg;
     int unsigned prescale;
     int unsigned limit;
     int unsigned prescale_count;
+    bit tick_prev;
+    bit late_prev;
+    bit unexp_prev;
+    bit release_prev;
+    int unsigned release_prev_tag;
     int unsigned late_count;
     int unsigned unexp_count;
     int unsigned tmo_count;
@@ -343,6 +348,10 @@ package npt_tb_pkg;
       prescale = 53300;
       limit = 100;
       prescale_count = 0;
+      tick_prev = 1'b0;
+      late_prev = 1'b0;
+      unexp_prev = 1'b0;
+      release_prev = 1'b0;
       late_count = 0;
       unexp_count = 0;
       tmo_count = 0;
@@ -397,14 +406,18 @@ package npt_tb_pkg;
       return n;
     endfunction
 
-    // Cycle of the expiry of a lone live tag: two cycles after the tick that brings its
-    // age to the limit.
+    // Cycle of the expiry of a lone live tag: three cycles after the tick that brings its
+    // age to the limit. A tick of the previous cycle still counts.
     function int unsigned predict_expiry(int unsigned tag);
       int unsigned period = (prescale == 0) ? 1 : prescale;
       int unsigned next_tick = cycle + (period - 1 - prescale_count);
       int unsigned needed = (limit > age[tag]) ? limit - age[tag] : 0;
-      if (needed == 0) return cycle + 1;
-      return next_tick + (needed - 1) * period + 2;
+      if (needed == 0) return cycle + 2;
+      if (tick_prev) begin
+        if (needed == 1) return cycle + 2;
+        needed--;
+      end
+      return next_tick + (needed - 1) * period + 3;
     endfunction
 
     function err_event_t timeout_event(tmo_req_t req);
@@ -643,7 +656,8 @@ package npt_tb_pkg;
       foreach (age[i]) begin
         if (take_hist[1] && take_tag_hist[1] == i) age[i] = 0;
         else if (expire_tag == i) age[i] = 0;
-        else if (tick && (start[i] == S_LIVE || start[i] == S_QUAR) && age[i] < AGE_MAX) age[i]++;
+        else if (tick_prev && (start[i] == S_LIVE || start[i] == S_QUAR) && age[i] < AGE_MAX)
+          age[i]++;
       end
 
       // new live tag, expiry and quarantine release
@@ -668,7 +682,7 @@ package npt_tb_pkg;
         init_next++;
         if (init_next == TAGS) init_done = 1'b1;
       end else begin
-        if (release_now) free_list.push_back(release_tag);
+        if (release_prev) free_list.push_back(release_prev_tag);
         if (unquar_tag >= 0) free_list.push_back(unquar_tag);
       end
 
@@ -721,12 +735,17 @@ package npt_tb_pkg;
           end
         end
         prescale_count = (prescale_write || tick) ? 0 : prescale_count + 1;
+        tick_prev = tick;
         if (cleared[3]) late_count = 0;
         if (cleared[4]) unexp_count = 0;
         if (cleared[5]) tmo_count = 0;
-        if (expire_tag >= 0 && tmo_count != 32'hffff_ffff) tmo_count++;
-        if (late_inc && late_count != 32'hffff_ffff) late_count++;
-        if (unexp_inc && unexp_count != 32'hffff_ffff) unexp_count++;
+        if (expire_prev && tmo_count != 32'hffff_ffff) tmo_count++;
+        if (late_prev && late_count != 32'hffff_ffff) late_count++;
+        if (unexp_prev && unexp_count != 32'hffff_ffff) unexp_count++;
+        late_prev = late_inc;
+        unexp_prev = unexp_inc;
+        release_prev = release_now;
+        release_prev_tag = release_tag;
       end
 
       // error output, oldest first, one a cycle
