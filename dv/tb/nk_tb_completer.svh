@@ -40,6 +40,12 @@ class nk_completer;
   nk_fault_e fault_choices[$];
   int unsigned late_extra = 2000;
 
+  // Answer with the first beat on the RX pins exactly this many cycles after the request's
+  // first beat on TX, when not negative.
+  int fixed_delay = -1;
+  int fixed_delays[$];
+  nk_tlp fixed_sent[$];
+
   nk_pending_cpl pending[$];
   longint requests_seen;
   longint completions_sent;
@@ -127,6 +133,18 @@ class nk_completer;
     fault = next_fault();
     due   = now + $urandom_range(latency_min, latency_max);
     if (in_order && pending.size() != 0 && pending[$].due > due) due = pending[$].due;
+    if (fixed_delays.size() != 0 || fixed_delay >= 0) begin
+      int delay = (fixed_delays.size() != 0) ? fixed_delays.pop_front() : fixed_delay;
+      if (delay >= 0) begin
+        foreach (answers[i]) begin
+          answers[i].not_before = request.tx_time + delay + i;
+          fixed_sent.push_back(answers[i]);
+          driver.send(answers[i]);
+          completions_sent++;
+        end
+      end
+      return;
+    end
     case (fault)
       FAULT_UR, FAULT_CA: begin
         nk_tlp refusal = answers[0];

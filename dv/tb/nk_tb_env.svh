@@ -118,6 +118,7 @@ class nk_env;
       monitor[SIDE_H].run();
       monitor[SIDE_C].run();
       pulse_watch();
+      link_watch();
       ticker();
     join_none
   endtask
@@ -263,14 +264,52 @@ class nk_env;
     end
   endtask
 
+  // Link of one side down or up. Going down, the controller loses what it had queued and
+  // the requests it had open, and its completer forgets the answers it still owed.
   task set_link(side_e side, bit up);
     @(posedge sys.clk);
     driver[side].link_target = up;
-    // the driver drives link_up at the next edge, which the bridge sees one edge later
-    @(posedge sys.clk);
+    repeat (3) @(posedge sys.clk);
+  endtask
+
+  // the driver has changed link_up; the bridge sees it at the next edge
+  function void link_changed(side_e side, bit up);
+    if (cfg[side].link_up == up) return;
     cfg[side].link_up = up;
-    if (!up) model.link_down(side, now());
-    else model.cfg[side].link_up = 1;
+    if (!up) begin
+      driver[side].drop_all();
+      completer[side].flush();
+      sb.link_down(side);
+      model.link_down(side, now() + 1);
+    end else begin
+      model.cfg[side].link_up = 1;
+      model.check_cfg(now() + 1);
+    end
+  endfunction
+
+  // watch for a link that the driver took down by itself, at a chosen beat
+  task link_watch();
+    bit seen[2];
+    seen[SIDE_H] = 1;
+    seen[SIDE_C] = 1;
+    forever begin
+      @(negedge sys.clk);
+      for (int side = 0; side < 2; side++) begin
+        if (driver[side].link_state != seen[side] && sys.rst_n === 1'b1) begin
+          seen[side] = driver[side].link_state;
+          link_changed(side_e'(side), seen[side]);
+        end
+      end
+    end
+  endtask
+
+  // Read CONTAIN and write it back with one side's bit clear.
+  task leave_containment(side_e from, side_e side);
+    bit [31:0] value;
+    reg_read(from, R_ERR_CONTAIN, value);
+    value[side] = 0;
+    reg_write(from, R_ERR_CONTAIN, value);
+    sync(from);
   endtask
 
   // ---------------------------------------------------------------------------------------

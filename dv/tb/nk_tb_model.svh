@@ -44,7 +44,8 @@ typedef struct {
 } nk_err_candidate_t;
 
 class nk_model;
-  // cycles from taking a tag to the request's first beat on TX
+  // A forwarded read takes its tag when it leaves NP, in cycle 8 of the path, two cycles
+  // before its first beat is on the TX pins.
   localparam int TAG_TO_TX = 2;
 
   nk_scoreboard sb;
@@ -67,7 +68,12 @@ class nk_model;
   bit [31:0] xctrl[2];
   int unsigned xlat_version[2];
   longint xlat_change_edge[2];
+  // A table write takes effect for the first TLP that reaches translation after it; the
+  // model allows one cycle either side. A commit takes effect between two TLPs at a point
+  // the specification leaves open, so TLPs up to commit_band cycles behind it may use either.
   int unsigned translate_band = 1;
+  int unsigned commit_band = 8;
+  int unsigned change_band[2];
 
   // counters and trackers
   bit [31:0] counters[2][NUM_CNT];
@@ -77,7 +83,7 @@ class nk_model;
   bit [31:0] npt_unexpected[2];
   bit [31:0] npt_timeouts[2];
   nk_tag_state tags[2][NUM_TAGS];
-  int unsigned timeout_band = 2;
+
 
   // errors
   bit [31:0] err_status;
@@ -142,6 +148,7 @@ class nk_model;
       xlat_change_edge[side] = -100;
       for (int i = 0; i < NUM_CNT; i++) counters[side][i] = 0;
       npt_prescale[side] = 53300;
+      tick_base[side] = release_edge - 1;
       npt_limit[side] = 100;
       npt_late[side] = 0;
       npt_unexpected[side] = 0;
@@ -433,7 +440,7 @@ class nk_model;
     if (tlp.is_posted() && tlp.payload_length_bad() && !tlp.is_mem_wr()) return;
 
     hit = window_lookup(side, tlp.addr, window, translated);
-    near_change = (edge_now - xlat_change_edge[side]) <= translate_band;
+    near_change = (edge_now - xlat_change_edge[side]) <= change_band[side];
     if (!hit) begin
       if (near_change) sb.note_uncertain(tlp, "window miss next to a table change");
       if (tlp.is_posted()) begin
@@ -534,13 +541,14 @@ class nk_model;
   bit [31:0] prev_seg_hi[2][NUM_SEG];
   bit prev_valid[2];
 
-  function void save_prev(side_e side);
+  function void save_prev(side_e side, int unsigned band);
     prev_windows[side] = windows[side];
     prev_seg_lo[side]  = seg_lo[side];
     prev_seg_hi[side]  = seg_hi[side];
     prev_valid[side]   = 1;
     xlat_version[side]++;
     xlat_change_edge[side] = edge_now;
+    change_band[side] = band;
   endfunction
 
   function bit window_lookup_prev(side_e side, bit [63:0] addr, output int window,
@@ -579,16 +587,11 @@ class nk_model;
       return;
     end
     state = tags[side][cpl.tag];
-    if (state.quarantined) begin
+    if (completion_late(state, cpl.rx_time)) begin
       late_completion(cpl, side);
       return;
     end
     if (!state.live || state.fwd_req_id != cpl.req_id) begin
-      // A completion meeting its own timeout may be taken either way.
-      if (!state.live && state.request != null && state.release_edge >= 0 &&
-          edge_now - state.release_edge <= timeout_band) begin
-        sb.note_uncertain(cpl, "completion at its tag's timeout");
-      end
       unexpected_completion(cpl, side);
       return;
     end
@@ -678,17 +681,35 @@ class nk_model;
     state.next_lower = nk_read_lower_addr(request.seen_form().addr, request.src.first_be);
     state.alloc_edge = tx_edge - TAG_TO_TX;
     state.release_edge = -1;
-    state.expire_edge = timeout_edge(egress, state.alloc_edge);
+    state.expire_edge = limit_edge(egress, state.alloc_edge);
   endfunction
 
-  function longint timeout_period(side_e egress);
-    longint prescale = (npt_prescale[egress] == 0) ? 1 : npt_prescale[egress];
-    return prescale * longint'(npt_limit[egress][7:0]);
+  // The prescaler ticks at tick_base + k * prescale, k >= 1. Ages count ticks after the edge
+  // at which they were set to zero, and an expiry (or a quarantine's end) is applied two
+  // cycles after the tick that brings the age to TMO_LIMIT.
+  longint tick_base[2];
+
+  function longint prescale_of(side_e egress);
+    return (npt_prescale[egress][23:0] == 0) ? 1 : longint'(npt_prescale[egress][23:0]);
   endfunction
 
-  function longint timeout_edge(side_e egress, longint start);
+  function longint limit_edge(side_e egress, longint zero_edge);
+    longint prescale = prescale_of(egress);
+    longint first_tick;
     if (npt_limit[egress][7:0] == 0) return -1;
-    return start + timeout_period(egress);
+    first_tick = tick_base[egress] + ((zero_edge - tick_base[egress]) / prescale + 1) * prescale;
+    return first_tick + (longint'(npt_limit[egress][7:0]) - 1) * prescale + 2;
+  endfunction
+
+  // A completion whose first beat ends its cycle at rx_edge is late when the expiry of its
+  // tag is applied at or before rx_edge + 5.
+  localparam int LATE_WINDOW = 5;
+
+  function bit completion_late(nk_tag_state state, longint rx_edge);
+    if (state.live) return state.expire_edge >= 0 && state.expire_edge <= rx_edge + LATE_WINDOW;
+    if (state.quarantined)
+      return state.expire_edge < 0 || state.expire_edge > rx_edge + LATE_WINDOW;
+    return 0;
   endfunction
 
   function void release_tag(side_e egress, int tag, bit quarantine);
@@ -697,7 +718,7 @@ class nk_model;
     state.release_edge = edge_now;
     if (quarantine) begin
       state.quarantined = 1;
-      state.expire_edge = edge_now + timeout_period(egress);
+      state.expire_edge = limit_edge(egress, edge_now);
     end
   endfunction
 
@@ -707,41 +728,48 @@ class nk_model;
     return count_live;
   endfunction
 
+  // One expiry and one end of quarantine per tracker and cycle, lowest tag first.
   function void expire_tags(longint at_cycle);
+    edge_now = at_cycle;
     for (int side = 0; side < 2; side++) begin
       for (int tag = 0; tag < NUM_TAGS; tag++) begin
         nk_tag_state state = tags[side][tag];
         if (state.quarantined && state.expire_edge >= 0 && at_cycle >= state.expire_edge) begin
           state.quarantined = 0;
           state.request = null;
+          break;
         end
+      end
+      for (int tag = 0; tag < NUM_TAGS; tag++) begin
+        nk_tag_state state = tags[side][tag];
         if (state.live && state.expire_edge >= 0 && at_cycle >= state.expire_edge) begin
-          nk_tlp cpl;
-          nk_expect entry;
-          nk_tlp request = state.request.src;
-          cpl = new();
-          cpl.fmt_type = FT_CPL;
-          cpl.tc = request.tc;
-          cpl.attr = request.attr;
-          cpl.req_id = request.req_id;
-          cpl.tag = request.tag;
-          cpl.cpl_id = cfg[request.rx_side].bdf;
-          cpl.status = CPL_CA;
-          cpl.byte_count = 12'(state.remaining);
-          cpl.lower_addr = state.next_lower;
-          entry = new(EXP_LOCAL_CPL, request.rx_side, request, cpl);
-          entry.may_vanish = 0;
-          npt_timeouts[side]++;
-          begin
-            bit [31:0] none[4];
-            log_error(ERR_CPL_TIMEOUT, request.rx_side, none, 0, at_cycle);
-          end
-          edge_now = at_cycle;
-          release_tag(side_e'(side), tag, 1);
-          sb.expect_timeout(entry);
+          retire(side_e'(side), tag, at_cycle);
+          break;
         end
       end
     end
+  endfunction
+
+  function void retire(side_e egress, int tag, longint at_cycle);
+    nk_tag_state state = tags[egress][tag];
+    nk_tlp request = state.request.src;
+    nk_tlp cpl = new();
+    nk_expect entry;
+    bit [31:0] none[4];
+    cpl.fmt_type = FT_CPL;
+    cpl.tc = request.tc;
+    cpl.attr = request.attr;
+    cpl.req_id = request.req_id;
+    cpl.tag = request.tag;
+    cpl.cpl_id = cfg[request.rx_side].bdf;
+    cpl.status = CPL_CA;
+    cpl.byte_count = 12'(state.remaining);
+    cpl.lower_addr = state.next_lower;
+    entry = new(EXP_LOCAL_CPL, request.rx_side, request, cpl);
+    npt_timeouts[egress]++;
+    log_error(ERR_CPL_TIMEOUT, request.rx_side, none, 0, at_cycle);
+    release_tag(egress, tag, 1);
+    sb.expect_timeout(entry);
   endfunction
 
   // ---------------------------------------------------------------------------------------
@@ -1149,7 +1177,10 @@ class nk_model;
       base = npt_block(side_e'(s));
       if (offset >= base && offset < base + 16'h100) begin
         case (offset - base)
-          N_PRESCALE: npt_prescale[s] = merge(npt_prescale[s], value, enables) & 32'hFF_FFFF;
+          N_PRESCALE: begin
+            npt_prescale[s] = merge(npt_prescale[s], value, enables) & 32'hFF_FFFF;
+            tick_base[s] = edge_now;
+          end
           N_LIMIT: npt_limit[s] = merge(npt_limit[s], value, enables) & 32'hFF;
           N_LATE_CNT: npt_late[s] = 0;
           N_UNEXP_CNT: npt_unexpected[s] = 0;
@@ -1277,7 +1308,7 @@ class nk_model;
           if (side == SIDE_C) keep |= CTRL_TRACKED;
           if (w == 0 && segment_en) keep |= CTRL_SEGMENTED;
           win.ctrl = ctrl & keep;
-          save_prev(side);
+          save_prev(side, commit_band);
           windows[side][w] = win;
         end
         default: ;
@@ -1287,7 +1318,7 @@ class nk_model;
     end
     if (offset < 16'h200) begin
       int index = (offset - 16'h100) / 8;
-      save_prev(side);
+      save_prev(side, translate_band);
       if (offset[2] == 0)
         seg_lo[side][index] = merge(seg_lo[side][index], value, enables) & 32'hFFFF_F001;
       else seg_hi[side][index] = merge(seg_hi[side][index], value, enables);
@@ -1296,15 +1327,18 @@ class nk_model;
     if (offset < 16'h280) begin
       int index = (offset - 16'h200) / 4;
       xlat_change_edge[side] = edge_now;
+      change_band[side] = translate_band;
       rid_entry[side][index] = merge(rid_entry[side][index], value, enables);
       return;
     end
     if (offset == X_RID_VALID) begin
       xlat_change_edge[side] = edge_now;
+      change_band[side] = translate_band;
       rid_valid[side] = merge(rid_valid[side], value, enables);
     end
     if (offset == X_XCTRL) begin
       xlat_change_edge[side] = edge_now;
+      change_band[side] = translate_band;
       xctrl[side] = merge(xctrl[side], value, enables) & 32'h1;
     end
   endfunction

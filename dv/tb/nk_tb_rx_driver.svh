@@ -37,6 +37,8 @@ class nk_rx_driver;
   nk_tlp arrivals[$];
   longint beats_sent;
   longint tlps_sent;
+  // first edge after a reset or link up at which a non-posted request could go
+  longint first_np_credit_edge = -1;
 
   function new(string name, side_e side, virtual nk_port_if vif, virtual nk_sys_if sys);
     this.name = name;
@@ -80,6 +82,7 @@ class nk_rx_driver;
   endfunction
 
   function void clear_credits();
+    first_np_credit_edge = -1;
     foreach (avail_hdr[kind]) begin
       avail_hdr[kind]  = 0;
       avail_data[kind] = 0;
@@ -125,6 +128,7 @@ class nk_rx_driver;
       if (queues[kind].size() == 0) continue;
       head = queues[kind][0];
       if (!has_credit(head)) continue;
+      if (head.not_before > longint'(sys.cycle) + 1) continue;
       if (kind != CR_P && queues[CR_P].size() != 0 && queues[CR_P][0].seq < head.seq) continue;
       if (best == null || head.seq < best.seq) begin
         best = head;
@@ -212,6 +216,8 @@ class nk_rx_driver;
     end
 
     if (link_state) collect_credits();
+    if (first_np_credit_edge < 0 && avail_hdr[CR_NP] >= 1)
+      first_np_credit_edge = longint'(sys.cycle) + 1;
 
     // link down, requested or at a chosen beat of a chosen TLP
     if (current != null && current == abort_tlp && beat_index == abort_beat) begin

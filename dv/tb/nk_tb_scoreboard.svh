@@ -45,9 +45,23 @@ class nk_scoreboard;
     this.host_mem = host_mem;
   endfunction
 
+  // A side's link went down: its open requests may or may not be answered after it returns.
+  nk_outstanding orphaned[2][bit [25:0]];
+
+  function void link_down(side_e side);
+    nk_outstanding open[bit [25:0]] = outstanding[side];
+    foreach (open[key]) begin
+      orphaned[side][key] = open[key];
+      open[key].request.answered = 1;
+      finished.push_back(open[key].request);
+    end
+    outstanding[side].delete();
+  endfunction
+
   function void flush();
     foreach (forwarded[side, kind]) forwarded[side][kind].delete();
     foreach (outstanding[side]) outstanding[side].delete();
+    foreach (orphaned[side]) orphaned[side].delete();
     finished.delete();
     read_known.delete();
     foreach (triggers[side, vector]) begin
@@ -100,6 +114,16 @@ class nk_scoreboard;
 
   function void note_dropped(nk_tlp tlp);
     nk_report::debug("model", {"dropped ", tlp.sprint()});
+    if (tlp.is_non_posted()) abandon(tlp);
+  endfunction
+
+  // a request that the bridge drops without an answer, as it must for a malformed one
+  function void abandon(nk_tlp request);
+    bit [25:0] key = key_of(request.req_id, request.tag);
+    if (!outstanding[request.rx_side].exists(key)) return;
+    outstanding[request.rx_side].delete(key);
+    request.answered = 1;
+    finished.push_back(request);
   endfunction
 
   function void note_uncertain(nk_tlp tlp, string reason);
@@ -112,7 +136,7 @@ class nk_scoreboard;
   endfunction
 
   function void cut_taken(int unsigned epoch, longint at_cycle);
-    nk_report::debug("model", $sformatf("cut closes epoch %0d at at_cycle %0d", epoch, at_cycle));
+    nk_report::debug("model", $sformatf("cut closes epoch %0d at edge %0d", epoch, at_cycle));
   endfunction
 
   function void trigger(side_e side, int vector, longint at_cycle, nk_tlp cause);
@@ -318,6 +342,12 @@ class nk_scoreboard;
     nk_outstanding request;
     string problem;
     if (!outstanding[side].exists(key)) begin
+      if (orphaned[side].exists(key)) begin
+        nk_report::info("scoreboard", {
+                        "answer to a request from before the link went down: ", tlp.sprint()});
+        drop_orphan_expectations(side, tlp);
+        return;
+      end
       nk_report::error({"TX ", side_name(side)}, {"completion for no open request: ", tlp.sprint()
                        });
       return;
@@ -379,6 +409,17 @@ class nk_scoreboard;
       request.received_bytes += head.delivered_bytes;
       finish_request(side, key, request, tlp,
                      tlp.status != CPL_SC || request.received_bytes >= request.total_bytes);
+    end
+  endfunction
+
+  // A completion to an orphaned request: take out what the model predicted for it.
+  function void drop_orphan_expectations(side_e side, nk_tlp seen);
+    for (int i = 0; i < forwarded[side][2].size(); i++) begin
+      if (forwarded[side][2][i].exp.req_id == seen.req_id &&
+          forwarded[side][2][i].exp.tag == seen.tag) begin
+        forwarded[side][2].delete(i);
+        return;
+      end
     end
   endfunction
 
@@ -609,6 +650,7 @@ class nk_scoreboard;
     if (dw[5] != 0 || dw[6] != 0 || dw[7] != 0 || dw[1][31:1] != 0)
       nk_report::error("tracker", "completion record with reserved bits set");
     overflow = dw[1][0];
+    ring_fit(log, expected);
     if (!overflow && log.overflow_certain)
       nk_report::error("tracker", $sformatf(
                        "epoch %0d lost records but declares no overflow", log.number));
@@ -652,6 +694,20 @@ class nk_scoreboard;
     end
   endfunction
 
+  // Would the epoch's records fit the ring? They surely do not when even the fewest slots
+  // exceed the room left at the cut with the consumer standing still, and may not when the
+  // room is close, because a bin visited twice writes more records.
+  function void ring_fit(nk_epoch_log log, bit [511:0] expected[bit [45:0]]);
+    nk_trk_model trk = model.trk;
+    int unsigned fewest;
+    int unsigned room;
+    foreach (expected[key]) fewest += nk_trk_model::slots_of(expected[key]);
+    room = (log.consumer_at_cut - log.producer_at_cut - 1) & (trk.ring_size - 1);
+    if (fewest > trk.ring_size - 1 || (!auto_consume && fewest > room)) log.overflow_certain = 1;
+    if (fewest + 64 > room) log.overflow_possible = 1;
+    if (log.overflow_certain) log.overflow_possible = 1;
+  endfunction
+
   function void trk_msix(side_e side, int vector, nk_tlp tlp);
     nk_epoch_log log;
     if (side != SIDE_H || !model.trk.built) return;
@@ -672,6 +728,9 @@ class nk_scoreboard;
   // end of test
 
   function void final_checks(longint now);
+    foreach (model.trk.logs[number])
+    if (model.trk.logs[number].closed && !model.trk.logs[number].completed)
+      nk_report::error("tracker", $sformatf("epoch %0d was cut but never completed", number));
     for (int side = 0; side < 2; side++) begin
       for (int kind = 0; kind < 3; kind++) begin
         for (int i = 0; i < forwarded[side][kind].size(); i++) begin
@@ -680,13 +739,15 @@ class nk_scoreboard;
           nk_report::error("scoreboard", {"never seen on TX: ", entry.sprint()});
         end
       end
-      for (int key = 0; key < outstanding[side].size(); key++)
-      nk_report::error("scoreboard", {
-                       "request never answered: ", outstanding[side][key].request.sprint()});
+      begin
+        nk_outstanding open[bit [25:0]] = outstanding[side];
+        foreach (open[key])
+        nk_report::error("scoreboard", {"request never answered: ", open[key].request.sprint()});
+      end
       for (int vector = 0; vector < NUM_VEC; vector++) begin
         if (triggers[side][vector].size() != 0 && !model.vector_masked(side_e'(side), vector))
           nk_report::error("MSI-X", $sformatf(
-                           "vector %0d of %s triggered at at_cycle %0d, no message",
+                           "vector %0d of %s triggered at edge %0d, no message",
                            vector,
                            side_name(
                                side_e'(side)

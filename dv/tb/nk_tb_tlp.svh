@@ -57,6 +57,7 @@ class nk_tlp;
   int unsigned seq;
   int epoch = -1;
   string note;
+  longint not_before = -1;
   bit answered;
   nk_tlp answer;
   nk_tlp forwarded_as;

@@ -10,6 +10,8 @@ class nk_epoch_log;
   nk_expect writes[$];
   bit overflow_possible;
   bit overflow_certain;
+  bit [31:0] producer_at_cut;
+  bit [31:0] consumer_at_cut;
 
   // what the bridge reported
   bit [511:0] reported[bit [45:0]];
@@ -124,6 +126,9 @@ class nk_trk_model;
     end
     closing = log_of(epoch);
     closing.closed = 1;
+    closing.producer_at_cut = producer;
+    closing.consumer_at_cut = ring_cons;
+    if (overflow_sticky || stall_limit != 0) closing.overflow_possible = 1;
     closing.cut_edge = at_cycle;
     closing.cut_time = timer_at(at_cycle);
     epoch++;

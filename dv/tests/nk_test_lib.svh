@@ -48,6 +48,17 @@ class nk_window_plan;
                              CTRL_ENABLE | (tracked[side][w] ? CTRL_TRACKED : 0));
   endtask
 
+  // Chassis windows 1 and 3 made 1 GiB wide (512 regions each) at their own bases, for the
+  // tracker tests that need many regions.
+  function void widen_tracked();
+    base[SIDE_C][1] = 64'h0000_0060_0000_0000;
+    size[SIDE_C][1] = 64'h0000_0000_4000_0000;
+    xlat[SIDE_C][1] = 64'h0000_0030_0000_0000;
+    base[SIDE_C][3] = 64'h0000_0061_0000_0000;
+    size[SIDE_C][3] = 64'h0000_0000_4000_0000;
+    xlat[SIDE_C][3] = 64'h0000_0031_0000_0000;
+  endfunction
+
   function bit [63:0] address(side_e side, int window, bit [63:0] offset);
     return base[side][window] + offset;
   endfunction
@@ -67,7 +78,9 @@ class nk_request_desc;
   rand bit [3:0] requester;
   int unsigned max_dwords = 64;
   int unsigned read_percent = 30;
+  int unsigned requesters = 16;
   bit [NUM_WIN-1:0] windows_allowed = '1;
+  bit [24:0] window_span[NUM_WIN];
 
   constraint c_window {
     window < NUM_WIN;
@@ -81,6 +94,8 @@ class nk_request_desc;
       [17 : max_dwords] := 3
     };
     offset[1:0] == 0;
+    {1'b0, offset} < window_span[window];
+    requester < requesters;
     {12'h0, offset[11:0]} + 4 * dwords <= 4096;
   }
   constraint c_be {
@@ -97,6 +112,10 @@ class nk_request_desc;
 
   nk_tlp tlp;
 
+  function new();
+    foreach (window_span[w]) window_span[w] = 25'(WINDOW_SIZE);
+  endfunction
+
   function void build(nk_env env, nk_window_plan plan, side_e side, bit [15:0] req_id_base);
     bit [63:0] addr = plan.address(side, window, {40'h0, offset});
     tlp = new();
@@ -107,6 +126,7 @@ class nk_request_desc;
     tlp.last_be = last_be;
     tlp.tc = tc;
     tlp.attr = {1'b0, attr};
+    if (!addr[63:32]) tlp.pad_dw3 = $urandom();
     if (is_read) begin
       tlp.fmt_type = (addr[63:32] != 0) ? FT_MRD64 : FT_MRD32;
       tlp.tag = env.take_tag(tlp.req_id);
@@ -116,3 +136,63 @@ class nk_request_desc;
     end
   endfunction
 endclass
+
+// Random requests from one side through the plan's windows
+class nk_traffic;
+  nk_env env;
+  nk_window_plan plan;
+  nk_request_desc desc;
+  bit [15:0] requester_base[2];
+
+  function new(nk_env env, nk_window_plan plan);
+    this.env = env;
+    this.plan = plan;
+    desc = new();
+    requester_base[SIDE_H] = 16'h0020;
+    requester_base[SIDE_C] = 16'h0220;
+  endfunction
+
+  // one request; reads wait for a free tag of their requester
+  function bit make(side_e side, output nk_tlp tlp);
+    if (!desc.randomize()) begin
+      nk_report::error("traffic", "descriptor did not randomize");
+      return 0;
+    end
+    if (desc.is_read && !env.has_tag(requester_base[side] + desc.requester)) return 0;
+    desc.build(env, plan, side, requester_base[side]);
+    tlp = desc.tlp;
+    return 1;
+  endfunction
+
+  // Send count requests from each side, keeping at most depth waiting in each controller.
+  task run(int unsigned count, int unsigned depth = 24, bit from_h = 1, bit from_c = 1);
+    int unsigned sent[2];
+    while ((from_h && sent[SIDE_H] < count) || (from_c && sent[SIDE_C] < count)) begin
+      for (int side = 0; side < 2; side++) begin
+        nk_tlp tlp;
+        if (side == SIDE_H && !from_h || side == SIDE_C && !from_c) continue;
+        if (sent[side] >= count || env.driver[side].pending() >= depth) continue;
+        if (make(side_e'(side), tlp)) begin
+          env.send(side_e'(side), tlp);
+          sent[side]++;
+        end
+      end
+      @(posedge env.sys.clk);
+    end
+  endtask
+endclass
+
+// Controller credit settings: small finite credits with random return delays, or infinite
+function automatic void nk_backpressure(nk_env env, side_e side, int unsigned delay_max,
+                                        bit infinite = 0);
+  nk_tx_monitor monitor = env.monitor[side];
+  monitor.init_hdr[CR_P] = 8;
+  monitor.init_data[CR_P] = 64;
+  monitor.init_hdr[CR_NP] = 4;
+  monitor.init_data[CR_NP] = 8;
+  monitor.init_hdr[CR_CPL] = 8;
+  monitor.init_data[CR_CPL] = 80;
+  monitor.delay_min = 0;
+  monitor.delay_max = delay_max;
+  monitor.set_infinite(infinite);
+endfunction

@@ -6,16 +6,118 @@ package nk_tests_pkg;
   `include "nk_test_lib.svh"
   `include "test_smoke.svh"
   `include "test_latency.svh"
+  `include "test_random_traffic.svh"
+  `include "test_errors.svh"
+  `include "test_b2b.svh"
+  `include "test_window_commit.svh"
+  `include "test_reg_collision.svh"
+  `include "test_doorbell_order.svh"
+  `include "test_mps_mismatch.svh"
+  `include "test_link_down_cut.svh"
+  `include "test_link_flap_full.svh"
+  `include "test_resets.svh"
+  `include "test_nullify_restore.svh"
+  `include "test_np.svh"
+  `include "test_read_bw.svh"
+  `include "test_tracker.svh"
+  `include "test_tracker_targets.svh"
 
   function automatic nk_test create(string name, nk_env env);
+    test_smoke smoke_test;
+    test_latency latency_test;
+    test_random_traffic random_traffic_test;
+    test_errors errors_test;
+    test_b2b b2b_test;
+    test_window_commit window_commit_test;
+    test_reg_collision reg_collision_test;
+    test_doorbell_order doorbell_order_test;
+    test_mps_mismatch mps_mismatch_test;
+    test_link_down_cut link_down_cut_test;
+    test_link_flap_full link_flap_full_test;
+    test_resets resets_test;
+    test_nullify_restore nullify_restore_test;
+    test_np np_test;
+    test_np_timeout np_timeout_test;
+    test_read_bw read_bw_test;
+    test_tracker tracker_test;
+    test_tracked_tput tracked_tput_test;
+    test_drain_time drain_time_test;
     case (name)
       "smoke": begin
-        test_smoke test = new(name, env);
-        return test;
+        smoke_test = new(name, env);
+        return smoke_test;
       end
       "latency": begin
-        test_latency test = new(name, env);
-        return test;
+        latency_test = new(name, env);
+        return latency_test;
+      end
+      "random_traffic": begin
+        random_traffic_test = new(name, env);
+        return random_traffic_test;
+      end
+      "errors": begin
+        errors_test = new(name, env);
+        return errors_test;
+      end
+      "b2b": begin
+        b2b_test = new(name, env);
+        return b2b_test;
+      end
+      "window_commit": begin
+        window_commit_test = new(name, env);
+        return window_commit_test;
+      end
+      "reg_collision": begin
+        reg_collision_test = new(name, env);
+        return reg_collision_test;
+      end
+      "doorbell_order": begin
+        doorbell_order_test = new(name, env);
+        return doorbell_order_test;
+      end
+      "mps_mismatch": begin
+        mps_mismatch_test = new(name, env);
+        return mps_mismatch_test;
+      end
+      "link_down_cut": begin
+        link_down_cut_test = new(name, env);
+        return link_down_cut_test;
+      end
+      "link_flap_full": begin
+        link_flap_full_test = new(name, env);
+        return link_flap_full_test;
+      end
+      "resets": begin
+        resets_test = new(name, env);
+        return resets_test;
+      end
+      "nullify_restore": begin
+        nullify_restore_test = new(name, env);
+        return nullify_restore_test;
+      end
+      "np": begin
+        np_test = new(name, env);
+        return np_test;
+      end
+      "np_timeout": begin
+        np_timeout_test = new(name, env);
+        return np_timeout_test;
+      end
+      "read_bw": begin
+        read_bw_test = new(name, env);
+        return read_bw_test;
+      end
+      "tracker": begin
+        tracker_test = new(name, env);
+        return tracker_test;
+      end
+      "tracked_tput": begin
+        tracked_tput_test = new(name, env);
+        return tracked_tput_test;
+      end
+      "drain_time": begin
+        drain_time_test = new(name, env);
+        return drain_time_test;
       end
       default: return null;
     endcase
