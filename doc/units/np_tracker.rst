@@ -217,8 +217,10 @@ in the cycle after a tick go up by one at the end of that cycle, up to 255. ``TM
 zero turns the timeout off.
 
 A live tag that is not busy expires when its age is at least ``TMO_LIMIT``. A priority
-encoder picks the lowest such tag in every cycle, and the pick is applied in the next cycle
-if the tag still qualifies, so tags retire one per cycle. For a lone tag, the expiry is
+encoder picks the lowest such tag in every cycle, leaving out the tag it picked in the cycle
+before, and the pick is applied in the next cycle if the tag still qualifies. So tags retire
+one per cycle, and a pick that is held back (see below) is picked again one cycle later at
+the earliest. For a lone tag, the expiry is
 applied three cycles after the tick that brings its age to the limit. Expiries are also held
 back when the timeout request queue or the error output has no room:
 
@@ -251,9 +253,10 @@ complete the read, and one on the pins in 998 is late.
 
 A completion that reaches the match stage after the expiry finds the tag quarantined. A
 quarantined tag is freed when its age reaches ``TMO_LIMIT`` again, that is after one more
-timeout period counted in ticks, three cycles after that tick, one tag per cycle by the
-second encoder. Completions to it before then are late. While ``TMO_LIMIT`` is zero quarantined tags
-stay quarantined, because the period that protects them is not defined.
+timeout period counted in ticks. A second encoder, which works like the first, frees one
+such tag per cycle, three cycles after that tick for a lone tag. Completions to it before
+then are late. While ``TMO_LIMIT`` is zero quarantined tags stay quarantined, because the
+period that protects them is not defined.
 
 Errors and credits
 ------------------
@@ -357,8 +360,8 @@ These are the facts at the ports that verification relies on, for the specificat
   after the tick that brings its age to ``TMO_LIMIT``.
 * A completion whose first beat is on the RX pins in cycle t finds its tag live if the tag
   was taken in or before cycle t + 2.
-* Tags retire one per cycle, lowest tag first. A quarantined tag is reused after one more
-  timeout period.
+* Tags retire at most one per cycle, in the order of the encoder above. A quarantined tag
+  is reused after one more timeout period.
 * The completion path is five cycles from ``cpl_ing`` to ``fc``.
 
 Verification
@@ -399,7 +402,7 @@ count matches the flags, and that no queue overflows.
      - 64 tags expiring together, one per cycle, with ``tmo.ready`` backpressure and
        unexpected completions meeting the expiries
    * - tmo_boundary
-     - all tags live and a read waiting; three tags expire in consecutive cycles and their
+     - all tags live and a read waiting; three tags expire one tick apart, and their
        completions reach the match stage one cycle before, in, and one cycle after the
        expiry
    * - quarantine

@@ -417,9 +417,10 @@ module nk_np_tracker
 
   function automatic logic [COUNTER_W-1:0] count_up(input logic [COUNTER_W-1:0] value,
                                                     input logic clear, input logic inc);
-    logic [COUNTER_W-1:0] base;
-    base = clear ? '0 : value;
-    return (inc && base != '1) ? base + 1'b1 : base;
+    logic [COUNTER_W-1:0] counted;
+    // the clear selects last, so the register decode stays off the incrementer
+    counted = (inc && value != '1) ? value + 1'b1 : value;
+    return clear ? COUNTER_W'(inc) : counted;
   endfunction
 
   logic [NUM_SIDES-1:0] csr_hit;

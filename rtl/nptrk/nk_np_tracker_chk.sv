@@ -143,7 +143,7 @@ module nk_np_tracker_chk
   // write buffer
   a_wbuf_no_overflow :
   assert property (@(posedge clk) disable iff (!rst_n)
-      alloc_valid |-> !wbuf_valid[WBUF_DEPTH-1] || wbuf_drain);
+      alloc_valid |-> !(&wbuf_valid) || wbuf_drain);
 
   // FC framing
   always_ff @(posedge clk) begin

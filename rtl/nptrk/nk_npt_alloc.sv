@@ -81,8 +81,10 @@ module nk_npt_alloc
   npt_entry_t take_entry;
   npt_entry_t alloc_entry;
 
-  // write buffer, slot 0 oldest
+  // write buffer
   logic [WBUF_DEPTH-1:0] wbuf_valid;
+  logic [WBUF_IDX_W-1:0] wbuf_rd_ptr;
+  logic [WBUF_IDX_W-1:0] wbuf_wr_ptr;
   logic [IDX_W-1:0] wbuf_tag[WBUF_DEPTH];
   npt_entry_t wbuf_entry[WBUF_DEPTH];
   logic [WBUF_CNT_W-1:0] wbuf_count;
@@ -202,80 +204,57 @@ module nk_npt_alloc
     end
   end
 
-  // write buffer
-  assign wbuf_drain = !commit_valid && wbuf_valid[0];
+  // Write buffer, a ring so that a drain moves no data. A completion update of a buffered
+  // tag is copied into the buffer, because the buffered allocation reaches the RAM later.
+  assign wbuf_drain = !commit_valid && wbuf_count != '0;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      wbuf_valid <= '0;
-      wbuf_count <= '0;
+      wbuf_valid  <= '0;
+      wbuf_count  <= '0;
+      wbuf_rd_ptr <= '0;
+      wbuf_wr_ptr <= '0;
     end else begin
       logic [WBUF_DEPTH-1:0] valid_next;
-      logic [WBUF_CNT_W-1:0] count_next;
-
       valid_next = wbuf_valid;
-      count_next = wbuf_count;
-      if (wbuf_drain) begin
-        valid_next = wbuf_valid >> 1;
-        count_next = count_next - 1'b1;
-      end
-      if (alloc_valid) begin
-        valid_next[WBUF_IDX_W'(count_next)] = 1'b1;
-        count_next = count_next + 1'b1;
-      end
-      wbuf_valid <= valid_next;
-      wbuf_count <= count_next;
+      if (wbuf_drain) valid_next[wbuf_rd_ptr] = 1'b0;
+      if (alloc_valid) valid_next[wbuf_wr_ptr] = 1'b1;
+      wbuf_valid  <= valid_next;
+      wbuf_count  <= wbuf_count + WBUF_CNT_W'(alloc_valid) - WBUF_CNT_W'(wbuf_drain);
+      wbuf_rd_ptr <= wbuf_rd_ptr + WBUF_IDX_W'(wbuf_drain);
+      wbuf_wr_ptr <= wbuf_wr_ptr + WBUF_IDX_W'(alloc_valid);
     end
   end
 
-  // A completion update of a buffered tag is copied into the buffer, because the buffered
-  // allocation is written to the RAM after the update.
   always_ff @(posedge clk) begin
-    npt_entry_t entry_next[WBUF_DEPTH];
-    logic [IDX_W-1:0] tag_next[WBUF_DEPTH];
-    logic [WBUF_CNT_W-1:0] slot;
-
     for (int i = 0; i < WBUF_DEPTH; i++) begin
-      entry_next[i] = wbuf_entry[i];
-      tag_next[i]   = wbuf_tag[i];
-      if (commit_valid && wbuf_valid[i] && wbuf_tag[i] == commit_tag) begin
-        entry_next[i].byte_count = commit_entry.byte_count;
-        entry_next[i].lower_addr = commit_entry.lower_addr;
+      if (alloc_valid && wbuf_wr_ptr == WBUF_IDX_W'(i)) begin
+        wbuf_entry[i] <= alloc_entry;
+        wbuf_tag[i]   <= alloc_tag;
+      end else if (commit_valid && wbuf_valid[i] && wbuf_tag[i] == commit_tag) begin
+        wbuf_entry[i].byte_count <= commit_entry.byte_count;
+        wbuf_entry[i].lower_addr <= commit_entry.lower_addr;
       end
-    end
-    slot = wbuf_count;
-    if (wbuf_drain) begin
-      for (int i = 0; i < WBUF_DEPTH - 1; i++) begin
-        entry_next[i] = entry_next[i+1];
-        tag_next[i]   = tag_next[i+1];
-      end
-      slot = slot - 1'b1;
-    end
-    if (alloc_valid) begin
-      entry_next[WBUF_IDX_W'(slot)] = alloc_entry;
-      tag_next[WBUF_IDX_W'(slot)]   = alloc_tag;
-    end
-    for (int i = 0; i < WBUF_DEPTH; i++) begin
-      wbuf_entry[i] <= entry_next[i];
-      wbuf_tag[i]   <= tag_next[i];
     end
   end
 
   // write port
   assign wr_valid = commit_valid || wbuf_drain;
   assign wr_full  = !commit_valid;
-  assign wr_tag   = commit_valid ? commit_tag : wbuf_tag[0];
-  assign wr_entry = commit_valid ? commit_entry : wbuf_entry[0];
+  assign wr_tag   = commit_valid ? commit_tag : wbuf_tag[wbuf_rd_ptr];
+  assign wr_entry = commit_valid ? commit_entry : wbuf_entry[wbuf_rd_ptr];
 
   // lookups see the entry going live this cycle as the youngest
   always_comb begin
     for (int port = 0; port < LOOKUPS; port++) begin
       lookup_hit[port]   = 1'b0;
-      lookup_entry[port] = wbuf_entry[0];
-      for (int i = 0; i < WBUF_DEPTH; i++) begin
-        if (wbuf_valid[i] && wbuf_tag[i] == lookup_tag[port]) begin
+      lookup_entry[port] = alloc_entry;
+      for (int age = 0; age < WBUF_DEPTH; age++) begin
+        logic [WBUF_IDX_W-1:0] slot;
+        slot = wbuf_rd_ptr + WBUF_IDX_W'(age);
+        if (wbuf_valid[slot] && wbuf_tag[slot] == lookup_tag[port]) begin
           lookup_hit[port]   = 1'b1;
-          lookup_entry[port] = wbuf_entry[i];
+          lookup_entry[port] = wbuf_entry[slot];
         end
       end
       if (alloc_valid && alloc_tag == lookup_tag[port]) begin

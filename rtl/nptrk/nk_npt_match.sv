@@ -251,16 +251,35 @@ module nk_npt_match
   // forwarding, youngest first: this cycle's commit, the buffer, last cycle's write
   assign lookup_tag = s2_head.tag;
 
+  // The commit of this cycle is decided late, so both candidates are compared and the commit
+  // selects between the results.
+  npt_entry_t s2_older_entry;
+  logic s2_commit_hit;
+
+  function automatic logic [1:0] entry_checks(
+      input logic [15:0] xlat_rid, input logic [BC_W-1:0] byte_count,
+      input logic [LA_W-1:0] lower_addr, input check_t check);
+    logic rid_ok;
+    logic seq_ok;
+    rid_ok = xlat_rid == check.req_id;
+    seq_ok = check.has_data && check.length_ok && byte_count == check.byte_count &&
+        lower_addr == check.lower_addr;
+    return {rid_ok, seq_ok};
+  endfunction
+
   always_comb begin
-    s2_entry = s2_ram_entry;
-    if (last_wr_valid && last_wr_tag == s2_head.tag) s2_entry = last_wr_entry;
-    if (lookup_hit) s2_entry = lookup_entry;
-    if (commit_valid && state_tag == s2_head.tag) s2_entry = commit_entry;
+    s2_older_entry = s2_ram_entry;
+    if (last_wr_valid && last_wr_tag == s2_head.tag) s2_older_entry = last_wr_entry;
+    if (lookup_hit) s2_older_entry = lookup_entry;
   end
 
-  assign s2_rid_ok = s2_entry.xlat_rid == s2_check.req_id;
-  assign s2_seq_ok = s2_check.has_data && s2_check.length_ok &&
-      s2_entry.byte_count == s2_check.byte_count && s2_entry.lower_addr == s2_check.lower_addr;
+  assign s2_commit_hit = commit_valid && state_tag == s2_head.tag;
+  assign s2_entry = s2_commit_hit ? commit_entry : s2_older_entry;
+  assign {s2_rid_ok, s2_seq_ok} = s2_commit_hit ? entry_checks(
+      commit_entry.xlat_rid, commit_entry.byte_count, commit_entry.lower_addr, s2_check
+  ) : entry_checks(
+      s2_older_entry.xlat_rid, s2_older_entry.byte_count, s2_older_entry.lower_addr, s2_check
+  );
 
   // stage 3
   beat_t s3_beat;

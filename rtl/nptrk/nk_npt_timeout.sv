@@ -102,12 +102,13 @@ module nk_npt_timeout
     end
   end
 
-  // candidates, one cycle ahead of their use
+  // Candidates, one cycle ahead of their use. The current candidate is left out of the next
+  // pick whether it acts or not, to keep its check off the encoder's path.
   always_comb begin
     expire_req = live & ~busy & aged_out;
     unquar_req = quar & aged_out;
-    if (expire_valid) expire_req[expire_tag] = 1'b0;
-    if (unquar_valid) unquar_req[unquar_tag] = 1'b0;
+    if (expire_cand_valid) expire_req[expire_cand] = 1'b0;
+    if (unquar_cand_valid) unquar_req[unquar_cand] = 1'b0;
   end
 
   nk_prio_enc #(

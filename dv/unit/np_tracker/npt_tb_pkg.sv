@@ -686,17 +686,23 @@ package npt_tb_pkg;
         if (unquar_tag >= 0) free_list.push_back(unquar_tag);
       end
 
-      // next candidates, lowest tag first
-      cand_valid  = 1'b0;
-      qcand_valid = 1'b0;
-      for (int i = 0; i < TAGS; i++) begin
-        if (!cand_valid && expirable[i] && i != expire_tag) begin
-          cand_valid = 1'b1;
-          cand = i;
-        end
-        if (!qcand_valid && releasable[i] && i != unquar_tag) begin
-          qcand_valid = 1'b1;
-          qcand = i;
+      // next candidates, lowest tag first, leaving out the current ones
+      begin
+        bit last_valid = cand_valid;
+        int unsigned last = cand;
+        bit qlast_valid = qcand_valid;
+        int unsigned qlast = qcand;
+        cand_valid  = 1'b0;
+        qcand_valid = 1'b0;
+        for (int i = 0; i < TAGS; i++) begin
+          if (!cand_valid && expirable[i] && !(last_valid && i == last)) begin
+            cand_valid = 1'b1;
+            cand = i;
+          end
+          if (!qcand_valid && releasable[i] && !(qlast_valid && i == qlast)) begin
+            qcand_valid = 1'b1;
+            qcand = i;
+          end
         end
       end
 

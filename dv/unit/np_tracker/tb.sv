@@ -398,42 +398,52 @@ module tb;
     read_all_registers();
   endtask
 
-  // Three tags expire in consecutive cycles while every tag is live and a read waits. Their
+  // Three tags expire one tick apart while every tag is live and a read waits. Their
   // completions reach the match stage one cycle before, in, and one cycle after the expiry.
   task automatic test_tmo_boundary();
-    int unsigned first;
-    int unsigned targets[3];
-    set_timeout(64, 0);
-    issue(3, 12);
-    wait_taken();
-    targets = '{0, 1, 2};
-    foreach (targets[i]) if (!env.outstanding[targets[i]]) nk_report::fatal("tb", "target tag");
-    wait_cycles(140);
+    localparam int unsigned PERIOD = 64;
+    int unsigned expiry[3];
+    int unsigned offset[3] = '{-1, 0, 1};
+    outcome_e wanted[3] = '{OUT_FWD, OUT_LATE, OUT_LATE};
+    set_timeout(PERIOD, 0);
+    for (int i = 0; i < 3; i++) begin
+      issue(1, 12);
+      wait_taken();
+      wait_cycles(PERIOD + 6);
+    end
+    foreach (expiry[i]) if (!env.outstanding[i]) nk_report::fatal("tb", "target tag not taken");
     issue(TAGS - 3 + 1, 12);
     while (env.takes < TAGS) @(posedge clk);
     wait_cycles(8);
     env.reg_write(0, 'h04, env.model.age[0] + 2);
     wait_cycles(4);
-    first = env.model.predict_expiry(0);
-    nk_report::info("tb", $sformatf("tag 0 expires in cycle %0d", first));
     for (int i = 0; i < 3; i++) begin
-      npt_cpl c = env.next_cpl(targets[i], 1'b0);
-      // match stage in first - 1, first + 1 (tag 1 expires then) and first + 3
-      env.send(c, first - 1 + 2 * i - CPL_TO_STAGE3);
+      expiry[i] = env.model.predict_expiry(i);
+      nk_report::info("tb", $sformatf(
+                      "tag %0d expires in cycle %0d, its completion is in the match stage in %0d",
+                      i,
+                      expiry[i],
+                      expiry[i] + offset[i]
+                      ));
+      env.send(env.next_cpl(i, 1'b0), expiry[i] + offset[i] - CPL_TO_STAGE3);
     end
-    wait_cycles(first + 10 - cycle);
-    if (env.find_outcome(0, first - 1) != OUT_FWD)
-      nk_report::error("tb", "completion before the expiry was not forwarded");
-    if (env.find_outcome(1, first + 1) != OUT_LATE)
-      nk_report::error("tb", "completion in the expiry cycle was not late");
-    if (env.find_outcome(2, first + 3) != OUT_LATE)
-      nk_report::error("tb", "completion after the expiry was not late");
-    if (env.model.expiries.size() < 2 || env.model.expiries[0] != 1 ||
-        env.model.expiry_cycles[0] != first + 1)
-      nk_report::error("tb", "tag 1 did not expire in the cycle after tag 0's expiry");
+    wait_cycles(expiry[2] + 10 - cycle);
+    for (int i = 0; i < 3; i++) begin
+      if (env.find_outcome(i, expiry[i] + offset[i]) != int'(wanted[i]))
+        nk_report::error("tb", $sformatf(
+                         "tag %0d: completion %0d cycles from the expiry is not %s",
+                         i,
+                         offset[i],
+                         wanted[i].name()
+                         ));
+    end
+    if (env.model.expiries.size() != 2 || env.model.expiries[0] != 1 ||
+        env.model.expiry_cycles[0] != expiry[1] || env.model.expiries[1] != 2 ||
+        env.model.expiry_cycles[1] != expiry[2])
+      nk_report::error("tb", "tags 1 and 2 did not expire in the predicted cycles");
     if (env.np_q.size() != 0) nk_report::error("tb", "the waiting read did not take tag 0");
     // let everything else expire and leave quarantine
-    wait_cycles(64 * 8);
+    wait_cycles(PERIOD * 8);
     read_all_registers();
   endtask
 
