@@ -145,7 +145,7 @@ class nk_env;
   // Once per cycle, after the rising edge: arrivals into the model, the model's cycle,
   // TLPs seen on TX into the scoreboard, then completers and the watchdog.
   function void tick();
-    longint at_cycle = now() - 1;
+    longint at_cycle = now();
     for (int side = 0; side < 2; side++) begin
       while (driver[side].arrivals.size() != 0) begin
         nk_tlp tlp = driver[side].arrivals.pop_front();

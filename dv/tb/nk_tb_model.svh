@@ -68,11 +68,11 @@ class nk_model;
   bit [31:0] xctrl[2];
   int unsigned xlat_version[2];
   longint xlat_change_edge[2];
-  // A table write takes effect for the first TLP that reaches translation after it; the
-  // model allows one cycle either side. A commit takes effect between two TLPs at a point
-  // the specification leaves open, so TLPs up to commit_band cycles behind it may use either.
-  int unsigned translate_band = 1;
-  int unsigned commit_band = 8;
+  // A commit or table write applied in a cycle governs TLPs whose first beat reaches the RX
+  // pins in that cycle or later. With a band set (+XLAT_BAND), TLPs up to that many cycles
+  // after a change may use either state, for looking at a design that is off by a little.
+  int unsigned translate_band;
+  int unsigned commit_band;
   int unsigned change_band[2];
 
   // counters and trackers
@@ -119,6 +119,7 @@ class nk_model;
   function new(bit tracker_en, bit segment_en);
     this.tracker_en = tracker_en;
     this.segment_en = segment_en;
+    if ($value$plusargs("XLAT_BAND=%d", translate_band)) commit_band = translate_band;
     trk = new(tracker_en);
     foreach (tags[side, tag]) tags[side][tag] = new();
     reset(0);
@@ -236,25 +237,30 @@ class nk_model;
     inflight.push_back(tlp);
   endfunction
 
-  // Work of the cycle that ends at this edge: epoch attribution (decode), translation and
-  // forwarding decisions, register accesses, then timer cuts and timeouts.
+  // Work of the cycle that ends at this edge: register accesses and cuts, then the decisions
+  // on TLPs whose first beat is on the RX pins in it, because a register write applied in a
+  // cycle governs those. Then timeouts.
   function void advance(longint at_cycle);
     edge_now = at_cycle;
-    foreach (inflight[i])
-    if (inflight[i].rx_side == SIDE_C && inflight[i].rx_time + 1 == at_cycle)
-      inflight[i].epoch = trk.epoch;
-    foreach (inflight[i]) if (inflight[i].rx_time + 2 == at_cycle) decide(inflight[i]);
     register_cycle(at_cycle);
-    while (inflight.size() != 0 && inflight[0].rx_time + 7 <= at_cycle) void'(inflight.pop_front());
     if (trk.compare_fires(at_cycle)) begin
       void'(fire_cut(at_cycle));
       trk.after_compare_cut();
     end
+    // A TLP arriving now is decoded in the next cycle, so a cut that fires in this cycle or
+    // earlier puts it in the new epoch, and one that fires in the next cycle does not.
+    foreach (inflight[i]) begin
+      if (inflight[i].rx_time != at_cycle) continue;
+      if (inflight[i].rx_side == SIDE_C) inflight[i].epoch = trk.epoch;
+      decide(inflight[i]);
+    end
+    while (inflight.size() != 0 && inflight[0].rx_time + 7 <= at_cycle) void'(inflight.pop_front());
     expire_tags(at_cycle);
   endfunction
 
   function bit fire_cut(longint at_cycle);
     if (!trk.built) return 0;
+    sb.coverage.sample_cut(trk.draining(), at_cycle != edge_now || trk.compare_fires(at_cycle));
     if (trk.cut(at_cycle)) begin
       sb.cut_taken(trk.epoch - 1, at_cycle);
       return 1;
@@ -280,7 +286,8 @@ class nk_model;
       if (addr < win.base || addr > win.limit) continue;
       window = w;
       if (w == 0 && segment_en && win.ctrl[2]) begin
-        int unsigned shift = win.ctrl[13:8];
+        int unsigned shift = (win.ctrl[13:8] < SEG_SHIFT_MIN) ? SEG_SHIFT_MIN :
+            (win.ctrl[13:8] > SEG_SHIFT_MAX) ? SEG_SHIFT_MAX : int'(win.ctrl[13:8]);
         bit [63:0] offset = addr - win.base;
         bit [63:0] index = offset >> shift;
         if (index >= NUM_SEG || !seg_lo[side][index][0]) return 0;
@@ -440,7 +447,7 @@ class nk_model;
     if (tlp.is_posted() && tlp.payload_length_bad() && !tlp.is_mem_wr()) return;
 
     hit = window_lookup(side, tlp.addr, window, translated);
-    near_change = (edge_now - xlat_change_edge[side]) <= change_band[side];
+    near_change = (edge_now - xlat_change_edge[side]) < change_band[side];
     if (!hit) begin
       if (near_change) sb.note_uncertain(tlp, "window miss next to a table change");
       if (tlp.is_posted()) begin
@@ -496,8 +503,9 @@ class nk_model;
 
     form = tlp.copy();
     form.set_addr_form(translated);
-    form.req_id  = new_rid;
+    form.req_id = new_rid;
     form.pad_dw3 = 0;
+    form.td = 0;
     if (tlp.is_mem_rd()) form.tag = 0;
     entry = new(tlp.is_posted() ? EXP_FWD_P : EXP_FWD_NP, peer, tlp, form);
     entry.window = window;
@@ -646,6 +654,7 @@ class nk_model;
     form.tag = state.request.src.tag;
     form.cpl_id = cfg[other_side(cpl.rx_side)].bdf;
     form.pad_dw3 = 0;
+    form.td = 0;
     return form;
   endfunction
 
@@ -657,6 +666,7 @@ class nk_model;
   endfunction
 
   function void late_completion(nk_tlp cpl, side_e side);
+    sb.coverage.sample_completion(cpl.status, 0, 1, 0);
     error_for(cpl, ERR_CPL_LATE);
     count(side, CNT_DROP_CPL);
     npt_late[side]++;
@@ -792,6 +802,7 @@ class nk_model;
                           longint at_cycle);
     nk_err_candidate_t candidate;
     err_sev_e level = severity(etype);
+    sb.coverage.sample_error(etype, side);
     err_status[etype] = 1;
     err_count[etype]++;
     if (err_mask[etype]) return;

@@ -9,6 +9,7 @@ package nk_tb_pkg;
   `include "nk_tb_tlp.svh"
   `include "nk_tb_mem.svh"
   `include "nk_tb_expect.svh"
+  `include "nk_tb_coverage.svh"
   `include "nk_tb_rx_driver.svh"
   `include "nk_tb_tx_monitor.svh"
   `include "nk_tb_completer.svh"

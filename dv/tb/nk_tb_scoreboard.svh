@@ -11,6 +11,7 @@ endclass
 class nk_scoreboard;
   nk_model model;
   nk_mem host_mem;
+  nk_coverage coverage;
 
   // forwarded TLPs still to come, per TX port and class
   nk_expect forwarded[2][3][$];
@@ -43,6 +44,7 @@ class nk_scoreboard;
 
   function new(nk_mem host_mem);
     this.host_mem = host_mem;
+    coverage = new();
   endfunction
 
   // A side's link went down: its open requests may or may not be answered after it returns.
@@ -110,6 +112,12 @@ class nk_scoreboard;
     end
     request.timeout_allowed = 1;
     request.local_answer = entry;
+  endfunction
+
+  function void sample (nk_expect entry, nk_tlp seen);
+    side_e ingress = entry.src.rx_side;
+    coverage.sample_forwarded(entry, seen, model.xctrl[ingress][0],
+                              entry.seen_window() == 0 && model.windows[ingress][0].ctrl[2]);
   endfunction
 
   function void note_dropped(nk_tlp tlp);
@@ -299,6 +307,7 @@ class nk_scoreboard;
     void'(forwarded[side][0].pop_front());
     head.src.forwarded_as = tlp;
     check_version(head.src.rx_side, head);
+    sample (head, tlp);
     matched[side][EXP_FWD_P]++;
     fwd_payload_bytes[side] += tlp.payload.size();
     host_or_device_write(side, tlp);
@@ -328,6 +337,7 @@ class nk_scoreboard;
     void'(forwarded[side][1].pop_front());
     head.src.forwarded_as = tlp;
     check_version(head.src.rx_side, head);
+    sample (head, tlp);
     if (tlp.tag >= NUM_TAGS)
       nk_report::error({"TX ", side_name(side)}, {"tracker tag with upper bits set: ", tlp.sprint()
                        });
@@ -370,6 +380,7 @@ class nk_scoreboard;
         check_posted_ahead(side, answer.src.rx_time, {"completion to ", answer.src.sprint()});
       end
       problem = compare_local(answer, tlp);
+      coverage.sample_completion(tlp.status, 0, 0, request.timeout_allowed);
       if (problem != "")
         nk_report::error({"TX ", side_name(side)}, $sformatf(
                          "bridge completion differs (%s)\n  expected %s\n  seen     %s",
@@ -403,6 +414,8 @@ class nk_scoreboard;
                          ));
       void'(forwarded[side][2].pop_front());
       head.src.forwarded_as = tlp;
+      coverage.sample_completion(
+          tlp.status, tlp.byte_count != 12'(4 * tlp.length_dw()) && tlp.has_data(), 0, 0);
       check_posted_ahead(side, head.src.rx_time, {"completion ", head.src.sprint()});
       matched[side][EXP_FWD_CPL]++;
       cpl_payload_bytes[side] += tlp.payload.size();
@@ -500,6 +513,7 @@ class nk_scoreboard;
     while (triggers[side][vector].size() != 0 && triggers[side][vector][0].at_cycle < tlp.tx_time)
     void'(triggers[side][vector].pop_front());
     messages[side][vector]++;
+    coverage.sample_msix(side, vector);
     last_message[side][vector] = tlp.tx_time;
     trk_msix(side, vector, tlp);
   endfunction
@@ -598,6 +612,7 @@ class nk_scoreboard;
         if (!log.reported.exists(key)) log.reported[key] = '0;
         log.reported[key][64*word+:64] |= data[127:64];
         log.record_slots++;
+        coverage.sample_record(1, 0);
         slot = (slot + 1) & (trk.ring_size - 1);
       end else if (kind == 2) begin
         if (data[4:2] != 0 || data[127:59] != 0)
@@ -614,6 +629,7 @@ class nk_scoreboard;
           log.reported[key][128*(i-1)+:128] |= words;
         end
         log.record_slots += FULL_RECORD_SLOTS;
+        coverage.sample_record(2, 0);
         if (slot != new_producer) slot = (slot + 1) & (trk.ring_size - 1);
       end else begin
         nk_report::error("tracker", $sformatf("record of type %0d at slot %0d", kind, slot));
@@ -650,6 +666,7 @@ class nk_scoreboard;
     if (dw[5] != 0 || dw[6] != 0 || dw[7] != 0 || dw[1][31:1] != 0)
       nk_report::error("tracker", "completion record with reserved bits set");
     overflow = dw[1][0];
+    if (overflow) coverage.sample_record(0, 1);
     ring_fit(log, expected);
     if (!overflow && log.overflow_certain)
       nk_report::error("tracker", $sformatf(
@@ -728,6 +745,7 @@ class nk_scoreboard;
   // end of test
 
   function void final_checks(longint now);
+    coverage.summary();
     foreach (model.trk.logs[number])
     if (model.trk.logs[number].closed && !model.trk.logs[number].completed)
       nk_report::error("tracker", $sformatf("epoch %0d was cut but never completed", number));

@@ -1,0 +1,136 @@
+// Cover points of the test plan, sampled by the scoreboard and the model
+
+class nk_coverage;
+  // forwarded TLPs
+  side_e direction;
+  int kind;
+  bit form_in;
+  bit form_out;
+  int window;
+  int beats;
+  bit segmented;
+  bit rid_table;
+  bit nullified;
+
+  covergroup forwarded_cg;
+    coverpoint direction;
+    coverpoint kind {bins posted = {0}; bins read = {1}; bins completion = {2};}
+    coverpoint window {bins windows[] = {[0 : 7]};}
+    coverpoint beats {bins one = {1}; bins two = {2}; bins few = {[3 : 5]}; bins many = {[6 : 17]};}
+    form_cross: coverpoint {
+      form_in, form_out
+    } {
+      bins same_3dw = {2'b00};
+      bins up_to_4dw = {2'b01};
+      bins down_to_3dw = {2'b10};
+      bins same_4dw = {2'b11};
+    }
+    coverpoint segmented;
+    coverpoint rid_table;
+    coverpoint nullified;
+    direction_kind: cross direction, kind;
+    direction_form: cross direction, form_cross;
+  endgroup
+
+  // error reports
+  int error_type;
+  side_e error_side;
+  covergroup error_cg;
+    coverpoint error_type {bins types[] = {[0 : NUM_ERR_TYPES - 1]};}
+    coverpoint error_side;
+  endgroup
+
+  // completions from the completer and from the bridge
+  int cpl_status;
+  bit cpl_split;
+  bit cpl_late;
+  bit cpl_timeout;
+  covergroup completion_cg;
+    coverpoint cpl_status {bins sc = {0}; bins ur = {1}; bins ca = {4};}
+    coverpoint cpl_split;
+    coverpoint cpl_late;
+    coverpoint cpl_timeout;
+  endgroup
+
+  // tracker
+  int record_type;
+  bit overflow;
+  bit cut_refused;
+  bit timer_cut;
+  covergroup tracker_cg;
+    coverpoint record_type {bins short_record = {1}; bins full_record = {2};}
+    coverpoint overflow;
+    coverpoint cut_refused;
+    coverpoint timer_cut;
+  endgroup
+
+  // interrupts
+  int msix_vector;
+  side_e msix_side;
+  covergroup msix_cg;
+    coverpoint msix_vector {bins doorbells = {[0 : 23]}; bins sources[] = {[24 : 29]};}
+    coverpoint msix_side;
+  endgroup
+
+  function new();
+    forwarded_cg = new();
+    error_cg = new();
+    completion_cg = new();
+    tracker_cg = new();
+    msix_cg = new();
+  endfunction
+
+  function void sample_forwarded(nk_expect entry, nk_tlp seen, bit rid_enabled, bit segment_mode);
+    direction = entry.tx_side;
+    kind = (entry.kind == EXP_FWD_P) ? 0 : (entry.kind == EXP_FWD_NP) ? 1 : 2;
+    form_in = entry.src.is_4dw();
+    form_out = seen.is_4dw();
+    window = entry.seen_window();
+    beats = seen.beats();
+    segmented = segment_mode;
+    rid_table = rid_enabled;
+    nullified = seen.nullified;
+    forwarded_cg.sample();
+  endfunction
+
+  function void sample_error(err_type_e etype, side_e side);
+    error_type = etype;
+    error_side = side;
+    error_cg.sample();
+  endfunction
+
+  function void sample_completion(int status, bit split, bit late, bit timeout);
+    cpl_status = status;
+    cpl_split = split;
+    cpl_late = late;
+    cpl_timeout = timeout;
+    completion_cg.sample();
+  endfunction
+
+  function void sample_record(int record_kind, bit overflowed);
+    record_type = record_kind;
+    overflow = overflowed;
+    tracker_cg.sample();
+  endfunction
+
+  function void sample_cut(bit refused, bit from_timer);
+    cut_refused = refused;
+    timer_cut   = from_timer;
+    record_type = 0;
+    tracker_cg.sample();
+  endfunction
+
+  function void sample_msix(side_e side, int vector);
+    msix_side   = side;
+    msix_vector = vector;
+    msix_cg.sample();
+  endfunction
+
+  function void summary();
+    $display(
+        "coverage: forwarded %0.1f%%, errors %0.1f%%, completions %0.1f%%, tracker %0.1f%%, MSI-X %0.1f%%",
+        forwarded_cg.get_inst_coverage(), error_cg.get_inst_coverage(),
+        completion_cg.get_inst_coverage(), tracker_cg.get_inst_coverage(),
+        msix_cg.get_inst_coverage());
+  endfunction
+endclass
