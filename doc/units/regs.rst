@@ -73,6 +73,17 @@ lower address, so the queue entry is complete when it is pushed. The queue is an
 LC output register, and a turn bit gives the other one priority after each grant.
 ``tmo.ready`` does not depend on ``tmo.valid``.
 
+Limitations
+-----------
+
+A vector that is masked after its message was picked still sends that message, even while
+the message waits for LP. The PCIe rule is that a masked vector sends nothing, so the
+window is the two pipeline stages plus any time LP holds ``ready`` low. Withdrawing a beat
+that is already offered would break the LP handshake, so we left it.
+
+The configuration mismatch report always names the host side, because no TLP is behind
+it.
+
 Checks
 ------
 

@@ -815,6 +815,9 @@ function automatic int expected_byte_count(input logic [7:0] fmt_type, input log
   int dwords;
   int first;
   int last;
+  // atomics answer with their operand size, which is half the payload for CAS
+  if (fmt_type inside {FT_FETCHADD32, FT_FETCHADD64, FT_SWAP32, FT_SWAP64}) return 4 * length;
+  if (fmt_type inside {FT_CAS32, FT_CAS64}) return 2 * length;
   if (fmt_type != FT_MRD32 && fmt_type != FT_MRD64) return 4;
   dwords = (length == 0) ? 1024 : length;
   if (dwords == 1 && first_be == 0) return 1;
@@ -946,6 +949,9 @@ task automatic test_lreq();
     cases.push_back('{FT_MRD32, 10'd2, 4'h8, 4'h1, 64'h0000_0038, CPL_UR});
     cases.push_back('{FT_CFGRD0, 10'd1, 4'hF, 4'h0, 64'h0, CPL_UR});
     cases.push_back('{FT_IOWR, 10'd1, 4'h3, 4'h0, 64'h0000_0010, CPL_UR});
+    cases.push_back('{FT_FETCHADD32, 10'd1, 4'hF, 4'h0, 64'h0000_0020, CPL_UR});
+    cases.push_back('{FT_SWAP64, 10'd2, 4'hF, 4'hF, 64'h1_0000_0028, CPL_UR});
+    cases.push_back('{FT_CAS32, 10'd4, 4'hF, 4'hF, 64'h0000_0030, CPL_UR});
     foreach (cases[k]) begin
       send_lreq(1'b0, cases[k].status, cases[k].fmt_type, cases[k].length, cases[k].first_be,
                 cases[k].last_be, cases[k].addr, 16'h0B00 + k, 10'(k), 3'd0, 3'd0);
@@ -968,7 +974,7 @@ task automatic test_lreq();
                  ), '0, 0, $sformatf("local answer %0d", k));
     end
   end
-  check(np_credits == 3 + 8, $sformatf("NP credits released %0d", np_credits));
+  check(np_credits == 3 + 11, $sformatf("NP credits released %0d", np_credits));
 
   // timeout completions
   np_credits = 0;
