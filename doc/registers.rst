@@ -177,8 +177,9 @@ reporting unit raises it. ERR_CNT[t] grows by the number of reports of type t in
 The first-error log takes the first unmasked report after it was armed. Among reports in
 one cycle the lowest source wins, in this order: H RX framing, C RX framing, H
 translation, C translation, the tracker of requests leaving H TX, the tracker of requests
-leaving C TX, the register block, H egress, C egress, then link down of H and of C. A clear
-of FIRST_INFO and a new report in the same cycle leave the new report logged.
+leaving C TX, the register block, H egress, C egress, then link down of H and of C. A
+report raised in cycle e is seen by a read applied in cycle e+2. A clear of FIRST_INFO
+applied in cycle e+1 still leaves that report logged.
 
 An unmasked report pulses the controller's correctable, non-fatal or fatal error output of
 its side by the severity in the table below, and raises that side's IRQ_ERROR interrupt.

@@ -539,6 +539,21 @@ task automatic test_errors();
   expect32(H, nk_hdr_at("NK_ERR_FIRST_HDR", 0), 32'h77, "its header");
   expect32(H, nk_hdr_at("NK_ERR_CNT", 1), 3, "two of one type in a cycle add two");
 
+  // a clear in the cycle in which a report reaches the registers keeps that report
+  @(negedge clk);
+  tb_events[ERR_SRC_EGR_H] = '{valid: 1'b1, etype: ERR_BME_DROP, side: SIDE_H, hdr: 128'h99};
+  @(negedge clk);
+  tb_events = '0;
+  reg_c.valid = 1'b1;
+  reg_c.write = 1'b1;
+  reg_c.addr = 13'(nk_hdr("NK_ERR_FIRST_INFO") >> 3);
+  reg_c.strb = 8'h0F;
+  reg_c.wdata = {2{nk_hdr("NK_ERR_FIRST_INFO_VALID_MASK")}};
+  @(negedge clk);
+  reg_c.valid = 1'b0;
+  expect32(H, nk_hdr("NK_ERR_FIRST_INFO"), 32'h8000_000D, "report logged by the clearing cycle");
+  expect32(H, nk_hdr_at("NK_ERR_FIRST_HDR", 0), 32'h99, "its header");
+
   // a masked type is counted and shows in the status, but is not logged and raises nothing
   write32(H, nk_hdr("NK_ERR_FIRST_INFO"), 32'h8000_0000);
   write32(H, nk_hdr("NK_ERR_STATUS"), 32'hFFFF_FFFF);
@@ -748,7 +763,7 @@ task automatic test_msix();
         1'b1, 16'(nk_hdr("NK_DB_RING")), 32'h1 << 9), rd_h, rd_c);
   expect32(H, nk_hdr("NK_DB_STATUS"), 32'h1 << 9, "set wins over clear");
   idle(6);
-  msg_h.delete();
+  expect_msgs(H, '{beat4}, "a ring that meets a clear interrupts again");
 
   // LP backpressure holds the message
   write32(H, nk_hdr("NK_DB_STATUS"), 32'hFFFF_FFFF);
