@@ -155,6 +155,7 @@ class nk_model;
       npt_unexpected[side] = 0;
       npt_timeouts[side] = 0;
       for (int tag = 0; tag < NUM_TAGS; tag++) tags[side][tag] = new();
+      earliest[side] = -1;
       contained[side] = 0;
       contain_on_fatal[side] = 0;
       db_status[side] = 0;
@@ -692,6 +693,7 @@ class nk_model;
     state.alloc_edge = tx_edge - TAG_TO_TX;
     state.release_edge = -1;
     state.expire_edge = limit_edge(egress, state.alloc_edge);
+    note_deadline(egress, state.expire_edge);
   endfunction
 
   // The prescaler ticks at tick_base + k * prescale, k >= 1. Ages count ticks after the edge
@@ -729,6 +731,7 @@ class nk_model;
     if (quarantine) begin
       state.quarantined = 1;
       state.expire_edge = limit_edge(egress, edge_now);
+      note_deadline(egress, state.expire_edge);
     end
   endfunction
 
@@ -738,10 +741,23 @@ class nk_model;
     return count_live;
   endfunction
 
+  // earliest expiry or end of quarantine per tracker, so that most cycles skip the scan
+  longint earliest[2];
+
+  function void note_deadline(side_e egress, longint deadline);
+    if (deadline >= 0 && (earliest[egress] < 0 || deadline < earliest[egress]))
+      earliest[egress] = deadline;
+  endfunction
+
   // One expiry and one end of quarantine per tracker and cycle, lowest tag first.
   function void expire_tags(longint at_cycle);
     edge_now = at_cycle;
     for (int side = 0; side < 2; side++) begin
+      if (earliest[side] < 0 || at_cycle < earliest[side]) continue;
+      earliest[side] = -1;
+      for (int tag = 0; tag < NUM_TAGS; tag++)
+      if (tags[side][tag].live || tags[side][tag].quarantined)
+        note_deadline(side_e'(side), tags[side][tag].expire_edge);
       for (int tag = 0; tag < NUM_TAGS; tag++) begin
         nk_tag_state state = tags[side][tag];
         if (state.quarantined && state.expire_edge >= 0 && at_cycle >= state.expire_edge) begin

@@ -1,0 +1,344 @@
+Nikko-NTB top-level verification
+================================
+
+The top-level testbench drives the bridge through its two controller ports only. It is
+written from the interface specification and the register reference, not from the RTL.
+Each test runs the bridge between two behavioural PCIe controllers, predicts every TLP that
+must leave either TX port with a transaction-level reference model, and checks what
+actually leaves against that prediction and against the ordering rules. A test ends with
+exactly one line, ``TEST PASSED`` or ``TEST FAILED: <reason>``.
+
+The testbench is plain SystemVerilog: classes, queues and a scoreboard, with no UVM. It is
+kept to what Verilator can also run, so that the same tests can later give line and
+branch coverage.
+
+Environment
+-----------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Part
+     - What it does
+   * - ``tb_top``
+     - Clock, reset, one ``nk_port_if`` per port, the bridge (``TRACKER_EN`` passed down)
+       and a ``nk_port_checker`` per port. The test is chosen with ``+TEST=<name>``.
+   * - RX driver
+     - The controller's transmit side. It sends TLPs from per-type queues, one start per
+       beat, beats back to back, with optional idle gaps, and only within the RX credits
+       that the bridge has returned. A request or completion never passes an older posted
+       write. It also drives ``link_up`` and can drop the link at a chosen beat of a chosen
+       TLP.
+   * - TX monitor
+     - The controller's receive side. It collects TLPs from the TX pins, checks the beat
+       protocol and that the bridge never starts a TLP without credit, drops nullified
+       TLPs without returning credit, and grants credits back with random delays. Credit
+       types can be finite or infinite, and grants can be withheld.
+   * - Completer
+     - One per side. It answers forwarded reads from that side's memory, with a latency
+       range, split at a read completion boundary of 64 or 128 bytes, in address order per
+       request and out of order across requests. On demand it sends error status, poisoned
+       data, a wrong byte count, lower address or requester ID, a short or long payload,
+       late or no completions, or answers in an exact cycle.
+   * - Host memory
+     - A sparse byte memory that takes every posted write leaving H TX, including log
+       records, producer index, completion records and MSI-X messages.
+   * - Reference model
+     - Predicts forwarding, translation, bridge-made completions, register contents,
+       error reports, counters, tag state and timeouts, MSI-X triggers and, in the default
+       build, the dirty pages of each epoch and each epoch's cut time.
+   * - Scoreboard
+     - Matches each TLP seen on TX with the model's prediction and applies the ordering
+       and one-answer rules. It expands the log ring at each producer index and compares
+       each epoch's pages with the model's as sets.
+
+Cycles
+~~~~~~
+
+The testbench counts rising clock edges. A TLP's arrival time is the edge at which the
+bridge samples its first beat, and its TX time is the edge at which the controller samples
+the first beat on TX. A beat that is on the RX pins in cycle ``t`` of the specification
+has arrival time ``t + 1`` in this count, and likewise on TX, so differences are the
+specification's cycle counts. The posted-write latency is TX time minus arrival time.
+
+Reference model
+---------------
+
+The model sees every TLP when its first beat is driven and works through it cycle by
+cycle in the order the specification gives. In each cycle it first applies register
+accesses whose cycle 7 ends then (all reads of the cycle see the registers before either
+write, then the host's write, then the chassis's), then fires register and timer cuts, and
+then decides each TLP whose first beat is on the RX pins in that cycle. A commit or table
+write applied in a cycle governs the TLPs that arrive in that cycle or later, and a cut
+that fires in a TLP's arrival cycle puts it in the new epoch, because the TLP is decoded in
+the next cycle.
+
+For each TLP the model gives one outcome: forwarded (with its translated header), answered
+by the bridge (register data, UR or CA), consumed (messages) or dropped, with the error
+report, counter events and interrupt triggers that go with it. A forwarded TLP whose
+payload does not match its Length must leave nullified. A TLP cut short by link down may
+leave nullified or not at all, but never whole.
+
+Non-posted requests are tracked from the moment the scoreboard sees the forwarded request
+on TX, which gives its tracker tag. The model takes the tag as live two cycles before that
+first beat (cycle 8 of the path), counts prescaler ticks from the last write to
+``TMO_PRESCALE`` or the end of reset, applies an expiry two cycles after the tick that
+brings the age to ``TMO_LIMIT``, one tag per cycle, and takes a completion as late when
+the expiry is applied in or before its arrival cycle plus 5. Expired tags are quarantined
+for one more period.
+
+The tracker part of the model keeps one log per epoch. A good, forwarded posted write with
+nonzero byte enables that arrives on the chassis port into a tracked window is entered in
+the log of its epoch, and its page is taken from the translated address that the
+scoreboard actually saw on H TX. A cut is refused while the completion record of the
+previous epoch has not yet been seen. The cut time is the cycle timer in the firing cycle,
+with the timer counting from zero in the first cycle after reset.
+
+Checks
+------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Check
+     - Rule
+   * - forwarded TLPs
+     - Every header field and payload byte as predicted, per class in arrival order,
+       tracker tags below 256, padding dword of a 3-DW header zero.
+   * - bridge completions
+     - Register data (masked where the value moves, such as the timer), UR and CA answers
+       and timeout completions, matched by requester ID and tag.
+   * - ordering
+     - No request or completion leaves before a forwarded posted write toward the same port
+       that arrived earlier. No MSI-X passes the posted writes that arrived before its
+       trigger. No log record, producer index, completion record or epoch interrupt passes
+       a data write of its epoch. A timeout completion never passes a forwarded completion
+       of its request. Once a TLP used a newer window set, no later one uses an older set.
+   * - one answer
+     - Every non-posted request ends with exactly one complete answer (all its bytes, or an
+       error status) or a timeout completion, except the ones the bridge must drop.
+   * - credits
+     - The bridge never starts a TLP on TX without header and data credit, restores the
+       credit of nullified TLPs itself, never returns more RX credit than its buffers hold,
+       and holds no RX credit back once the bridge is idle.
+   * - pins
+     - ``nk_port_checker``: TX idle and no RX credit in reset, no unknown controls, nullify
+       only with EOP, dword count 1 to 16. The TX monitor checks contiguous beats.
+   * - errors
+     - ERR_STATUS, FIRST_INFO, FIRST_HDR, ERR_CNT and the ingress counters read back against
+       the model; the number of error pulses per side and severity between the number of
+       report clusters and the number of reports.
+   * - tracker
+     - Each epoch's reported pages are a subset of the model's. Without overflow they are
+       equal. The overflow flag is set when the records surely do not fit, and clear when
+       they surely do. Epoch numbers, cut time, producer index and zero fields of the
+       completion record. Records, producer index, completion record and interrupt in that
+       order.
+   * - watchdog
+     - A test in which nothing moves for 20,000 cycles while something is expected, or that
+       runs past its cycle limit, ends with ``$fatal``.
+
+Where the specification leaves a choice to the design, the model settles it as follows,
+and a test that finds the design otherwise reports it.
+
+* A completion for a locked read refused with UR is a plain Cpl.
+* ERR_CPL_TIMEOUT has a header that the register reference does not give, so its logged
+  header is not compared.
+* A UR or CA answer counts in both DROP_NP and LOCAL_CPL of the requester's side. Timeout
+  completions count in neither.
+* A TLP arriving from a contained side is reported as ERR_CONTAINED_DROP and counted as
+  dropped.
+* A write or read that is malformed at the header is dropped without an answer, also when
+  it is a non-posted request.
+* Window and table writes are not changed while TLPs to them could be in flight, except in
+  the commit test, where the model follows the commit rule to the cycle.
+
+Tests
+-----
+
+Tests are listed in ``dv/top/tests.txt`` with a fixed seed and a build. The same name may
+run in both builds. Plusargs choose a part of a test.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 10 66
+
+   * - Test
+     - Build
+     - Covers
+   * - ``smoke``
+     - both
+     - One write and one read in each direction, ID from both BARs. Also from a random
+       start state.
+   * - ``latency``
+     - both
+     - Posted-write latency from C RX to H TX, untracked, tracked on a new region and on the
+       same region again. Each must be 10 cycles; the worst is the target figure.
+   * - ``random_traffic``
+     - both
+     - Random reads and writes both ways through all eight windows per side, window 0 in
+       segment mode with two invalid segments and requests past the 32 segments,
+       3-DW and 4-DW forms both ways, requester-ID table off, on (with IDs not in it) and
+       off again, random credit delays (finite) and infinite credits.
+   * - ``errors``
+     - default
+     - Each error of the forwarding path from each side: window miss (posted, read),
+       requester ID not in the table, malformed at the header (size, byte enables, 4 KiB,
+       unknown type), payload short and long (nullified), poisoned write and completion,
+       I/O, configuration, locked and atomic requests, messages, register accesses of bad
+       size or alignment, bus master enable clear, a masked type. First-error log, status,
+       counters and pulses checked per case.
+   * - ``b2b``
+     - default
+     - One-beat TLPs at full rate from both sides at once.
+   * - ``window_commit``
+     - default
+     - A tracked chassis window retranslated 24 times while writes and reads to it stream
+       in.
+   * - ``reg_collision``
+     - default
+     - Writes from both sides to one register in one cycle, a read meeting a write, a
+       doorbell ring meeting its clear, both ways.
+   * - ``doorbell_order``
+     - default
+     - Design review case DR7: data then doorbell or scratchpad from one side, the other
+       side polling, with credit backpressure.
+   * - ``mps_mismatch``
+     - default
+     - Design review case DR9: max payload and max read request mismatches, the
+       configuration error, an oversize write dropped, an oversize completion dropped and
+       its read timed out, an oversize read refused.
+   * - ``link_down_cut``
+     - default
+     - Design review case DR1: the chassis link drops at each beat of a 17-beat write that
+       is already leaving on H TX. Containment is left and the next write must pass.
+   * - ``link_flap_full``
+     - default
+     - Design review case DR2: chassis link down and up with full host-bound queues and
+       host credits withheld, then saturating traffic.
+   * - ``reset_global``, ``reset_link_h``, ``reset_link_c``
+     - default
+     - Each reset alone in the middle of traffic, three times, and the first access in the
+       first cycle the returned credits allow.
+   * - ``nullify_restore``
+     - default
+     - 120 nullified writes in a row with few host credits, then good writes.
+   * - ``np_random``
+     - default
+     - Random reads both ways, split at 64 and 128 bytes, out of order across tags.
+   * - ``np_all_tags``
+     - default
+     - All 256 tags live with reads waiting, LIVE read back, posted writes passing.
+   * - ``np_faults``
+     - default
+     - Wrong byte count, lower address and requester ID, short and long payloads, UR and
+       CA status and poisoned data, single and split.
+   * - ``np_timeout``
+     - default
+     - Completions from 3 cycles before to 3 cycles after the late boundary, and design
+       review case DR3: a completion one cycle late with every tag live and reads waiting.
+   * - ``read_bw``
+     - default
+     - Read throughput target.
+   * - ``tracker_random``
+     - both
+     - Random tracked and untracked writes with register cuts from both sides, then timer
+       cuts with a period.
+   * - ``tracker_cut``
+     - default
+     - A register cut and a timer cut in the cycle a write to a new region is decoded, and
+       one cycle either side.
+   * - ``tracker_pool``
+     - default
+     - All 256 bins taken, then new regions in the next epoch while the old one drains.
+   * - ``tracker_ring``
+     - default
+     - The ring fills in the middle of an epoch's records.
+   * - ``tracker_overrun``
+     - default
+     - A cut while the previous epoch drains.
+   * - ``tracker_window``
+     - default
+     - A tracked window moved within an epoch.
+   * - ``tracker_reset``
+     - default
+     - A global reset in traffic, then tracked writes during the tracker's initialization.
+   * - ``tracked_tput``
+     - both
+     - Tracked throughput target.
+   * - ``drain_dense``, ``drain_sparse``
+     - default
+     - Drain target with 256 dense bins, and with half of them sparse.
+
+Targets
+-------
+
+Each target test prints one line ``TARGET <name> <measured> <limit> PASS|MISS`` and fails
+on a miss.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Name
+     - How it is measured
+   * - ``posted_latency``
+     - Worst of the four writes of ``latency``, first beat on C RX to first beat on H TX,
+       idle bridge, infinite host credit. Limit 12.
+   * - ``read_bw``
+     - 1,200 reads of 512 bytes from the host, completer latency 800 cycles, one completion
+       per read, infinite credits. Completion payload bytes on H TX per cycle, from the
+       64th completion to the 64th from last. Limit 53.2.
+   * - ``tracked_tput_<build>``
+     - 256-byte writes (five beats) at full rate from the chassis over 200 regions of two
+       tracked windows, timer cuts every 16,384 cycles, infinite host credit. Forwarded
+       payload bytes on H TX per cycle over four cut periods after the first.
+   * - ``drain_cycles``
+     - From the cycle the cut fires to the later of the first beats of the completion record
+       and of the epoch interrupt on H TX. Limit 1,500.
+
+The tracked throughput must be at least 97% of that of the build without the tracker.
+Both builds run the same stimulus, and each compares its own figure with 97% of the
+port's full rate for this stimulus (back-to-back five-beat writes, 51.2 bytes per cycle),
+which is the most that the build without the tracker can carry. Passing that limit
+therefore implies the requirement. The two printed figures also give the ratio directly.
+
+Cover points
+------------
+
+``nk_coverage`` samples these groups, and each test prints their coverage at the end.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Group
+     - Points
+   * - forwarded
+     - direction by class (posted, read, completion), window 0 to 7, beats (1, 2, 3 to 5,
+       6 to 17), header form in and out (3-DW to 3-DW, 3-DW to 4-DW, 4-DW to 3-DW, 4-DW to
+       4-DW) by direction, segment mode, requester-ID table, nullified
+   * - errors
+     - every error type, side
+   * - completions
+     - status SC, UR, CA; split; late; timeout
+   * - tracker
+     - short and full records, overflow, cut refused, timer cut
+   * - MSI-X
+     - doorbell vectors and each interrupt source's vector, side
+
+Running
+-------
+
+``make test`` runs every suite. One test runs with ``make test TESTS=top/smoke``. The
+runner compiles the testbench once per build with ``dv/top/tb.f`` after the design's file
+lists. ``+VERBOSE`` prints the model's decisions and ``+XLAT_BAND=<n>`` lets TLPs up to
+``n`` cycles after a window or table change use either state.
+
+Known failing tests
+-------------------
+
+The tests that fail against the present design are listed in ``dv/known_issues.txt``, each
+with the reason.
