@@ -543,11 +543,11 @@ task automatic test_errors();
   @(negedge clk);
   tb_events[ERR_SRC_EGR_H] = '{valid: 1'b1, etype: ERR_BME_DROP, side: SIDE_H, hdr: 128'h99};
   @(negedge clk);
-  tb_events = '0;
+  tb_events   = '0;
   reg_c.valid = 1'b1;
   reg_c.write = 1'b1;
-  reg_c.addr = 13'(nk_hdr("NK_ERR_FIRST_INFO") >> 3);
-  reg_c.strb = 8'h0F;
+  reg_c.addr  = 13'(nk_hdr("NK_ERR_FIRST_INFO") >> 3);
+  reg_c.strb  = 8'h0F;
   reg_c.wdata = {2{nk_hdr("NK_ERR_FIRST_INFO_VALID_MASK")}};
   @(negedge clk);
   reg_c.valid = 1'b0;
@@ -793,6 +793,35 @@ task automatic test_msix();
   idle(8);
   expect_msgs(C, '{expected_msg(BDF_C, 64'h9000, 32'h0000_C009)}, "C error interrupt");
   expect_msgs(H, none, "no H message for a C error");
+
+  // a vector triggered every cycle does not starve another one
+  program_vector(C, 0, 64'h0000_0000_0000_0100, 32'h0000_0A00, 1'b0);
+  program_vector(C, 31, 64'h0000_0000_0000_1F00, 32'h0000_0A1F, 1'b0);
+  write32(C, nk_hdr_at("NK_MSIX_SRC_VEC", nk_hdr("NK_IRQ_ERROR")), 0);
+  write32(C, nk_hdr_at("NK_MSIX_DB_VEC", 7), 31);
+  msg_c.delete();
+  fork
+    for (int k = 0; k < 40; k++) begin
+      @(negedge clk);
+      tb_events[ERR_SRC_RX_C] = '{valid: 1'b1, etype: ERR_UR_WIN_MISS, side: SIDE_C, hdr: '0};
+    end
+    begin
+      idle(10);
+      write32(H, nk_hdr("NK_DB_RING"), 32'h1 << 7);
+    end
+  join
+  @(negedge clk);
+  tb_events = '0;
+  idle(8);
+  begin
+    int position;
+    position = -1;
+    foreach (msg_c[k]) if (msg_c[k][128+:32] == 32'h0000_0A1F) position = k;
+    check(position >= 0, "starved vector never sent");
+    check(position >= 0 && msg_c.size() - position > 10, $sformatf(
+          "vector 31 sent as message %0d of %0d", position, msg_c.size()));
+  end
+  msg_c.delete();
 
   // all 32 doorbells to 32 vectors at once, with random backpressure
   for (int v = 0; v < 32; v++) program_vector(H, v, 64'hFEE0_0000 + 16 * v, 32'hD000 + v, 1'b0);
