@@ -398,6 +398,9 @@ count matches the flags, and that no queue overflows.
      - one-beat completions at full rate to one tag and alternating between two tags, takes
        in every cycle while updates hold the write port, and completions from two cycles
        before to four cycles after the take of their tag
+   * - wbuf_hold
+     - an allocation held in the write buffer by one-beat partial completions to another tag,
+       while its own completions update it and while it expires
    * - expiry
      - 64 tags expiring together, one per cycle, with ``tmo.ready`` backpressure and
        unexpected completions meeting the expiries

@@ -362,6 +362,78 @@ module tb;
     read_all_registers();
   endtask
 
+  function automatic npt_read long_read();
+    npt_read r = new();
+    r.max_dw = 1020;
+    if (!r.randomize() with {
+          length == 1020;
+          addr[11:0] == 0;
+          first_be == 4'hf;
+          last_be == 4'hf;
+        })
+      nk_report::fatal("tb", "read randomization failed");
+    return r;
+  endfunction
+
+  // The newest outstanding tag other than skip.
+  function automatic int unsigned newest_tag(int skip = -1);
+    int unsigned newest = 0;
+    int unsigned newest_cycle = 0;
+    foreach (env.outstanding[t]) begin
+      if (env.outstanding[t] && t != skip && env.issue_cycle[t] >= newest_cycle) begin
+        newest = t;
+        newest_cycle = env.issue_cycle[t];
+      end
+    end
+    return newest;
+  endfunction
+
+  // A tag's allocation held in the write buffer by a stream of one-beat partial completions
+  // to another tag, while its own completions update it there, and while it expires.
+  task automatic test_wbuf_hold();
+    int unsigned stream;
+    int unsigned held;
+    set_timeout(1, 0);
+    // updates of a buffered tag
+    env.np_q.push_back(long_read());
+    wait_taken();
+    stream = newest_tag();
+    for (int i = 0; i < 40; i++) env.send(env.next_cpl(stream, 1'b1, 12));
+    wait_cycles(6);
+    env.np_q.push_back(long_read());
+    wait_taken();
+    held = newest_tag(stream);
+    for (int i = 0; i < 3; i++) env.send(env.next_cpl(held, 1'b1, 12));
+    wait_quiet();
+    wait_cycles(8);
+    complete_all();
+    // Expiry of a buffered tag. Every tag is live and old, and the buffered read takes tag 0,
+    // so it expires first.
+    issue(TAGS - 3, 4);
+    env.np_q.push_back(long_read());
+    env.np_q.push_back(long_read());
+    wait_taken();
+    stream = newest_tag();
+    if (stream == 0) stream = newest_tag(0);
+    issue(1, 4);
+    wait_taken();
+    env.send(env.next_cpl(0, 1'b0));
+    wait_quiet();
+    for (int i = 0; i < 60; i++) env.send(env.next_cpl(stream, 1'b1, 12));
+    wait_cycles(6);
+    issue(1, 8);
+    wait_taken();
+    held = newest_tag(stream);
+    env.reg_write(0, 'h04, 1);
+    wait_cycles(8);
+    if (env.model.expiries.size() == 0 || env.model.expiries[0] != held)
+      nk_report::error("tb", "the buffered tag did not expire first");
+    else if (env.model.wbuf_count == 0)
+      nk_report::error("tb", "the buffered tag left the buffer before its expiry");
+    wait_cycles(300);
+    read_all_registers();
+  endtask
+
   task automatic test_expiry();
     set_timeout(2, 3);
     issue(64, 64);
@@ -743,6 +815,7 @@ module tb;
       "status": test_status();
       "b2b": test_b2b();
       "expiry": test_expiry();
+      "wbuf_hold": test_wbuf_hold();
       "tmo_boundary": test_tmo_boundary();
       "quarantine": test_quarantine();
       "random": test_random(completions);
