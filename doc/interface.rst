@@ -300,9 +300,21 @@ The completion timeout is programmable per direction with a prescaler and a limi
 ticks. A tag whose age reaches the limit expires, and the tracker sends a completion with
 Completer Abort status and the remaining byte count to the requester. At most one tag
 expires per cycle. A completion that arrives after its tag expired is late, it is dropped
-and logged. The exact cycle boundary between a completion that counts and a late one is
-given in the Nikko-NTB non-posted tracker notes, section Timeout, as a cycle at the RX
-port.
+and logged.
+
+The prescaler ticks every TMO_PRESCALE cycles and restarts after reset and after every
+write to TMO_PRESCALE. A tag's age counts ticks from the cycle its request leaves NP. For a
+tag that expires alone, the expiry is applied three cycles after the tick that brings its
+age to TMO_LIMIT. The boundary is stated at the RX port:
+
+   A completion whose first beat is on the RX pins in cycle t is late if the expiry of its
+   tag is applied in or before cycle t + 5, and is checked as usual otherwise.
+
+For example, if the tick in cycle 1000 brings tag 17's age to the limit, the expiry is
+applied in cycle 1003. A completion for tag 17 whose first beat is on the RX pins in cycle
+997 can still complete the read, and one in cycle 998 is late. The Nikko-NTB non-posted
+tracker notes, section Timeout, give the cases in which several tags expire together and
+an expiry is held back by one or two cycles.
 
 A tag that was retired without its last byte is quarantined for one more timeout period
 before it is reused, so a late completion can never be taken as the answer to a newer
