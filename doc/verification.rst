@@ -83,10 +83,10 @@ leave nullified or not at all, but never whole.
 Non-posted requests are tracked from the moment the scoreboard sees the forwarded request
 on TX, which gives its tracker tag. The model takes the tag as live two cycles before that
 first beat (cycle 8 of the path), counts prescaler ticks from the last write to
-``TMO_PRESCALE`` or the end of reset, applies an expiry two cycles after the tick that
-brings the age to ``TMO_LIMIT``, one tag per cycle, and takes a completion as late when
-the expiry is applied in or before its arrival cycle plus 5. Expired tags are quarantined
-for one more period.
+``TMO_PRESCALE`` or the end of reset, counts the ticks from the cycle the tag went live,
+applies an expiry three cycles after the tick that brings the age to ``TMO_LIMIT``, one tag
+per cycle, and takes a completion as late when the expiry is applied in or before its
+arrival cycle plus 5. Expired tags are quarantined for one more period.
 
 The tracker part of the model keeps one log per epoch. A good, forwarded posted write with
 nonzero byte enables that arrives on the chassis port into a tracked window is entered in

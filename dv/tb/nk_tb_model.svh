@@ -696,9 +696,9 @@ class nk_model;
     note_deadline(egress, state.expire_edge);
   endfunction
 
-  // The prescaler ticks at tick_base + k * prescale, k >= 1. Ages count ticks after the edge
-  // at which they were set to zero, and an expiry (or a quarantine's end) is applied two
-  // cycles after the tick that brings the age to TMO_LIMIT.
+  // The prescaler ticks at tick_base + k * prescale, k >= 1. An age counts the ticks from the
+  // cycle in which it was set to zero on, and an expiry (or a quarantine's end) is applied
+  // three cycles after the tick that brings the age to TMO_LIMIT.
   longint tick_base[2];
 
   function longint prescale_of(side_e egress);
@@ -709,8 +709,10 @@ class nk_model;
     longint prescale = prescale_of(egress);
     longint first_tick;
     if (npt_limit[egress][7:0] == 0) return -1;
-    first_tick = tick_base[egress] + ((zero_edge - tick_base[egress]) / prescale + 1) * prescale;
-    return first_tick + (longint'(npt_limit[egress][7:0]) - 1) * prescale + 2;
+    first_tick = tick_base[egress] + prescale;
+    if (zero_edge > first_tick)
+      first_tick = tick_base[egress] + ((zero_edge - tick_base[egress] + prescale - 1) / prescale) * prescale;
+    return first_tick + (longint'(npt_limit[egress][7:0]) - 1) * prescale + 3;
   endfunction
 
   // A completion whose first beat ends its cycle at rx_edge is late when the expiry of its
