@@ -10,8 +10,8 @@ set input_min 40.0
 set output_max [expr {0.25 * $clock_period}]
 set output_min -20.0
 
-# The reset is synchronous, so rst_n is timed as one more data input. It needs no exception
-# before placement, when its net is not yet buffered.
+# The reset is synchronous, so rst_n is timed as a data input at every stage, and synthesis
+# buffers its fanout like that of any data net.
 set data_inputs [all_inputs -no_clocks]
 
 set_input_delay -clock clk -max $input_max $data_inputs
