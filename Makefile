@@ -106,10 +106,10 @@ pnr:
 	@exit 1
 
 mutants:
-	python3 dv/mutants/run.py --runner "$(RUN_TESTS)" --jobs $(JOBS) --out $(BUILD)/mutants
+	@python3 dv/mutants/run.py --runner "$(RUN_TESTS)" --jobs $(JOBS) --out $(BUILD)/mutants
 
 mutants-ci:
-	python3 dv/mutants/run.py --runner "$(RUN_TESTS)" --jobs $(JOBS) --out $(BUILD)/mutants \
+	@python3 dv/mutants/run.py --runner "$(RUN_TESTS)" --jobs $(JOBS) --out $(BUILD)/mutants \
 	  --units dv/mutants/ci_units.txt
 
 clean:
