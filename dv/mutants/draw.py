@@ -139,7 +139,8 @@ def main():
     parser.add_argument("--table", type=Path, default=HERE / "table.tsv")
     parser.add_argument("--units", nargs="*", help="units to draw from (default: all)")
     parser.add_argument("--test", action="append", default=[], metavar="UNIT=SUITE/TEST",
-                        help="test that should catch faults in a unit")
+                        help="test that should catch faults in a unit, or in one file "
+                        "(rtl/front/nk_xlat.sv=xlat/random)")
     parser.add_argument("--default-test", default="top/smoke")
     args = parser.parse_args()
 
@@ -185,7 +186,7 @@ def main():
         args.table.write_text(HEADER + "# " + "\t".join(COLUMNS) + "\n")
     with open(args.table, "a") as table:
         for offset, (unit, source, number, name, old, new) in enumerate(drawn):
-            test = tests.get(unit, args.default_test)
+            test = tests.get(source, tests.get(unit, args.default_test))
             fields = [f"M{next_id + offset:03d}", unit, source, str(number), name, old, new, test, ""]
             table.write("\t".join(fields) + "\n")
     print(f"{len(drawn)} rows added to {args.table}")
