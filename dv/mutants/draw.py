@@ -18,6 +18,8 @@ HERE = Path(__file__).resolve().parent
 SHARED_AREAS = {"common", "if", "pkg", "top"}
 CONTROL_NAMES = re.compile(r"valid|ready|state|stall|push|pop|grant|credit|busy|full|empty|"
                            r"enable|_en\b|count|ptr|req|ack|done|start|flush|squash|park|hit")
+DECLARATION = re.compile(r"(input|output|inout|logic|bit|int|integer|byte|localparam|parameter|"
+                         r"typedef|var|wire|reg|genvar)\b|\w+_[te]\s+\w+(\[.*\])?\s*[;,=]")
 COLUMNS = ["id", "unit", "file", "line", "operator", "old", "new", "test", "waiver"]
 HEADER = """\
 # Deliberate test bugs. Each row is a one-line fault in the RTL, which make mutants applies to a
@@ -94,6 +96,7 @@ def logic_lines(path):
         if re.match(r"(static\s+|automatic\s+)?function\b", stripped):
             in_function = True
         skip = (not stripped or "$" in code or re.search(r"\b(assert|assume|cover)\b", code)
+                or DECLARATION.match(stripped)
                 or re.fullmatch(r"(end|begin|else|end else( begin)?|endcase|default:)", stripped)
                 or re.match(r"(always|function|endfunction|automatic)", stripped))
         if inside and not skip:
