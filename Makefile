@@ -12,6 +12,7 @@ JOBS ?= $(shell nproc)
 TEST_TIMEOUT ?= 900
 MODEL_TIMEOUT ?= 300
 TESTS ?=
+MUTANT_TABLE ?= dv/mutants/table.tsv
 
 # shipped builds
 TOP = nk_ntb_top
@@ -106,11 +107,12 @@ pnr:
 	@exit 1
 
 mutants:
-	@python3 dv/mutants/run.py --runner "$(RUN_TESTS)" --jobs $(JOBS) --out $(BUILD)/mutants
+	@python3 dv/mutants/run.py --runner "$(RUN_TESTS)" --jobs $(JOBS) --out $(BUILD)/mutants \
+	  --table $(MUTANT_TABLE)
 
 mutants-ci:
 	@python3 dv/mutants/run.py --runner "$(RUN_TESTS)" --jobs $(JOBS) --out $(BUILD)/mutants \
-	  --units dv/mutants/ci_units.txt
+	  --table $(MUTANT_TABLE) --units dv/mutants/ci_units.txt
 
 clean:
 	rm -rf $(addprefix $(BUILD)/,test elab model synth pnr mutants)
