@@ -185,6 +185,8 @@ module nk_ntb_top
   logic trk_fp_left_c;
   logic desc_left;
   logic epoch_parity;
+  cnt_event_t cnt_xlat_h;
+  cnt_event_t cnt_xlat_c;
   cnt_event_t cnt_h;
   cnt_event_t cnt_c;
   logic [NUM_SIDES-1:0] contained;
@@ -275,7 +277,7 @@ module nk_ntb_top
       .desc(desc_h_unused),
       .cr_rel(cr_xlat_h),
       .err(err_events[ERR_SRC_XLAT_H]),
-      .cnt(cnt_h)
+      .cnt(cnt_xlat_h)
   );
 
   nk_xlat #(
@@ -297,8 +299,18 @@ module nk_ntb_top
       .desc(desc),
       .cr_rel(cr_xlat_c),
       .err(err_events[ERR_SRC_XLAT_C]),
-      .cnt(cnt_c)
+      .cnt(cnt_xlat_c)
   );
+
+  // completions are counted where the trackers forward or drop them
+  always_comb begin
+    cnt_h = cnt_xlat_h;
+    cnt_h.fwd_cpl = fc_to_c.valid && fc_to_c.sop;
+    cnt_h.drop_cpl = cr_npt_h.cpl_hdr != '0;
+    cnt_c = cnt_xlat_c;
+    cnt_c.fwd_cpl = fc_to_h.valid && fc_to_h.sop;
+    cnt_c.drop_cpl = cr_npt_c.cpl_hdr != '0;
+  end
 
   // non-posted trackers, named by the port their requests leave on
   nk_np_tracker #(
