@@ -42,13 +42,15 @@ check-tools:
 	done; \
 	exit $$missing
 
-# Verilator and slang, each on every shipped build
+# Verilator and slang on every shipped build. slang also reads the bound checkers, which are
+# the only readers of some design signals.
 lint: $(addprefix lint-,$(BUILDS))
 
 lint-%:
 	verilator --lint-only -Wall lint/verilator.vlt -f $($*_LIST) --top-module $(TOP) \
 	  $(addprefix -G,$($*_PARAMS))
-	slang -q -f lint/slang.args -f $($*_LIST) --top $(TOP) $(addprefix -G ,$($*_PARAMS))
+	slang -q -f lint/slang.args -f $($*_LIST) $(addprefix -f ,$($*_CHECKERS)) --top $(TOP) \
+	  $(addprefix -G ,$($*_PARAMS))
 	@echo "lint $*: clean"
 
 test:
