@@ -1,0 +1,165 @@
+// TX framing of one port. It keeps the P, NP and CPL header and data credits that the
+// controller grants, charges each TLP at its first beat and tells the egress arbiter what
+// is left after every charge so far, so grants in back-to-back cycles never overdraw. A TLP
+// sent with nullify gets its charge back, because the controller returns nothing for it.
+// Link down clears the credits, and TX stays idle until the link is up and a TLP starts.
+module nk_tx_frame
+  import nk_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+    input logic link_up,
+    nk_tx_if.frame tx,
+    output logic tx_valid,
+    output logic tx_sop,
+    output logic tx_eop,
+    output logic [DATA_W-1:0] tx_data,
+    output logic [DW_CNT_W-1:0] tx_dw_count,
+    output logic tx_nullify,
+    input logic [CR_HDR_W-1:0] cr_p_hdr,
+    input logic [CR_DATA_W-1:0] cr_p_data,
+    input logic [CR_HDR_W-1:0] cr_np_hdr,
+    input logic [CR_DATA_W-1:0] cr_np_data,
+    input logic [CR_HDR_W-1:0] cr_cpl_hdr,
+    input logic [CR_DATA_W-1:0] cr_cpl_data,
+    input logic cr_p_hdr_inf,
+    input logic cr_p_data_inf,
+    input logic cr_np_hdr_inf,
+    input logic cr_np_data_inf,
+    input logic cr_cpl_hdr_inf,
+    input logic cr_cpl_data_inf
+);
+
+  localparam int unsigned TYPES = 3;
+  localparam int unsigned HDR_CNT_W = CR_HDR_W + 1;
+  localparam int unsigned DATA_CNT_W = CR_DATA_W + 1;
+
+  logic [TYPES-1:0][CR_HDR_W-1:0] hdr_grant;
+  logic [TYPES-1:0][CR_DATA_W-1:0] data_grant;
+  logic [TYPES-1:0] hdr_inf_in;
+  logic [TYPES-1:0] data_inf_in;
+
+  assign hdr_grant   = {cr_cpl_hdr, cr_np_hdr, cr_p_hdr};
+  assign data_grant  = {cr_cpl_data, cr_np_data, cr_p_data};
+  assign hdr_inf_in  = {cr_cpl_hdr_inf, cr_np_hdr_inf, cr_p_hdr_inf};
+  assign data_inf_in = {cr_cpl_data_inf, cr_np_data_inf, cr_p_data_inf};
+
+  logic [TYPES-1:0][HDR_CNT_W-1:0] hdr_count;
+  logic [TYPES-1:0][DATA_CNT_W-1:0] data_count;
+  logic [TYPES-1:0] hdr_inf;
+  logic [TYPES-1:0] hdr_one;
+  logic [TYPES-1:0] hdr_two;
+
+  // charge of the TLP in progress, kept for a nullify at its last beat
+  logic [1:0] open_type;
+  logic open_hdr;
+  logic [CR_DATA_W-1:0] open_data;
+
+  logic [TYPES-1:0] charge;
+  logic [TYPES-1:0] restore;
+  logic [1:0] restore_type;
+  logic restore_hdr;
+  logic [CR_DATA_W-1:0] restore_data;
+
+  always_comb begin
+    for (int t = 0; t < TYPES; t++) begin
+      charge[t] = tx.valid && tx.sop && tx.cr_type == 2'(t);
+    end
+  end
+
+  // a one-beat nullified TLP is restored in the cycle it is charged
+  assign restore_type = tx.sop ? tx.cr_type : open_type;
+  assign restore_hdr  = tx.sop ? !hdr_inf[tx.cr_type] : open_hdr;
+  assign restore_data = tx.sop ? (tx.data_inf[tx.cr_type] ? '0 : tx.cr_data) : open_data;
+
+  always_comb begin
+    for (int t = 0; t < TYPES; t++) begin
+      restore[t] = tx.valid && tx.eop && tx.nullify && restore_type == 2'(t);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || !link_up) begin
+      open_type <= '0;
+      open_hdr  <= 1'b0;
+      open_data <= '0;
+    end else if (tx.valid && tx.sop) begin
+      open_type <= tx.cr_type;
+      open_hdr  <= !hdr_inf[tx.cr_type];
+      open_data <= tx.data_inf[tx.cr_type] ? '0 : tx.cr_data;
+    end
+  end
+
+  // credit counters; the infinite ones are not charged
+  always_ff @(posedge clk) begin
+    if (!rst_n || !link_up) begin
+      hdr_count <= '0;
+      data_count <= '0;
+      hdr_inf <= '0;
+      tx.data_inf <= '0;
+      hdr_one <= '0;
+      hdr_two <= '0;
+    end else begin
+      for (int t = 0; t < TYPES; t++) begin
+        logic [ HDR_CNT_W-1:0] hdr_next;
+        logic [DATA_CNT_W-1:0] data_next;
+        hdr_next  = hdr_count[t] + HDR_CNT_W'(hdr_grant[t]);
+        data_next = data_count[t] + DATA_CNT_W'(data_grant[t]);
+        if (charge[t] && !hdr_inf[t]) hdr_next = hdr_next - 1'b1;
+        if (charge[t] && !tx.data_inf[t]) data_next = data_next - DATA_CNT_W'(tx.cr_data);
+        if (restore[t]) begin
+          hdr_next  = hdr_next + HDR_CNT_W'(restore_hdr);
+          data_next = data_next + DATA_CNT_W'(restore_data);
+        end
+        hdr_count[t] <= hdr_next;
+        data_count[t] <= data_next;
+        hdr_one[t] <= hdr_next >= HDR_CNT_W'(1);
+        hdr_two[t] <= hdr_next >= HDR_CNT_W'(2);
+      end
+      hdr_inf <= hdr_inf_in;
+      tx.data_inf <= data_inf_in;
+    end
+  end
+
+  // what is left after the charge of the TLP starting on tx in this cycle
+  always_comb begin
+    for (int t = 0; t < TYPES; t++) begin
+      tx.hdr_ok[t] = hdr_inf[t] || (charge[t] ? hdr_two[t] : hdr_one[t]);
+      tx.data_avail[t] = charge[t] ? data_count[t] - DATA_CNT_W'(tx.cr_data) : data_count[t];
+    end
+  end
+
+  // output register; a TLP cut off by link down is not resumed
+  logic passing;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || !link_up) begin
+      passing <= 1'b0;
+    end else if (tx.valid && tx.sop) begin
+      passing <= !tx.eop;
+    end else if (tx.valid && tx.eop) begin
+      passing <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      tx_valid <= 1'b0;
+      tx_sop <= 1'b0;
+      tx_eop <= 1'b0;
+      tx_nullify <= 1'b0;
+      tx_dw_count <= '0;
+    end else begin
+      tx_valid <= link_up && tx.valid && (tx.sop || passing);
+      tx_sop <= tx.sop;
+      tx_eop <= tx.eop;
+      tx_nullify <= tx.nullify;
+      tx_dw_count <= tx.dw_count;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    tx_data <= tx.data;
+  end
+
+endmodule

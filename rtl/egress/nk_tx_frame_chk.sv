@@ -1,0 +1,101 @@
+// TX framing checks: credits never go negative or wrap, TX beat structure on the pins, idle
+// in reset and while the link is down
+module nk_tx_frame_chk
+  import nk_pkg::*;
+#(
+    localparam int unsigned TYPES = 3,
+    localparam int unsigned HDR_CNT_W = CR_HDR_W + 1,
+    localparam int unsigned DATA_CNT_W = CR_DATA_W + 1
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic link_up,
+    input logic [TYPES-1:0] charge,
+    input logic [TYPES-1:0] restore,
+    input logic [TYPES-1:0] hdr_inf,
+    input logic [TYPES-1:0] data_inf,
+    input logic [TYPES-1:0][HDR_CNT_W-1:0] hdr_count,
+    input logic [TYPES-1:0][DATA_CNT_W-1:0] data_count,
+    input logic [TYPES-1:0][CR_HDR_W-1:0] hdr_grant,
+    input logic [TYPES-1:0][CR_DATA_W-1:0] data_grant,
+    input logic [CR_DATA_W-1:0] cr_data,
+    input logic [CR_DATA_W-1:0] restore_data,
+    input logic tx_valid,
+    input logic tx_sop,
+    input logic tx_eop,
+    input logic tx_nullify
+);
+
+  for (genvar t = 0; t < TYPES; t++) begin : g_type
+    a_hdr_covered :
+    assert property (@(posedge clk) disable iff (!rst_n || !link_up)
+        charge[t] && !hdr_inf[t] |-> hdr_count[t] >= HDR_CNT_W'(1))
+    else $error("header credit charged without one free (type %0d)", t);
+
+    a_data_covered :
+    assert property (@(posedge clk) disable iff (!rst_n || !link_up)
+        charge[t] && !data_inf[t] |-> data_count[t] >= DATA_CNT_W'(cr_data))
+    else $error("data credits charged beyond those free (type %0d)", t);
+
+    a_hdr_no_wrap :
+    assert property (@(posedge clk) disable iff (!rst_n || !link_up)
+        {1'b0, hdr_count[t]} + (HDR_CNT_W + 1)'(hdr_grant[t]) + (HDR_CNT_W + 1)'(restore[t])
+        < (HDR_CNT_W + 1)'(1 << HDR_CNT_W))
+    else $error("header credit count wraps (type %0d)", t);
+
+    a_data_no_wrap :
+    assert property (@(posedge clk) disable iff (!rst_n || !link_up)
+        {1'b0, data_count[t]} + (DATA_CNT_W + 1)'(data_grant[t]) +
+        (restore[t] ? (DATA_CNT_W + 1)'(restore_data) : '0) < (DATA_CNT_W + 1)'(1 << DATA_CNT_W))
+    else $error("data credit count wraps (type %0d)", t);
+  end
+
+  // pins: idle in reset and link down, whole TLPs without gaps
+  logic pin_open;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || !link_up) pin_open <= 1'b0;
+    else if (tx_valid) pin_open <= !tx_eop;
+  end
+
+  a_idle_link_down :
+  assert property (@(posedge clk) disable iff (!rst_n) !$past(link_up) |-> !tx_valid)
+  else $error("TX beat while the link was down");
+
+  a_idle_reset :
+  assert property (@(posedge clk) !$past(rst_n) |-> !tx_valid)
+  else $error("TX beat out of reset");
+
+  a_pin_no_gap :
+  assert property (@(posedge clk) disable iff (!rst_n || !link_up) pin_open |-> tx_valid && !tx_sop)
+  else $error("gap or new sop inside a TLP on the TX pins");
+
+  a_pin_sop_first :
+  assert property (@(posedge clk) disable iff (!rst_n || !link_up) tx_valid && !pin_open |-> tx_sop)
+  else $error("TX pin beat outside a TLP");
+
+  a_nullify_at_eop :
+  assert property (@(posedge clk) disable iff (!rst_n) tx_valid && tx_nullify |-> tx_eop)
+  else $error("nullify off the last beat");
+
+endmodule
+
+bind nk_tx_frame nk_tx_frame_chk u_chk (
+    .clk(clk),
+    .rst_n(rst_n),
+    .link_up(link_up),
+    .charge(charge),
+    .restore(restore),
+    .hdr_inf(hdr_inf),
+    .data_inf(tx.data_inf),
+    .hdr_count(hdr_count),
+    .data_count(data_count),
+    .hdr_grant(hdr_grant),
+    .data_grant(data_grant),
+    .cr_data(tx.cr_data),
+    .restore_data(restore_data),
+    .tx_valid(tx_valid),
+    .tx_sop(tx_sop),
+    .tx_eop(tx_eop),
+    .tx_nullify(tx_nullify)
+);
