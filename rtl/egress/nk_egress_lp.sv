@@ -1,0 +1,183 @@
+// LP queue: the bridge's own posted writes. With LP_RAM set it merges record TLPs from
+// lp_log and one-beat MSI-X messages from lp_msg at TLP boundaries into a RAM queue, a
+// message going first when both wait at a boundary. Without LP_RAM it holds only one-beat
+// messages in flops. A TLP is complete, and may be granted, once its last beat is in.
+module nk_egress_lp
+  import nk_pkg::*;
+  import nk_egress_pkg::*;
+#(
+    parameter bit LP_RAM = 1'b1
+) (
+    input logic clk,
+    input logic rst_n,
+    nk_qwr_if.dst lp_log,
+    nk_qwr_if.dst lp_msg,
+    input logic pop,
+    output logic head_valid,
+    output logic head_complete,
+    output beat_t head,
+    output logic wr_sop
+);
+
+  if (LP_RAM) begin : g_ram
+    localparam int unsigned COUNT_W = $clog2(LP_BEATS + 3);
+
+    logic [COUNT_W-1:0] beats;
+    logic [$clog2(LP_TLPS + 1)-1:0] tlps;
+    count_t done_count;
+    count_t read_count;
+    logic log_busy;
+    logic beat_room;
+    logic tlp_room;
+    logic msg_take;
+    logic log_take;
+    logic [CR_DATA_W-1:0] log_need;
+    beat_t wr_beat;
+
+    assign beat_room = beats < COUNT_W'(LP_BEATS);
+    assign tlp_room = tlps < $bits(tlps)'(LP_TLPS);
+
+    // merge at TLP boundaries
+    assign lp_msg.ready = !log_busy && beat_room && tlp_room;
+    assign lp_log.ready = beat_room && (log_busy || (tlp_room && !lp_msg.valid));
+    assign msg_take = lp_msg.valid && lp_msg.ready;
+    assign log_take = lp_log.valid && lp_log.ready;
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        log_busy <= 1'b0;
+        log_need <= '0;
+      end else if (log_take) begin
+        log_busy <= !lp_log.eop;
+        if (lp_log.sop) log_need <= data_credits(lp_log.payload_dw);
+      end
+    end
+
+    always_comb begin
+      wr_beat = '0;
+      if (msg_take) begin
+        wr_beat.sop = 1'b1;
+        wr_beat.eop = 1'b1;
+        wr_beat.bad = lp_msg.bad;
+        wr_beat.need = data_credits(lp_msg.payload_dw);
+        wr_beat.dw_count = lp_msg.dw_count;
+        wr_beat.data = lp_msg.data;
+      end else begin
+        wr_beat.sop = lp_log.sop;
+        wr_beat.eop = lp_log.eop;
+        wr_beat.bad = lp_log.eop && lp_log.bad;
+        wr_beat.need = lp_log.sop ? data_credits(lp_log.payload_dw) : log_need;
+        wr_beat.dw_count = lp_log.dw_count;
+        wr_beat.data = lp_log.data;
+      end
+    end
+
+    assign wr_sop = msg_take || (log_take && lp_log.sop);
+
+    nk_egress_ram_q #(
+        .WIDTH($bits(beat_t)),
+        .DEPTH(LP_BEATS)
+    ) u_queue (
+        .clk(clk),
+        .rst_n(rst_n),
+        .push(msg_take || log_take),
+        .push_data(wr_beat),
+        .pop(pop),
+        .head_valid(head_valid),
+        .head_data(head)
+    );
+
+    // beats and TLPs held, and TLPs whose last beat is in
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        beats <= '0;
+        tlps <= '0;
+        done_count <= '0;
+        read_count <= '0;
+      end else begin
+        beats <= beats + COUNT_W'(msg_take || log_take) - COUNT_W'(pop);
+        tlps  <= tlps + $bits(tlps)'(wr_sop) - $bits(tlps)'(pop && head.sop);
+        if (msg_take || (log_take && lp_log.eop)) done_count <= done_count + 1'b1;
+        if (pop && head.sop) read_count <= read_count + 1'b1;
+      end
+    end
+
+    assign head_complete = done_count != read_count;
+
+    // tracked has no meaning for the bridge's own writes, and a message is one beat
+    /* verilator lint_off UNUSEDSIGNAL */
+    /* slang lint_off unused-but-set-variable */
+    logic unused_tracked;
+    assign unused_tracked = lp_log.tracked ^ lp_msg.tracked ^ lp_msg.sop ^ lp_msg.eop;
+    /* slang lint_on unused-but-set-variable */
+    /* verilator lint_on UNUSEDSIGNAL */
+
+  end else begin : g_flops
+    localparam int unsigned KEEP_W = HDR_W + 64;
+
+    typedef struct packed {
+      logic bad;
+      logic [CR_DATA_W-1:0] need;
+      logic [DW_CNT_W-1:0] dw_count;
+      logic [KEEP_W-1:0] data;
+    } msg_t;
+
+    msg_t push_msg;
+    msg_t head_msg;
+    logic empty;
+    logic full;
+
+    assign lp_msg.ready = !full;
+    assign lp_log.ready = 1'b0;
+    assign wr_sop = lp_msg.valid && !full;
+
+    assign push_msg = '{
+            bad: lp_msg.bad,
+            need: data_credits(lp_msg.payload_dw),
+            dw_count: lp_msg.dw_count,
+            data: lp_msg.data[KEEP_W-1:0]
+        };
+
+    nk_fifo #(
+        .WIDTH($bits(msg_t)),
+        .DEPTH(LP_MSG_ENTRIES)
+    ) u_queue (
+        .clk(clk),
+        .rst_n(rst_n),
+        .push(wr_sop),
+        .push_data(push_msg),
+        .pop(pop),
+        .head(head_msg),
+        .empty(empty),
+        .full(full),
+        /* verilator lint_off PINCONNECTEMPTY */
+        // the occupancy count is not needed
+        .count()
+        /* verilator lint_on PINCONNECTEMPTY */
+    );
+
+    always_comb begin
+      head = '0;
+      head.sop = 1'b1;
+      head.eop = 1'b1;
+      head.bad = head_msg.bad;
+      head.need = head_msg.need;
+      head.dw_count = head_msg.dw_count;
+      head.data[KEEP_W-1:0] = head_msg.data;
+    end
+
+    assign head_valid = !empty;
+    assign head_complete = !empty;
+
+    // C TX carries no log records, and a message is one beat of at most two data dwords
+    /* verilator lint_off UNUSEDSIGNAL */
+    /* slang lint_off unused-but-set-variable */
+    logic unused_log;
+    assign unused_log = lp_log.valid ^ lp_log.sop ^ lp_log.eop ^ (^lp_log.data) ^
+        (^lp_log.dw_count) ^ (^lp_log.payload_dw) ^ lp_log.bad ^ lp_log.tracked ^
+        lp_msg.sop ^ lp_msg.eop ^ lp_msg.tracked ^ (^lp_msg.data[DATA_W-1:KEEP_W]);
+    /* slang lint_on unused-but-set-variable */
+    /* verilator lint_on UNUSEDSIGNAL */
+  end
+
+endmodule

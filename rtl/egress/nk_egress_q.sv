@@ -1,0 +1,382 @@
+// Egress queues of one TX port: forwarded posted writes (FP), the bridge's own posted
+// writes (LP), forwarded reads (NP), forwarded completions (FC) and the bridge's own
+// completions (LC). FP and FC are cut-through RAM queues. Every NP, FC, LC and LP entry is
+// stamped with the write counts of the queues it must not pass and becomes eligible when
+// their read counts reach the stamps, so posted writes pass blocked reads and completions
+// but nothing passes an older posted write. The arbiter sends the eligible heads that have
+// credit to TX framing, and each forwarded TLP returns its RX credits to the peer port as
+// it leaves.
+module nk_egress_q
+  import nk_pkg::*;
+  import nk_egress_pkg::*;
+#(
+    parameter side_e SIDE = SIDE_H,
+    parameter bit LP_RAM = 1'b1
+) (
+    input logic clk,
+    input logic rst_n,
+    nk_qwr_if.dst fp,
+    nk_npwr_if.dst np,
+    nk_qwr_if.dst fc,
+    nk_qwr_if.dst lp_log,
+    nk_qwr_if.dst lp_msg,
+    nk_lcwr_if.dst lc,
+    nk_tag_if.queue tag,
+    nk_tx_if.queue tx,
+    // the egress flush on containment is not built in this release
+    /* verilator lint_off UNUSEDSIGNAL */
+    /* slang lint_off unused-port */
+    input logic contained,
+    /* slang lint_on unused-port */
+    /* verilator lint_on UNUSEDSIGNAL */
+    output cr_rel_t cr_rel,
+    output logic trk_fp_left,
+    output err_event_t err
+);
+
+  localparam int unsigned OWED_W = CR_DATA_W + 1;
+  localparam int unsigned REL_DATA_MAX = 127;
+
+  typedef struct packed {
+    logic [PCIE_TAG_W-1:0] orig_tag;
+    logic [15:0] orig_req_id;
+    logic [HDR_W-1:0] hdr;
+  } np_entry_t;
+
+  logic [NUM_QUEUES-1:0] head_valid;
+  logic [NUM_QUEUES-1:0] eligible;
+  beat_t [NUM_QUEUES-1:0] head;
+  beat_t fp_head;
+  beat_t lp_head;
+  beat_t np_beat;
+  beat_t fc_head;
+  beat_t lc_beat;
+  logic fp_valid;
+  logic lp_valid;
+  logic np_valid;
+  logic fc_valid;
+  logic lc_valid;
+  logic fp_eligible;
+  logic lp_eligible;
+  logic np_eligible;
+  logic fc_eligible;
+  logic lc_eligible;
+  logic [NUM_QUEUES-1:0] pop;
+  logic [NUM_QUEUES-1:0] start;
+
+  // TLP write and read counts of the stamped queues
+  count_t fp_wr;
+  count_t fp_rd;
+  count_t lp_wr;
+  count_t lp_rd;
+  count_t fc_wr;
+  count_t fc_rd;
+  count_t fp_wr_next;
+  count_t fp_rd_next;
+  count_t lp_wr_next;
+  count_t lp_rd_next;
+  count_t fc_wr_next;
+  count_t fc_rd_next;
+  logic lp_wr_sop;
+
+  assign fp_wr_next = fp_wr + count_t'(fp.valid && fp.sop);
+  assign lp_wr_next = lp_wr + count_t'(lp_wr_sop);
+  assign fc_wr_next = fc_wr + count_t'(fc.valid && fc.sop);
+  assign fp_rd_next = fp_rd + count_t'(start[Q_FP]);
+  assign lp_rd_next = lp_rd + count_t'(start[Q_LP]);
+  assign fc_rd_next = fc_rd + count_t'(start[Q_FC]);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      fp_wr <= '0;
+      fp_rd <= '0;
+      lp_wr <= '0;
+      lp_rd <= '0;
+      fc_wr <= '0;
+      fc_rd <= '0;
+    end else begin
+      fp_wr <= fp_wr_next;
+      fp_rd <= fp_rd_next;
+      lp_wr <= lp_wr_next;
+      lp_rd <= lp_rd_next;
+      fc_wr <= fc_wr_next;
+      fc_rd <= fc_rd_next;
+    end
+  end
+
+  // FP
+  logic [CR_DATA_W-1:0] fp_need;
+  beat_t fp_beat;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) fp_need <= '0;
+    else if (fp.valid && fp.sop) fp_need <= data_credits(fp.payload_dw);
+  end
+
+  always_comb begin
+    fp_beat.sop = fp.sop;
+    fp_beat.eop = fp.eop;
+    fp_beat.bad = fp.eop && fp.bad;
+    fp_beat.tracked = fp.eop && fp.tracked;
+    fp_beat.need = fp.sop ? data_credits(fp.payload_dw) : fp_need;
+    fp_beat.dw_count = fp.dw_count;
+    fp_beat.data = fp.data;
+  end
+
+  assign fp.ready = 1'b1;
+
+  nk_egress_ram_q #(
+      .WIDTH($bits(beat_t)),
+      .DEPTH(FP_BEATS)
+  ) u_fp (
+      .clk(clk),
+      .rst_n(rst_n),
+      .push(fp.valid),
+      .push_data(fp_beat),
+      .pop(pop[Q_FP]),
+      .head_valid(fp_valid),
+      .head_data(fp_head)
+  );
+
+  assign fp_eligible = 1'b1;
+
+  // FC, stamped with FP and LP
+  logic [CR_DATA_W-1:0] fc_need;
+  beat_t fc_beat;
+  logic fc_reached;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) fc_need <= '0;
+    else if (fc.valid && fc.sop) fc_need <= data_credits(fc.payload_dw);
+  end
+
+  always_comb begin
+    fc_beat.sop = fc.sop;
+    fc_beat.eop = fc.eop;
+    fc_beat.bad = fc.eop && fc.bad;
+    fc_beat.tracked = 1'b0;
+    fc_beat.need = fc.sop ? data_credits(fc.payload_dw) : fc_need;
+    fc_beat.dw_count = fc.dw_count;
+    fc_beat.data = fc.data;
+  end
+
+  assign fc.ready = 1'b1;
+
+  nk_egress_ram_q #(
+      .WIDTH($bits(beat_t)),
+      .DEPTH(FC_BEATS)
+  ) u_fc (
+      .clk(clk),
+      .rst_n(rst_n),
+      .push(fc.valid),
+      .push_data(fc_beat),
+      .pop(pop[Q_FC]),
+      .head_valid(fc_valid),
+      .head_data(fc_head)
+  );
+
+  nk_egress_stamps #(
+      .ENTRIES(FC_TLPS),
+      .SOURCES(2)
+  ) u_fc_stamps (
+      .clk(clk),
+      .rst_n(rst_n),
+      .push(fc.valid && fc.sop),
+      .push_stamp({lp_wr_next, fp_wr_next}),
+      .pop(start[Q_FC]),
+      .rd_count_next({lp_rd_next, fp_rd_next}),
+      .head_reached(fc_reached)
+  );
+
+  assign fc_eligible = fc_reached;
+
+  // LP, stamped with FP
+  logic lp_complete;
+  logic lp_reached;
+
+  nk_egress_lp #(
+      .LP_RAM(LP_RAM)
+  ) u_lp (
+      .clk(clk),
+      .rst_n(rst_n),
+      .lp_log(lp_log),
+      .lp_msg(lp_msg),
+      .pop(pop[Q_LP]),
+      .head_valid(lp_valid),
+      .head_complete(lp_complete),
+      .head(lp_head),
+      .wr_sop(lp_wr_sop)
+  );
+
+  nk_egress_stamps #(
+      .ENTRIES(LP_TLPS),
+      .SOURCES(1)
+  ) u_lp_stamps (
+      .clk(clk),
+      .rst_n(rst_n),
+      .push(lp_wr_sop),
+      .push_stamp(fp_wr_next),
+      .pop(start[Q_LP]),
+      .rd_count_next(fp_rd_next),
+      .head_reached(lp_reached)
+  );
+
+  assign lp_eligible = lp_complete && lp_reached;
+
+  // NP, stamped with FP and LP; a head leaves only with a tag
+  np_entry_t np_push;
+  np_entry_t np_head;
+  logic np_reached;
+
+  assign np_push = '{orig_tag: np.orig_tag, orig_req_id: np.orig_req_id, hdr: np.hdr};
+
+  nk_egress_ram_q #(
+      .WIDTH($bits(np_entry_t)),
+      .DEPTH(NP_ENTRIES)
+  ) u_np (
+      .clk(clk),
+      .rst_n(rst_n),
+      .push(np.valid),
+      .push_data(np_push),
+      .pop(pop[Q_NP]),
+      .head_valid(np_valid),
+      .head_data(np_head)
+  );
+
+  nk_egress_stamps #(
+      .ENTRIES(NP_ENTRIES),
+      .SOURCES(2)
+  ) u_np_stamps (
+      .clk(clk),
+      .rst_n(rst_n),
+      .push(np.valid),
+      .push_stamp({lp_wr_next, fp_wr_next}),
+      .pop(start[Q_NP]),
+      .rd_count_next({lp_rd_next, fp_rd_next}),
+      .head_reached(np_reached)
+  );
+
+  assign np_eligible = np_reached && tag.avail;
+
+  // the forwarded read carries the tracker's tag, upper tag bits zero
+  always_comb begin
+    np_beat = '0;
+    np_beat.sop = 1'b1;
+    np_beat.eop = 1'b1;
+    np_beat.dw_count = DW_CNT_W'(HDR_SLOT_DW);
+    np_beat.data[HDR_W-1:0] = np_head.hdr;
+    np_beat.data[23] = 1'b0;
+    np_beat.data[19] = 1'b0;
+    np_beat.data[47:40] = tag.tag;
+  end
+
+  assign tag.take = start[Q_NP];
+  assign tag.hdr = np_head.hdr;
+  assign tag.orig_req_id = np_head.orig_req_id;
+  assign tag.orig_tag = np_head.orig_tag;
+
+  // LC, stamped with FP, LP and FC
+  short_tlp_t lc_push;
+  short_tlp_t lc_head;
+  logic lc_empty;
+  logic lc_full;
+  logic lc_reached;
+
+  assign lc_push  = '{data_dw: lc.data_dw, data: lc.data, hdr: lc.hdr};
+  assign lc.ready = !lc_full;
+
+  nk_fifo #(
+      .WIDTH($bits(short_tlp_t)),
+      .DEPTH(LC_ENTRIES)
+  ) u_lc (
+      .clk(clk),
+      .rst_n(rst_n),
+      .push(lc.valid && !lc_full),
+      .push_data(lc_push),
+      .pop(pop[Q_LC]),
+      .head(lc_head),
+      .empty(lc_empty),
+      .full(lc_full),
+      /* verilator lint_off PINCONNECTEMPTY */
+      // the occupancy count is not needed
+      .count()
+      /* verilator lint_on PINCONNECTEMPTY */
+  );
+
+  nk_egress_stamps #(
+      .ENTRIES(LC_ENTRIES),
+      .SOURCES(3)
+  ) u_lc_stamps (
+      .clk(clk),
+      .rst_n(rst_n),
+      .push(lc.valid && !lc_full),
+      .push_stamp({fc_wr_next, lp_wr_next, fp_wr_next}),
+      .pop(start[Q_LC]),
+      .rd_count_next({fc_rd_next, lp_rd_next, fp_rd_next}),
+      .head_reached(lc_reached)
+  );
+
+  assign lc_valid = !lc_empty;
+  assign lc_beat = short_beat(lc_head);
+  assign lc_eligible = lc_reached;
+
+  // queue order Q_FP, Q_LP, Q_NP, Q_FC, Q_LC from bit 0
+  assign head_valid = {lc_valid, fc_valid, np_valid, lp_valid, fp_valid};
+  assign eligible = {lc_eligible, fc_eligible, np_eligible, lp_eligible, fp_eligible};
+  assign head = {lc_beat, fc_head, np_beat, lp_head, fp_head};
+
+  // arbitration and output register
+  nk_egress_arb u_arb (
+      .clk(clk),
+      .rst_n(rst_n),
+      .head_valid(head_valid),
+      .eligible(eligible),
+      .head(head),
+      .pop(pop),
+      .start(start),
+      .tx(tx)
+  );
+
+  // RX credits of the peer port, returned as forwarded TLPs leave
+  logic fp_leaves;
+  logic fc_leaves;
+  logic [OWED_W-1:0] p_owed;
+  logic [OWED_W-1:0] cpl_owed;
+  logic [OWED_W-1:0] p_owed_sum;
+  logic [OWED_W-1:0] cpl_owed_sum;
+  logic [OWED_W-1:0] p_release;
+  logic [OWED_W-1:0] cpl_release;
+
+  assign fp_leaves = pop[Q_FP] && fp_head.eop;
+  assign fc_leaves = pop[Q_FC] && fc_head.eop;
+
+  // data credits beyond what one cycle carries follow in later cycles
+  assign p_owed_sum = p_owed + (fp_leaves ? OWED_W'(fp_head.need) : '0);
+  assign cpl_owed_sum = cpl_owed + (fc_leaves ? OWED_W'(fc_head.need) : '0);
+  assign p_release = (p_owed_sum > OWED_W'(REL_DATA_MAX)) ? OWED_W'(REL_DATA_MAX) : p_owed_sum;
+  assign cpl_release = (cpl_owed_sum > OWED_W'(REL_DATA_MAX)) ?
+      OWED_W'(REL_DATA_MAX) : cpl_owed_sum;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      p_owed <= '0;
+      cpl_owed <= '0;
+      cr_rel <= CR_REL_NONE;
+      trk_fp_left <= 1'b0;
+    end else begin
+      p_owed <= p_owed_sum - p_release;
+      cpl_owed <= cpl_owed_sum - cpl_release;
+      cr_rel.p_hdr <= 2'(fp_leaves && !fp_head.tracked);
+      cr_rel.p_data <= 7'(p_release);
+      cr_rel.np_hdr <= 2'(start[Q_NP]);
+      cr_rel.np_data <= '0;
+      cr_rel.cpl_hdr <= 2'(fc_leaves);
+      cr_rel.cpl_data <= 7'(cpl_release);
+      trk_fp_left <= fp_leaves && fp_head.tracked;
+    end
+  end
+
+  // no egress error events in this release
+  assign err = '{valid: 1'b0, etype: ERR_UR_WIN_MISS, side: SIDE, hdr: '0};
+
+endmodule

@@ -1,0 +1,237 @@
+// Egress queue checks: ordering against posted writes, whole LP TLPs, grants, TX beat
+// structure, tag takes and queue bounds
+module nk_egress_q_chk
+  import nk_pkg::*;
+  import nk_egress_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+    input logic fp_write_sop,
+    input logic fc_write_sop,
+    input logic np_write,
+    input logic lc_write,
+    input logic lp_write_sop,
+    input logic lp_write_eop,
+    input logic [NUM_QUEUES-1:0] start,
+    input logic [NUM_QUEUES-1:0] pop,
+    input logic [NUM_QUEUES-1:0] head_valid,
+    input beat_t [NUM_QUEUES-1:0] head,
+    input logic tx_valid,
+    input logic tx_sop,
+    input logic tx_eop,
+    input logic tag_take,
+    input logic tag_avail,
+    input logic lc_ready,
+    input logic lc_valid
+);
+
+  // independent ordering reference: the posted TLPs each entry must not pass
+  typedef struct {
+    int fp;
+    int lp;
+    int fc;
+  } ahead_t;
+
+  ahead_t np_ahead[$];
+  ahead_t fc_ahead[$];
+  ahead_t lc_ahead[$];
+  ahead_t lp_ahead[$];
+  int fp_written;
+  int lp_written;
+  int fc_written;
+  int fp_started;
+  int lp_started;
+  int fc_started;
+  int lp_complete;
+  logic np_order_ok;
+  logic fc_order_ok;
+  logic lc_order_ok;
+  logic lp_order_ok;
+  logic lp_whole;
+  logic port_busy;
+
+  function automatic logic passed(input ahead_t entry, input int fp_sent, input int lp_sent,
+                                  input int fc_sent, input logic use_lp, input logic use_fc);
+    return fp_sent >= entry.fp && (!use_lp || lp_sent >= entry.lp) &&
+        (!use_fc || fc_sent >= entry.fc);
+  endfunction
+
+  always_comb begin
+    np_order_ok = np_ahead.size() > 0 &&
+        passed(np_ahead[0], fp_started, lp_started, fc_started, 1'b1, 1'b0);
+    fc_order_ok = fc_ahead.size() > 0 &&
+        passed(fc_ahead[0], fp_started, lp_started, fc_started, 1'b1, 1'b0);
+    lc_order_ok = lc_ahead.size() > 0 &&
+        passed(lc_ahead[0], fp_started, lp_started, fc_started, 1'b1, 1'b1);
+    lp_order_ok = lp_ahead.size() > 0 &&
+        passed(lp_ahead[0], fp_started, lp_started, fc_started, 1'b0, 1'b0);
+    lp_whole = lp_complete > lp_started;
+  end
+
+  // an entry written in a cycle waits for the posted TLPs started in that cycle too
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      np_ahead.delete();
+      fc_ahead.delete();
+      lc_ahead.delete();
+      lp_ahead.delete();
+      fp_written  <= 0;
+      lp_written  <= 0;
+      fc_written  <= 0;
+      fp_started  <= 0;
+      lp_started  <= 0;
+      fc_started  <= 0;
+      lp_complete <= 0;
+    end else begin
+      ahead_t now;
+      now.fp = fp_written + int'(fp_write_sop);
+      now.lp = lp_written + int'(lp_write_sop);
+      now.fc = fc_written + int'(fc_write_sop);
+      if (np_write) np_ahead.push_back(now);
+      if (fc_write_sop) fc_ahead.push_back(now);
+      if (lc_write) lc_ahead.push_back(now);
+      if (lp_write_sop) lp_ahead.push_back(now);
+      if (start[Q_NP]) void'(np_ahead.pop_front());
+      if (start[Q_FC]) void'(fc_ahead.pop_front());
+      if (start[Q_LC]) void'(lc_ahead.pop_front());
+      if (start[Q_LP]) void'(lp_ahead.pop_front());
+      fp_written  <= now.fp;
+      lp_written  <= now.lp;
+      fc_written  <= now.fc;
+      fp_started  <= fp_started + int'(start[Q_FP]);
+      lp_started  <= lp_started + int'(start[Q_LP]);
+      fc_started  <= fc_started + int'(start[Q_FC]);
+      lp_complete <= lp_complete + int'(lp_write_eop);
+    end
+  end
+
+  a_np_order :
+  assert property (@(posedge clk) disable iff (!rst_n) start[Q_NP] |-> np_order_ok)
+  else $error("NP request passed an older posted write");
+
+  a_fc_order :
+  assert property (@(posedge clk) disable iff (!rst_n) start[Q_FC] |-> fc_order_ok)
+  else $error("forwarded completion passed an older posted write");
+
+  a_lc_order :
+  assert property (@(posedge clk) disable iff (!rst_n) start[Q_LC] |-> lc_order_ok)
+  else $error("local completion passed an older posted write or forwarded completion");
+
+  a_lp_order :
+  assert property (@(posedge clk) disable iff (!rst_n) start[Q_LP] |-> lp_order_ok)
+  else $error("LP write passed an older forwarded posted write");
+
+  a_lp_whole :
+  assert property (@(posedge clk) disable iff (!rst_n) start[Q_LP] |-> lp_whole)
+  else $error("LP TLP granted before its last beat was in");
+
+  // queue bounds of the stamp tables
+  a_np_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) np_ahead.size() <= NP_ENTRIES)
+  else $error("NP holds more requests than its stamp table");
+
+  a_fc_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) fc_ahead.size() <= FC_TLPS)
+  else $error("FC holds more TLPs than its stamp table");
+
+  a_lp_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) lp_ahead.size() <= LP_TLPS)
+  else $error("LP holds more TLPs than its stamp table");
+
+  a_lc_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) lc_ahead.size() <= LC_ENTRIES)
+  else $error("LC overflow");
+
+  a_lc_handshake :
+  assert property (@(posedge clk) disable iff (!rst_n) lc_write |-> lc_valid && lc_ready)
+  else $error("LC written without its handshake");
+
+  // grants
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      port_busy <= 1'b0;
+    end else begin
+      for (int q = 0; q < NUM_QUEUES; q++) begin
+        if (pop[q]) port_busy <= !head[q].eop;
+      end
+    end
+  end
+
+  a_one_grant :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(start) && $onehot0(pop))
+  else $error("more than one queue granted or popped");
+
+  a_grant_when_free :
+  assert property (@(posedge clk) disable iff (!rst_n) start != '0 |-> !port_busy)
+  else $error("grant while a TLP holds the port");
+
+  logic [NUM_QUEUES-1:0] head_sop;
+
+  always_comb begin
+    for (int q = 0; q < NUM_QUEUES; q++) head_sop[q] = head[q].sop;
+  end
+
+  a_grant_sop :
+  assert property (@(posedge clk) disable iff (!rst_n) (start & ~(pop & head_sop)) == '0)
+  else $error("grant of a head that is not a first beat");
+
+  a_pop_valid :
+  assert property (@(posedge clk) disable iff (!rst_n) (pop & ~head_valid) == '0)
+  else $error("pop of an empty queue");
+
+  a_busy_continues :
+  assert property (@(posedge clk) disable iff (!rst_n) port_busy |-> pop != '0 && start == '0)
+  else $error("TLP in progress stalled or interrupted");
+
+  a_tx_sop_per_grant :
+  assert property (@(posedge clk) disable iff (!rst_n) tx_valid && tx_sop |-> $past(start != '0))
+  else $error("sop on TX without a grant");
+
+  a_tx_grant_sop :
+  assert property (@(posedge clk) disable iff (!rst_n) start != '0 |=> tx_valid && tx_sop)
+  else $error("grant without its sop on TX");
+
+  // no gap inside a TLP on TX
+  logic tx_open;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) tx_open <= 1'b0;
+    else if (tx_valid) tx_open <= !tx_eop;
+  end
+
+  a_tx_no_gap :
+  assert property (@(posedge clk) disable iff (!rst_n) tx_open |-> tx_valid && !tx_sop)
+  else $error("gap or new sop inside a TLP on TX");
+
+  a_tx_sop_first :
+  assert property (@(posedge clk) disable iff (!rst_n) tx_valid && !tx_open |-> tx_sop)
+  else $error("TX beat outside a TLP");
+
+  // tags
+  a_tag_take :
+  assert property (@(posedge clk) disable iff (!rst_n) tag_take |-> tag_avail)
+  else $error("tag taken while none is offered");
+
+endmodule
+
+bind nk_egress_q nk_egress_q_chk u_chk (
+    .clk(clk),
+    .rst_n(rst_n),
+    .fp_write_sop(fp.valid && fp.sop),
+    .fc_write_sop(fc.valid && fc.sop),
+    .np_write(np.valid),
+    .lc_write(lc.valid && lc.ready),
+    .lp_write_sop(lp_wr_sop),
+    .lp_write_eop((lp_msg.valid && lp_msg.ready) || (lp_log.valid && lp_log.ready && lp_log.eop)),
+    .start(start),
+    .pop(pop),
+    .head_valid(head_valid),
+    .head(head),
+    .tx_valid(tx.valid),
+    .tx_sop(tx.sop),
+    .tx_eop(tx.eop),
+    .tag_take(tag.take),
+    .tag_avail(tag.avail),
+    .lc_ready(lc.ready),
+    .lc_valid(lc.valid)
+);

@@ -1,0 +1,56 @@
+// Ordering stamps of one queue's TLPs, in queue order. Each TLP keeps the write count of
+// every queue it must wait for and a sticky flag per count that is set once that queue's
+// read count reaches it. Read counts move by at most one per cycle, so an equality compare
+// finds the moment, and a TLP that waits long behind credits never sees a counter wrap.
+module nk_egress_stamps
+  import nk_egress_pkg::*;
+#(
+    parameter int unsigned ENTRIES = 32,
+    parameter int unsigned SOURCES = 2
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic push,
+    input count_t [SOURCES-1:0] push_stamp,
+    input logic pop,
+    input count_t [SOURCES-1:0] rd_count_next,
+    output logic head_reached
+);
+
+  localparam int unsigned IDX_W = $clog2(ENTRIES);
+
+  count_t [ENTRIES-1:0][SOURCES-1:0] stamp;
+  logic [ENTRIES-1:0][SOURCES-1:0] reached;
+  logic [IDX_W-1:0] wr_idx;
+  logic [IDX_W-1:0] rd_idx;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      wr_idx <= '0;
+      rd_idx <= '0;
+    end else begin
+      if (push) wr_idx <= wr_idx + 1'b1;
+      if (pop) rd_idx <= rd_idx + 1'b1;
+    end
+  end
+
+  // a stamp is reached when the read count, including this cycle's read, equals it
+  always_ff @(posedge clk) begin
+    for (int e = 0; e < ENTRIES; e++) begin
+      for (int s = 0; s < SOURCES; s++) begin
+        if (!rst_n) begin
+          stamp[e][s]   <= '0;
+          reached[e][s] <= 1'b0;
+        end else if (push && wr_idx == IDX_W'(e)) begin
+          stamp[e][s]   <= push_stamp[s];
+          reached[e][s] <= (push_stamp[s] == rd_count_next[s]);
+        end else if (stamp[e][s] == rd_count_next[s]) begin
+          reached[e][s] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  assign head_reached = &reached[rd_idx];
+
+endmodule
