@@ -1,0 +1,435 @@
+// Directed and random tests of the egress queue testbench, included in tb
+
+function automatic void give_all(int unsigned hdr, int unsigned data);
+  for (int t = 0; t < 3; t++) give(t, hdr, data);
+endfunction
+
+// the second may still be waiting
+task automatic expect_before(egq_tlp first, egq_tlp second);
+  if (!first_sop_cycle.exists(first.id))
+    nk_report::error("tb", $sformatf("%h has not reached TX", first.id));
+  else if (first_sop_cycle.exists(
+          second.id
+      ) && first_sop_cycle[first.id] >= first_sop_cycle[second.id])
+    nk_report::error("tb", $sformatf("%h was expected on TX before %h", first.id, second.id));
+endtask
+
+task automatic expect_none_sent(string why, int unsigned baseline = 0);
+  if (seen_count != baseline || current != null)
+    nk_report::error("tb", $sformatf("a TLP left while %s", why));
+endtask
+
+// an idle port with credit: queue input to TX pins in exactly three cycles
+task automatic test_latency();
+  egq_tlp fp1;
+  egq_tlp fp7;
+  egq_tlp fc1;
+  egq_tlp fc5;
+  egq_tlp np1;
+  egq_tlp lc1;
+  egq_tlp lp1;
+  int unsigned worst;
+  give_all(200, 4000);
+  wait_cycles(10);
+  fp1 = new_tlp(K_FP, 4);
+  send(fp1);
+  wait_sent();
+  fp7 = new_tlp(K_FP, 100);
+  send(fp7);
+  wait_sent();
+  fc1 = new_tlp(K_FC, 1);
+  send(fc1);
+  wait_sent();
+  fc5 = new_tlp(K_FC, 70);
+  send(fc5);
+  wait_sent();
+  np1 = new_tlp(K_NP, 0);
+  send(np1);
+  wait_sent();
+  lc1 = new_tlp(K_LC, 2);
+  send(lc1);
+  wait_sent();
+  lp1 = new_tlp(K_LP, 1);
+  send(lp1);
+  wait_sent();
+  check_tx_pins(fp1, LATENCY_BUDGET);
+  check_tx_pins(fp7, LATENCY_BUDGET);
+  check_tx_pins(fc1, LATENCY_BUDGET);
+  check_tx_pins(fc5, LATENCY_BUDGET);
+  check_tx_pins(np1, LATENCY_BUDGET);
+  check_tx_pins(lc1, LATENCY_BUDGET);
+  check_tx_pins(lp1, LATENCY_BUDGET);
+  worst = 0;
+  foreach (expected[id]) begin
+    if (first_sop_cycle.exists(id) && first_sop_cycle[id] - expected[id].write_cycle > worst)
+      worst = first_sop_cycle[id] - expected[id].write_cycle;
+  end
+  $display("TARGET egq_input_to_tx_pins_cycles %0d %0d %s", worst, LATENCY_BUDGET,
+           worst <= LATENCY_BUDGET ? "PASS" : "MISS");
+endtask
+
+// TLPs leave while their later beats still arrive, and a TLP that waited for credit leaves
+// from the RAM without gaps while its tail is still coming in
+task automatic test_cut_through();
+  egq_tlp first[$];
+  egq_tlp late;
+  give(0, 50, 2000);
+  give(1, 50, 0);
+  wait_cycles(10);
+  first.push_back(new_tlp(K_FP, 70));
+  first.push_back(new_tlp(K_FP, 140));
+  first.push_back(new_tlp(K_FP, 20));
+  first.push_back(new_tlp(K_FP, 3));
+  foreach (first[i]) send(first[i]);
+  wait_sent();
+  foreach (first[i]) check_tx_pins(first[i], LATENCY_BUDGET);
+
+  late = new_tlp(K_FC, 300);
+  send(late);
+  while (late.write_cycle == 0) @(posedge clk);
+  wait_cycles(6);
+  give(2, 4, 200);
+  wait_sent();
+  if (!first_sop_cycle.exists(
+          late.id
+      ) || first_sop_cycle[late.id] < late.write_cycle + 8 ||
+          first_sop_cycle[late.id] > late.write_cycle + 12)
+    nk_report::error("tb", "completion did not start within a few cycles of its credit");
+endtask
+
+// reads and completions wait for older posted writes; younger posted writes pass them
+task automatic test_stamps();
+  egq_tlp fp_a;
+  egq_tlp np_a;
+  egq_tlp fc_a;
+  egq_tlp lc_a;
+  egq_tlp lp_a;
+  egq_tlp fp_b;
+  egq_tlp np_b;
+  egq_tlp fp_c;
+  egq_tlp fc_b;
+  egq_tlp fp_d;
+  egq_tlp lc_b;
+  egq_tlp fp_e;
+  give(1, 20, 0);
+  give(2, 20, 100);
+  wait_cycles(10);
+
+  // no posted credit: everything stamped behind the posted write waits
+  fp_a = new_tlp(K_FP, 40);
+  send(fp_a);
+  wait_cycles(2);
+  lp_a = new_tlp(K_LP, 1);
+  send(lp_a);
+  wait_cycles(3);
+  np_a = new_tlp(K_NP, 0);
+  fc_a = new_tlp(K_FC, 8);
+  lc_a = new_tlp(K_LC, 1);
+  send(np_a);
+  send(fc_a);
+  send(lc_a);
+  fp_b = new_tlp(K_FP, 2);
+  send(fp_b);
+  wait_cycles(40);
+  expect_none_sent("the oldest posted write had no credit");
+  give(0, 20, 200);
+  wait_sent();
+  expect_before(fp_a, np_a);
+  expect_before(fp_a, fc_a);
+  expect_before(fp_a, lc_a);
+  expect_before(fp_a, lp_a);
+  expect_before(lp_a, lc_a);
+
+  // a read without a tag and a completion without credit are passed by younger writes
+  vtag.avail <= 1'b0;
+  np_b = new_tlp(K_NP, 0);
+  send(np_b);
+  wait_cycles(3);
+  fp_c = new_tlp(K_FP, 16);
+  send(fp_c);
+  wait_cycles(20);
+  expect_before(fp_c, np_b);
+  fc_b = new_tlp(K_FC, 4);
+  lc_b = new_tlp(K_LC, 2);
+  send(fc_b);
+  send(lc_b);
+  wait_cycles(20);
+  // completions do not wait for the read
+  expect_before(fc_b, np_b);
+  expect_before(fc_b, lc_b);
+
+  // completions blocked by credit are passed by posted writes
+  while (avail_hdr[2] > 0) begin
+    egq_tlp filler;
+    filler = new_tlp(K_LC, 0);
+    send(filler);
+    wait_cycles(4);
+  end
+  fc_b = new_tlp(K_FC, 4);
+  send(fc_b);
+  wait_cycles(3);
+  fp_d = new_tlp(K_FP, 8);
+  fp_e = new_tlp(K_FP, 1);
+  send(fp_d);
+  send(fp_e);
+  wait_cycles(20);
+  expect_before(fp_d, fc_b);
+  expect_before(fp_e, fc_b);
+  vtag.avail <= 1'b1;
+  give(2, 10, 100);
+  wait_sent();
+endtask
+
+// a head without enough credit is skipped and never holds the port
+task automatic test_credit_skip();
+  egq_tlp big_fc;
+  egq_tlp big_fp;
+  egq_tlp others [$];
+  give(0, 30, 20);
+  give(1, 30, 0);
+  give(2, 5, 2);
+  wait_cycles(10);
+  big_fc = new_tlp(K_FC, 32);
+  send(big_fc);
+  wait_cycles(2);
+  for (int i = 0; i < 3; i++) others.push_back(new_tlp(K_FP, 8));
+  for (int i = 0; i < 3; i++) others.push_back(new_tlp(K_NP, 0));
+  foreach (others[i]) send(others[i]);
+  wait_cycles(30);
+  foreach (others[i]) expect_before(others[i], big_fc);
+
+  // a posted write needing more data credits than there are lets older reads by, which
+  // were waiting for tags
+  vtag.avail <= 1'b0;
+  others.delete();
+  for (int i = 0; i < 3; i++) others.push_back(new_tlp(K_NP, 0));
+  foreach (others[i]) send(others[i]);
+  wait_cycles(6);
+  big_fp = new_tlp(K_FP, 200);
+  send(big_fp);
+  wait_cycles(6);
+  vtag.avail <= 1'b1;
+  wait_cycles(30);
+  foreach (others[i]) expect_before(others[i], big_fp);
+  if (first_sop_cycle.exists(big_fp.id)) nk_report::error("tb", "posted write overdrew");
+  give(0, 0, 100);
+  give(2, 0, 8);
+  wait_sent();
+endtask
+
+// bad entries leave with nullify on their last beat, and their credits come back
+task automatic test_nullify();
+  egq_tlp tlps[$];
+  return_credits = 1'b0;
+  give(0, 1, 10);
+  give(2, 1, 10);
+  wait_cycles(10);
+  tlps.push_back(new_tlp(K_FP, 40, 1'b1));
+  tlps.push_back(new_tlp(K_FP, 40));
+  tlps.push_back(new_tlp(K_FC, 40, 1'b1));
+  tlps.push_back(new_tlp(K_FC, 40));
+  foreach (tlps[i]) send(tlps[i]);
+  wait_sent();
+
+  // a one-beat nullified TLP, and a long one cut through
+  give(0, 1, 4);
+  wait_cycles(6);
+  tlps.delete();
+  tlps.push_back(new_tlp(K_FP, 3, 1'b1));
+  tlps.push_back(new_tlp(K_FP, 12, 1'b1));
+  tlps.push_back(new_tlp(K_FP, 12));
+  foreach (tlps[i]) send(tlps[i]);
+  wait_sent();
+  give(0, 1, 80);
+  wait_cycles(6);
+  tlps.delete();
+  tlps.push_back(new_tlp(K_FP, 300, 1'b1));
+  tlps.push_back(new_tlp(K_FP, 300));
+  foreach (tlps[i]) send(tlps[i]);
+  wait_sent();
+  if (avail_hdr[0] != 0 || avail_data[0] != 6)
+    nk_report::error("tb", $sformatf(
+                     "posted credits left %0d/%0d, expected 0/6", avail_hdr[0], avail_data[0]));
+endtask
+
+// one-beat TLPs back to back leave one per cycle
+task automatic test_back_to_back();
+  egq_tlp burst[$];
+  give_all(200, 3000);
+  wait_cycles(10);
+  for (int i = 0; i < 16; i++) burst.push_back(new_tlp(K_FP, 1 + i % 12));
+  foreach (burst[i]) send(burst[i]);
+  wait_sent();
+  for (int i = 1; i < burst.size(); i++) begin
+    if (first_sop_cycle[burst[i].id] != first_sop_cycle[burst[i-1].id] + 1)
+      nk_report::error("tb", $sformatf(
+                       "%h did not follow %h in the next cycle", burst[i].id, burst[i-1].id));
+  end
+  foreach (burst[i]) check_tx_pins(burst[i], LATENCY_BUDGET);
+
+  for (kind_e kind = K_LP; kind <= K_LC; kind = kind_e'(int'(kind) + 1)) begin
+    burst.delete();
+    for (int i = 0; i < 4; i++) burst.push_back(new_tlp(kind, 1));
+    foreach (burst[i]) send(burst[i]);
+    wait_sent();
+    if (kind == K_LP) continue;
+    for (int i = 1; i < burst.size(); i++) begin
+      if (first_sop_cycle[burst[i].id] != first_sop_cycle[burst[i-1].id] + 1)
+        nk_report::error("tb", $sformatf(
+                         "%h did not follow %h in the next cycle", burst[i].id, burst[i-1].id));
+    end
+  end
+
+  // one-beat writes and local completions interleaved, one TLP every cycle
+  burst.delete();
+  for (int i = 0; i < 8; i++) burst.push_back(new_tlp(i % 2 ? K_LC : K_FP, 2));
+  foreach (burst[i]) send(burst[i]);
+  wait_sent();
+  begin
+    int unsigned first;
+    int unsigned last;
+    first = '1;
+    last  = 0;
+    foreach (burst[i]) begin
+      if (first_sop_cycle[burst[i].id] < first) first = first_sop_cycle[burst[i].id];
+      if (first_sop_cycle[burst[i].id] > last) last = first_sop_cycle[burst[i].id];
+    end
+    if (last - first != burst.size() - 1)
+      nk_report::error("tb", $sformatf("8 one-beat TLPs took %0d cycles on TX", last - first + 1));
+  end
+endtask
+
+// log TLPs and messages merge at TLP boundaries in arrival order
+task automatic test_lp_merge();
+  egq_tlp log_a;
+  egq_tlp msg_a;
+  egq_tlp msg_b;
+  egq_tlp log_b;
+  egq_tlp fp_a;
+  egq_tlp lp_after;
+  give_all(100, 2000);
+  wait_cycles(10);
+  log_gap_percent = 60;
+
+  // a message arriving inside a log TLP queues behind it
+  log_a = new_tlp(K_LP, 120);
+  log_box.put(log_a);
+  while (log_open != log_a) @(posedge clk);
+  msg_a = new_tlp(K_LP, 1);
+  msg_box.put(msg_a);
+  wait_sent();
+  expect_before(log_a, msg_a);
+  if (first_sop_cycle[log_a.id] <= log_a.complete_cycle)
+    nk_report::error("tb", "log TLP left before its last beat was in");
+
+  // at a boundary a waiting message goes first
+  msg_b = new_tlp(K_LP, 1);
+  log_b = new_tlp(K_LP, 30);
+  msg_box.put(msg_b);
+  log_box.put(log_b);
+  wait_sent();
+  expect_before(msg_b, log_b);
+
+  // an LP write waits for an older forwarded posted write
+  log_gap_percent = 0;
+  fp_a = new_tlp(K_FP, 200);
+  send(fp_a);
+  wait_cycles(1);
+  lp_after = new_tlp(K_LP, 1);
+  msg_box.put(lp_after);
+  wait_sent();
+  expect_before(fp_a, lp_after);
+endtask
+
+// C TX keeps one-beat messages in flops; a full queue pushes back
+task automatic test_lp_flops();
+  egq_tlp msgs[$];
+  give(1, 10, 0);
+  give(2, 10, 100);
+  wait_cycles(10);
+  for (int i = 0; i < 10; i++) msgs.push_back(new_tlp(K_LP, 1 + i % 2));
+  foreach (msgs[i]) msg_box.put(msgs[i]);
+  wait_cycles(40);
+  expect_none_sent("LP had no posted credit");
+  give(0, 20, 100);
+  wait_sent();
+endtask
+
+// a tracked write gives back its header through trk_fp_left
+task automatic test_tracked();
+  give_all(100, 3000);
+  wait_cycles(10);
+  for (int i = 0; i < 12; i++) send(new_tlp(K_FP, 1 + 17 * i % 200, 1'b0, i % 3 != 0));
+  wait_sent();
+  if (exp_trk != 8) nk_report::error("tb", $sformatf("%0d tracked writes left", exp_trk));
+endtask
+
+// link down in the middle of a TLP on TX: the rest is dropped, credits start again from zero
+task automatic test_link_down();
+  egq_tlp cut;
+  egq_tlp after[$];
+  give_all(100, 3000);
+  wait_cycles(10);
+  cut = new_tlp(K_FP, 400);
+  send(cut);
+  while (current != cut) @(posedge clk);
+  wait_cycles(4);
+  link_up[side] <= 1'b0;
+  wait_cycles(20);
+  link_up[side] <= 1'b1;
+  for (int i = 0; i < 6; i++) after.push_back(new_tlp(i % 2 ? K_FC : K_FP, 30));
+  foreach (after[i]) send(after[i]);
+  wait_cycles(30);
+  expect_none_sent("no credit had been granted since the link came up", 1);
+  if (cut_count != 1) nk_report::error("tb", "the TLP on TX at link down was not cut off");
+  give_all(50, 1000);
+  wait_sent();
+endtask
+
+// random traffic on every queue with random credits, tags and pauses
+task automatic test_random();
+  int unsigned count;
+  if (!$value$plusargs("count=%d", count)) count = 400;
+  return_credits = 1'b1;
+  return_delay_max = 30;
+  tag_random = 1'b1;
+  log_gap_percent = 20;
+  stream_gap_max = 3;
+  give(0, 6, 80);
+  give(1, 4, 0);
+  give(2, 6, 80);
+  for (int i = 0; i < count; i++) begin
+    kind_e kind;
+    int unsigned pick;
+    egq_tlp tlp;
+    pick = $urandom_range(99);
+    kind = pick < 40 ? K_FP : pick < 55 ? K_FC : pick < 70 ? K_NP : pick < 85 ? K_LC : K_LP;
+    case (kind)
+      K_FP:
+      tlp = new_tlp(kind, $urandom_range(1, 128), $urandom_range(9) == 0, $urandom_range(4) == 0);
+      K_FC: tlp = new_tlp(kind, $urandom_range(1, 128), $urandom_range(9) == 0);
+      K_LP: tlp = new_tlp(kind, side == 1 ? $urandom_range(1, 2) : $urandom_range(1, 64));
+      default: tlp = new_tlp(kind, $urandom_range(2));
+    endcase
+    send(tlp);
+    wait_cycles($urandom_range(3));
+  end
+  wait_sent(100000);
+endtask
+
+task automatic run_test(string name);
+  case (name)
+    "latency": test_latency();
+    "cut_through": test_cut_through();
+    "stamps": test_stamps();
+    "credit_skip": test_credit_skip();
+    "nullify": test_nullify();
+    "back_to_back": test_back_to_back();
+    "lp_merge": test_lp_merge();
+    "lp_flops": test_lp_flops();
+    "tracked": test_tracked();
+    "link_down": test_link_down();
+    "random": test_random();
+    default: nk_report::fatal("tb", {"no test ", name});
+  endcase
+endtask
