@@ -184,7 +184,8 @@ module nk_egress_q
       .push(fc.valid && fc.sop),
       .push_stamp({lp_wr_next, fp_wr_next}),
       .pop(start[Q_FC]),
-      .rd_count_next({lp_rd_next, fp_rd_next}),
+      .rd_count({lp_rd, fp_rd}),
+      .reading({start[Q_LP], start[Q_FP]}),
       .head_reached(fc_reached)
   );
 
@@ -217,7 +218,8 @@ module nk_egress_q
       .push(lp_wr_sop),
       .push_stamp(fp_wr_next),
       .pop(start[Q_LP]),
-      .rd_count_next(fp_rd_next),
+      .rd_count(fp_rd),
+      .reading(start[Q_FP]),
       .head_reached(lp_reached)
   );
 
@@ -252,7 +254,8 @@ module nk_egress_q
       .push(np.valid),
       .push_stamp({lp_wr_next, fp_wr_next}),
       .pop(start[Q_NP]),
-      .rd_count_next({lp_rd_next, fp_rd_next}),
+      .rd_count({lp_rd, fp_rd}),
+      .reading({start[Q_LP], start[Q_FP]}),
       .head_reached(np_reached)
   );
 
@@ -312,7 +315,8 @@ module nk_egress_q
       .push(lc.valid && !lc_full),
       .push_stamp({fc_wr_next, lp_wr_next, fp_wr_next}),
       .pop(start[Q_LC]),
-      .rd_count_next({fc_rd_next, lp_rd_next, fp_rd_next}),
+      .rd_count({fc_rd, lp_rd, fp_rd}),
+      .reading({start[Q_FC], start[Q_LP], start[Q_FP]}),
       .head_reached(lc_reached)
   );
 
@@ -340,6 +344,8 @@ module nk_egress_q
   // RX credits of the peer port, returned as forwarded TLPs leave
   logic fp_leaves;
   logic fc_leaves;
+  logic [CR_DATA_W-1:0] p_left_data;
+  logic [CR_DATA_W-1:0] cpl_left_data;
   logic [OWED_W-1:0] p_owed;
   logic [OWED_W-1:0] cpl_owed;
   logic [OWED_W-1:0] p_owed_sum;
@@ -350,20 +356,25 @@ module nk_egress_q
   assign fp_leaves = pop[Q_FP] && fp_head.eop;
   assign fc_leaves = pop[Q_FC] && fc_head.eop;
 
-  // data credits beyond what one cycle carries follow in later cycles
-  assign p_owed_sum = p_owed + (fp_leaves ? OWED_W'(fp_head.need) : '0);
-  assign cpl_owed_sum = cpl_owed + (fc_leaves ? OWED_W'(fc_head.need) : '0);
+  // data credits are summed a cycle later, off the grant path, and beyond what one cycle
+  // carries they follow in later cycles
+  assign p_owed_sum = p_owed + OWED_W'(p_left_data);
+  assign cpl_owed_sum = cpl_owed + OWED_W'(cpl_left_data);
   assign p_release = (p_owed_sum > OWED_W'(REL_DATA_MAX)) ? OWED_W'(REL_DATA_MAX) : p_owed_sum;
   assign cpl_release = (cpl_owed_sum > OWED_W'(REL_DATA_MAX)) ?
       OWED_W'(REL_DATA_MAX) : cpl_owed_sum;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
+      p_left_data <= '0;
+      cpl_left_data <= '0;
       p_owed <= '0;
       cpl_owed <= '0;
       cr_rel <= CR_REL_NONE;
       trk_fp_left <= 1'b0;
     end else begin
+      p_left_data <= fp_leaves ? fp_head.need : '0;
+      cpl_left_data <= fc_leaves ? fc_head.need : '0;
       p_owed <= p_owed_sum - p_release;
       cpl_owed <= cpl_owed_sum - cpl_release;
       cr_rel.p_hdr <= 2'(fp_leaves && !fp_head.tracked);

@@ -1,8 +1,10 @@
-// Queue in a 1R1W RAM with a two-entry output buffer. An entry pushed into an empty queue
+// Queue in a 1R1W RAM with a three-entry output buffer. An entry pushed into an empty queue
 // goes straight to the output buffer, so it is at the head in the next cycle. Otherwise the
-// RAM is read ahead of the pops, so the head can be popped in every cycle. An entry is read
-// from the RAM only in a cycle after it was written, so the RAM never sees a read of the
-// address it is writing.
+// RAM is read ahead, so the head can be popped in every cycle. An entry is read from the RAM
+// only in a cycle after it was written, so the RAM never sees a read of the address it is
+// writing. The pop comes late in the cycle from the arbiter, so nothing but the buffer's
+// read pointer and count depends on it; the third entry is what makes that possible without
+// a gap when a waiting TLP starts while its tail still arrives.
 module nk_egress_ram_q #(
     parameter  int unsigned WIDTH  = 64,
     parameter  int unsigned DEPTH  = 128,
@@ -17,33 +19,39 @@ module nk_egress_ram_q #(
     output logic [WIDTH-1:0] head_data
 );
 
+  localparam int unsigned SLOTS = 3;
+
   logic [ADDR_W:0] wr_ptr;
   logic [ADDR_W:0] fetch_ptr;
   logic [ADDR_W:0] ram_count;
   logic in_flight;
   logic [WIDTH-1:0] ram_rd_data;
 
-  logic skid_valid;
-  logic [WIDTH-1:0] skid_data;
-
-  logic [1:0] buf_count;
-  logic [1:0] buf_after_pop;
+  logic [SLOTS-1:0][WIDTH-1:0] slot;
+  logic [1:0] slot_count;
+  logic [1:0] slot_wr;
+  logic [1:0] slot_rd;
+  logic room;
   logic bypass;
   logic ram_write;
   logic ram_read;
   logic fill;
-  logic [WIDTH-1:0] fill_data;
+
+  function automatic logic [1:0] next_slot(input logic [1:0] index);
+    return (index == 2'(SLOTS - 1)) ? 2'd0 : index + 2'd1;
+  endfunction
 
   assign ram_count = wr_ptr - fetch_ptr;
-  assign buf_count = 2'(head_valid) + 2'(skid_valid);
-  assign buf_after_pop = buf_count + 2'(in_flight) - 2'(pop);
+
+  // room for one more entry even if nothing is popped
+  assign room = slot_count + 2'(in_flight) < 2'(SLOTS);
 
   // an empty queue hands the push to the output buffer
-  assign bypass = push && ram_count == '0 && !in_flight && buf_after_pop < 2'd2;
+  assign bypass = push && ram_count == '0 && !in_flight && room;
   assign ram_write = push && !bypass;
 
   // read ahead while the buffer will have room when the data lands
-  assign ram_read = ram_count != '0 && buf_after_pop < 2'd2;
+  assign ram_read = ram_count != '0 && room;
 
   nk_ram_1r1w #(
       .WIDTH(WIDTH),
@@ -70,34 +78,26 @@ module nk_egress_ram_q #(
     end
   end
 
-  // output buffer: pop first, then fill the first free place
+  // output buffer, a ring of three entries
   assign fill = in_flight || bypass;
-  assign fill_data = in_flight ? ram_rd_data : push_data;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      head_valid <= 1'b0;
-      skid_valid <= 1'b0;
+      slot_count <= '0;
+      slot_wr <= '0;
+      slot_rd <= '0;
     end else begin
-      if (pop) begin
-        head_valid <= skid_valid || fill;
-        skid_valid <= skid_valid && fill;
-      end else begin
-        head_valid <= head_valid || fill;
-        skid_valid <= skid_valid || (head_valid && fill);
-      end
+      slot_count <= slot_count + 2'(fill) - 2'(pop);
+      if (fill) slot_wr <= next_slot(slot_wr);
+      if (pop) slot_rd <= next_slot(slot_rd);
     end
   end
 
   always_ff @(posedge clk) begin
-    if (pop) begin
-      if (skid_valid) head_data <= skid_data;
-      else if (fill) head_data <= fill_data;
-      if (skid_valid && fill) skid_data <= fill_data;
-    end else begin
-      if (!head_valid && fill) head_data <= fill_data;
-      if (head_valid && !skid_valid && fill) skid_data <= fill_data;
-    end
+    if (fill) slot[slot_wr] <= in_flight ? ram_rd_data : push_data;
   end
+
+  assign head_valid = slot_count != '0;
+  assign head_data  = slot[slot_rd];
 
 endmodule

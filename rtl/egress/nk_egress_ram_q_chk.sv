@@ -1,4 +1,4 @@
-// RAM queue checks: no overflow, no pop when empty, read-ahead lands in a free place
+// RAM queue checks: no overflow of the RAM or the output buffer, no pop when empty
 module nk_egress_ram_q_chk #(
     parameter  int unsigned DEPTH  = 128,
     localparam int unsigned ADDR_W = $clog2(DEPTH)
@@ -8,9 +8,9 @@ module nk_egress_ram_q_chk #(
     input logic ram_write,
     input logic [ADDR_W:0] ram_count,
     input logic pop,
+    input logic fill,
     input logic head_valid,
-    input logic skid_valid,
-    input logic fill
+    input logic [1:0] slot_count
 );
 
   a_ram_room :
@@ -18,16 +18,12 @@ module nk_egress_ram_q_chk #(
   else $error("egress RAM queue overflow");
 
   a_buffer_room :
-  assert property (@(posedge clk) disable iff (!rst_n) fill && !pop |-> !(head_valid && skid_valid))
+  assert property (@(posedge clk) disable iff (!rst_n) fill && !pop |-> slot_count < 2'd3)
   else $error("egress output buffer overflow");
 
   a_pop_valid :
   assert property (@(posedge clk) disable iff (!rst_n) pop |-> head_valid)
   else $error("pop of an empty egress queue");
-
-  a_skid_behind_head :
-  assert property (@(posedge clk) disable iff (!rst_n) skid_valid |-> head_valid)
-  else $error("egress output buffer out of order");
 
 endmodule
 
