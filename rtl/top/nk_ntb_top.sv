@@ -110,7 +110,10 @@ module nk_ntb_top
   cfg_side_t cfg_h;
   cfg_side_t cfg_c;
 
-  assign cfg_h = '{
+  cfg_side_t cfg_h_in;
+  cfg_side_t cfg_c_in;
+
+  assign cfg_h_in = '{
           link_up: h_link_up,
           bdf: h_cfg_bdf,
           max_payload: h_cfg_max_payload,
@@ -122,7 +125,7 @@ module nk_ntb_top
           msix_fn_mask: h_cfg_msix_fn_mask
       };
 
-  assign cfg_c = '{
+  assign cfg_c_in = '{
           link_up: c_link_up,
           bdf: c_cfg_bdf,
           max_payload: c_cfg_max_payload,
@@ -133,6 +136,28 @@ module nk_ntb_top
           msix_en: c_cfg_msix_en,
           msix_fn_mask: c_cfg_msix_fn_mask
       };
+
+  // The sideband is registered once so that no unit sees a port in its first logic level.
+  // link_up stays direct, because RX framing closes a TLP in the cycle the link drops.
+  cfg_side_t cfg_h_q;
+  cfg_side_t cfg_c_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      cfg_h_q <= '0;
+      cfg_c_q <= '0;
+    end else begin
+      cfg_h_q <= cfg_h_in;
+      cfg_c_q <= cfg_c_in;
+    end
+  end
+
+  always_comb begin
+    cfg_h = cfg_h_q;
+    cfg_h.link_up = h_link_up;
+    cfg_c = cfg_c_q;
+    cfg_c.link_up = c_link_up;
+  end
 
   // unit connections
   nk_ing_if ing_h ();
