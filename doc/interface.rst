@@ -101,6 +101,10 @@ side; the chassis side has the same ports.
      - 1
      - One-cycle error pulses for the controller's error reporting.
 
+The configuration sideband inputs, except ``link_up``, are registered once at the top level
+and act one cycle after they change. Software is expected to change them only while no
+traffic depends on them.
+
 The parameters are ``TRACKER_EN`` (default 1) and ``SEGMENT_EN`` (default 1). Without the
 tracker, tracked windows behave as untracked, the tracker registers read as zero and no
 log is written. Without the segment table, window 0 cannot be put in segment mode.
