@@ -105,23 +105,23 @@ module nk_egress_q
   end
 
   // FP
-  logic [CR_DATA_W-1:0] fp_need;
+  logic  fp_write;
   beat_t fp_beat;
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) fp_need <= '0;
-    else if (fp.valid && fp.sop) fp_need <= data_credits(fp.payload_dw);
-  end
-
-  always_comb begin
-    fp_beat.sop = fp.sop;
-    fp_beat.eop = fp.eop;
-    fp_beat.bad = fp.eop && fp.bad;
-    fp_beat.tracked = fp.eop && fp.tracked;
-    fp_beat.need = fp.sop ? data_credits(fp.payload_dw) : fp_need;
-    fp_beat.dw_count = fp.dw_count;
-    fp_beat.data = fp.data;
-  end
+  nk_egress_trim u_fp_trim (
+      .clk(clk),
+      .rst_n(rst_n),
+      .valid(fp.valid),
+      .sop(fp.sop),
+      .eop(fp.eop),
+      .data(fp.data),
+      .dw_count(fp.dw_count),
+      .payload_dw(fp.payload_dw),
+      .bad(fp.bad),
+      .tracked(fp.tracked),
+      .write(fp_write),
+      .beat(fp_beat)
+  );
 
   assign fp.ready = 1'b1;
 
@@ -131,7 +131,7 @@ module nk_egress_q
   ) u_fp (
       .clk(clk),
       .rst_n(rst_n),
-      .push(fp.valid),
+      .push(fp_write),
       .push_data(fp_beat),
       .pop(pop[Q_FP]),
       .head_valid(fp_valid),
@@ -141,24 +141,24 @@ module nk_egress_q
   assign fp_eligible = 1'b1;
 
   // FC, stamped with FP and LP
-  logic [CR_DATA_W-1:0] fc_need;
+  logic  fc_write;
   beat_t fc_beat;
-  logic fc_reached;
+  logic  fc_reached;
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) fc_need <= '0;
-    else if (fc.valid && fc.sop) fc_need <= data_credits(fc.payload_dw);
-  end
-
-  always_comb begin
-    fc_beat.sop = fc.sop;
-    fc_beat.eop = fc.eop;
-    fc_beat.bad = fc.eop && fc.bad;
-    fc_beat.tracked = 1'b0;
-    fc_beat.need = fc.sop ? data_credits(fc.payload_dw) : fc_need;
-    fc_beat.dw_count = fc.dw_count;
-    fc_beat.data = fc.data;
-  end
+  nk_egress_trim u_fc_trim (
+      .clk(clk),
+      .rst_n(rst_n),
+      .valid(fc.valid),
+      .sop(fc.sop),
+      .eop(fc.eop),
+      .data(fc.data),
+      .dw_count(fc.dw_count),
+      .payload_dw(fc.payload_dw),
+      .bad(fc.bad),
+      .tracked(1'b0),
+      .write(fc_write),
+      .beat(fc_beat)
+  );
 
   assign fc.ready = 1'b1;
 
@@ -168,7 +168,7 @@ module nk_egress_q
   ) u_fc (
       .clk(clk),
       .rst_n(rst_n),
-      .push(fc.valid),
+      .push(fc_write),
       .push_data(fc_beat),
       .pop(pop[Q_FC]),
       .head_valid(fc_valid),
