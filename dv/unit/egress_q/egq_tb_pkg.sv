@@ -54,6 +54,9 @@ package egq_tb_pkg;
     logic [DATA_W-1:0] beats[$];
     logic [DW_CNT_W-1:0] dw_counts[$];
 
+    // beats sent after those the Length allows, which never reach TX
+    logic [DATA_W-1:0] extra_beats[$];
+
     // NP originals and LC data
     logic [15:0] orig_req_id;
     logic [PCIE_TAG_W-1:0] orig_tag;

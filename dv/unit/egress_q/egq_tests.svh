@@ -252,6 +252,62 @@ task automatic test_nullify();
                      "posted credits left %0d/%0d, expected 0/6", avail_hdr[0], avail_data[0]));
 endtask
 
+// a TLP longer than its Length is closed and nullified at the last beat the Length allows;
+// a shorter one is carried as it is, nullified at its own last beat
+task automatic test_length_mismatch();
+  egq_tlp tlps[$];
+
+  // with posted credit withheld, 20 overlong writes of 9 beats each would overfill FP
+  give(1, 100, 0);
+  give(2, 100, 3000);
+  wait_cycles(10);
+  for (int i = 0; i < 20; i++) begin
+    egq_tlp tlp;
+    tlp = new_tlp(K_FP, 12 + 16 * 8);
+    tlp.payload_dw = 1 + i % 12;
+    while (tlp.beats.size() > 1) begin
+      tlp.extra_beats.push_front(tlp.beats.pop_back());
+      void'(tlp.dw_counts.pop_back());
+    end
+    tlp.bad = 1'b1;
+    send(tlp);
+  end
+  wait_cycles(250);
+  expect_none_sent("posted credit was withheld");
+  give(0, 100, 3000);
+  wait_sent();
+
+  // sent with 20 beats, of which the Length allows 1, 2, 5 or 9
+  for (int i = 0; i < 4; i++) begin
+    egq_tlp tlp;
+    kind_e kind;
+    int unsigned keep;
+    kind = (i % 2) ? K_FC : K_FP;
+    tlp = new_tlp(kind, 12 + 16 * 19);
+    keep = (i == 0) ? 1 : (i == 1) ? 2 : (i == 2) ? 5 : 9;
+    tlp.payload_dw = (keep == 1) ? 8 : 12 + 16 * (keep - 1) - 3;
+    while (tlp.beats.size() > keep) begin
+      tlp.extra_beats.push_front(tlp.beats.pop_back());
+      void'(tlp.dw_counts.pop_back());
+    end
+    tlp.bad = 1'b1;
+    tlps.push_back(tlp);
+  end
+
+  // shorter than the Length: carried as it is
+  for (int i = 0; i < 2; i++) begin
+    egq_tlp tlp;
+    tlp = new_tlp(i ? K_FC : K_FP, 200, 1'b1);
+    while (tlp.beats.size() > 3) begin
+      void'(tlp.beats.pop_back());
+      void'(tlp.dw_counts.pop_back());
+    end
+    tlps.push_back(tlp);
+  end
+  foreach (tlps[i]) send(tlps[i]);
+  wait_sent();
+endtask
+
 // one-beat TLPs back to back leave one per cycle
 task automatic test_back_to_back();
   egq_tlp burst[$];
@@ -424,6 +480,7 @@ task automatic run_test(string name);
     "stamps": test_stamps();
     "credit_skip": test_credit_skip();
     "nullify": test_nullify();
+    "length_mismatch": test_length_mismatch();
     "back_to_back": test_back_to_back();
     "lp_merge": test_lp_merge();
     "lp_flops": test_lp_flops();

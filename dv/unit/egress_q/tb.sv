@@ -188,15 +188,17 @@ module tb;
         @(negedge clk);
       end
       rx_credit_take(tlp);
-      for (int unsigned k = 0; k < tlp.beats.size(); k++) begin
+      for (int unsigned k = 0; k < tlp.beats.size() + tlp.extra_beats.size(); k++) begin
+        bit last;
+        last = (k == tlp.beats.size() + tlp.extra_beats.size() - 1);
         vif.valid <= 1'b1;
         vif.sop <= (k == 0);
-        vif.eop <= (k == tlp.beats.size() - 1);
-        vif.data <= tlp.beats[k];
-        vif.dw_count <= tlp.dw_counts[k];
+        vif.eop <= last;
+        vif.data <= (k < tlp.beats.size()) ? tlp.beats[k] : tlp.extra_beats[k-tlp.beats.size()];
+        vif.dw_count <= (k < tlp.beats.size()) ? tlp.dw_counts[k] : DW_CNT_W'(BEAT_DW);
         vif.payload_dw <= 11'(tlp.payload_dw);
-        vif.bad <= (k == tlp.beats.size() - 1) && tlp.bad;
-        vif.tracked <= (k == tlp.beats.size() - 1) && tlp.tracked;
+        vif.bad <= last && tlp.bad;
+        vif.tracked <= last && tlp.tracked;
         @(negedge clk);
       end
       if (stream_gap_max > 0) begin
