@@ -87,7 +87,13 @@ module nk_egress_lp
         .head_data(head)
     );
 
-    // beats and TLPs held, and TLPs whose last beat is in
+    // beats and TLPs held, and TLPs whose last beat is in; the late pop only selects
+    logic [COUNT_W-1:0] beats_in;
+    logic [$bits(tlps)-1:0] tlps_in;
+
+    assign beats_in = beats + COUNT_W'(msg_take || log_take);
+    assign tlps_in  = tlps + $bits(tlps)'(wr_sop);
+
     always_ff @(posedge clk) begin
       if (!rst_n) begin
         beats <= '0;
@@ -95,8 +101,8 @@ module nk_egress_lp
         done_count <= '0;
         read_count <= '0;
       end else begin
-        beats <= beats + COUNT_W'(msg_take || log_take) - COUNT_W'(pop);
-        tlps  <= tlps + $bits(tlps)'(wr_sop) - $bits(tlps)'(pop && head.sop);
+        beats <= pop ? beats_in - 1'b1 : beats_in;
+        tlps  <= (pop && head.sop) ? tlps_in - 1'b1 : tlps_in;
         if (msg_take || (log_take && lp_log.eop)) done_count <= done_count + 1'b1;
         if (pop && head.sop) read_count <= read_count + 1'b1;
       end

@@ -185,7 +185,6 @@ module nk_egress_q
       .push_stamp({lp_wr_next, fp_wr_next}),
       .pop(start[Q_FC]),
       .rd_count({lp_rd, fp_rd}),
-      .reading({start[Q_LP], start[Q_FP]}),
       .head_reached(fc_reached)
   );
 
@@ -219,7 +218,6 @@ module nk_egress_q
       .push_stamp(fp_wr_next),
       .pop(start[Q_LP]),
       .rd_count(fp_rd),
-      .reading(start[Q_FP]),
       .head_reached(lp_reached)
   );
 
@@ -255,7 +253,6 @@ module nk_egress_q
       .push_stamp({lp_wr_next, fp_wr_next}),
       .pop(start[Q_NP]),
       .rd_count({lp_rd, fp_rd}),
-      .reading({start[Q_LP], start[Q_FP]}),
       .head_reached(np_reached)
   );
 
@@ -316,7 +313,6 @@ module nk_egress_q
       .push_stamp({fc_wr_next, lp_wr_next, fp_wr_next}),
       .pop(start[Q_LC]),
       .rd_count({fc_rd, lp_rd, fp_rd}),
-      .reading({start[Q_FC], start[Q_LP], start[Q_FP]}),
       .head_reached(lc_reached)
   );
 

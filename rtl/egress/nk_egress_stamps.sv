@@ -1,9 +1,9 @@
 // Ordering stamps of one queue's TLPs, in queue order. Each TLP keeps the write count of
 // every queue it must wait for and a sticky flag per count that is set once that queue's
-// read count reaches it. Read counts move by at most one per cycle, so equality compares
-// find the moment, and a TLP that waits long behind credits never sees a counter wrap. The
-// compares use the registered read counts, and this cycle's read only selects between
-// them, to keep the grant off the compare path.
+// registered read count reaches it. Read counts move by at most one per cycle, so equality
+// compares find the moment, and a TLP that waits long behind credits never sees a counter
+// wrap. The head also compares its stamps directly, so it is eligible in the cycle in which
+// the read count reaches them, and the grant stays off the compare path.
 module nk_egress_stamps
   import nk_egress_pkg::*;
 #(
@@ -16,7 +16,6 @@ module nk_egress_stamps
     input count_t [SOURCES-1:0] push_stamp,
     input logic pop,
     input count_t [SOURCES-1:0] rd_count,
-    input logic [SOURCES-1:0] reading,
     output logic head_reached
 );
 
@@ -37,20 +36,18 @@ module nk_egress_stamps
     end
   end
 
-  // a stamp is reached when the read count, including this cycle's read, equals it
+  // a stamp is reached when the read count equals it
   logic [ENTRIES-1:0][SOURCES-1:0] at_count;
-  logic [ENTRIES-1:0][SOURCES-1:0] one_ahead;
-  logic [SOURCES-1:0] push_at_count;
-  logic [SOURCES-1:0] push_one_ahead;
+  logic [SOURCES-1:0] head_at_count;
 
   always_comb begin
-    for (int s = 0; s < SOURCES; s++) begin
-      for (int e = 0; e < ENTRIES; e++) begin
-        at_count[e][s]  = stamp[e][s] == rd_count[s];
-        one_ahead[e][s] = stamp[e][s] == rd_count[s] + 1'b1;
+    for (int e = 0; e < ENTRIES; e++) begin
+      for (int s = 0; s < SOURCES; s++) begin
+        at_count[e][s] = stamp[e][s] == rd_count[s];
       end
-      push_at_count[s]  = push_stamp[s] == rd_count[s];
-      push_one_ahead[s] = push_stamp[s] == rd_count[s] + 1'b1;
+    end
+    for (int s = 0; s < SOURCES; s++) begin
+      head_at_count[s] = stamp[rd_idx][s] == rd_count[s];
     end
   end
 
@@ -62,14 +59,14 @@ module nk_egress_stamps
           reached[e][s] <= 1'b0;
         end else if (push && wr_idx == IDX_W'(e)) begin
           stamp[e][s]   <= push_stamp[s];
-          reached[e][s] <= push_at_count[s] || (push_one_ahead[s] && reading[s]);
-        end else if (at_count[e][s] || (one_ahead[e][s] && reading[s])) begin
+          reached[e][s] <= push_stamp[s] == rd_count[s];
+        end else if (at_count[e][s]) begin
           reached[e][s] <= 1'b1;
         end
       end
     end
   end
 
-  assign head_reached = &reached[rd_idx];
+  assign head_reached = &(reached[rd_idx] | head_at_count);
 
 endmodule

@@ -1,0 +1,262 @@
+Nikko-NTB egress queues and TX framing
+======================================
+
+Each TX port has one ``nk_egress_q`` and one ``nk_tx_frame``. The egress queue holds what
+is waiting to leave on the port, keeps posted writes, reads and completions in the order
+the specification asks for, and picks the next TLP among the heads that hold enough TX
+credit. TX framing keeps the controller's credits, registers the beats onto the TX pins and
+sets nullify. ``u_egq_h`` and ``u_txf_h`` serve H TX, ``u_egq_c`` and ``u_txf_c`` C TX.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Module
+     - Job
+   * - ``nk_egress_q``
+     - the five queues, the TLP counters for the stamps, and the RX credit release
+   * - ``nk_egress_trim``
+     - write side of FP and FC: data credits on every beat, overlong TLPs closed
+   * - ``nk_egress_ram_q``
+     - a queue in ``nk_ram_1r1w`` with a three-entry output buffer and bypass (FP, FC, NP,
+       and LP on H TX)
+   * - ``nk_egress_lp``
+     - LP: merge of ``lp_log`` and ``lp_msg`` into a RAM queue (``LP_RAM = 1``), or one-beat
+       messages in flops (``LP_RAM = 0``)
+   * - ``nk_egress_stamps``
+     - the ordering stamps of one queue and their reached flags
+   * - ``nk_egress_arb``
+     - credit check, round robin, port hold and the output register toward TX framing
+   * - ``nk_tx_frame``
+     - TX credit counters, charge and restore, link handling, output register to the pins
+
+Pipeline
+--------
+
+A posted write or completion whose first beat is on ``fp`` or ``fc`` in cycle t is on the
+TX pins in t + 3 on an idle port with credit. Every later beat follows one cycle behind the
+one before it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 15 25 60
+
+   * - Cycle
+     - Register
+     - Work
+   * - t
+     - queue output buffer
+     - the beat is written to the RAM, or, when the queue is empty, straight into the output
+       buffer
+   * - t + 1
+     - ``nk_tx_if`` beat register in ``nk_egress_arb``
+     - stamps and credit check of every head, round robin, beat select
+   * - t + 2
+     - TX pins register in ``nk_tx_frame``
+     - charge of the credits, nullify, link gating
+   * - t + 3
+     - (pins)
+     -
+
+The same three cycles hold for NP, LC and LP entries, counted from the cycle in which they
+are written (for LP, the cycle of the last beat). The unit test ``egress_q/latency`` of
+``make test`` measures 3 cycles for every queue.
+
+Queues
+------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 30 25 35
+
+   * - Queue
+     - Holds
+     - Storage
+     - Written from
+   * - FP
+     - forwarded posted writes
+     - 128 beats of 512 bits, RAM
+     - ``fp``, cut-through
+   * - FC
+     - forwarded completions
+     - 128 beats, RAM
+     - ``fc``, cut-through
+   * - LP
+     - the bridge's posted writes
+     - H TX: 128 beats and at most 32 TLPs, RAM; C TX: 4 one-beat messages, flops
+     - ``lp_log`` and ``lp_msg``, with ready
+   * - NP
+     - forwarded read headers with the original requester ID and tag
+     - 32 entries, RAM
+     - ``np``
+   * - LC
+     - the bridge's completions, a header and up to two data dwords
+     - 4 entries, flops
+     - ``lc``, with ready
+
+FP, FC and NP never refuse an entry. The RX credits that the peer port has returned bound
+them: at most 32 TLPs and 256 data credits of posted writes, which is at most 96 beats, and
+the same for completions and reads. The checkers assert that no queue overflows.
+
+A RAM queue reads its RAM ahead into a ring of three registers, so its head can be popped in
+every cycle. An entry is read from the RAM only in a cycle after it was written, so the RAM
+never reads the address it writes. The pop comes late in the cycle from the arbiter, so it
+only moves the ring's read pointer and count. The third register is there because of cut-
+through: a TLP that waited for credit with two beats in the ring starts while its tail is
+still arriving, and with two registers the next beat would have to wait for the RAM.
+
+The beats of a TLP arrive one per cycle without gaps and leave the same way, so a TLP can be
+granted at its first beat. Its later beats are always in the queue by the time they are
+needed.
+
+Overlong TLPs
+~~~~~~~~~~~~~
+
+RX framing checks the payload length only at the last beat, so a TLP with more beats than
+its Length field allows reaches FP or FC whole, and its RX credits pay only for what the
+Length allows. ``nk_egress_trim`` counts the beats of every TLP. At the last beat that the
+Length allows, if that beat is not the last one, it writes the beat as the last one with
+bad set and drops the rest, so the TLP leaves with nullify. A TLP that is shorter than its
+Length is stored as it comes; RX framing has already marked its last beat bad.
+
+LP
+~~
+
+On H TX, LP takes record TLPs from ``lp_log`` and one-beat MSI-X messages from ``lp_msg``
+through one write port. A message is taken only between log TLPs. When both wait at a
+boundary, the message goes first, and a message that arrives while a log TLP is being
+written waits behind it. ``lp_log.ready`` and ``lp_msg.ready`` are low while LP holds 128
+beats or 32 TLPs. An LP TLP becomes eligible only when its last beat is in.
+
+On C TX, LP holds four one-beat messages of a header and up to two data dwords, and
+``lp_log.ready`` is held low.
+
+Ordering stamps
+---------------
+
+FP, LP and FC count the TLPs written (at the first beat) and the TLPs granted. Every NP, FC
+and LC entry records the FP and LP write counts, every LP entry the FP write count, and
+every LC entry also the FC write count. A write in the same cycle counts, so an entry
+waits for every TLP of those queues whose first beat was written in or before its own
+cycle. An entry is eligible once the read counts have reached its stamps. FP carries no
+stamp. For example, a completion written to FC in the cycle after a one-beat posted write
+becomes eligible in the cycle after that write is granted, and with credit it leaves on the
+pins right behind the write.
+
+A plain compare of a stamp with a wrapping read count fails for an entry that waits long,
+for example a read without a tag while FP streams on, because the read count can pass the
+stamp by half its range. ``nk_egress_stamps`` therefore keeps, next to each stamp, a flag
+that is set once the registered read count equals it and stays set. Read counts move by at
+most one per cycle, so an equality compare finds that cycle. The head also compares its
+stamps with the read counts directly, so it is eligible in the first cycle in which they
+match, one cycle before its flag is set. The grant of the current cycle is not needed for
+either compare, which keeps it off their timing path. The flags are kept per TLP in queue
+order (32 for NP, FC and LP, 4 for LC), indexed by the queue's own write and grant counts.
+The counters are 8 bits wide, and no queue holds more than 32 TLPs.
+
+Arbitration
+-----------
+
+In every cycle in which no TLP holds the port, ``nk_egress_arb`` looks at the five heads.
+A head requests when it is the first beat of a TLP, its stamps are reached (and, for LP, the
+TLP is complete, and for NP, ``tag.avail`` is high), and TX framing reports one header
+credit and the TLP's data credits for its type (``hdr_ok``, and ``data_inf`` or
+``data_avail`` at least the TLP's data credits). Round robin picks among posted (FP and LP,
+alternating), non-posted and completions (FC and LC, alternating). A head that lacks credit
+simply does not request, so a blocked class never holds the port. The winner is popped in
+the same cycle and holds the port until its last beat, one beat per cycle. So one-beat TLPs
+can leave in every cycle, and a multi-beat TLP is followed directly by the next one.
+
+A granted NP head pulses ``tag.take`` with its header, original requester ID and tag, and
+leaves with ``tag.tag`` in the tag field (header dword 1 bits [15:8]) and Tag[9:8] (dword 0
+bits 23 and 19) zero.
+
+A bad last beat (``fp.bad`` or ``fc.bad`` at the last beat, or a trimmed TLP) leaves with
+nullify.
+
+RX credit release
+-----------------
+
+The egress queue returns the peer port's RX credits on ``cr_rel`` as forwarded TLPs leave.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Event
+     - Release
+   * - last beat of an FP TLP popped
+     - P header, or a ``trk_fp_left`` pulse instead for a write written with ``fp.tracked``,
+       in the next cycle; P data credits (ceil(payload bytes / 16)) one cycle later
+   * - NP head granted
+     - NP header in the next cycle
+   * - last beat of an FC TLP popped
+     - CPL header in the next cycle, CPL data credits one cycle later
+
+The header release is therefore seen one cycle before the TLP's last beat on the TX pins.
+Data credits are summed per type and sent at most 127 per cycle, the rest in the following
+cycles. ``np_data`` is always zero, because forwarded reads carry no data. Nothing is
+dropped from the queues in this release.
+
+TX framing
+----------
+
+``nk_tx_frame`` keeps a header and a data counter per type (P, NP, CPL). The controller's
+increments are added every cycle. The first beat of a TLP on ``nk_tx_if`` charges one header
+credit and ``cr_data`` data credits of ``cr_type``. A type whose infinite flag is set is not
+charged, and counts as always available. ``hdr_ok`` and ``data_avail`` tell the arbiter what
+is left after every charge so far, including the charge of the TLP whose first beat is on
+``nk_tx_if`` in the same cycle. The arbiter's grant in that cycle reaches ``nk_tx_if`` one
+cycle later, so two grants in back-to-back cycles never overdraw.
+
+When a TLP leaves with nullify, the controller returns no credits for it, so TX framing adds
+back the header and data credits it charged for the TLP, in the cycle of its last beat on
+``nk_tx_if``. Restored credits can be used by a TLP that starts on the pins two cycles after
+the nullified TLP's last beat.
+
+While ``link_up`` is low the counters and infinite flags are held at zero, and the pins stay
+idle. A TLP that is on TX when the link goes down is cut off: the rest of its beats still
+leave the queue, and its RX credits are still released, but they do not reach the pins,
+and TX stays idle until the first beat of the next TLP after the link is up. The controller
+grants its credits again at link up. During reset TX is idle.
+
+Decisions
+---------
+
+These choices are the egress designer's and bear on other units or on the testbench.
+
+* An entry written in a cycle waits for TLPs of the stamped queues written in the same
+  cycle, as the ordering model requires.
+* ``hdr_ok`` and ``data_avail`` include the charge of the TLP that starts on ``nk_tx_if`` in
+  the same cycle (see TX framing).
+* At an LP TLP boundary a waiting message goes before a waiting log TLP. LP holds at most 32
+  TLPs, and the log writer and MSI-X see ready low beyond that.
+* A TLP cut off by link down is not resumed, and its credits are released.
+* Overlong forwarded TLPs are trimmed in the egress queue (see Overlong TLPs).
+* ``err`` carries no events in this release.
+
+Not built in this release
+-------------------------
+
+The egress flush on containment is not built. The ``contained`` input is unused and carries
+a lint waiver that says so. Queued TLPs toward a contained side therefore still leave when
+that side's link is up and it grants credit.
+
+Checks and tests
+----------------
+
+The checkers ``nk_egress_q_chk``, ``nk_egress_ram_q_chk`` and ``nk_tx_frame_chk`` assert,
+among others: no queue overflows; no NP, FC, LC or LP TLP is granted before the posted (and,
+for LC, forwarded completion) TLPs written before it, computed independently of the stamps;
+no LP TLP before its last beat is in; one sop per grant; no gap inside a TLP on
+``nk_tx_if`` or on the pins; no grant while a TLP holds the port; credits never charged
+beyond those free and counters never wrapping; TX idle in reset and while the link is down.
+
+The unit testbench in ``dv/unit/egress_q`` drives one port (``+side=c`` selects the C TX
+build, with LP in flops) and checks every TLP on the pins against its own record of what
+was written: beats, dword counts, nullify, queue order, order against older posted writes,
+the NP tag, the controller's credit count, and every credit release. Its tests are listed
+in ``tests.txt``: latency, cut-through with and without waiting for credit, stamps with
+blocked reads and completions, credit skipping, nullify and credit restore, back-to-back
+one-beat TLPs, LP merge, LP in flops, tracked writes, link down, length mismatches, and
+random traffic, two of them from a random initial state.
