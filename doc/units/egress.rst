@@ -240,7 +240,8 @@ Not built in this release
 
 The egress flush on containment is not built. The ``contained`` input is unused and carries
 a lint waiver that says so. Queued TLPs toward a contained side therefore still leave when
-that side's link is up and it grants credit.
+that side's link is up and it grants credit. The unit test ``egress_q/containment`` expects
+the flush of posted writes, fails, and is listed as a known issue.
 
 Checks and tests
 ----------------
@@ -258,5 +259,5 @@ was written: beats, dword counts, nullify, queue order, order against older post
 the NP tag, the controller's credit count, and every credit release. Its tests are listed
 in ``tests.txt``: latency, cut-through with and without waiting for credit, stamps with
 blocked reads and completions, credit skipping, nullify and credit restore, back-to-back
-one-beat TLPs, LP merge, LP in flops, tracked writes, link down, length mismatches, and
-random traffic, two of them from a random initial state.
+one-beat TLPs, LP merge, LP in flops, tracked writes, link down, length mismatches,
+containment, and random traffic, two of them from a random initial state.

@@ -442,6 +442,29 @@ task automatic test_link_down();
   wait_sent();
 endtask
 
+// containment of the side behind this port flushes its queues: posted writes are dropped
+// and give back their RX credits without any TX credit
+task automatic test_containment();
+  egq_tlp dropped[$];
+  give(1, 10, 0);
+  give(2, 10, 100);
+  wait_cycles(10);
+  for (int i = 0; i < 6; i++) dropped.push_back(new_tlp(K_FP, 20));
+  foreach (dropped[i]) send(dropped[i]);
+  wait_cycles(20);
+  contained[side] <= 1'b1;
+  wait_cycles(200);
+  if (p_hdr_cr != RX_P_HDR_CREDITS || p_data_cr != RX_P_DATA_CREDITS)
+    nk_report::error("tb", "posted writes toward a contained side were not flushed");
+  foreach (dropped[i]) begin
+    if (first_sop_cycle.exists(dropped[i].id))
+      nk_report::error("tb", $sformatf("%h left toward a contained side", dropped[i].id));
+    // flushed entries count as handled
+    expected.delete(dropped[i].id);
+  end
+  sent_count -= dropped.size();
+endtask
+
 // random traffic on every queue with random credits, tags and pauses
 task automatic test_random();
   int unsigned count;
@@ -487,6 +510,7 @@ task automatic run_test(string name);
     "tracked": test_tracked();
     "link_down": test_link_down();
     "random": test_random();
+    "containment": test_containment();
     default: nk_report::fatal("tb", {"no test ", name});
   endcase
 endtask

@@ -39,6 +39,7 @@ module tb;
   logic trk_fp_left[2];
   err_event_t err[2];
   logic link_up[2];
+  logic contained[2];
   logic tx_valid[2];
   logic tx_sop[2];
   logic tx_eop[2];
@@ -65,7 +66,7 @@ module tb;
         .lc(lc[s]),
         .tag(tag[s]),
         .tx(tx[s]),
-        .contained(1'b0),
+        .contained(contained[s]),
         .cr_rel(cr_rel[s]),
         .trk_fp_left(trk_fp_left[s]),
         .err(err[s])
@@ -738,6 +739,7 @@ module tb;
     // both ports idle until the test starts
     for (int s = 0; s < 2; s++) begin
       link_up[s] = 1'b0;
+      contained[s] = 1'b0;
       grant_hdr[s] = '0;
       grant_data[s] = '0;
       hdr_inf[s] = '0;
