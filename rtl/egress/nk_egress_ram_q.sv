@@ -94,10 +94,12 @@ module nk_egress_ram_q #(
   end
 
   always_ff @(posedge clk) begin
-    if (fill) slot[slot_wr] <= in_flight ? ram_rd_data : push_data;
+    for (int i = 0; i < SLOTS; i++) begin
+      if (fill && slot_wr == 2'(i)) slot[i] <= in_flight ? ram_rd_data : push_data;
+    end
   end
 
   assign head_valid = slot_count != '0;
-  assign head_data  = slot[slot_rd];
+  assign head_data  = (slot_rd == 2'd2) ? slot[2] : (slot_rd == 2'd1) ? slot[1] : slot[0];
 
 endmodule

@@ -67,10 +67,25 @@ module nk_tx_frame
     end
   end
 
+  // charge of the TLP starting now, without its infinite parts
+  logic charge_hdr;
+  logic [CR_DATA_W-1:0] charge_data;
+
+  always_comb begin
+    charge_hdr  = 1'b0;
+    charge_data = '0;
+    for (int t = 0; t < TYPES; t++) begin
+      if (tx.cr_type == 2'(t)) begin
+        charge_hdr  = !hdr_inf[t];
+        charge_data = tx.data_inf[t] ? '0 : tx.cr_data;
+      end
+    end
+  end
+
   // a one-beat nullified TLP is restored in the cycle it is charged
   assign restore_type = tx.sop ? tx.cr_type : open_type;
-  assign restore_hdr  = tx.sop ? !hdr_inf[tx.cr_type] : open_hdr;
-  assign restore_data = tx.sop ? (tx.data_inf[tx.cr_type] ? '0 : tx.cr_data) : open_data;
+  assign restore_hdr  = tx.sop ? charge_hdr : open_hdr;
+  assign restore_data = tx.sop ? charge_data : open_data;
 
   always_comb begin
     for (int t = 0; t < TYPES; t++) begin
@@ -85,8 +100,8 @@ module nk_tx_frame
       open_data <= '0;
     end else if (tx.valid && tx.sop) begin
       open_type <= tx.cr_type;
-      open_hdr  <= !hdr_inf[tx.cr_type];
-      open_data <= tx.data_inf[tx.cr_type] ? '0 : tx.cr_data;
+      open_hdr  <= charge_hdr;
+      open_data <= charge_data;
     end
   end
 
