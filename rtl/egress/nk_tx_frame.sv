@@ -105,7 +105,7 @@ module nk_tx_frame
     end
   end
 
-  // credit counters; the infinite ones are not charged
+  // credit counters
   always_ff @(posedge clk) begin
     if (!rst_n || !link_up) begin
       hdr_count <= '0;
@@ -126,6 +126,9 @@ module nk_tx_frame
           hdr_next  = hdr_next + HDR_CNT_W'(restore_hdr);
           data_next = data_next + DATA_CNT_W'(restore_data);
         end
+        // an infinite type keeps no count, so grants sent with it cannot pile up
+        if (hdr_inf[t]) hdr_next = '0;
+        if (tx.data_inf[t]) data_next = '0;
         hdr_count[t] <= hdr_next;
         data_count[t] <= data_next;
         hdr_one[t] <= hdr_next >= HDR_CNT_W'(1);
