@@ -465,6 +465,12 @@ task automatic test_containment();
   sent_count -= dropped.size();
 endtask
 
+// infinite credits while the controller still sends increments
+task automatic test_infinite();
+  set_infinite(1'b1, 1'b1);
+  test_random();
+endtask
+
 // random traffic on every queue with random credits, tags and pauses
 task automatic test_random();
   int unsigned count;
@@ -511,6 +517,7 @@ task automatic run_test(string name);
     "link_down": test_link_down();
     "random": test_random();
     "containment": test_containment();
+    "infinite": test_infinite();
     default: nk_report::fatal("tb", {"no test ", name});
   endcase
 endtask
