@@ -204,7 +204,8 @@ TX framing
 ``nk_tx_frame`` keeps a header and a data counter per type (P, NP, CPL). The controller's
 increments are added every cycle. The first beat of a TLP on ``nk_tx_if`` charges one header
 credit and ``cr_data`` data credits of ``cr_type``. A type whose infinite flag is set is not
-charged, and counts as always available. ``hdr_ok`` and ``data_avail`` tell the arbiter what
+charged, counts as always available and keeps no count, so the increments that a
+controller may still send with it cannot pile up. ``hdr_ok`` and ``data_avail`` tell the arbiter what
 is left after every charge so far, including the charge of the TLP whose first beat is on
 ``nk_tx_if`` in the same cycle. The arbiter's grant in that cycle reaches ``nk_tx_if`` one
 cycle later, so two grants in back-to-back cycles never overdraw.
@@ -260,4 +261,5 @@ the NP tag, the controller's credit count, and every credit release. Its tests a
 in ``tests.txt``: latency, cut-through with and without waiting for credit, stamps with
 blocked reads and completions, credit skipping, nullify and credit restore, back-to-back
 one-beat TLPs, LP merge, LP in flops, tracked writes, link down, length mismatches,
-containment, and random traffic, two of them from a random initial state.
+containment, infinite credits, and random traffic, two of them from a random initial
+state.
