@@ -146,6 +146,7 @@ class nk_env;
   // TLPs seen on TX into the scoreboard, then completers and the watchdog.
   function void tick();
     longint at_cycle = now();
+    nk_report::phase = phase;
     for (int side = 0; side < 2; side++) begin
       while (driver[side].arrivals.size() != 0) begin
         nk_tlp tlp = driver[side].arrivals.pop_front();
@@ -156,6 +157,8 @@ class nk_env;
     end
     if (!in_reset) model.advance(at_cycle);
     for (int side = 0; side < 2; side++) begin
+      while (monitor[side].cut_off.size() != 0)
+      sb.cut_off(side_e'(side), monitor[side].cut_off.pop_front());
       while (monitor[side].received.size() != 0) begin
         nk_tlp tlp = monitor[side].received.pop_front();
         last_progress = at_cycle;
@@ -280,11 +283,8 @@ class nk_env;
       driver[side].drop_all();
       completer[side].flush();
       sb.link_down(side);
-      model.link_down(side, now() + 1);
-    end else begin
-      model.cfg[side].link_up = 1;
-      model.check_cfg(now() + 1);
     end
+    model.link_event(side, up, now() + 1);
   endfunction
 
   // watch for a link that the driver took down by itself, at a chosen beat
@@ -502,6 +502,22 @@ class nk_env;
                            ));
       end
     end
+  endtask
+
+  // Print what the bridge logged, for a failing test's report.
+  task print_errors(string why);
+    bit [31:0] status;
+    bit [31:0] info;
+    bit [31:0] header[4];
+    bit [31:0] counts[NUM_ERR_TYPES];
+    reg_read(SIDE_H, R_ERR_STATUS, status);
+    reg_read(SIDE_H, R_ERR_FIRST_INFO, info);
+    for (int i = 0; i < 4; i++) reg_read(SIDE_H, R_ERR_FIRST_HDR + 16'(4 * i), header[i]);
+    for (int t = 0; t < NUM_ERR_TYPES; t++) reg_read(SIDE_H, R_ERR_CNT + 16'(4 * t), counts[t]);
+    $display("%s: ERR_STATUS %08h FIRST_INFO %08h FIRST_HDR %08h %08h %08h %08h", why, status,
+             info, header[0], header[1], header[2], header[3]);
+    for (int t = 0; t < NUM_ERR_TYPES; t++)
+      if (counts[t] != 0) $display("  ERR_CNT[%0d] = %0d", t, counts[t]);
   endtask
 
   // Read back every error register and counter; the scoreboard compares with the model.

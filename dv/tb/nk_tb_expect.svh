@@ -25,6 +25,8 @@ class nk_expect;
 
   bit must_nullify;
   bit may_vanish;
+  // may be dropped because its egress side entered containment while it waited
+  bit contain_race;
   bit tracked;
   int unsigned window;
   int unsigned alt_window;
@@ -73,6 +75,10 @@ class nk_outstanding;
   bit done;
   bit timeout_allowed;
   nk_expect local_answer;
+  // a UR answer that may come instead of the forwarded request's completions
+  nk_expect refusal;
+  // the forwarded request was lost on a link that went down, so it ends by timeout
+  bit lost;
 
   function new(nk_tlp request, side_e side);
     this.request = request;

@@ -34,6 +34,17 @@ class nk_tag_state;
   bit [6:0] next_lower;
 endclass
 
+// A completion's effect on its tag, kept until its last beat has arrived, because link
+// down in the middle of it leaves the tag as it was.
+class nk_cpl_commit;
+  nk_tlp cpl;
+  side_e egress;
+  int tag;
+  int unsigned remaining;
+  bit [6:0] next_lower;
+  bit released;
+endclass
+
 // where the first error log may have come from
 typedef struct {
   err_type_e etype;
@@ -44,6 +55,8 @@ typedef struct {
 } nk_err_candidate_t;
 
 class nk_model;
+
+
   // A forwarded read takes its tag when it leaves NP, in cycle 8 of the path, two cycles
   // before its first beat is on the TX pins.
   localparam int TAG_TO_TX = 2;
@@ -129,6 +142,8 @@ class nk_model;
   function void reset(longint release_edge);
     nk_window_t zero_window;
     inflight.delete();
+    link_events.delete();
+    uncommitted.delete();
     zero_window.base  = 0;
     zero_window.limit = 64'hFFF;
     zero_window.xlat  = 0;
@@ -182,9 +197,36 @@ class nk_model;
     check_cfg(release_edge);
   endfunction
 
+  // Link changes, applied in the cycle the bridge first sees them
+  typedef struct {
+    side_e side;
+    bit up;
+    longint at_cycle;
+  } nk_link_event_t;
+  nk_link_event_t link_events[$];
+
+  function void link_event(side_e side, bit up, longint at_cycle);
+    nk_link_event_t change;
+    change.side = side;
+    change.up = up;
+    change.at_cycle = at_cycle;
+    link_events.push_back(change);
+  endfunction
+
+  function void apply_link_events(longint at_cycle);
+    while (link_events.size() != 0 && link_events[0].at_cycle <= at_cycle) begin
+      nk_link_event_t change = link_events.pop_front();
+      if (change.up) begin
+        cfg[change.side].link_up = 1;
+        check_cfg(at_cycle);
+      end else link_down(change.side, at_cycle);
+    end
+  endfunction
+
   // Link down of one side: its RX and TX credit state go, and the side is contained.
   function void link_down(side_e side, longint at_cycle);
     bit [31:0] none[4];
+    nk_report::debug("model", $sformatf("link of %s down at %0d", side_name(side), at_cycle));
     edge_now = at_cycle;
     cfg[side].link_up = 0;
     log_error(ERR_LINK_DOWN, side, none, 1, at_cycle);
@@ -195,6 +237,7 @@ class nk_model;
   function void enter_containment(side_e side, nk_tlp cause);
     if (contained[side]) return;
     contained[side] = 1;
+    sb.containment_race(side);
     irq_trigger(side, IRQ_CONTAIN, edge_now, cause);
     if (side == SIDE_H) trk_declare_overflow();
   endfunction
@@ -243,6 +286,7 @@ class nk_model;
   // cycle governs those. Then timeouts.
   function void advance(longint at_cycle);
     edge_now = at_cycle;
+    apply_link_events(at_cycle);
     register_cycle(at_cycle);
     if (trk.compare_fires(at_cycle)) begin
       void'(fire_cut(at_cycle));
@@ -256,6 +300,7 @@ class nk_model;
       decide(inflight[i]);
     end
     while (inflight.size() != 0 && inflight[0].rx_time + 7 <= at_cycle) void'(inflight.pop_front());
+    settle_completions();
     expire_tags(at_cycle);
   endfunction
 
@@ -326,6 +371,11 @@ class nk_model;
       int unsigned length_dw = (tlp.length == 0) ? 1024 : tlp.length;
       if (length_dw == 1 && tlp.last_be != 0) return 1;
       if (length_dw > 1 && (tlp.first_be == 0 || tlp.last_be == 0)) return 1;
+      // byte enables must be contiguous except for one dword and aligned two-dword requests
+      if ((length_dw > 2 || length_dw == 2 && tlp.addr[2]) &&
+          !(tlp.first_be inside {4'b1111, 4'b1110, 4'b1100, 4'b1000} &&
+            tlp.last_be inside {4'b0001, 4'b0011, 4'b0111, 4'b1111}))
+        return 1;
       if (int'(tlp.addr[11:0]) + 4 * length_dw > 4096) return 1;
     end
     if (tlp.has_data()) begin
@@ -391,18 +441,18 @@ class nk_model;
     // a contained side keeps only its own register accesses
     if (contained[side] && !((tlp.is_mem_rd() || tlp.is_mem_wr()) && bar_hit(side, tlp.addr))) begin
       error_for(tlp, ERR_CONTAINED_DROP);
-      if (tlp.is_posted()) count(side, CNT_DROP_P);
-      else if (tlp.is_cpl()) count(side, CNT_DROP_CPL);
-      else count(side, CNT_DROP_NP);
+      count(side,
+            (tlp.cr_type() == CR_P) ? CNT_DROP_P :
+            (tlp.cr_type() == CR_CPL) ? CNT_DROP_CPL : CNT_DROP_NP);
       sb.note_dropped(tlp);
       return;
     end
 
     if (header_malformed(tlp)) begin
       error_for(tlp, ERR_MALFORMED);
-      if (tlp.is_posted()) count(side, CNT_DROP_P);
-      else if (tlp.is_cpl()) count(side, CNT_DROP_CPL);
-      else count(side, CNT_DROP_NP);
+      count(side,
+            (tlp.cr_type() == CR_P) ? CNT_DROP_P :
+            (tlp.cr_type() == CR_CPL) ? CNT_DROP_CPL : CNT_DROP_NP);
       sb.note_dropped(tlp);
       return;
     end
@@ -611,7 +661,10 @@ class nk_model;
       entry.must_nullify = cpl.payload_length_bad();
       error_for(cpl, ERR_CPL_STATUS);
       count(side, CNT_FWD_CPL);
-      if (!entry.must_nullify) release_tag(side, cpl.tag, 0);
+      if (!entry.must_nullify) begin
+        remember(cpl, side, state);
+        release_tag(side, cpl.tag, 0);
+      end
       sb.expect_forward(entry);
       return;
     end
@@ -643,10 +696,41 @@ class nk_model;
     if (delivered > state.remaining) delivered = state.remaining;
     entry.delivered_bytes = delivered;
     is_last = (delivered >= state.remaining);
+    remember(cpl, side, state);
     state.remaining -= delivered;
     state.next_lower = 7'(cpl.lower_addr + delivered);
     if (is_last) release_tag(side, cpl.tag, 0);
     sb.expect_forward(entry);
+  endfunction
+
+  nk_cpl_commit uncommitted[$];
+
+  function void remember(nk_tlp cpl, side_e egress, nk_tag_state state);
+    nk_cpl_commit entry = new();
+    entry.cpl = cpl;
+    entry.egress = egress;
+    entry.tag = cpl.tag;
+    entry.remaining = state.remaining;
+    entry.next_lower = state.next_lower;
+    entry.released = 1;
+    uncommitted.push_back(entry);
+  endfunction
+
+  // Completions whose last beat has arrived stand; one cut short by link down is undone.
+  function void settle_completions();
+    for (int i = uncommitted.size() - 1; i >= 0; i--) begin
+      nk_cpl_commit entry = uncommitted[i];
+      if (entry.cpl.aborted) begin
+        nk_tag_state state = tags[entry.egress][entry.tag];
+        state.remaining = entry.remaining;
+        state.next_lower = entry.next_lower;
+        state.live = 1;
+        state.release_edge = -1;
+        uncommitted.delete(i);
+      end else if (entry.cpl.eop_time >= 0 && entry.cpl.eop_time <= edge_now) begin
+        uncommitted.delete(i);
+      end
+    end
   endfunction
 
   function nk_tlp forwarded_completion(nk_tlp cpl, nk_tag_state state);
@@ -694,6 +778,16 @@ class nk_model;
     state.release_edge = -1;
     state.expire_edge = limit_edge(egress, state.alloc_edge);
     note_deadline(egress, state.expire_edge);
+    nk_report::debug("model", $sformatf(
+                     "tag %0d of %s TX live from %0d, expires at %0d: %s",
+                     tag,
+                     side_name(
+                         egress
+                     ),
+                     state.alloc_edge,
+                     state.expire_edge,
+                     request.src.sprint()
+                     ));
   endfunction
 
   // The prescaler ticks at tick_base + k * prescale, k >= 1. An age counts the ticks from the
@@ -794,6 +888,8 @@ class nk_model;
     cpl.byte_count = 12'(state.remaining);
     cpl.lower_addr = state.next_lower;
     entry = new(EXP_LOCAL_CPL, request.rx_side, request, cpl);
+    nk_report::debug("model", $sformatf(
+                     "tag %0d of %s TX expires at %0d", tag, side_name(egress), at_cycle));
     npt_timeouts[egress]++;
     log_error(ERR_CPL_TIMEOUT, request.rx_side, none, 0, at_cycle);
     release_tag(egress, tag, 1);
@@ -820,14 +916,14 @@ class nk_model;
                           longint at_cycle);
     nk_err_candidate_t candidate;
     err_sev_e level = severity(etype);
+    nk_report::debug("model", $sformatf(
+                     "error %0d reported on %s at %0d", etype, side_name(side), at_cycle));
     sb.coverage.sample_error(etype, side);
     err_status[etype] = 1;
     err_count[etype]++;
     if (err_mask[etype]) return;
-    if (level != SEV_NONE) begin
-      report_edges[side][level].push_back(at_cycle);
-      irq_trigger(side, IRQ_ERROR, at_cycle, null);
-    end
+    if (level != SEV_NONE) report_edges[side][level].push_back(at_cycle);
+    irq_trigger(side, IRQ_ERROR, at_cycle, null);
     candidate.etype = etype;
     candidate.side = side;
     candidate.hdr = hdr;
@@ -855,6 +951,24 @@ class nk_model;
       if (report_edges[side][level][i] - previous > first_band) fewest++;
       previous = report_edges[side][level][i];
     end
+  endfunction
+
+  // A forwarded read was lost on the TX pins of a link going down, and its tag expired.
+  function void lost_request_expired(nk_tlp request);
+    bit [31:0] none[4];
+    log_error(ERR_CPL_TIMEOUT, request.rx_side, none, 0, edge_now);
+    npt_timeouts[other_side(request.rx_side)]++;
+  endfunction
+
+  // A TLP toward a side that entered containment while it waited was dropped or refused.
+  // The ingress counters of such a TLP are not specified, so they are no longer compared.
+  bit counters_uncertain;
+
+  function void contained_drop(nk_tlp tlp);
+    bit [31:0] dw[4];
+    tlp.header_dwords(dw);
+    log_error(ERR_CONTAINED_DROP, tlp.rx_side, dw, 1, edge_now);
+    counters_uncertain = 1;
   endfunction
 
   function void trk_declare_overflow();
@@ -1010,6 +1124,7 @@ class nk_model;
     end
     if (offset >= R_CNT_H && offset < R_CNT_H + 16'h80) begin
       side_e bank = (offset >= R_CNT_C) ? SIDE_C : SIDE_H;
+      if (counters_uncertain) known = 0;
       return counters[bank][(offset-((bank==SIDE_C)?R_CNT_C : R_CNT_H))/4];
     end
     for (int s = 0; s < 2; s++) begin

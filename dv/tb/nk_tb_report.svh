@@ -5,11 +5,13 @@ class nk_report;
   static string first_reason = "";
   static int unsigned max_printed = 40;
   static bit verbose;
+  // what the test is doing, printed with every error
+  static string phase = "";
 
   static function void error(string where, string message);
     errors++;
     if (first_reason == "") first_reason = {where, ": ", message};
-    if (errors <= max_printed) $error("%s: %s", where, message);
+    if (errors <= max_printed) $error("%s: %s [%s]", where, message, phase);
     else if (errors == max_printed + 1) $display("further errors are counted, not printed");
   endfunction
 

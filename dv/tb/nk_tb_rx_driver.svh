@@ -152,6 +152,7 @@ class nk_rx_driver;
         nk_report::error(name, "RX credit return is unknown");
         continue;
       end
+      if (increment[kind][0] == 0 && increment[kind][1] == 0) continue;
       avail_hdr[kind] += increment[kind][0];
       avail_data[kind] += increment[kind][1];
       returned_hdr[kind] += increment[kind][0];
@@ -166,14 +167,18 @@ class nk_rx_driver;
     end
   endfunction
 
+  // Idle cycles and the dword count of beats other than the last carry random values,
+  // which the bridge must ignore; +QUIET_IDLE makes them zero.
+  bit quiet_idle = $test$plusargs("QUIET_IDLE");
+
   function void drive_idle();
     nk_beat_t junk;
-    for (int i = 0; i < DATA_W / 32; i++) junk[32*i+:32] = $urandom();
+    for (int i = 0; i < DATA_W / 32; i++) junk[32*i+:32] = quiet_idle ? 32'h0 : $urandom();
     vif.rx_valid <= 1'b0;
     vif.rx_sop <= 1'b0;
     vif.rx_eop <= 1'b0;
     vif.rx_data <= junk;
-    vif.rx_dw_count <= DW_CNT_W'($urandom_range(0, 16));
+    vif.rx_dw_count <= quiet_idle ? '0 : DW_CNT_W'($urandom_range(0, 16));
   endfunction
 
   function void drive_beat();
@@ -183,7 +188,9 @@ class nk_rx_driver;
     vif.rx_sop <= (beat_index == 0);
     vif.rx_eop <= last;
     vif.rx_data <= beats[beat_index];
-    vif.rx_dw_count <= last ? DW_CNT_W'(last_dw_count) : DW_CNT_W'($urandom_range(0, 16));
+    vif.rx_dw_count <= last ? DW_CNT_W'(last_dw_count) : quiet_idle ? '0 : DW_CNT_W'($urandom_range(
+        0, 16
+    ));
     beats_sent++;
     beat_index++;
     current.sent_beats = beat_index;

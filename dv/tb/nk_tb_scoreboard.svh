@@ -5,7 +5,9 @@ typedef class nk_model;
 
 class nk_msix_trigger;
   longint at_cycle;
-  nk_tlp  cause;
+  nk_tlp cause;
+  // covered, perhaps, by a message that was chosen about when this trigger came
+  bit maybe_covered;
 endclass
 
 class nk_scoreboard;
@@ -47,6 +49,27 @@ class nk_scoreboard;
     coverage = new();
   endfunction
 
+  // A side entered containment. Requests toward it that have not left yet may be dropped
+  // (posted) or refused with UR (non-posted), because the specification does not say at
+  // which point of their path containment is checked, nor whether queued ones are flushed.
+  function void containment_race(side_e side);
+    for (int kind = 0; kind < 2; kind++) begin
+      for (int i = 0; i < forwarded[side][kind].size(); i++) begin
+        nk_expect entry = forwarded[side][kind][i];
+        if (entry.chosen != -1) continue;
+        entry.may_vanish   = 1;
+        entry.contain_race = 1;
+        if (kind == 1) begin
+          nk_outstanding request = find_outstanding(entry.src);
+          if (request != null) begin
+            nk_tlp refusal = model.make_local_cpl(entry.src, CPL_UR, 0);
+            request.refusal = new(EXP_LOCAL_CPL, entry.src.rx_side, entry.src, refusal);
+          end
+        end
+      end
+    end
+  endfunction
+
   // A side's link went down: its open requests may or may not be answered after it returns.
   nk_outstanding orphaned[2][bit [25:0]];
 
@@ -58,6 +81,40 @@ class nk_scoreboard;
       finished.push_back(open[key].request);
     end
     outstanding[side].delete();
+    for (int i = 0; i < forwarded[side][2].size(); i++) forwarded[side][2][i].may_vanish = 1;
+  endfunction
+
+  // A TLP was on the TX pins when the link went down: it is lost, whatever it was.
+  function void cut_off(side_e side, nk_tlp partial);
+    int kind = partial.is_cpl() ? 2 : partial.is_mem_rd() ? 1 : 0;
+    nk_report::info({"TX ", side_name(side)}, {"TLP cut off by link down: ", partial.sprint()});
+    for (int i = 0; i < forwarded[side][kind].size(); i++) begin
+      nk_expect entry = forwarded[side][kind][i];
+      bit [31:0] mine[4];
+      bit [31:0] theirs[4];
+      entry.exp.header_dwords(mine);
+      partial.header_dwords(theirs);
+      if (mine[0] == theirs[0] && mine[1][31:16] == theirs[1][31:16] && (kind == 1 || mine[2] == theirs[2])) begin
+        entry.may_vanish = 1;
+        if (kind == 1) begin
+          nk_outstanding request = find_outstanding(entry.src);
+          if (request != null) request.lost = 1;
+        end
+        return;
+      end
+    end
+  endfunction
+
+  // At the end, writes that waited for a contained side and never left were dropped.
+  function void resolve_vanished();
+    for (int side = 0; side < 2; side++) begin
+      for (int i = forwarded[side][0].size() - 1; i >= 0; i--) begin
+        nk_expect entry = forwarded[side][0][i];
+        if (!entry.may_vanish) continue;
+        if (entry.contain_race) model.contained_drop(entry.src);
+        forwarded[side][0].delete(i);
+      end
+    end
   endfunction
 
   function void flush();
@@ -81,6 +138,9 @@ class nk_scoreboard;
 
   function void expect_forward(nk_expect entry);
     int kind = (entry.kind == EXP_FWD_P) ? 0 : (entry.kind == EXP_FWD_NP) ? 1 : 2;
+    if (kind == 2 && orphaned[entry.tx_side].exists(key_of(entry.exp.req_id, entry.exp.tag)))
+      entry.may_vanish = 1;
+    nk_report::debug("model", {"expect ", entry.sprint()});
     forwarded[entry.tx_side][kind].push_back(entry);
     if (entry.kind == EXP_FWD_NP) begin
       nk_outstanding request = find_outstanding(entry.src);
@@ -149,6 +209,8 @@ class nk_scoreboard;
 
   function void trigger(side_e side, int vector, longint at_cycle, nk_tlp cause);
     nk_msix_trigger entry = new();
+    nk_report::debug("MSI-X", $sformatf(
+                     "trigger of vector %0d of %s at %0d", vector, side_name(side), at_cycle));
     entry.at_cycle = at_cycle;
     entry.cause = cause;
     triggers[side][vector].push_back(entry);
@@ -221,6 +283,7 @@ class nk_scoreboard;
           ) == ""))
         return;
       void'(forwarded[side][kind].pop_front());
+      if (head.contain_race && kind == 0) model.contained_drop(head.src);
     end
   endfunction
 
@@ -364,6 +427,37 @@ class nk_scoreboard;
     end
     request = outstanding[side][key];
 
+    // a request lost with a link ends with a timeout completion the model cannot time
+    if (request.lost && tlp.status == CPL_CA && !tlp.has_data()) begin
+      nk_tlp expected = model.make_local_cpl(request.request, CPL_CA, 0);
+      expected.cpl_id = model.cfg[side].bdf;
+      problem = expected.compare(tlp);
+      if (problem != "")
+        nk_report::error({"TX ", side_name(side)}, $sformatf(
+                         "timeout of a lost request differs (%s): %s", problem, tlp.sprint()));
+      model.lost_request_expired(request.request);
+      finish_request(side, key, request, tlp, 1);
+      return;
+    end
+
+    // refused with UR because the egress side was entering containment
+    if (request.refusal != null && tlp.status == CPL_UR && !tlp.has_data()) begin
+      problem = compare_local(request.refusal, tlp);
+      if (problem != "")
+        nk_report::error({"TX ", side_name(side)}, $sformatf(
+                         "refusal differs (%s)\n  expected %s\n  seen     %s",
+                         problem,
+                         request.refusal.sprint(),
+                         tlp.sprint()
+                         ));
+      for (int i = 0; i < forwarded[other_side(side)][1].size(); i++)
+      if (forwarded[other_side(side)][1][i].src == request.request)
+        forwarded[other_side(side)][1].delete(i);
+      model.contained_drop(request.request);
+      finish_request(side, key, request, tlp, 1);
+      return;
+    end
+
     // the bridge's own answer: register data, UR, CA, or a timeout
     if (request.local_answer != null && (!request.forwarded || request.timeout_allowed &&
                                          tlp.status == CPL_CA && !tlp.has_data())) begin
@@ -397,6 +491,8 @@ class nk_scoreboard;
     if (forwarded[side][2].size() == 0) begin
       nk_report::error({"TX ", side_name(side)}, {
                        "forwarded completion that no one expected: ", tlp.sprint()});
+      // close the request all the same, so that the test goes on to its other checks
+      if (!tlp.has_data() && tlp.status != CPL_SC) finish_request(side, key, request, tlp, 1);
       return;
     end
     begin
@@ -490,6 +586,9 @@ class nk_scoreboard;
     bit [31:0] values[$];
     string problem;
     local_posted_seen[side]++;
+    nk_report::debug("MSI-X", $sformatf(
+                     "message of vector %0d on %s TX at %0d", vector, side_name(side), tlp.tx_time
+                     ));
     expected.addr = tlp.addr;
     expected.fmt_type = (tlp.addr[63:32] != 0) ? FT_MWR64 : FT_MWR32;
     expected.req_id = model.cfg[side].bdf;
@@ -507,11 +606,16 @@ class nk_scoreboard;
           ));
       return;
     end
-    if (triggers[side][vector][0].cause != null)
+    if (triggers[side][vector][0].cause != null && !triggers[side][vector][0].maybe_covered)
       check_posted_ahead(side, triggers[side][vector][0].cause.rx_time, $sformatf(
                          "MSI-X %0d", vector));
-    while (triggers[side][vector].size() != 0 && triggers[side][vector][0].at_cycle < tlp.tx_time)
+    // A message answers the oldest trigger. The cycle in which the bridge chose it is not
+    // seen, so the other triggers before it may have coalesced into it or may owe another
+    // message; only a trigger with no message at all after it is an error.
     void'(triggers[side][vector].pop_front());
+    for (int i = 0; i < triggers[side][vector].size(); i++)
+    if (triggers[side][vector][i].at_cycle < tlp.tx_time)
+      triggers[side][vector][i].maybe_covered = 1;
     messages[side][vector]++;
     coverage.sample_msix(side, vector);
     last_message[side][vector] = tlp.tx_time;
@@ -763,7 +867,10 @@ class nk_scoreboard;
         nk_report::error("scoreboard", {"request never answered: ", open[key].request.sprint()});
       end
       for (int vector = 0; vector < NUM_VEC; vector++) begin
-        if (triggers[side][vector].size() != 0 && !model.vector_masked(side_e'(side), vector))
+        if (triggers[side][vector].size() != 0 && !triggers[side][vector][$].maybe_covered &&
+            !model.vector_masked(
+                side_e'(side), vector
+            ))
           nk_report::error("MSI-X", $sformatf(
                            "vector %0d of %s triggered at edge %0d, no message",
                            vector,

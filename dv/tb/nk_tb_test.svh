@@ -12,6 +12,18 @@ class nk_test;
 
   // Reset, wait for the RX credits, and program what most tests need: MSI-X on both sides,
   // the tracker ring and a timeout long enough never to fire in ordinary traffic.
+  // +DEBUG_ERRORS=<cycles>: print the bridge's error log that many cycles after bring-up
+  task debug_errors();
+    int unsigned delay;
+    if (!$value$plusargs("DEBUG_ERRORS=%d", delay)) return;
+    fork
+      begin
+        env.cycles(delay);
+        env.print_errors("error log");
+      end
+    join_none
+  endtask
+
   task bring_up(bit with_tracker = 1);
     env.phase = "bring-up";
     env.reset();
@@ -21,6 +33,7 @@ class nk_test;
     if (env.tracker_en && with_tracker) env.program_tracker();
     env.sync(SIDE_H);
     env.sync(SIDE_C);
+    debug_errors();
   endtask
 
   // A window on side s: host-facing or chassis-facing address space to the peer's.
@@ -37,6 +50,7 @@ class nk_test;
   task finish();
     env.phase = "final checks";
     env.wait_idle();
+    env.sb.resolve_vanished();
     if (check_errors_at_end) env.check_error_registers();
     env.wait_idle();
     env.final_checks();

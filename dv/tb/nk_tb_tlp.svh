@@ -116,13 +116,14 @@ class nk_tlp;
   endfunction
 
   function bit is_non_posted();
-    return !is_posted() && !is_cpl();
+    return is_mem_rd() || is_mem_rd_lock() || is_io() || is_cfg() || is_atomic();
   endfunction
 
+  // A TLP of a type that PCIe does not define is charged as posted.
   function nk_cr_type_e cr_type();
     if (is_cpl()) return CR_CPL;
-    if (is_posted()) return CR_P;
-    return CR_NP;
+    if (is_mem_rd() || is_mem_rd_lock() || is_io() || is_cfg() || is_atomic()) return CR_NP;
+    return CR_P;
   endfunction
 
   // payload dwords as the Length field gives them, 0 meaning 1024

@@ -37,11 +37,14 @@ class nk_tx_monitor;
 
   // TLP being collected
   bit in_tlp;
+  bit link_was_down;
   nk_beat_t beats[$];
   longint sop_time;
 
   // finished TLPs, taken by the environment every cycle
   nk_tlp received[$];
+  // TLPs cut off on the pins by link down or reset, also taken every cycle
+  nk_tlp cut_off[$];
   longint beats_seen;
   longint nullified_count;
 
@@ -175,7 +178,25 @@ class nk_tx_monitor;
     bit valid;
     valid = vif.tx_valid;
     drive_flags();
+    if (sys.rst_n === 1'b1 && vif.link_up !== 1'b1 && link_was_down && valid === 1'b1 && vif.tx_sop)
+      nk_report::error(name, "TLP started on TX while the link is down");
+    link_was_down = (vif.link_up !== 1'b1);
     if (sys.rst_n !== 1'b1 || vif.link_up !== 1'b1) begin
+      // a TLP that starts in the cycle the link goes down is lost with it
+      if (!in_tlp && valid === 1'b1 && vif.tx_sop === 1'b1) begin
+        in_tlp = 1;
+        beats.delete();
+        beats.push_back(vif.tx_data);
+        sop_time = longint'(sys.cycle);
+      end
+      if (in_tlp) begin
+        nk_tlp partial = new();
+        bit [31:0] dw[4];
+        for (int i = 0; i < 4; i++) dw[i] = beats[0][32*i+:32];
+        partial.set_from_header(dw);
+        partial.tx_time = sop_time;
+        cut_off.push_back(partial);
+      end
       in_tlp = 0;
       beats.delete();
       reset_credits();

@@ -102,6 +102,9 @@ class nk_request_desc;
     dwords == 1 -> last_be == 0;
     dwords > 1 -> first_be != 0 && last_be != 0;
     dwords == 1 -> first_be != 0;
+    (dwords > 2 || dwords == 2 && offset[2]) ->
+    first_be inside {4'b1111, 4'b1110, 4'b1100, 4'b1000};
+    (dwords > 2 || dwords == 2 && offset[2]) -> last_be inside {4'b0001, 4'b0011, 4'b0111, 4'b1111};
   }
   constraint c_read {
     is_read dist {

@@ -30,10 +30,10 @@ class test_doorbell_order extends nk_test;
       poll_mask   = 32'h1 << (iteration % 32);
       poll_value  = poll_mask;
     end else begin
-      env.reg_write(writer, R_SPAD_OWN + 16'(4 * (iteration % 8)), 32'(iteration));
+      env.reg_write(writer, R_SPAD_OWN + 16'(4 * (iteration % 8)), 32'(iteration + 1));
       poll_offset = R_SPAD_PEER + 16'(4 * (iteration % 8));
       poll_mask   = '1;
-      poll_value  = 32'(iteration);
+      poll_value  = 32'(iteration + 1);
     end
 
     // poll from the other side until the new value shows

@@ -168,8 +168,10 @@ class test_errors extends nk_test;
 
       // a masked type is counted but not logged
       env.reg_write(SIDE_H, R_ERR_MASK, 32'h1 << ERR_UR_WIN_MISS);
+      env.sync(SIDE_H);
       one_case("masked window miss", side, request(side, FT_MWR64, unmapped, 4, 1), -1);
       env.reg_write(SIDE_H, R_ERR_MASK, 0);
+      env.sync(SIDE_H);
       counters();
     end
     nk_report::info(name, $sformatf("%0d error cases", case_count));

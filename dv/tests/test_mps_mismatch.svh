@@ -39,6 +39,7 @@ class test_mps_mismatch extends nk_test;
     if (!info[31] || info[4:0] != ERR_CFG_MISMATCH || info[8] != SIDE_H)
       nk_report::error(name, $sformatf("first error %08h, expected the configuration error", info));
     env.reg_write(SIDE_H, R_ERR_FIRST_INFO, 32'h8000_0000);
+    env.sync(SIDE_H);
 
     // a legal 256-byte chassis write cannot leave on the host side
     nk_fill(values, 64, 32'hD9D9_0000);
@@ -51,6 +52,7 @@ class test_mps_mismatch extends nk_test;
     if (!info[31] || info[4:0] != ERR_OVERSIZE || info[8] != SIDE_C)
       nk_report::error(name, $sformatf("first error %08h, expected the oversize write", info));
     env.reg_write(SIDE_H, R_ERR_FIRST_INFO, 32'h8000_0000);
+    env.sync(SIDE_H);
 
     // a host read of 256 bytes: the chassis answers with one 256-byte completion, which
     // cannot go to the host, so the read ends with a timeout completion

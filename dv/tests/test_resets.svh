@@ -47,8 +47,7 @@ class test_resets extends nk_test;
     nk_backpressure(env, SIDE_C, 40);
     bring_up();
     plan.apply(env);
-    env.sync(SIDE_H);
-    env.sync(SIDE_C);
+    short_timeouts();
 
     for (int round = 0; round < 3; round++) begin
       env.phase = $sformatf("traffic before %s reset %0d", which, round);
@@ -73,8 +72,7 @@ class test_resets extends nk_test;
         env.program_msix(SIDE_C);
         if (env.tracker_en) env.program_tracker();
         plan.apply(env);
-        env.sync(SIDE_H);
-        env.sync(SIDE_C);
+        short_timeouts();
       end else begin
         side_e side = (which == "h") ? SIDE_H : SIDE_C;
         env.phase = {which, " link reset"};
@@ -89,6 +87,16 @@ class test_resets extends nk_test;
       end
       env.wait_idle();
     end
+  endtask
+
+  // Reads that a link reset leaves without an answer end by timeout, 3,200 cycles here.
+  task short_timeouts();
+    for (int side = 0; side < 2; side++) begin
+      env.reg_write(SIDE_H, npt_block(side_e'(side)) + N_PRESCALE, 16);
+      env.reg_write(SIDE_H, npt_block(side_e'(side)) + N_LIMIT, 200);
+    end
+    env.sync(SIDE_H);
+    env.sync(SIDE_C);
   endtask
 
   // first edge at which the controller held credits for a one-dword read after the reset
