@@ -1,0 +1,239 @@
+// Bitmap store: two 512-bit page bitmaps per bin, one per epoch parity, in eight 64-bit
+// banks per parity, with a non-empty flag per bin half. A page set is one masked write.
+// The drain reads a bin half with its reverse entry and later clears exactly the bits it
+// read, bank by bank, giving way to page sets on the same bank.
+module nk_bitmap #(
+    parameter int unsigned NUM_BINS = nk_pkg::NUM_BINS,
+    parameter int unsigned SLOT_W = 10,
+    localparam int unsigned BIN_W = (NUM_BINS > 1) ? $clog2(NUM_BINS) : 1,
+    localparam int unsigned WORD_W = 64,
+    localparam int unsigned BANK_W = $clog2(nk_pkg::BITMAP_WORDS),
+    localparam int unsigned BIT_W = $clog2(WORD_W)
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // initialization sweep
+    input logic init_active,
+    input logic [BIN_W-1:0] init_addr,
+    input logic init_done,
+
+    // bin map: flag set at T2, page set at T3
+    input logic flag_set,
+    input logic [BIN_W-1:0] flag_bin,
+    input logic flag_parity,
+    input logic page_set,
+    input logic [BIN_W-1:0] page_bin,
+    input logic page_parity,
+    input logic [nk_pkg::PAGE_IDX_W-1:0] page_index,
+    output logic [1:0][NUM_BINS-1:0] nonempty,
+
+    // drain read
+    input logic rd_valid,
+    input logic [BIN_W-1:0] rd_bin,
+    input logic rd_parity,
+    output logic rev_rd_en,
+    output logic [BIN_W-1:0] rev_rd_bin,
+    input logic [nk_pkg::KEY_W-1:0] rev_key,
+    input logic [SLOT_W-1:0] rev_slot,
+    output logic rd_data_valid,
+    output logic [nk_pkg::BITMAP_WORDS-1:0][WORD_W-1:0] rd_words,
+    output logic [nk_pkg::KEY_W-1:0] rd_key,
+    output logic [SLOT_W-1:0] rd_slot,
+
+    // drain clear
+    input logic clr_valid,
+    output logic clr_ready,
+    input logic [BIN_W-1:0] clr_bin,
+    input logic clr_parity,
+    input logic [nk_pkg::BITMAP_WORDS-1:0][WORD_W-1:0] clr_mask,
+    output logic clr_done
+);
+
+  logic [BANK_W-1:0] page_bank;
+  logic [WORD_W-1:0] page_bit;
+
+  assign page_bank = page_index[BIT_W+:BANK_W];
+  assign page_bit  = WORD_W'(1) << page_index[BIT_W-1:0];
+
+  // ---------------------------------------------------------------------------------------
+  // read pipeline: R1 reads the banks and clears the flag, R2 has the RAM data, R3 drives it
+
+  logic r1_valid;
+  logic [BIN_W-1:0] r1_bin;
+  logic r1_parity;
+  logic r1_page_hit;
+  logic [nk_pkg::BITMAP_WORDS-1:0] r1_zero;
+  logic r2_valid;
+  logic r2_parity;
+  logic [nk_pkg::BITMAP_WORDS-1:0] r2_zero;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      r1_valid <= 1'b0;
+      r2_valid <= 1'b0;
+      rd_data_valid <= 1'b0;
+    end else begin
+      r1_valid <= rd_valid;
+      r2_valid <= r1_valid;
+      rd_data_valid <= r2_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    r1_bin <= rd_bin;
+    r1_parity <= rd_parity;
+  end
+
+  // A page set landing in the read cycle makes that bank's read data unknown. The bank is
+  // returned as zero instead; its flag stays set, so the drain comes back for it.
+  assign r1_page_hit = page_set && page_bin == r1_bin && page_parity == r1_parity;
+
+  always_comb begin
+    for (int w = 0; w < nk_pkg::BITMAP_WORDS; w++) begin
+      r1_zero[w] = r1_page_hit && page_bank == BANK_W'(w);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    r2_parity <= r1_parity;
+    r2_zero   <= r1_zero;
+  end
+
+  assign rev_rd_en  = r1_valid;
+  assign rev_rd_bin = r1_bin;
+
+  // ---------------------------------------------------------------------------------------
+  // clear stage
+
+  logic clr_busy;
+  logic [BIN_W-1:0] clr_bin_q;
+  logic clr_parity_q;
+  logic [nk_pkg::BITMAP_WORDS-1:0][WORD_W-1:0] clr_mask_q;
+  logic [nk_pkg::BITMAP_WORDS-1:0] clr_pending;
+  logic [nk_pkg::BITMAP_WORDS-1:0] clr_write;
+  logic clr_blocked_by_read;
+  logic clr_last;
+
+  // a drain read of the same bin half holds the whole clear for that cycle
+  assign clr_blocked_by_read = r1_valid && r1_bin == clr_bin_q && r1_parity == clr_parity_q;
+
+  always_comb begin
+    for (int w = 0; w < nk_pkg::BITMAP_WORDS; w++) begin
+      clr_write[w] = clr_busy && clr_pending[w] && !clr_blocked_by_read &&
+          !(page_set && page_parity == clr_parity_q && page_bank == BANK_W'(w));
+    end
+  end
+
+  assign clr_last  = clr_busy && ((clr_pending & ~clr_write) == '0);
+  assign clr_ready = init_done && (!clr_busy || clr_last);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      clr_busy <= 1'b0;
+      clr_pending <= '0;
+      clr_done <= 1'b0;
+    end else begin
+      clr_done <= clr_last;
+      if (clr_valid && clr_ready) begin
+        clr_busy <= 1'b1;
+        for (int w = 0; w < nk_pkg::BITMAP_WORDS; w++) begin
+          clr_pending[w] <= |clr_mask[w];
+        end
+      end else begin
+        if (clr_last) clr_busy <= 1'b0;
+        clr_pending <= clr_pending & ~clr_write;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (clr_valid && clr_ready) begin
+      clr_bin_q <= clr_bin;
+      clr_parity_q <= clr_parity;
+      clr_mask_q <= clr_mask;
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------
+  // banks: sweep first, then page sets, then clears
+
+  logic [1:0][nk_pkg::BITMAP_WORDS-1:0][WORD_W-1:0] bank_rd_data;
+
+  for (genvar p = 0; p < 2; p++) begin : g_parity
+    for (genvar w = 0; w < nk_pkg::BITMAP_WORDS; w++) begin : g_bank
+      logic set_here;
+      logic clr_here;
+      logic wr_en;
+      logic [BIN_W-1:0] wr_addr;
+      logic [WORD_W-1:0] wr_data;
+      logic [WORD_W-1:0] wr_mask;
+
+      always_comb begin
+        set_here = page_set && page_parity == 1'(p) && page_bank == BANK_W'(w);
+        clr_here = clr_write[w] && clr_parity_q == 1'(p);
+        wr_en = init_active || set_here || clr_here;
+        if (init_active) begin
+          wr_addr = init_addr;
+          wr_data = '0;
+          wr_mask = '1;
+        end else if (set_here) begin
+          wr_addr = page_bin;
+          wr_data = page_bit;
+          wr_mask = page_bit;
+        end else begin
+          wr_addr = clr_bin_q;
+          wr_data = '0;
+          wr_mask = clr_mask_q[w];
+        end
+      end
+
+      nk_ram_1r1w_mask #(
+          .WIDTH(WORD_W),
+          .DEPTH(NUM_BINS)
+      ) u_ram (
+          .clk(clk),
+          .wr_en(wr_en),
+          .wr_addr(wr_addr),
+          .wr_data(wr_data),
+          .wr_mask(wr_mask),
+          .rd_en(r1_valid && r1_parity == 1'(p)),
+          .rd_addr(r1_bin),
+          .rd_data(bank_rd_data[p][w])
+      );
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (r2_valid) begin
+      for (int w = 0; w < nk_pkg::BITMAP_WORDS; w++) begin
+        rd_words[w] <= r2_zero[w] ? '0 : bank_rd_data[r2_parity][w];
+      end
+      rd_key  <= rev_key;
+      rd_slot <= rev_slot;
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------
+  // non-empty flags: a set at T2 wins, and a write between T2 and its RAM write (in T3 now)
+  // holds the flag against the drain's clear
+
+  logic [1:0][NUM_BINS-1:0] flag_clear;
+  logic [1:0][NUM_BINS-1:0] flag_set_vec;
+
+  always_comb begin
+    flag_clear   = '0;
+    flag_set_vec = '0;
+    if (r1_valid && !r1_page_hit) flag_clear[r1_parity][r1_bin] = 1'b1;
+    if (flag_set) flag_set_vec[flag_parity][flag_bin] = 1'b1;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      nonempty <= '0;
+    end else begin
+      nonempty <= (nonempty & ~flag_clear) | flag_set_vec;
+    end
+  end
+
+endmodule

@@ -1,0 +1,80 @@
+// Assertions for nk_bitmap
+module nk_bitmap_chk #(
+    parameter int unsigned NUM_BINS = 256,
+    localparam int unsigned BIN_W = (NUM_BINS > 1) ? $clog2(NUM_BINS) : 1,
+    localparam int unsigned WORDS = nk_pkg::BITMAP_WORDS
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic init_done,
+    input logic init_active,
+    input logic flag_set,
+    input logic page_set,
+    input logic [BIN_W-1:0] page_bin,
+    input logic page_parity,
+    input logic [1:0][NUM_BINS-1:0] nonempty,
+    input logic rd_valid,
+    input logic r1_valid,
+    input logic [BIN_W-1:0] r1_bin,
+    input logic r1_parity,
+    input logic rd_data_valid,
+    input logic clr_valid,
+    input logic clr_ready,
+    input logic [BIN_W-1:0] clr_bin,
+    input logic clr_parity,
+    input logic [WORDS-1:0][63:0] clr_mask,
+    input logic clr_done,
+    input logic clr_busy,
+    input logic [BIN_W-1:0] clr_bin_q,
+    input logic clr_parity_q,
+    input logic [WORDS-1:0] clr_write
+);
+
+  int unsigned clears_pending;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      clears_pending <= 0;
+    end else begin
+      clears_pending <= clears_pending + (clr_valid && clr_ready) - clr_done;
+    end
+  end
+
+  // a page is only set in a half whose flag is already set
+  a_set_flagged :
+  assert property (@(posedge clk) disable iff (!rst_n) page_set |-> nonempty[page_parity][page_bin])
+  else $error("page set in a bin half whose flag is clear");
+
+  a_no_access_in_init :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      init_active |-> !flag_set && !page_set && !rd_valid && !clr_busy)
+  else $error("bitmap access during the initialization sweep");
+
+  a_read_latency :
+  assert property (@(posedge clk) disable iff (!rst_n) rd_valid |-> ##3 rd_data_valid)
+  else $error("read data not three cycles after the read");
+
+  // a clear never writes the address the drain reads in the same cycle
+  a_clear_not_read :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      |clr_write |-> !(r1_valid && r1_bin == clr_bin_q && r1_parity == clr_parity_q))
+  else $error("clear and read of one address in one cycle");
+
+  a_clear_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      clr_valid && !clr_ready |=> clr_valid && $stable(
+      {clr_bin, clr_parity, clr_mask}
+  ))
+  else $error("clear dropped or changed before it was taken");
+
+  a_clear_done :
+  assert property (@(posedge clk) disable iff (!rst_n) clr_done |-> clears_pending != 0)
+  else $error("clear done without a clear");
+
+  a_ready_after_init :
+  assert property (@(posedge clk) disable iff (!rst_n) clr_ready |-> init_done)
+  else $error("clear taken before the initialization sweep ended");
+
+endmodule
+
+bind nk_bitmap nk_bitmap_chk #(.NUM_BINS(NUM_BINS)) u_chk (.*);

@@ -1,0 +1,70 @@
+// Descriptor FIFO with a speculative read pointer. Lookups are issued from the speculative
+// pointer and an entry leaves only when its lookup commits, so a squashed lookup is replayed
+// by rewinding the pointer to the oldest entry.
+module nk_desc_fifo #(
+    parameter  int unsigned WIDTH = 56,
+    parameter  int unsigned DEPTH = 32,
+    localparam int unsigned PTR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1,
+    localparam int unsigned CNT_W = $clog2(DEPTH + 1)
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic push,
+    input logic [WIDTH-1:0] push_data,
+    input logic issue,
+    output logic issue_valid,
+    output logic [WIDTH-1:0] issue_data,
+    input logic commit,
+    input logic rewind
+);
+
+  logic full;
+  logic [CNT_W-1:0] count;
+  logic [CNT_W-1:0] spec_count;
+
+  logic [WIDTH-1:0] store[DEPTH];
+  logic [PTR_W-1:0] wr_ptr;
+  logic [PTR_W-1:0] rd_ptr;
+  logic [PTR_W-1:0] spec_ptr;
+  logic [PTR_W-1:0] rd_ptr_next;
+
+  function automatic logic [PTR_W-1:0] next_ptr(input logic [PTR_W-1:0] ptr);
+    return (ptr == PTR_W'(DEPTH - 1)) ? '0 : ptr + 1'b1;
+  endfunction
+
+  assign rd_ptr_next = commit ? next_ptr(rd_ptr) : rd_ptr;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      wr_ptr <= '0;
+      rd_ptr <= '0;
+      spec_ptr <= '0;
+      count <= '0;
+      spec_count <= '0;
+    end else begin
+      if (push && !full) wr_ptr <= next_ptr(wr_ptr);
+      rd_ptr <= rd_ptr_next;
+      count  <= count + CNT_W'(push && !full) - CNT_W'(commit);
+
+      // an entry committed without being in flight (discarded while parked) moves both
+      if (rewind) begin
+        spec_ptr   <= rd_ptr_next;
+        spec_count <= '0;
+      end else if (commit && spec_count == '0) begin
+        spec_ptr <= next_ptr(spec_ptr);
+      end else begin
+        if (issue) spec_ptr <= next_ptr(spec_ptr);
+        spec_count <= spec_count + CNT_W'(issue) - CNT_W'(commit);
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (push && !full) store[wr_ptr] <= push_data;
+  end
+
+  assign issue_valid = (count != spec_count);
+  assign issue_data = store[spec_ptr];
+  assign full = (count == CNT_W'(DEPTH));
+
+endmodule
