@@ -1,0 +1,859 @@
+// Reference model, stimulus and drain for the tracker core testbench
+package binmap_tb_pkg;
+  import nk_pkg::*;
+
+  localparam int unsigned BIN_W = $clog2(NUM_BINS);
+  localparam int unsigned SUB_W = $clog2(NUM_SUBTABLES);
+  localparam int unsigned ROW_W = $clog2(SUBTABLE_DEPTH);
+  localparam int unsigned SLOT_W = 1 + SUB_W + ROW_W;
+  localparam int unsigned STASH_SLOT = 1 << (SUB_W + ROW_W);
+  localparam int unsigned READ_LATENCY = 3;
+  localparam int unsigned FREE_LATENCY = 4;
+  localparam int unsigned INIT_CYCLES = (NUM_BINS > SUBTABLE_DEPTH) ? NUM_BINS : SUBTABLE_DEPTH;
+
+  typedef logic [KEY_W-1:0] key_t;
+  typedef logic [BITMAP_WORDS-1:0][63:0] words_t;
+
+  function automatic string hex(input key_t key);
+    return $sformatf("%012h", key);
+  endfunction
+
+  // -----------------------------------------------------------------------------------------
+  // H3 hash of the bin map, from the specification's table
+
+  class binmap_hash;
+    static
+    key_t
+    matrix[4][7] = '{
+        '{
+            46'h2A5B3C91D7E4,
+            46'h1F086B2D94C3,
+            46'h3C7EA0156F29,
+            46'h0B93F4C62E75,
+            46'h2D6158B7A3F0,
+            46'h15CAE9320D8B,
+            46'h3E247D9FC156
+        },
+        '{
+            46'h1A7FC2E53B90,
+            46'h33590E8CD74A,
+            46'h0CE69B41A58F,
+            46'h2F1BD67308C4,
+            46'h16902AFDE53B,
+            46'h38A4E15C97D2,
+            46'h0753B8A64CE1
+        },
+        '{
+            46'h25D841F36A9C,
+            46'h1B2E976AC035,
+            46'h3A60C5D91EB7,
+            46'h0E9D3A27F458,
+            46'h31F56C08B2AD,
+            46'h1C4BF0935D6E,
+            46'h26871E4AC9F3
+        },
+        '{
+            46'h3D3C8F614A27,
+            46'h0A86D3B972E4,
+            46'h2E5A0B7CE819,
+            46'h1395E64F03BA,
+            46'h34E17A28D6C5,
+            46'h0F7029D5B84E,
+            46'h2B0FC4E36571
+        }
+    };
+    static key_t null_basis[$];
+
+    static function int unsigned row(input int unsigned table_index, input key_t key);
+      int unsigned value = 0;
+      for (int b = 0; b < ROW_W; b++) value |= int'(^(key & matrix[table_index][b])) << b;
+      return value;
+    endfunction
+
+    // keys whose difference lies in this basis hash to the same rows in every sub-table
+    static function void make_null_basis();
+      key_t rows[$];
+      int pivot_of_row[$];
+      bit is_pivot[KEY_W];
+      if (null_basis.size() != 0) return;
+      for (int t = 0; t < NUM_SUBTABLES; t++)
+      for (int b = 0; b < ROW_W; b++) rows.push_back(matrix[t][b]);
+      for (int c = 0; c < KEY_W; c++) is_pivot[c] = 0;
+      for (int c = 0, r = 0; c < KEY_W && r < rows.size(); c++) begin
+        int found = -1;
+        for (int i = r; i < rows.size(); i++)
+        if (rows[i][c]) begin
+          found = i;
+          break;
+        end
+        if (found < 0) continue;
+        begin
+          key_t swap = rows[r];
+          rows[r] = rows[found];
+          rows[found] = swap;
+        end
+        for (int i = 0; i < rows.size(); i++) if (i != r && rows[i][c]) rows[i] ^= rows[r];
+        pivot_of_row.push_back(c);
+        is_pivot[c] = 1;
+        r++;
+      end
+      for (int f = 0; f < KEY_W; f++) begin
+        key_t v = '0;
+        if (is_pivot[f]) continue;
+        v[f] = 1'b1;
+        foreach (pivot_of_row[r]) if (rows[r][f]) v[pivot_of_row[r]] = 1'b1;
+        null_basis.push_back(v);
+      end
+    endfunction
+
+    // the n-th key with the same rows as base
+    static function key_t twin(input key_t base, input int unsigned n);
+      key_t key = base;
+      make_null_basis();
+      for (int i = 0; i < null_basis.size(); i++) if (n[i]) key ^= null_basis[i];
+      return key;
+    endfunction
+  endclass
+
+  // -----------------------------------------------------------------------------------------
+  // reference model: map from key to bin and slot, free list, page bits per bin half
+
+  typedef struct {
+    key_t key;
+    int unsigned page;
+    bit parity;
+    int unsigned sent;
+  } desc_t;
+
+  typedef struct {
+    int unsigned bin;
+    int unsigned slot;
+  } place_t;
+
+  class binmap_ref;
+    place_t map[key_t];
+    key_t slot_key[int unsigned];
+    key_t bin_key[int unsigned];
+    int unsigned bin_slot[int unsigned];
+    int unsigned free_list[$];
+    words_t bits[2][NUM_BINS];
+    bit written[2][string];
+    bit reported[2][string];
+    int unsigned overflowed[2];
+
+    function new();
+      reset();
+    endfunction
+
+    function void reset();
+      map.delete();
+      slot_key.delete();
+      bin_key.delete();
+      bin_slot.delete();
+      free_list.delete();
+      for (int b = 0; b < NUM_BINS; b++) free_list.push_back(b);
+      for (int p = 0; p < 2; p++) begin
+        for (int b = 0; b < NUM_BINS; b++) bits[p][b] = '0;
+        written[p].delete();
+        reported[p].delete();
+        overflowed[p] = 0;
+      end
+    endfunction
+
+    static function int unsigned table_slot(input int unsigned t, input int unsigned row);
+      return (t << ROW_W) | row;
+    endfunction
+
+    // first empty candidate in sub-table order, else the first empty stash entry
+    function int find_slot(input key_t key);
+      for (int t = 0; t < NUM_SUBTABLES; t++) begin
+        int unsigned s = table_slot(t, binmap_hash::row(t, key));
+        if (!slot_key.exists(s)) return s;
+      end
+      for (int e = 0; e < STASH_ENTRIES; e++) begin
+        if (!slot_key.exists(STASH_SLOT | e)) return STASH_SLOT | e;
+      end
+      return -1;
+    endfunction
+
+    function bit can_allocate(input key_t key, input int unsigned bins_pending);
+      return free_list.size() > bins_pending && find_slot(key) >= 0;
+    endfunction
+
+    // a lookup that passed T2 with a page set; returns its bin
+    function int unsigned set_page(input desc_t d, output bit allocated);
+      int unsigned bin;
+      allocated = 0;
+      if (map.exists(d.key)) begin
+        bin = map[d.key].bin;
+      end else begin
+        int slot = find_slot(d.key);
+        if (slot < 0 || free_list.size() == 0) return NUM_BINS;
+        bin = free_list.pop_front();
+        map[d.key] = '{bin: bin, slot: slot};
+        slot_key[slot] = d.key;
+        bin_key[bin] = d.key;
+        bin_slot[bin] = slot;
+        allocated = 1;
+      end
+      bits[d.parity][bin][d.page/64][d.page%64]   = 1'b1;
+      written[d.parity][page_name(d.key, d.page)] = 1;
+      return bin;
+    endfunction
+
+    static function string page_name(input key_t key, input int unsigned page);
+      return $sformatf("%s:%0d", hex(key), page);
+    endfunction
+
+    function bit maps(input key_t key, input int unsigned bin, input int unsigned slot);
+      return map.exists(key) && map[key].bin == bin && map[key].slot == slot;
+    endfunction
+
+    function void take(input int unsigned bin);
+      key_t key = bin_key[bin];
+      slot_key.delete(map[key].slot);
+      map.delete(key);
+      bin_key.delete(bin);
+      bin_slot.delete(bin);
+      free_list.push_back(bin);
+    endfunction
+  endclass
+
+  // -----------------------------------------------------------------------------------------
+  // what the testbench samples and drives each cycle
+
+  typedef struct {
+    bit init_done;
+    bit desc_left;
+    bit bit_set;
+    bit bit_set_parity;
+    bit discard;
+    bit discard_parity;
+    bit parked;
+    bit park_start;
+    bit [1:0][NUM_BINS-1:0] nonempty;
+    bit free_ready;
+    bit free_done;
+    bit free_taken;
+    bit clr_ready;
+    bit clr_done;
+    bit rd_data_valid;
+    words_t rd_words;
+    key_t rd_key;
+    bit [SLOT_W-1:0] rd_slot;
+  } sample_t;
+
+  typedef struct {
+    bit desc_valid;
+    key_t desc_key;
+    bit [PAGE_IDX_W-1:0] desc_page;
+    bit desc_parity;
+    bit enable;
+    bit ovf_sticky;
+    bit [31:0] stall_limit;
+    bit rd_valid;
+    bit [BIN_W-1:0] rd_bin;
+    bit rd_parity;
+    bit clr_valid;
+    bit [BIN_W-1:0] clr_bin;
+    bit clr_parity;
+    words_t clr_mask;
+    bit free_valid;
+    bit [BIN_W-1:0] free_bin;
+    key_t free_key;
+    bit [SLOT_W-1:0] free_slot;
+  } drive_t;
+
+  typedef struct {
+    int unsigned cycle;
+    desc_t desc;
+  } timed_desc_t;
+
+  typedef struct {
+    int unsigned cycle;
+    int unsigned bin;
+    bit parity;
+  } timed_visit_t;
+
+  typedef struct {
+    int unsigned bin;
+    key_t key;
+    int unsigned slot;
+  } free_req_t;
+
+  typedef struct {
+    int unsigned cycle;
+    free_req_t   req;
+  } timed_free_t;
+
+  typedef struct {
+    int unsigned issued;
+    int unsigned bin;
+    bit parity;
+    words_t expected;
+    bit live;
+    key_t key;
+    int unsigned slot;
+    bit flag_kept;
+  } read_t;
+
+  typedef enum {
+    DRAIN_IDLE,
+    DRAIN_READ,
+    DRAIN_CLEAR,
+    DRAIN_CLEAR_WAIT,
+    DRAIN_FREE
+  } drain_state_e;
+
+  // -----------------------------------------------------------------------------------------
+  // environment: descriptor source, behavioural drain, scoreboard
+
+  class binmap_env;
+    binmap_ref model;
+    int unsigned cycle;
+    int unsigned errors;
+    int unsigned error_limit = 20;
+
+    // knobs
+    int unsigned desc_total;
+    int unsigned desc_rate = 100;
+    key_t key_pool[$];
+    int unsigned page_span = 512;
+    int unsigned late_cycles = 0;
+    int unsigned late_rate = 50;
+    int unsigned cut_period = 0;
+    bit drain_on = 1;
+    bit drain_random = 0;
+    int unsigned duplicate_free_rate = 0;
+    int unsigned stale_free_rate = 0;
+    bit free_after_visit = 1;
+    bit verbose = 0;
+    bit enable = 1;
+    bit ovf_sticky = 0;
+    int unsigned stall_limit = 0;
+    bit expect_no_park = 0;
+    bit expect_park = 0;
+
+    // schedule
+    timed_desc_t desc_plan[$];
+    timed_visit_t visit_plan[$];
+    timed_free_t free_plan[$];
+    bit cut_request;
+
+    // descriptor source
+    int unsigned credits;
+    int unsigned desc_sent;
+    desc_t pending[$];
+    int unsigned unresolved[2];
+    bit cur_parity;
+    int unsigned late_until;
+
+    // drain
+    bit draining;
+    bit old_parity;
+    drain_state_e drain_state;
+    int unsigned visit_bin;
+    bit visit_parity;
+    int unsigned visit_started;
+    words_t visit_words;
+    key_t visit_key;
+    int unsigned visit_slot;
+    int unsigned epochs;
+    free_req_t free_queue[$];
+    free_req_t old_frees[$];
+    free_req_t free_expect[int unsigned];
+    read_t reads[$];
+    bit clear_pending;
+    words_t clear_mask;
+    int unsigned clear_bin;
+    bit clear_parity;
+
+    // monitor state
+    drive_t drive;
+    drive_t prev_drive;
+    sample_t prev;
+    bit pushed_last;
+    int unsigned set_bin_now;
+    int unsigned set_page_now;
+    bit set_parity_now;
+    bit set_now;
+    int unsigned park_since;
+    bit in_park;
+
+    // statistics
+    int unsigned stat_sets;
+    int unsigned stat_allocs;
+    int unsigned stat_discards;
+    int unsigned stat_parks;
+    int unsigned stat_frees_taken;
+    int unsigned stat_frees_dropped;
+    int unsigned stat_reads;
+    int unsigned stat_clears;
+    int unsigned stat_read_t3_kept;
+    int unsigned stat_read_t2_kept;
+    int unsigned stat_clear_waits;
+    int unsigned stat_wake_same_cycle;
+    int unsigned clear_taken;
+    int unsigned first_left;
+    int unsigned last_left;
+    int unsigned lefts;
+
+    function new();
+      model = new();
+      reset();
+    endfunction
+
+    function void reset();
+      model.reset();
+      cycle   = 0;
+      credits = DESC_FIFO_DEPTH;
+      pending.delete();
+      unresolved = '{0, 0};
+      late_until = 0;
+      draining = 0;
+      drain_state = DRAIN_IDLE;
+      free_queue.delete();
+      free_expect.delete();
+      reads.delete();
+      clear_pending = 0;
+      drive = '{default: 0};
+      prev_drive = '{default: 0};
+      prev = '{default: 0};
+      pushed_last = 0;
+      in_park = 0;
+      cut_request = 0;
+    endfunction
+
+    function void error(input string message);
+      errors++;
+      if (errors <= error_limit) $error("cycle %0d: %s", cycle, message);
+    endfunction
+
+    function bit idle();
+      return desc_sent >= desc_total && desc_plan.size() == 0 && pending.size() == 0 &&
+          !draining && drain_state == DRAIN_IDLE && free_queue.size() == 0 &&
+          free_expect.size() == 0 && reads.size() == 0 && visit_plan.size() == 0 &&
+          free_plan.size() == 0;
+    endfunction
+
+    function void cut();
+      cut_request = 1;
+    endfunction
+
+    // -----------------------------------------------------------------------------------------
+    // one clock edge: check what the cycle produced, then choose the next cycle's inputs
+
+    function void step(input sample_t s, output drive_t next);
+      set_now = 0;
+      if (s.init_done) begin
+        check_outcome(s);
+        check_free(s);
+        check_park(s);
+        check_clear(s);
+        check_reads(s);
+      end
+      pushed_last = s.free_done && s.free_taken;
+      handshakes(s);
+      prev = s;
+      prev_drive = drive;
+      if (s.init_done) begin
+        run_epoch(s);
+        run_drain(s);
+      end
+      choose(s);
+      next = drive;
+      cycle++;
+    endfunction
+
+    // a descriptor leaves with its page set or its discard, oldest first
+    function void check_outcome(input sample_t s);
+      desc_t d;
+      if (!s.desc_left && !s.bit_set && !s.discard) return;
+      if (s.desc_left != (s.bit_set || s.discard)) error("descriptor left without one outcome");
+      if (pending.size() == 0) begin
+        error("outcome with no descriptor outstanding");
+        return;
+      end
+      d = pending.pop_front();
+      unresolved[d.parity]--;
+      if (s.bit_set) begin
+        bit allocated;
+        if (s.bit_set_parity != d.parity) error("bit set with the wrong parity");
+        if (!prev_drive.enable)
+          error($sformatf("key %s set while tracking was disabled", hex(d.key)));
+        if (!model.map.exists(d.key) && !model.can_allocate(d.key, 0)) begin
+          error($sformatf("key %s set with no bin or slot", hex(d.key)));
+        end
+        set_bin_now = model.set_page(d, allocated);
+        if (verbose)
+          $display(
+              "cycle %0d: set key %s page %0d bin %0d parity %0d",
+              cycle,
+              hex(
+                  d.key
+              ),
+              d.page,
+              set_bin_now,
+              d.parity
+          );
+        set_page_now = d.page;
+        set_parity_now = d.parity;
+        set_now = 1;
+        stat_sets++;
+        if (allocated) stat_allocs++;
+        in_park = 0;
+      end else begin
+        bit allowed;
+        if (s.discard_parity != d.parity) error("discard with the wrong parity");
+        allowed = !prev_drive.enable ||
+            (!model.map.exists(d.key) && !model.can_allocate(d.key, pushed_last) &&
+             (prev_drive.ovf_sticky || (stall_limit != 0 && in_park)));
+        if (!allowed) error($sformatf("key %s discarded though it could be tracked", hex(d.key)));
+        if (in_park && stall_limit != 0 && prev_drive.enable && !prev_drive.ovf_sticky) begin
+          int unsigned waited = cycle - park_since;
+          if (waited <= stall_limit || waited > stall_limit + 8) begin
+            error($sformatf("stall discard after %0d cycles, limit %0d", waited, stall_limit));
+          end
+        end
+        model.overflowed[d.parity]++;
+        stat_discards++;
+        in_park = 0;
+      end
+      if (lefts == 0) first_left = cycle;
+      last_left = cycle;
+      lefts++;
+    endfunction
+
+    // a free request is decided FREE_LATENCY cycles after it is taken
+    function void check_free(input sample_t s);
+      free_req_t f;
+      bit expected;
+      if (!free_expect.exists(cycle)) begin
+        if (s.free_done) error("free done with no request due");
+        return;
+      end
+      f = free_expect[cycle];
+      free_expect.delete(cycle);
+      if (!s.free_done) begin
+        error("free request not decided in time");
+        return;
+      end
+      expected = model.maps(f.key, f.bin, f.slot) && !prev.nonempty[0][f.bin] &&
+          !prev.nonempty[1][f.bin];
+      if (s.free_taken != expected) begin
+        error($sformatf(
+              "free of bin %0d key %s slot %0h: taken %0d, expected %0d",
+              f.bin,
+              hex(
+                  f.key
+              ),
+              f.slot,
+              s.free_taken,
+              expected
+              ));
+      end
+      if (s.free_taken && model.maps(f.key, f.bin, f.slot)) begin
+        if (model.bits[0][f.bin] != '0 || model.bits[1][f.bin] != '0) begin
+          error($sformatf("bin %0d freed with pages set", f.bin));
+        end
+        model.take(f.bin);
+        stat_frees_taken++;
+      end else begin
+        stat_frees_dropped++;
+      end
+    endfunction
+
+    // parking only when the oldest lookup can neither hit nor allocate
+    function void check_park(input sample_t s);
+      if (!s.park_start) return;
+      stat_parks++;
+      if (expect_no_park) error("lookup parked");
+      if (pending.size() == 0) begin
+        error("park with no descriptor outstanding");
+      end else if (model.map.exists(
+              pending[0].key
+          ) || model.can_allocate(
+              pending[0].key, prev.free_done && prev.free_taken
+          )) begin
+        error($sformatf("key %s parked though it could hit or allocate", hex(pending[0].key)));
+      end
+      in_park = 1;
+      park_since = cycle;
+      if (prev.free_done && prev.free_taken) stat_wake_same_cycle++;
+    endfunction
+
+    function void check_clear(input sample_t s);
+      if (!s.clr_done) return;
+      if (!clear_pending) begin
+        error("clear done with no clear outstanding");
+        return;
+      end
+      model.bits[clear_parity][clear_bin] &= ~clear_mask;
+      clear_pending = 0;
+      stat_clears++;
+      if (cycle - clear_taken > 2) stat_clear_waits++;
+    endfunction
+
+    // read data: the bits set up to the read cycle, less a bank written in the RAM read cycle
+    function void check_reads(input sample_t s);
+      foreach (reads[i]) begin
+        int unsigned age = cycle - reads[i].issued;
+        if (age == 1) begin
+          if (set_now && set_bin_now == reads[i].bin && set_parity_now == reads[i].parity) begin
+            reads[i].expected[set_page_now/64] = '0;
+            reads[i].flag_kept = 1;
+            stat_read_t3_kept++;
+          end
+        end else if (age == 2) begin
+          bit set_here = set_now && set_bin_now == reads[i].bin && set_parity_now == reads[i].parity;
+          if (set_here) stat_read_t2_kept++;
+          if (s.nonempty[reads[i].parity][reads[i].bin] != (reads[i].flag_kept || set_here)) begin
+            error($sformatf(
+                  "flag of bin %0d parity %0d is %0d after the read",
+                  reads[i].bin,
+                  reads[i].parity,
+                  s.nonempty[reads[i].parity][reads[i].bin]
+                  ));
+          end
+        end
+      end
+      if (reads.size() != 0 && cycle - reads[0].issued == READ_LATENCY) begin
+        read_t r = reads.pop_front();
+        if (!s.rd_data_valid) error("read data missing");
+        if (s.rd_words != r.expected) begin
+          error($sformatf(
+                "bin %0d parity %0d read %0h, expected %0h", r.bin, r.parity, s.rd_words, r.expected
+                ));
+        end
+        if (r.live && (s.rd_key != r.key || s.rd_slot != r.slot)) begin
+          error($sformatf(
+                "bin %0d reverse entry %s/%0h, expected %s/%0h",
+                r.bin,
+                hex(
+                    s.rd_key
+                ),
+                s.rd_slot,
+                hex(
+                    r.key
+                ),
+                r.slot
+                ));
+        end
+        if (!r.live && s.rd_words != '0) error($sformatf("free bin %0d read with pages", r.bin));
+        on_read_data(r, s);
+      end else if (s.rd_data_valid) begin
+        error("read data with no read due");
+      end
+    endfunction
+
+    // -----------------------------------------------------------------------------------------
+    // handshakes of the cycle that just ended
+
+    function void handshakes(input sample_t s);
+      if (drive.desc_valid) begin
+        desc_t d;
+        d.key = drive.desc_key;
+        d.page = drive.desc_page;
+        d.parity = drive.desc_parity;
+        d.sent = cycle;
+        pending.push_back(d);
+        unresolved[d.parity]++;
+      end
+      if (s.desc_left) credits++;
+      if (drive.free_valid && s.free_ready) begin
+        free_expect[cycle+FREE_LATENCY] = free_queue.pop_front();
+      end
+      if (drive.clr_valid && s.clr_ready) begin
+        clear_pending = 1;
+        clear_mask = drive.clr_mask;
+        clear_bin = drive.clr_bin;
+        clear_parity = drive.clr_parity;
+        clear_taken = cycle;
+        drain_state = DRAIN_CLEAR_WAIT;
+      end
+      if (drive.rd_valid) begin
+        read_t r;
+        r = '{default: 0};
+        r.issued = cycle;
+        r.bin = drive.rd_bin;
+        r.parity = drive.rd_parity;
+        r.expected = model.bits[r.parity][r.bin];
+        r.live = model.bin_key.exists(r.bin);
+        if (r.live) begin
+          r.key  = model.bin_key[r.bin];
+          r.slot = model.bin_slot[r.bin];
+        end
+        reads.push_back(r);
+        stat_reads++;
+        if (verbose) $display("cycle %0d: read bin %0d parity %0d", cycle, r.bin, r.parity);
+      end
+    endfunction
+
+    // -----------------------------------------------------------------------------------------
+    // epochs: a cut flips the parity of new descriptors and starts the drain of the old one
+
+    function void run_epoch(input sample_t s);
+      if (!draining && (cut_request || (cut_period != 0 && cycle % cut_period == 0))) begin
+        cut_request = 0;
+        old_parity = cur_parity;
+        cur_parity = !cur_parity;
+        draining = drain_on;
+        late_until = cycle + late_cycles;
+      end
+      if (draining && drain_state == DRAIN_IDLE && s.nonempty[old_parity] == '0 &&
+          unresolved[old_parity] == 0 && cycle >= late_until && !clear_pending &&
+          reads.size() == 0) begin
+        end_epoch(old_parity);
+        draining = 0;
+      end
+    endfunction
+
+    function void end_epoch(input bit parity);
+      for (int b = 0; b < NUM_BINS; b++) begin
+        if (model.bits[parity][b] != '0)
+          error($sformatf("bin %0d parity %0d left with pages", b, parity));
+      end
+      begin
+        bit written_pages [string] = model.written[parity];
+        bit reported_pages[string] = model.reported[parity];
+        foreach (reported_pages[name]) begin
+          if (!written_pages.exists(name))
+            error($sformatf("page %s reported, never written", name));
+        end
+        if (model.overflowed[parity] == 0) begin
+          foreach (written_pages[name]) begin
+            if (!reported_pages.exists(name)) error($sformatf("page %s lost", name));
+          end
+        end
+      end
+      model.written[parity].delete();
+      model.reported[parity].delete();
+      model.overflowed[parity] = 0;
+      epochs++;
+    endfunction
+
+    // -----------------------------------------------------------------------------------------
+    // drain: read a bin half, clear exactly what was read, then free the bin if both halves
+    // are empty, without waiting for the free to be decided
+
+    function void start_visit(input int unsigned bin, input bit parity);
+      drive.rd_valid = 1;
+      drive.rd_bin = bin;
+      drive.rd_parity = parity;
+      visit_bin = bin;
+      visit_parity = parity;
+      visit_started = cycle;
+      drain_state = DRAIN_READ;
+    endfunction
+
+    function void on_read_data(input read_t r, input sample_t s);
+      for (int w = 0; w < BITMAP_WORDS; w++) begin
+        for (int b = 0; b < 64; b++) begin
+          if (s.rd_words[w][b])
+            model.reported[r.parity][binmap_ref::page_name(s.rd_key, w*64+b)] = 1;
+        end
+      end
+      visit_words = s.rd_words;
+      visit_key   = s.rd_key;
+      visit_slot  = s.rd_slot;
+      drain_state = (s.rd_words != '0) ? DRAIN_CLEAR : DRAIN_FREE;
+    endfunction
+
+    function void run_drain(input sample_t s);
+      case (drain_state)
+        DRAIN_CLEAR_WAIT: if (!clear_pending) drain_state = DRAIN_FREE;
+        DRAIN_FREE: begin
+          if (free_after_visit && !s.nonempty[0][visit_bin] && !s.nonempty[1][visit_bin]) begin
+            free_req_t f = '{bin: visit_bin, key: visit_key, slot: visit_slot};
+            free_queue.push_back(f);
+            if ($urandom_range(99) < duplicate_free_rate) free_queue.push_back(f);
+            old_frees.push_back(f);
+            if (old_frees.size() > 64) void'(old_frees.pop_front());
+          end
+          drain_state = DRAIN_IDLE;
+        end
+        default: ;
+      endcase
+      if ($urandom_range(999) < stale_free_rate && old_frees.size() != 0) begin
+        free_queue.push_back(old_frees[$urandom_range(old_frees.size()-1)]);
+      end
+      while (free_plan.size() != 0 && free_plan[0].cycle <= cycle) begin
+        free_queue.push_back(free_plan.pop_front().req);
+      end
+    endfunction
+
+    // -----------------------------------------------------------------------------------------
+    // inputs of the next cycle
+
+    function void choose(input sample_t s);
+      drive.desc_valid = 0;
+      drive.rd_valid = 0;
+      drive.enable = enable;
+      drive.ovf_sticky = ovf_sticky;
+      drive.stall_limit = stall_limit;
+
+      // descriptors, planned ones first
+      if (credits != 0) begin
+        desc_t d;
+        bit have = 0;
+        if (desc_plan.size() != 0 && desc_plan[0].cycle <= cycle) begin
+          d = desc_plan.pop_front().desc;
+          have = 1;
+        end else if (desc_sent < desc_total && key_pool.size() != 0 && $urandom_range(
+                99
+            ) < desc_rate) begin
+          d.key = key_pool[$urandom_range(key_pool.size()-1)];
+          d.page = $urandom_range(page_span - 1);
+          d.parity = cur_parity;
+          if (draining && cycle < late_until && $urandom_range(99) < late_rate)
+            d.parity = old_parity;
+          desc_sent++;
+          have = 1;
+        end
+        if (have) begin
+          drive.desc_valid = 1;
+          drive.desc_key = d.key;
+          drive.desc_page = d.page;
+          drive.desc_parity = d.parity;
+          credits--;
+        end
+      end
+
+      // drain reads and clears, once the sweep is over
+      if (s.init_done && drain_state == DRAIN_IDLE) begin
+        if (visit_plan.size() != 0 && visit_plan[0].cycle <= cycle) begin
+          timed_visit_t v = visit_plan.pop_front();
+          start_visit(v.bin, v.parity);
+        end else if (draining && s.nonempty[old_parity] != '0) begin
+          int unsigned found[$];
+          for (int b = 0; b < NUM_BINS; b++) if (s.nonempty[old_parity][b]) found.push_back(b);
+          start_visit(drain_random ? found[$urandom_range(found.size()-1)] : found[0], old_parity);
+        end
+      end
+      drive.clr_valid = (drain_state == DRAIN_CLEAR);
+      if (drive.clr_valid) begin
+        drive.clr_bin = visit_bin;
+        drive.clr_parity = visit_parity;
+        drive.clr_mask = visit_words;
+      end
+
+      drive.free_valid = s.init_done && free_queue.size() != 0;
+      if (drive.free_valid) begin
+        drive.free_bin  = free_queue[0].bin;
+        drive.free_key  = free_queue[0].key;
+        drive.free_slot = free_queue[0].slot;
+      end
+    endfunction
+
+    function void report(input string name);
+      $display(
+          "%s: %0d reads kept by a T3 set, %0d by a T2 set, %0d clears waited, %0d parks with a same-cycle free",
+          name, stat_read_t3_kept, stat_read_t2_kept, stat_clear_waits, stat_wake_same_cycle);
+      $display(
+          "%s: %0d descriptors, %0d sets, %0d allocations, %0d discards, %0d parks, %0d reads, %0d clears, %0d frees taken, %0d dropped, %0d epochs",
+          name, lefts, stat_sets, stat_allocs, stat_discards, stat_parks, stat_reads, stat_clears,
+          stat_frees_taken, stat_frees_dropped, epochs);
+    endfunction
+  endclass
+
+endpackage
