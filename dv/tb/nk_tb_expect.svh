@@ -28,6 +28,8 @@ class nk_expect;
   // may be dropped because its egress side entered containment while it waited
   bit contain_race;
   bit tracked;
+  // tracked or not, because tracking was switched on or off as it arrived
+  bit maybe_tracked;
   int unsigned window;
   int unsigned alt_window;
   int epoch = -1;

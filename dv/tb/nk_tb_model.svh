@@ -57,6 +57,10 @@ typedef struct {
 class nk_model;
 
 
+  // The specification does not say in which cycle of a write's path TRK_CTRL is read, so
+  // writes that arrived up to this many cycles before it changed may go either way.
+  localparam int TRACK_SWITCH_BAND = 12;
+
   // A forwarded read takes its tag when it leaves NP, in cycle 8 of the path, two cycles
   // before its first beat is on the TX pins.
   localparam int TAG_TO_TX = 2;
@@ -973,6 +977,7 @@ class nk_model;
 
   function void trk_declare_overflow();
     if (!trk.built) return;
+    irq_trigger(SIDE_H, IRQ_OVERFLOW, edge_now, null);
     trk.overflow_sticky = 1;
     trk.overflow_pending[trk.epoch%2] = 1;
     begin
@@ -1490,7 +1495,11 @@ class nk_model;
   function void trk_write(bit [15:0] offset, bit [31:0] value, bit [3:0] enables, nk_tlp cause);
     if (!trk.built) return;
     case (offset)
-      R_TRK_CTRL: trk.enable = merge({31'h0, trk.enable}, value, enables) & 1;
+      R_TRK_CTRL: begin
+        bit was = trk.enable;
+        trk.enable = merge({31'h0, trk.enable}, value, enables) & 1;
+        if (trk.enable != was) sb.tracking_switched(edge_now - TRACK_SWITCH_BAND, trk.enable);
+      end
       R_RING_BASE_LO: trk.ring_base[31:0] = merge(trk.ring_base[31:0], value, enables) & ~32'hF;
       R_RING_BASE_HI: trk.ring_base[63:32] = merge(trk.ring_base[63:32], value, enables);
       R_RING_SIZE: trk.ring_size = merge(trk.ring_size, value, enables);

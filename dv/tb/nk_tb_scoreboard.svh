@@ -25,6 +25,7 @@ class nk_scoreboard;
   // MSI-X triggers waiting for their message, and messages seen
   nk_msix_trigger triggers[2][NUM_VEC][$];
   int unsigned messages[2][NUM_VEC];
+  int unsigned untriggered[NUM_VEC];
   longint last_message[2][NUM_VEC];
 
   // counts
@@ -114,6 +115,22 @@ class nk_scoreboard;
         if (entry.contain_race) model.contained_drop(entry.src);
         forwarded[side][0].delete(i);
       end
+    end
+  endfunction
+
+  // Tracking switched on or off: writes that arrived just before may go either way.
+  function void tracking_switched(longint since, bit on);
+    for (int i = 0; i < forwarded[SIDE_H][0].size(); i++) begin
+      nk_expect write = forwarded[SIDE_H][0][i];
+      if (write.src.rx_side != SIDE_C || write.src.rx_time < since) continue;
+      if (on && !write.tracked && model.windows[SIDE_C][write.window].ctrl[1] &&
+          !(write.src.length_dw() == 1 && write.src.first_be == 0) && !write.src.ep) begin
+        nk_epoch_log log = model.trk.log_of(write.src.epoch);
+        write.tracked = 1;
+        write.maybe_tracked = 1;
+        write.epoch = write.src.epoch;
+        log.writes.push_back(write);
+      end else if (!on && write.tracked) write.maybe_tracked = 1;
     end
   endfunction
 
@@ -600,10 +617,16 @@ class nk_scoreboard;
       nk_report::error("MSI-X", $sformatf(
                        "message for vector %0d differs (%s): %s", vector, problem, tlp.sprint()));
     if (triggers[side][vector].size() == 0 || triggers[side][vector][0].at_cycle >= tlp.tx_time) begin
-      nk_report::error(
-          "MSI-X", $sformatf(
-          "message for vector %0d of %s with no trigger: %s", vector, side_name(side), tlp.sprint()
-          ));
+      // pool full and a full ring are seen only by their effects, so their interrupts are
+      // counted for the tests that cause them
+      if (side == SIDE_H && model.trk.built &&
+          (vector == model.src_vec[SIDE_H][IRQ_POOL_FULL][4:0] ||
+           vector == model.src_vec[SIDE_H][IRQ_OVERFLOW][4:0])) begin
+        untriggered[vector]++;
+        return;
+      end
+      nk_report::error("MSI-X", $sformatf("message for vector %0d of %s with no trigger: %s",
+                                          vector, side_name(side), tlp.sprint()));
       return;
     end
     if (triggers[side][vector][0].cause != null && !triggers[side][vector][0].maybe_covered)
@@ -752,6 +775,7 @@ class nk_scoreboard;
     nk_trk_model trk = model.trk;
     bit [31:0] dw[8];
     bit [511:0] expected[bit [45:0]];
+    bit [511:0] possible[bit [45:0]];
     int unsigned lost;
     bit overflow;
     for (int i = 0; i < 8; i++)
@@ -771,6 +795,7 @@ class nk_scoreboard;
       nk_report::error("tracker", "completion record with reserved bits set");
     overflow = dw[1][0];
     if (overflow) coverage.sample_record(0, 1);
+    trk.expected_pages(log, expected, possible, lost);
     ring_fit(log, expected);
     if (!overflow && log.overflow_certain)
       nk_report::error("tracker", $sformatf(
@@ -778,12 +803,10 @@ class nk_scoreboard;
     if (overflow && !log.overflow_possible)
       nk_report::error("tracker", $sformatf(
                        "epoch %0d declares an overflow the model cannot see", log.number));
-    trk.expected_pages(log, expected, lost);
-
     // reported pages must have been written in this epoch
     foreach (log.reported[key]) begin
       bit [511:0] extra;
-      extra = expected.exists(key) ? (log.reported[key] & ~expected[key]) : log.reported[key];
+      extra = possible.exists(key) ? (log.reported[key] & ~possible[key]) : log.reported[key];
       if (extra != 0)
         nk_report::error("tracker", $sformatf(
                          "epoch %0d reports unwritten pages in window %0d region %h: %h",
@@ -809,6 +832,7 @@ class nk_scoreboard;
       end
     end
     completed_logs.push_back(log);
+    model.irq_trigger(SIDE_H, IRQ_EPOCH, tlp.tx_time, null);
     if (auto_consume) begin
       consume_requests++;
       consume_value = trk.producer;

@@ -157,9 +157,11 @@ class nk_trk_model;
   endfunction
 
   // pages an epoch must report: key {window, region} to bitmap
+  // Pages the epoch must report (pages) and may report (possible).
   function void expected_pages(nk_epoch_log log, output bit [511:0] pages[bit [45:0]],
-                               output int unsigned lost);
+                               output bit [511:0] possible[bit [45:0]], output int unsigned lost);
     pages.delete();
+    possible.delete();
     lost = 0;
     foreach (log.writes[i]) begin
       nk_expect write = log.writes[i];
@@ -170,7 +172,10 @@ class nk_trk_model;
         continue;
       end
       form = write.seen_form();
-      key  = {3'(write.seen_window()), form.addr[63:21]};
+      key = {3'(write.seen_window()), form.addr[63:21]};
+      if (!possible.exists(key)) possible[key] = '0;
+      possible[key][form.addr[20:12]] = 1'b1;
+      if (write.maybe_tracked) continue;
       if (!pages.exists(key)) pages[key] = '0;
       pages[key][form.addr[20:12]] = 1'b1;
     end

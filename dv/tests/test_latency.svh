@@ -44,8 +44,8 @@ class test_latency extends nk_test;
     env.phase = "latency";
 
     measure(plan.address(SIDE_C, 0, 64'h40), "untracked", worst, best);
-    measure(plan.address(SIDE_C, 1, 64'h200_0040), "tracked, new region", worst, best);
-    measure(plan.address(SIDE_C, 1, 64'h200_3080), "tracked, same region", worst, best);
+    measure(plan.address(SIDE_C, 1, 64'h20_0040), "tracked, new region", worst, best);
+    measure(plan.address(SIDE_C, 1, 64'h20_3080), "tracked, same region", worst, best);
     measure(plan.address(SIDE_C, 3, 64'h0), "tracked, another new region", worst, best);
 
     $display("TARGET posted_latency %0d %0d %s", worst, TARGET_LATENCY,

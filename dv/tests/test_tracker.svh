@@ -23,8 +23,18 @@ class test_tracker extends nk_test;
     env.send(SIDE_C, tracked_write(window, region, page, dwords));
   endfunction
 
-  task cut(side_e from = SIDE_H);
+  // A register cut once every write sent so far has gone out, then wait for the epoch to
+  // complete, so that the next cut is never refused by accident.
+  task cut(side_e from = SIDE_H, bit settle = 1, bit drain = 1);
+    int unsigned waited;
+    if (settle) env.wait_idle(10);
     env.reg_write(from, R_CUT, 1);
+    if (!drain || !env.tracker_en) return;
+    env.sync(from);
+    while (env.model.trk.draining()) begin
+      @(posedge env.sys.clk);
+      if (++waited > 50000) nk_report::fatal(name, "epoch never completed");
+    end
   endtask
 
   task wait_epochs(int unsigned count, int unsigned limit = 100000);
@@ -62,7 +72,7 @@ class test_tracker extends nk_test;
           env.cycles($urandom_range(0, 6));
         end
       join
-      cut(side_e'(epoch % 2));
+      cut(side_e'(epoch % 2), 0, 1);
       env.cycles($urandom_range(0, 40));
     end
     env.wait_idle();
@@ -79,7 +89,9 @@ class test_tracker extends nk_test;
     env.reg_write(SIDE_H, R_CUT_PERIOD, period);
     env.reg_write(SIDE_H, R_TIMER_CTRL, 1);
     env.sync(SIDE_H);
-    while (env.sb.completed_logs.size() < done + epochs) begin
+    // without the tracker no epoch completes, so the same time is spent instead
+    for (longint start = env.now(); env.tracker_en ? env.sb.completed_logs.size() < done + epochs :
+         env.now() < start + longint'(epochs) * period;) begin
       send_tracked(1 + 2 * $urandom_range(0, 3), $urandom_range(0, 7), $urandom_range(0, 511),
                    $urandom_range(1, 4));
       env.cycles($urandom_range(2, 12));
@@ -142,17 +154,21 @@ class test_tracker extends nk_test;
   // old one drains. One-beat writes at full rate.
   task pool_full();
     bit [31:0] status;
+    bit [31:0] count;
     env.phase = "pool full";
     env.driver[SIDE_C].gap_max = 0;
     for (int region = 0; region < NUM_BINS; region++) send_tracked(1, region, region % 512);
-    env.cycles(50);
-    cut();
+    cut(SIDE_H, 1, 0);
     // new regions in the new epoch: they wait for the drain to free bins
     for (int i = 0; i < 96; i++) send_tracked(3, i, 511 - i);
     env.reg_read(SIDE_H, R_TRK_STATUS, status);
     env.wait_idle();
     cut();
     env.wait_idle();
+    env.reg_read(SIDE_H, R_POOLFULL_CNT, count);
+    if (count == 0) nk_report::error(name, "POOLFULL_CNT did not count the full pool");
+    if (env.sb.untriggered[env.model.src_vec[SIDE_H][IRQ_POOL_FULL][4:0]] == 0)
+      nk_report::error(name, "no pool-full interrupt");
   endtask
 
   task ring_full();
@@ -166,6 +182,8 @@ class test_tracker extends nk_test;
     env.wait_idle();
     env.reg_read(SIDE_H, R_TRK_OVF, value);
     if (!value[0]) nk_report::error(name, $sformatf("TRK_OVF %08h: no sticky overflow", value));
+    if (env.sb.untriggered[env.model.src_vec[SIDE_H][IRQ_OVERFLOW][4:0]] == 0)
+      nk_report::error(name, "no overflow interrupt");
     env.reg_write(SIDE_H, R_TRK_OVF, 1);
     env.reg_write(SIDE_H, R_RING_CONS, env.model.trk.producer);
     env.sb.auto_consume = 1;
@@ -180,11 +198,11 @@ class test_tracker extends nk_test;
     env.phase = "cut while draining";
     for (int region = 0; region < 120; region++)
       for (int word = 0; word < 6; word++) send_tracked(1, region, 64 * word + region % 64);
-    env.wait_idle(10);
-    cut();
+    cut(SIDE_H, 1, 0);
     env.cycles(30);
-    cut(SIDE_C);
+    cut(SIDE_C, 0, 0);
     env.wait_idle();
+    while (env.model.trk.draining()) @(posedge env.sys.clk);
     env.reg_read(SIDE_H, R_TRK_OVF, value);
     if (!value[1]) nk_report::error(name, $sformatf("TRK_OVF %08h: no cut overrun", value));
     env.reg_write(SIDE_H, R_TRK_OVF, 2);
@@ -217,6 +235,7 @@ class test_tracker extends nk_test;
     // only what the first tracked writes need, so that they arrive during the tracker's
     // initialization sweep
     env.program_tracker();
+    env.sync(SIDE_H);
     env.program_window(SIDE_C, 1, plan.base[SIDE_C][1], plan.size[SIDE_C][1], plan.xlat[SIDE_C][1],
                        CTRL_ENABLE | CTRL_TRACKED);
     for (int i = 0; i < 40; i++) send_tracked(1, i, 3 * i);
