@@ -565,14 +565,22 @@ Errors
      - ERR_BME_DROP
      - correctable
    * - max payload or max read request sizes of the two sides mismatched
-     - status only
+     - status, reported on the host side with a zero header
      - ERR_CFG_MISMATCH
      - correctable
+   * - link down of a side
+     - that side enters containment, reported on that side with a zero header
+     - ERR_LINK_DOWN
+     - none
 
 Every error type has a status bit, a mask bit and a counter. The header of the first
 unmasked error is logged with its type and side until software clears the log. The error
 pulse goes to the controller of the side on which the offending TLP arrived. A masked type
-is counted but raises no pulse and no interrupt.
+is counted but raises no pulse and no interrupt. Every unmasked error that is logged raises
+the error interrupt (IRQ_ERROR) of the side it is reported on, and a side that enters
+containment raises its containment interrupt (IRQ_CONTAIN) once. The Nikko-NTB register
+reference, section Errors and containment, gives the order in which simultaneous reports
+are logged.
 
 Resets, link down and containment
 ---------------------------------
