@@ -527,11 +527,11 @@ module nk_binmap #(
   );
 
   logic [REVERSE_W-1:0] rev_rd_data;
-  logic rev_fwd;
-  reverse_t rev_fwd_data;
 
   assign slot_bits = t3_slot;
 
+  // The drain reads only bins with a flag set, and a bin is allocated only from the free
+  // list, so a read never meets the write of its own reverse entry.
   nk_ram_1r1w #(
       .WIDTH(REVERSE_W),
       .DEPTH(NUM_BINS)
@@ -545,20 +545,7 @@ module nk_binmap #(
       .rd_data(rev_rd_data)
   );
 
-  // an allocation writing the bin in the read cycle is forwarded
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      rev_fwd <= 1'b0;
-    end else if (rev_rd_en) begin
-      rev_fwd <= t3_alloc && (t3_bin == rev_rd_bin);
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (rev_rd_en) rev_fwd_data <= reverse_t'{key: t3_key, slot: slot_bits};
-  end
-
-  assign {rev_key, rev_slot} = rev_fwd ? rev_fwd_data : reverse_t'(rev_rd_data);
+  assign {rev_key, rev_slot} = rev_rd_data;
 
   // ---------------------------------------------------------------------------------------
   // parking

@@ -44,7 +44,10 @@ module nk_binmap_chk #(
     input logic [SLOT_W-1:0] free_slot,
     input logic free_done,
     input logic parked,
-    input logic park_start
+    input logic park_start,
+    input logic rev_rd_en,
+    input logic [BIN_W-1:0] rev_rd_bin,
+    input logic t3_alloc
 );
 
   localparam int unsigned KEY_W = nk_pkg::KEY_W;
@@ -153,6 +156,11 @@ module nk_binmap_chk #(
       {table_match, stash_fwd_match}
   ))
   else $error("key found in two slots");
+
+  a_reverse_read :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rev_rd_en |-> !(t3_alloc && t3_bin == rev_rd_bin))
+  else $error("drain read of a bin in the cycle it is allocated");
 
   // pipeline
   a_one_issue :

@@ -112,15 +112,12 @@ module nk_bitmap #(
   logic [nk_pkg::BITMAP_WORDS-1:0][WORD_W-1:0] clr_mask_q;
   logic [nk_pkg::BITMAP_WORDS-1:0] clr_pending;
   logic [nk_pkg::BITMAP_WORDS-1:0] clr_write;
-  logic clr_blocked_by_read;
   logic clr_last;
 
-  // a drain read of the same bin half holds the whole clear for that cycle
-  assign clr_blocked_by_read = r1_valid && r1_bin == clr_bin_q && r1_parity == clr_parity_q;
-
+  // the drain reads a bin half again only after its clear is done
   always_comb begin
     for (int w = 0; w < nk_pkg::BITMAP_WORDS; w++) begin
-      clr_write[w] = clr_busy && clr_pending[w] && !clr_blocked_by_read &&
+      clr_write[w] = clr_busy && clr_pending[w] &&
           !(page_set && page_parity == clr_parity_q && page_bank == BANK_W'(w));
     end
   end
