@@ -240,7 +240,8 @@ package binmap_tb_pkg;
     bit rd_data_valid;
     words_t rd_words;
     key_t rd_key;
-    bit [SLOT_W-1:0] rd_slot;
+    logic [SLOT_W-1:0] rd_slot;
+    bit unknown;
   } sample_t;
 
   typedef struct {
@@ -445,6 +446,7 @@ package binmap_tb_pkg;
 
     function void step(input sample_t s, output drive_t next);
       set_now = 0;
+      if (s.unknown) error("unknown value on a control output");
       if (s.init_done) begin
         check_outcome(s);
         check_free(s);
@@ -620,12 +622,13 @@ package binmap_tb_pkg;
       if (reads.size() != 0 && cycle - reads[0].issued == READ_LATENCY) begin
         read_t r = reads.pop_front();
         if (!s.rd_data_valid) error("read data missing");
-        if (s.rd_words != r.expected) begin
+        if ($isunknown({s.rd_words, s.rd_key, s.rd_slot})) error("unknown read data");
+        if (s.rd_words !== r.expected) begin
           error($sformatf(
                 "bin %0d parity %0d read %0h, expected %0h", r.bin, r.parity, s.rd_words, r.expected
                 ));
         end
-        if (r.live && (s.rd_key != r.key || s.rd_slot != r.slot)) begin
+        if (r.live && (s.rd_key !== r.key || s.rd_slot !== r.slot)) begin
           error($sformatf(
                 "bin %0d reverse entry %s/%0h, expected %s/%0h",
                 r.bin,

@@ -77,6 +77,12 @@ module tb;
     s.rd_words = trk.rd_words;
     s.rd_key = trk.rd_key;
     s.rd_slot = trk.rd_slot;
+    s.unknown = $isunknown({trk.init_done, desc_left, trk.bit_set, trk.discard}) ||
+        $isunknown({trk.parked, trk.park_start, trk.nonempty, trk.free_ready, trk.free_done}) ||
+        $isunknown({trk.clr_ready, trk.clr_done, trk.rd_data_valid}) ||
+        (trk.bit_set === 1'b1 && $isunknown(trk.bit_set_parity)) ||
+        (trk.discard === 1'b1 && $isunknown(trk.discard_parity)) ||
+        (trk.free_done === 1'b1 && $isunknown(trk.free_taken));
     return s;
   endfunction
 
