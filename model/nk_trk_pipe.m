@@ -198,6 +198,12 @@ begin
   return !(exists p: ParT do nonempty[b][p] end);
 end;
 
+function slot_free_for(k: KeyT): boolean;
+begin
+  return (exists i: SubT do !mem[candidate(i, k)].valid end)
+    | (exists j: StashT do !mem[NTABLE + j].valid end);
+end;
+
 function pending(p: ParT): CountT;
 var n: 0..FIFO_DEPTH + 1;
 begin
@@ -263,6 +269,7 @@ var
   rd_issue: boolean;
   rd_bin: BinT;
   clr_write: boolean;
+  clr_write_par: ParT;
   clr_done: boolean;
   clr_request: boolean;
   next_rd_valid: boolean;
@@ -383,6 +390,7 @@ begin
   clr_write := false;
   clr_done := false;
   if clr_valid then
+    clr_write_par := clr_par;
     if !(set_t3 & t3.par = clr_par) then
       clr_write := true;
       clr_done := true;
@@ -730,6 +738,10 @@ invariant "every bin owned once or free once"
               & forall j: 0..NBIN-1 do (j < free_count & j != i) -> free_list[j] != b end)
       end
   end;
+
+-- a lookup waiting at the FIFO head has been woken if a bin and a slot are there for it
+invariant "no lookup waits for a free bin and slot"
+  park = P_WAIT -> (wake | free_count = 0 | !slot_free_for(fifo[0].key));
 
 -- credits: the chassis never holds more than the FIFO has room for
 invariant "credits match FIFO room"

@@ -17,7 +17,7 @@ faults=(
   "credit_at_issue|s/  credits := credits + 1;/  credits := credits;/;;s/    spec := spec + 1;/    spec := spec + 1; credits := credits + 1;/"
   "late_wake_only|s/    wake := take_t3;/    wake := false;/"
   "read_collision_unknown|s/      next_rd_bit := false;/      undefine next_rd_bit;/"
-  "clear_beats_set|s/    if !(set_t3 \& t3.par = clr_par) then/    if true then/;;s/  if set_t3 then/  if set_t3 \& !(clr_write \& clr_par = t3.par) then/"
+  "clear_beats_set|s/    if !(set_t3 \& t3.par = clr_par) then/    if true then/;;s/  if set_t3 then/  if set_t3 \& !(clr_write \& clr_write_par = t3.par) then/"
   "park_no_squash|s/  if park_now \& t1.kind = OP_LOOKUP then/  if false then/;;s/  if park_now \& t0.kind = OP_LOOKUP then/  if false then/;;s/  if park_now \& issued.kind = OP_LOOKUP then/  if false then/"
 )
 
