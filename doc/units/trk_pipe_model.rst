@@ -93,8 +93,8 @@ What it leaves out
 Rules for the specification
 ---------------------------
 
-These are the decisions the model forced, written as rules. The interface specification
-and the tracker core notes state them for the RTL.
+These are the decisions the model forced, written as rules. The tracker core notes state
+them again with the RTL's cycle numbers.
 
 #. A descriptor leaves the FIFO, and returns its header credit, only when its lookup passes
    T2 with a hit, an allocation or a discard. A lookup that parks does not leave. Every
