@@ -233,6 +233,10 @@ class nk_env;
     @(posedge sys.clk);
     sys.rst_n <= 1'b0;
     in_reset = 1;
+    for (int side = 0; side < 2; side++) begin
+      drive_cfg(side_e'(side));
+      completer[side].max_payload = size_code_bytes(cfg[side].max_payload);
+    end
     repeat (cycles) @(posedge sys.clk);
     flush_all();
     sys.rst_n <= 1'b1;

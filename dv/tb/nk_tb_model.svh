@@ -194,7 +194,14 @@ class nk_model;
     err_mask = 0;
     first_valid = 0;
     first_candidates.delete();
-    for (int t = 0; t < NUM_ERR_TYPES; t++) err_count[t] = 0;
+    for (int t = 0; t < NUM_ERR_TYPES; t++) begin
+      err_count[t] = 0;
+      err_uncertain[t] = 0;
+    end
+    pulses_open[SIDE_H] = 0;
+    pulses_open[SIDE_C] = 0;
+    first_uncertain = 0;
+    counters_uncertain = 0;
     mismatch_seen = 0;
     trk.reset(release_edge);
     reset_edge = release_edge;
@@ -917,7 +924,7 @@ class nk_model;
   // One error report. The header is the TLP's as it arrived, or zero for reports that
   // have none; hdr_known is clear where the specification leaves the logged header open.
   function void log_error(err_type_e etype, side_e side, bit [31:0] hdr[4], bit hdr_known,
-                          longint at_cycle);
+                          longint at_cycle, bit raise_irq = 1);
     nk_err_candidate_t candidate;
     err_sev_e level = severity(etype);
     nk_report::debug("model", $sformatf(
@@ -927,7 +934,7 @@ class nk_model;
     err_count[etype]++;
     if (err_mask[etype]) return;
     if (level != SEV_NONE) report_edges[side][level].push_back(at_cycle);
-    irq_trigger(side, IRQ_ERROR, at_cycle, null);
+    if (raise_irq) irq_trigger(side, IRQ_ERROR, at_cycle, null);
     candidate.etype = etype;
     candidate.side = side;
     candidate.hdr = hdr;
@@ -950,7 +957,7 @@ class nk_model;
                              output int unsigned most);
     longint previous = -1000;
     fewest = 0;
-    most   = report_edges[side][level].size();
+    most   = pulses_open[side] ? 32'hFFFF_FFFF : report_edges[side][level].size();
     for (int i = 0; i < report_edges[side][level].size(); i++) begin
       if (report_edges[side][level][i] - previous > first_band) fewest++;
       previous = report_edges[side][level][i];
@@ -968,11 +975,18 @@ class nk_model;
   // The ingress counters of such a TLP are not specified, so they are no longer compared.
   bit counters_uncertain;
 
+  // Whether such a drop is reported is not specified either, so the containment-drop
+  // count, status bit and pulses become open, and so does the first-error log if it was
+  // armed.
+  bit err_uncertain[NUM_ERR_TYPES];
+  bit pulses_open[2];
+  bit first_uncertain;
+
   function void contained_drop(nk_tlp tlp);
-    bit [31:0] dw[4];
-    tlp.header_dwords(dw);
-    log_error(ERR_CONTAINED_DROP, tlp.rx_side, dw, 1, edge_now);
     counters_uncertain = 1;
+    err_uncertain[ERR_CONTAINED_DROP] = 1;
+    pulses_open[tlp.rx_side] = 1;
+    if (!first_valid) first_uncertain = 1;
   endfunction
 
   function void trk_declare_overflow();
@@ -1151,23 +1165,29 @@ class nk_model;
         endcase
       end
     end
-    if (offset == R_ERR_STATUS) return err_status;
+    if (offset == R_ERR_STATUS) begin
+      for (int t = 0; t < NUM_ERR_TYPES; t++) if (err_uncertain[t]) known[t] = 0;
+      return err_status;
+    end
     if (offset == R_ERR_MASK) return err_mask;
     if (offset == R_ERR_FIRST_INFO) begin
+      if (first_uncertain) known = 0;
       if (!first_valid) return 0;
       if (first_candidates.size() > 1) known = 0;
       return {1'b1, 22'h0, first_candidates[0].side, 3'h0, first_candidates[0].etype};
     end
     if (offset >= R_ERR_FIRST_HDR && offset < R_ERR_FIRST_HDR + 16) begin
-      if (!first_valid) begin
+      if (!first_valid || first_uncertain) begin
         known = 0;
-        return 0;
+        return first_valid ? first_candidates[0].hdr[(offset-R_ERR_FIRST_HDR)/4] : 0;
       end
       if (first_candidates.size() > 1 || !first_candidates[0].hdr_known) known = 0;
       return first_candidates[0].hdr[(offset-R_ERR_FIRST_HDR)/4];
     end
-    if (offset >= R_ERR_CNT && offset < R_ERR_CNT + 4 * NUM_ERR_TYPES)
+    if (offset >= R_ERR_CNT && offset < R_ERR_CNT + 4 * NUM_ERR_TYPES) begin
+      if (err_uncertain[(offset-R_ERR_CNT)/4]) known = 0;
       return err_count[(offset-R_ERR_CNT)/4];
+    end
     if (offset == R_ERR_CONTAIN)
       return {
         26'h0,
@@ -1350,6 +1370,7 @@ class nk_model;
     if (offset == R_ERR_FIRST_INFO) begin
       if (value[31] && enables[3]) begin
         first_valid = 0;
+        first_uncertain = 0;
         first_candidates.delete();
       end
       return;

@@ -57,9 +57,11 @@ class nk_scoreboard;
     for (int kind = 0; kind < 2; kind++) begin
       for (int i = 0; i < forwarded[side][kind].size(); i++) begin
         nk_expect entry = forwarded[side][kind][i];
-        if (entry.chosen != -1) continue;
+        if (entry.chosen != -1 || entry.may_vanish) continue;
         entry.may_vanish   = 1;
         entry.contain_race = 1;
+        // if it is dropped, its error interrupt may come before the drop is seen here
+        optional_trigger(entry.src.rx_side, model.src_vec[entry.src.rx_side][IRQ_ERROR][4:0]);
         if (kind == 1) begin
           nk_outstanding request = find_outstanding(entry.src);
           if (request != null) begin
@@ -96,7 +98,8 @@ class nk_scoreboard;
       entry.exp.header_dwords(mine);
       partial.header_dwords(theirs);
       if (mine[0] == theirs[0] && mine[1][31:16] == theirs[1][31:16] && (kind == 1 || mine[2] == theirs[2])) begin
-        entry.may_vanish = 1;
+        entry.may_vanish   = 1;
+        entry.contain_race = 0;
         if (kind == 1) begin
           nk_outstanding request = find_outstanding(entry.src);
           if (request != null) request.lost = 1;
@@ -222,6 +225,13 @@ class nk_scoreboard;
 
   function void cut_taken(int unsigned epoch, longint at_cycle);
     nk_report::debug("model", $sformatf("cut closes epoch %0d at edge %0d", epoch, at_cycle));
+  endfunction
+
+  function void optional_trigger(side_e side, int vector);
+    nk_msix_trigger entry = new();
+    entry.at_cycle = model.edge_now;
+    entry.maybe_covered = 1;
+    triggers[side][vector].push_back(entry);
   endfunction
 
   function void trigger(side_e side, int vector, longint at_cycle, nk_tlp cause);
@@ -509,7 +519,7 @@ class nk_scoreboard;
       nk_report::error({"TX ", side_name(side)}, {
                        "forwarded completion that no one expected: ", tlp.sprint()});
       // close the request all the same, so that the test goes on to its other checks
-      if (!tlp.has_data() && tlp.status != CPL_SC) finish_request(side, key, request, tlp, 1);
+      finish_request(side, key, request, tlp, 1);
       return;
     end
     begin
@@ -625,8 +635,10 @@ class nk_scoreboard;
         untriggered[vector]++;
         return;
       end
-      nk_report::error("MSI-X", $sformatf("message for vector %0d of %s with no trigger: %s",
-                                          vector, side_name(side), tlp.sprint()));
+      nk_report::error(
+          "MSI-X", $sformatf(
+          "message for vector %0d of %s with no trigger: %s", vector, side_name(side), tlp.sprint()
+          ));
       return;
     end
     if (triggers[side][vector][0].cause != null && !triggers[side][vector][0].maybe_covered)

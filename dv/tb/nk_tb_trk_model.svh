@@ -172,7 +172,7 @@ class nk_trk_model;
         continue;
       end
       form = write.seen_form();
-      key = {3'(write.seen_window()), form.addr[63:21]};
+      key  = {3'(write.seen_window()), form.addr[63:21]};
       if (!possible.exists(key)) possible[key] = '0;
       possible[key][form.addr[20:12]] = 1'b1;
       if (write.maybe_tracked) continue;

@@ -90,8 +90,11 @@ class test_tracker extends nk_test;
     env.reg_write(SIDE_H, R_TIMER_CTRL, 1);
     env.sync(SIDE_H);
     // without the tracker no epoch completes, so the same time is spent instead
-    for (longint start = env.now(); env.tracker_en ? env.sb.completed_logs.size() < done + epochs :
-         env.now() < start + longint'(epochs) * period;) begin
+    for (
+        longint start = env.now();
+        env.tracker_en ? env.sb.completed_logs.size() < done + epochs :
+         env.now() < start + longint'(epochs) * period;
+    ) begin
       send_tracked(1 + 2 * $urandom_range(0, 3), $urandom_range(0, 7), $urandom_range(0, 511),
                    $urandom_range(1, 4));
       env.cycles($urandom_range(2, 12));
