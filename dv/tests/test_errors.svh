@@ -166,6 +166,20 @@ class test_errors extends nk_test;
         env.set_cfg(peer, value);
       end
 
+      // the egress side contained by software
+      begin
+        bit [31:0] contain;
+        env.reg_read(SIDE_H, R_ERR_CONTAIN, contain);
+        contain[peer] = 1;
+        env.reg_write(SIDE_H, R_ERR_CONTAIN, contain);
+        env.sync(SIDE_H);
+        one_case("write toward a contained side", side, request(side, FT_MWR64, in_window, 4, 1),
+                 ERR_CONTAINED_DROP);
+        one_case("read toward a contained side", side, request(side, FT_MRD64, in_window, 4, 0),
+                 ERR_CONTAINED_DROP);
+        env.leave_containment(SIDE_H, peer);
+      end
+
       // a masked type is counted but not logged
       env.reg_write(SIDE_H, R_ERR_MASK, 32'h1 << ERR_UR_WIN_MISS);
       env.sync(SIDE_H);
