@@ -38,7 +38,10 @@ module nk_binmap_freelist #(
         wr_ptr <= next_ptr(wr_ptr);
       end
       if (pop) rd_ptr <= next_ptr(rd_ptr);
-      count <= count + CNT_W'(push) - CNT_W'(pop);
+
+      // pop comes late from T2, so it only selects among counts computed from the registers
+      if (push && !pop) count <= count + 1'b1;
+      else if (pop && !push) count <= count - 1'b1;
     end
   end
 

@@ -212,24 +212,73 @@ module nk_bitmap #(
   end
 
   // ---------------------------------------------------------------------------------------
-  // non-empty flags: a set at T2 wins, and a write between T2 and its RAM write (in T3 now)
-  // holds the flag against the drain's clear
+  // non-empty flags
 
-  logic [1:0][NUM_BINS-1:0] flag_clear;
-  logic [1:0][NUM_BINS-1:0] flag_set_vec;
+  // Bins are decoded in two halves, registered where possible, to keep the fan-out of each
+  // bin bit low. The T2 set is repeated at T3, when its page lands, so a drain read in that
+  // cycle cannot leave the flag clear; a T2 set wins over the read in its own cycle.
+  localparam int unsigned HI_W = BIN_W / 2;
+  localparam int unsigned LO_W = BIN_W - HI_W;
+  localparam int unsigned HI_N = 1 << HI_W;
+  localparam int unsigned LO_N = 1 << LO_W;
+
+  function automatic logic [HI_N-1:0] decode_hi(input logic [HI_W-1:0] bits);
+    return HI_N'(1) << bits;
+  endfunction
+
+  function automatic logic [LO_N-1:0] decode_lo(input logic [LO_W-1:0] bits);
+    return LO_N'(1) << bits;
+  endfunction
+
+  logic [1:0] clear_parity;
+  logic [HI_N-1:0] clear_hi;
+  logic [LO_N-1:0] clear_lo;
+  logic [1:0] set2_parity;
+  logic [HI_N-1:0] set2_hi;
+  logic [LO_N-1:0] set2_lo;
+  logic [1:0] set3_parity;
+  logic [HI_N-1:0] set3_hi;
+  logic [LO_N-1:0] set3_lo;
 
   always_comb begin
-    flag_clear   = '0;
-    flag_set_vec = '0;
-    if (r1_valid && !r1_page_hit) flag_clear[r1_parity][r1_bin] = 1'b1;
-    if (flag_set) flag_set_vec[flag_parity][flag_bin] = 1'b1;
+    set2_parity = '0;
+    set2_parity[flag_parity] = flag_set;
+    set2_hi = decode_hi(flag_bin[BIN_W-1-:HI_W]);
+    set2_lo = decode_lo(flag_bin[LO_W-1:0]);
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      clear_parity <= '0;
+      set3_parity  <= '0;
+    end else begin
+      clear_parity <= '0;
+      clear_parity[rd_parity] <= rd_valid;
+      set3_parity <= set2_parity;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    clear_hi <= decode_hi(rd_bin[BIN_W-1-:HI_W]);
+    clear_lo <= decode_lo(rd_bin[LO_W-1:0]);
+    set3_hi  <= set2_hi;
+    set3_lo  <= set2_lo;
   end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       nonempty <= '0;
     end else begin
-      nonempty <= (nonempty & ~flag_clear) | flag_set_vec;
+      for (int p = 0; p < 2; p++) begin
+        for (int b = 0; b < NUM_BINS; b++) begin
+          logic clear;
+          logic set;
+          clear = clear_parity[p] && clear_hi[b>>LO_W] && clear_lo[b%LO_N];
+          set = (set2_parity[p] && set2_hi[b>>LO_W] && set2_lo[b%LO_N]) ||
+              (set3_parity[p] && set3_hi[b>>LO_W] && set3_lo[b%LO_N]);
+          nonempty[p][b] <= (nonempty[p][b] && !clear) || set;
+        end
+      end
     end
   end
 

@@ -26,14 +26,16 @@ module nk_desc_fifo #(
   logic [PTR_W-1:0] wr_ptr;
   logic [PTR_W-1:0] rd_ptr;
   logic [PTR_W-1:0] spec_ptr;
-  logic [PTR_W-1:0] rd_ptr_next;
+  logic accept;
 
   function automatic logic [PTR_W-1:0] next_ptr(input logic [PTR_W-1:0] ptr);
     return (ptr == PTR_W'(DEPTH - 1)) ? '0 : ptr + 1'b1;
   endfunction
 
-  assign rd_ptr_next = commit ? next_ptr(rd_ptr) : rd_ptr;
+  assign accept = push && !full;
 
+  // Commit, issue and rewind come late from T2, so they only select among pointers and
+  // counts computed from the registers.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       wr_ptr <= '0;
@@ -42,25 +44,27 @@ module nk_desc_fifo #(
       count <= '0;
       spec_count <= '0;
     end else begin
-      if (push && !full) wr_ptr <= next_ptr(wr_ptr);
-      rd_ptr <= rd_ptr_next;
-      count  <= count + CNT_W'(push && !full) - CNT_W'(commit);
+      if (accept) wr_ptr <= next_ptr(wr_ptr);
+      if (commit) rd_ptr <= next_ptr(rd_ptr);
+      if (accept && !commit) count <= count + 1'b1;
+      else if (commit && !accept) count <= count - 1'b1;
 
       // an entry committed without being in flight (discarded while parked) moves both
       if (rewind) begin
-        spec_ptr   <= rd_ptr_next;
+        spec_ptr   <= rd_ptr;
         spec_count <= '0;
       end else if (commit && spec_count == '0) begin
         spec_ptr <= next_ptr(spec_ptr);
       end else begin
         if (issue) spec_ptr <= next_ptr(spec_ptr);
-        spec_count <= spec_count + CNT_W'(issue) - CNT_W'(commit);
+        if (issue && !commit) spec_count <= spec_count + 1'b1;
+        else if (commit && !issue) spec_count <= spec_count - 1'b1;
       end
     end
   end
 
   always_ff @(posedge clk) begin
-    if (push && !full) store[wr_ptr] <= push_data;
+    if (accept) store[wr_ptr] <= push_data;
   end
 
   assign issue_valid = (count != spec_count);

@@ -57,6 +57,15 @@ module nk_trk_core #(
   assign init_active   = !init_done;
   assign trk.init_done = init_done;
 
+  // the sweep runs as long as the deeper of the bitmap banks and the sub-tables
+  logic table_sweep;
+
+  if (SUBTABLE_DEPTH < INIT_COUNT) begin : g_table_sweep_part
+    assign table_sweep = init_active && init_addr < INIT_W'(SUBTABLE_DEPTH);
+  end else begin : g_table_sweep_all
+    assign table_sweep = init_active;
+  end
+
   // ---------------------------------------------------------------------------------------
   // descriptor FIFO
 
@@ -110,7 +119,7 @@ module nk_trk_core #(
   ) u_binmap (
       .clk(clk),
       .rst_n(rst_n),
-      .init_active(init_active && init_addr < INIT_W'(SUBTABLE_DEPTH)),
+      .init_active(table_sweep),
       .init_row(init_addr[ROW_W-1:0]),
       .init_done(init_done),
       .desc_valid(fifo_valid),
