@@ -9,6 +9,11 @@ rtl/tracker/nk_drain.sv
 rtl/tracker/nk_logwr.sv
 rtl/tracker/nk_trk_regs.sv
 rtl/tracker/nk_tracker.sv
--f rtl/tracker/tracker_chk.f
+rtl/tracker/nk_cut_timer_chk.sv
+rtl/tracker/nk_epoch_chk.sv
+rtl/tracker/nk_drain_chk.sv
+rtl/tracker/nk_logwr_chk.sv
+rtl/tracker/nk_trk_regs_chk.sv
+rtl/tracker/nk_tracker_chk.sv
 dv/unit/tracker/tb_trk_model.sv
 dv/unit/tracker/tb.sv
