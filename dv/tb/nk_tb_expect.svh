@@ -27,6 +27,8 @@ class nk_expect;
   bit may_vanish;
   // may be dropped because its egress side entered containment while it waited
   bit contain_race;
+  // a completion for a requester whose link went down; what happens to it is not specified
+  bit orphan;
   bit tracked;
   // tracked or not, because tracking was switched on or off as it arrived
   bit maybe_tracked;

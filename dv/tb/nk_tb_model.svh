@@ -989,9 +989,20 @@ class nk_model;
     if (!first_valid) first_uncertain = 1;
   endfunction
 
+  // an orphaned completion was dropped: its report, side and counters are all open
+  function void open_drop();
+    counters_uncertain = 1;
+    err_uncertain[ERR_CONTAINED_DROP] = 1;
+    pulses_open[SIDE_H] = 1;
+    pulses_open[SIDE_C] = 1;
+    if (!first_valid) first_uncertain = 1;
+  endfunction
+
+  // The overflow interrupt goes to the host, which is contained here, so whether it is
+  // sent is left open.
   function void trk_declare_overflow();
     if (!trk.built) return;
-    irq_trigger(SIDE_H, IRQ_OVERFLOW, edge_now, null);
+    sb.optional_trigger(SIDE_H, src_vec[SIDE_H][IRQ_OVERFLOW][4:0]);
     trk.overflow_sticky = 1;
     trk.overflow_pending[trk.epoch%2] = 1;
     begin

@@ -84,7 +84,20 @@ class nk_scoreboard;
       finished.push_back(open[key].request);
     end
     outstanding[side].delete();
-    for (int i = 0; i < forwarded[side][2].size(); i++) forwarded[side][2][i].may_vanish = 1;
+    for (int i = 0; i < forwarded[side][2].size(); i++) orphan_completion(forwarded[side][2][i]);
+    // reads of that side still waiting may be forwarded or dropped
+    for (int i = 0; i < forwarded[other_side(side)][1].size(); i++)
+    if (forwarded[other_side(side)][1][i].src.rx_side == side)
+      forwarded[other_side(side)][1][i].may_vanish = 1;
+  endfunction
+
+  // A completion whose requester's link went down may be forwarded later, or dropped, with
+  // an error report or without; the specification leaves it open.
+  function void orphan_completion(nk_expect entry);
+    entry.may_vanish = 1;
+    entry.orphan = 1;
+    optional_trigger(SIDE_H, model.src_vec[SIDE_H][IRQ_ERROR][4:0]);
+    optional_trigger(SIDE_C, model.src_vec[SIDE_C][IRQ_ERROR][4:0]);
   endfunction
 
   // A TLP was on the TX pins when the link went down: it is lost, whatever it was.
@@ -117,6 +130,11 @@ class nk_scoreboard;
         if (!entry.may_vanish) continue;
         if (entry.contain_race) model.contained_drop(entry.src);
         forwarded[side][0].delete(i);
+      end
+      for (int i = forwarded[side][2].size() - 1; i >= 0; i--) begin
+        if (!forwarded[side][2][i].may_vanish) continue;
+        if (forwarded[side][2][i].orphan) model.open_drop();
+        forwarded[side][2].delete(i);
       end
     end
   endfunction
@@ -159,6 +177,8 @@ class nk_scoreboard;
   function void expect_forward(nk_expect entry);
     int kind = (entry.kind == EXP_FWD_P) ? 0 : (entry.kind == EXP_FWD_NP) ? 1 : 2;
     if (kind == 2 && orphaned[entry.tx_side].exists(key_of(entry.exp.req_id, entry.exp.tag)))
+      orphan_completion(entry);
+    if (kind == 1 && orphaned[entry.src.rx_side].exists(key_of(entry.src.req_id, entry.src.tag)))
       entry.may_vanish = 1;
     nk_report::debug("model", {"expect ", entry.sprint()});
     forwarded[entry.tx_side][kind].push_back(entry);
@@ -311,6 +331,7 @@ class nk_scoreboard;
         return;
       void'(forwarded[side][kind].pop_front());
       if (head.contain_race && kind == 0) model.contained_drop(head.src);
+      if (head.orphan) model.open_drop();
     end
   endfunction
 
