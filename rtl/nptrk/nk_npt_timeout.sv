@@ -4,7 +4,6 @@
 // Two registered priority encoders pick the next expiry and the next quarantine release, so
 // each retires at most one tag per cycle without a scan.
 module nk_npt_timeout
-  import nk_pkg::*;
   import nk_npt_pkg::*;
 #(
     parameter  int unsigned TAGS  = 256,

@@ -4,12 +4,7 @@
 // every completion written from the queue releases one NP header credit.
 module nk_local_req
   import nk_pkg::*;
-#(
-    // both instances behave alike; the side is kept for the top level's naming
-    /* verilator lint_off UNUSEDPARAM */
-    parameter side_e SIDE = SIDE_H
-    /* verilator lint_on UNUSEDPARAM */
-) (
+(
     input logic clk,
     input logic rst_n,
     nk_lreq_if.dst lreq,

@@ -8,6 +8,7 @@ module nk_local_req_chk
     input logic pop,
     input logic queue_full,
     input logic queue_empty,
+    input logic [$clog2(LOCAL_REQ_ENTRIES+1)-1:0] queue_count,
     input logic lc_valid,
     input logic lc_ready,
     input logic out_free,
@@ -22,6 +23,9 @@ module nk_local_req_chk
   // the queue covers every NP header credit
   a_no_overflow :
   assert property (@(posedge clk) disable iff (!rst_n) stage_valid && queue_full |-> pop);
+
+  a_count_range :
+  assert property (@(posedge clk) disable iff (!rst_n) queue_count <= LOCAL_REQ_ENTRIES);
 
   a_no_underflow :
   assert property (@(posedge clk) disable iff (!rst_n) pop |-> !queue_empty);
@@ -68,6 +72,7 @@ bind nk_local_req nk_local_req_chk u_chk (
     .pop(pop),
     .queue_full(queue_full),
     .queue_empty(queue_empty),
+    .queue_count(queue_count),
     .lc_valid(lc.valid),
     .lc_ready(lc.ready),
     .out_free(out_free),

@@ -371,9 +371,7 @@ module nk_ntb_top
   );
 
   // requests answered by the bridge
-  nk_local_req #(
-      .SIDE(SIDE_H)
-  ) u_lreq_h (
+  nk_local_req u_lreq_h (
       .clk(clk),
       .rst_n(rst_n),
       .lreq(lreq_h),
@@ -384,9 +382,7 @@ module nk_ntb_top
       .cr_rel(cr_lreq_h)
   );
 
-  nk_local_req #(
-      .SIDE(SIDE_C)
-  ) u_lreq_c (
+  nk_local_req u_lreq_c (
       .clk(clk),
       .rst_n(rst_n),
       .lreq(lreq_c),
