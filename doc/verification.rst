@@ -140,20 +140,35 @@ Checks
      - A test in which nothing moves for 20,000 cycles while something is expected, or that
        runs past its cycle limit, ends with ``$fatal``.
 
-Where the specification leaves a choice to the design, the model settles it as follows,
-and a test that finds the design otherwise reports it.
+Where the specification leaves a point open, the model settles it as follows. A test that
+finds the design otherwise reports it.
 
-* A completion for a locked read refused with UR is a plain Cpl.
-* ERR_CPL_TIMEOUT has a header that the register reference does not give, so its logged
-  header is not compared.
-* A UR or CA answer counts in both DROP_NP and LOCAL_CPL of the requester's side. Timeout
-  completions count in neither.
-* A TLP arriving from a contained side is reported as ERR_CONTAINED_DROP and counted as
-  dropped.
+* Byte enables follow the PCIe rules: contiguous except in one-dword requests and in
+  two-dword requests aligned to 8 bytes.
+* A TLP of a type that PCIe does not define is charged and counted as posted.
 * A write or read that is malformed at the header is dropped without an answer, also when
   it is a non-posted request.
-* Window and table writes are not changed while TLPs to them could be in flight, except in
-  the commit test, where the model follows the commit rule to the cycle.
+* A forwarded read leaves NP, and so takes its tag, in cycle 8 of its path, two cycles
+  before its first beat is on the TX pins, as the forwarding table places arbitration.
+* A UR or CA answer counts in both DROP_NP and LOCAL_CPL of the requester's side. Timeout
+  completions count in neither. A TLP arriving from a contained side is reported as
+  ERR_CONTAINED_DROP on that side and counted as dropped.
+* ERR_CPL_TIMEOUT carries a header that the register reference does not give, so it is
+  not compared.
+* TRK_CTRL may be read late in a write's path, so writes that arrive up to 12 cycles
+  before tracking is switched may be recorded or not.
+* A TLP that is on the TX pins, or starts there, in the cycle its link goes down is lost.
+* When a side enters containment, requests toward it that have not left yet may be
+  forwarded, or dropped and refused as for a contained side. Completions for requesters
+  whose link went down may be forwarded or dropped. The error reports, interrupts and
+  counters of such drops are then left open.
+* The overflow interrupt for host containment may or may not be sent, because the host is
+  contained.
+* The pool-full interrupt and the overflow interrupt of a full ring are not predicted; the
+  tests that cause them check that they came. The epoch interrupt must follow its
+  completion record.
+* A message answers the oldest trigger of its vector. Later triggers before it may have
+  coalesced into it. Only a trigger with no message after it is an error.
 
 Tests
 -----
@@ -188,8 +203,8 @@ run in both builds. Plusargs choose a part of a test.
        requester ID not in the table, malformed at the header (size, byte enables, 4 KiB,
        unknown type), payload short and long (nullified), poisoned write and completion,
        I/O, configuration, locked and atomic requests, messages, register accesses of bad
-       size or alignment, bus master enable clear, a masked type. First-error log, status,
-       counters and pulses checked per case.
+       size or alignment, bus master enable clear, the egress side contained by software,
+       a masked type. First-error log, status, counters and pulses checked per case.
    * - ``b2b``
      - default
      - One-beat TLPs at full rate from both sides at once.
@@ -334,11 +349,74 @@ Running
 
 ``make test`` runs every suite. One test runs with ``make test TESTS=top/smoke``. The
 runner compiles the testbench once per build with ``dv/top/tb.f`` after the design's file
-lists. ``+VERBOSE`` prints the model's decisions and ``+XLAT_BAND=<n>`` lets TLPs up to
-``n`` cycles after a window or table change use either state.
+lists. ``+VERBOSE`` prints the model's decisions, ``+DEBUG_ERRORS=<n>`` prints the
+bridge's error log ``n`` cycles after bring-up, ``+QUIET_IDLE`` drives zeros instead of
+random values in idle RX cycles, and ``+XLAT_BAND=<n>`` lets TLPs up to ``n`` cycles after
+a window or table change use either state.
+
+Results
+-------
+
+All 37 lines of the top-level suite were run with the runner of ``make test`` on the
+design as committed when this plan was written. 26 pass and 11 fail, each listed in
+``dv/known_issues.txt`` with its reason. Verilator has not yet been run on the testbench.
+
+.. list-table:: Targets, measured by ``make test``
+   :header-rows: 1
+   :widths: 30 20 15 15
+
+   * - Target
+     - Measured
+     - Limit
+     - Result
+   * - ``posted_latency``, both builds
+     - 10 cycles
+     - 12
+     - pass
+   * - ``read_bw``
+     - 56.9 bytes per cycle
+     - 53.2
+     - pass
+   * - ``tracked_tput_default``
+     - 50.21 bytes per cycle
+     - 49.66
+     - pass
+   * - ``tracked_tput_notrk``
+     - 51.20 bytes per cycle
+     - 49.66
+     - pass
+   * - ``drain_cycles``, dense
+     - 821 cycles
+     - 1,500
+     - pass
+   * - ``drain_cycles``, sparse mix
+     - 661 cycles
+     - 1,500
+     - pass
+
+The tracked build carries 98.1% of the untracked build's throughput in this measurement.
 
 Known failing tests
 -------------------
 
-The tests that fail against the present design are listed in ``dv/known_issues.txt``, each
-with the reason.
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Test
+     - Failing case
+   * - ``errors``, ``random_traffic`` (all three)
+     - DROP_NP does not count non-posted requests that the bridge answers with UR or CA.
+   * - ``mps_mismatch``
+     - A completion over the host's max payload size is reported twice as ERR_OVERSIZE.
+   * - ``np_timeout``
+     - Completions 0 and 1 cycles past the stated late boundary still complete the read.
+   * - ``reset_link_h``
+     - A write whose last beat arrived in the cycle before its link went down leaves
+       nullified. More correctable error pulses on H than reports while H is contained.
+   * - ``reset_link_c``
+     - A read queued toward C when its link went down takes a tag and ends by timeout,
+       instead of being forwarded or refused.
+   * - ``smoke_random_state``, ``reset_global``, ``tracker_reset``
+     - The TX framing's own checker (``a_idle_reset``) fails in the first cycle from a
+       random start state, before reset has had a clock edge.
