@@ -130,15 +130,21 @@ module nk_rx_decode
   assign hdr.lower_addr = dw2[6:0];
 
   // a completion carries the requester's ID and tag in dword 2
+  logic [15:0] req_id_sel;
+  logic [PCIE_TAG_W-1:0] tag_sel;
+
   always_comb begin
     if (hdr.kind == TK_CPL || hdr.kind == TK_CPL_UNSUP) begin
-      hdr.req_id = dw2[31:16];
-      hdr.tag = {dw0[23], dw0[19], dw2[15:8]};
+      req_id_sel = dw2[31:16];
+      tag_sel = {dw0[23], dw0[19], dw2[15:8]};
     end else begin
-      hdr.req_id = dw1[31:16];
-      hdr.tag = {dw0[23], dw0[19], dw1[15:8]};
+      req_id_sel = dw1[31:16];
+      tag_sel = {dw0[23], dw0[19], dw1[15:8]};
     end
   end
+
+  assign hdr.req_id = req_id_sel;
+  assign hdr.tag = tag_sel;
 
   assign payload_dw = dw0[30] ? len_dw : 11'd0;
 

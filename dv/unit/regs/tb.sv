@@ -167,9 +167,7 @@ module tb;
       .c_err_fatal(c_err_fatal)
   );
 
-  nk_local_req #(
-      .SIDE(SIDE_H)
-  ) u_lreq_h (
+  nk_local_req u_lreq_h (
       .clk(clk),
       .rst_n(rst_n),
       .lreq(lreq_h),
