@@ -321,8 +321,15 @@ tracker notes, section Timeout, give the cases in which several tags expire toge
 an expiry is held back by one or two cycles.
 
 A tag that was retired without its last byte is quarantined for one more timeout period
-before it is reused, so a late completion can never be taken as the answer to a newer
-request on the same tag.
+before it is reused, so a late completion is not taken as the answer to a newer request on
+the same tag. The protection lasts only that long, so a completer must answer within two
+timeout periods of the request. A completion later than that can be taken as the answer to
+a newer request that reuses the tag.
+
+A tag does not expire while a completion to it is between its first and last beat. The
+expiry waits for the last beat and applies only if the completion was nullified or left the
+tag live. A timeout completion never leaves before a completion of the same read that was
+matched before the expiry.
 
 Reads are forwarded unsplit, so both sides must run the same max payload size and the
 egress side's max read request size must cover the ingress side's. A mismatch is reported
@@ -441,6 +448,10 @@ slot bits [7:0] at the lowest address.
        [127:64], and so on
 
 Page ``p`` of region ``r`` is the host page at address ``(r << 21) + (p << 12)``.
+
+A region can appear in more than one record of one epoch, for example when a write lands in
+a bin while the drain is reading it, and the drain comes back for the new bit. The epoch's
+dirty pages are the union of its records, and software must merge them.
 
 Records are packed into posted writes of up to the host side's max payload size, split at
 the ring end and at 4 KiB boundaries. When the epoch's records are written the tracker
