@@ -358,7 +358,7 @@ Results
 -------
 
 All 37 lines of the top-level suite were run with the runner of ``make test`` on the
-design as committed when this plan was written. 26 pass and 11 fail, each listed in
+design as committed when this plan was written. 29 pass and 8 fail, each listed in
 ``dv/known_issues.txt`` with its reason. Verilator has not yet been run on the testbench.
 
 .. list-table:: Targets, measured by ``make test``
@@ -417,6 +417,3 @@ Known failing tests
    * - ``reset_link_c``
      - A read queued toward C when its link went down takes a tag and ends by timeout,
        instead of being forwarded or refused.
-   * - ``smoke_random_state``, ``reset_global``, ``tracker_reset``
-     - The TX framing's own checker (``a_idle_reset``) fails in the first cycle from a
-       random start state, before reset has had a clock edge.
