@@ -1,8 +1,7 @@
 // Free bins in a FIFO of bin numbers, holding every bin after reset
 module nk_binmap_freelist #(
     parameter int unsigned NUM_BINS = 256,
-    localparam int unsigned BIN_W = (NUM_BINS > 1) ? $clog2(NUM_BINS) : 1,
-    localparam int unsigned CNT_W = $clog2(NUM_BINS + 1)
+    localparam int unsigned BIN_W = (NUM_BINS > 1) ? $clog2(NUM_BINS) : 1
 ) (
     input logic clk,
     input logic rst_n,
@@ -13,15 +12,19 @@ module nk_binmap_freelist #(
     input logic [BIN_W-1:0] push_bin
 );
 
-  logic [CNT_W-1:0] count;
-
-  logic [BIN_W-1:0] store  [NUM_BINS];
+  logic [BIN_W-1:0] store[NUM_BINS];
   logic [BIN_W-1:0] wr_ptr;
   logic [BIN_W-1:0] rd_ptr;
+  logic full;
+  logic fills;
 
   function automatic logic [BIN_W-1:0] next_ptr(input logic [BIN_W-1:0] ptr);
     return (ptr == BIN_W'(NUM_BINS - 1)) ? '0 : ptr + 1'b1;
   endfunction
+
+  // Pop comes late from T2, so there is no count: equal pointers mean full or empty, and
+  // pop only selects the next full flag.
+  assign fills = push && next_ptr(wr_ptr) == rd_ptr;
 
   // storage is reset too, to the bins in order
   always_ff @(posedge clk) begin
@@ -31,21 +34,18 @@ module nk_binmap_freelist #(
       end
       wr_ptr <= '0;
       rd_ptr <= '0;
-      count  <= CNT_W'(NUM_BINS);
+      full   <= 1'b1;
     end else begin
       if (push) begin
         store[wr_ptr] <= push_bin;
         wr_ptr <= next_ptr(wr_ptr);
       end
       if (pop) rd_ptr <= next_ptr(rd_ptr);
-
-      // pop comes late from T2, so it only selects among counts computed from the registers
-      if (push && !pop) count <= count + 1'b1;
-      else if (pop && !push) count <= count - 1'b1;
+      full <= pop ? (full && push) : (full || fills);
     end
   end
 
   assign head  = store[rd_ptr];
-  assign empty = (count == '0);
+  assign empty = (rd_ptr == wr_ptr) && !full;
 
 endmodule

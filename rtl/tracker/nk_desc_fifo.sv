@@ -2,10 +2,11 @@
 // pointer and an entry leaves only when its lookup commits, so a squashed lookup is replayed
 // by rewinding the pointer to the oldest entry.
 module nk_desc_fifo #(
-    parameter  int unsigned WIDTH = 56,
-    parameter  int unsigned DEPTH = 32,
+    parameter int unsigned WIDTH = 56,
+    parameter int unsigned DEPTH = 32,
     localparam int unsigned PTR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1,
-    localparam int unsigned CNT_W = $clog2(DEPTH + 1)
+    localparam int unsigned CNT_W = $clog2(DEPTH + 1),
+    localparam int unsigned FLIGHT_W = 2
 ) (
     input logic clk,
     input logic rst_n,
@@ -20,7 +21,7 @@ module nk_desc_fifo #(
 
   logic full;
   logic [CNT_W-1:0] count;
-  logic [CNT_W-1:0] spec_count;
+  logic [FLIGHT_W-1:0] spec_count;
 
   logic [WIDTH-1:0] store[DEPTH];
   logic [PTR_W-1:0] wr_ptr;
@@ -67,7 +68,8 @@ module nk_desc_fifo #(
     if (accept) store[wr_ptr] <= push_data;
   end
 
-  assign issue_valid = (count != spec_count);
+  // at most three lookups are in flight, in T0 to T2
+  assign issue_valid = (count != CNT_W'(spec_count));
   assign issue_data = store[spec_ptr];
   assign full = (count == CNT_W'(DEPTH));
 

@@ -1,7 +1,8 @@
 // Assertions for nk_desc_fifo
 module nk_desc_fifo_chk #(
-    parameter  int unsigned DEPTH = 32,
-    localparam int unsigned CNT_W = $clog2(DEPTH + 1)
+    parameter int unsigned DEPTH = 32,
+    localparam int unsigned CNT_W = $clog2(DEPTH + 1),
+    localparam int unsigned FLIGHT_W = 2
 ) (
     input logic clk,
     input logic rst_n,
@@ -12,7 +13,7 @@ module nk_desc_fifo_chk #(
     input logic rewind,
     input logic full,
     input logic [CNT_W-1:0] count,
-    input logic [CNT_W-1:0] spec_count
+    input logic [FLIGHT_W-1:0] spec_count
 );
 
   // the chassis never sends more descriptors than it holds header credits for
@@ -33,8 +34,12 @@ module nk_desc_fifo_chk #(
   else $error("commit and rewind in one cycle");
 
   a_spec_bounded :
-  assert property (@(posedge clk) disable iff (!rst_n) spec_count <= count)
+  assert property (@(posedge clk) disable iff (!rst_n) CNT_W'(spec_count) <= count)
   else $error("speculative pointer beyond the write pointer");
+
+  a_flight_bounded :
+  assert property (@(posedge clk) disable iff (!rst_n) issue |-> spec_count != '1 || commit)
+  else $error("more than three lookups in flight");
 
   a_count_bounded :
   assert property (@(posedge clk) disable iff (!rst_n) count <= CNT_W'(DEPTH))
