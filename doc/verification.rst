@@ -359,7 +359,9 @@ Results
 
 All 37 lines of the top-level suite were run with the runner of ``make test`` on the
 design as committed when this plan was written. 29 pass and 8 fail, each listed in
-``dv/known_issues.txt`` with its reason. Verilator has not yet been run on the testbench.
+``dv/known_issues.txt`` with its reason. Verilator 5.052 reads the testbench with the
+design without error (``--lint-only --timing``, lint and style warnings off); no test has
+been run in Verilator yet.
 
 .. list-table:: Targets, measured by ``make test``
    :header-rows: 1

@@ -590,9 +590,10 @@ class nk_model;
       if (tlp.payload_length_bad()) error_for_at_eop(tlp);
       if (side == SIDE_C && tracker_en && trk.enable && windows[side][window].ctrl[1] &&
           !(tlp.length_dw() == 1 && tlp.first_be == 0)) begin
+        nk_epoch_log log = trk.log_of(tlp.epoch);
         entry.tracked = 1;
         entry.epoch   = tlp.epoch;
-        trk.log_of(tlp.epoch).writes.push_back(entry);
+        log.writes.push_back(entry);
       end
     end else begin
       count(side, CNT_FWD_NP);

@@ -41,7 +41,7 @@ class test_resets extends nk_test;
     nk_tlp read_h;
     nk_tlp write;
     string which;
-    process traffic;
+    std::process traffic;
     if (!$value$plusargs("RESET=%s", which)) which = "global";
     nk_backpressure(env, SIDE_H, 40);
     nk_backpressure(env, SIDE_C, 40);
@@ -53,7 +53,7 @@ class test_resets extends nk_test;
       env.phase = $sformatf("traffic before %s reset %0d", which, round);
       fork
         begin
-          traffic = process::self();
+          traffic = std::process::self();
           background(plan, 400);
         end
       join_none
