@@ -57,8 +57,8 @@ typedef struct {
 class nk_model;
 
 
-  // The specification does not say in which cycle of a write's path TRK_CTRL is read, so
-  // writes that arrived up to this many cycles before it changed may go either way.
+  // TRK_CTRL may be read late in a write's path, so writes that arrived up to this many
+  // cycles before it changed may be recorded or not.
   localparam int TRACK_SWITCH_BAND = 12;
 
   // A forwarded read takes its tag when it leaves NP, in cycle 8 of the path, two cycles
@@ -923,7 +923,7 @@ class nk_model;
   endfunction
 
   // One error report. The header is the TLP's as it arrived, or zero for reports that
-  // have none; hdr_known is clear where the specification leaves the logged header open.
+  // have none. hdr_known is clear for reports whose logged header is not defined.
   function void log_error(err_type_e etype, side_e side, bit [31:0] hdr[4], bit hdr_known,
                           longint at_cycle, bit raise_irq = 1);
     nk_err_candidate_t candidate;

@@ -50,9 +50,9 @@ class nk_scoreboard;
     coverage = new();
   endfunction
 
-  // A side entered containment. Requests toward it that have not left yet may be dropped
-  // (posted) or refused with UR (non-posted), because the specification does not say at
-  // which point of their path containment is checked, nor whether queued ones are flushed.
+  // A side entered containment. Requests toward it that have not left yet may still go, or
+  // be dropped (posted) or refused with UR (non-posted), because the point of their path at
+  // which containment is checked is not fixed, nor whether queued ones are flushed.
   function void containment_race(side_e side);
     for (int kind = 0; kind < 2; kind++) begin
       for (int i = 0; i < forwarded[side][kind].size(); i++) begin
@@ -92,7 +92,7 @@ class nk_scoreboard;
   endfunction
 
   // A completion whose requester's link went down may be forwarded later, or dropped, with
-  // an error report or without; the specification leaves it open.
+  // an error report or without.
   function void orphan_completion(nk_expect entry);
     entry.may_vanish = 1;
     entry.orphan = 1;

@@ -24,9 +24,8 @@ class test_latency extends nk_test;
     latency = int'(write.forwarded_as.tx_time - write.rx_time);
     $display("latency %s: %0d cycles", what, latency);
     if (latency != SPEC_LATENCY)
-      nk_report::error(
-          name, $sformatf(
-          "%s write took %0d cycles, the specification gives %0d", what, latency, SPEC_LATENCY));
+      nk_report::error(name, $sformatf(
+                       "%s write took %0d cycles instead of %0d", what, latency, SPEC_LATENCY));
     if (latency > worst) worst = latency;
     if (latency < best) best = latency;
   endtask
