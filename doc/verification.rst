@@ -86,7 +86,9 @@ first beat (cycle 8 of the path), counts prescaler ticks from the last write to
 ``TMO_PRESCALE`` or the end of reset, counts the ticks from the cycle the tag went live,
 applies an expiry three cycles after the tick that brings the age to ``TMO_LIMIT``, one tag
 per cycle, and takes a completion as late when the expiry is applied in or before its
-arrival cycle plus 5. Expired tags are quarantined for one more period.
+arrival cycle plus 5. Expired tags are quarantined for one more period. The model does not
+hold an expiry back while a completion to the tag is between its first and last beat, so
+the tests keep multi-beat completions away from expiries.
 
 The tracker part of the model keeps one log per epoch. A good, forwarded posted write with
 nonzero byte enables that arrives on the chassis port into a tracked window is entered in
