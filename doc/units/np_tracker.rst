@@ -158,7 +158,7 @@ The match stage decides one outcome for each completion header, in this order.
      - Logged as
    * - ``hdr_err`` set by RX framing
      - dropped
-     - ``hdr_err_type``
+     - not logged here, because RX framing reports it
    * - kind ``TK_CPL_UNSUP``, tag bits above the tag index nonzero
      - dropped
      - ERR_CPL_UNEXPECTED

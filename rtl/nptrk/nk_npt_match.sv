@@ -389,8 +389,9 @@ module nk_npt_match
     event_valid = 1'b1;
     event_type  = ERR_CPL_UNEXPECTED;
     event_hdr   = s3_beat.data[HDR_W-1:0];
+    // RX framing has already reported a completion refused at its header
     if (head_beat && s3_head.hdr_err) begin
-      event_type = s3_head.hdr_err_type;
+      event_valid = 1'b0;
     end else if (is_late) begin
       event_type = ERR_CPL_LATE;
     end else if (is_mismatch) begin

@@ -526,8 +526,8 @@ package npt_tb_pkg;
           cur_payload_dw = b.payload_dw;
           cur_fwd = 1'b0;
           if (b.hdr_err) begin
+            // reported by RX framing, dropped here without an event
             outcome = OUT_HDR_ERR;
-            match_event = '{valid: 1'b1, etype: b.hdr_err_type, side: cpl_side(), hdr: cur_hdr};
           end else if (b.hdr.kind == TK_CPL_UNSUP || t >= TAGS) begin
             outcome = OUT_UNEXP;
           end else begin
