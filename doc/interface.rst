@@ -165,7 +165,8 @@ been returned.
      - the forwarded completion queue (FC) of the other port
 
 A posted write returns its credits when it leaves FP, or at once when it is consumed or
-dropped at ingress. A tracked write returns its header credit only when it has left FP and
+dropped at ingress. A TLP of an unknown type is malformed and is counted against posted
+credit. A tracked write returns its header credit only when it has left FP and
 its descriptor has left the descriptor queue. While the tracker is out of bins,
 descriptors stay queued and the chassis runs out of posted header credits, which is how
 tracked writes are stalled. A forwarded read returns its header credit when it leaves NP
@@ -307,7 +308,10 @@ expires per cycle. A completion that arrives after its tag expired is late, it i
 and logged.
 
 The prescaler ticks every TMO_PRESCALE cycles and restarts after reset and after every
-write to TMO_PRESCALE. A tag's age counts ticks from the cycle its request leaves NP. For a
+write to TMO_PRESCALE. A tag's age counts ticks from the cycle in which the tag goes live.
+That is two cycles after its request leaves NP, the cycle in which the request's first beat
+is on the TX pins, unless the tracker's entry RAM is busy with completion updates, which can
+delay it by a few cycles. For a
 tag that expires alone, the expiry is applied three cycles after the tick that brings its
 age to TMO_LIMIT. The boundary is stated at the RX port:
 
