@@ -81,8 +81,8 @@ payload does not match its Length must leave nullified. A TLP cut short by link 
 leave nullified or not at all, but never whole.
 
 Non-posted requests are tracked from the moment the scoreboard sees the forwarded request
-on TX, which gives its tracker tag. The model takes the tag as live two cycles before that
-first beat (cycle 8 of the path), counts prescaler ticks from the last write to
+on TX, which gives its tracker tag. The model takes the tag as live in the cycle of that
+first beat, two cycles after the request left NP, counts prescaler ticks from the last write to
 ``TMO_PRESCALE`` or the end of reset, counts the ticks from the cycle the tag went live,
 applies an expiry three cycles after the tick that brings the age to ``TMO_LIMIT``, one tag
 per cycle, and takes a completion as late when the expiry is applied in or before its
@@ -150,8 +150,7 @@ finds the design otherwise reports it.
 * A TLP of a type that PCIe does not define is charged and counted as posted.
 * A write or read that is malformed at the header is dropped without an answer, also when
   it is a non-posted request.
-* A forwarded read leaves NP, and so takes its tag, in cycle 8 of its path, two cycles
-  before its first beat is on the TX pins, as the forwarding table places arbitration.
+* A tick in the cycle in which a tag goes live counts toward its age.
 * A UR or CA answer counts in both DROP_NP and LOCAL_CPL of the requester's side. Timeout
   completions count in neither. A TLP arriving from a contained side is reported as
   ERR_CONTAINED_DROP on that side and counted as dropped.

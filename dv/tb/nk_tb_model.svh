@@ -61,10 +61,6 @@ class nk_model;
   // cycles before it changed may be recorded or not.
   localparam int TRACK_SWITCH_BAND = 12;
 
-  // A forwarded read takes its tag when it leaves NP, in cycle 8 of the path, two cycles
-  // before its first beat is on the TX pins.
-  localparam int TAG_TO_TX = 2;
-
   nk_scoreboard sb;
   nk_trk_model trk;
   bit tracker_en;
@@ -591,9 +587,12 @@ class nk_model;
       if (side == SIDE_C && tracker_en && trk.enable && windows[side][window].ctrl[1] &&
           !(tlp.length_dw() == 1 && tlp.first_be == 0)) begin
         nk_epoch_log log = trk.log_of(tlp.epoch);
+        bit [45:0] region = {3'(window), translated[63:21]};
         entry.tracked = 1;
         entry.epoch   = tlp.epoch;
         log.writes.push_back(entry);
+        if (trk.discards_at_once(log, region)) trk_discard(log);
+        else log.regions[region] = 1;
       end
     end else begin
       count(side, CNT_FWD_NP);
@@ -786,7 +785,9 @@ class nk_model;
     state.remaining =
         nk_read_byte_count(request.src.length_dw_any(), request.src.first_be, request.src.last_be);
     state.next_lower = nk_read_lower_addr(request.seen_form().addr, request.src.first_be);
-    state.alloc_edge = tx_edge - TAG_TO_TX;
+    // The age starts when the tag goes live, in the cycle of the request's first beat on TX,
+    // two cycles after the request left NP.
+    state.alloc_edge = tx_edge;
     state.release_edge = -1;
     state.expire_edge = limit_edge(egress, state.alloc_edge);
     note_deadline(egress, state.expire_edge);
@@ -1010,6 +1011,16 @@ class nk_model;
       nk_epoch_log current = trk.log_of(trk.epoch);
       current.overflow_possible = 1;
     end
+  endfunction
+
+  // A tracked write was discarded: its epoch must declare overflow, whatever software does
+  // with the sticky status before the cut.
+  function void trk_discard(nk_epoch_log log);
+    nk_report::debug("model", $sformatf("tracked write of epoch %0d discarded", log.number));
+    trk.discards++;
+    trk.overflow_pending[log.number%2] = 1;
+    log.overflow_certain  = 1;
+    log.overflow_possible = 1;
   endfunction
 
   // ---------------------------------------------------------------------------------------

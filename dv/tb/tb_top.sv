@@ -118,12 +118,14 @@ module tb_top
     nk_env  env;
     nk_test test;
     string  name;
-    if (!$value$plusargs("TEST=%s", name)) name = "smoke";
     if ($test$plusargs("VERBOSE")) nk_report::verbose = 1;
-    env  = new(sys, h_port, c_port, TRACKER_EN);
+    env = new(sys, h_port, c_port, TRACKER_EN);
+
+    // a missing or unknown name fails rather than running some other test
+    if (!$value$plusargs("TEST=%s", name)) name = "";
     test = nk_tests_pkg::create(name, env);
     if (test == null) begin
-      nk_report::error("tb_top", {"no test named ", name});
+      nk_report::error("tb_top", (name == "") ? "no +TEST given" : {"no test named ", name});
       nk_report::finish();
       $finish;
     end

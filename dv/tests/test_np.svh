@@ -109,39 +109,61 @@ endclass
 // in or before cycle t + 5.
 class test_np_timeout extends nk_test;
   localparam int unsigned LIMIT = 200;
+  localparam int LATE_WINDOW = 5;
 
   function new(string name, nk_env env);
     super.new(name, env);
   endfunction
 
-  // expiry of a read whose first beat left at tx_edge, as the model computes it
+  // the model's expiry edge of a read that has been seen on C TX
   function longint expiry(nk_tlp read);
-    return env.model.limit_edge(SIDE_C, read.forwarded_as.tx_time - nk_model::TAG_TO_TX);
+    return env.model.tags[SIDE_C][read.forwarded_as.tag[7:0]].expire_edge;
   endfunction
 
+  // The age starts with the request's first beat on TX, so with one tick a cycle the expiry
+  // lands LIMIT + 2 cycles after that beat.
   task boundary(nk_window_plan plan);
     env.reg_write(SIDE_H, R_NPT_C + N_PRESCALE, 1);
     env.reg_write(SIDE_H, R_NPT_C + N_LIMIT, LIMIT);
     env.sync(SIDE_H);
     for (int offset = -3; offset <= 3; offset++) begin
       nk_tlp read;
-      int delay;
-      env.phase = $sformatf("completion %0d cycles from the late boundary", offset);
-      // the expiry is LIMIT cycles after the request's first beat on TX
-      delay = LIMIT - 5 + offset;
-      env.completer[SIDE_C].fixed_delays.push_back(delay);
+      nk_tlp answers[$];
+      longint expires;
+      bit late;
+      env.phase = $sformatf("completion %0d cycles from the first late cycle", offset);
+      env.completer[SIDE_C].fixed_delays.push_back(-1);
       read = env.make_read(SIDE_H, plan.address(SIDE_H, 2, 64'h2000), 4, 16'h00B0);
       env.send(SIDE_H, read);
+      while (read.forwarded_as == null) @(posedge env.sys.clk);
+      expires = expiry(read);
+      if (expires != read.forwarded_as.tx_time + LIMIT + 2)
+        nk_report::error(name, $sformatf(
+                         "model expiry at %0d for a request on TX at %0d", expires,
+                         read.forwarded_as.tx_time));
+
+      // offset 0 is the first cycle in which the completion is late
+      env.completer[SIDE_C].answer(env.completer[SIDE_C].requests[$], answers);
+      answers[0].not_before = expires - LATE_WINDOW + offset;
+      env.driver[SIDE_C].send(answers[0]);
+      late = offset >= 0;
       env.wait_idle();
+
+      if (answers[0].rx_time != answers[0].not_before)
+        nk_report::error(name, "the completion did not reach the bridge in its chosen cycle");
       if (!read.answered || read.answer == null) begin
         nk_report::error(name, "read not answered");
         continue;
       end
       nk_report::info(name, $sformatf(
                       "offset %0d: answered with status %0d", offset, read.answer.status));
-      if (env.completer[SIDE_C].fixed_sent.size() == 0 ||
-          env.completer[SIDE_C].fixed_sent[$].rx_time != env.completer[SIDE_C].fixed_sent[$].not_before)
-        nk_report::error(name, "the completion did not reach the bridge in its chosen cycle");
+      if (late && read.answer.status != CPL_CA)
+        nk_report::error(name, $sformatf(
+                         "completion %0d cycles past the boundary completed the read", offset));
+      if (!late && read.answer.status != CPL_SC)
+        nk_report::error(name, $sformatf(
+                         "completion %0d cycles before the boundary did not complete the read",
+                         -offset));
     end
   endtask
 
@@ -160,7 +182,7 @@ class test_np_timeout extends nk_test;
     first = env.make_read(SIDE_H, plan.address(SIDE_H, 2, 64'h3000), 2, 16'h00C0);
     env.send(SIDE_H, first);
     while (first.forwarded_as == null) @(posedge env.sys.clk);
-    late_edge = expiry(first) - 5 + 1;
+    late_edge = expiry(first) - LATE_WINDOW + 1;
     env.cycles(40);
     // the other 255 tags, then reads that wait
     for (int i = 0; i < NUM_TAGS + 3; i++) begin
