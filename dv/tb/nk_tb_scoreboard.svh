@@ -864,6 +864,7 @@ class nk_scoreboard;
                            ));
       end
     end
+    trk.overflow_pending[log.number%2] = 0;
     completed_logs.push_back(log);
     model.irq_trigger(SIDE_H, IRQ_EPOCH, tlp.tx_time, null);
     if (auto_consume) begin

@@ -10,6 +10,8 @@ class nk_epoch_log;
   nk_expect writes[$];
   bit overflow_possible;
   bit overflow_certain;
+  // regions that took a bin in this epoch, as window and translated region
+  bit regions[bit [45:0]];
   bit [31:0] producer_at_cut;
   bit [31:0] consumer_at_cut;
 
@@ -47,6 +49,7 @@ class nk_trk_model;
   bit cut_overrun;
   bit overflow_pending[2];
   bit [31:0] epochs_count;
+  bit [31:0] discards;
   bit [31:0] load_lo;
 
   // timer: value in the cycle that ends at edge e is timer_value + (e - timer_edge)
@@ -82,6 +85,7 @@ class nk_trk_model;
     overflow_pending[0] = 0;
     overflow_pending[1] = 0;
     epochs_count = 0;
+    discards = 0;
     load_lo = 0;
     timer_edge = release_edge;
     timer_value = 0;
@@ -105,6 +109,14 @@ class nk_trk_model;
   function bit draining();
     foreach (logs[number]) if (logs[number].closed && !logs[number].completed) return 1;
     return 0;
+  endfunction
+
+  // A write to a region without a bin finds none when every bin is held. Only the case with
+  // no drain running is predicted, because then the bins held are exactly the regions of the
+  // current epoch. With the sticky overflow set such a write is discarded at once.
+  function bit discards_at_once(nk_epoch_log log, bit [45:0] region);
+    if (log.number != epoch || draining() || !overflow_sticky) return 0;
+    return !log.regions.exists(region) && log.regions.num() >= NUM_BINS;
   endfunction
 
   // oldest closed epoch whose completion record has not been seen
