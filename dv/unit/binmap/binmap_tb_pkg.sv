@@ -2,14 +2,11 @@
 package binmap_tb_pkg;
   import nk_pkg::*;
 
+  // field widths of nk_trk_if
   localparam int unsigned BIN_W = $clog2(NUM_BINS);
-  localparam int unsigned SUB_W = $clog2(NUM_SUBTABLES);
-  localparam int unsigned ROW_W = $clog2(SUBTABLE_DEPTH);
-  localparam int unsigned SLOT_W = 1 + SUB_W + ROW_W;
-  localparam int unsigned STASH_SLOT = 1 << (SUB_W + ROW_W);
+  localparam int unsigned SLOT_W = 1 + $clog2(NUM_SUBTABLES) + $clog2(SUBTABLE_DEPTH);
   localparam int unsigned READ_LATENCY = 3;
   localparam int unsigned FREE_LATENCY = 4;
-  localparam int unsigned INIT_CYCLES = (NUM_BINS > SUBTABLE_DEPTH) ? NUM_BINS : SUBTABLE_DEPTH;
 
   typedef logic [KEY_W-1:0] key_t;
   typedef logic [BITMAP_WORDS-1:0][63:0] words_t;
@@ -17,6 +14,38 @@ package binmap_tb_pkg;
   function automatic string hex(input key_t key);
     return $sformatf("%012h", key);
   endfunction
+
+  // -----------------------------------------------------------------------------------------
+  // sizes of the core under test: the package's, or the small build of the proofs
+
+  class binmap_size;
+    static int unsigned bin_count = NUM_BINS;
+    static int unsigned subtables = NUM_SUBTABLES;
+    static int unsigned depth = SUBTABLE_DEPTH;
+    static int unsigned stash = STASH_ENTRIES;
+    static int unsigned fifo_depth = DESC_FIFO_DEPTH;
+
+    static function int unsigned width(input int unsigned count);
+      return (count > 1) ? $clog2(count) : 1;
+    endfunction
+
+    static function int unsigned row_w();
+      return width(depth);
+    endfunction
+
+    // a stash slot keeps its entry number in the row field
+    static function int unsigned index_w();
+      return (width(depth) > width(stash)) ? width(depth) : width(stash);
+    endfunction
+
+    static function int unsigned stash_slot();
+      return 1 << (width(subtables) + index_w());
+    endfunction
+
+    static function int unsigned init_cycles();
+      return (bin_count > depth) ? bin_count : depth;
+    endfunction
+  endclass
 
   // -----------------------------------------------------------------------------------------
   // H3 hash of the bin map, from the specification's table
@@ -66,7 +95,9 @@ package binmap_tb_pkg;
 
     static function int unsigned row(input int unsigned table_index, input key_t key);
       int unsigned value = 0;
-      for (int b = 0; b < ROW_W; b++) value |= int'(^(key & matrix[table_index][b])) << b;
+      for (int b = 0; b < binmap_size::row_w(); b++) begin
+        value |= int'(^(key & matrix[table_index][b])) << b;
+      end
       return value;
     endfunction
 
@@ -76,8 +107,8 @@ package binmap_tb_pkg;
       int pivot_of_row[$];
       bit is_pivot[KEY_W];
       if (null_basis.size() != 0) return;
-      for (int t = 0; t < NUM_SUBTABLES; t++)
-      for (int b = 0; b < ROW_W; b++) rows.push_back(matrix[t][b]);
+      for (int t = 0; t < binmap_size::subtables; t++)
+      for (int b = 0; b < binmap_size::row_w(); b++) rows.push_back(matrix[t][b]);
       for (int c = 0; c < KEY_W; c++) is_pivot[c] = 0;
       for (int c = 0, r = 0; c < KEY_W && r < rows.size(); c++) begin
         int found = -1;
@@ -151,7 +182,7 @@ package binmap_tb_pkg;
       bin_key.delete();
       bin_slot.delete();
       free_list.delete();
-      for (int b = 0; b < NUM_BINS; b++) free_list.push_back(b);
+      for (int b = 0; b < binmap_size::bin_count; b++) free_list.push_back(b);
       for (int p = 0; p < 2; p++) begin
         for (int b = 0; b < NUM_BINS; b++) bits[p][b] = '0;
         written[p].delete();
@@ -161,17 +192,18 @@ package binmap_tb_pkg;
     endfunction
 
     static function int unsigned table_slot(input int unsigned t, input int unsigned row);
-      return (t << ROW_W) | row;
+      return (t << binmap_size::index_w()) | row;
     endfunction
 
     // first empty candidate in sub-table order, else the first empty stash entry
     function int find_slot(input key_t key);
-      for (int t = 0; t < NUM_SUBTABLES; t++) begin
+      for (int t = 0; t < binmap_size::subtables; t++) begin
         int unsigned s = table_slot(t, binmap_hash::row(t, key));
         if (!slot_key.exists(s)) return s;
       end
-      for (int e = 0; e < STASH_ENTRIES; e++) begin
-        if (!slot_key.exists(STASH_SLOT | e)) return STASH_SLOT | e;
+      for (int e = 0; e < binmap_size::stash; e++) begin
+        int unsigned s = binmap_size::stash_slot() | e;
+        if (!slot_key.exists(s)) return s;
       end
       return -1;
     endfunction
@@ -394,6 +426,7 @@ package binmap_tb_pkg;
     int unsigned stat_read_t2_kept;
     int unsigned stat_clear_waits;
     int unsigned stat_wake_same_cycle;
+    int unsigned stat_slot_parks;
     int unsigned clear_taken;
     int unsigned first_left;
     int unsigned last_left;
@@ -407,7 +440,7 @@ package binmap_tb_pkg;
     function void reset();
       model.reset();
       cycle   = 0;
-      credits = DESC_FIFO_DEPTH;
+      credits = binmap_size::fifo_depth;
       pending.delete();
       unresolved = '{0, 0};
       late_until = 0;
@@ -447,11 +480,12 @@ package binmap_tb_pkg;
     function void step(input sample_t s, output drive_t next);
       set_now = 0;
       if (s.unknown) error("unknown value on a control output");
+      // a clear done now landed in the last cycle, before this cycle's page set
       if (s.init_done) begin
+        check_clear(s);
         check_outcome(s);
         check_free(s);
         check_park(s);
-        check_clear(s);
         check_reads(s);
       end
       pushed_last = s.free_done && s.free_taken;
@@ -536,6 +570,11 @@ package binmap_tb_pkg;
       end
       f = free_expect[cycle];
       free_expect.delete(cycle);
+      if (verbose) begin
+        $display("cycle %0d: free bin %0d key %s slot %0h taken %0d, maps %0d flags %0d%0d", cycle,
+                 f.bin, hex(f.key), f.slot, s.free_taken, model.maps(f.key, f.bin, f.slot),
+                 prev.nonempty[0][f.bin], prev.nonempty[1][f.bin]);
+      end
       if (!s.free_done) begin
         error("free request not decided in time");
         return;
@@ -581,6 +620,7 @@ package binmap_tb_pkg;
       end
       in_park = 1;
       park_since = cycle;
+      if (model.free_list.size() > (prev.free_done && prev.free_taken)) stat_slot_parks++;
       if (prev.free_done && prev.free_taken) stat_wake_same_cycle++;
     endfunction
 
@@ -672,6 +712,10 @@ package binmap_tb_pkg;
         clear_bin = drive.clr_bin;
         clear_parity = drive.clr_parity;
         clear_taken = cycle;
+        if (verbose) begin
+          $display("cycle %0d: clear bin %0d parity %0d mask %0h", cycle, clear_bin, clear_parity,
+                   clear_mask);
+        end
         drain_state = DRAIN_CLEAR_WAIT;
       end
       if (drive.rd_valid) begin
@@ -712,7 +756,7 @@ package binmap_tb_pkg;
     endfunction
 
     function void end_epoch(input bit parity);
-      for (int b = 0; b < NUM_BINS; b++) begin
+      for (int b = 0; b < binmap_size::bin_count; b++) begin
         if (model.bits[parity][b] != '0)
           error($sformatf("bin %0d parity %0d left with pages", b, parity));
       end
@@ -757,6 +801,10 @@ package binmap_tb_pkg;
         end
       end
       visit_words = s.rd_words;
+      if (verbose) begin
+        $display("cycle %0d: data bin %0d parity %0d words %0h key %s", cycle, r.bin, r.parity,
+                 s.rd_words, hex(s.rd_key));
+      end
       visit_key   = s.rd_key;
       visit_slot  = s.rd_slot;
       drain_state = (s.rd_words != '0) ? DRAIN_CLEAR : DRAIN_FREE;
@@ -807,9 +855,13 @@ package binmap_tb_pkg;
             ) < desc_rate) begin
           d.key = key_pool[$urandom_range(key_pool.size()-1)];
           d.page = $urandom_range(page_span - 1);
+          // writes of the old epoch still in the ingress pipeline come out first, in order
           d.parity = cur_parity;
-          if (draining && cycle < late_until && $urandom_range(99) < late_rate)
+          if (draining && cycle < late_until && $urandom_range(99) < late_rate) begin
             d.parity = old_parity;
+          end else begin
+            late_until = cycle;
+          end
           desc_sent++;
           have = 1;
         end
@@ -829,7 +881,8 @@ package binmap_tb_pkg;
           start_visit(v.bin, v.parity);
         end else if (draining && s.nonempty[old_parity] != '0) begin
           int unsigned found[$];
-          for (int b = 0; b < NUM_BINS; b++) if (s.nonempty[old_parity][b]) found.push_back(b);
+          for (int b = 0; b < binmap_size::bin_count; b++)
+          if (s.nonempty[old_parity][b]) found.push_back(b);
           start_visit(drain_random ? found[$urandom_range(found.size()-1)] : found[0], old_parity);
         end
       end
@@ -848,10 +901,20 @@ package binmap_tb_pkg;
       end
     endfunction
 
+    function void dump();
+      $display("draining %0d, parity %0d, unresolved %0d/%0d, free bins %0d, flags %0h/%0h",
+               draining, cur_parity, unresolved[0], unresolved[1], model.free_list.size(),
+               prev.nonempty[0], prev.nonempty[1]);
+      foreach (pending[i])
+      $display("  waiting %s parity %0d", hex(pending[i].key), pending[i].parity);
+      foreach (model.bin_key[b]) $display("  bin %0d key %s", b, hex(model.bin_key[b]));
+    endfunction
+
     function void report(input string name);
       $display(
-          "%s: %0d reads kept by a T3 set, %0d by a T2 set, %0d clears waited, %0d parks with a same-cycle free",
-          name, stat_read_t3_kept, stat_read_t2_kept, stat_clear_waits, stat_wake_same_cycle);
+          "%s: %0d reads kept by a T3 set, %0d by a T2 set, %0d clears waited, %0d parks with a same-cycle free, %0d parks for a slot",
+          name, stat_read_t3_kept, stat_read_t2_kept, stat_clear_waits, stat_wake_same_cycle,
+          stat_slot_parks);
       $display(
           "%s: %0d descriptors, %0d sets, %0d allocations, %0d discards, %0d parks, %0d reads, %0d clears, %0d frees taken, %0d dropped, %0d epochs",
           name, lefts, stat_sets, stat_allocs, stat_discards, stat_parks, stat_reads, stat_clears,

@@ -18,8 +18,20 @@ module tb;
   initial clk = 1'b0;
   always #1 clk = ~clk;
 
+  // the core at the package's sizes, and the small build that the proofs use
+  localparam int unsigned SMALL_BINS = 8;
+  localparam int unsigned SMALL_SUBTABLES = 2;
+  localparam int unsigned SMALL_DEPTH = 4;
+  localparam int unsigned SMALL_STASH = 2;
+  localparam int unsigned SMALL_FIFO = 8;
+
+  logic small_build;
+  logic desc_left_small;
+
   nk_desc_if desc ();
   nk_trk_if trk ();
+  nk_desc_if desc_small ();
+  nk_trk_if trk_small ();
 
   nk_trk_core u_dut (
       .clk(clk),
@@ -29,61 +41,84 @@ module tb;
       .trk(trk)
   );
 
-  // inputs from the environment
-  always_comb begin
-    desc.valid = drive.desc_valid;
-    desc.key = drive.desc_key;
-    desc.page = drive.desc_page;
-    desc.parity = drive.desc_parity;
-    desc.pend_inc = 1'b0;
-    desc.pend_inc_parity = 1'b0;
-    desc.pend_drop = 1'b0;
-    desc.pend_drop_parity = 1'b0;
-    desc.pipe_busy = '0;
-    trk.enable = drive.enable;
-    trk.ovf_sticky = drive.ovf_sticky;
-    trk.stall_limit = drive.stall_limit;
-    trk.rd_valid = drive.rd_valid;
-    trk.rd_bin = drive.rd_bin;
-    trk.rd_parity = drive.rd_parity;
-    trk.clr_valid = drive.clr_valid;
-    trk.clr_bin = drive.clr_bin;
-    trk.clr_parity = drive.clr_parity;
-    trk.clr_mask = drive.clr_mask;
-    trk.free_valid = drive.free_valid;
-    trk.free_bin = drive.free_bin;
-    trk.free_key = drive.free_key;
-    trk.free_slot = drive.free_slot;
+  nk_trk_core #(
+      .NUM_BINS(SMALL_BINS),
+      .NUM_SUBTABLES(SMALL_SUBTABLES),
+      .SUBTABLE_DEPTH(SMALL_DEPTH),
+      .STASH_ENTRIES(SMALL_STASH),
+      .DESC_FIFO_DEPTH(SMALL_FIFO)
+  ) u_small (
+      .clk(clk),
+      .rst_n(rst_n),
+      .desc(desc_small),
+      .desc_left(desc_left_small),
+      .trk(trk_small)
+  );
+
+  // inputs from the environment, to the core under test only
+  function automatic void apply(virtual nk_desc_if d, virtual nk_trk_if t, input drive_t v);
+    d.valid = v.desc_valid;
+    d.key = v.desc_key;
+    d.page = v.desc_page;
+    d.parity = v.desc_parity;
+    d.pend_inc = 1'b0;
+    d.pend_inc_parity = 1'b0;
+    d.pend_drop = 1'b0;
+    d.pend_drop_parity = 1'b0;
+    d.pipe_busy = '0;
+    t.enable = v.enable;
+    t.ovf_sticky = v.ovf_sticky;
+    t.stall_limit = v.stall_limit;
+    t.rd_valid = v.rd_valid;
+    t.rd_bin = v.rd_bin;
+    t.rd_parity = v.rd_parity;
+    t.clr_valid = v.clr_valid;
+    t.clr_bin = v.clr_bin;
+    t.clr_parity = v.clr_parity;
+    t.clr_mask = v.clr_mask;
+    t.free_valid = v.free_valid;
+    t.free_bin = v.free_bin;
+    t.free_key = v.free_key;
+    t.free_slot = v.free_slot;
+  endfunction
+
+  always @(drive or small_build) begin
+    apply(desc, trk, small_build ? drive_t'('{default: 0}) : drive);
+    apply(desc_small, trk_small, small_build ? drive : drive_t'('{default: 0}));
   end
 
   // outputs of the cycle that ends at this edge
-  function automatic sample_t take_sample();
+  function automatic sample_t sample_of(virtual nk_trk_if t, input logic left);
     sample_t s;
-    s.init_done = trk.init_done;
-    s.desc_left = desc_left;
-    s.bit_set = trk.bit_set;
-    s.bit_set_parity = trk.bit_set_parity;
-    s.discard = trk.discard;
-    s.discard_parity = trk.discard_parity;
-    s.parked = trk.parked;
-    s.park_start = trk.park_start;
-    s.nonempty = trk.nonempty;
-    s.free_ready = trk.free_ready;
-    s.free_done = trk.free_done;
-    s.free_taken = trk.free_taken;
-    s.clr_ready = trk.clr_ready;
-    s.clr_done = trk.clr_done;
-    s.rd_data_valid = trk.rd_data_valid;
-    s.rd_words = trk.rd_words;
-    s.rd_key = trk.rd_key;
-    s.rd_slot = trk.rd_slot;
-    s.unknown = $isunknown({trk.init_done, desc_left, trk.bit_set, trk.discard}) ||
-        $isunknown({trk.parked, trk.park_start, trk.nonempty, trk.free_ready, trk.free_done}) ||
-        $isunknown({trk.clr_ready, trk.clr_done, trk.rd_data_valid}) ||
-        (trk.bit_set === 1'b1 && $isunknown(trk.bit_set_parity)) ||
-        (trk.discard === 1'b1 && $isunknown(trk.discard_parity)) ||
-        (trk.free_done === 1'b1 && $isunknown(trk.free_taken));
+    s.init_done = t.init_done;
+    s.desc_left = left;
+    s.bit_set = t.bit_set;
+    s.bit_set_parity = t.bit_set_parity;
+    s.discard = t.discard;
+    s.discard_parity = t.discard_parity;
+    s.parked = t.parked;
+    s.park_start = t.park_start;
+    s.nonempty = t.nonempty;
+    s.free_ready = t.free_ready;
+    s.free_done = t.free_done;
+    s.free_taken = t.free_taken;
+    s.clr_ready = t.clr_ready;
+    s.clr_done = t.clr_done;
+    s.rd_data_valid = t.rd_data_valid;
+    s.rd_words = t.rd_words;
+    s.rd_key = t.rd_key;
+    s.rd_slot = t.rd_slot;
+    s.unknown = $isunknown({t.init_done, left, t.bit_set, t.discard}) ||
+        $isunknown({t.parked, t.park_start, t.nonempty, t.free_ready, t.free_done}) ||
+        $isunknown({t.clr_ready, t.clr_done, t.rd_data_valid}) ||
+        (t.bit_set === 1'b1 && $isunknown(t.bit_set_parity)) ||
+        (t.discard === 1'b1 && $isunknown(t.discard_parity)) ||
+        (t.free_done === 1'b1 && $isunknown(t.free_taken));
     return s;
+  endfunction
+
+  function automatic sample_t take_sample();
+    return small_build ? sample_of(trk_small, desc_left_small) : sample_of(trk, desc_left);
   endfunction
 
   always @(posedge clk) begin
@@ -127,29 +162,58 @@ module tb;
                   env.pending.size(),
                   env.drain_state.name(),
                   env.free_queue.size(),
-                  trk.parked
+                  is_parked()
                   ));
+        env.dump();
         return;
       end
     end
   endtask
+
+  function automatic bit is_parked();
+    sample_t s = take_sample();
+    return s.parked;
+  endfunction
+
+  function automatic bit is_init_done();
+    sample_t s = take_sample();
+    return s.init_done;
+  endfunction
+
+  function automatic bit flag(input int unsigned bin, input bit parity);
+    sample_t s = take_sample();
+    return s.nonempty[parity][bin];
+  endfunction
 
   task automatic wait_cycles(input int unsigned cycles);
     repeat (cycles) @(posedge clk);
   endtask
 
   task automatic wait_init();
-    while (!trk.init_done) @(posedge clk);
+    while (!is_init_done()) @(posedge clk);
     @(posedge clk);
   endtask
 
-  // two cuts and drains, so that both parities are checked and emptied
+  // cuts and drains until every descriptor has left and both parities have been drained
+  // with nothing outstanding, as the cut timer would keep cutting
   task automatic flush();
-    for (int i = 0; i < 2; i++) begin
-      env.drain_on = 1;
+    int unsigned quiet_cuts = 0;
+    int unsigned cuts = 0;
+    env.drain_on   = 1;
+    env.cut_period = 0;
+    while (quiet_cuts < 2) begin
+      bit quiet = (env.pending.size() == 0);
       env.cut();
-      wait_idle();
+      @(posedge clk);
+      while (env.draining || env.cut_request) @(posedge clk);
+      quiet_cuts = quiet ? quiet_cuts + 1 : 0;
+      if (++cuts > 1000) begin
+        env.error("descriptors still outstanding after 1000 cuts");
+        env.dump();
+        break;
+      end
     end
+    wait_idle();
   endtask
 
   function automatic key_t random_key();
@@ -258,18 +322,19 @@ module tb;
   task automatic test_slot_full();
     key_t base = random_key();
     key_t twins[$];
-    for (int n = 0; n < NUM_SUBTABLES + STASH_ENTRIES + 1; n++)
+    for (int n = 0; n < binmap_size::subtables + binmap_size::stash + 1; n++)
       twins.push_back(binmap_hash::twin(base, n + 1));
     env.expect_park = 1;
     for (int n = 0; n < twins.size(); n++) plan_desc(env.cycle + 1, twins[n], n, 0);
     wait_cycles(40);
-    if (!trk.parked) env.error("lookup with no free slot did not park");
+    if (!is_parked()) env.error("lookup with no free slot did not park");
     if (env.pending.size() != 1) env.error("expected one descriptor waiting");
     // empty the first key's bin half and free it; the parked key takes its slot
     plan_visit(env.cycle + 1, env.model.map[twins[0]].bin, 0);
     wait_idle();
-    if (trk.parked) env.error("parked lookup not woken by the free");
+    if (is_parked()) env.error("parked lookup not woken by the free");
     if (env.stat_parks != 1) env.error($sformatf("%0d parks, expected 1", env.stat_parks));
+    if (env.stat_slot_parks != 1) env.error("the park was not for a slot");
     flush();
   endtask
 
@@ -325,12 +390,13 @@ module tb;
   task automatic test_stall_limit();
     key_t keys [$];
     key_t extra[$];
-    fill_pool(NUM_BINS + 6, keys);
+    fill_pool(binmap_size::bin_count + 6, keys);
     env.drain_on = 0;
-    for (int i = 0; i < NUM_BINS; i++) extra.push_back(keys[i]);
+    for (int i = 0; i < binmap_size::bin_count; i++) extra.push_back(keys[i]);
     warm(extra, 0);
     env.stall_limit = 50;
-    for (int i = NUM_BINS; i < keys.size(); i++) plan_desc(env.cycle + 1, keys[i], i, 0);
+    for (int i = binmap_size::bin_count; i < keys.size(); i++)
+      plan_desc(env.cycle + 1, keys[i], i, 0);
     plan_desc(env.cycle + 1, keys[0], 7, 0);
     wait_idle();
     if (env.stat_discards != 6) env.error($sformatf("%0d discards, expected 6", env.stat_discards));
@@ -343,9 +409,9 @@ module tb;
   task automatic test_sticky_ovf();
     key_t keys [$];
     key_t extra[$];
-    fill_pool(NUM_BINS + 20, keys);
+    fill_pool(binmap_size::bin_count + 20, keys);
     env.drain_on = 0;
-    for (int i = 0; i < NUM_BINS; i++) extra.push_back(keys[i]);
+    for (int i = 0; i < binmap_size::bin_count; i++) extra.push_back(keys[i]);
     warm(extra, 1);
     env.ovf_sticky = 1;
     env.expect_no_park = 1;
@@ -391,8 +457,8 @@ module tb;
       env.desc_total = 0;
       env.lefts = 0;
       plan_desc(0, keys[round], 9, 0);
-      wait_cycles(INIT_CYCLES - 2);
-      if (trk.init_done) env.error("init done before the sweep could finish");
+      wait_cycles(binmap_size::init_cycles() - 2);
+      if (is_init_done()) env.error("init done before the sweep could finish");
       if (env.pending.size() != 1) env.error("first descriptor not waiting in the FIFO");
       wait_init();
       wait_idle();
@@ -401,21 +467,46 @@ module tb;
   endtask
 
   // random soak over a key pool
-  task automatic test_soak(input int unsigned key_count, input int unsigned count);
+  task automatic test_soak(input int unsigned key_count, input int unsigned count,
+                           input int unsigned cut_period);
     key_t keys[$];
     fill_pool(key_count, keys);
     env.key_pool = keys;
     env.desc_total = count;
     env.desc_rate = 70;
     env.page_span = 64;
-    env.cut_period = 2500;
+    env.cut_period = cut_period;
     env.late_cycles = 20;
     env.drain_random = 1;
     env.duplicate_free_rate = 10;
     env.stale_free_rate = 5;
-    wait_idle();
+    wait_idle(600000);
     env.cut_period = 0;
     flush();
+  endtask
+
+  // at the small sizes: keys sharing their rows run out of slots while bins are free
+  task automatic test_small_twins();
+    key_t keys[$];
+    key_t base[2];
+    base[0] = random_key();
+    base[1] = random_key();
+    for (int n = 0; n < 6; n++) begin
+      keys.push_back(binmap_hash::twin(base[0], n + 1));
+      keys.push_back(binmap_hash::twin(base[1], n + 1));
+    end
+    env.key_pool = keys;
+    env.desc_total = 3000;
+    env.desc_rate = 80;
+    env.page_span = 64;
+    env.cut_period = 400;
+    env.late_cycles = 10;
+    env.drain_random = 1;
+    env.duplicate_free_rate = 20;
+    wait_idle(600000);
+    env.cut_period = 0;
+    flush();
+    if (env.stat_slot_parks == 0) env.error("no lookup parked for a slot");
   endtask
 
   // drain reads around a page set on the same bin half, from before T2 to after the RAM write
@@ -431,7 +522,9 @@ module tb;
       plan_visit(at + offset, bin, 0);
       wait_idle();
       // the flag keeps the bin for a second visit when the set was missed
-      while (trk.nonempty[0][bin]) begin
+      while (flag(
+          bin, 0
+      )) begin
         plan_visit(env.cycle + 1, bin, 0);
         wait_idle();
       end
@@ -456,7 +549,9 @@ module tb;
       plan_desc(at + 10 + offset - 4, keys[offset%2], 11 + offset, 0);
       plan_visit(at + 6, bin, 0);
       wait_idle();
-      while (trk.nonempty[0][bin]) begin
+      while (flag(
+          bin, 0
+      )) begin
         plan_visit(env.cycle + 1, bin, 0);
         wait_idle();
       end
@@ -470,10 +565,10 @@ module tb;
   task automatic test_wake_same_cycle();
     key_t keys  [$];
     key_t owners[$];
-    fill_pool(NUM_BINS + 8, keys);
+    fill_pool(binmap_size::bin_count + 8, keys);
     env.drain_on = 0;
     env.free_after_visit = 0;
-    for (int i = 0; i < NUM_BINS; i++) owners.push_back(keys[i]);
+    for (int i = 0; i < binmap_size::bin_count; i++) owners.push_back(keys[i]);
     warm(owners, 0);
     for (int offset = 0; offset < 8; offset++) begin
       key_t victim = owners[offset];
@@ -484,10 +579,10 @@ module tb;
       wait_idle();
       f  = '{bin: bin, key: victim, slot: env.model.map[victim].slot};
       at = env.cycle + 4;
-      plan_desc(at, keys[NUM_BINS+offset], 1, 0);
+      plan_desc(at, keys[binmap_size::bin_count+offset], 1, 0);
       env.free_plan.push_back('{cycle: at + offset - 4, req: f});
       wait_idle();
-      if (trk.parked) env.error("lookup still parked after the free");
+      if (is_parked()) env.error("lookup still parked after the free");
     end
     if (env.stat_wake_same_cycle == 0) env.error("no park met a free in the same cycle");
     env.free_after_visit = 1;
@@ -498,16 +593,16 @@ module tb;
   task automatic test_park_squash();
     key_t keys  [$];
     key_t owners[$];
-    fill_pool(NUM_BINS + 4, keys);
+    fill_pool(binmap_size::bin_count + 4, keys);
     env.drain_on = 0;
-    for (int i = 0; i < NUM_BINS; i++) owners.push_back(keys[i]);
+    for (int i = 0; i < binmap_size::bin_count; i++) owners.push_back(keys[i]);
     warm(owners, 0);
     for (int round = 0; round < 4; round++) begin
       int unsigned at = env.cycle + 2;
-      plan_desc(at, keys[NUM_BINS+round], 1, 0);
+      plan_desc(at, keys[binmap_size::bin_count+round], 1, 0);
       for (int i = 0; i < 20; i++) plan_desc(at, owners[i+20*round], i, 0);
       wait_cycles(60);
-      if (!trk.parked) env.error("new key did not park");
+      if (!is_parked()) env.error("new key did not park");
       plan_visit(env.cycle + 1, env.model.map[owners[100+round]].bin, 0);
       wait_idle();
     end
@@ -518,6 +613,14 @@ module tb;
   // -------------------------------------------------------------------------------------------
 
   initial begin
+    small_build = $test$plusargs("small");
+    if (small_build) begin
+      binmap_size::bin_count = SMALL_BINS;
+      binmap_size::subtables = SMALL_SUBTABLES;
+      binmap_size::depth = SMALL_DEPTH;
+      binmap_size::stash = SMALL_STASH;
+      binmap_size::fifo_depth = SMALL_FIFO;
+    end
     env = new();
     drive = '{default: 0};
     running = 0;
@@ -538,8 +641,10 @@ module tb;
       "sticky_ovf": test_sticky_ovf();
       "disabled": test_disabled();
       "init_reset": test_init_reset();
-      "soak200": test_soak(200, 20000);
-      "soak300": test_soak(300, 20000);
+      "soak200": test_soak(200, 20000, 2500);
+      "small_soak": test_soak(12, 4000, 500);
+      "small_twins": test_small_twins();
+      "soak300": test_soak(300, 20000, 2500);
       "read_collision": test_read_collision();
       "clear_meets_set": test_clear_meets_set();
       "wake_same_cycle": test_wake_same_cycle();
