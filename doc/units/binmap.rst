@@ -255,7 +255,9 @@ core returns the bank as zero. The flag stays set in both cases and the drain co
 for the bit. Pages written at T3 in cycle t or earlier are in the data.
 
 A read must not be issued for a bin half whose clear is still pending, and the drain reads
-only bins with a flag set. The checkers assert both.
+only bins with a flag set. The checkers assert that a clear never writes the bin half being
+read, and that a read never meets the allocation of its bin, which is when the reverse entry
+is written.
 
 Masked clear
 ~~~~~~~~~~~~
