@@ -191,7 +191,7 @@ it will be bad at its eop.
    * - header error, MRd with ``ERR_OVERSIZE``
      - lreq UR
      - none (RX framing reported it)
-     - ``local_cpl``
+     - ``drop_np`` and ``local_cpl``
    * - other header error
      - dropped
      - none
@@ -203,7 +203,7 @@ it will be bad at its eop.
    * - ``TK_NP_UNSUP``
      - lreq UR
      - ``ERR_UNSUP_TYPE``
-     - ``local_cpl``
+     - ``drop_np`` and ``local_cpl``
    * - register-BAR MWr or MRd, one dword, or two dwords aligned to 8 bytes
      - ``regs`` (write), or ``regs`` and lreq SC with ``reg_read`` (read)
      - none
@@ -211,11 +211,11 @@ it will be bad at its eop.
    * - register-BAR access of another size or alignment
      - write dropped, read lreq CA
      - ``ERR_REG_ACCESS``
-     - ``drop_p`` or ``local_cpl``
+     - ``drop_p``, or ``drop_np`` and ``local_cpl``
    * - MWr or MRd, peer contained
      - write dropped, read lreq UR
      - ``ERR_CONTAINED_DROP``
-     - ``drop_p`` or ``local_cpl``
+     - ``drop_p``, or ``drop_np`` and ``local_cpl``
    * - peer bus master enable clear
      - as above
      - ``ERR_BME_DROP``
@@ -237,9 +237,10 @@ it will be bad at its eop.
      - none
      - ``fwd_np``
 
-The rows are checked top to bottom. A bad TLP that would go anywhere but ``fp`` is dropped
-without an ``err`` event (RX framing reported it). A forwarded write that is bad still goes
-to ``fp`` with ``bad`` on its eop beat.
+The rows are checked top to bottom. A read answered with UR or CA counts as dropped and as a
+local completion, while a register read answered with data counts only as a local completion.
+A bad TLP that would go anywhere but ``fp`` is dropped without an ``err`` event (RX framing
+reported it). A forwarded write that is bad still goes to ``fp`` with ``bad`` on its eop beat.
 
 The rewritten header keeps every field but these: Fmt bit 0 says 4-DW when the translated
 address is at or above 4 GiB, TD is cleared (the beats carry no digest), the requester ID is
@@ -315,4 +316,7 @@ Unit tests
 and the credit totals against a model in the testbench. ``dv/unit/xlat`` drives the ingress
 interface and checks every output beat and event of ``nk_xlat`` at its exact cycle against a
 reference translation in the testbench, including commits at full traffic rate, where the
-expected result of each TLP comes from the window set in force at its ingress cycle.
+expected result of each TLP comes from the window set in force at its ingress cycle. Its
+``counters`` test sends one read of every refusal kind, a forwarded read and a register read,
+and compares the counter events with totals counted by hand (7 ``drop_np``, 7 ``local_cpl``,
+1 ``fwd_np``).

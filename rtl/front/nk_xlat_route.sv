@@ -338,7 +338,8 @@ module nk_xlat_route
       cnt.fwd_np <= start && route == RT_NP;
       cnt.fwd_cpl <= 1'b0;
       cnt.drop_p <= start && route == RT_DROP && posted_class;
-      cnt.drop_np <= start && route == RT_DROP && !posted_class;
+      // every local answer except a register read's carries UR or CA
+      cnt.drop_np <= start && (route == RT_LOCAL || (route == RT_DROP && !posted_class));
       cnt.drop_cpl <= 1'b0;
       cnt.msg <= start && route == RT_MSG;
       cnt.local_cpl <= start && (route == RT_LOCAL || route == RT_REG_RD);

@@ -473,6 +473,9 @@ module tb;
   int got_np_hdr = 0;
   int got_np_data = 0;
   int sent = 0;
+  int got_drop_np = 0;
+  int got_local_cpl = 0;
+  int got_fwd_np = 0;
 
   function automatic void count_credits(expect_t e, int payload);
     int data_cr;
@@ -592,6 +595,9 @@ module tb;
       got_p_data += cr_rel.p_data;
       got_np_hdr += cr_rel.np_hdr;
       got_np_data += cr_rel.np_data;
+      got_drop_np += int'(cnt.drop_np);
+      got_local_cpl += int'(cnt.local_cpl);
+      got_fwd_np += int'(cnt.fwd_np);
       check(cr_rel.cpl_hdr == 0 && cr_rel.cpl_data == 0, "completion credits released");
 
       // FP beats
@@ -645,7 +651,8 @@ module tb;
         check(
             cnt.fwd_p == (e.route == RT_FP) && cnt.fwd_np == (e.route == RT_NP) &&
                   cnt.drop_p == (e.route == RT_DROP && e.posted) &&
-                  cnt.drop_np == (e.route == RT_DROP && !e.posted) &&
+                  cnt.drop_np == (!e.posted && (e.route == RT_DROP ||
+                                                (e.route == RT_LOCAL && e.status != CPL_SC))) &&
                   cnt.msg == (e.route == RT_MSG) &&
                   cnt.local_cpl == (e.route inside {RT_LOCAL, RT_REG_RD}) &&
                   !cnt.fwd_cpl && !cnt.drop_cpl,
@@ -1066,6 +1073,62 @@ module tb;
     send(t);
   endtask
 
+  // DROP_NP counts every read refused, whether dropped or answered with UR or CA, and
+  // LOCAL_CPL every answer made here; the totals are counted by hand
+  task automatic test_counters();
+    tlp_t t;
+    win_t w;
+    int   drop_np_start;
+    int   local_cpl_start;
+    int   fwd_np_start;
+    w = windows_at(cycle + 1, 1);
+    wait_drain();
+    drop_np_start = got_drop_np;
+    local_cpl_start = got_local_cpl;
+    fwd_np_start = got_fwd_np;
+
+    // forwarded, then a window miss
+    send(mk_read(rand_addr_in(w), 2));
+    send(mk_read(64'h0000_0000_0000_1000, 1));
+
+    // unsupported type
+    t = mk_read(rand_addr_in(w), 1);
+    t.ft = 8'h04;
+    send(t);
+
+    // register reads of a good and a bad size
+    send(mk_read(REG_BAR + 64'h3000, 1));
+    send(mk_read(REG_BAR + 64'h3000, 3));
+
+    // oversize and malformed at the header
+    t = mk_read(rand_addr_in(w), 2);
+    t.hdr_err = 1;
+    t.hdr_err_type = ERR_OVERSIZE;
+    send(t);
+    t = mk_read(rand_addr_in(w), 2);
+    t.hdr_err = 1;
+    t.hdr_err_type = ERR_MALFORMED;
+    send(t);
+
+    // peer contained, then its bus master enable clear
+    wait_drain();
+    peer_contained = 1'b1;
+    send(mk_read(rand_addr_in(w), 1));
+    wait_drain();
+    peer_contained = 1'b0;
+    cfg_peer.bus_master_en = 1'b0;
+    send(mk_read(rand_addr_in(w), 1));
+    wait_drain();
+    cfg_peer.bus_master_en = 1'b1;
+
+    check(got_drop_np - drop_np_start == 7, $sformatf(
+          "drop_np counted %0d, expected 7", got_drop_np - drop_np_start));
+    check(got_local_cpl - local_cpl_start == 7, $sformatf(
+          "local_cpl counted %0d, expected 7", got_local_cpl - local_cpl_start));
+    check(got_fwd_np - fwd_np_start == 1, $sformatf(
+          "fwd_np counted %0d, expected 1", got_fwd_np - fwd_np_start));
+  endtask
+
   // commits while traffic runs at full rate into the window being changed
   task automatic test_commit();
     win_t w;
@@ -1193,6 +1256,7 @@ module tb;
         "segment": test_segment();
         "rid": test_rid();
         "routing": test_routing();
+        "counters": test_counters();
         "commit": test_commit();
         "track": test_track();
         "random": begin
