@@ -602,7 +602,9 @@ Resets, link down and containment
 
 The global reset clears all control state. RAM contents are not reset, and every RAM bit
 is written before it is read, by traffic or by the tracker's initialization sweep, which
-runs after every global reset before the first tracked write is taken. During reset no RX
+runs for 256 cycles after every global reset before the first tracked write is taken.
+Forwarding is not held up by the sweep; tracked writes that arrive meanwhile wait in the
+descriptor queue. During reset no RX
 credit is returned and TX is idle, so no port accepts a transfer while the logic behind it
 is in reset. The first access after reset is served normally once ``link_up`` is high and
 credits have been returned.

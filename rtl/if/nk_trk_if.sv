@@ -22,7 +22,7 @@ interface nk_trk_if;
   logic ovf_sticky;
   logic [31:0] stall_limit;
 
-  // drain read of one bin half and its reverse entry; data BIN_READ_LAT cycles later
+  // drain read of one bin half and its reverse entry; data three cycles later
   logic rd_valid;
   logic [BIN_W-1:0] rd_bin;
   logic rd_parity;
