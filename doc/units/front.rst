@@ -81,12 +81,21 @@ order. ``err`` leaves with the beat it belongs to.
 Link drop
 ~~~~~~~~~
 
-While ``link_up`` is low nothing is taken from the input register. If a TLP is open on the
-ingress interface in the cycle that the decode stage sees the link low, that same cycle
-produces a closing beat with ``eop`` and ``bad`` set (``dw_count`` 16, payload don't care),
-so a TLP already cut through is nullified downstream and its descriptor is discarded. After
-that, beats are ignored until a sop arrives with the link up. A drop before the sop has
-passed decode leaves no trace on the ingress interface.
+The input register samples ``link_up`` together with the beat, and only beats sampled with
+the link up are taken. So a TLP whose last beat reached the pins in the cycle before the link
+fell goes on whole. If a TLP is still open when the input register holds the first sample
+with the link down, decode produces a closing beat with ``eop`` and ``bad`` set (``dw_count``
+16, payload don't care) in the slot of the first missing beat, so a TLP already cut through
+is nullified downstream and its descriptor is discarded. After that, beats are ignored until
+a sop arrives with the link up. A drop before the sop was sampled leaves no trace on the
+ingress interface.
+
+For example, take a two-beat write whose beats are on the pins in cycles 100 and 101. If
+``link_up`` is first low in cycle 102, both beats leave on the ingress interface in 102 and
+103 and the write is forwarded. If it is first low in cycle 101, the first beat leaves in
+102 and the closing beat in 103. The credit for a TLP whose sop was sampled in the last cycle
+with the link up is taken while the link is already down, which is safe, because link down
+clears only the controller's part.
 
 Credit return
 ~~~~~~~~~~~~~
@@ -313,7 +322,9 @@ Unit tests
 ----------
 
 ``dv/unit/rx_frame`` drives the RX pins and checks every ingress beat, the decode, the errors
-and the credit totals against a model in the testbench. ``dv/unit/xlat`` drives the ingress
+and the credit totals against a model in the testbench. Its ``link`` test drops the link
+before each beat of a six-beat write and in the cycle after its last beat, which must leave
+the write whole. ``dv/unit/xlat`` drives the ingress
 interface and checks every output beat and event of ``nk_xlat`` at its exact cycle against a
 reference translation in the testbench, including commits at full traffic rate, where the
 expected result of each TLP comes from the window set in force at its ingress cycle. Its

@@ -45,8 +45,13 @@ module nk_rx_frame
   localparam int unsigned TRK_CNT_W = $clog2(RX_P_HDR_CREDITS + 1) + 1;
   localparam logic [6:0] BEAT_IDX_MAX = 7'h7F;
 
-  // input register
+  logic link_up;
+
+  assign link_up = cfg_own.link_up;
+
+  // input register; a beat counts only if the link was up when it was sampled
   logic in_valid;
+  logic in_link;
   logic in_sop;
   logic in_eop;
   logic [DATA_W-1:0] in_data;
@@ -55,8 +60,10 @@ module nk_rx_frame
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       in_valid <= 1'b0;
+      in_link  <= 1'b0;
     end else begin
-      in_valid <= rx_valid;
+      in_valid <= rx_valid && link_up;
+      in_link  <= link_up;
     end
   end
 
@@ -105,7 +112,6 @@ module nk_rx_frame
   logic [HDR_W-1:0] cur_hdr;
   logic cur_reported;
 
-  logic link_up;
   logic take;
   logic take_sop;
   logic close_now;
@@ -114,10 +120,9 @@ module nk_rx_frame
   logic [DW_CNT_W-1:0] last_dw_now;
   logic length_bad;
 
-  assign link_up = cfg_own.link_up;
-  assign take = in_valid && link_up && (in_sop || tlp_open);
+  assign take = in_valid && (in_sop || tlp_open);
   assign take_sop = take && in_sop;
-  assign close_now = tlp_open && !link_up;
+  assign close_now = tlp_open && !in_link;
 
   assign idx_now = in_sop ? 7'd0 : ((beat_idx == BEAT_IDX_MAX) ? BEAT_IDX_MAX : beat_idx + 7'd1);
   assign last_idx_now = in_sop ? dec_last_idx : last_idx;
@@ -132,7 +137,7 @@ module nk_rx_frame
       last_dw <= '0;
       cur_reported <= 1'b0;
     end else begin
-      if (!link_up) begin
+      if (!in_link) begin
         tlp_open <= 1'b0;
       end else if (take) begin
         tlp_open <= !in_eop;

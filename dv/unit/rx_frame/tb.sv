@@ -254,11 +254,14 @@ module tb;
     for (int b = 0; b < beats; b++) begin
       @(negedge clk);
       if (b == drop_at) begin
-        // link drop: the open TLP closes on the next ingress beat, with bad set
+        // Link drop. Every beat sampled while the link was up goes through, and an open TLP
+        // closes with a bad beat in the slot of its first missing beat.
         cfg_own.link_up = 1'b0;
         rx_idle();
-        e = '{valid: 1, eop: 1, bad: 1, dw_count: 16, default: '0};
-        expect_q[cycle+1] = e;
+        if (b > 0) begin
+          e = '{valid: 1, eop: 1, bad: 1, dw_count: 16, default: '0};
+          expect_q[cycle+LATENCY] = e;
+        end
         @(negedge clk);
         return;
       end
@@ -307,6 +310,8 @@ module tb;
     if (length_bad) mismatch_tlps++;
     @(negedge clk);
     rx_idle();
+    // a link drop right after the last beat leaves the TLP whole
+    if (drop_at == beats) cfg_own.link_up = 1'b0;
   endtask
 
   // ingress monitor
@@ -523,12 +528,12 @@ module tb;
     check(mismatch_tlps > 100, "too few length mismatches sent");
   endtask
 
-  // link drop at every beat of a multi-beat write, then traffic again
+  // link drop at every beat of a six-beat write and right after it, then traffic again
   task automatic test_link();
     tlp_t t;
     settle_credits();
     check_full_credit("after reset");
-    for (int at = 2; at < 6; at++) begin
+    for (int at = 0; at <= 6; at++) begin
       t = '{
           ft: 8'h60,
           addr: 64'h0000_0001_0000_0000,
