@@ -221,6 +221,16 @@ leave the queue, and its RX credits are still released, but they do not reach th
 and TX stays idle until the first beat of the next TLP after the link is up. The controller
 grants its credits again at link up. During reset TX is idle.
 
+The counters are cleared at the end of the first cycle with ``link_up`` low, so in that cycle
+they still show the credit held before. ``hdr_ok`` is therefore ANDed with ``link_up`` itself,
+and nothing is granted in any cycle with the link down. Otherwise a header credit or an
+infinite flag that arrives in the cycle the link falls would let a waiting read be granted,
+leave NP with its tag and be dropped before the pins. The unit tests
+``egress_q/link_down_grant`` and ``link_down_grant_c`` build that case. A TLP granted in the
+last cycle with the link up still reaches ``nk_tx_if`` only after the link fell and is cut
+off like one in progress. A read lost that way has taken its tag and is answered by the
+timeout completion.
+
 Decisions
 ---------
 

@@ -139,10 +139,12 @@ module nk_tx_frame
     end
   end
 
-  // what is left after the charge of the TLP starting on tx in this cycle
+  // What is left after the charge of the TLP starting on tx in this cycle. The counters clear
+  // only at the end of the first cycle with the link down, so hdr_ok takes link_up directly to
+  // keep a TLP from being granted in that cycle and lost before the pins.
   always_comb begin
     for (int t = 0; t < TYPES; t++) begin
-      tx.hdr_ok[t] = hdr_inf[t] || (charge[t] ? hdr_two[t] : hdr_one[t]);
+      tx.hdr_ok[t] = link_up && (hdr_inf[t] || (charge[t] ? hdr_two[t] : hdr_one[t]));
       tx.data_avail[t] = charge[t] ? data_count[t] - DATA_CNT_W'(tx.cr_data) : data_count[t];
     end
   end

@@ -20,6 +20,8 @@ module nk_tx_frame_chk
     input logic [TYPES-1:0][CR_DATA_W-1:0] data_grant,
     input logic [CR_DATA_W-1:0] cr_data,
     input logic [CR_DATA_W-1:0] restore_data,
+    input logic [TYPES-1:0] hdr_ok,
+    input logic start,
     input logic tx_valid,
     input logic tx_sop,
     input logic tx_eop,
@@ -49,6 +51,15 @@ module nk_tx_frame_chk
         (restore[t] ? (DATA_CNT_W + 1)'(restore_data) : '0) < (DATA_CNT_W + 1)'(1 << DATA_CNT_W))
     else $error("data credit count wraps (type %0d)", t);
   end
+
+  // no grant in a cycle with the link down, so no TLP starts toward the pins after one
+  a_no_credit_link_down :
+  assert property (@(posedge clk) disable iff (!rst_n) !link_up |-> hdr_ok == '0)
+  else $error("credit offered while the link is down");
+
+  a_no_start_after_link_down :
+  assert property (@(posedge clk) disable iff (!rst_n) !$past(link_up) |-> !start)
+  else $error("TLP granted while the link was down");
 
   // pins: idle in reset and link down, whole TLPs without gaps
   logic pin_open;
@@ -96,6 +107,8 @@ bind nk_tx_frame nk_tx_frame_chk u_chk (
     .data_grant(data_grant),
     .cr_data(tx.cr_data),
     .restore_data(restore_data),
+    .hdr_ok(tx.hdr_ok),
+    .start(tx.valid && tx.sop),
     .tx_valid(tx_valid),
     .tx_sop(tx_sop),
     .tx_eop(tx_eop),

@@ -420,6 +420,36 @@ task automatic test_tracked();
   if (exp_trk != 8) nk_report::error("tb", $sformatf("%0d tracked writes left", exp_trk));
 endtask
 
+// A header credit or an infinite flag that arrives in the cycle the link goes down lets no
+// waiting read go, because a read granted then would leave NP and never reach the pins
+task automatic test_link_down_grant();
+  egq_tlp read;
+  give(0, 10, 100);
+  give(2, 10, 100);
+  for (int round = 0; round < 2; round++) begin
+    read = new_tlp(K_NP, 0);
+    send(read);
+    while (read.write_cycle == 0) @(posedge clk);
+    wait_cycles(5);
+    expect_none_sent("the read had no credit", round);
+
+    // the credit or flag reaches TX framing at the next edge, the link falls right after it
+    if (round == 0) give(1, 1, 0);
+    else hdr_inf[side][1] <= 1'b1;
+    wait_cycles(1);
+    link_up[side] <= 1'b0;
+    wait_cycles(10);
+    hdr_inf[side][1] <= 1'b0;
+    expect_none_sent("the link was down", round);
+
+    // the controller grants again at link up and the read goes
+    link_up[side] <= 1'b1;
+    wait_cycles(2);
+    give(1, 1, 0);
+    wait_sent();
+  end
+endtask
+
 // link down in the middle of a TLP on TX: the rest is dropped, credits start again from zero
 task automatic test_link_down();
   egq_tlp cut;
@@ -505,6 +535,7 @@ endtask
 task automatic run_test(string name);
   case (name)
     "latency": test_latency();
+    "link_down_grant": test_link_down_grant();
     "cut_through": test_cut_through();
     "stamps": test_stamps();
     "credit_skip": test_credit_skip();
