@@ -10,9 +10,11 @@ module nk_egress_arb
     input logic rst_n,
     input logic [NUM_QUEUES-1:0] head_valid,
     input logic [NUM_QUEUES-1:0] eligible,
+    input logic [NUM_QUEUES-1:0] drop_ok,
     input beat_t [NUM_QUEUES-1:0] head,
     output logic [NUM_QUEUES-1:0] pop,
     output logic [NUM_QUEUES-1:0] start,
+    output logic dropping,
     nk_tx_if.queue tx
 );
 
@@ -36,6 +38,7 @@ module nk_egress_arb
   logic lp_last;
   logic lc_last;
   logic busy;
+  logic current_drop;
   logic [NUM_QUEUES-1:0] current;
   logic granting;
   logic [NUM_QUEUES-1:0] send;
@@ -52,7 +55,7 @@ module nk_egress_arb
     end
   end
 
-  assign request = head_valid & eligible & credit_ok;
+  assign request = head_valid & ((eligible & credit_ok) | drop_ok);
 
   // within a class, the queue that did not win last time goes first
   assign class_request[CLS_P] = request[Q_FP] || request[Q_LP];
@@ -93,17 +96,20 @@ module nk_egress_arb
 
   // the TLP in progress moves one beat per cycle
   assign send = busy ? (current & head_valid) : start;
-  assign pop  = send;
+  assign pop = send;
+  assign dropping = busy ? current_drop : (start & drop_ok) != '0;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       busy <= 1'b0;
+      current_drop <= 1'b0;
       current <= '0;
       lp_last <= 1'b0;
       lc_last <= 1'b0;
     end else begin
       if (granting) begin
         busy <= !out_beat.eop;
+        current_drop <= (start & drop_ok) != '0;
         current <= start;
         if (start[Q_FP] || start[Q_LP]) lp_last <= start[Q_LP];
         if (start[Q_FC] || start[Q_LC]) lc_last <= start[Q_LC];
@@ -135,10 +141,10 @@ module nk_egress_arb
       tx.cr_type <= CR_P;
       tx.cr_data <= '0;
     end else begin
-      tx.valid <= send != '0;
-      tx.sop <= send != '0 && out_beat.sop;
-      tx.eop <= send != '0 && out_beat.eop;
-      tx.nullify <= send != '0 && out_beat.eop && out_beat.bad;
+      tx.valid <= send != '0 && !dropping;
+      tx.sop <= send != '0 && !dropping && out_beat.sop;
+      tx.eop <= send != '0 && !dropping && out_beat.eop;
+      tx.nullify <= send != '0 && !dropping && out_beat.eop && out_beat.bad;
       tx.cr_type <= out_cr_type;
       tx.cr_data <= out_beat.need;
     end

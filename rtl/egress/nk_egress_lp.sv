@@ -16,7 +16,8 @@ module nk_egress_lp
     output logic head_valid,
     output logic head_complete,
     output beat_t head,
-    output logic wr_sop
+    output logic wr_sop,
+    output logic [$clog2(LP_TLPS+1)-1:0] complete_tlps
 );
 
   if (LP_RAM) begin : g_ram
@@ -84,7 +85,11 @@ module nk_egress_lp
         .push_data(wr_beat),
         .pop(pop),
         .head_valid(head_valid),
-        .head_data(head)
+        .head_data(head),
+        /* verilator lint_off PINCONNECTEMPTY */
+        // the beat count below tells the same
+        .empty()
+        /* verilator lint_on PINCONNECTEMPTY */
     );
 
     // beats and TLPs held, and TLPs whose last beat is in; the late pop only selects
@@ -109,6 +114,7 @@ module nk_egress_lp
     end
 
     assign head_complete = done_count != read_count;
+    assign complete_tlps = $bits(complete_tlps)'(done_count - read_count);
 
     // tracked has no meaning for the bridge's own writes, and a message is one beat
     /* verilator lint_off UNUSEDSIGNAL */
@@ -132,6 +138,7 @@ module nk_egress_lp
     msg_t head_msg;
     logic empty;
     logic full;
+    logic [$clog2(LP_MSG_ENTRIES+1)-1:0] count;
 
     assign lp_msg.ready = !full;
     assign lp_log.ready = 1'b0;
@@ -156,11 +163,10 @@ module nk_egress_lp
         .head(head_msg),
         .empty(empty),
         .full(full),
-        /* verilator lint_off PINCONNECTEMPTY */
-        // the occupancy count is not needed
-        .count()
-        /* verilator lint_on PINCONNECTEMPTY */
+        .count(count)
     );
+
+    assign complete_tlps = $bits(complete_tlps)'(count);
 
     always_comb begin
       head = '0;

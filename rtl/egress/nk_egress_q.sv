@@ -5,7 +5,8 @@
 // their read counts reach the stamps, so posted writes pass blocked reads and completions
 // but nothing passes an older posted write. The arbiter sends the eligible heads that have
 // credit to TX framing, and each forwarded TLP returns its RX credits to the peer port as
-// it leaves.
+// it leaves. While a side is contained we flush, through the same arbiter, what waits toward
+// it and the reads it made that wait here.
 module nk_egress_q
   import nk_pkg::*;
   import nk_egress_pkg::*;
@@ -23,16 +24,18 @@ module nk_egress_q
     nk_lcwr_if.dst lc,
     nk_tag_if.queue tag,
     nk_tx_if.queue tx,
-    // the egress flush on containment is not built in this release
-    /* verilator lint_off UNUSEDSIGNAL */
-    /* slang lint_off unused-port */
     input logic contained,
-    /* slang lint_on unused-port */
-    /* verilator lint_on UNUSEDSIGNAL */
+    input logic peer_contained,
+    input logic link_up,
+    nk_refuse_if.src refuse,
     output cr_rel_t cr_rel,
     output logic trk_fp_left,
-    output err_event_t err
+    output err_event_t err,
+    output logic flush_busy,
+    output logic peer_flush_busy
 );
+
+  localparam side_e PEER = side_e'(~SIDE);
 
   localparam int unsigned OWED_W = CR_DATA_W + 1;
   localparam int unsigned REL_DATA_MAX = 127;
@@ -63,6 +66,14 @@ module nk_egress_q
   logic lc_eligible;
   logic [NUM_QUEUES-1:0] pop;
   logic [NUM_QUEUES-1:0] start;
+  logic [NUM_QUEUES-1:0] flush;
+  logic [NUM_QUEUES-1:0] drop_ok;
+  logic [NUM_QUEUES-1:0] drop_start;
+  logic dropping;
+  logic fp_empty;
+  logic [$clog2(LP_TLPS+1)-1:0] lp_tlps;
+  logic np_empty;
+  logic fc_empty;
 
   // TLP write and read counts of the stamped queues
   count_t fp_wr;
@@ -135,7 +146,8 @@ module nk_egress_q
       .push_data(fp_beat),
       .pop(pop[Q_FP]),
       .head_valid(fp_valid),
-      .head_data(fp_head)
+      .head_data(fp_head),
+      .empty(fp_empty)
   );
 
   assign fp_eligible = 1'b1;
@@ -172,7 +184,8 @@ module nk_egress_q
       .push_data(fc_beat),
       .pop(pop[Q_FC]),
       .head_valid(fc_valid),
-      .head_data(fc_head)
+      .head_data(fc_head),
+      .empty(fc_empty)
   );
 
   nk_egress_stamps #(
@@ -205,7 +218,8 @@ module nk_egress_q
       .head_valid(lp_valid),
       .head_complete(lp_complete),
       .head(lp_head),
-      .wr_sop(lp_wr_sop)
+      .wr_sop(lp_wr_sop),
+      .complete_tlps(lp_tlps)
   );
 
   nk_egress_stamps #(
@@ -240,7 +254,8 @@ module nk_egress_q
       .push_data(np_push),
       .pop(pop[Q_NP]),
       .head_valid(np_valid),
-      .head_data(np_head)
+      .head_data(np_head),
+      .empty(np_empty)
   );
 
   nk_egress_stamps #(
@@ -270,7 +285,7 @@ module nk_egress_q
     np_beat.data[47:40] = tag.tag;
   end
 
-  assign tag.take = start[Q_NP];
+  assign tag.take = start[Q_NP] && !drop_ok[Q_NP];
   assign tag.hdr = np_head.hdr;
   assign tag.orig_req_id = np_head.orig_req_id;
   assign tag.orig_tag = np_head.orig_tag;
@@ -281,6 +296,7 @@ module nk_egress_q
   logic lc_empty;
   logic lc_full;
   logic lc_reached;
+  logic [$clog2(LC_ENTRIES+1)-1:0] lc_count;
 
   assign lc_push  = '{data_dw: lc.data_dw, data: lc.data, hdr: lc.hdr};
   assign lc.ready = !lc_full;
@@ -297,10 +313,7 @@ module nk_egress_q
       .head(lc_head),
       .empty(lc_empty),
       .full(lc_full),
-      /* verilator lint_off PINCONNECTEMPTY */
-      // the occupancy count is not needed
-      .count()
-      /* verilator lint_on PINCONNECTEMPTY */
+      .count(lc_count)
   );
 
   nk_egress_stamps #(
@@ -320,9 +333,71 @@ module nk_egress_q
   assign lc_beat = short_beat(lc_head);
   assign lc_eligible = lc_reached;
 
+  // Containment flush. Everything toward a contained side is dropped, a read being refused
+  // with UR toward its requester, except what the bridge makes for the side after
+  // containment began: LC keeps those completions while the link is up, because the side's
+  // own register reads are still answered, and LP keeps those writes, because they carry the
+  // side's containment and error interrupts.
+  // Reads of a contained peer are dropped without an answer. Nothing toward the side can be
+  // sent while it is contained, but a TLP already granted goes out whole.
+  logic contained_q;
+  logic contain_start;
+  logic [$bits(lc_count)-1:0] lc_drop_count;
+  logic [$bits(lp_tlps)-1:0] lp_drop_count;
+  logic lc_flush;
+  logic lp_flush;
+
+  assign contain_start = contained && !contained_q;
+  assign lc_flush = contained && (lc_drop_count != '0 || contain_start || !link_up);
+  assign lp_flush = contained && (lp_drop_count != '0 || contain_start);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      contained_q   <= 1'b0;
+      lc_drop_count <= '0;
+      lp_drop_count <= '0;
+    end else begin
+      contained_q <= contained;
+      if (!contained) begin
+        lc_drop_count <= '0;
+      end else if (contain_start) begin
+        lc_drop_count <= lc_count - $bits(lc_count)'(start[Q_LC]);
+      end else if (start[Q_LC] && lc_drop_count != '0) begin
+        lc_drop_count <= lc_drop_count - 1'b1;
+      end
+      if (!contained) begin
+        lp_drop_count <= '0;
+      end else if (contain_start) begin
+        lp_drop_count <= lp_tlps - $bits(lp_tlps)'(start[Q_LP]);
+      end else if (start[Q_LP] && lp_drop_count != '0) begin
+        lp_drop_count <= lp_drop_count - 1'b1;
+      end
+    end
+  end
+
+  assign flush[Q_FP] = contained;
+  assign flush[Q_LP] = lp_flush;
+  assign flush[Q_NP] = contained || peer_contained;
+  assign flush[Q_FC] = contained;
+  assign flush[Q_LC] = lc_flush;
+
+  assign drop_ok[Q_FP] = contained;
+  assign drop_ok[Q_LP] = lp_flush && lp_complete;
+  assign drop_ok[Q_NP] = peer_contained || (contained && refuse.ready);
+  assign drop_ok[Q_FC] = contained;
+  assign drop_ok[Q_LC] = lc_flush;
+
+  assign drop_start = start & drop_ok;
+
+  // a refused read goes to the requester's local request unit
+  assign refuse.valid = drop_start[Q_NP] && !peer_contained;
+  assign refuse.hdr = np_head.hdr;
+  assign refuse.orig_req_id = np_head.orig_req_id;
+  assign refuse.orig_tag = np_head.orig_tag;
+
   // queue order Q_FP, Q_LP, Q_NP, Q_FC, Q_LC from bit 0
   assign head_valid = {lc_valid, fc_valid, np_valid, lp_valid, fp_valid};
-  assign eligible = {lc_eligible, fc_eligible, np_eligible, lp_eligible, fp_eligible};
+  assign eligible = ~flush & {lc_eligible, fc_eligible, np_eligible, lp_eligible, fp_eligible};
   assign head = {lc_beat, fc_head, np_beat, lp_head, fp_head};
 
   // arbitration and output register
@@ -331,9 +406,11 @@ module nk_egress_q
       .rst_n(rst_n),
       .head_valid(head_valid),
       .eligible(eligible),
+      .drop_ok(drop_ok),
       .head(head),
       .pop(pop),
       .start(start),
+      .dropping(dropping),
       .tx(tx)
   );
 
@@ -383,7 +460,31 @@ module nk_egress_q
     end
   end
 
-  // no egress error events in this release
-  assign err = '{valid: 1'b0, etype: ERR_UR_WIN_MISS, side: SIDE, hdr: '0};
+  // Every forwarded posted write dropped and every read refused or dropped by the flush is
+  // reported on the side it came from. The bridge's own writes are not, because a report
+  // raises an error interrupt, whose message toward a contained side would be dropped and
+  // reported again. Completions are dropped silently.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      err <= '{valid: 1'b0, etype: ERR_CONTAINED_DROP, side: PEER, hdr: '0};
+    end else begin
+      err.valid <= drop_start[Q_FP] || drop_start[Q_NP];
+      err.etype <= ERR_CONTAINED_DROP;
+      err.side  <= PEER;
+      err.hdr   <= drop_start[Q_NP] ? np_head.hdr : fp_head.data[HDR_W-1:0];
+    end
+  end
+
+  // work left for the containment of this side, and of the peer
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      flush_busy <= 1'b0;
+      peer_flush_busy <= 1'b0;
+    end else begin
+      flush_busy <= contained && (!fp_empty || !np_empty || !fc_empty || lp_drop_count != '0 ||
+          lc_drop_count != '0 || (!link_up && !lc_empty) || dropping);
+      peer_flush_busy <= peer_contained && !np_empty;
+    end
+  end
 
 endmodule

@@ -1,5 +1,5 @@
 // Egress queue checks: ordering against posted writes, whole LP TLPs, grants, TX beat
-// structure, tag takes and queue bounds
+// structure, tag takes, queue bounds and the containment flush
 module nk_egress_q_chk
   import nk_pkg::*;
   import nk_egress_pkg::*;
@@ -13,6 +13,10 @@ module nk_egress_q_chk
     input logic lp_write_sop,
     input logic lp_write_eop,
     input logic [NUM_QUEUES-1:0] start,
+    input logic [NUM_QUEUES-1:0] drop_start,
+    input logic dropping,
+    input logic contained,
+    input logic peer_contained,
     input logic [NUM_QUEUES-1:0] pop,
     input logic [NUM_QUEUES-1:0] head_valid,
     input beat_t [NUM_QUEUES-1:0] head,
@@ -22,7 +26,11 @@ module nk_egress_q_chk
     input logic tag_take,
     input logic tag_avail,
     input logic lc_ready,
-    input logic lc_valid
+    input logic lc_valid,
+    input logic refuse_valid,
+    input logic refuse_ready,
+    input cr_rel_t cr_rel,
+    input logic trk_fp_left
 );
 
   // independent ordering reference: the posted TLPs each entry must not pass
@@ -106,19 +114,19 @@ module nk_egress_q_chk
   end
 
   a_np_order :
-  assert property (@(posedge clk) disable iff (!rst_n) start[Q_NP] |-> np_order_ok)
+  assert property (@(posedge clk) disable iff (!rst_n) start[Q_NP] && !drop_start[Q_NP] |-> np_order_ok)
   else $error("NP request passed an older posted write");
 
   a_fc_order :
-  assert property (@(posedge clk) disable iff (!rst_n) start[Q_FC] |-> fc_order_ok)
+  assert property (@(posedge clk) disable iff (!rst_n) start[Q_FC] && !drop_start[Q_FC] |-> fc_order_ok)
   else $error("forwarded completion passed an older posted write");
 
   a_lc_order :
-  assert property (@(posedge clk) disable iff (!rst_n) start[Q_LC] |-> lc_order_ok)
+  assert property (@(posedge clk) disable iff (!rst_n) start[Q_LC] && !drop_start[Q_LC] |-> lc_order_ok)
   else $error("local completion passed an older posted write or forwarded completion");
 
   a_lp_order :
-  assert property (@(posedge clk) disable iff (!rst_n) start[Q_LP] |-> lp_order_ok)
+  assert property (@(posedge clk) disable iff (!rst_n) start[Q_LP] && !drop_start[Q_LP] |-> lp_order_ok)
   else $error("LP write passed an older forwarded posted write");
 
   a_lp_whole :
@@ -184,11 +192,14 @@ module nk_egress_q_chk
   else $error("TLP in progress stalled or interrupted");
 
   a_tx_sop_per_grant :
-  assert property (@(posedge clk) disable iff (!rst_n) tx_valid && tx_sop |-> $past(start != '0))
+  assert property (@(posedge clk) disable iff (!rst_n) tx_valid && tx_sop |-> $past(
+      (start & ~drop_start) != '0
+  ))
   else $error("sop on TX without a grant");
 
   a_tx_grant_sop :
-  assert property (@(posedge clk) disable iff (!rst_n) start != '0 |=> tx_valid && tx_sop)
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (start & ~drop_start) != '0 |=> tx_valid && tx_sop)
   else $error("grant without its sop on TX");
 
   // no gap inside a TLP on TX
@@ -212,6 +223,52 @@ module nk_egress_q_chk
   assert property (@(posedge clk) disable iff (!rst_n) tag_take |-> tag_avail)
   else $error("tag taken while none is offered");
 
+  a_no_tag_for_drop :
+  assert property (@(posedge clk) disable iff (!rst_n) drop_start[Q_NP] |-> !tag_take)
+  else $error("a flushed read took a tag");
+
+  // containment flush
+  a_drop_not_sent :
+  assert property (@(posedge clk) disable iff (!rst_n) dropping |=> !tx_valid)
+  else $error("a flushed entry left on TX");
+
+  a_no_grant_contained :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      contained |-> (start & ~drop_start & ~NUM_QUEUES'((1 << Q_LC) | (1 << Q_LP))) == '0)
+  else $error("a forwarded TLP was granted toward a contained side");
+
+  a_no_read_of_contained_peer :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      peer_contained && start[Q_NP] |-> drop_start[Q_NP] && !refuse_valid)
+  else $error("a read of a contained peer was sent or answered");
+
+  a_refuse_handshake :
+  assert property (@(posedge clk) disable iff (!rst_n) refuse_valid |-> refuse_ready)
+  else $error("a refused read was handed over without ready");
+
+  // Every TLP that leaves a forwarded queue, sent or flushed, returns its header credit in
+  // the next cycle, once.
+  a_fp_credit :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pop[Q_FP] && head[Q_FP].eop |=> 32'(cr_rel.p_hdr) + 32'(trk_fp_left) == 1)
+  else $error("posted credit not returned exactly once");
+
+  a_fp_credit_cause :
+  assert property (@(posedge clk) disable iff (!rst_n) cr_rel.p_hdr != '0 || trk_fp_left |-> $past(
+      pop[Q_FP] && head[Q_FP].eop
+  ))
+  else $error("posted credit returned without a TLP leaving");
+
+  a_np_credit :
+  assert property (@(posedge clk) disable iff (!rst_n) cr_rel.np_hdr == 2'($past(start[Q_NP])))
+  else $error("non-posted credit not returned exactly once");
+
+  a_cpl_credit :
+  assert property (@(posedge clk) disable iff (!rst_n) cr_rel.cpl_hdr == 2'($past(
+      pop[Q_FC] && head[Q_FC].eop
+  )))
+  else $error("completion credit not returned exactly once");
+
 endmodule
 
 bind nk_egress_q nk_egress_q_chk u_chk (
@@ -224,6 +281,10 @@ bind nk_egress_q nk_egress_q_chk u_chk (
     .lp_write_sop(lp_wr_sop),
     .lp_write_eop((lp_msg.valid && lp_msg.ready) || (lp_log.valid && lp_log.ready && lp_log.eop)),
     .start(start),
+    .drop_start(drop_start),
+    .dropping(dropping),
+    .contained(contained),
+    .peer_contained(peer_contained),
     .pop(pop),
     .head_valid(head_valid),
     .head(head),
@@ -233,5 +294,9 @@ bind nk_egress_q nk_egress_q_chk u_chk (
     .tag_take(tag.take),
     .tag_avail(tag.avail),
     .lc_ready(lc.ready),
-    .lc_valid(lc.valid)
+    .lc_valid(lc.valid),
+    .refuse_valid(refuse.valid),
+    .refuse_ready(refuse.ready),
+    .cr_rel(cr_rel),
+    .trk_fp_left(trk_fp_left)
 );

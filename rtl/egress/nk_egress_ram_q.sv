@@ -16,7 +16,8 @@ module nk_egress_ram_q #(
     input logic [WIDTH-1:0] push_data,
     input logic pop,
     output logic head_valid,
-    output logic [WIDTH-1:0] head_data
+    output logic [WIDTH-1:0] head_data,
+    output logic empty
 );
 
   localparam int unsigned SLOTS = 3;
@@ -100,6 +101,7 @@ module nk_egress_ram_q #(
   end
 
   assign head_valid = slot_count != '0;
-  assign head_data  = (slot_rd == 2'd2) ? slot[2] : (slot_rd == 2'd1) ? slot[1] : slot[0];
+  assign empty = ram_count == '0 && !in_flight && slot_count == '0;
+  assign head_data = (slot_rd == 2'd2) ? slot[2] : (slot_rd == 2'd1) ? slot[1] : slot[0];
 
 endmodule

@@ -10,3 +10,4 @@ rtl/if/nk_tag_if.sv
 rtl/if/nk_tmo_if.sv
 rtl/if/nk_trk_if.sv
 rtl/if/nk_tx_if.sv
+rtl/if/nk_refuse_if.sv

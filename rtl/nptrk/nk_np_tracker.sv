@@ -2,12 +2,9 @@
 // completions coming back are matched by tag, checked against the request and forwarded to
 // FC with the original requester ID and tag, five cycles after ingress. Tags that outlive
 // the programmed timeout are retired with a timeout request to the requester's side and
-// quarantined for one more period before they are reused.
-// Retire and quarantine on containment are not built, so the contained input is unread.
-// verilog_format: off
-`pragma diagnostic push
-`pragma diagnostic ignore="-Wunused-port"
-// verilog_format: on
+// quarantined for one more period before they are reused. While the completer's side is
+// contained every live tag is retired as if it had timed out, and while the requester's side
+// is contained every live tag is quarantined without an answer.
 module nk_np_tracker
   import nk_pkg::*;
   import nk_npt_pkg::*;
@@ -27,12 +24,10 @@ module nk_np_tracker
     // only the bus/device/function is used
     input cfg_side_t cfg_req,
     /* verilator lint_on UNUSEDSIGNAL */
-    /* verilator lint_off UNUSEDSIGNAL */
-    // Retire and quarantine on containment are not built yet.
     input logic [NUM_SIDES-1:0] contained,
-    /* verilator lint_on UNUSEDSIGNAL */
     output cr_rel_t cr_rel,
-    output err_event_t err
+    output err_event_t err,
+    output logic flush_busy
 );
 
   localparam side_e CPL_SIDE = side_e'(~REQ_SIDE);
@@ -187,6 +182,8 @@ module nk_np_tracker
       .prescale(tmo_prescale),
       .prescale_write(prescale_write),
       .limit(tmo_limit),
+      .force_expire(contained != '0),
+      .quiet(contained[REQ_SIDE]),
       .live_set(alloc_valid),
       .live_set_tag(alloc_tag),
       .match_tag(state_tag),
@@ -241,13 +238,27 @@ module nk_np_tracker
   npt_entry_t retire_wr_entry;
   retire_word_t retire_word;
 
+  // A quiet expiry quarantines its tag and sends nothing, because its requester is contained.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       retire_valid <= 1'b0;
       retire_wr_valid <= 1'b0;
     end else begin
-      retire_valid <= expire_valid;
+      retire_valid <= expire_valid && !contained[REQ_SIDE];
       retire_wr_valid <= wr_valid && wr_full;
+    end
+  end
+
+  // tags left to retire for a containment, counting takes on their way to live
+  logic take_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      take_q <= 1'b0;
+      flush_busy <= 1'b0;
+    end else begin
+      take_q <= tag.take;
+      flush_busy <= contained != '0 && (live_count != '0 || tag.take || take_q || alloc_valid);
     end
   end
 
@@ -515,6 +526,3 @@ module nk_np_tracker
   end
 
 endmodule
-// verilog_format: off
-`pragma diagnostic pop
-// verilog_format: on

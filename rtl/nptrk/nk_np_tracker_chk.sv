@@ -58,7 +58,12 @@ module nk_np_tracker_chk
     input logic retire_valid,
     input logic tmo_full,
     input logic [1:0] events_now,
-    input logic [8:0] cr_data_backlog
+    input logic [8:0] cr_data_backlog,
+
+    // containment
+    input logic quiet,
+    input logic force_expire,
+    input logic [TAGS-1:0] aged_out
 );
 
   // shadow of free-list membership
@@ -126,6 +131,17 @@ module nk_np_tracker_chk
   a_expire_live :
   assert property (@(posedge clk) disable iff (!rst_n)
       expire_valid |-> live[expire_tag] && !busy[expire_tag]);
+
+  // an expiry has its age or a containment behind it, and a quiet one sends nothing
+  a_expire_cause :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      expire_valid |-> aged_out[expire_tag] || force_expire);
+
+  a_quiet_no_answer :
+  assert property (@(posedge clk) disable iff (!rst_n) expire_valid && quiet |=> !retire_valid);
+
+  a_answer_not_quiet :
+  assert property (@(posedge clk) disable iff (!rst_n) expire_valid && !quiet |=> retire_valid);
 
   a_unquar_quar :
   assert property (@(posedge clk) disable iff (!rst_n) unquar_valid |-> quar[unquar_tag]);
@@ -225,5 +241,8 @@ bind nk_np_tracker nk_np_tracker_chk #(
     .retire_valid(retire_valid),
     .tmo_full(tmo_full),
     .events_now(events_now),
-    .cr_data_backlog(cr_data_backlog)
+    .cr_data_backlog(cr_data_backlog),
+    .quiet(contained[REQ_SIDE]),
+    .force_expire(contained != '0),
+    .aged_out(u_state.aged_out)
 );

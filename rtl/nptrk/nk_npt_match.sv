@@ -28,7 +28,12 @@ module nk_npt_match
     input logic [LA_W-1:0] in_lower_addr,
     input logic [10:0] in_payload_dw,
     input logic in_hdr_err,
+    /* verilator lint_off UNUSEDSIGNAL */
+    /* slang lint_off unused-port */
+    // RX framing reports a completion refused at its header, so the type is not needed
     input err_type_e in_hdr_err_type,
+    /* slang lint_on unused-port */
+    /* verilator lint_on UNUSEDSIGNAL */
 
     // completer ID on the requester's side
     input logic [15:0] cpl_id,
@@ -93,7 +98,6 @@ module nk_npt_match
   typedef struct packed {
     logic unsup;
     logic hdr_err;
-    err_type_e hdr_err_type;
     logic [IDX_W-1:0] tag;
     logic tag_high;
     logic status_err;
@@ -134,7 +138,6 @@ module nk_npt_match
   beat_t s1_beat;
   logic s1_unsup;
   logic s1_hdr_err;
-  err_type_e s1_hdr_err_type;
   logic [PCIE_TAG_W-1:0] s1_tag;
   logic [15:0] s1_req_id;
   logic [2:0] s1_status;
@@ -162,7 +165,6 @@ module nk_npt_match
     if (in_valid && in_sop) s1_beat.payload_dw <= in_payload_dw;
     s1_unsup <= in_kind == TK_CPL_UNSUP;
     s1_hdr_err <= in_hdr_err;
-    s1_hdr_err_type <= in_hdr_err_type;
     s1_tag <= in_tag;
     s1_req_id <= in_req_id;
     s1_status <= in_status;
@@ -188,7 +190,6 @@ module nk_npt_match
 
     s1_head.unsup = s1_unsup;
     s1_head.hdr_err = s1_hdr_err;
-    s1_head.hdr_err_type = s1_hdr_err_type;
     s1_head.tag = s1_tag[IDX_W-1:0];
     s1_head.tag_high = s1_tag[PCIE_TAG_W-1:IDX_W] != '0;
     s1_head.status_err = s1_status != CPL_SC;

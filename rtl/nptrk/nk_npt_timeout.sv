@@ -2,7 +2,8 @@
 // live and quarantined tags age by one per prescaled tick. A live tag that is not busy with a
 // completion expires when its age reaches the limit, and a quarantined one is freed then.
 // Two registered priority encoders pick the next expiry and the next quarantine release, so
-// each retires at most one tag per cycle without a scan.
+// each retires at most one tag per cycle without a scan. Under containment every live tag
+// that is not busy counts as aged out, and a quiet expiry needs no room for its answer.
 module nk_npt_timeout
   import nk_npt_pkg::*;
 #(
@@ -16,6 +17,10 @@ module nk_npt_timeout
     input logic [PRESCALE_W-1:0] prescale,
     input logic prescale_write,
     input logic [AGE_W-1:0] limit,
+
+    // containment: retire every live tag, without an answer when quiet
+    input logic force_expire,
+    input logic quiet,
 
     // a tag becomes live
     input logic live_set,
@@ -87,6 +92,13 @@ module nk_npt_timeout
     end
   end
 
+  // With the timeout off, a quarantine left by containment ends at once.
+  logic [TAGS-1:0] quar_done;
+  logic [TAGS-1:0] expire_due;
+
+  assign quar_done  = aged_out | {TAGS{limit == '0}};
+  assign expire_due = aged_out | {TAGS{force_expire}};
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       for (int i = 0; i < TAGS; i++) age[i] <= '0;
@@ -104,8 +116,8 @@ module nk_npt_timeout
   // Candidates, one cycle ahead of their use. The current candidate is left out of the next
   // pick whether it acts or not, to keep its check off the encoder's path.
   always_comb begin
-    expire_req = live & ~busy & aged_out;
-    unquar_req = quar & aged_out;
+    expire_req = live & ~busy & expire_due;
+    unquar_req = quar & quar_done;
     if (expire_cand_valid) expire_req[expire_cand] = 1'b0;
     if (unquar_cand_valid) unquar_req[unquar_cand] = 1'b0;
   end
@@ -142,9 +154,9 @@ module nk_npt_timeout
 
   // A candidate was picked from last cycle's flags, so it is checked again before it acts.
   assign expire_valid = expire_cand_valid && live[expire_cand] && !busy[expire_cand] &&
-      aged_out[expire_cand] && expire_room;
+      expire_due[expire_cand] && (expire_room || quiet);
   assign expire_tag = expire_cand;
-  assign unquar_valid = unquar_cand_valid && quar[unquar_cand] && aged_out[unquar_cand];
+  assign unquar_valid = unquar_cand_valid && quar[unquar_cand] && quar_done[unquar_cand];
   assign unquar_tag = unquar_cand;
 
   // match stage view

@@ -2,7 +2,8 @@
 // and the containment state of both sides. Events are sorted by type and side in a first
 // stage and applied to the registers in the second, so a report shows up in the registers
 // and on the pulse outputs two cycles after it arrives. Link down is detected here from the
-// configuration sideband and treated as one more source behind the external ones.
+// configuration sideband and treated as one more source behind the external ones. A software
+// exit from containment waits until the side's flush is over.
 module nk_err
   import nk_pkg::*;
 (
@@ -15,6 +16,7 @@ module nk_err
     input cfg_side_t cfg_h,
     input cfg_side_t cfg_c,
     /* verilator lint_on UNUSEDSIGNAL */
+    input logic [NUM_SIDES-1:0] flush_busy,
     output logic [NUM_SIDES-1:0] contained,
     output logic [NUM_IRQ_SRC-1:0] irq_h,
     output logic [NUM_IRQ_SRC-1:0] irq_c,
@@ -43,6 +45,11 @@ module nk_err
   localparam int unsigned INFO_VALID_BIT = 31;
   localparam int unsigned INFO_SIDE_BIT = 8;
   localparam int unsigned CONTAIN_FATAL_LSB = 4;
+
+  // Cycles a containment lasts at least. The flush only sees what has reached the queues,
+  // and a TLP translated just before containment began needs up to this long to get there.
+  localparam int unsigned SETTLE_CYCLES = 15;
+  localparam int unsigned SETTLE_W = $clog2(SETTLE_CYCLES + 1);
 
   function automatic err_sev_e severity(input err_type_e etype);
     case (etype)
@@ -276,15 +283,24 @@ module nk_err
     end
   end
 
-  // containment; hardware entry wins over a software exit in the same cycle
+  // Containment. A software exit is held until the side has been contained for the settle
+  // time and its flush is over. Hardware entry wins over an exit and cancels a held one.
   logic [NUM_SIDES-1:0] contain_enter;
   logic [NUM_SIDES-1:0] contained_next;
   logic [NUM_SIDES-1:0] contain_rise_q;
+  logic [NUM_SIDES-1:0] exit_pending;
+  logic [NUM_SIDES-1:0] exit_ready;
+  logic [NUM_SIDES-1:0] exit_now;
+  logic [NUM_SIDES-1:0][SETTLE_W-1:0] settle;
 
   always_comb begin
     for (int s = 0; s < NUM_SIDES; s++) begin
-      contain_enter[s]  = link_down[s] || (side_sev_q[s][2] && fatal_contain_en[s]);
-      contained_next[s] = contain_enter[s] || (contain_write[s] ? contain_value[s] : contained[s]);
+      contain_enter[s] = link_down[s] || (side_sev_q[s][2] && fatal_contain_en[s]);
+      exit_ready[s] = settle[s] == SETTLE_W'(SETTLE_CYCLES) && !flush_busy[s];
+      exit_now[s] = contained[s] && !contain_enter[s] && exit_ready[s] &&
+          (exit_pending[s] || (contain_write[s] && !contain_value[s]));
+      contained_next[s] = contain_enter[s] || (contain_write[s] && contain_value[s]) ||
+          (contained[s] && !exit_now[s]);
     end
   end
 
@@ -292,9 +308,20 @@ module nk_err
     if (!rst_n) begin
       contained <= '0;
       contain_rise_q <= '0;
+      exit_pending <= '0;
+      settle <= '0;
     end else begin
       contained <= contained_next;
       contain_rise_q <= contained_next & ~contained;
+      for (int s = 0; s < NUM_SIDES; s++) begin
+        if (!contained[s] || contain_enter[s] || exit_now[s]) begin
+          exit_pending[s] <= 1'b0;
+        end else if (contain_write[s]) begin
+          exit_pending[s] <= !contain_value[s];
+        end
+        if (!contained[s]) settle[s] <= '0;
+        else if (settle[s] != SETTLE_W'(SETTLE_CYCLES)) settle[s] <= settle[s] + 1'b1;
+      end
     end
   end
 

@@ -10,6 +10,8 @@ module nk_err_chk
     input logic [NUM_SIDES-1:0] link_down,
     input logic [NUM_SIDES-1:0] contain_write,
     input logic [NUM_SIDES-1:0] contain_value,
+    input logic [NUM_SIDES-1:0] exit_pending,
+    input logic [NUM_SIDES-1:0] flush_busy,
     input logic [NUM_SIDES-1:0][2:0] side_sev_q,
     input logic [NUM_SIDES-1:0] fatal_contain_en,
     input logic [NUM_ERR_TYPES-1:0] err_status,
@@ -31,7 +33,12 @@ module nk_err_chk
 
     a_contain_exit :
     assert property (@(posedge clk) disable iff (!rst_n) contained[s] ##1 !contained[s] |-> $past(
-        contain_write[s] && !contain_value[s]
+        exit_pending[s] || (contain_write[s] && !contain_value[s])
+    ));
+
+    a_no_exit_while_flushing :
+    assert property (@(posedge clk) disable iff (!rst_n) contained[s] ##1 !contained[s] |-> !$past(
+        flush_busy[s]
     ));
 
     a_link_down_contains :
@@ -74,6 +81,8 @@ bind nk_err nk_err_chk #(
     .link_down(link_down),
     .contain_write(contain_write),
     .contain_value(contain_value),
+    .exit_pending(exit_pending),
+    .flush_busy(flush_busy),
     .side_sev_q(side_sev_q),
     .fatal_contain_en(fatal_contain_en),
     .err_status(err_status),

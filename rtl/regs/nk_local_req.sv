@@ -1,7 +1,9 @@
 // Completions made by the bridge for one RX port. Requests answered locally are held for one
 // cycle so that a register read's data can join them, then queued in arrival order. The queue
-// head and the non-posted tracker's timeout requests share the LC write port round robin, and
-// every completion written from the queue releases one NP header credit.
+// head shares the LC write port round robin with the non-posted tracker's timeout requests and
+// the reads refused by an egress flush, and every completion written from the queue releases
+// one NP header credit. When the side enters containment, the requests queued at that moment
+// are dropped with their credits.
 module nk_local_req
   import nk_pkg::*;
 (
@@ -10,12 +12,15 @@ module nk_local_req
     nk_lreq_if.dst lreq,
     input logic [63:0] reg_rdata,
     nk_tmo_if.dst tmo,
+    nk_refuse_if.dst refuse,
+    input logic contained,
     // only bdf is used here
     /* verilator lint_off UNUSEDSIGNAL */
     input cfg_side_t cfg_own,
     /* verilator lint_on UNUSEDSIGNAL */
     nk_lcwr_if.src lc,
-    output cr_rel_t cr_rel
+    output cr_rel_t cr_rel,
+    output logic flush_busy
 );
 
   localparam logic [4:0] TYPE_FETCHADD = 5'h0C;
@@ -129,8 +134,8 @@ module nk_local_req
   // read by the bound checker
   /* verilator lint_off UNUSEDSIGNAL */
   logic queue_full;
-  logic [$clog2(LOCAL_REQ_ENTRIES+1)-1:0] queue_count;
   /* verilator lint_on UNUSEDSIGNAL */
+  logic [$clog2(LOCAL_REQ_ENTRIES+1)-1:0] queue_count;
 
   always_comb begin
     push_entry.fields = stage_fields;
@@ -156,10 +161,38 @@ module nk_local_req
       .count(queue_count)
   );
 
-  // queue and timeouts take turns
+  // Requests queued when containment begins are dropped from the head, one a cycle. Those
+  // that arrive later are register accesses of the side itself and are answered.
+  logic contained_q;
+  logic [$bits(queue_count)-1:0] discard_count;
+  logic discard;
+
+  assign discard = discard_count != '0;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      contained_q   <= 1'b0;
+      discard_count <= '0;
+    end else begin
+      contained_q <= contained;
+      if (contained && !contained_q) begin
+        discard_count <= queue_count + $bits(queue_count)'(stage_valid) - $bits(queue_count)'(pop);
+      end else if (discard) begin
+        discard_count <= discard_count - 1'b1;
+      end
+    end
+  end
+
+  assign flush_busy = discard;
+
+  // The queue takes turns with timeouts and refusals, a refusal going only in a turn that no
+  // timeout wants.
   logic out_free;
+  logic queue_ready;
+  logic side_turn;
   logic take_queue;
   logic take_timeout;
+  logic take_refuse;
   logic timeout_turn;
   cpl_fields_t timeout_fields;
   cpl_fields_t out_fields;
@@ -177,11 +210,52 @@ module nk_local_req
     end
   end
 
+  // refused reads wait in one register for their turn
+  logic refuse_held;
+  cpl_fields_t refuse_fields;
+
+  assign refuse.ready = !refuse_held;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      refuse_held   <= 1'b0;
+      refuse_fields <= '0;
+    end else begin
+      if (refuse.valid && refuse.ready) begin
+        logic [7:0] fmt_type;
+        logic [9:0] length;
+        logic [3:0] first_be;
+        logic [3:0] last_be;
+        logic [6:2] addr;
+        fmt_type = refuse.hdr[31:24];
+        length = refuse.hdr[9:0];
+        first_be = refuse.hdr[35:32];
+        last_be = refuse.hdr[39:36];
+        addr = refuse.hdr[29] ? refuse.hdr[102:98] : refuse.hdr[70:66];
+        refuse_held <= 1'b1;
+        refuse_fields.with_data <= 1'b0;
+        refuse_fields.status <= CPL_UR;
+        refuse_fields.req_id <= refuse.orig_req_id;
+        refuse_fields.tag <= refuse.orig_tag;
+        refuse_fields.tc <= refuse.hdr[22:20];
+        refuse_fields.attr <= {refuse.hdr[18], refuse.hdr[13:12]};
+        refuse_fields.byte_count <= request_byte_count(fmt_type, length, first_be, last_be);
+        refuse_fields.lower_addr <= request_lower_addr(fmt_type, addr, first_be);
+        refuse_fields.data_dw <= 2'd0;
+      end else if (take_refuse) begin
+        refuse_held <= 1'b0;
+      end
+    end
+  end
+
   assign out_free = !lc.valid || lc.ready;
-  assign tmo.ready = running && out_free && (queue_empty || timeout_turn);
+  assign queue_ready = !queue_empty && !discard;
+  assign side_turn = running && out_free && (!queue_ready || timeout_turn);
+  assign tmo.ready = side_turn;
   assign take_timeout = tmo.ready && tmo.valid;
-  assign take_queue = out_free && !queue_empty && (!timeout_turn || !tmo.valid);
-  assign pop = take_queue;
+  assign take_refuse = side_turn && !tmo.valid && refuse_held;
+  assign take_queue = out_free && queue_ready && (!timeout_turn || (!tmo.valid && !refuse_held));
+  assign pop = take_queue || discard;
 
   always_comb begin
     timeout_fields = '0;
@@ -194,8 +268,8 @@ module nk_local_req
     timeout_fields.byte_count = tmo.byte_count[11:0];
     timeout_fields.lower_addr = tmo.lower_addr;
     timeout_fields.data_dw = 2'd0;
-    out_fields = take_timeout ? timeout_fields : head.fields;
-    out_data = take_timeout ? 64'd0 : head.data;
+    out_fields = take_timeout ? timeout_fields : take_refuse ? refuse_fields : head.fields;
+    out_data = take_queue ? head.data : 64'd0;
   end
 
   function automatic logic [HDR_W-1:0] completion_header(input cpl_fields_t fields,
@@ -229,26 +303,27 @@ module nk_local_req
       timeout_turn <= 1'b0;
     end else begin
       if (out_free) begin
-        lc.valid <= take_queue || take_timeout;
+        lc.valid <= take_queue || take_timeout || take_refuse;
         out_from_queue <= take_queue;
-        if (take_queue || take_timeout) begin
+        if (take_queue || take_timeout || take_refuse) begin
           lc.hdr <= completion_header(out_fields, cfg_own.bdf);
           lc.data <= out_data;
           lc.data_dw <= out_fields.data_dw;
         end
       end
       if (take_queue) timeout_turn <= 1'b1;
-      else if (take_timeout) timeout_turn <= 1'b0;
+      else if (take_timeout || take_refuse) timeout_turn <= 1'b0;
     end
   end
 
-  // NP header credit back when a queued completion leaves
+  // NP header credit back when a queued completion leaves or a queued request is dropped;
+  // a refused read gave its credit back when it left NP
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       cr_rel <= CR_REL_NONE;
     end else begin
       cr_rel <= CR_REL_NONE;
-      cr_rel.np_hdr <= 2'(lc.valid && lc.ready && out_from_queue);
+      cr_rel.np_hdr <= 2'(lc.valid && lc.ready && out_from_queue) + 2'(discard);
     end
   end
 

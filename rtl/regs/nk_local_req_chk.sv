@@ -17,7 +17,13 @@ module nk_local_req_chk
     input logic tmo_valid,
     input logic tmo_ready,
     input logic take_queue,
-    input logic take_timeout
+    input logic take_timeout,
+    input logic take_refuse,
+    input logic queue_ready,
+    input logic discard,
+    input logic refuse_valid,
+    input logic refuse_ready,
+    input logic [1:0] cr_np_hdr
 );
 
   // the queue covers every NP header credit
@@ -31,7 +37,19 @@ module nk_local_req_chk
   assert property (@(posedge clk) disable iff (!rst_n) pop |-> !queue_empty);
 
   a_one_winner :
-  assert property (@(posedge clk) disable iff (!rst_n) !(take_queue && take_timeout));
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
+      {take_queue, take_timeout, take_refuse}
+  ));
+
+  // containment: dropped requests come from the queue and give their credit back
+  a_discard_queued :
+  assert property (@(posedge clk) disable iff (!rst_n) discard |-> !queue_empty);
+
+  a_discard_credit :
+  assert property (@(posedge clk) disable iff (!rst_n) discard |=> cr_np_hdr != '0);
+
+  a_refuse_handshake :
+  assert property (@(posedge clk) disable iff (!rst_n) refuse_valid |-> refuse_ready);
 
   // LC handshake
   a_lc_hold :
@@ -51,7 +69,7 @@ module nk_local_req_chk
 
   a_queue_served :
   assert property (@(posedge clk) disable iff (!rst_n)
-      !queue_empty && out_free ##1 !queue_empty && out_free |-> take_queue || $past(
+      queue_ready && out_free ##1 queue_ready && out_free |-> take_queue || $past(
       take_queue
   ));
 
@@ -81,5 +99,11 @@ bind nk_local_req nk_local_req_chk u_chk (
     .tmo_valid(tmo.valid),
     .tmo_ready(tmo.ready),
     .take_queue(take_queue),
-    .take_timeout(take_timeout)
+    .take_timeout(take_timeout),
+    .take_refuse(take_refuse),
+    .queue_ready(queue_ready),
+    .discard(discard),
+    .refuse_valid(refuse.valid),
+    .refuse_ready(refuse.ready),
+    .cr_np_hdr(cr_rel.np_hdr)
 );

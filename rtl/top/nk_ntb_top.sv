@@ -196,6 +196,8 @@ module nk_ntb_top
   nk_csr_if csr_db_c ();
   nk_csr_if csr_msix_h ();
   nk_csr_if csr_msix_c ();
+  nk_refuse_if refuse_h ();
+  nk_refuse_if refuse_c ();
 
   err_event_t [NUM_ERR_SRC-1:0] err_events;
   cr_rel_t cr_xlat_h;
@@ -220,6 +222,15 @@ module nk_ntb_top
   logic [NUM_IRQ_SRC-1:0] irq_err_c;
   logic [NUM_DOORBELL-1:0] db_irq_h;
   logic [NUM_DOORBELL-1:0] db_irq_c;
+  logic [NUM_SIDES-1:0] flush_busy;
+  logic egq_flush_h;
+  logic egq_flush_c;
+  logic egq_peer_flush_h;
+  logic egq_peer_flush_c;
+  logic lreq_flush_h;
+  logic lreq_flush_c;
+  logic npt_flush_h;
+  logic npt_flush_c;
 
   // RX framing
   nk_rx_frame #(
@@ -351,7 +362,8 @@ module nk_ntb_top
       .cfg_req(cfg_h),
       .contained(contained),
       .cr_rel(cr_npt_c),
-      .err(err_events[ERR_SRC_NPT_OUT])
+      .err(err_events[ERR_SRC_NPT_OUT]),
+      .flush_busy(npt_flush_c)
   );
 
   nk_np_tracker #(
@@ -367,7 +379,8 @@ module nk_ntb_top
       .cfg_req(cfg_c),
       .contained(contained),
       .cr_rel(cr_npt_h),
-      .err(err_events[ERR_SRC_NPT_IN])
+      .err(err_events[ERR_SRC_NPT_IN]),
+      .flush_busy(npt_flush_h)
   );
 
   // requests answered by the bridge
@@ -377,9 +390,12 @@ module nk_ntb_top
       .lreq(lreq_h),
       .reg_rdata(reg_h.rdata),
       .tmo(tmo_h),
+      .refuse(refuse_h),
+      .contained(contained[SIDE_H]),
       .cfg_own(cfg_h),
       .lc(lc_h),
-      .cr_rel(cr_lreq_h)
+      .cr_rel(cr_lreq_h),
+      .flush_busy(lreq_flush_h)
   );
 
   nk_local_req u_lreq_c (
@@ -388,14 +404,17 @@ module nk_ntb_top
       .lreq(lreq_c),
       .reg_rdata(reg_c.rdata),
       .tmo(tmo_c),
+      .refuse(refuse_c),
+      .contained(contained[SIDE_C]),
       .cfg_own(cfg_c),
       .lc(lc_c),
-      .cr_rel(cr_lreq_c)
+      .cr_rel(cr_lreq_c),
+      .flush_busy(lreq_flush_c)
   );
 
   // egress queues and TX framing
   nk_egress_q #(
-      .SIDE(SIDE_H),
+      .SIDE  (SIDE_H),
       .LP_RAM(1'b1)
   ) u_egq_h (
       .clk(clk),
@@ -409,13 +428,18 @@ module nk_ntb_top
       .tag(tag_h),
       .tx(tx_h),
       .contained(contained[SIDE_H]),
+      .peer_contained(contained[SIDE_C]),
+      .link_up(cfg_h.link_up),
+      .refuse(refuse_c),
       .cr_rel(cr_egq_h),
       .trk_fp_left(trk_fp_left_h),
-      .err(err_events[ERR_SRC_EGR_H])
+      .err(err_events[ERR_SRC_EGR_H]),
+      .flush_busy(egq_flush_h),
+      .peer_flush_busy(egq_peer_flush_h)
   );
 
   nk_egress_q #(
-      .SIDE(SIDE_C),
+      .SIDE  (SIDE_C),
       .LP_RAM(1'b0)
   ) u_egq_c (
       .clk(clk),
@@ -429,9 +453,14 @@ module nk_ntb_top
       .tag(tag_c),
       .tx(tx_c),
       .contained(contained[SIDE_C]),
+      .peer_contained(contained[SIDE_H]),
+      .link_up(cfg_c.link_up),
+      .refuse(refuse_h),
       .cr_rel(cr_egq_c),
       .trk_fp_left(trk_fp_left_c),
-      .err(err_events[ERR_SRC_EGR_C])
+      .err(err_events[ERR_SRC_EGR_C]),
+      .flush_busy(egq_flush_c),
+      .peer_flush_busy(egq_peer_flush_c)
   );
 
   // C TX carries no log records
@@ -562,6 +591,14 @@ module nk_ntb_top
       .lp(lp_msg_to_c)
   );
 
+  // A side leaves containment only when nothing of its flush is left: its own TX queues,
+  // its reads waiting at the peer's TX and in its local request queue, and the tags of
+  // either tracker.
+  assign flush_busy[SIDE_H] = egq_flush_h || egq_peer_flush_c || lreq_flush_h || npt_flush_h ||
+      npt_flush_c;
+  assign flush_busy[SIDE_C] = egq_flush_c || egq_peer_flush_h || lreq_flush_c || npt_flush_h ||
+      npt_flush_c;
+
   nk_err u_err (
       .clk(clk),
       .rst_n(rst_n),
@@ -569,6 +606,7 @@ module nk_ntb_top
       .csr(csr_err),
       .cfg_h(cfg_h),
       .cfg_c(cfg_c),
+      .flush_busy(flush_busy),
       .contained(contained),
       .irq_h(irq_err_h),
       .irq_c(irq_err_c),

@@ -472,27 +472,244 @@ task automatic test_link_down();
   wait_sent();
 endtask
 
-// containment of the side behind this port flushes its queues: posted writes are dropped
-// and give back their RX credits without any TX credit
-task automatic test_containment();
-  egq_tlp dropped[$];
-  give(1, 10, 0);
-  give(2, 10, 100);
-  wait_cycles(10);
-  for (int i = 0; i < 6; i++) dropped.push_back(new_tlp(K_FP, 20));
-  foreach (dropped[i]) send(dropped[i]);
-  wait_cycles(20);
-  contained[side] <= 1'b1;
-  wait_cycles(200);
-  if (p_hdr_cr != RX_P_HDR_CREDITS || p_data_cr != RX_P_DATA_CREDITS)
-    nk_report::error("tb", "posted writes toward a contained side were not flushed");
-  foreach (dropped[i]) begin
-    if (first_sop_cycle.exists(dropped[i].id))
-      nk_report::error("tb", $sformatf("%h left toward a contained side", dropped[i].id));
-    // flushed entries count as handled
-    expected.delete(dropped[i].id);
+// A TLP flushed on containment never reaches TX. It leaves the bench's expectations and
+// gives back the RX credits it would have given back on leaving.
+function automatic void flushed(egq_tlp tlp);
+  expected.delete(tlp.id);
+  foreach (order[tlp.kind][i]) begin
+    if (order[tlp.kind][i] == tlp) begin
+      order[tlp.kind].delete(i);
+      break;
+    end
   end
-  sent_count -= dropped.size();
+  foreach (written_order[tlp.kind][i]) begin
+    if (written_order[tlp.kind][i] == tlp) begin
+      written_order[tlp.kind].delete(i);
+      break;
+    end
+  end
+  sent_count--;
+  // no longer ahead of anything
+  case (tlp.kind)
+    K_LP: lp_seen++;
+    K_FP: begin
+      fp_seen++;
+      if (tlp.tracked) exp_trk++;
+      else exp_p_hdr++;
+      exp_p_data += credits_of(tlp.payload_dw);
+    end
+    K_NP: exp_np_hdr++;
+    K_FC: begin
+      fc_seen++;
+      exp_cpl_hdr++;
+      exp_cpl_data += credits_of(tlp.payload_dw);
+    end
+    default: ;
+  endcase
+endfunction
+
+// every flushed forwarded write and refused or dropped read is reported once, on its side
+task automatic check_drop_reports(egq_tlp reported[$], side_e peer);
+  if (drop_events.size() != reported.size())
+    nk_report::error("tb", $sformatf(
+                     "%0d containment reports, expected %0d", drop_events.size(), reported.size()));
+  foreach (reported[i]) begin
+    bit found;
+    logic [HDR_W-1:0] hdr;
+    side_e from;
+    found = 1'b0;
+    hdr = reported[i].beats[0][HDR_W-1:0];
+    from = peer;
+    foreach (drop_events[j]) begin
+      if (!found && drop_events[j].hdr === hdr) begin
+        found = 1'b1;
+        if (drop_events[j].etype != ERR_CONTAINED_DROP || drop_events[j].side != from)
+          nk_report::error("tb", $sformatf("%h reported as %s on side %0d", reported[i].id,
+                                           drop_events[j].etype.name(), drop_events[j].side));
+        drop_events.delete(j);
+      end
+    end
+    if (!found) nk_report::error("tb", $sformatf("%h dropped without a report", reported[i].id));
+  end
+  drop_events.delete();
+endtask
+
+task automatic check_releases_now();
+  if (got_p_hdr != exp_p_hdr || got_trk != exp_trk || got_np_hdr != exp_np_hdr ||
+      got_cpl_hdr != exp_cpl_hdr || got_p_data != exp_p_data || got_cpl_data != exp_cpl_data)
+    nk_report::error("tb", $sformatf(
+                     "releases after the flush: P %0d/%0d+%0d/%0d tracked %0d/%0d NP %0d/%0d CPL %0d/%0d+%0d/%0d",
+                     got_p_hdr,
+                     exp_p_hdr,
+                     got_p_data,
+                     exp_p_data,
+                     got_trk,
+                     exp_trk,
+                     got_np_hdr,
+                     exp_np_hdr,
+                     got_cpl_hdr,
+                     exp_cpl_hdr,
+                     got_cpl_data,
+                     exp_cpl_data
+                     ));
+endtask
+
+// Containment of the side behind this port flushes every queue. Posted writes are dropped,
+// reads are refused toward their requester, completions are dropped, and every forwarded
+// TLP gives back its RX credits without any TX credit. Local completions and writes made
+// after containment began still leave while the link is up, and no local completion leaves
+// while it is down.
+task automatic test_containment();
+  egq_tlp fps[$];
+  egq_tlp nps[$];
+  egq_tlp fcs[$];
+  egq_tlp lcs[$];
+  egq_tlp lps[$];
+  egq_tlp reported[$];
+  egq_tlp late_lc[$];
+  egq_tlp after[$];
+  side_e peer;
+  peer = side_e'(side == 0 ? SIDE_C : SIDE_H);
+  expect_drop_events = 1'b1;
+  vtag.avail <= 1'b0;
+  give(1, 10, 0);
+  wait_cycles(10);
+
+  // nothing can leave: no posted or completion credit, no tag
+  for (int i = 0; i < 6; i++) fps.push_back(new_tlp(K_FP, 20 + 9 * i, 1'b0, i == 4));
+  for (int i = 0; i < 4; i++) nps.push_back(new_tlp(K_NP, 0));
+  for (int i = 0; i < 3; i++) fcs.push_back(new_tlp(K_FC, 5 + 30 * i));
+  for (int i = 0; i < 3; i++) lcs.push_back(new_tlp(K_LC, i));
+  for (int i = 0; i < 3; i++) lps.push_back(new_tlp(K_LP, side == 1 ? 1 : 1 + 20 * i));
+  foreach (fps[i]) send(fps[i]);
+  foreach (nps[i]) send(nps[i]);
+  foreach (fcs[i]) send(fcs[i]);
+  foreach (lcs[i]) send(lcs[i]);
+  foreach (lps[i]) send(lps[i]);
+  wait_cycles(60);
+  expect_none_sent("nothing had credit");
+
+  contained[side] <= 1'b1;
+  wait_cycles(2);
+  if (!flush_busy[side]) nk_report::error("tb", "flush not busy with full queues");
+  wait_cycles(150);
+  if (flush_busy[side]) nk_report::error("tb", "flush still busy with nothing left");
+  expect_none_sent("everything was flushed");
+  foreach (fps[i]) flushed(fps[i]);
+  foreach (nps[i]) flushed(nps[i]);
+  foreach (fcs[i]) flushed(fcs[i]);
+  foreach (lcs[i]) flushed(lcs[i]);
+  foreach (lps[i]) flushed(lps[i]);
+  check_releases_now();
+  if (p_hdr_cr != RX_P_HDR_CREDITS || p_data_cr != RX_P_DATA_CREDITS ||
+      np_hdr_cr != RX_NP_HDR_CREDITS || cpl_hdr_cr != RX_CPL_HDR_CREDITS ||
+      cpl_data_cr != RX_CPL_DATA_CREDITS)
+    nk_report::error("tb", "flushed TLPs did not give back all RX credits");
+  foreach (fps[i]) reported.push_back(fps[i]);
+  foreach (nps[i]) reported.push_back(nps[i]);
+  check_drop_reports(reported, peer);
+
+  // reads are refused in queue order with their original requester and tag
+  if (refused_hdr.size() != nps.size())
+    nk_report::error("tb", $sformatf("%0d reads refused, expected %0d", refused_hdr.size(), nps.size()));
+  foreach (nps[i]) begin
+    if (i < refused_hdr.size() && (refused_hdr[i] !== nps[i].beats[0][HDR_W-1:0] ||
+                                   refused_req_id[i] !== nps[i].orig_req_id ||
+                                   refused_tag[i] !== nps[i].orig_tag))
+      nk_report::error("tb", $sformatf("refusal %0d does not carry read %h", i, nps[i].id));
+  end
+
+  // completions and the bridge's own writes made while contained leave once there is
+  // credit, the link being up
+  for (int i = 0; i < 2; i++) late_lc.push_back(new_tlp(K_LC, i + 1));
+  foreach (late_lc[i]) send(late_lc[i]);
+  send(new_tlp(K_LP, 2));
+  wait_cycles(20);
+  give(2, 4, 10);
+  give(0, 2, 10);
+  wait_sent();
+
+  // with the link down, nothing that reaches LC stays
+  link_up[side] <= 1'b0;
+  wait_cycles(4);
+  late_lc.delete();
+  for (int i = 0; i < 3; i++) late_lc.push_back(new_tlp(K_LC, i));
+  foreach (late_lc[i]) send(late_lc[i]);
+  wait_cycles(40);
+  foreach (late_lc[i]) flushed(late_lc[i]);
+  if (flush_busy[side]) nk_report::error("tb", "flush busy after LC drained");
+  link_up[side] <= 1'b1;
+  contained[side] <= 1'b0;
+  vtag.avail <= 1'b1;
+  wait_cycles(10);
+  if (drop_events.size() != 0) nk_report::error("tb", "local completions were reported");
+
+  // normal service again
+  give_all(40, 800);
+  for (int i = 0; i < 5; i++) after.push_back(new_tlp(kind_e'(i), 3));
+  foreach (after[i]) send(after[i]);
+  wait_sent();
+endtask
+
+// A TLP already on TX when containment begins leaves whole, and the one behind it is
+// dropped.
+task automatic test_containment_cut();
+  egq_tlp long_fp;
+  egq_tlp behind;
+  egq_tlp reported[$];
+  expect_drop_events = 1'b1;
+  give(0, 10, 400);
+  wait_cycles(10);
+  long_fp = new_tlp(K_FP, 400);
+  behind = new_tlp(K_FP, 40);
+  send(long_fp);
+  send(behind);
+  while (current != long_fp) @(posedge clk);
+  wait_cycles(3);
+  contained[side] <= 1'b1;
+  wait_cycles(80);
+  if (!first_sop_cycle.exists(long_fp.id) || current != null)
+    nk_report::error("tb", "the TLP on TX did not leave whole");
+  flushed(behind);
+  reported.push_back(behind);
+  check_drop_reports(reported, side_e'(side == 0 ? SIDE_C : SIDE_H));
+  contained[side] <= 1'b0;
+  wait_sent();
+endtask
+
+// Reads of a contained peer waiting here are dropped without an answer, and the port goes
+// on serving everything else.
+task automatic test_containment_peer();
+  egq_tlp nps[$];
+  egq_tlp others[$];
+  egq_tlp reported[$];
+  expect_drop_events = 1'b1;
+  vtag.avail <= 1'b0;
+  give_all(40, 800);
+  wait_cycles(10);
+  for (int i = 0; i < 5; i++) nps.push_back(new_tlp(K_NP, 0));
+  foreach (nps[i]) send(nps[i]);
+  wait_cycles(20);
+  peer_contained[side] <= 1'b1;
+  wait_cycles(2);
+  if (!peer_flush_busy[side]) nk_report::error("tb", "peer flush not busy with reads queued");
+  wait_cycles(10);
+  foreach (nps[i]) begin
+    if (nps[i].taken) nk_report::error("tb", $sformatf("%h took a tag", nps[i].id));
+    flushed(nps[i]);
+    reported.push_back(nps[i]);
+  end
+  check_releases_now();
+  for (int i = 0; i < 4; i++) others.push_back(new_tlp(i % 2 ? K_FC : K_FP, 10));
+  foreach (others[i]) send(others[i]);
+  wait_cycles(40);
+  if (peer_flush_busy[side]) nk_report::error("tb", "peer flush still busy");
+  if (refused_hdr.size() != 0) nk_report::error("tb", "a read of a contained peer was refused");
+  check_drop_reports(reported, side_e'(side == 0 ? SIDE_C : SIDE_H));
+  peer_contained[side] <= 1'b0;
+  vtag.avail <= 1'b1;
+  send(new_tlp(K_NP, 0));
+  wait_sent();
 endtask
 
 // infinite credits while the controller still sends increments
@@ -548,6 +765,8 @@ task automatic run_test(string name);
     "link_down": test_link_down();
     "random": test_random();
     "containment": test_containment();
+    "containment_cut": test_containment_cut();
+    "containment_peer": test_containment_peer();
     "infinite": test_infinite();
     default: nk_report::fatal("tb", {"no test ", name});
   endcase

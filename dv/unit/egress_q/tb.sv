@@ -34,12 +34,16 @@ module tb;
   nk_lcwr_if lc[2] ();
   nk_tag_if tag[2] ();
   nk_tx_if tx[2] ();
+  nk_refuse_if refuse[2] ();
 
   cr_rel_t cr_rel[2];
   logic trk_fp_left[2];
   err_event_t err[2];
   logic link_up[2];
   logic contained[2];
+  logic peer_contained[2];
+  logic flush_busy[2];
+  logic peer_flush_busy[2];
   logic tx_valid[2];
   logic tx_sop[2];
   logic tx_eop[2];
@@ -67,9 +71,14 @@ module tb;
         .tag(tag[s]),
         .tx(tx[s]),
         .contained(contained[s]),
+        .peer_contained(peer_contained[s]),
+        .link_up(link_up[s]),
+        .refuse(refuse[s]),
         .cr_rel(cr_rel[s]),
         .trk_fp_left(trk_fp_left[s]),
-        .err(err[s])
+        .err(err[s]),
+        .flush_busy(flush_busy[s]),
+        .peer_flush_busy(peer_flush_busy[s])
     );
 
     nk_tx_frame u_txf (
@@ -107,6 +116,7 @@ module tb;
   virtual nk_lcwr_if vlc;
   virtual nk_tag_if vtag;
   virtual nk_tx_if vtx;
+  virtual nk_refuse_if vrefuse;
 
   // ---------------------------------------------------------------- expectations
   egq_tlp expected[int unsigned];
@@ -598,6 +608,21 @@ module tb;
     end
   endtask
 
+  // containment reports and refused reads, collected for the tests that expect them
+  bit expect_drop_events;
+  err_event_t drop_events[$];
+  logic [HDR_W-1:0] refused_hdr[$];
+  logic [15:0] refused_req_id[$];
+  logic [PCIE_TAG_W-1:0] refused_tag[$];
+
+  always @(posedge clk) begin
+    if (rst_n && vrefuse != null && vrefuse.valid && vrefuse.ready) begin
+      refused_hdr.push_back(vrefuse.hdr);
+      refused_req_id.push_back(vrefuse.orig_req_id);
+      refused_tag.push_back(vrefuse.orig_tag);
+    end
+  end
+
   // releases, counted after the pins of the same cycle
   function automatic void count_releases();
     begin
@@ -613,7 +638,10 @@ module tb;
       cpl_hdr_cr += cr_rel[side].cpl_hdr;
       cpl_data_cr += cr_rel[side].cpl_data;
       if (cr_rel[side].np_data != 0) nk_report::error("tb", "NP data credits released");
-      if (err[side].valid) nk_report::error("tb", "unexpected error event");
+      if (err[side].valid) begin
+        if (expect_drop_events) drop_events.push_back(err[side]);
+        else nk_report::error("tb", "unexpected error event");
+      end
     end
   endfunction
 
@@ -717,34 +745,39 @@ module tb;
     if (!$value$plusargs("test=%s", test_name)) test_name = "latency";
     side = $test$plusargs("side=c") ? 1 : 0;
     if (side == 0) begin
-      vfp  = fp[0];
-      vfc  = fc[0];
+      vfp = fp[0];
+      vfc = fc[0];
       vlog = lp_log[0];
       vmsg = lp_msg[0];
-      vnp  = np[0];
-      vlc  = lc[0];
+      vnp = np[0];
+      vlc = lc[0];
       vtag = tag[0];
-      vtx  = tx[0];
+      vtx = tx[0];
+      vrefuse = refuse[0];
     end else begin
-      vfp  = fp[1];
-      vfc  = fc[1];
+      vfp = fp[1];
+      vfc = fc[1];
       vlog = lp_log[1];
       vmsg = lp_msg[1];
-      vnp  = np[1];
-      vlc  = lc[1];
+      vnp = np[1];
+      vlc = lc[1];
       vtag = tag[1];
-      vtx  = tx[1];
+      vtx = tx[1];
+      vrefuse = refuse[1];
     end
 
     // both ports idle until the test starts
     for (int s = 0; s < 2; s++) begin
       link_up[s] = 1'b0;
       contained[s] = 1'b0;
+      peer_contained[s] = 1'b0;
       grant_hdr[s] = '0;
       grant_data[s] = '0;
       hdr_inf[s] = '0;
       data_inf[s] = '0;
     end
+    refuse[0].ready = 1'b1;
+    refuse[1].ready = 1'b1;
     init_port(fp[0], fc[0], lp_log[0], lp_msg[0], np[0], lc[0], tag[0]);
     init_port(fp[1], fc[1], lp_log[1], lp_msg[1], np[1], lc[1], tag[1]);
     p_hdr_cr = RX_P_HDR_CREDITS;

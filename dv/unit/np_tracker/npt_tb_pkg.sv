@@ -265,6 +265,9 @@ package npt_tb_pkg;
 
     side_e req_side;
     bit [15:0] cpl_id;
+
+    // containment of each side, an input like the others
+    bit [1:0] contained;
     int unsigned block_qw;
     int unsigned cycle;
 
@@ -334,6 +337,7 @@ package npt_tb_pkg;
     int unsigned fwd_entry_cycles[$];
     int unsigned commits_partial;
     int unsigned releases;
+    int unsigned quiet_expiries;
 
     function new(side_e req_side, bit [15:0] cpl_id);
       this.req_side = req_side;
@@ -490,21 +494,28 @@ package npt_tb_pkg;
       bit unexp_inc;
       int unsigned period;
       int unsigned taken_tag;
+      bit force_expire;
+      bit quiet;
 
       start = state;
       live_at_start = live_tags();
       period = (prescale == 0) ? 1 : prescale;
       tick = (prescale_count + 1 >= period);
+      // Containment of either side expires every live tag. When the requester's side is the
+      // contained one, the expiry is quiet: no timeout request, no event, no room needed.
+      force_expire = contained != 2'b00;
+      quiet = contained[req_side];
       foreach (state[i]) begin
         bit aged = limit != 0 && age[i] >= limit;
-        expirable[i]  = state[i] == S_LIVE && !busy[i] && aged;
-        releasable[i] = state[i] == S_QUAR && aged;
+        expirable[i]  = state[i] == S_LIVE && !busy[i] && (aged || force_expire);
+        releasable[i] = state[i] == S_QUAR && (aged || limit == 0);
       end
 
       // expiry, when the timeout queue and the error output have room
       events_now = waiting.valid + match_event_prev.valid + expire_prev;
       room = (tmo_q.size() + expire_prev < TMO_SLOTS) && events_now < 2;
-      expire_tag = (cand_valid && expirable[cand] && room) ? int'(cand) : -1;
+      expire_tag = (cand_valid && expirable[cand] && (room || quiet)) ? int'(cand) : -1;
+      if (expire_tag >= 0 && quiet) quiet_expiries++;
 
       // match stage
       match_event = '0;
@@ -769,7 +780,7 @@ package npt_tb_pkg;
       if (tmo_q.size() > 0 && tmo_ready) void'(tmo_q.pop_front());
       if (expire_prev) tmo_q.push_back(expire_prev_req);
       match_event_prev = match_event;
-      expire_prev = expire_tag >= 0;
+      expire_prev = expire_tag >= 0 && !quiet;
       if (expire_tag >= 0) begin
         expire_prev_req.req_id = entry[expire_tag].orig_rid;
         expire_prev_req.tag = entry[expire_tag].orig_tag;
@@ -820,6 +831,7 @@ package npt_tb_pkg;
     int unsigned ready_percent = 100;
     int unsigned take_gap;
     int unsigned last_take_cycle;
+    bit [1:0] contained;
 
     // requester view, by tracker tag
     npt_read issued[TAGS];
@@ -1046,12 +1058,13 @@ package npt_tb_pkg;
 
       c = '0;
       if (csr_q.size() > 0) c = csr_q.pop_front();
-      csr.req   = c.req;
+      csr.req = c.req;
       csr.write = c.write;
-      csr.addr  = c.addr;
-      csr.strb  = c.strb;
+      csr.addr = c.addr;
+      csr.strb = c.strb;
       csr.wdata = c.wdata;
 
+      model.contained = contained;
       model.step(beat, tk, c, ready);
     endfunction
 

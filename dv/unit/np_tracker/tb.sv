@@ -33,6 +33,8 @@ module tb;
   cfg_side_t cfg[2];
   cr_rel_t cr_rel[2];
   err_event_t err[2];
+  logic [1:0] contained[2];
+  logic flush_busy[2];
 
   always_comb begin
     cfg[0] = '0;
@@ -54,9 +56,10 @@ module tb;
       .tmo(tmo[0]),
       .csr(csr[0]),
       .cfg_req(cfg[0]),
-      .contained(2'b00),
+      .contained(contained[0]),
       .cr_rel(cr_rel[0]),
-      .err(err[0])
+      .err(err[0]),
+      .flush_busy(flush_busy[0])
   );
 
   nk_np_tracker #(
@@ -70,9 +73,10 @@ module tb;
       .tmo(tmo[1]),
       .csr(csr[1]),
       .cfg_req(cfg[1]),
-      .contained(2'b00),
+      .contained(contained[1]),
       .cr_rel(cr_rel[1]),
-      .err(err[1])
+      .err(err[1]),
+      .flush_busy(flush_busy[1])
   );
 
   assign fc[0].ready = 1'b1;
@@ -86,8 +90,17 @@ module tb;
   npt_model spare_model;
   npt_env spare;
 
+  initial begin
+    contained[0] = 2'b00;
+    contained[1] = 2'b00;
+  end
+
+  // containment changes with the other inputs, so the model sees it in the same cycle
   always @(negedge clk) begin
-    if (env != null) env.tick(err[dut], cr_rel[dut]);
+    if (env != null) begin
+      env.tick(err[dut], cr_rel[dut]);
+      contained[dut] = env.contained;
+    end
   end
 
   // helpers
@@ -568,6 +581,94 @@ module tb;
     read_all_registers();
   endtask
 
+  // Containment of the completer's side retires every live tag at once with a timeout
+  // request, busy tags after their completion ends, and later completions are late. With the
+  // timeout off, the quarantine ends at once.
+  task automatic test_containment(bit timeout_off);
+    int unsigned live;
+    int unsigned tags[$];
+    side_e cpl_side;
+    cpl_side = side_e'(dut == 0 ? SIDE_C : SIDE_H);
+    set_timeout(1000, timeout_off ? 0 : 20);
+    issue(80, 64);
+    wait_taken();
+    foreach (env.outstanding[t])
+      if (env.outstanding[t] && t % 3 == 0) env.send(env.next_cpl(t, 1'b1));
+    wait_quiet();
+    live = env.model.live_tags();
+    if (live == 0) nk_report::error("tb", "no tag live before containment");
+    // a long completion in flight when containment begins
+    foreach (env.outstanding[t]) if (env.outstanding[t]) tags.push_back(t);
+    env.send(env.next_cpl(tags[0], 1'b0, 1024, 1'b0));
+    wait_cycles(3);
+    env.contained[cpl_side] = 1'b1;
+    wait_cycles(400);
+    if (env.model.live_tags() != 0) nk_report::error("tb", "live tags left after containment");
+    if (flush_busy[dut]) nk_report::error("tb", "flush busy with no tag live");
+    if (env.model.tmo_count != live - 1 || env.model.expiries.size() != live - 1)
+      nk_report::error("tb", $sformatf(
+                       "%0d timeout requests and %0d expiries for %0d live tags, one completed",
+                       env.model.tmo_count,
+                       env.model.expiries.size(),
+                       live
+                       ));
+    if (env.tmo_seen != live - 1)
+      nk_report::error("tb", $sformatf("%0d timeout requests seen", env.tmo_seen));
+    // completions of retired tags are late, or unexpected once a tag is free
+    for (int i = 1; i < 6; i++) env.send(env.next_cpl(tags[i], 1'b0, 1024, 1'b0));
+    wait_quiet();
+    if (env.count_outcome(OUT_LATE) + env.count_outcome(OUT_UNEXP) != 5)
+      nk_report::error("tb", "completions of retired tags were not refused");
+    if (!timeout_off && env.count_outcome(OUT_LATE) != 5)
+      nk_report::error("tb", "completions in quarantine were not late");
+    env.contained[cpl_side] = 1'b0;
+    for (int t = 0; t < TAGS; t++) env.outstanding[t] = 1'b0;
+    wait_cycles(timeout_off ? 20 : 1000 * 22);
+    if (env.model.unquar_tags.size() != live - 1)
+      nk_report::error("tb", $sformatf(
+                       "%0d of %0d tags left quarantine", env.model.unquar_tags.size(), live - 1));
+    issue(40, 16);
+    wait_taken();
+    complete_all();
+    read_all_registers();
+  endtask
+
+  // Containment of the requester's side quarantines every live tag without a timeout
+  // request, even with the timeout port held off.
+  task automatic test_containment_quiet();
+    int unsigned live;
+    side_e req_side;
+    req_side = side_e'(dut == 0 ? SIDE_H : SIDE_C);
+    set_timeout(1000, 10);
+    issue(50, 32);
+    wait_taken();
+    live = env.model.live_tags();
+    env.ready_percent = 0;
+    env.contained[req_side] = 1'b1;
+    wait_cycles(300);
+    if (env.model.live_tags() != 0) nk_report::error("tb", "live tags left after containment");
+    if (env.model.quiet_expiries != live)
+      nk_report::error("tb", $sformatf(
+                       "%0d quiet expiries for %0d tags", env.model.quiet_expiries, live));
+    if (env.model.tmo_count != 0 || env.tmo_seen != 0)
+      nk_report::error("tb", "a tag of a contained requester was answered");
+    if (flush_busy[dut]) nk_report::error("tb", "flush busy with no tag live");
+    // both sides contained: still quiet
+    env.contained = 2'b11;
+    issue(10, 16);
+    wait_taken();
+    wait_cycles(100);
+    if (env.model.tmo_count != 0)
+      nk_report::error("tb", "answered while both sides were contained");
+    env.contained = 2'b00;
+    env.ready_percent = 100;
+    for (int t = 0; t < TAGS; t++) env.outstanding[t] = 1'b0;
+    issue(20, 16);
+    wait_taken();
+    complete_all();
+    read_all_registers();
+  endtask
+
   task automatic test_random(int unsigned completions);
     int unsigned sent = 0;
     set_timeout($urandom_range(1, 6), $urandom_range(12, 40));
@@ -818,6 +919,9 @@ module tb;
       "wbuf_hold": test_wbuf_hold();
       "tmo_boundary": test_tmo_boundary();
       "quarantine": test_quarantine();
+      "containment": test_containment(1'b0);
+      "containment_off": test_containment(1'b1);
+      "containment_quiet": test_containment_quiet();
       "random": test_random(completions);
       "regs": test_regs();
       "throughput": test_throughput();

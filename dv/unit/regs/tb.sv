@@ -45,6 +45,9 @@ module tb;
   err_event_t [NUM_ERR_SRC-1:0] tb_events;
   err_event_t [NUM_ERR_SRC-1:0] events;
   logic [NUM_SIDES-1:0] contained;
+  logic [NUM_SIDES-1:0] flush_busy;
+  logic lreq_contained;
+  logic lreq_flush_busy;
   logic [NUM_IRQ_SRC-1:0] irq_err_h;
   logic [NUM_IRQ_SRC-1:0] irq_err_c;
   logic [NUM_IRQ_SRC-1:0] irq_trk;
@@ -80,6 +83,7 @@ module tb;
   nk_lreq_if lreq_h ();
   nk_tmo_if tmo_h ();
   nk_lcwr_if lc_h ();
+  nk_refuse_if refuse_h ();
 
   // units under test, wired as at the top level
   nk_regs #(
@@ -156,6 +160,7 @@ module tb;
       .csr(csr_err),
       .cfg_h(cfg_h),
       .cfg_c(cfg_c),
+      .flush_busy(flush_busy),
       .contained(contained),
       .irq_h(irq_err_h),
       .irq_c(irq_err_c),
@@ -173,9 +178,12 @@ module tb;
       .lreq(lreq_h),
       .reg_rdata(reg_h.rdata),
       .tmo(tmo_h),
+      .refuse(refuse_h),
+      .contained(lreq_contained),
       .cfg_own(cfg_h),
       .lc(lc_h),
-      .cr_rel(cr_lreq_h)
+      .cr_rel(cr_lreq_h),
+      .flush_busy(lreq_flush_busy)
   );
 
   // stand-ins for the other register owners
@@ -536,6 +544,12 @@ module tb;
     lreq_h.reg_read = 1'b0;
     lreq_h.status = '0;
     lreq_h.hdr = '0;
+    flush_busy = '0;
+    lreq_contained = 1'b0;
+    refuse_h.valid = 1'b0;
+    refuse_h.hdr = '0;
+    refuse_h.orig_req_id = '0;
+    refuse_h.orig_tag = '0;
     tmo_h.valid = 1'b0;
     tmo_h.req_id = '0;
     tmo_h.tag = '0;
@@ -574,6 +588,8 @@ module tb;
       "errors": test_errors();
       "msix": test_msix();
       "lreq": test_lreq();
+      "contain_exit": test_contain_exit();
+      "lreq_contain": test_lreq_contain();
       "random": test_random();
       default: check(1'b0, {"unknown test ", test_name});
     endcase

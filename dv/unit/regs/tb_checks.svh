@@ -579,6 +579,8 @@ task automatic test_errors();
   check(contained == 2'b01, "software enters H containment");
   expect32(H, nk_hdr("NK_STATUS"), 32'h13, "STATUS shows H contained");
   check(irq_contain_count[H] == 1 && irq_contain_count[C] == 0, "containment interrupt");
+  // an exit waits until containment has lasted its settle time
+  idle(16);
   write32(H, nk_hdr("NK_ERR_CONTAIN"), 0);
   idle(1);
   check(contained == 2'b00, "software leaves containment");
@@ -599,6 +601,7 @@ task automatic test_errors();
   inject(ERR_SRC_RX_C, 11, C, '0);
   idle(3);
   check(irq_contain_count[C] == 1, "no second interrupt while contained");
+  idle(16);
   write32(C, nk_hdr("NK_ERR_CONTAIN"), 32'h20);
   idle(1);
   check(contained == 2'b00, "leave C containment");
@@ -1266,4 +1269,141 @@ task automatic test_random();
       end
     end
   end
+endtask
+
+// A software exit from containment waits for the settle time and for the flush, and a
+// hardware entry cancels an exit that is waiting.
+task automatic test_contain_exit();
+  write32(C, nk_hdr("NK_ERR_CONTAIN"), nk_hdr("NK_ERR_CONTAIN_H_MASK"));
+  idle(1);
+  check(contained == 2'b01, "software enters H containment");
+  @(negedge clk);
+  flush_busy = 2'b01;
+  idle(20);
+  write32(H, nk_hdr("NK_ERR_CONTAIN"), 0);
+  idle(30);
+  check(contained == 2'b01, "exit held while the flush is busy");
+  expect32(C, nk_hdr("NK_ERR_CONTAIN"), 32'h1, "CONTAIN shows H contained while the exit waits");
+  @(negedge clk);
+  flush_busy = 2'b00;
+  idle(2);
+  check(contained == 2'b00, "held exit applied once the flush is over");
+
+  // a flush of the other side does not hold this one
+  write32(C, nk_hdr("NK_ERR_CONTAIN"), nk_hdr("NK_ERR_CONTAIN_C_MASK"));
+  @(negedge clk);
+  flush_busy = 2'b01;
+  idle(20);
+  write32(C, nk_hdr("NK_ERR_CONTAIN"), 0);
+  idle(1);
+  check(contained == 2'b00, "C leaves while only H is flushing");
+  @(negedge clk);
+  flush_busy = 2'b00;
+
+  // an exit written right after entry waits for the settle time
+  write32(C, nk_hdr("NK_ERR_CONTAIN"), nk_hdr("NK_ERR_CONTAIN_C_MASK"));
+  write32(C, nk_hdr("NK_ERR_CONTAIN"), 0);
+  idle(1);
+  check(contained == 2'b10, "exit waits for the settle time");
+  idle(20);
+  check(contained == 2'b00, "exit applied after the settle time");
+
+  // a link down cancels a held exit, and so does a write of 1
+  write32(C, nk_hdr("NK_ERR_CONTAIN"), nk_hdr("NK_ERR_CONTAIN_H_MASK"));
+  @(negedge clk);
+  flush_busy = 2'b01;
+  idle(20);
+  write32(H, nk_hdr("NK_ERR_CONTAIN"), 0);
+  idle(4);
+  @(negedge clk);
+  cfg_h.link_up = 1'b0;
+  idle(4);
+  @(negedge clk);
+  cfg_h.link_up = 1'b1;
+  flush_busy = 2'b00;
+  idle(20);
+  check(contained == 2'b01, "link down cancelled the held exit");
+  @(negedge clk);
+  flush_busy = 2'b01;
+  write32(H, nk_hdr("NK_ERR_CONTAIN"), 0);
+  write32(H, nk_hdr("NK_ERR_CONTAIN"), nk_hdr("NK_ERR_CONTAIN_H_MASK"));
+  @(negedge clk);
+  flush_busy = 2'b00;
+  idle(20);
+  check(contained == 2'b01, "a write of 1 cancelled the held exit");
+  write32(H, nk_hdr("NK_ERR_CONTAIN"), 0);
+  idle(1);
+  check(contained == 2'b00, "exit with nothing to flush");
+endtask
+
+// Containment drops the requests queued at its start with their credits, answers those
+// that come later, and refused reads are answered with UR without a credit.
+task automatic test_lreq_contain();
+  logic [63:0] bar;
+  bar = 64'h0000_0040_1234_0000;
+  write32(H, nk_hdr_at("NK_SPAD_OWN", 1), 32'h5555_6666);
+  clear_monitors();
+  np_credits = 0;
+
+  // the first request goes to the LC register at once, four wait in the queue
+  lc_ready = 1'b0;
+  for (int k = 0; k < 5; k++) begin
+    send_lreq(1'b1, CPL_SC, FT_MRD32, 10'd1, 4'hF, 4'h0, bar + 16'(nk_hdr_at("NK_SPAD_OWN", 1)),
+              16'h0F00 + k, 10'(k), 3'd0, 3'd0);
+  end
+  idle(4);
+  @(negedge clk);
+  lreq_contained = 1'b1;
+  idle(2);
+  check(lreq_flush_busy, "discard busy with requests queued");
+  idle(6);
+  check(!lreq_flush_busy, "discard over");
+  check(np_credits == 4, $sformatf("%0d credits for 4 dropped requests", np_credits));
+  @(negedge clk);
+  lc_ready = 1'b1;
+  idle(4);
+  check(cpl_hdr.size() == 1, $sformatf("%0d completions, expected the one already offered",
+                                       cpl_hdr.size()));
+  expect_cpl(expected_cpl(1, CPL_SC, 16'h0F00, 10'h000, 3'd0, 3'd0, 4,
+                          7'(nk_hdr_at("NK_SPAD_OWN", 1)), 1), 64'h5555_6666, 1,
+             "completion offered before containment");
+  check(np_credits == 5, "credit of the completion offered before containment");
+
+  // a register read made while contained is answered
+  send_lreq(1'b1, CPL_SC, FT_MRD32, 10'd1, 4'hF, 4'h0, bar + 16'(nk_hdr_at("NK_SPAD_OWN", 1)),
+            16'h0F10, 10'h010, 3'd0, 3'd0);
+  idle(4);
+  expect_cpl(expected_cpl(1, CPL_SC, 16'h0F10, 10'h010, 3'd0, 3'd0, 4,
+                          7'(nk_hdr_at("NK_SPAD_OWN", 1)), 1), 64'h5555_6666, 1,
+             "register read while contained");
+  check(np_credits == 6, "credit of the read made while contained");
+
+  // a read refused by a flush, 4-DW form, answered with UR and its original ID and tag
+  @(negedge clk);
+  refuse_h.valid = 1'b1;
+  refuse_h.hdr = '0;
+  refuse_h.hdr[31:24] = FT_MRD64;
+  refuse_h.hdr[22:20] = 3'd2;
+  refuse_h.hdr[18] = 1'b1;
+  refuse_h.hdr[13:12] = 2'b01;
+  refuse_h.hdr[9:0] = 10'd8;
+  refuse_h.hdr[35:32] = 4'hE;
+  refuse_h.hdr[39:36] = 4'h7;
+  refuse_h.hdr[63:48] = 16'hBEEF;
+  refuse_h.hdr[95:64] = 32'h0000_0001;
+  refuse_h.hdr[127:96] = 32'h0000_1064;
+  refuse_h.orig_req_id = 16'h0A55;
+  refuse_h.orig_tag = 10'h2F3;
+  @(posedge clk);
+  check(refuse_h.ready, "refused read taken at once");
+  @(negedge clk);
+  refuse_h.valid = 1'b0;
+  idle(4);
+  expect_cpl(expected_cpl(0, CPL_UR, 16'h0A55, 10'h2F3, 3'd2, 3'b101,
+                          expected_byte_count(FT_MRD64, 10'd8, 4'hE, 4'h7), 7'h65, 0), '0, 0,
+             "UR for a refused read");
+  check(np_credits == 6, "a refused read released a credit here");
+  @(negedge clk);
+  lreq_contained = 1'b0;
+  idle(2);
 endtask
