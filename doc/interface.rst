@@ -624,6 +624,32 @@ as long as its link is up. Everything else that arrives from it is dropped with 
 credits returned. Requests toward it are dropped if posted and answered with UR if
 non-posted. Containment of the host side also declares tracker overflow.
 
+Containment also flushes what already waits toward the contained side. Its queued posted
+writes, the bridge's own included, are dropped, queued reads are answered with UR to their
+requester, and queued completions are dropped. Every flushed TLP returns its RX credits as
+if it had left, and every dropped forwarded write and refused read is reported as
+ERR_CONTAINED_DROP on the side it came from. A TLP already started on the contained
+side's TX port is sent to its end. What the bridge makes for the contained side after
+containment began is kept: its MSI-X messages (among them IRQ_CONTAIN) leave once the link
+is up, and its completions, such as register read data, leave while the link is up and are
+dropped while it is down.
+
+Every live tag of a read toward the contained side is retired without waiting for its
+timeout, one per cycle, with a Completer Abort completion for the remaining byte count to
+the requester, and is quarantined as for a timeout (it is reported and counted as one).
+Every live tag of a read that the contained side made is quarantined without an answer.
+Reads that the contained side made and that wait, in the other port's NP queue or in its
+own local request queue when containment begins, are dropped with their credits returned
+and get no answer. So a read queued before a link drop is never answered after the link
+returns, when a new read may carry its tag. With TMO_LIMIT at zero a quarantine ends at
+once.
+
+A CONTAIN write of 0 leaves containment only when the side has been contained for at
+least 15 cycles and its flush is complete, that is when nothing that the flush drops or
+refuses is left toward it, none of its reads wait in the other port's NP queue or in its
+local request queue, and no tag is live in either tracker. Until then the exit waits and CONTAIN reads 1. A write of 1 or a
+new entry cancels a waiting exit, so software that leaves containment polls CONTAIN.
+
 Where requests meet
 -------------------
 
@@ -656,6 +682,10 @@ Where requests meet
      - decided at one pipeline stage, boundary in the non-posted tracker notes
    * - all 256 tags live
      - the next read waits at the head of NP, posted writes and completions keep flowing
+   * - a CONTAIN write of 0 while the side's flush is in progress
+     - the exit waits until the flush is complete
+   * - containment while a TLP toward that side is on its TX port
+     - the TLP is sent whole, and the rest of the queue is flushed
    * - the ring fills in the middle of an epoch's records
      - the rest of the epoch's records are dropped and overflow is declared for it
    * - the bin pool is full

@@ -244,15 +244,67 @@ These choices are the egress designer's and bear on other units or on the testbe
   TLPs, and the log writer and MSI-X see ready low beyond that.
 * A TLP cut off by link down is not resumed, and its credits are released.
 * Overlong forwarded TLPs are trimmed in the egress queue (see Overlong TLPs).
-* ``err`` carries no events in this release.
+* ``err`` carries only ``ERR_CONTAINED_DROP``, one event per flushed forwarded write or read.
+  Flushed LP writes are not reported, because the report would raise an error interrupt
+  whose MSI-X message toward the contained side is flushed and reported again.
 
-Not built in this release
--------------------------
+Containment flush
+-----------------
 
-The egress flush on containment is not built. The ``contained`` input is unused and carries
-a lint waiver that says so. Queued TLPs toward a contained side therefore still leave when
-that side's link is up and it grants credit. The unit test ``egress_q/containment`` expects
-the flush of posted writes, fails, and is listed as a known issue.
+The flush reuses the arbiter. A head that is to be flushed competes like any other, but
+without credit or stamps, and when it wins, its beats are popped one per cycle and kept
+out of the output register (``dropping``). So a flushed TLP leaves its queue exactly as a
+sent one does: the read counts and stamps move on, and the RX credits go back through the
+same release logic one cycle after the last beat. A TLP that already holds the port when
+containment begins is sent to its end, so the containment point on TX is a TLP boundary.
+
+The egress queue of a port has three containment inputs: ``contained`` for its own side,
+``peer_contained`` for the side its forwarded traffic comes from, and ``link_up`` of its own
+side.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 40 46
+
+   * - Queue
+     - Flushed while
+     - What happens to the TLP
+   * - FP
+     - ``contained``
+     - dropped, P credits back, reported
+   * - LP
+     - ``contained`` and the TLP was complete when containment began
+     - dropped, not reported
+   * - NP
+     - ``contained`` or ``peer_contained``
+     - refused on ``refuse`` toward the peer's local request unit, which answers with UR;
+       if the peer is contained, dropped. NP credit back, no tag taken, reported
+   * - FC
+     - ``contained``
+     - dropped, CPL credits back
+   * - LC
+     - ``contained`` and either the entry was queued when containment began, or the link is
+       down
+     - dropped
+
+LC keeps completions made after containment began while the link is up, because a
+contained side's own register reads are still answered. LP keeps the writes made after
+containment began, because they carry the side's IRQ_CONTAIN and IRQ_ERROR messages, which
+leave once the link is up and grants credit. The entries queued at the start are counted,
+for LC from the FIFO's occupancy and for LP from its complete TLPs, in the first contained
+cycle, minus one if that queue starts in that cycle, and the count goes down with every
+grant of the queue. A refused read waits at the NP
+head until ``refuse.ready``, which is a register in the local request unit.
+
+``flush_busy`` is high, one cycle late, while the port is contained and still holds
+anything to flush, and ``peer_flush_busy`` while the peer is contained and NP is not empty.
+The error block holds a software exit from containment while either is high (see the
+register block notes).
+
+For example, when the chassis link drops with 256 reads outstanding and a 257th waiting in
+H TX's NP for a tag, the waiting read is dropped by ``u_egq_h`` under ``peer_contained``
+and gives its NP credit back to C RX. It never reaches the host, so its tag 5 cannot
+answer a new chassis read after the link returns.
 
 Checks and tests
 ----------------
@@ -262,7 +314,10 @@ among others: no queue overflows; no NP, FC, LC or LP TLP is granted before the 
 for LC, forwarded completion) TLPs written before it, computed independently of the stamps;
 no LP TLP before its last beat is in; one sop per grant; no gap inside a TLP on
 ``nk_tx_if`` or on the pins; no grant while a TLP holds the port; credits never charged
-beyond those free and counters never wrapping; TX idle in reset and while the link is down.
+beyond those free and counters never wrapping; TX idle in reset and while the link is down;
+no flushed beat on ``nk_tx_if``; no grant of a forwarded TLP toward a contained side; no read of a contained peer sent or refused; no tag for a flushed read; and
+every TLP that leaves FP, NP or FC, sent or flushed, releasing its header credit exactly
+once in the next cycle.
 
 The unit testbench in ``dv/unit/egress_q`` drives one port (``+side=c`` selects the C TX
 build, with LP in flops) and checks every TLP on the pins against its own record of what
@@ -271,5 +326,23 @@ the NP tag, the controller's credit count, and every credit release. Its tests a
 in ``tests.txt``: latency, cut-through with and without waiting for credit, stamps with
 blocked reads and completions, credit skipping, nullify and credit restore, back-to-back
 one-beat TLPs, LP merge, LP in flops, tracked writes, link down, length mismatches,
-containment, infinite credits, and random traffic, two of them from a random initial
-state.
+infinite credits, and random traffic, two of them from a random initial state. The
+containment tests are:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test
+     - What it checks
+   * - containment, containment_c
+     - full FP, LP, NP, FC and LC without credit or tags; all flushed, every RX credit back,
+       one report per forwarded write and read, reads refused in order with their original
+       requester ID and tag, ``flush_busy`` falling; LC completions and an LP write made
+       later leave while the link is up, LC completions are dropped while it is down
+   * - containment_cut
+     - a 26-beat write on TX when containment begins leaves whole, the write behind it is
+       dropped
+   * - containment_peer, containment_peer_c
+     - reads waiting for a tag are dropped without a refusal or a tag when the peer is
+       contained, and other traffic keeps flowing

@@ -51,13 +51,16 @@ Ports
      - configuration of the requester's side; only ``bdf`` is used
    * - ``contained``
      - per side
-     - not used in this release, see Containment
+     - containment of each side, see Containment
    * - ``cr_rel``
      - ``cr_rel_t``
      - CPL credits of dropped completions; the other fields are zero
    * - ``err``
      - ``err_event_t``
      - at most one error event per cycle
+   * - ``flush_busy``
+     - 1
+     - a side is contained and a tag is still live or on its way to live
 
 Tags
 ----
@@ -330,8 +333,27 @@ after the expiry.
 Containment
 -----------
 
-Retiring and quarantining tags on containment is not built in this release. The
-``contained`` input is unused and carries a lint waiver that says so.
+Containment uses the expiry path. While either side is contained, every live tag that is
+not busy counts as aged out, so the expiry encoder retires them one per cycle, in the same
+way and with the same checks as timeouts. A completion that meets such an expiry in the
+match stage is late, as for a timeout.
+
+When the completer's side is contained, each retired tag sends a timeout request and is
+quarantined, exactly as if it had timed out (``ERR_CPL_TIMEOUT`` is reported and TMO_CNT
+counts it). When the requester's side is contained, the expiry is quiet: the tag is
+quarantined, but nothing is pushed to the timeout FIFO, no event is raised and TMO_CNT does
+not count, because the requester cannot take the answer. A quiet expiry needs no room in
+the timeout FIFO or the error output, so a stalled ``tmo.ready`` does not hold it back. When
+both sides are contained, the expiry is quiet.
+
+A busy tag is retired after its completion's last beat. RX framing lets a TLP that has
+started finish, so this takes at most one completion. A tag taken in the cycle containment
+begins goes live two cycles later and is retired then.
+
+With ``TMO_LIMIT`` at zero a quarantined tag is freed at once, because no tick would ever
+end the quarantine. ``flush_busy`` is high while a side is contained and a tag is live or
+on its way to live, and the error block holds a software exit of either side's containment
+while it is high.
 
 Limitations
 -----------
@@ -342,8 +364,12 @@ These follow from the design and were found by reasoning, not by a failing test:
   carries one event per cycle and a drop cannot wait. They resume at the first gap.
 * Reads wait for a tag while partial completions update the entry RAM in every cycle,
   because allocations drain from the write buffer only in cycles without an update.
-* Tags quarantined while ``TMO_LIMIT`` is written to zero stay quarantined until it is set
-  again.
+* A tag quarantined while ``TMO_LIMIT`` is zero is freed at once, so it has no protection
+  against a late completion.
+* Containment retires one tag per cycle, also when the requester is contained and no answer
+  is sent. With all 256 tags live, a containment exit therefore waits about 260 cycles for
+  the tracker, and a request that the side sends before the exit is applied is dropped at
+  RX. A quiet retirement of all tags in one cycle would remove the wait.
 
 Rules for the specification
 ---------------------------
@@ -411,6 +437,15 @@ count matches the flags, and that no queue overflows.
    * - quarantine
      - one tag expires while the others churn; a late completion during quarantine, and the
        release one period later
+   * - containment, containment_c
+     - the completer's side contained with 80 reads outstanding, some split and one
+       completion in flight: every other live tag retired with a timeout request, later
+       completions late, quarantine ending one period later, tags taken again
+   * - containment_off
+     - as containment with the timeout off, the quarantine ending at once
+   * - containment_quiet, containment_quiet_c
+     - the requester's side contained with ``tmo.ready`` low: every live tag quarantined
+       without a request, then both sides contained
    * - regs, regs_c
      - register widths, strobes, both channels in one cycle, counters; both instances
    * - random_a, random_b, random_c

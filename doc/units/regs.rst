@@ -50,6 +50,15 @@ Containment entry from a fall of ``link_up`` uses the input directly, so the sid
 contained one cycle after the fall, before any later TLP of that side could be forwarded
 under a link that came back.
 
+A CONTAIN write of 0 does not always leave containment at once. The exit is applied only
+when the side has been contained for 15 cycles and its ``flush_busy`` input is low, and
+until then it waits in ``exit_pending``. The 15 cycles cover a TLP translated just before
+containment began, which reaches its queue up to seven cycles later, where the flush can
+see it. The top level ORs ``flush_busy`` of a side from the side's own egress queue, the
+peer's NP queue, its local request queue and both trackers. A write of 1 to the bit, or a
+hardware entry, cancels a waiting exit. When neither waits, the exit is applied one cycle
+after the write, as before.
+
 MSI-X
 -----
 
@@ -73,6 +82,17 @@ lower address, so the queue entry is complete when it is pushed. The queue is an
 LC output register, and a turn bit gives the other one priority after each grant.
 ``tmo.ready`` does not depend on ``tmo.valid``.
 
+Reads refused by an egress flush arrive on ``refuse`` and wait in one register, so
+``refuse.ready`` is a flop. A refused read is answered with UR, its byte count and lower
+address computed from the forwarded header as for any UR answer, and with the original
+requester ID and tag. It takes the turn of the timeout port when no timeout request is
+waiting, and it releases no NP credit, because the egress queue released it.
+
+When the unit's own side enters containment, the requests in the capture stage and the
+queue at that moment are dropped from the head, one per cycle, each giving its NP credit
+back. A completion already in the LC output register is not withdrawn. Requests that
+arrive later are the side's own register accesses and are answered as usual.
+
 Limitations
 -----------
 
@@ -91,8 +111,9 @@ Each unit has a bound checker: one owner per access, the STATUS side read, the t
 channel idle without the tracker, containment entry and exit causes, first-error log
 stability, status bits rising only with events, rings always landing, doorbell interrupts
 only for set and unmasked bits, one MSI-X pick per cycle and only of an open vector, LP and
-LC holding their beat until ready, no local queue overflow, and both local sources served
-within two free cycles.
+LC holding their beat until ready, no local queue overflow, both local sources served
+within two free cycles, no containment exit while ``flush_busy`` is high, and a credit for
+every dropped local request.
 
 The unit testbench in ``dv/unit/regs`` compiles ``sw/nk_ntb_regs.h`` through DPI-C and
 reaches every register through the header's offsets and masks, with expectations typed in
@@ -112,6 +133,8 @@ table is checked by a second register block in the same testbench.
    "counters", "random counter events, write clear, clear with event, wrap"
    "errors", "every type's status, count, severity pulse and interrupt, first-error priority, masking, containment entries and exit, link down, configuration mismatch"
    "msix", "3-DW and 4-DW messages, coalescing, pending bits under vector mask, function mask and disable, doorbell mask, ring and clear in one cycle, LP backpressure, all 32 vectors at once"
+   "contain_exit", "a software exit held while ``flush_busy`` is high and for the settle time, a flush of the other side not holding it, a held exit cancelled by link down and by a write of 1"
+   "lreq_contain", "queued requests dropped with their credits at containment, the completion already offered still sent, a register read while contained answered, a refused 4-DW read answered with UR without a credit"
    "lreq", "register read completions, UR and CA byte counts and lower addresses, timeout completions, round robin, a full queue drained under backpressure, NP credit returns"
    "random_a, random_b", "random accesses from both sides against a model of the doorbell, scratchpad, MSI-X map and mask registers"
    "\*_x", "the reset, errors, msix and lreq tests started from a random state of one unit"
