@@ -604,9 +604,8 @@ The global reset clears all control state. RAM contents are not reset, and every
 is written before it is read, by traffic or by the tracker's initialization sweep, which
 runs for 256 cycles after every global reset before the first tracked write is taken.
 Forwarding is not held up by the sweep; tracked writes that arrive meanwhile wait in the
-descriptor queue. During reset no RX
-credit is returned and TX is idle, so no port accepts a transfer while the logic behind it
-is in reset. The first access after reset is served normally once ``link_up`` is high and
+descriptor queue. During reset no RX credit is returned and TX is idle, so no port accepts
+a transfer while the logic behind it is in reset. The first access after reset is served normally once ``link_up`` is high and
 credits have been returned.
 
 Link down on one port is a reset of that side only. A TLP in progress on its RX is closed
@@ -647,8 +646,9 @@ once.
 A CONTAIN write of 0 leaves containment only when the side has been contained for at
 least 15 cycles and its flush is complete, that is when nothing that the flush drops or
 refuses is left toward it, none of its reads wait in the other port's NP queue or in its
-local request queue, and no tag is live in either tracker. Until then the exit waits and CONTAIN reads 1. A write of 1 or a
-new entry cancels a waiting exit, so software that leaves containment polls CONTAIN.
+local request queue, and no tag is live in either tracker. Until then the exit waits and
+CONTAIN reads 1. A write of 1 or a new entry cancels a waiting exit, so software that leaves
+containment polls CONTAIN.
 
 Where requests meet
 -------------------

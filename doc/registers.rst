@@ -212,8 +212,11 @@ unit reports ERR_LINK_DOWN.
 
 A side enters containment when software writes 1 to its CONTAIN bit, when an unmasked
 fatal report of that side arrives while its enable bit (bit4 or bit5) is set, or when its
-``link_up`` falls. It leaves only when software writes 0 to its bit. If an entry and a
-software exit fall in the same cycle, the side stays contained. The contained state takes
+``link_up`` falls. It leaves only when software writes 0 to its bit, and only once its
+flush is complete (see the interface specification, section Resets, link down and
+containment). Until then the exit waits and the bit reads 1, so software polls CONTAIN after
+writing 0. If an entry and a software exit fall in the same cycle, the side stays
+contained. The contained state takes
 effect one cycle after a software write or a fall of ``link_up``, and one cycle after the
 registers show a fatal report. Entering containment raises the side's IRQ_CONTAIN
 interrupt once. Note that a CONTAIN write sets both contained bits and both enables, so
