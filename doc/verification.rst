@@ -94,7 +94,11 @@ The tracker part of the model keeps one log per epoch. A good, forwarded posted 
 nonzero byte enables that arrives on the chassis port into a tracked window is entered in
 the log of its epoch, and its page is taken from the translated address that the
 scoreboard actually saw on H TX. A cut is refused while the completion record of the
-previous epoch has not yet been seen. The cut time is the cycle timer in the firing cycle,
+previous epoch has not yet been seen. The model counts the regions of the current epoch,
+and when no drain runs, the sticky overflow is set and all 256 bins are held, a write to a
+new region is discarded and its epoch must declare overflow. The sticky status is taken
+as set once a completion record declares overflow, because the model cannot time a full
+ring. Each epoch's overflow flag is cleared when its completion record is seen. The cut time is the cycle timer in the firing cycle,
 with the timer counting from zero in the first cycle after reset.
 
 Checks
@@ -114,8 +118,9 @@ Checks
        and timeout completions, matched by requester ID and tag.
    * - ordering
      - No request or completion leaves before a forwarded posted write toward the same port
-       that arrived earlier. No MSI-X passes the posted writes that arrived before its
-       trigger. No log record, producer index, completion record or epoch interrupt passes
+       that arrived earlier. A timeout completion leaves after every posted write toward
+       its port that entered FP (cycle 7 of its path) by the cycle of the expiry. No MSI-X
+       passes the posted writes that arrived before its trigger. No log record, producer index, completion record or epoch interrupt passes
        a data write of its epoch. A timeout completion never passes a forwarded completion
        of its request. Once a TLP used a newer window set, no later one uses an older set.
    * - one answer
@@ -240,7 +245,21 @@ run in both builds. Plusargs choose a part of a test.
        first cycle the returned credits allow.
    * - ``nullify_restore``
      - default
-     - 120 nullified writes in a row with few host credits, then good writes.
+     - 120 nullified writes in a row (payload shorter than Length, cut through) against 8
+       host posted header credits, then good writes. The host controller returns no credit
+       for a nullified TLP, and at the end the headers it counts as charged must equal the
+       ones it accepted.
+   * - ``contain_release``
+     - default
+     - The host link goes down and up, the contained host reads its own registers, its
+       writes and reads are dropped, and it leaves containment by writing 0 to its own
+       CONTAIN bit. Then both links go down together and each side releases itself.
+   * - ``queued_read``
+     - default
+     - 256 chassis reads live toward the host and one more, original tag 5, waiting for a
+       tag when the chassis link drops. After retraining and leaving containment the
+       chassis reads again with tag 5. The old read must never leave after the containment,
+       and the new one must get the data at its own address.
    * - ``np_random``
      - default
      - Random reads both ways, split at 64 and 128 bytes, out of order across tags.
@@ -253,8 +272,48 @@ run in both builds. Plusargs choose a part of a test.
        CA status and poisoned data, single and split.
    * - ``np_timeout``
      - default
-     - Completions from 3 cycles before to 3 cycles after the late boundary, and design
-       review case DR3: a completion one cycle late with every tag live and reads waiting.
+     - Completions from 3 cycles before to 3 cycles after the first late cycle, prescaler 1.
+       Those before it must complete the read and the others must end in a timeout
+       completion. Then design review case DR3: every tag live and a read waiting, a tag
+       expires and its completion arrives one cycle after the first late cycle. The late
+       completion is dropped, and the waiting read takes the tag after the quarantine and
+       gets its own answer.
+   * - ``order_cpl_expiry``
+     - default
+     - A one-beat partial completion of a host read in the last cycle in which it is not
+       late, host completion credits used up. The host gets the partial completion, then a
+       CA for the remaining 96 bytes.
+   * - ``order_posted_expiry``
+     - default
+     - Chassis writes that enter FP two, one and zero cycles before an expiry, host posted
+       credits used up. The timeout completion leaves after all three.
+   * - ``order_busy_expiry``
+     - default
+     - A five-beat completion whose header is checked in the cycle before its tag expires,
+       good and then nullified. The good one answers the read, the nullified one leaves a
+       CA for all 256 bytes.
+   * - ``order_nullified_split``
+     - default
+     - A read split in two with the first part nullified. The second part is dropped as a
+       mismatch and the read ends with a CA for all 128 bytes.
+   * - ``order_cut_in_flight``
+     - default
+     - Tracked writes held in FP (host posted credits used up) when a register cut fires.
+       Log records, producer index, completion record and epoch interrupt reach the host
+       after the epoch's last data write.
+   * - ``order_msix_stalled``
+     - default
+     - As above, with two host doorbells rung while the completion record waits. The epoch
+       interrupt still follows the completion record.
+   * - ``order_nullified_credit``
+     - default
+     - 24 nullified completions back to back with one host completion credit. Every read
+       is answered after them, and the headers the controller counts as charged equal the
+       ones it accepted.
+   * - ``order_tag_wait``
+     - default
+     - Host reads waiting for a tag with all 256 live. Host writes to the chassis and the
+       completions of chassis reads keep leaving on C TX.
    * - ``read_bw``
      - default
      - Read throughput target.
@@ -277,7 +336,19 @@ run in both builds. Plusargs choose a part of a test.
      - A cut while the previous epoch drains.
    * - ``tracker_window``
      - default
-     - A tracked window moved within an epoch.
+     - A tracked window moved within an epoch, 20 writes before and 20 after the commit.
+   * - ``tracker_remap``
+     - default
+     - Tracked window 2 at translated base A, a write to offset 0x1000, a commit of base B
+       under untracked traffic both ways, a write to offset 0x2000. The epoch's log must
+       name exactly the host pages A + 0x1000 and B + 0x2000.
+   * - ``tracker_epoch_overflow``
+     - default
+     - The ring fills while epoch N drains and sets the sticky overflow. All 256 bins then
+       hold pages of N+1, and a write to a 257th region is discarded at once. Software
+       clears the sticky status before the next cut, and N+1's completion record must
+       still carry the overflow flag (TRK_OVF bits 2 and 3, DISCARD_CNT). The epoch after
+       it must not.
    * - ``tracker_reset``
      - default
      - A global reset in traffic, then tracked writes during the tracker's initialization.
@@ -287,6 +358,40 @@ run in both builds. Plusargs choose a part of a test.
    * - ``drain_dense``, ``drain_sparse``
      - default
      - Drain target with 256 dense bins, and with half of them sparse.
+
+Corner cases
+~~~~~~~~~~~~
+
+Each corner case of the requirements has a directed test.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 55 45
+
+   * - Case
+     - Test
+   * - a cut in the same cycle as a write that allocates a bin
+     - ``tracker_cut`` (register and timer cut in the decode cycle of a write to a new
+       region, and one cycle either side)
+   * - a pool full of bins waiting on the drain while new-epoch writes arrive
+     - ``tracker_pool``
+   * - the ring filling mid-snapshot
+     - ``tracker_ring``, ``tracker_epoch_overflow``
+   * - a completion arriving one cycle after its timeout
+     - ``np_timeout`` (boundary sweep and DR3), ``order_busy_expiry``
+   * - a window reprogrammed with writes to it in flight
+     - ``window_commit``, ``tracker_window``, ``tracker_remap``
+   * - each reset alone in mid-traffic, with an access in the first cycle after it ends
+     - ``reset_global``, ``reset_link_h``, ``reset_link_c`` (the first access goes in the
+       first cycle the returned credits allow), ``tracker_reset``
+
+The cases of the ordering model's table (Nikko-NTB ordering model, section Tests for the
+top-level testbench) map to these tests, in the table's order: ``order_cpl_expiry``,
+``order_posted_expiry``, ``order_busy_expiry``, the DR3 part of ``np_timeout``,
+``order_nullified_split``, ``order_cut_in_flight``, ``order_msix_stalled``,
+``order_nullified_credit`` and ``order_tag_wait``. The first case names the chassis's
+completion credits, but the completions in question leave on H TX, so the test uses up the
+host's completion credits instead.
 
 Targets
 -------
@@ -350,7 +455,7 @@ Running
 
 ``make test`` runs every suite. One test runs with ``make test TESTS=top/smoke``. The
 runner compiles the testbench once per build with ``dv/top/tb.f`` after the design's file
-lists. ``+VERBOSE`` prints the model's decisions, ``+DEBUG_ERRORS=<n>`` prints the
+lists. A run without ``+TEST`` or with a name that no test has fails. ``+VERBOSE`` prints the model's decisions, ``+DEBUG_ERRORS=<n>`` prints the
 bridge's error log ``n`` cycles after bring-up, ``+QUIET_IDLE`` drives zeros instead of
 random values in idle RX cycles, and ``+XLAT_BAND=<n>`` lets TLPs up to ``n`` cycles after
 a window or table change use either state.
@@ -358,8 +463,8 @@ a window or table change use either state.
 Results
 -------
 
-All 37 lines of the top-level suite were run with the runner of ``make test`` on the
-design as committed when this plan was written. 29 pass and 8 fail, each listed in
+All 49 lines of the top-level suite were run with the runner of ``make test`` on the
+design as it stood when this plan was last updated. 46 pass and 3 fail, each listed in
 ``dv/known_issues.txt`` with its reason. Verilator 5.052 reads the testbench with the
 design without error (``--lint-only --timing``, lint and style warnings off); no test has
 been run in Verilator yet.
@@ -408,15 +513,13 @@ Known failing tests
 
    * - Test
      - Failing case
-   * - ``errors``, ``random_traffic`` (all three)
-     - DROP_NP does not count non-posted requests that the bridge answers with UR or CA.
-   * - ``mps_mismatch``
-     - A completion over the host's max payload size is reported twice as ERR_OVERSIZE.
-   * - ``np_timeout``
-     - Completions 0 and 1 cycles past the stated late boundary still complete the read.
-   * - ``reset_link_h``
-     - A write whose last beat arrived in the cycle before its link went down leaves
-       nullified. More correctable error pulses on H than reports while H is contained.
-   * - ``reset_link_c``
-     - A read queued toward C when its link went down takes a tag and ends by timeout,
-       instead of being forwarded or refused.
+   * - ``reset_link_h``, ``reset_link_c``
+     - The model does not yet follow the containment flush. Reads toward a side whose link
+       went down that were already forwarded are answered at once with a CA completion,
+       as the specification now says, and the model still waits for their timeout.
+   * - ``queued_read``
+     - After the chassis link drops with a read waiting for a tag and software writes 0 to
+       CONTAIN, the chassis's new read with tag 5 gets no answer, with no tag live toward
+       the host. The model leaves containment at the write and does not predict the
+       flush's ERR_CONTAINED_DROP reports, so the test is not yet a valid check of the
+       design here.

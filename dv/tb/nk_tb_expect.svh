@@ -38,6 +38,8 @@ class nk_expect;
 
   // non-posted: filled in when the request is seen on TX
   int tracker_tag = -1;
+  // timeout completion: the edge of the cycle in which the model applies the expiry
+  longint expiry_edge = -1;
 
   // forwarded completions: the tracker entry it updates
   int unsigned delivered_bytes;

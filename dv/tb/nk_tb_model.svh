@@ -901,6 +901,7 @@ class nk_model;
     cpl.byte_count = 12'(state.remaining);
     cpl.lower_addr = state.next_lower;
     entry = new(EXP_LOCAL_CPL, request.rx_side, request, cpl);
+    entry.expiry_edge = at_cycle;
     nk_report::debug("model", $sformatf(
                      "tag %0d of %s TX expires at %0d", tag, side_name(egress), at_cycle));
     npt_timeouts[egress]++;
@@ -1019,7 +1020,7 @@ class nk_model;
     nk_report::debug("model", $sformatf("tracked write of epoch %0d discarded", log.number));
     trk.discards++;
     trk.overflow_pending[log.number%2] = 1;
-    log.overflow_certain  = 1;
+    log.overflow_certain = 1;
     log.overflow_possible = 1;
   endfunction
 
@@ -1565,7 +1566,10 @@ class nk_model;
       R_STALL_LIMIT: trk.stall_limit = merge(trk.stall_limit, value, enables);
       R_TRK_OVF: begin
         bit [31:0] clear = value & {{8{enables[3]}}, {8{enables[2]}}, {8{enables[1]}}, {8{enables[0]}}};
-        if (clear[0]) trk.overflow_sticky = 0;
+        if (clear[0]) begin
+          trk.overflow_sticky = 0;
+          trk.ovf_clear_edge  = edge_now;
+        end
         if (clear[1]) trk.cut_overrun = 0;
       end
       R_EPOCHS_CNT: trk.epochs_count = 0;

@@ -286,6 +286,8 @@ class nk_scoreboard;
   // ordering
 
   // No request or completion may pass a posted write that entered the queues before it.
+  localparam int FP_ENTRY_CYCLE = 7;
+
   function void check_posted_ahead(side_e side, longint reference, string what);
     for (int i = 0; i < forwarded[side][0].size(); i++) begin
       nk_expect write = forwarded[side][0][i];
@@ -511,6 +513,12 @@ class nk_scoreboard;
                                          tlp.status == CPL_CA && !tlp.has_data())) begin
       nk_expect answer = request.local_answer;
       if (request.timeout_allowed) begin
+        // A write that entered FP (cycle 7 of its path) by the expiry's cycle is ahead of the
+        // timeout completion, which enters LC after the expiry. A held-back expiry only
+        // makes this looser.
+        if (answer.expiry_edge >= 0)
+          check_posted_ahead(side, answer.expiry_edge - FP_ENTRY_CYCLE + 1, {
+                             "timeout completion to ", answer.src.sprint()});
         for (int i = 0; i < forwarded[side][2].size(); i++)
         if (forwarded[side][2][i].exp.req_id == tlp.req_id &&
               forwarded[side][2][i].exp.tag == tlp.tag && !forwarded[side][2][i].src.aborted)
@@ -827,6 +835,9 @@ class nk_scoreboard;
     if (dw[5] != 0 || dw[6] != 0 || dw[7] != 0 || dw[1][31:1] != 0)
       nk_report::error("tracker", "completion record with reserved bits set");
     overflow = dw[1][0];
+    log.declared_overflow = overflow;
+    // Declaring overflow sets the sticky status, which the model cannot time for a full ring.
+    if (overflow && trk.ovf_clear_edge < log.cut_edge) trk.overflow_sticky = 1;
     if (overflow) coverage.sample_record(0, 1);
     trk.expected_pages(log, expected, possible, lost);
     ring_fit(log, expected);

@@ -22,6 +22,8 @@ class nk_tx_monitor;
   longint granted_data[NUM_CR_TYPES];
   longint charged_hdr[NUM_CR_TYPES];
   longint charged_data[NUM_CR_TYPES];
+  // TLPs taken whole, that is charged and not nullified
+  longint accepted_hdr[NUM_CR_TYPES];
 
   typedef struct {
     longint due;
@@ -72,6 +74,7 @@ class nk_tx_monitor;
       granted_data[kind] = 0;
       charged_hdr[kind] = 0;
       charged_data[kind] = 0;
+      accepted_hdr[kind] = 0;
       carry_hdr[kind] = 0;
       carry_data[kind] = 0;
     end
@@ -260,6 +263,7 @@ class nk_tx_monitor;
       nullified_count++;
     end else begin
       credit_return_t entry;
+      accepted_hdr[tlp.cr_type()]++;
       entry.due  = longint'(sys.cycle) + $urandom_range(delay_min, delay_max);
       entry.kind = tlp.cr_type();
       entry.hdr  = 1;

@@ -21,6 +21,8 @@ package nk_tests_pkg;
   `include "test_read_bw.svh"
   `include "test_tracker.svh"
   `include "test_tracker_targets.svh"
+  `include "test_containment.svh"
+  `include "test_order.svh"
 
   function automatic nk_test create(string name, nk_env env);
     test_smoke smoke_test;
@@ -42,6 +44,9 @@ package nk_tests_pkg;
     test_tracker tracker_test;
     test_tracked_tput tracked_tput_test;
     test_drain_time drain_time_test;
+    test_contain_release contain_release_test;
+    test_queued_read queued_read_test;
+    test_order order_test;
     case (name)
       "smoke": begin
         smoke_test = new(name, env);
@@ -118,6 +123,18 @@ package nk_tests_pkg;
       "drain_time": begin
         drain_time_test = new(name, env);
         return drain_time_test;
+      end
+      "contain_release": begin
+        contain_release_test = new(name, env);
+        return contain_release_test;
+      end
+      "queued_read": begin
+        queued_read_test = new(name, env);
+        return queued_read_test;
+      end
+      "order": begin
+        order_test = new(name, env);
+        return order_test;
       end
       default: return null;
     endcase

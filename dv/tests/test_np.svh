@@ -138,9 +138,9 @@ class test_np_timeout extends nk_test;
       while (read.forwarded_as == null) @(posedge env.sys.clk);
       expires = expiry(read);
       if (expires != read.forwarded_as.tx_time + LIMIT + 2)
-        nk_report::error(name, $sformatf(
-                         "model expiry at %0d for a request on TX at %0d", expires,
-                         read.forwarded_as.tx_time));
+        nk_report::error(
+            name, $sformatf(
+            "model expiry at %0d for a request on TX at %0d", expires, read.forwarded_as.tx_time));
 
       // offset 0 is the first cycle in which the completion is late
       env.completer[SIDE_C].answer(env.completer[SIDE_C].requests[$], answers);
@@ -161,9 +161,9 @@ class test_np_timeout extends nk_test;
         nk_report::error(name, $sformatf(
                          "completion %0d cycles past the boundary completed the read", offset));
       if (!late && read.answer.status != CPL_SC)
-        nk_report::error(name, $sformatf(
-                         "completion %0d cycles before the boundary did not complete the read",
-                         -offset));
+        nk_report::error(
+            name, $sformatf(
+            "completion %0d cycles before the boundary did not complete the read", -offset));
     end
   endtask
 

@@ -38,5 +38,11 @@ class test_nullify_restore extends nk_test;
     env.wait_idle();
     if (last.forwarded_as == null)
       nk_report::error(name, "writes after the nullified ones starved");
+    if (env.monitor[SIDE_H].charged_hdr[CR_P] != env.monitor[SIDE_H].accepted_hdr[CR_P])
+      nk_report::error(name, $sformatf(
+                       "H TX posted headers charged %0d, accepted %0d",
+                       env.monitor[SIDE_H].charged_hdr[CR_P],
+                       env.monitor[SIDE_H].accepted_hdr[CR_P]
+                       ));
   endtask
 endclass

@@ -229,6 +229,147 @@ class test_tracker extends nk_test;
     env.wait_idle();
   endtask
 
+  // The completed log of one epoch, once the scoreboard has seen its completion record
+  function nk_epoch_log completed_log(int unsigned number);
+    foreach (env.sb.completed_logs[i])
+    if (env.sb.completed_logs[i].number == number) return env.sb.completed_logs[i];
+    nk_report::error(name, $sformatf("epoch %0d has no completion record", number));
+    return null;
+  endfunction
+
+  // Case: the ring fills while epoch N drains and sets the sticky overflow; all 256 bins then
+  // hold pages of N+1, a write to a 257th region is discarded at once, software clears the
+  // sticky status, and N+1's completion record must still declare the overflow.
+  task epoch_overflow();
+    bit [31:0] value;
+    int unsigned first;
+    int unsigned later;
+    nk_epoch_log log;
+
+    env.phase = "ring fills while epoch N drains";
+    env.sb.auto_consume = 0;
+    first = env.model.trk.epoch;
+    // 110 dense regions need 550 slots of a ring that holds 511
+    for (int region = 0; region < 110; region++)
+      for (int word = 0; word < 8; word++) send_tracked(1, region, 64 * word + region % 64);
+    cut();
+    env.wait_idle();
+    log = completed_log(first);
+    if (log != null && !log.declared_overflow)
+      nk_report::error(name, "epoch N filled the ring without declaring overflow");
+    env.reg_read(SIDE_H, R_TRK_OVF, value);
+    if (!value[0]) nk_report::error(name, $sformatf("TRK_OVF %08h: no sticky overflow", value));
+    env.reg_write(SIDE_H, R_RING_CONS, env.model.trk.producer);
+    env.sync(SIDE_H);
+
+    env.phase = "every bin held by epoch N+1";
+    later = env.model.trk.epoch;
+    for (int region = 0; region < NUM_BINS; region++) send_tracked(3, region, region % 512);
+    env.wait_idle();
+
+    env.phase = "write to a 257th region with the sticky overflow set";
+    send_tracked(3, NUM_BINS + 44, 77);
+    env.wait_idle();
+    if (env.model.trk.discards != 1)
+      nk_report::error(name, "the model does not take the 257th region's write as discarded");
+    env.reg_read(SIDE_H, R_TRK_OVF, value);
+    if (!value[2+later%2])
+      nk_report::error(name, $sformatf(
+                       "TRK_OVF %08h: no overflow pending for parity %0d", value, later % 2));
+    env.reg_read(SIDE_H, R_DISCARD_CNT, value);
+    if (value != env.model.trk.discards)
+      nk_report::error(name, $sformatf(
+                       "DISCARD_CNT %0d, expected %0d", value, env.model.trk.discards));
+
+    env.phase = "sticky overflow cleared before the cut";
+    env.reg_write(SIDE_H, R_TRK_OVF, 1);
+    env.sync(SIDE_H);
+    cut();
+    env.wait_idle();
+    log = completed_log(later);
+    if (log != null && !log.declared_overflow)
+      nk_report::error(name, "epoch N+1 lost a write but its completion record has no overflow");
+    env.reg_read(SIDE_H, R_TRK_OVF, value);
+    if (value[3:2] != 0 || value[0])
+      nk_report::error(name, $sformatf("TRK_OVF %08h after N+1's completion record", value));
+
+    // the next epoch is clean again
+    env.phase = "epoch after the overflow";
+    env.reg_write(SIDE_H, R_RING_CONS, env.model.trk.producer);
+    env.sb.auto_consume = 1;
+    env.sync(SIDE_H);
+    later = env.model.trk.epoch;
+    send_tracked(3, 2, 9);
+    cut();
+    env.wait_idle();
+    log = completed_log(later);
+    if (log != null && log.declared_overflow)
+      nk_report::error(name, "an epoch after the overflow still declares one");
+  endtask
+
+  // Case: tracked window 2 is retranslated from A to B under traffic between two writes of one
+  // epoch. The log must name exactly host pages A + 0x1000 and B + 0x2000.
+  task remap_exact();
+    localparam int WINDOW = 2;
+    bit [63:0] old_xlat = plan.xlat[SIDE_C][WINDOW];
+    bit [63:0] new_xlat = old_xlat + 64'h0000_0000_0040_0000;
+    bit [63:0] pages[$];
+    bit [31:0] values[$];
+    nk_traffic traffic = new(env, plan);
+    int unsigned number;
+    nk_epoch_log log;
+
+    env.phase = "window 2 tracked at its first translation";
+    env.program_window(SIDE_C, WINDOW, plan.base[SIDE_C][WINDOW], plan.size[SIDE_C][WINDOW],
+                       old_xlat, CTRL_ENABLE | CTRL_TRACKED);
+    env.wait_commit(SIDE_C, WINDOW);
+    if (env.tracker_en) cut();
+    number = env.model.trk.epoch;
+    nk_fill(values, 4, 32'hA000_1000);
+    env.send(SIDE_C, env.make_write(SIDE_C, plan.address(SIDE_C, WINDOW, 64'h1000), values, WRITER
+             ));
+    env.wait_idle(10);
+
+    // untracked traffic both ways while the new translation is committed
+    env.phase = "window 2 retranslated under traffic";
+    traffic.desc.windows_allowed = 8'b0101_0000;
+    traffic.desc.read_percent = 20;
+    fork
+      traffic.run(60, 16);
+      begin
+        env.cycles(20);
+        env.reg_write(SIDE_H, window_reg(SIDE_C, WINDOW, W_XLAT_LO), new_xlat[31:0]);
+        env.reg_write(SIDE_H, window_reg(SIDE_C, WINDOW, W_XLAT_HI), new_xlat[63:32]);
+        env.reg_write(SIDE_H, window_reg(SIDE_C, WINDOW, W_CTRL), CTRL_ENABLE | CTRL_TRACKED);
+        env.wait_commit(SIDE_C, WINDOW);
+      end
+    join
+    nk_fill(values, 4, 32'hB000_2000);
+    env.send(SIDE_C, env.make_write(SIDE_C, plan.address(SIDE_C, WINDOW, 64'h2000), values, WRITER
+             ));
+    cut();
+    env.wait_idle();
+    if (!env.tracker_en) return;
+
+    log = completed_log(number);
+    if (log == null) return;
+    foreach (log.reported[key]) begin
+      if (key[45:43] != WINDOW)
+        nk_report::error(name, $sformatf("record names window %0d", key[45:43]));
+      for (int page = 0; page < 512; page++)
+      if (log.reported[key][page]) pages.push_back({key[42:0], 21'h0} + 64'(page) * 64'h1000);
+    end
+    if (pages.size() != 2 || !(old_xlat + 64'h1000 inside {pages}) ||
+        !(new_xlat + 64'h2000 inside {pages}))
+      nk_report::error(name, $sformatf(
+                       "epoch %0d names host pages %p, expected %h and %h",
+                       number,
+                       pages,
+                       old_xlat + 64'h1000,
+                       new_xlat + 64'h2000
+                       ));
+  endtask
+
   // a global reset in traffic, then tracked writes as early as the bridge takes them
   task reset_then_write();
     env.phase = "tracked writes straight after a global reset";
@@ -256,7 +397,7 @@ class test_tracker extends nk_test;
     if (!env.tracker_en) begin
       nk_report::info(name, "build without the tracker: tracked windows forward untracked");
     end
-    setup((part == "ring") ? 16 : 4096);
+    setup((part == "ring") ? 16 : (part == "epoch_overflow") ? 512 : 4096);
     case (part)
       "random": begin
         random_epochs(8);
@@ -267,6 +408,8 @@ class test_tracker extends nk_test;
       "ring": ring_full();
       "overrun": cut_overrun();
       "window": window_moves();
+      "epoch_overflow": epoch_overflow();
+      "remap": remap_exact();
       "reset": reset_then_write();
       default: nk_report::error(name, {"no part ", part});
     endcase
