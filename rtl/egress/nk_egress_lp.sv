@@ -32,7 +32,6 @@ module nk_egress_lp
     logic tlp_room;
     logic msg_take;
     logic log_take;
-    logic [CR_DATA_W-1:0] log_need;
     beat_t wr_beat;
 
     assign beat_room = beats < COUNT_W'(LP_BEATS);
@@ -47,10 +46,8 @@ module nk_egress_lp
     always_ff @(posedge clk) begin
       if (!rst_n) begin
         log_busy <= 1'b0;
-        log_need <= '0;
       end else if (log_take) begin
         log_busy <= !lp_log.eop;
-        if (lp_log.sop) log_need <= data_credits(lp_log.payload_dw);
       end
     end
 
@@ -67,7 +64,8 @@ module nk_egress_lp
         wr_beat.sop = lp_log.sop;
         wr_beat.eop = lp_log.eop;
         wr_beat.bad = lp_log.eop && lp_log.bad;
-        wr_beat.need = lp_log.sop ? data_credits(lp_log.payload_dw) : log_need;
+        // only a first beat's need is read, by the arbiter's credit check
+        wr_beat.need = lp_log.sop ? data_credits(lp_log.payload_dw) : '0;
         wr_beat.dw_count = lp_log.dw_count;
         wr_beat.data = lp_log.data;
       end
