@@ -89,7 +89,8 @@ module nk_tx_frame
 
   always_comb begin
     for (int t = 0; t < TYPES; t++) begin
-      restore[t] = tx.valid && tx.eop && tx.nullify && restore_type == 2'(t);
+      // nullify comes only with a last beat, which the checker asserts on the pins
+      restore[t] = tx.valid && tx.nullify && restore_type == 2'(t);
     end
   end
 

@@ -460,6 +460,10 @@ module nk_np_tracker
 
   assign prescale_write = clear_any[REG_TMO_PRESCALE];
 
+  function automatic logic [31:0] byte_mask(input logic [3:0] strb);
+    return {{8{strb[3]}}, {8{strb[2]}}, {8{strb[1]}}, {8{strb[0]}}};
+  endfunction
+
   // host channel first, then the chassis channel
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -472,10 +476,9 @@ module nk_np_tracker
       prescale_next = tmo_prescale;
       limit_next = tmo_limit;
       for (int s = 0; s < NUM_SIDES; s++) begin
-        for (int b = 0; b < PRESCALE_W / 8; b++) begin
-          if (dword_write[s][REG_TMO_PRESCALE] && csr.strb[s][b]) begin
-            prescale_next[b*8+:8] = csr.wdata[s][b*8+:8];
-          end
+        if (dword_write[s][REG_TMO_PRESCALE]) begin
+          prescale_next = (prescale_next & ~PRESCALE_W'(byte_mask(csr.strb[s][3:0]))) |
+              (PRESCALE_W'(csr.wdata[s][31:0]) & PRESCALE_W'(byte_mask(csr.strb[s][3:0])));
         end
         if (dword_write[s][REG_TMO_LIMIT] && csr.strb[s][4]) limit_next = csr.wdata[s][39:32];
       end
