@@ -228,8 +228,8 @@ infinite flag that arrives in the cycle the link falls would let a waiting read 
 leave NP with its tag and be dropped before the pins. The unit tests
 ``egress_q/link_down_grant`` and ``link_down_grant_c`` build that case. A TLP granted in the
 last cycle with the link up still reaches ``nk_tx_if`` only after the link fell and is cut
-off like one in progress. A read lost that way has taken its tag and is answered by the
-timeout completion.
+off like one in progress. A read lost that way has taken its tag, and the containment that
+the link fall starts retires the tag with a Completer Abort completion to the requester.
 
 Decisions
 ---------
