@@ -608,9 +608,14 @@ descriptor queue. During reset no RX credit is returned and TX is idle, so no po
 a transfer while the logic behind it is in reset. The first access after reset is served normally once ``link_up`` is high and
 credits have been returned.
 
-Link down on one port is a reset of that side only. A TLP in progress on its RX is closed
-with a bad last beat in the same cycle, so a TLP already cut through to the other port
-leaves with nullify rather than without its end, and a tracked write is not recorded. The
+Link down on one port is a reset of that side only. Every RX beat that is on the pins in a
+cycle with ``link_up`` high is taken, so a TLP whose last beat arrived in the last cycle
+before the link fell is complete. A TLP still in progress is closed with a bad beat in
+place of its first missing beat, so a TLP already cut through to the other port leaves
+with nullify rather than without its end, and a tracked write is not recorded. On TX, a TLP
+on the pins when the link falls is lost, and so is one granted in the last cycle with the
+link up, which reaches TX framing only after the link has fallen. A read lost this way is
+answered by the containment that the link drop starts (see below). The
 port's RX framing and TX credit state are reset. The occupancy of every buffer is kept.
 When the link comes back the controller grants its TX credits again and the bridge
 returns RX credits only for the space that is free. Entries accepted before the link went

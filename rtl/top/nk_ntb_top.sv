@@ -138,7 +138,8 @@ module nk_ntb_top
       };
 
   // The sideband is registered once so that no unit sees a port in its first logic level.
-  // link_up stays direct, because RX framing closes a TLP in the cycle the link drops.
+  // link_up stays direct, because RX framing samples it with each beat and credits and TX
+  // framing act on it in the same cycle.
   cfg_side_t cfg_h_q;
   cfg_side_t cfg_c_q;
 
