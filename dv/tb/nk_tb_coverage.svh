@@ -72,7 +72,29 @@ class nk_coverage;
     coverpoint msix_side;
   endgroup
 
+  // containment
+  typedef enum int {
+    CONTAIN_WRITE_DROPPED,
+    CONTAIN_READ_REFUSED,
+    CONTAIN_CPL_DROPPED,
+    CONTAIN_TAG_RETIRED,
+    CONTAIN_TAG_QUARANTINED,
+    CONTAIN_OWN_READ_DROPPED,
+    CONTAIN_EXIT_HELD,
+    CONTAIN_STARTED_WHOLE
+  } contain_event_e;
+  contain_event_e contain_event;
+  side_e contain_side;
+  bit contain_by_link;
+  covergroup contain_cg;
+    coverpoint contain_event;
+    coverpoint contain_side;
+    coverpoint contain_by_link;
+    event_side: cross contain_event, contain_side;
+  endgroup
+
   function new();
+    contain_cg = new();
     forwarded_cg = new();
     error_cg = new();
     completion_cg = new();
@@ -126,11 +148,18 @@ class nk_coverage;
     msix_cg.sample();
   endfunction
 
+  function void sample_contain(contain_event_e what, side_e side, bit by_link);
+    contain_event = what;
+    contain_side = side;
+    contain_by_link = by_link;
+    contain_cg.sample();
+  endfunction
+
   function void summary();
     $display(
-        "coverage: forwarded %0.1f%%, errors %0.1f%%, completions %0.1f%%, tracker %0.1f%%, MSI-X %0.1f%%",
+        "coverage: forwarded %0.1f%%, errors %0.1f%%, completions %0.1f%%, tracker %0.1f%%, MSI-X %0.1f%%, containment %0.1f%%",
         forwarded_cg.get_inst_coverage(), error_cg.get_inst_coverage(),
         completion_cg.get_inst_coverage(), tracker_cg.get_inst_coverage(),
-        msix_cg.get_inst_coverage());
+        msix_cg.get_inst_coverage(), contain_cg.get_inst_coverage());
   endfunction
 endclass

@@ -59,6 +59,7 @@ class nk_env;
     model = new(tracker_en, segment_en);
     sb = new(mem[SIDE_H]);
     sb.model = model;
+    sb.monitor = monitor;
     model.sb = sb;
     default_cfg();
   endfunction
@@ -170,6 +171,7 @@ class nk_env;
       end
       completer[side].tick(at_cycle);
     end
+    if (!in_reset) sb.resolve_flush(at_cycle);
     recycle_tags();
     if (sb.consume_requests != 0 && tracker_en) begin
       sb.consume_requests = 0;
@@ -286,7 +288,7 @@ class nk_env;
     if (!up) begin
       driver[side].drop_all();
       completer[side].flush();
-      sb.link_down(side);
+      sb.link_down(side, now() + 1);
     end
     model.link_event(side, up, now() + 1);
   endfunction
@@ -307,13 +309,22 @@ class nk_env;
     end
   endtask
 
-  // Read CONTAIN and write it back with one side's bit clear.
+  // Read CONTAIN and write it back with one side's bit clear. The exit waits for the flush,
+  // so software polls until the bit reads 0.
+  localparam int unsigned CONTAIN_POLLS = 100;
+
   task leave_containment(side_e from, side_e side);
     bit [31:0] value;
     reg_read(from, R_ERR_CONTAIN, value);
     value[side] = 0;
     reg_write(from, R_ERR_CONTAIN, value);
-    sync(from);
+    for (int poll = 0; poll <= CONTAIN_POLLS; poll++) begin
+      reg_read(from, R_ERR_CONTAIN, value);
+      if (!value[side]) return;
+    end
+    nk_report::error("env", $sformatf(
+                     "%s still contained after %0d polls of CONTAIN", side_name(side), CONTAIN_POLLS
+                     ));
   endtask
 
   // ---------------------------------------------------------------------------------------
@@ -399,6 +410,8 @@ class nk_env;
             "env", $sformatf(
             "register read of %s %04h never answered (%s)", side_name(side), offset, busy_text()));
     end
+    // a read dropped by its side's containment has no answer
+    if (request.answer == null) return;
     for (int k = 0; k < request.answer.payload.size() && k < 8; k++)
       value[8*k+:8] = request.answer.payload[k];
   endtask

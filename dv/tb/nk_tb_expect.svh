@@ -25,10 +25,12 @@ class nk_expect;
 
   bit must_nullify;
   bit may_vanish;
-  // may be dropped because its egress side entered containment while it waited
-  bit contain_race;
   // a completion for a requester whose link went down; what happens to it is not specified
   bit orphan;
+  // toward a side that entered containment: it may start on TX up to this edge, or is flushed
+  longint flush_deadline = -1;
+  // cut off on the TX pins by link down, so neither sent nor flushed
+  bit lost_on_pins;
   bit tracked;
   // tracked or not, because tracking was switched on or off as it arrived
   bit maybe_tracked;
@@ -81,10 +83,12 @@ class nk_outstanding;
   bit done;
   bit timeout_allowed;
   nk_expect local_answer;
-  // a UR answer that may come instead of the forwarded request's completions
-  nk_expect refusal;
   // the forwarded request was lost on a link that went down, so it ends by timeout
   bit lost;
+  // the requester entered containment: an answer may start on TX only up to this edge,
+  // unless any answer is allowed
+  longint silenced_edge = -1;
+  bit answer_optional;
 
   function new(nk_tlp request, side_e side);
     this.request = request;

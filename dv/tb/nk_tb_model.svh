@@ -32,6 +32,8 @@ class nk_tag_state;
   bit [15:0] fwd_req_id;
   int unsigned remaining;
   bit [6:0] next_lower;
+  // quarantined without an answer because its requester entered containment
+  longint quiet_edge = -1;
 endclass
 
 // A completion's effect on its tag, kept until its last beat has arrived, because link
@@ -108,6 +110,28 @@ class nk_model;
   bit [31:0] err_count[NUM_ERR_TYPES];
   bit contained[2];
   bit contain_on_fatal[2];
+
+  // containment: entry edge, a software exit that waits for the flush, and the edge from
+  // which the exit may have been taken
+  localparam int CONTAIN_MIN_CYCLES = 15;
+  localparam int EXIT_HOLD_LIMIT = 256;
+  localparam int SETTLE_MARGIN = 32;
+  longint contain_edge[2];
+  bit exit_pending[2];
+  longint exit_write_edge[2];
+  longint exit_ready[2];
+  // tracker registers and reports that move while tags are retired one per cycle
+  longint tags_settle[2];
+  longint timeout_settle;
+  longint contained_drop_settle;
+  bit late_uncertain[2];
+  typedef struct {
+    side_e side;
+    int dword;
+    int bit_index;
+  } nk_exit_probe_t;
+  nk_exit_probe_t exit_probes[int unsigned][$];
+  nk_exit_probe_t probes_now[$];
   // edges of unmasked reports per side and severity, for the pulse count
   longint report_edges[2][4][$];
   bit [2:0] mismatch_seen;
@@ -173,6 +197,11 @@ class nk_model;
       earliest[side] = -1;
       contained[side] = 0;
       contain_on_fatal[side] = 0;
+      contain_edge[side] = -1;
+      exit_pending[side] = 0;
+      exit_ready[side] = -1;
+      tags_settle[side] = -1;
+      late_uncertain[side] = 0;
       db_status[side] = 0;
       db_mask[side] = 0;
       for (int i = 0; i < NUM_SPAD; i++) spad[side][i] = 0;
@@ -199,6 +228,9 @@ class nk_model;
     first_uncertain = 0;
     counters_uncertain = 0;
     mismatch_seen = 0;
+    timeout_settle = -1;
+    contained_drop_settle = -1;
+    exit_probes.delete();
     trk.reset(release_edge);
     reset_edge = release_edge;
     check_cfg(release_edge);
@@ -237,16 +269,129 @@ class nk_model;
     edge_now = at_cycle;
     cfg[side].link_up = 0;
     log_error(ERR_LINK_DOWN, side, none, 1, at_cycle);
-    enter_containment(side, null);
+    enter_containment(side, null, 1);
     check_cfg(at_cycle);
   endfunction
 
-  function void enter_containment(side_e side, nk_tlp cause);
-    if (contained[side]) return;
+  // Entry flushes what waits toward the side, retires the tags of reads toward it and
+  // quarantines the tags of its own reads. A new entry cancels a waiting exit.
+  function void enter_containment(side_e side, nk_tlp cause, bit by_link = 0);
+    side_e peer = other_side(side);
+    int unsigned retired;
+    if (contained[side]) begin
+      exit_pending[side] = 0;
+      return;
+    end
+    nk_report::debug("model", $sformatf("%s contained at %0d", side_name(side), edge_now));
     contained[side] = 1;
-    sb.containment_race(side);
+    contain_edge[side] = edge_now;
+    exit_pending[side] = 0;
+    sb.contain_flush(side, edge_now, by_link);
     irq_trigger(side, IRQ_CONTAIN, edge_now, cause);
     if (side == SIDE_H) trk_declare_overflow();
+
+    for (int tag = 0; tag < NUM_TAGS; tag++) begin
+      if (tags[side][tag].live) begin
+        retire(side, tag, edge_now);
+        sb.coverage.sample_contain(nk_coverage::CONTAIN_TAG_RETIRED, side, by_link);
+        retired++;
+      end
+      if (tags[peer][tag].live && tags[peer][tag].request.src.rx_side == side) begin
+        quarantine_quietly(peer, tag);
+        sb.coverage.sample_contain(nk_coverage::CONTAIN_TAG_QUARANTINED, side, by_link);
+      end
+    end
+    tags_settle[side] = edge_now + NUM_TAGS + SETTLE_MARGIN;
+    tags_settle[peer] = edge_now + NUM_TAGS + SETTLE_MARGIN;
+    if (retired != 0) timeout_settle = edge_now + retired + SETTLE_MARGIN;
+  endfunction
+
+  // a live tag of a read that a contained side made: no answer, no report
+  function void quarantine_quietly(side_e egress, int tag);
+    release_tag(egress, tag, 1);
+    tags[egress][tag].quiet_edge = edge_now;
+  endfunction
+
+  // A flushed forwarded write, refused read or dropped read of a contained side, reported
+  // on the side it came from. The report comes as the flush reaches the TLP, so the count
+  // is left open for a while.
+  function void contained_flush_report(nk_tlp tlp, longint entry_edge);
+    bit [31:0] dw[4];
+    tlp.header_dwords(dw);
+    counters_uncertain = 1;
+    log_error(ERR_CONTAINED_DROP, tlp.rx_side, dw, 1, entry_edge);
+    if (contained_drop_settle < edge_now + NUM_TAGS + SETTLE_MARGIN)
+      contained_drop_settle = edge_now + NUM_TAGS + SETTLE_MARGIN;
+    contained_drop_settle += tlp.beats();
+  endfunction
+
+  // A containment report that may or may not come: the count, the pulses and the first-error
+  // log of the side are left open. withdraw takes out the pulse of a report just logged.
+  function void open_contained_report(side_e side, bit withdraw);
+    err_uncertain[ERR_CONTAINED_DROP] = 1;
+    pulses_open[side] = 1;
+    if (!first_valid) first_uncertain = 1;
+    if (withdraw && !err_mask[ERR_CONTAINED_DROP] && report_edges[side][SEV_COR].size() != 0)
+      void'(report_edges[side][SEV_COR].pop_back());
+    sb.optional_trigger(side, src_vec[side][IRQ_ERROR][4:0]);
+  endfunction
+
+  // A software exit is taken once the side has been contained long enough and its flush is
+  // done. The model knows the earliest edge; after it, a read of the bit that sees 0 takes
+  // the exit, and after the hold limit the exit must have happened.
+  function void contain_exits(longint at_cycle);
+    for (int side = 0; side < 2; side++) begin
+      if (!exit_pending[side]) continue;
+      if (exit_ready[side] < 0 && at_cycle >= contain_edge[side] + CONTAIN_MIN_CYCLES &&
+          at_cycle >= exit_write_edge[side] && sb.flush_pending_edge[side] < 0 &&
+          live_tags(
+              SIDE_H
+          ) == 0 && live_tags(
+              SIDE_C
+          ) == 0) begin
+        exit_ready[side] = at_cycle;
+        nk_report::debug("model", $sformatf(
+                         "%s may leave containment from %0d", side_name(side_e'(side)), at_cycle));
+      end
+      if (exit_ready[side] >= 0 &&
+          at_cycle >= exit_ready[side] + EXIT_HOLD_LIMIT + sb.flushed_beats[side])
+        leave_containment(side_e'(side));
+    end
+  endfunction
+
+  function void leave_containment(side_e side);
+    nk_report::debug("model", $sformatf("%s leaves containment at %0d", side_name(side), edge_now));
+    contained[side] = 0;
+    exit_pending[side] = 0;
+    exit_ready[side] = -1;
+  endfunction
+
+  // a read of CONTAIN or STATUS whose contained bit was open: a 0 seen takes the exit
+  function void register_read_seen(int unsigned id, nk_tlp seen);
+    if (!exit_probes.exists(id)) return;
+    for (int i = 0; i < exit_probes[id].size(); i++) begin
+      nk_exit_probe_t probe = exit_probes[id][i];
+      int unsigned byte_index = 4 * probe.dword + probe.bit_index / 8;
+      if (byte_index >= seen.payload.size()) continue;
+      if (!seen.payload[byte_index][probe.bit_index%8] && exit_pending[probe.side])
+        leave_containment(probe.side);
+    end
+    exit_probes.delete(id);
+  endfunction
+
+  // contained bit of a side as a register read sees it
+  function bit contained_bit(side_e side, int bit_index, inout bit [31:0] known);
+    if (exit_pending[side]) begin
+      sb.coverage.sample_contain(nk_coverage::CONTAIN_EXIT_HELD, side, !cfg[side].link_up);
+      if (exit_ready[side] >= 0 && edge_now >= exit_ready[side]) begin
+        nk_exit_probe_t probe;
+        known[bit_index] = 0;
+        probe.side = side;
+        probe.bit_index = bit_index;
+        probes_now.push_back(probe);
+      end
+    end
+    return contained[side];
   endfunction
 
   function bit [2:0] mismatch_bits();
@@ -309,6 +454,7 @@ class nk_model;
     while (inflight.size() != 0 && inflight[0].rx_time + 7 <= at_cycle) void'(inflight.pop_front());
     settle_completions();
     expire_tags(at_cycle);
+    contain_exits(at_cycle);
   endfunction
 
   function bit fire_cut(longint at_cycle);
@@ -657,6 +803,18 @@ class nk_model;
       return;
     end
     state = tags[side][cpl.tag];
+    // Near a containment the quarantine of the contained side's tags may not have reached
+    // this tag yet, so the completion may also be forwarded and then flushed.
+    if (state.quarantined && state.quiet_edge >= 0 &&
+        cpl.rx_time <= state.quiet_edge + NUM_TAGS + SETTLE_MARGIN) begin
+      late_uncertain[side] = 1;
+      err_uncertain[ERR_CPL_LATE] = 1;
+      counters_uncertain = 1;
+      pulses_open[side] = 1;
+      sb.optional_trigger(side, src_vec[side][IRQ_ERROR][4:0]);
+      sb.note_dropped(cpl);
+      return;
+    end
     if (completion_late(state, cpl.rx_time)) begin
       late_completion(cpl, side);
       return;
@@ -790,7 +948,17 @@ class nk_model;
     state.alloc_edge = tx_edge;
     state.release_edge = -1;
     state.expire_edge = limit_edge(egress, state.alloc_edge);
+    state.quiet_edge = -1;
     note_deadline(egress, state.expire_edge);
+    // started on TX just as containment began
+    if (contained[egress] && tx_edge > contain_edge[egress]) begin
+      retire(egress, tag, edge_now);
+      return;
+    end
+    if (contained[request.src.rx_side] && tx_edge > contain_edge[request.src.rx_side]) begin
+      quarantine_quietly(egress, tag);
+      return;
+    end
     nk_report::debug("model", $sformatf(
                      "tag %0d of %s TX live from %0d, expires at %0d: %s",
                      tag,
@@ -837,7 +1005,7 @@ class nk_model;
     nk_tag_state state = tags[egress][tag];
     state.live = 0;
     state.release_edge = edge_now;
-    if (quarantine) begin
+    if (quarantine && npt_limit[egress][7:0] != 0) begin
       state.quarantined = 1;
       state.expire_edge = limit_edge(egress, edge_now);
       note_deadline(egress, state.expire_edge);
@@ -974,32 +1142,15 @@ class nk_model;
     npt_timeouts[other_side(request.rx_side)]++;
   endfunction
 
-  // A TLP toward a side that entered containment while it waited was dropped or refused.
-  // The ingress counters of such a TLP are not specified, so they are no longer compared.
+  // Ingress counters of TLPs flushed after they were counted as forwarded are not specified,
+  // so once a flush happened they are no longer compared.
   bit counters_uncertain;
 
-  // Whether such a drop is reported is not specified either, so the containment-drop
-  // count, status bit and pulses become open, and so does the first-error log if it was
-  // armed.
+  // Reports whose count or timing the specification leaves open: per type, and the error
+  // pulses of a side.
   bit err_uncertain[NUM_ERR_TYPES];
   bit pulses_open[2];
   bit first_uncertain;
-
-  function void contained_drop(nk_tlp tlp);
-    counters_uncertain = 1;
-    err_uncertain[ERR_CONTAINED_DROP] = 1;
-    pulses_open[tlp.rx_side] = 1;
-    if (!first_valid) first_uncertain = 1;
-  endfunction
-
-  // an orphaned completion was dropped: its report, side and counters are all open
-  function void open_drop();
-    counters_uncertain = 1;
-    err_uncertain[ERR_CONTAINED_DROP] = 1;
-    pulses_open[SIDE_H] = 1;
-    pulses_open[SIDE_C] = 1;
-    if (!first_valid) first_uncertain = 1;
-  endfunction
 
   // The overflow interrupt goes to the host, which is contained here, so whether it is
   // sent is left open.
@@ -1136,9 +1287,15 @@ class nk_model;
     bit [31:0] known;
     cpl.length = 10'(tlp.length_dw_any());
     for (int i = 0; i < tlp.length_dw_any(); i++) begin
-      bit [31:0] value = reg_read(tlp.rx_side, 16'(tlp.addr[15:0] + 4 * i), known);
+      bit [31:0] value;
+      probes_now.delete();
+      value = reg_read(tlp.rx_side, 16'(tlp.addr[15:0] + 4 * i), known);
       for (int b = 0; b < 4; b++) cpl.payload.push_back(value[8*b+:8]);
       sb.note_read_mask(cpl, i, known);
+      foreach (probes_now[k]) begin
+        probes_now[k].dword = i;
+        exit_probes[cpl.id].push_back(probes_now[k]);
+      end
     end
     entry = new(EXP_LOCAL_CPL, tlp.rx_side, tlp, cpl);
     count(tlp.rx_side, CNT_LOCAL_CPL);
@@ -1155,10 +1312,12 @@ class nk_model;
     if (offset == R_BUILD) return {30'h0, segment_en, tracker_en};
     if (offset == R_STATUS) begin
       bit [2:0] mismatch = mismatch_bits();
+      bit host_bit = contained_bit(SIDE_H, 4, known);
+      bit chassis_bit = contained_bit(SIDE_C, 5, known);
       return {
         26'h0,
-        contained[SIDE_C],
-        contained[SIDE_H],
+        chassis_bit,
+        host_bit,
         mismatch[2],
         mismatch[1],
         cfg[SIDE_C].link_up,
@@ -1178,6 +1337,9 @@ class nk_model;
     for (int s = 0; s < 2; s++) begin
       base = npt_block(side_e'(s));
       if (offset >= base && offset < base + 16'h100) begin
+        if (edge_now < tags_settle[s] && offset - base inside {N_LIVE, N_TMO_CNT, N_LATE_CNT})
+          known = 0;
+        if (late_uncertain[s] && offset - base == N_LATE_CNT) known = 0;
         case (offset - base)
           N_PRESCALE: return {8'h0, npt_prescale[s][23:0]};
           N_LIMIT: return {24'h0, npt_limit[s][7:0]};
@@ -1191,6 +1353,8 @@ class nk_model;
     end
     if (offset == R_ERR_STATUS) begin
       for (int t = 0; t < NUM_ERR_TYPES; t++) if (err_uncertain[t]) known[t] = 0;
+      if (edge_now < timeout_settle) known[ERR_CPL_TIMEOUT] = 0;
+      if (edge_now < contained_drop_settle) known[ERR_CONTAINED_DROP] = 0;
       return err_status;
     end
     if (offset == R_ERR_MASK) return err_mask;
@@ -1209,18 +1373,19 @@ class nk_model;
       return first_candidates[0].hdr[(offset-R_ERR_FIRST_HDR)/4];
     end
     if (offset >= R_ERR_CNT && offset < R_ERR_CNT + 4 * NUM_ERR_TYPES) begin
-      if (err_uncertain[(offset-R_ERR_CNT)/4]) known = 0;
-      return err_count[(offset-R_ERR_CNT)/4];
+      int etype = (offset - R_ERR_CNT) / 4;
+      if (err_uncertain[etype]) known = 0;
+      if (etype == ERR_CPL_TIMEOUT && edge_now < timeout_settle) known = 0;
+      if (etype == ERR_CONTAINED_DROP && edge_now < contained_drop_settle) known = 0;
+      return err_count[etype];
     end
-    if (offset == R_ERR_CONTAIN)
+    if (offset == R_ERR_CONTAIN) begin
+      bit host_bit = contained_bit(SIDE_H, 0, known);
+      bit chassis_bit = contained_bit(SIDE_C, 1, known);
       return {
-        26'h0,
-        contain_on_fatal[SIDE_C],
-        contain_on_fatal[SIDE_H],
-        2'b00,
-        contained[SIDE_C],
-        contained[SIDE_H]
+        26'h0, contain_on_fatal[SIDE_C], contain_on_fatal[SIDE_H], 2'b00, chassis_bit, host_bit
       };
+    end
     if (offset >= R_TRK_CTRL && offset <= R_TRK_LAST) return trk_read(offset, known);
     if (offset == R_DB_STATUS) return db_status[side];
     if (offset == R_DB_MASK) return db_mask[side];
@@ -1418,7 +1583,11 @@ class nk_model;
       );
       for (int s = 0; s < 2; s++) begin
         if (merged[s]) enter_containment(side_e'(s), cause);
-        else contained[s] = 0;
+        else if (contained[s] && !exit_pending[s]) begin
+          exit_pending[s] = 1;
+          exit_write_edge[s] = edge_now;
+          exit_ready[s] = -1;
+        end
       end
       contain_on_fatal[SIDE_H] = merged[4];
       contain_on_fatal[SIDE_C] = merged[5];

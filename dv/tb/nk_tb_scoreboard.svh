@@ -50,60 +50,177 @@ class nk_scoreboard;
     coverage = new();
   endfunction
 
-  // A side entered containment. Requests toward it that have not left yet may still go, or
-  // be dropped (posted) or refused with UR (non-posted), because the point of their path at
-  // which containment is checked is not fixed, nor whether queued ones are flushed.
-  function void containment_race(side_e side);
-    for (int kind = 0; kind < 2; kind++) begin
-      for (int i = 0; i < forwarded[side][kind].size(); i++) begin
-        nk_expect entry = forwarded[side][kind][i];
-        if (entry.chosen != -1 || entry.may_vanish) continue;
-        entry.may_vanish   = 1;
-        entry.contain_race = 1;
-        // if it is dropped, its error interrupt may come before the drop is seen here
-        optional_trigger(entry.src.rx_side, model.src_vec[entry.src.rx_side][IRQ_ERROR][4:0]);
-        if (kind == 1) begin
-          nk_outstanding request = find_outstanding(entry.src);
-          if (request != null) begin
-            nk_tlp refusal = model.make_local_cpl(entry.src, CPL_UR, 0);
-            request.refusal = new(EXP_LOCAL_CPL, entry.src.rx_side, entry.src, refusal);
-          end
-        end
-      end
-    end
+  // A TLP toward a side that entered containment may still start on its TX up to this many
+  // cycles after the model enters containment. The state takes effect one cycle after its
+  // cause, and a grant made then reaches the pins two cycles later.
+  localparam int CONTAIN_START_BAND = 3;
+
+  nk_tx_monitor monitor[2];
+  // entry edge of a containment whose flush is not resolved yet, per side
+  longint flush_pending_edge[2] = '{-1, -1};
+  bit flush_by_link[2];
+  longint flushed_beats[2];
+  // a TLP of the side was cut off on its pins when the link fell
+  bit cut_seen[2];
+  // The TLP granted as the link fell is lost before the pins, unseen, so one flushed TLP
+  // may instead have been lost without a report, a read then ending with a CA.
+  bit flush_maybe_lost;
+
+  // A side entered containment. What waits toward it is flushed unless it starts on TX
+  // within the band, its own reads waiting toward the peer are dropped, and its open
+  // requests get no answer that starts after the band.
+  function void contain_flush(side_e side, longint entry_edge, bit by_link);
+    side_e  peer = other_side(side);
+    longint deadline = entry_edge + CONTAIN_START_BAND;
+    flush_pending_edge[side] = entry_edge;
+    flush_by_link[side] = by_link;
+    cut_seen[side] = 0;
+    for (int kind = 0; kind < 3; kind++)
+    for (int i = 0; i < forwarded[side][kind].size(); i++)
+    mark_flush(forwarded[side][kind][i], deadline);
+    for (int i = 0; i < forwarded[peer][1].size(); i++)
+    if (forwarded[peer][1][i].src.rx_side == side) mark_flush(forwarded[peer][1][i], deadline);
+    silence_requester(side, entry_edge);
+    // messages owed to the contained side may have been flushed with LP
+    for (int vector = 0; vector < NUM_VEC; vector++)
+    for (int i = 0; i < triggers[side][vector].size(); i++)
+    triggers[side][vector][i].maybe_covered = 1;
   endfunction
 
-  // A side's link went down: its open requests may or may not be answered after it returns.
-  nk_outstanding orphaned[2][bit [25:0]];
+  function void mark_flush(nk_expect entry, longint deadline);
+    if (entry.flush_deadline < 0 || deadline < entry.flush_deadline)
+      entry.flush_deadline = deadline;
+    entry.may_vanish = 1;
+  endfunction
 
-  function void link_down(side_e side);
+  // Requests of a side that entered containment. A register read that arrived before may be
+  // answered or dropped; every other answer must start within the band.
+  function void silence_requester(side_e side, longint entry_edge);
     nk_outstanding open[bit [25:0]] = outstanding[side];
     foreach (open[key]) begin
-      orphaned[side][key] = open[key];
-      open[key].request.answered = 1;
-      finished.push_back(open[key].request);
+      nk_outstanding request = open[key];
+      // Waiting for an answer from the bridge, it sits in the local request queue, whose drop
+      // may be reported, or in LC, whose drop is not.
+      if (!request.forwarded) model.open_contained_report(side, 0);
+      request.silenced_edge = entry_edge;
+      request.answer_optional = request.request.is_mem_rd() &&
+          model.bar_hit(side, request.request.addr);
+      orphaned[side][key] = request;
+      request.request.answered = 1;
+      finished.push_back(request.request);
     end
     outstanding[side].delete();
-    for (int i = 0; i < forwarded[side][2].size(); i++) orphan_completion(forwarded[side][2][i]);
-    // reads of that side still waiting may be forwarded or dropped
-    for (int i = 0; i < forwarded[other_side(side)][1].size(); i++)
-    if (forwarded[other_side(side)][1][i].src.rx_side == side)
-      forwarded[other_side(side)][1][i].may_vanish = 1;
   endfunction
 
-  // A completion whose requester's link went down may be forwarded later, or dropped, with
-  // an error report or without.
+  // Flushes whose band has passed: what did not start on TX is gone. Called once per cycle
+  // after the TLPs of the cycle were observed.
+  function void resolve_flush(longint at_cycle);
+    for (int side = 0; side < 2; side++) begin
+      longint entry_edge = flush_pending_edge[side];
+      if (entry_edge < 0 || at_cycle <= entry_edge + CONTAIN_START_BAND) continue;
+      flush_pending_edge[side] = -1;
+      flush_queues(side_e'(side), entry_edge);
+    end
+  endfunction
+
+  function void flush_queues(side_e side, longint entry_edge);
+    side_e peer = other_side(side);
+    nk_tlp started = monitor[side].current_header();
+    nk_expect keep;
+    nk_expect remaining[$];
+    if (started != null && started.tx_time <= entry_edge + CONTAIN_START_BAND) begin
+      keep = find_started(side, started);
+      if (keep != null)
+        coverage.sample_contain(nk_coverage::CONTAIN_STARTED_WHOLE, side, flush_by_link[side]);
+    end
+    flush_maybe_lost = flush_by_link[side] && !cut_seen[side] && keep == null;
+    for (int kind = 0; kind < 3; kind++) begin
+      remaining.delete();
+      for (int i = 0; i < forwarded[side][kind].size(); i++) begin
+        nk_expect entry = forwarded[side][kind][i];
+        if (entry == keep || entry.flush_deadline < 0) remaining.push_back(entry);
+        else flush_entry(entry, side, 0);
+      end
+      forwarded[side][kind] = remaining;
+    end
+    remaining.delete();
+    for (int i = 0; i < forwarded[peer][1].size(); i++) begin
+      nk_expect entry = forwarded[peer][1][i];
+      if (entry.flush_deadline < 0 || entry.src.rx_side != side) remaining.push_back(entry);
+      else flush_entry(entry, peer, 1);
+    end
+    forwarded[peer][1] = remaining;
+  endfunction
+
+  // the expectation of the TLP that is on the pins, by its header
+  function nk_expect find_started(side_e side, nk_tlp header_only);
+    int kind = header_only.is_cpl() ? 2 : header_only.is_mem_rd() ? 1 : 0;
+    bit [31:0] theirs[4];
+    header_only.header_dwords(theirs);
+    for (int i = 0; i < forwarded[side][kind].size(); i++) begin
+      bit [31:0] mine[4];
+      forwarded[side][kind][i].exp.header_dwords(mine);
+      if (mine[0] == theirs[0] && mine[1][31:16] == theirs[1][31:16])
+        return forwarded[side][kind][i];
+    end
+    return null;
+  endfunction
+
+  // One flushed TLP on the queues of TX port tx_side: a forwarded write is dropped and
+  // reported, a read toward the contained side is refused and reported, a read that the
+  // contained side made is dropped and reported, and a completion is dropped.
+  function void flush_entry(nk_expect entry, side_e tx_side, bit own_read);
+    longint entry_edge = entry.flush_deadline - CONTAIN_START_BAND;
+    side_e  contained = own_read ? entry.src.rx_side : tx_side;
+    if (entry.src.aborted || entry.lost_on_pins) return;
+    nk_report::debug("model", {"flushed ", entry.sprint()});
+    flushed_beats[contained] += entry.exp.beats();
+    if (entry.kind == EXP_FWD_P) begin
+      model.contained_flush_report(entry.src, entry_edge);
+      if (flush_maybe_lost) model.open_contained_report(entry.src.rx_side, 1);
+      coverage.sample_contain(nk_coverage::CONTAIN_WRITE_DROPPED, contained,
+                              flush_by_link[contained]);
+    end else if (entry.kind == EXP_FWD_NP && own_read) begin
+      model.contained_flush_report(entry.src, entry_edge);
+      coverage.sample_contain(nk_coverage::CONTAIN_OWN_READ_DROPPED, contained,
+                              flush_by_link[contained]);
+    end else if (entry.kind == EXP_FWD_NP) begin
+      nk_outstanding request = find_outstanding(entry.src);
+      model.contained_flush_report(entry.src, entry_edge);
+      if (flush_maybe_lost) model.open_contained_report(entry.src.rx_side, 1);
+      coverage.sample_contain(nk_coverage::CONTAIN_READ_REFUSED, contained,
+                              flush_by_link[contained]);
+      if (request != null) begin
+        nk_tlp refusal = model.make_local_cpl(entry.src, CPL_UR, 0);
+        request.local_answer = new(EXP_LOCAL_CPL, entry.src.rx_side, entry.src, refusal);
+        request.forwarded = 0;
+        if (flush_maybe_lost && !own_read) request.lost = 1;
+      end
+    end else begin
+      coverage.sample_contain(nk_coverage::CONTAIN_CPL_DROPPED, contained,
+                              flush_by_link[contained]);
+    end
+  endfunction
+
+  // A side's link went down: its open requests get no answer after it returns.
+  nk_outstanding orphaned[2][bit [25:0]];
+
+  function void link_down(side_e side, longint at_cycle);
+    silence_requester(side, at_cycle);
+    for (int i = 0; i < forwarded[side][2].size(); i++) orphan_completion(forwarded[side][2][i]);
+  endfunction
+
+  // a completion for a requester whose link went down; it is flushed with the containment
   function void orphan_completion(nk_expect entry);
     entry.may_vanish = 1;
     entry.orphan = 1;
-    optional_trigger(SIDE_H, model.src_vec[SIDE_H][IRQ_ERROR][4:0]);
-    optional_trigger(SIDE_C, model.src_vec[SIDE_C][IRQ_ERROR][4:0]);
   endfunction
 
   // A TLP was on the TX pins when the link went down: it is lost, whatever it was.
   function void cut_off(side_e side, nk_tlp partial);
     int kind = partial.is_cpl() ? 2 : partial.is_mem_rd() ? 1 : 0;
     nk_report::info({"TX ", side_name(side)}, {"TLP cut off by link down: ", partial.sprint()});
+    cut_seen[side] = 1;
     for (int i = 0; i < forwarded[side][kind].size(); i++) begin
       nk_expect entry = forwarded[side][kind][i];
       bit [31:0] mine[4];
@@ -112,7 +229,7 @@ class nk_scoreboard;
       partial.header_dwords(theirs);
       if (mine[0] == theirs[0] && mine[1][31:16] == theirs[1][31:16] && (kind == 1 || mine[2] == theirs[2])) begin
         entry.may_vanish   = 1;
-        entry.contain_race = 0;
+        entry.lost_on_pins = 1;
         if (kind == 1) begin
           nk_outstanding request = find_outstanding(entry.src);
           if (request != null) request.lost = 1;
@@ -122,19 +239,12 @@ class nk_scoreboard;
     end
   endfunction
 
-  // At the end, writes that waited for a contained side and never left were dropped.
+  // At the end, TLPs that may vanish and never left are forgotten.
   function void resolve_vanished();
     for (int side = 0; side < 2; side++) begin
-      for (int i = forwarded[side][0].size() - 1; i >= 0; i--) begin
-        nk_expect entry = forwarded[side][0][i];
-        if (!entry.may_vanish) continue;
-        if (entry.contain_race) model.contained_drop(entry.src);
-        forwarded[side][0].delete(i);
-      end
-      for (int i = forwarded[side][2].size() - 1; i >= 0; i--) begin
-        if (!forwarded[side][2][i].may_vanish) continue;
-        if (forwarded[side][2][i].orphan) model.open_drop();
-        forwarded[side][2].delete(i);
+      for (int kind = 0; kind < 3; kind++) begin
+        for (int i = forwarded[side][kind].size() - 1; i >= 0; i--)
+        if (forwarded[side][kind][i].may_vanish) forwarded[side][kind].delete(i);
       end
     end
   endfunction
@@ -157,6 +267,10 @@ class nk_scoreboard;
 
   function void flush();
     foreach (forwarded[side, kind]) forwarded[side][kind].delete();
+    foreach (flush_pending_edge[side]) begin
+      flush_pending_edge[side] = -1;
+      flushed_beats[side] = 0;
+    end
     foreach (outstanding[side]) outstanding[side].delete();
     foreach (orphaned[side]) orphaned[side].delete();
     finished.delete();
@@ -197,6 +311,8 @@ class nk_scoreboard;
   function void expect_local(nk_expect entry);
     nk_outstanding request = find_outstanding(entry.src);
     if (request == null) begin
+      // a register read of a side that entered containment as it arrived may be answered
+      if (orphaned[entry.src.rx_side].exists(key_of(entry.src.req_id, entry.src.tag))) return;
       nk_report::error("scoreboard", {"local answer for a request never sent: ", entry.src.sprint()
                        });
       return;
@@ -207,6 +323,7 @@ class nk_scoreboard;
   function void expect_timeout(nk_expect entry);
     nk_outstanding request = find_outstanding(entry.src);
     if (request == null) begin
+      if (orphaned[entry.src.rx_side].exists(key_of(entry.src.req_id, entry.src.tag))) return;
       nk_report::error("scoreboard", {"timeout for a request never sent: ", entry.src.sprint()});
       return;
     end
@@ -271,6 +388,7 @@ class nk_scoreboard;
     bit [25:0] key = key_of(request.req_id, request.tag);
     if (outstanding[request.rx_side].exists(key))
       nk_report::error("scoreboard", {"testbench reused a live tag: ", request.sprint()});
+    if (orphaned[request.rx_side].exists(key)) orphaned[request.rx_side].delete(key);
     entry = new(request, request.rx_side);
     entry.total_bytes = request.is_mem_rd() ?
         nk_read_byte_count(request.length_dw_any(), request.first_be, request.last_be) : 4;
@@ -332,9 +450,19 @@ class nk_scoreboard;
           ) == ""))
         return;
       void'(forwarded[side][kind].pop_front());
-      if (head.contain_race && kind == 0) model.contained_drop(head.src);
-      if (head.orphan) model.open_drop();
+      if (head.flush_deadline >= 0)
+        flush_entry(head, side,
+                    kind == 1 && model.contained[head.src.rx_side] && !model.contained[side]);
     end
+  endfunction
+
+  function void check_started_in_time(side_e side, nk_expect entry, nk_tlp seen);
+    if (entry.flush_deadline >= 0 && seen.tx_time > entry.flush_deadline)
+      nk_report::error({"TX ", side_name(side)}, $sformatf(
+                       "started %0d cycles after containment, should have been flushed: %s",
+                       seen.tx_time - entry.flush_deadline + CONTAIN_START_BAND,
+                       entry.sprint()
+                       ));
   endfunction
 
   function void observe_nullified(side_e side, nk_tlp tlp);
@@ -419,6 +547,7 @@ class nk_scoreboard;
     end
     void'(forwarded[side][0].pop_front());
     head.src.forwarded_as = tlp;
+    check_started_in_time(side, head, tlp);
     check_version(head.src.rx_side, head);
     sample (head, tlp);
     matched[side][EXP_FWD_P]++;
@@ -449,6 +578,7 @@ class nk_scoreboard;
     end
     void'(forwarded[side][1].pop_front());
     head.src.forwarded_as = tlp;
+    check_started_in_time(side, head, tlp);
     check_version(head.src.rx_side, head);
     sample (head, tlp);
     if (tlp.tag >= NUM_TAGS)
@@ -466,8 +596,14 @@ class nk_scoreboard;
     string problem;
     if (!outstanding[side].exists(key)) begin
       if (orphaned[side].exists(key)) begin
-        nk_report::info("scoreboard", {
-                        "answer to a request from before the link went down: ", tlp.sprint()});
+        nk_outstanding old = orphaned[side][key];
+        if (!old.answer_optional && tlp.tx_time > old.silenced_edge + CONTAIN_START_BAND)
+          nk_report::error({"TX ", side_name(side)}, {
+                           "answer after containment to a request from before it: ", tlp.sprint()});
+        else
+          nk_report::info("scoreboard", {
+                          "answer to a request from before containment: ", tlp.sprint()});
+        orphaned[side].delete(key);
         drop_orphan_expectations(side, tlp);
         return;
       end
@@ -486,24 +622,6 @@ class nk_scoreboard;
         nk_report::error({"TX ", side_name(side)}, $sformatf(
                          "timeout of a lost request differs (%s): %s", problem, tlp.sprint()));
       model.lost_request_expired(request.request);
-      finish_request(side, key, request, tlp, 1);
-      return;
-    end
-
-    // refused with UR because the egress side was entering containment
-    if (request.refusal != null && tlp.status == CPL_UR && !tlp.has_data()) begin
-      problem = compare_local(request.refusal, tlp);
-      if (problem != "")
-        nk_report::error({"TX ", side_name(side)}, $sformatf(
-                         "refusal differs (%s)\n  expected %s\n  seen     %s",
-                         problem,
-                         request.refusal.sprint(),
-                         tlp.sprint()
-                         ));
-      for (int i = 0; i < forwarded[other_side(side)][1].size(); i++)
-      if (forwarded[other_side(side)][1][i].src == request.request)
-        forwarded[other_side(side)][1].delete(i);
-      model.contained_drop(request.request);
       finish_request(side, key, request, tlp, 1);
       return;
     end
@@ -530,6 +648,7 @@ class nk_scoreboard;
         check_posted_ahead(side, answer.src.rx_time, {"completion to ", answer.src.sprint()});
       end
       problem = compare_local(answer, tlp);
+      model.register_read_seen(answer.exp.id, tlp);
       coverage.sample_completion(tlp.status, 0, 0, request.timeout_allowed);
       if (problem != "")
         nk_report::error({"TX ", side_name(side)}, $sformatf(
@@ -566,6 +685,7 @@ class nk_scoreboard;
                          ));
       void'(forwarded[side][2].pop_front());
       head.src.forwarded_as = tlp;
+      check_started_in_time(side, head, tlp);
       coverage.sample_completion(
           tlp.status, tlp.byte_count != 12'(4 * tlp.length_dw()) && tlp.has_data(), 0, 0);
       check_posted_ahead(side, head.src.rx_time, {"completion ", head.src.sprint()});

@@ -168,6 +168,18 @@ class nk_tx_monitor;
                        ));
   endfunction
 
+  // header of the TLP now on the pins, or null between TLPs
+  function nk_tlp current_header();
+    nk_tlp header_only;
+    bit [31:0] dw[4];
+    if (!in_tlp || beats.size() == 0) return null;
+    header_only = new();
+    for (int i = 0; i < 4; i++) dw[i] = beats[0][32*i+:32];
+    header_only.set_from_header(dw);
+    header_only.tx_time = sop_time;
+    return header_only;
+  endfunction
+
   task run();
     drive_zero();
     drive_flags();
