@@ -319,7 +319,8 @@ class nk_model;
     bit [31:0] dw[4];
     tlp.header_dwords(dw);
     counters_uncertain = 1;
-    log_error(ERR_CONTAINED_DROP, tlp.rx_side, dw, 1, entry_edge);
+    // The egress queue holds the forwarded form, so the logged header may be either form.
+    log_error(ERR_CONTAINED_DROP, tlp.rx_side, dw, 0, entry_edge);
     if (contained_drop_settle < edge_now + NUM_TAGS + SETTLE_MARGIN)
       contained_drop_settle = edge_now + NUM_TAGS + SETTLE_MARGIN;
     contained_drop_settle += tlp.beats();

@@ -23,6 +23,7 @@ package nk_tests_pkg;
   `include "test_tracker_targets.svh"
   `include "test_containment.svh"
   `include "test_order.svh"
+  `include "test_contain_flush.svh"
 
   function automatic nk_test create(string name, nk_env env);
     test_smoke smoke_test;
@@ -47,6 +48,10 @@ package nk_tests_pkg;
     test_contain_release contain_release_test;
     test_queued_read queued_read_test;
     test_order order_test;
+    test_contain_flush contain_flush_test;
+    test_contain_retire contain_retire_test;
+    test_contain_quarantine contain_quarantine_test;
+    test_contain_long_write contain_long_write_test;
     case (name)
       "smoke": begin
         smoke_test = new(name, env);
@@ -135,6 +140,22 @@ package nk_tests_pkg;
       "order": begin
         order_test = new(name, env);
         return order_test;
+      end
+      "contain_flush": begin
+        contain_flush_test = new(name, env);
+        return contain_flush_test;
+      end
+      "contain_retire": begin
+        contain_retire_test = new(name, env);
+        return contain_retire_test;
+      end
+      "contain_quarantine": begin
+        contain_quarantine_test = new(name, env);
+        return contain_quarantine_test;
+      end
+      "contain_long_write": begin
+        contain_long_write_test = new(name, env);
+        return contain_long_write_test;
       end
       default: return null;
     endcase
