@@ -252,7 +252,9 @@ The flag is not cleared if, in cycle t + 1, a lookup at T2 sets it (the set wins
 lookup at T3 writes a page of the same bin half. The page written at T3 in t + 1 is not in
 the data. If it lands on a bank the read is reading, that bank's RAM data is unknown, so the
 core returns the bank as zero. The flag stays set in both cases and the drain comes back
-for the bit. Pages written at T3 in cycle t or earlier are in the data.
+for the bit. The page set is registered and compared with the read in t + 2, beside the RAM
+data, because the read bin in t + 1 drives the address of every bank macro and is too
+heavily loaded to start a compare. Pages written at T3 in cycle t or earlier are in the data.
 
 A read must not be issued for a bin half whose clear is still pending, and the drain reads
 only bins with a flag set. The checkers assert that a clear never writes the bin half being

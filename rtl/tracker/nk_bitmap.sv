@@ -62,10 +62,12 @@ module nk_bitmap #(
   logic r1_valid;
   logic [BIN_W-1:0] r1_bin;
   logic r1_parity;
-  logic r1_page_hit;
-  logic [nk_pkg::BITMAP_WORDS-1:0] r1_zero;
   logic r2_valid;
+  logic [BIN_W-1:0] r2_bin;
   logic r2_parity;
+  logic [nk_pkg::BITMAP_WORDS-1:0] r2_set_banks;
+  logic [BIN_W-1:0] r2_set_bin;
+  logic r2_set_parity;
   logic [nk_pkg::BITMAP_WORDS-1:0] r2_zero;
 
   always_ff @(posedge clk) begin
@@ -86,21 +88,29 @@ module nk_bitmap #(
   end
 
   // A page set landing in the read cycle makes that bank's read data unknown. The bank is
-  // returned as zero instead; its flag stays set, so the drain comes back for it.
-  assign r1_page_hit = page_set && page_bin == r1_bin && page_parity == r1_parity;
-
-  always_comb begin
-    for (int w = 0; w < nk_pkg::BITMAP_WORDS; w++) begin
-      r1_zero[w] = r1_page_hit && page_bank == BANK_W'(w);
+  // returned as zero instead; its flag stays set, so the drain comes back for it. We compare
+  // the set with the read in R2, because r1_bin also drives the read address of every bank
+  // macro and is too heavily loaded to start a compare in R1.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      r2_set_banks <= '0;
+    end else begin
+      for (int w = 0; w < nk_pkg::BITMAP_WORDS; w++) begin
+        r2_set_banks[w] <= page_set && page_bank == BANK_W'(w);
+      end
     end
   end
 
   always_ff @(posedge clk) begin
+    r2_bin <= r1_bin;
     r2_parity <= r1_parity;
-    r2_zero   <= r1_zero;
+    r2_set_bin <= page_bin;
+    r2_set_parity <= page_parity;
   end
 
-  assign rev_rd_en  = r1_valid;
+  assign r2_zero = (r2_set_bin == r2_bin && r2_set_parity == r2_parity) ? r2_set_banks : '0;
+
+  assign rev_rd_en = r1_valid;
   assign rev_rd_bin = r1_bin;
 
   // ---------------------------------------------------------------------------------------

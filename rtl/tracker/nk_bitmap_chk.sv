@@ -2,7 +2,8 @@
 module nk_bitmap_chk #(
     parameter int unsigned NUM_BINS = 256,
     localparam int unsigned BIN_W = (NUM_BINS > 1) ? $clog2(NUM_BINS) : 1,
-    localparam int unsigned WORDS = nk_pkg::BITMAP_WORDS
+    localparam int unsigned WORDS = nk_pkg::BITMAP_WORDS,
+    localparam int unsigned BANK_W = $clog2(WORDS)
 ) (
     input logic clk,
     input logic rst_n,
@@ -12,11 +13,13 @@ module nk_bitmap_chk #(
     input logic page_set,
     input logic [BIN_W-1:0] page_bin,
     input logic page_parity,
+    input logic [BANK_W-1:0] page_bank,
     input logic [1:0][NUM_BINS-1:0] nonempty,
     input logic rd_valid,
     input logic r1_valid,
     input logic [BIN_W-1:0] r1_bin,
     input logic r1_parity,
+    input logic [WORDS-1:0] r2_zero,
     input logic rd_data_valid,
     input logic clr_valid,
     input logic clr_ready,
@@ -53,6 +56,20 @@ module nk_bitmap_chk #(
   a_read_latency :
   assert property (@(posedge clk) disable iff (!rst_n) rd_valid |-> ##3 rd_data_valid)
   else $error("read data not three cycles after the read");
+
+  // a bank that a page set writes in the read cycle comes back as zero
+  logic [WORDS-1:0] zero_expected;
+
+  always_ff @(posedge clk) begin
+    zero_expected <= '0;
+    if (page_set && page_bin == r1_bin && page_parity == r1_parity) begin
+      zero_expected[page_bank] <= 1'b1;
+    end
+  end
+
+  a_zero_on_set :
+  assert property (@(posedge clk) disable iff (!rst_n) r1_valid |=> r2_zero == zero_expected)
+  else $error("bank written during its read not returned as zero");
 
   // a clear never writes the address the drain reads in the same cycle
   a_clear_not_read :
