@@ -157,15 +157,18 @@ The counters are 8 bits wide, and no queue holds more than 32 TLPs.
 Arbitration
 -----------
 
-In every cycle in which no TLP holds the port, ``nk_egress_arb`` looks at the five heads.
-A head requests when it is the first beat of a TLP, its stamps are reached (and, for LP, the
+In every cycle in which no TLP holds the port, ``nk_egress_arb`` looks at the five heads. A
+head requests when it is the first beat of a TLP, its stamps are reached (and, for LP, the
 TLP is complete, and for NP, ``tag.avail`` is high), and TX framing reports one header
 credit and the TLP's data credits for its type (``hdr_ok``, and ``data_inf`` or
 ``data_avail`` at least the TLP's data credits). Round robin picks among posted (FP and LP,
 alternating), non-posted and completions (FC and LC, alternating). A head that lacks credit
-simply does not request, so a blocked class never holds the port. The winner is popped in
-the same cycle and holds the port until its last beat, one beat per cycle. So one-beat TLPs
-can leave in every cycle, and a multi-beat TLP is followed directly by the next one.
+simply does not request, so a blocked class never holds the port. The credit check arrives
+late in the cycle, so the round-robin state and the two alternations are decoded from
+registers beforehand into one order of the five queues, and a head starts when it requests
+and no head ahead of it does. The winner is popped in the same cycle and holds the port
+until its last beat, one beat per cycle. So one-beat TLPs can leave in every cycle, and a
+multi-beat TLP is followed directly by the next one.
 
 A granted NP head pulses ``tag.take`` with its header, original requester ID and tag, and
 leaves with ``tag.tag`` in the tag field (header dword 1 bits [15:8]) and Tag[9:8] (dword 0

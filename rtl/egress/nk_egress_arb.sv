@@ -21,6 +21,7 @@ module nk_egress_arb
   localparam int unsigned CLS_P = 0;
   localparam int unsigned CLS_NP = 1;
   localparam int unsigned CLS_CPL = 2;
+  localparam int unsigned NUM_CLASSES = 3;
 
   function automatic logic [1:0] queue_cr_type(input int unsigned q);
     case (q)
@@ -30,11 +31,19 @@ module nk_egress_arb
     endcase
   endfunction
 
+  function automatic int unsigned queue_class(input int unsigned q);
+    case (q)
+      Q_FP, Q_LP: return CLS_P;
+      Q_NP: return CLS_NP;
+      default: return CLS_CPL;
+    endcase
+  endfunction
+
   logic [NUM_QUEUES-1:0] credit_ok;
   logic [NUM_QUEUES-1:0] request;
-  logic [NUM_QUEUES-1:0] choice;
-  logic [2:0] class_request;
-  logic [2:0] class_grant;
+  logic [NUM_QUEUES-1:0][NUM_QUEUES-1:0] ahead;
+  logic [NUM_CLASSES-1:0] class_mask;
+  logic [NUM_CLASSES-1:0] class_grant;
   logic lp_last;
   logic lc_last;
   logic busy;
@@ -57,40 +66,40 @@ module nk_egress_arb
 
   assign request = head_valid & ((eligible & credit_ok) | drop_ok);
 
-  // within a class, the queue that did not win last time goes first
-  assign class_request[CLS_P] = request[Q_FP] || request[Q_LP];
-  assign class_request[CLS_NP] = request[Q_NP];
-  assign class_request[CLS_CPL] = request[Q_FC] || request[Q_LC];
-
+  // The class round robin and the turn within a class are decoded from registers into one
+  // order over the five queues (ahead[q][r] is set when r goes before q). The credit check is
+  // late, and this way it reaches the beat select through a single term per queue.
   always_comb begin
-    choice = '0;
-    if (request[Q_LP] && (!request[Q_FP] || !lp_last)) choice[Q_LP] = 1'b1;
-    else choice[Q_FP] = request[Q_FP];
-    choice[Q_NP] = request[Q_NP];
-    if (request[Q_LC] && (!request[Q_FC] || !lc_last)) choice[Q_LC] = 1'b1;
-    else choice[Q_FC] = request[Q_FC];
+    for (int q = 0; q < NUM_QUEUES; q++) begin
+      for (int r = 0; r < NUM_QUEUES; r++) begin
+        int unsigned q_class;
+        int unsigned r_class;
+        q_class = queue_class(q);
+        r_class = queue_class(r);
+        if (r == q) begin
+          ahead[q][r] = 1'b0;
+        end else if (r_class != q_class) begin
+          // classes above the last grant first, then by index
+          ahead[q][r] = (class_mask[r_class] != class_mask[q_class]) ? class_mask[r_class] :
+              (r_class < q_class);
+        end else if (q_class == CLS_P) begin
+          ahead[q][r] = (r == Q_LP) ? !lp_last : lp_last;
+        end else begin
+          ahead[q][r] = (r == Q_LC) ? !lc_last : lc_last;
+        end
+      end
+    end
   end
 
-  nk_rr_arb #(
-      .N(3)
-  ) u_class_arb (
-      .clk(clk),
-      .rst_n(rst_n),
-      .req(busy ? 3'b000 : class_request),
-      .advance(1'b1),
-      .grant(class_grant)
-  );
-
-  assign granting = !busy && class_request != '0;
+  assign granting = !busy && request != '0;
 
   always_comb begin
-    start = '0;
-    if (!busy) begin
-      start[Q_FP] = class_grant[CLS_P] && choice[Q_FP];
-      start[Q_LP] = class_grant[CLS_P] && choice[Q_LP];
-      start[Q_NP] = class_grant[CLS_NP];
-      start[Q_FC] = class_grant[CLS_CPL] && choice[Q_FC];
-      start[Q_LC] = class_grant[CLS_CPL] && choice[Q_LC];
+    for (int q = 0; q < NUM_QUEUES; q++) begin
+      start[q] = !busy && request[q] && (request & ahead[q]) == '0;
+    end
+    class_grant = '0;
+    for (int q = 0; q < NUM_QUEUES; q++) begin
+      class_grant[queue_class(q)] |= start[q];
     end
   end
 
@@ -104,11 +113,13 @@ module nk_egress_arb
       busy <= 1'b0;
       current_drop <= 1'b0;
       current <= '0;
+      class_mask <= '1;
       lp_last <= 1'b0;
       lc_last <= 1'b0;
     end else begin
       if (granting) begin
         busy <= !out_beat.eop;
+        class_mask <= ~((class_grant << 1) - 1'b1) & ~class_grant;
         current_drop <= (start & drop_ok) != '0;
         current <= start;
         if (start[Q_FP] || start[Q_LP]) lp_last <= start[Q_LP];
