@@ -101,6 +101,27 @@ as set once a completion record declares overflow, because the model cannot time
 ring. Each epoch's overflow flag is cleared when its completion record is seen. The cut time is the cycle timer in the firing cycle,
 with the timer counting from zero in the first cycle after reset.
 
+Containment is modelled from the cycle in which the model enters it (the register stage
+of the CONTAIN write, the fall of ``link_up`` or the fatal report). What waits toward the
+contained side may still start on its TX for 3 more cycles, and is flushed otherwise. The
+scoreboard resolves the flush one cycle after that band. A TLP still on the pins then is
+kept and must leave whole. Every other forwarded write toward the side is dropped and
+reported, every read toward it is refused with UR to its requester and reported, every
+read that the contained side made and that still waits toward the peer is dropped and
+reported on the contained side, and completions toward it are dropped silently. The live
+tags of reads toward the side are retired in the entry cycle, each with its CA expected on
+the requester's TX and counted as a timeout, and the live tags of the side's own reads are
+quarantined without an answer. An open request of the contained side may be answered only
+if the answer starts within the band.
+
+A CONTAIN write of 0 sets a waiting exit. The model knows the earliest cycle at which the
+exit may be taken: 15 cycles after entry, after the write, once the flush is resolved and
+no tag is live in either tracker. From then on the contained bit of CONTAIN and STATUS is
+not compared, and a read that sees 0 takes the exit in the model. If no read has seen 0 by
+256 cycles plus one per flushed beat later, the model takes the exit itself and a later
+read of 1 fails. Software in the tests leaves containment with ``leave_containment``, which
+polls CONTAIN until the bit reads 0.
+
 Checks
 ------
 
@@ -143,6 +164,11 @@ Checks
        they surely do. Epoch numbers, cut time, producer index and zero fields of the
        completion record. Records, producer index, completion record and interrupt in that
        order.
+   * - containment
+     - Nothing toward a contained side starts on its TX after the band. Refusals carry the
+       original requester ID and tag. Retired tags end with one CA each for the remaining
+       bytes. No answer reaches a contained side for a request made before the entry. The
+       RX credits of every flushed TLP come back.
    * - watchdog
      - A test in which nothing moves for 20,000 cycles while something is expected, or that
        runs past its cycle limit, ends with ``$fatal``.
@@ -164,10 +190,40 @@ finds the design otherwise reports it.
 * TRK_CTRL may be read late in a write's path, so writes that arrive up to 12 cycles
   before tracking is switched may be recorded or not.
 * A TLP that is on the TX pins, or starts there, in the cycle its link goes down is lost.
-* When a side enters containment, requests toward it that have not left yet may be
-  forwarded, or dropped and refused as for a contained side. Completions for requesters
-  whose link went down may be forwarded or dropped. The error reports, interrupts and
-  counters of such drops are then left open.
+* A TLP toward a side that enters containment may still start on its TX up to 3 cycles
+  after the model's entry cycle, because the state takes effect one cycle after its cause
+  and a grant reaches the pins two cycles later.
+* When a link falls, the TLP granted in that cycle may be lost before the pins instead of
+  being flushed. So after a link-down flush in which no TLP was cut off on the pins, one
+  report may be missing and one refused read may end with a CA instead. The
+  ERR_CONTAINED_DROP count, the first-error log and the pulses of the reporting side are
+  then no longer compared.
+* The interface specification lists dropped forwarded writes and refused reads as the
+  flushed TLPs that are reported. Flushed completions and bridge-made writes are taken as
+  not reported. A read that the contained side made and that waits in the peer's NP queue
+  is reported on the contained side, as the register reference defines ERR_CONTAINED_DROP
+  for any TLP dropped because of containment.
+* A request of the contained side that waits for the bridge's own answer may sit in the
+  local request queue, whose drop may be reported, or in LC, whose drop is not. The model
+  cannot tell which, so such a request leaves the ERR_CONTAINED_DROP count of that side
+  open. A register read that arrived before the entry may be answered or dropped.
+* The header logged for a flush report may be the arriving or the forwarded form, so it is
+  not compared.
+* The order and cycles of the tag retirement are open. The model retires every tag in the
+  entry cycle, which gives the loosest ordering check for the CA completions, and accepts
+  them in any order. LIVE, TMO_CNT, LATE_CNT and the timeout count and status bit are not
+  compared for 288 cycles (256 tags and 32) after an entry, nor the containment-drop count
+  and status bit until 288 cycles plus one per flushed beat after the flush.
+* The quiet quarantine of the contained side's tags has no stated rate. A completion for
+  such a tag that arrives within 288 cycles of the entry may be late, or forwarded and then
+  flushed, and its counters are left open. Later ones must be late while the quarantine
+  lasts.
+* MSI-X messages owed to a side before it was contained may be flushed with LP, so those
+  triggers no longer need a message. IRQ_CONTAIN must come once the link is up and the
+  controller grants posted credit.
+* The ingress counters of TLPs that were counted as forwarded and then flushed are not
+  specified, so after a flush the ingress counters are no longer compared.
+* With TMO_LIMIT at 0 a quarantine ends at once.
 * The overflow interrupt for host containment may or may not be sent, because the host is
   contained.
 * The pool-full interrupt and the overflow interrupt of a full ring are not predicted; the
@@ -257,9 +313,34 @@ run in both builds. Plusargs choose a part of a test.
    * - ``queued_read``
      - default
      - 256 chassis reads live toward the host and one more, original tag 5, waiting for a
-       tag when the chassis link drops. After retraining and leaving containment the
-       chassis reads again with tag 5. The old read must never leave after the containment,
-       and the new one must get the data at its own address.
+       tag when the chassis link drops. After retraining, the host writes 0 to the chassis
+       CONTAIN bit and polls until it reads 0, and the chassis reads again with tag 5. The
+       old read must never leave on H TX, its NP credit must be back at C RX, and the new
+       read must get the data at its own address.
+   * - ``contain_flush``
+     - default
+     - H TX without credit holds forwarded writes, chassis reads, completions of host reads
+       and a doorbell message when the chassis contains the host. Nothing queued reaches
+       the host, each queued chassis read is refused with UR, C RX gets back every credit
+       before H TX moves, and ERR_CNT of ERR_CONTAINED_DROP grows by the number of dropped
+       writes and refused reads. Then the contained host reads a register once its credits
+       are granted, IRQ_CONTAIN reaches it, and the chassis releases it.
+   * - ``contain_retire``
+     - default
+     - 16 host reads of 4 to 88 bytes outstanding toward the chassis when the chassis link
+       drops. Each ends with a CA for its bytes, no two in one cycle, and TMO_CNT counts
+       16. After the chassis is released, a completion for a retired tag is late
+       (LATE_CNT 1), and after one timeout period 16 new reads are answered.
+   * - ``contain_quarantine``
+     - default
+     - 16 chassis reads outstanding toward the host when the chassis link drops. LIVE falls
+       to 0, TMO_CNT stays 0, the 16 host completions that follow are late, and no answer
+       reaches the chassis after its link returns.
+   * - ``contain_long_write``
+     - default
+     - Two 1,024-byte chassis writes wait in H's FP for a posted header credit. One credit
+       is granted and the host contains itself while the first write is on H TX. The first
+       leaves whole and the second never starts.
    * - ``np_random``
      - default
      - Random reads both ways, split at 64 and 128 bytes, out of order across tags.
@@ -384,6 +465,9 @@ Each corner case of the requirements has a directed test.
    * - each reset alone in mid-traffic, with an access in the first cycle after it ends
      - ``reset_global``, ``reset_link_h``, ``reset_link_c`` (the first access goes in the
        first cycle the returned credits allow), ``tracker_reset``
+   * - containment flush, held exit, and a TLP on TX at the entry
+     - ``contain_flush``, ``contain_retire``, ``contain_quarantine``, ``queued_read``,
+       ``contain_long_write``
 
 The cases of the ordering model's table (Nikko-NTB ordering model, section Tests for the
 top-level testbench) map to these tests, in the table's order: ``order_cpl_expiry``,
@@ -449,6 +533,10 @@ Cover points
      - short and full records, overflow, cut refused, timer cut
    * - MSI-X
      - doorbell vectors and each interrupt source's vector, side
+   * - containment
+     - write dropped, read refused, completion dropped, tag retired, tag quarantined, read of
+       the contained side dropped, exit held, TLP on TX sent whole; by side, by cause (link
+       down or not)
 
 Running
 -------
@@ -463,11 +551,11 @@ a window or table change use either state.
 Results
 -------
 
-All 49 lines of the top-level suite were run with the runner of ``make test`` on the
-design as it stood when this plan was last updated. 46 pass and 3 fail, each listed in
-``dv/known_issues.txt`` with its reason. Verilator 5.052 reads the testbench with the
-design without error (``--lint-only --timing``, lint and style warnings off); no test has
-been run in Verilator yet.
+All 53 lines of the top-level suite were run with the runner of ``make test`` on the
+design as it stood when this plan was last updated, and all 53 pass. Verilator 5.052 reads
+the testbench with the design without error (``--lint-only --timing``, lint and style
+warnings off, and SYMRSVDWORD off for the argument named ``reference``); no test has been
+run in Verilator yet.
 
 .. list-table:: Targets, measured by ``make test``
    :header-rows: 1
@@ -507,19 +595,4 @@ The tracked build carries 98.1% of the untracked build's throughput in this meas
 Known failing tests
 -------------------
 
-.. list-table::
-   :header-rows: 1
-   :widths: 25 75
-
-   * - Test
-     - Failing case
-   * - ``reset_link_h``, ``reset_link_c``
-     - The model does not yet follow the containment flush. Reads toward a side whose link
-       went down that were already forwarded are answered at once with a CA completion,
-       as the specification now says, and the model still waits for their timeout.
-   * - ``queued_read``
-     - After the chassis link drops with a read waiting for a tag and software writes 0 to
-       CONTAIN, the chassis's new read with tag 5 gets no answer, with no tag live toward
-       the host. The model leaves containment at the write and does not predict the
-       flush's ERR_CONTAINED_DROP reports, so the test is not yet a valid check of the
-       design here.
+No top-level test is listed in ``dv/known_issues.txt`` at present.
