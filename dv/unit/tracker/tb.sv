@@ -747,6 +747,24 @@ module tb;
     end
   endtask
 
+  // Epochs of one to eight short records, so that the last record write of an epoch is one
+  // beat of every fill, and the producer index it leaves is checked each time.
+  task automatic test_short_epochs();
+    exact = 1;
+    bit [31:0] value;
+    for (int unsigned count = 1; count <= 8; count++) begin
+      make_regions(count);
+      write_regions(1);
+      quiesce();
+      cut_now();
+      wait_closed();
+      csr_read(SIDE_H, R_PROD, value);
+      if (value != ring_wp)
+        fail($sformatf(
+             "RING_PROD %0d after an epoch of %0d records, expected %0d", value, count, ring_wp));
+    end
+  endtask
+
   task automatic test_drain_time(int unsigned words);
     exact = 1;
     lp_ready_pct = 50;
@@ -969,6 +987,7 @@ module tb;
     case (test_name)
       "basic": test_basic();
       "exact": test_exact();
+      "short_epochs": test_short_epochs();
       "dense256": test_drain_time(6);
       "mixed256": test_drain_time(0);
       "ring_overflow": test_ring_overflow();
