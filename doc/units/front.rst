@@ -131,13 +131,14 @@ Stages
      - registered at its end
    * - S1
      - *t+2*
-     - address bits [43:12] minus each window's base, and compared with each limit;
-       requester-ID CAM, lowest matching valid entry
-     - 8 low differences with their borrows, 8 low limit results, ID hit and translated ID
+     - address bits [43:12] minus each window's base in two 16-bit chunks, and compared
+       with each limit; requester-ID CAM, lowest matching valid entry
+     - 8 low differences with the borrow of each chunk, 8 low limit results, ID hit and
+       translated ID
    * - S2
      - *t+3*
-     - bits [63:44] minus each base with the borrow, compared with each limit; hit vector
-       with the enables
+     - lower chunk's borrow taken into the upper chunk, bits [63:44] minus each base with
+       the borrow of the low half, compared with each limit; hit vector with the enables
      - 8 page offsets (52 bits each), hit vector
    * - S3
      - *t+4*
@@ -154,10 +155,13 @@ Stages
 
 Bits [11:0] of every base are zero, so both compares and the add work on the 52-bit page
 number and the low 12 address bits pass through. The compares split the page number into its
-low 32 and high 20 bits, so that each of S1 and S2 holds at most one 32-bit subtraction. The subtraction that gives each window's offset is the
-same one that gives its lower-bound compare, which is why all eight offsets exist after S2
-and S3 only has to select one. In S5 the 4-DW decision is taken from the operands of the high
-add (the sum is zero exactly when ``a ^ b`` equals ``{(a | b)[30:0], carry}``), not from the
+low 32 and high 20 bits. The address reaches S1 with a large fan-out, so S1 subtracts the
+low 32 bits as two independent 16-bit chunks. S2 takes the lower chunk's borrow out of the
+upper chunk, where it passes on only if that chunk is zero, and the borrow of the whole low
+half into the high 20 bits. The subtraction that gives each window's offset is the same one
+that gives its lower-bound compare, which is why all eight offsets exist after S2 and S3
+only has to select one. In S5 the 4-DW decision is taken from the operands of the high add
+(the sum is zero exactly when ``a ^ b`` equals ``{(a | b)[30:0], carry}``), not from the
 sum, to keep it off the carry chain.
 
 Commits

@@ -43,6 +43,7 @@ module nk_xlat
   localparam int unsigned CMP_LO_W = 32;
   localparam int unsigned CMP_HI_W = PAGE_W - CMP_LO_W;
   localparam int unsigned CMP_SPLIT = PAGE_SHIFT + CMP_LO_W;
+  localparam int unsigned CHUNK_W = CMP_LO_W / 2;
   localparam int unsigned SEG_SHIFT_MIN = 12;
   localparam int unsigned SEG_SHIFT_MAX = 40;
 
@@ -141,23 +142,28 @@ module nk_xlat
   logic st1_valid;
   beat_t st1;
   logic [NUM_WIN-1:0][CMP_LO_W-1:0] st1_diff_lo;
-  logic [NUM_WIN-1:0] st1_borrow_lo;
+  logic [NUM_WIN-1:0][1:0] st1_borrow_lo;
   logic [NUM_WIN-1:0] st1_le_lo;
   logic st1_rid_en;
   logic st1_rid_hit;
   logic [15:0] st1_rid_new;
 
   logic [NUM_WIN-1:0][CMP_LO_W-1:0] s1_diff_lo;
-  logic [NUM_WIN-1:0] s1_borrow_lo;
+  logic [NUM_WIN-1:0][1:0] s1_borrow_lo;
   logic [NUM_WIN-1:0] s1_le_lo;
   logic [NUM_RID-1:0] s1_rid_match;
   logic [NUM_RID-1:0] s1_rid_first;
   logic [15:0] s1_rid_new;
 
+  // The low subtraction is done as two 16-bit chunks, each with its own borrow, because the
+  // address bits arrive with a large fan-out. S2 takes the lower chunk's borrow into the upper.
   always_comb begin
     for (int w = 0; w < NUM_WIN; w++) begin
-      {s1_borrow_lo[w], s1_diff_lo[w]} = {1'b0, in_beat.hdr.addr[CMP_SPLIT-1:PAGE_SHIFT]} -
-          {1'b0, s1_base_lo[w]};
+      for (int c = 0; c < 2; c++) begin
+        {s1_borrow_lo[w][c], s1_diff_lo[w][c*CHUNK_W+:CHUNK_W]} =
+            {1'b0, in_beat.hdr.addr[PAGE_SHIFT+c*CHUNK_W+:CHUNK_W]} -
+            {1'b0, s1_base_lo[w][c*CHUNK_W+:CHUNK_W]};
+      end
       s1_le_lo[w] = (in_beat.hdr.addr[CMP_SPLIT-1:PAGE_SHIFT] <= s1_limit_lo[w]);
     end
     for (int i = 0; i < NUM_RID; i++) begin
@@ -197,14 +203,23 @@ module nk_xlat
   logic st2_rid_hit;
   logic [15:0] st2_rid_new;
 
+  logic [NUM_WIN-1:0][CMP_LO_W-1:0] s2_diff_lo;
+  logic [NUM_WIN-1:0] s2_borrow_lo;
   logic [NUM_WIN-1:0][CMP_HI_W-1:0] s2_diff_hi;
   logic [NUM_WIN-1:0] s2_borrow_hi;
   logic [NUM_WIN-1:0] s2_hit;
 
   always_comb begin
     for (int w = 0; w < NUM_WIN; w++) begin
+      // upper chunk less the lower chunk's borrow, which passes on only through a zero chunk
+      s2_diff_lo[w] = {
+        st1_diff_lo[w][CMP_LO_W-1:CHUNK_W] - CHUNK_W'(st1_borrow_lo[w][0]),
+        st1_diff_lo[w][CHUNK_W-1:0]
+      };
+      s2_borrow_lo[w] = st1_borrow_lo[w][1] ||
+          (st1_borrow_lo[w][0] && st1_diff_lo[w][CMP_LO_W-1:CHUNK_W] == '0);
       {s2_borrow_hi[w], s2_diff_hi[w]} = {1'b0, st1.hdr.addr[ADDR_W-1:CMP_SPLIT]} - {1'b0, s2_base_hi[w]} -
-          (CMP_HI_W + 1)'(st1_borrow_lo[w]);
+          (CMP_HI_W + 1)'(s2_borrow_lo[w]);
       s2_hit[w] = s2_enable[w] && !s2_borrow_hi[w] &&
           ((st1.hdr.addr[ADDR_W-1:CMP_SPLIT] < s2_limit_hi[w]) ||
            (st1.hdr.addr[ADDR_W-1:CMP_SPLIT] == s2_limit_hi[w] && st1_le_lo[w]));
@@ -221,7 +236,7 @@ module nk_xlat
 
   always_ff @(posedge clk) begin
     st2 <= st1;
-    for (int w = 0; w < NUM_WIN; w++) st2_offset[w] <= {s2_diff_hi[w], st1_diff_lo[w]};
+    for (int w = 0; w < NUM_WIN; w++) st2_offset[w] <= {s2_diff_hi[w], s2_diff_lo[w]};
     st2_hit <= s2_hit;
     st2_rid_en <= st1_rid_en;
     st2_rid_hit <= st1_rid_hit;
