@@ -116,9 +116,10 @@ class test_queued_read extends nk_test;
   endfunction
 
   // Case: 256 chassis reads outstanding toward the host and one more, original tag 5, waiting
-  // for a tracker tag; the chassis link drops and retrains and software leaves containment;
-  // the restarted chassis reads again with tag 5. The old read must never be forwarded after
-  // the containment, and the new one must get its own data.
+  // for a tracker tag; the chassis link drops and retrains and software leaves containment,
+  // polling CONTAIN until the exit is taken; the restarted chassis reads again with tag 5.
+  // The old read must never be forwarded after the containment, its credit must be back,
+  // and the new read must get its own data.
   virtual task run();
     nk_window_plan plan = new();
     nk_tlp queued;
@@ -159,6 +160,9 @@ class test_queued_read extends nk_test;
     env.set_link(SIDE_C, 1);
     env.wait_credits();
     env.leave_containment(SIDE_H, SIDE_C);
+    if (!env.driver[SIDE_C].credits_full())
+      nk_report::error(
+          name, {"C RX credits not all back after the exit: ", env.driver[SIDE_C].credit_text()});
 
     env.phase = "restarted chassis reads with the same tag";
     fresh = tagged_read(plan, 6, 64'h240);
