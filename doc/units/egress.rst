@@ -237,7 +237,7 @@ the link fall starts retires the tag with a Completer Abort completion to the re
 Decisions
 ---------
 
-These choices are the egress designer's and bear on other units or on the testbench.
+These choices bear on other units or on the testbench.
 
 * An entry written in a cycle waits for TLPs of the stamped queues written in the same
   cycle, as the ordering model requires.
