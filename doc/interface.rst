@@ -655,6 +655,32 @@ local request queue, and no tag is live in either tracker. Until then the exit w
 CONTAIN reads 1. A write of 1 or a new entry cancels a waiting exit, so software that leaves
 containment polls CONTAIN.
 
+Details settled for verification
+--------------------------------
+
+These points follow from the rules above but are stated here because a model has to pick
+one outcome.
+
+* Byte enables follow the PCIe rules. They must be contiguous, except in one-dword requests
+  and in two-dword requests aligned to 8 bytes.
+* A request that is malformed at its header is dropped without an answer, also when it is
+  non-posted.
+* A UR or CA answer counts in both DROP_NP and LOCAL_CPL of the requester's side. Timeout
+  completions count in neither. A TLP that arrives from a contained side is counted as
+  dropped and reported as ERR_CONTAINED_DROP on that side.
+* The header logged with ERR_CPL_TIMEOUT is the header of the CA completion that the
+  timeout produces.
+* A tick of the completion timeout prescaler in the cycle in which a tag goes live counts
+  toward its age.
+* A TRK_CTRL write takes effect within 12 cycles of the cycle it is applied, so writes that
+  arrive that close to it may be recorded or not.
+* A TLP toward a side that enters containment may still start on that side's TX port up to
+  3 cycles after the containment takes effect, and is then sent whole.
+* Flushed completions and flushed bridge-made writes are not reported. The order in which
+  retired tags are answered is free, one per cycle.
+* A message answers the oldest trigger of its vector, and later triggers before it is sent
+  may coalesce into it.
+
 Where requests meet
 -------------------
 
