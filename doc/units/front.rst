@@ -143,7 +143,8 @@ Stages
    * - S3
      - *t+4*
      - lowest hit, its offset; segment index, in-segment offset and range check of window 0
-     - window number, selected offset, segment index, out-of-range flag, tracked bit
+     - window number, selected offset, segment select (one-hot), out-of-range flag,
+       tracked bit
    * - S4
      - *t+5*
      - segment entry or translated base, low 20 bits of the add
