@@ -61,6 +61,7 @@ module nk_np_tracker
   logic match_rd_en;
   logic [IDX_W-1:0] match_rd_tag;
   match_word_t match_rd_word;
+  logic [IDX_W-1:0] head_tag;
   logic [IDX_W-1:0] state_tag;
   logic state_live;
   logic state_quar;
@@ -146,6 +147,7 @@ module nk_np_tracker
       .lookup_tag(lookup_tag[0]),
       .lookup_hit(lookup_hit[0]),
       .lookup_entry(lookup_entry[0]),
+      .head_tag(head_tag),
       .state_tag(state_tag),
       .state_live(state_live),
       .state_quar(state_quar),
@@ -186,6 +188,7 @@ module nk_np_tracker
       .quiet(contained[REQ_SIDE]),
       .live_set(alloc_valid),
       .live_set_tag(alloc_tag),
+      .head_tag(head_tag),
       .match_tag(state_tag),
       .match_live(state_live),
       .match_quar(state_quar),
@@ -394,11 +397,17 @@ module nk_np_tracker
 
   // credits of dropped completions
   logic [8:0] cr_data_backlog;
+  logic [8:0] cr_data_left;
+  logic [8:0] cr_data_added;
   logic [6:0] cr_data_out;
   logic cr_hdr_out;
 
   assign cr_data_out = (cr_data_backlog > 9'(CR_REL_DATA_MAX)) ? 7'(CR_REL_DATA_MAX) :
       cr_data_backlog[6:0];
+
+  // Both sums are formed from registers, and the match stage decision only selects one.
+  assign cr_data_left = cr_data_backlog - 9'(cr_data_out);
+  assign cr_data_added = cr_data_left + 9'(data_credits(drop_payload_dw));
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -406,9 +415,7 @@ module nk_np_tracker
       cr_hdr_out <= 1'b0;
     end else begin
       cr_hdr_out <= drop_valid;
-      cr_data_backlog <= cr_data_backlog - 9'(cr_data_out) + (drop_valid ? 9'(data_credits(
-          drop_payload_dw
-      )) : 9'd0);
+      cr_data_backlog <= drop_valid ? cr_data_added : cr_data_left;
     end
   end
 

@@ -52,6 +52,7 @@ module nk_npt_match
     input npt_entry_t lookup_entry,
 
     // tag flags
+    output logic [IDX_W-1:0] head_tag,
     output logic [IDX_W-1:0] state_tag,
     input logic state_live,
     input logic state_quar,
@@ -330,6 +331,7 @@ module nk_npt_match
   npt_entry_t next_entry;
 
   assign head_beat = s3_beat.valid && s3_beat.sop;
+  assign head_tag = s3_head.tag;
   assign state_tag = head_beat ? s3_head.tag : cur_tag;
 
   // An expiry applied in this cycle wins over a completion for the same tag.

@@ -27,6 +27,7 @@ module nk_npt_timeout
     input logic [IDX_W-1:0] live_set_tag,
 
     // match stage
+    input logic [IDX_W-1:0] head_tag,
     input logic [IDX_W-1:0] match_tag,
     output logic match_live,
     output logic match_quar,
@@ -159,9 +160,10 @@ module nk_npt_timeout
   assign unquar_valid = unquar_cand_valid && quar[unquar_cand] && quar_done[unquar_cand];
   assign unquar_tag = unquar_cand;
 
-  // match stage view
-  assign match_live = live[match_tag];
-  assign match_quar = quar[match_tag];
+  // match stage view. Only header beats read it, so the lookup takes the header's tag
+  // straight from its register.
+  assign match_live = live[head_tag];
+  assign match_quar = quar[head_tag];
 
   // flags
   always_ff @(posedge clk) begin
@@ -171,7 +173,7 @@ module nk_npt_timeout
       quar <= '0;
     end else begin
       if (live_set) live[live_set_tag] <= 1'b1;
-      if (busy_set) busy[match_tag] <= 1'b1;
+      if (busy_set) busy[head_tag] <= 1'b1;
       if (busy_clear) busy[match_tag] <= 1'b0;
       if (release_tag) live[match_tag] <= 1'b0;
       if (expire_valid) begin
