@@ -65,8 +65,10 @@ module nk_npt_timeout
   logic [IDX_W-1:0] unquar_next;
   logic expire_cand_valid;
   logic [IDX_W-1:0] expire_cand;
+  logic [TAGS-1:0] expire_cand_bit;
   logic unquar_cand_valid;
   logic [IDX_W-1:0] unquar_cand;
+  logic [TAGS-1:0] unquar_cand_bit;
 
   // Prescaler, restarted by a write. The tick is registered before it reaches the ages,
   // because it fans out to every age counter.
@@ -105,7 +107,7 @@ module nk_npt_timeout
       for (int i = 0; i < TAGS; i++) age[i] <= '0;
     end else begin
       for (int i = 0; i < TAGS; i++) begin
-        if ((live_set && live_set_tag == IDX_W'(i)) || (expire_valid && expire_tag == IDX_W'(i))) begin
+        if ((live_set && live_set_tag == IDX_W'(i)) || (expire_valid && expire_cand_bit[i])) begin
           age[i] <= '0;
         end else if (tick_q && (live[i] || quar[i]) && age[i] != '1) begin
           age[i] <= age[i] + 1'b1;
@@ -115,13 +117,14 @@ module nk_npt_timeout
   end
 
   // Candidates, one cycle ahead of their use. The current candidate is left out of the next
-  // pick whether it acts or not, to keep its check off the encoder's path.
-  always_comb begin
-    expire_req = live & ~busy & expire_due;
-    unquar_req = quar & quar_done;
-    if (expire_cand_valid) expire_req[expire_cand] = 1'b0;
-    if (unquar_cand_valid) unquar_req[unquar_cand] = 1'b0;
-  end
+  // pick whether it acts or not, to keep its check off the encoder's path. Each candidate is
+  // also kept as a one-hot word, so that the mask, the check and the updates decode no index.
+  function automatic logic [TAGS-1:0] lowest_one(input logic [TAGS-1:0] req);
+    return req & (~req + TAGS'(1));
+  endfunction
+
+  assign expire_req = live & ~busy & expire_due & ~expire_cand_bit;
+  assign unquar_req = quar & quar_done & ~unquar_cand_bit;
 
   nk_prio_enc #(
       .N(TAGS)
@@ -143,21 +146,25 @@ module nk_npt_timeout
     if (!rst_n) begin
       expire_cand_valid <= 1'b0;
       expire_cand <= '0;
+      expire_cand_bit <= '0;
       unquar_cand_valid <= 1'b0;
       unquar_cand <= '0;
+      unquar_cand_bit <= '0;
     end else begin
       expire_cand_valid <= expire_found;
       expire_cand <= expire_next;
+      expire_cand_bit <= lowest_one(expire_req);
       unquar_cand_valid <= unquar_found;
       unquar_cand <= unquar_next;
+      unquar_cand_bit <= lowest_one(unquar_req);
     end
   end
 
   // A candidate was picked from last cycle's flags, so it is checked again before it acts.
-  assign expire_valid = expire_cand_valid && live[expire_cand] && !busy[expire_cand] &&
-      expire_due[expire_cand] && (expire_room || quiet);
+  assign expire_valid = expire_cand_valid && (|(live & ~busy & expire_due & expire_cand_bit)) &&
+      (expire_room || quiet);
   assign expire_tag = expire_cand;
-  assign unquar_valid = unquar_cand_valid && quar[unquar_cand] && quar_done[unquar_cand];
+  assign unquar_valid = unquar_cand_valid && (|(quar & quar_done & unquar_cand_bit));
   assign unquar_tag = unquar_cand;
 
   // match stage view. Only header beats read it, so the lookup takes the header's tag
@@ -176,11 +183,15 @@ module nk_npt_timeout
       if (busy_set) busy[head_tag] <= 1'b1;
       if (busy_clear) busy[match_tag] <= 1'b0;
       if (release_tag) live[match_tag] <= 1'b0;
-      if (expire_valid) begin
-        live[expire_tag] <= 1'b0;
-        quar[expire_tag] <= 1'b1;
+      for (int i = 0; i < TAGS; i++) begin
+        if (expire_valid && expire_cand_bit[i]) begin
+          live[i] <= 1'b0;
+          quar[i] <= 1'b1;
+        end
       end
-      if (unquar_valid) quar[unquar_tag] <= 1'b0;
+      for (int i = 0; i < TAGS; i++) begin
+        if (unquar_valid && unquar_cand_bit[i]) quar[i] <= 1'b0;
+      end
     end
   end
 
