@@ -109,6 +109,10 @@ space is advertised, and buffers still held return their credit as they free. Af
 this gives the full ``RX_*_CREDITS`` in the first cycle with the link up, and nothing during
 reset.
 
+The buffer size less the occupancy is also kept in a register of its own (``room``). The
+controller's next count is then picked from values that are ready early in the cycle, instead
+of being added after the advertised amount, which is what keeps this counter within the clock.
+
 Releases from translation, the egress queue, the local-request unit and the non-posted
 tracker are added per type. A tracked write returns its P header through two pulses instead:
 ``trk_fp_left`` when its FP entry leaves and ``desc_left`` when its descriptor leaves the

@@ -33,11 +33,13 @@ module nk_rx_credit #(
   localparam logic [DATA_CNT_W-1:0] DATA_INC_MAX =
       DATA_CNT_W'((DATA_FIELD_MAX < DATA_TOTAL) ? DATA_FIELD_MAX : DATA_TOTAL);
 
-  // occupancy and the controller's unused credit
+  // occupancy, the controller's unused credit, and the buffer size less the occupancy
   logic [ HDR_CNT_W-1:0] held_hdr;
   logic [DATA_CNT_W-1:0] held_data;
   logic [ HDR_CNT_W-1:0] ctrl_hdr;
   logic [DATA_CNT_W-1:0] ctrl_data;
+  logic [ HDR_CNT_W-1:0] room_hdr;
+  logic [DATA_CNT_W-1:0] room_data;
 
   logic [ HDR_CNT_W-1:0] owed_hdr;
   logic [DATA_CNT_W-1:0] owed_data;
@@ -45,8 +47,6 @@ module nk_rx_credit #(
   logic [DATA_CNT_W-1:0] give_data;
   logic [ HDR_CNT_W-1:0] take_hdr;
   logic [DATA_CNT_W-1:0] take_data;
-  logic [ HDR_CNT_W-1:0] ctrl_hdr_sum;
-  logic [DATA_CNT_W-1:0] ctrl_data_sum;
 
   assign take_hdr  = HDR_CNT_W'(consume);
   assign take_data = consume ? consume_data : '0;
@@ -68,14 +68,81 @@ module nk_rx_credit #(
     end
   end
 
-  // the controller cannot spend more than it was given; saturate to stay safe if it does
-  assign ctrl_hdr_sum  = ctrl_hdr + give_hdr;
-  assign ctrl_data_sum = ctrl_data + give_data;
+  // controller credit after this cycle
+  //
+  // We pick ctrl + give per outcome of the give compare instead of adding it, which keeps two
+  // adders off the path from used. Below the cap the sum is room, at the cap ctrl + INC_MAX.
+  // The result floors at zero in case the controller spends more than it was given.
+  function automatic logic [HDR_CNT_W-1:0] hdr_left(input logic [HDR_CNT_W-1:0] sum,
+                                                    input logic [HDR_CNT_W-1:0] take);
+    return (sum > take) ? sum - take : '0;
+  endfunction
+
+  function automatic logic [DATA_CNT_W-1:0] data_left(input logic [DATA_CNT_W-1:0] sum,
+                                                      input logic [DATA_CNT_W-1:0] take);
+    return (sum > take) ? sum - take : '0;
+  endfunction
+
+  // which of the three sums applies
+  logic hdr_owes_none;
+  logic hdr_capped;
+  logic hdr_below_cap;
+  logic data_owes_none;
+  logic data_capped;
+  logic data_below_cap;
+
+  assign hdr_owes_none  = used_hdr >= HDR_FULL;
+  assign data_owes_none = used_data >= DATA_FULL;
+
+  // the cap applies only where the buffer is larger than the increment field
+  if (HDR_TOTAL > HDR_FIELD_MAX) begin : g_hdr_cap
+    assign hdr_capped = used_hdr < HDR_FULL - HDR_INC_MAX;
+  end else begin : g_hdr_no_cap
+    assign hdr_capped = 1'b0;
+  end
+
+  if (DATA_TOTAL > DATA_FIELD_MAX) begin : g_data_cap
+    assign data_capped = used_data < DATA_FULL - DATA_INC_MAX;
+  end else begin : g_data_no_cap
+    assign data_capped = 1'b0;
+  end
+
+  assign hdr_below_cap  = !hdr_owes_none && !hdr_capped;
+  assign data_below_cap = !data_owes_none && !data_capped;
+
+  // each sum less the spend
+  logic [ HDR_CNT_W-1:0] hdr_left_none;
+  logic [ HDR_CNT_W-1:0] hdr_left_cap;
+  logic [ HDR_CNT_W-1:0] hdr_left_room;
+  logic [DATA_CNT_W-1:0] data_left_none;
+  logic [DATA_CNT_W-1:0] data_left_cap;
+  logic [DATA_CNT_W-1:0] data_left_room;
+
+  assign hdr_left_none  = hdr_left(ctrl_hdr, take_hdr);
+  assign hdr_left_cap   = hdr_left(ctrl_hdr + HDR_INC_MAX, take_hdr);
+  assign hdr_left_room  = hdr_left(room_hdr, take_hdr);
+  assign data_left_none = data_left(ctrl_data, take_data);
+  assign data_left_cap  = data_left(ctrl_data + DATA_INC_MAX, take_data);
+  assign data_left_room = data_left(room_data, take_data);
+
+  // The results are merged by AND-OR, not by a mux. Synthesis folds a mux of subtractions
+  // with a common operand into one subtractor behind the select, which would put the used
+  // adder back in front of it.
+  logic [ HDR_CNT_W-1:0] ctrl_hdr_next;
+  logic [DATA_CNT_W-1:0] ctrl_data_next;
+
+  assign ctrl_hdr_next = ({HDR_CNT_W{hdr_owes_none}} & hdr_left_none) |
+      ({HDR_CNT_W{hdr_capped}} & hdr_left_cap) | ({HDR_CNT_W{hdr_below_cap}} & hdr_left_room);
+  assign ctrl_data_next = ({DATA_CNT_W{data_owes_none}} & data_left_none) |
+      ({DATA_CNT_W{data_capped}} & data_left_cap) |
+      ({DATA_CNT_W{data_below_cap}} & data_left_room);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       held_hdr  <= '0;
       held_data <= '0;
+      room_hdr  <= HDR_FULL;
+      room_data <= DATA_FULL;
       ctrl_hdr  <= '0;
       ctrl_data <= '0;
       inc_hdr   <= '0;
@@ -83,12 +150,14 @@ module nk_rx_credit #(
     end else begin
       held_hdr  <= held_hdr + take_hdr - HDR_CNT_W'(release_hdr);
       held_data <= held_data + take_data - DATA_CNT_W'(release_data);
+      room_hdr  <= room_hdr - take_hdr + HDR_CNT_W'(release_hdr);
+      room_data <= room_data - take_data + DATA_CNT_W'(release_data);
       if (!link_up) begin
         ctrl_hdr  <= '0;
         ctrl_data <= '0;
       end else begin
-        ctrl_hdr  <= (ctrl_hdr_sum > take_hdr) ? ctrl_hdr_sum - take_hdr : '0;
-        ctrl_data <= (ctrl_data_sum > take_data) ? ctrl_data_sum - take_data : '0;
+        ctrl_hdr  <= ctrl_hdr_next;
+        ctrl_data <= ctrl_data_next;
       end
       inc_hdr  <= give_hdr[HDR_INC_W-1:0];
       inc_data <= give_data[DATA_INC_W-1:0];

@@ -18,7 +18,9 @@ module nk_rx_credit_chk #(
     input logic [HDR_CNT_W-1:0] held_hdr,
     input logic [DATA_CNT_W-1:0] held_data,
     input logic [HDR_CNT_W-1:0] ctrl_hdr,
-    input logic [DATA_CNT_W-1:0] ctrl_data
+    input logic [DATA_CNT_W-1:0] ctrl_data,
+    input logic [HDR_CNT_W-1:0] room_hdr,
+    input logic [DATA_CNT_W-1:0] room_data
 );
 
   // the controller spends only what it was given
@@ -51,6 +53,16 @@ module nk_rx_credit_chk #(
   assert property (@(posedge clk) disable iff (!rst_n)
       32'(held_data) + 32'(ctrl_data) <= DATA_TOTAL)
   else $error("data credit over the buffer size");
+
+  // room shadows the buffer size less the occupancy
+  a_hdr_room :
+  assert property (@(posedge clk) disable iff (!rst_n) room_hdr == HDR_CNT_W'(HDR_TOTAL) - held_hdr)
+  else $error("header room out of step with the occupancy");
+
+  a_data_room :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      room_data == DATA_CNT_W'(DATA_TOTAL) - held_data)
+  else $error("data room out of step with the occupancy");
 
 endmodule
 
