@@ -28,12 +28,18 @@ module nk_desc_fifo #(
   logic [PTR_W-1:0] rd_ptr;
   logic [PTR_W-1:0] spec_ptr;
   logic accept;
+  logic [CNT_W-1:0] count_up;
+  logic [CNT_W-1:0] count_down;
 
   function automatic logic [PTR_W-1:0] next_ptr(input logic [PTR_W-1:0] ptr);
     return (ptr == PTR_W'(DEPTH - 1)) ? '0 : ptr + 1'b1;
   endfunction
 
   assign accept = push && !full;
+
+  // count with and without a commit
+  assign count_up = accept ? count + 1'b1 : count;
+  assign count_down = accept ? count : count - 1'b1;
 
   // Commit, issue and rewind come late from T2, so they only select among pointers and
   // counts computed from the registers.
@@ -47,8 +53,7 @@ module nk_desc_fifo #(
     end else begin
       if (accept) wr_ptr <= next_ptr(wr_ptr);
       if (commit) rd_ptr <= next_ptr(rd_ptr);
-      if (accept && !commit) count <= count + 1'b1;
-      else if (commit && !accept) count <= count - 1'b1;
+      count <= commit ? count_down : count_up;
 
       // an entry committed without being in flight (discarded while parked) moves both
       if (rewind) begin
