@@ -253,7 +253,8 @@ module nk_trk_regs
     end
   end
 
-  // counters; a write clears, and an event of the same cycle counts after the clear
+  // Counters. A write clears, and an event of the same cycle counts after the clear. The
+  // clear comes late from the CSR decode, so it selects after the increment, not before it.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       records_cnt  <= '0;
@@ -261,10 +262,10 @@ module nk_trk_regs
       poolfull_cnt <= '0;
       discard_cnt  <= '0;
     end else begin
-      records_cnt  <= (cnt_clear[0] ? 32'd0 : records_cnt) + 32'(records_written);
-      epochs_cnt   <= (cnt_clear[1] ? 32'd0 : epochs_cnt) + 32'(epoch_done);
-      poolfull_cnt <= (cnt_clear[2] ? 32'd0 : poolfull_cnt) + 32'(park_start);
-      discard_cnt  <= (cnt_clear[3] ? 32'd0 : discard_cnt) + 32'(discard);
+      records_cnt  <= cnt_clear[0] ? 32'(records_written) : records_cnt + 32'(records_written);
+      epochs_cnt   <= cnt_clear[1] ? 32'(epoch_done) : epochs_cnt + 32'(epoch_done);
+      poolfull_cnt <= cnt_clear[2] ? 32'(park_start) : poolfull_cnt + 32'(park_start);
+      discard_cnt  <= cnt_clear[3] ? 32'(discard) : discard_cnt + 32'(discard);
     end
   end
 
