@@ -132,6 +132,16 @@ module nk_npt_alloc
   assign free_full = free_count == (IDX_W + 1)'(TAGS);
   assign tag_offer = free_store[free_rd_ptr];
 
+  // The take arrives late from the NP queue and the quarantine release late from the timeout
+  // block, so the two only select between counts formed here.
+  logic [IDX_W:0] free_count_kept;
+  logic [IDX_W:0] free_count_up;
+  logic [IDX_W:0] free_count_down;
+
+  assign free_count_kept = free_count + (IDX_W + 1)'(free_push);
+  assign free_count_up   = free_count_kept + 1'b1;
+  assign free_count_down = free_count_kept - 1'b1;
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       free_wr_ptr <= '0;
@@ -139,9 +149,14 @@ module nk_npt_alloc
       free_count  <= '0;
     end else begin
       free_wr_ptr <= free_wr_ptr + IDX_W'(free_push) + IDX_W'(unquar_valid);
-      free_rd_ptr <= free_rd_ptr + IDX_W'(tag_take);
-      free_count <= free_count + (IDX_W + 1)'(free_push) + (IDX_W + 1)'(unquar_valid) -
-          (IDX_W + 1)'(tag_take);
+      free_rd_ptr <= tag_take ? free_rd_ptr + 1'b1 : free_rd_ptr;
+      if (unquar_valid && !tag_take) begin
+        free_count <= free_count_up;
+      end else if (tag_take && !unquar_valid) begin
+        free_count <= free_count_down;
+      end else begin
+        free_count <= free_count_kept;
+      end
     end
   end
 
@@ -163,20 +178,19 @@ module nk_npt_alloc
     end
   end
 
-  // request header fields, dword 0 and 1, and the low address in dword 2 or 3
+  // Request header fields, dword 0 and 1, and the low address in dword 2 or 3. They are
+  // captured in every cycle and read only after a take, which keeps the take off their enables.
   always_ff @(posedge clk) begin
-    if (tag_take) begin
-      take_tag_q <= tag_offer;
-      take_xlat_rid_q <= tag_hdr[63:48];
-      take_orig_rid_q <= tag_orig_req_id;
-      take_orig_tag_q <= tag_orig_tag;
-      take_tc_q <= tag_hdr[22:20];
-      take_attr_q <= {tag_hdr[18], tag_hdr[13:12]};
-      take_length_q <= tag_hdr[9:0];
-      take_first_be_q <= tag_hdr[35:32];
-      take_last_be_q <= tag_hdr[39:36];
-      take_addr_q <= tag_hdr[29] ? tag_hdr[102:98] : tag_hdr[70:66];
-    end
+    take_tag_q <= tag_offer;
+    take_xlat_rid_q <= tag_hdr[63:48];
+    take_orig_rid_q <= tag_orig_req_id;
+    take_orig_tag_q <= tag_orig_tag;
+    take_tc_q <= tag_hdr[22:20];
+    take_attr_q <= {tag_hdr[18], tag_hdr[13:12]};
+    take_length_q <= tag_hdr[9:0];
+    take_first_be_q <= tag_hdr[35:32];
+    take_last_be_q <= tag_hdr[39:36];
+    take_addr_q <= tag_hdr[29] ? tag_hdr[102:98] : tag_hdr[70:66];
   end
 
   always_comb begin
