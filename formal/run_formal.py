@@ -15,9 +15,12 @@ from pathlib import Path
 
 # unit testbench runs that carry the twins: suite, checker lists, test and plusargs
 TWIN_RUNS = [
-    ("np_tracker", ["formal/sim/formal_chk.f"], "expiry", 7, ["+test=expiry"]),
-    ("np_tracker", ["formal/sim/formal_chk.f"], "quarantine", 9, ["+test=quarantine"]),
-    ("np_tracker", ["formal/sim/formal_chk.f"], "random", 13, ["+test=random"]),
+    ("np_tracker", ["formal/sim/nk_np_tracker_formal_chk.sv"], "expiry", 7, ["+test=expiry"]),
+    ("np_tracker", ["formal/sim/nk_np_tracker_formal_chk.sv"], "quarantine", 9,
+     ["+test=quarantine"]),
+    ("np_tracker", ["formal/sim/nk_np_tracker_formal_chk.sv"], "random", 13, ["+test=random"]),
+    ("xlat", ["formal/sim/nk_xlat_formal_chk.sv"], "track", 7, ["+test=track"]),
+    ("xlat", ["formal/sim/nk_xlat_formal_chk.sv"], "random", 8, ["+test=random"]),
     ("binmap", ["formal/sim/formal_chk_trk.f"], "smoke", 1, ["+test=smoke"]),
     ("binmap", ["formal/sim/formal_chk_trk.f"], "same_region", 3, ["+test=same_region"]),
     ("binmap", ["formal/sim/formal_chk_trk.f"], "rate", 2, ["+test=rate"]),

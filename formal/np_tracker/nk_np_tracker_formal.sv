@@ -308,6 +308,14 @@ module nk_np_tracker_formal
       release_expiry_apart :
       assert (!u_dut.release_valid || !u_dut.expire_valid || u_dut.state_tag != u_dut.expire_tag);
       busy_tags_live : assert ((u_dut.u_state.busy & ~live) == '0);
+      candidates_consistent :
+      assert (
+          (!u_dut.expire_valid || u_dut.u_state.expire_cand_valid) &&
+          (!u_dut.unquar_valid || u_dut.u_state.unquar_cand_valid) &&
+          u_dut.u_state.expire_cand_bit == (u_dut.u_state.expire_cand_valid ?
+          TAGS'(1) << u_dut.u_state.expire_cand : '0) &&
+          u_dut.u_state.unquar_cand_bit == (u_dut.u_state.unquar_cand_valid ?
+          TAGS'(1) << u_dut.u_state.unquar_cand : '0));
 
       if (!PROGRESS) begin
         // ownership
