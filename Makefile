@@ -29,10 +29,13 @@ RUN_TESTS = python3 dv/run_tests.py --jobs $(JOBS) --timeout $(TEST_TIMEOUT) \
   --random-state '$(SIM_RANDOM_STATE)' \
   $(foreach build,$(BUILDS),--build $(build) '$($(build)_LIST) $($(build)_CHECKERS)' '$($(build)_PARAMS)')
 
+include formal/formal.mk
+include cov/coverage.mk
+
 .PHONY: help check-tools lint test elab model synth pnr mutants mutants-ci clean
 
 help:
-	@echo "make lint | test | elab | model | synth | pnr | mutants | mutants-ci | clean"
+	@echo "make lint | test | elab | coverage | formal | model | synth | pnr | mutants | mutants-ci | clean"
 	@echo "make test TESTS='top/smoke binmap/smoke' runs only those tests"
 
 check-tools:
