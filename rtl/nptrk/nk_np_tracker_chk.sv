@@ -38,6 +38,17 @@ module nk_np_tracker_chk
     input logic unquar_valid,
     input logic [IDX_W-1:0] unquar_tag,
 
+    // round-robin picks
+    input logic [TAGS-1:0] expire_due,
+    input logic [TAGS-1:0] quar_done,
+    input logic expire_hold,
+    input logic expire_cand_valid,
+    input logic [IDX_W-1:0] expire_cand,
+    input logic [TAGS-1:0] expire_cand_bit,
+    input logic unquar_cand_valid,
+    input logic [IDX_W-1:0] unquar_cand,
+    input logic [TAGS-1:0] unquar_cand_bit,
+
     // match stage
     input logic head_beat,
     input logic [IDX_W-1:0] head_tag,
@@ -146,6 +157,67 @@ module nk_np_tracker_chk
   a_unquar_quar :
   assert property (@(posedge clk) disable iff (!rst_n) unquar_valid |-> quar[unquar_tag]);
 
+  // round-robin picks: one-hot words match their index, a held candidate stays
+  a_expire_cand_onehot :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      expire_cand_bit == (expire_cand_valid ? TAGS'(1) << expire_cand : '0));
+
+  a_unquar_cand_onehot :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      unquar_cand_bit == (unquar_cand_valid ? TAGS'(1) << unquar_cand : '0));
+
+  a_hold_keeps_cand :
+  assert property (@(posedge clk) disable iff (!rst_n) expire_hold |=> expire_cand_valid && $stable(
+      expire_cand
+  ));
+
+  // A tag that qualifies in every cycle is served within TAGS cycles, not counting the cycles
+  // in which the expiry candidate is held back.
+  localparam int unsigned TURN_W = IDX_W + 2;
+
+  logic [TAGS-1:0] expire_ready;
+  logic [TAGS-1:0] release_ready;
+  logic [TAGS-1:0][TURN_W-1:0] expire_wait;
+  logic [TAGS-1:0][TURN_W-1:0] release_wait;
+  logic [TAGS-1:0] expire_in_turn;
+  logic [TAGS-1:0] release_in_turn;
+
+  assign expire_ready  = live & ~busy & expire_due;
+  assign release_ready = quar & quar_done;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      expire_wait  <= '0;
+      release_wait <= '0;
+    end else begin
+      for (int i = 0; i < TAGS; i++) begin
+        if (!expire_ready[i] || (expire_valid && expire_tag == IDX_W'(i))) begin
+          expire_wait[i] <= '0;
+        end else if (!expire_hold && expire_wait[i] != '1) begin
+          expire_wait[i] <= expire_wait[i] + 1'b1;
+        end
+        if (!release_ready[i] || (unquar_valid && unquar_tag == IDX_W'(i))) begin
+          release_wait[i] <= '0;
+        end else if (release_wait[i] != '1) begin
+          release_wait[i] <= release_wait[i] + 1'b1;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int i = 0; i < TAGS; i++) begin
+      expire_in_turn[i]  = 32'(expire_wait[i]) <= TAGS;
+      release_in_turn[i] = 32'(release_wait[i]) <= TAGS;
+    end
+  end
+
+  a_expiry_turn :
+  assert property (@(posedge clk) disable iff (!rst_n) expire_in_turn == '1);
+
+  a_release_turn :
+  assert property (@(posedge clk) disable iff (!rst_n) release_in_turn == '1);
+
   // A new header always follows the last beat of the one before, so its tag is never busy.
   a_head_not_busy :
   assert property (@(posedge clk) disable iff (!rst_n) head_beat |-> !busy[head_tag]);
@@ -224,6 +296,15 @@ bind nk_np_tracker nk_np_tracker_chk #(
     .expire_tag(expire_tag),
     .unquar_valid(unquar_valid),
     .unquar_tag(unquar_tag),
+    .expire_due(u_state.expire_due),
+    .quar_done(u_state.quar_done),
+    .expire_hold(u_state.expire_hold),
+    .expire_cand_valid(u_state.expire_cand_valid),
+    .expire_cand(u_state.expire_cand),
+    .expire_cand_bit(u_state.expire_cand_bit),
+    .unquar_cand_valid(u_state.unquar_cand_valid),
+    .unquar_cand(u_state.unquar_cand),
+    .unquar_cand_bit(u_state.unquar_cand_bit),
     .head_beat(u_match.head_beat),
     .head_tag(u_match.s3_head.tag),
     .is_fwd(u_match.is_fwd),

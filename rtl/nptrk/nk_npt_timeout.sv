@@ -1,9 +1,10 @@
 // Tag state and completion timeout. Every tag is free, allocating, live or quarantined, and
 // live and quarantined tags age by one per prescaled tick. A live tag that is not busy with a
 // completion expires when its age reaches the limit, and a quarantined one is freed then.
-// Two registered priority encoders pick the next expiry and the next quarantine release, so
-// each retires at most one tag per cycle without a scan. Under containment every live tag
-// that is not busy counts as aged out, and a quiet expiry needs no room for its answer.
+// Two registered round-robin picks choose the next expiry and the next quarantine release, so
+// each retires at most one tag per cycle without a scan and no tag waits behind the others
+// for more than one turn. Under containment every live tag that is not busy counts as aged
+// out, and a quiet expiry needs no room for its answer.
 module nk_npt_timeout
   import nk_npt_pkg::*;
 #(
@@ -59,10 +60,7 @@ module nk_npt_timeout
 
   logic [TAGS-1:0] expire_req;
   logic [TAGS-1:0] unquar_req;
-  logic expire_found;
-  logic [IDX_W-1:0] expire_next;
-  logic unquar_found;
-  logic [IDX_W-1:0] unquar_next;
+  logic expire_hold;
   logic expire_cand_valid;
   logic [IDX_W-1:0] expire_cand;
   logic [TAGS-1:0] expire_cand_bit;
@@ -117,48 +115,36 @@ module nk_npt_timeout
   end
 
   // Candidates, one cycle ahead of their use. The current candidate is left out of the next
-  // pick whether it acts or not, to keep its check off the encoder's path. Each candidate is
-  // also kept as a one-hot word, so that the mask, the check and the updates decode no index.
-  function automatic logic [TAGS-1:0] lowest_one(input logic [TAGS-1:0] req);
-    return req & (~req + TAGS'(1));
-  endfunction
+  // pick whether it acts or not, to keep its check off the pick's path. Each candidate is also
+  // kept as a one-hot word, so that the mask, the check and the updates decode no index. An
+  // expiry candidate held back for room stays the candidate, so it keeps its turn.
+  assign expire_req  = live & ~busy & expire_due & ~expire_cand_bit;
+  assign unquar_req  = quar & quar_done & ~unquar_cand_bit;
+  assign expire_hold = expire_cand_valid && !(expire_room || quiet);
 
-  assign expire_req = live & ~busy & expire_due & ~expire_cand_bit;
-  assign unquar_req = quar & quar_done & ~unquar_cand_bit;
-
-  nk_prio_enc #(
-      .N(TAGS)
-  ) u_expire_enc (
-      .req  (expire_req),
-      .found(expire_found),
-      .index(expire_next)
+  nk_npt_pick #(
+      .TAGS(TAGS)
+  ) u_expire_pick (
+      .clk(clk),
+      .rst_n(rst_n),
+      .req(expire_req),
+      .hold(expire_hold),
+      .valid(expire_cand_valid),
+      .index(expire_cand),
+      .onehot(expire_cand_bit)
   );
 
-  nk_prio_enc #(
-      .N(TAGS)
-  ) u_unquar_enc (
-      .req  (unquar_req),
-      .found(unquar_found),
-      .index(unquar_next)
+  nk_npt_pick #(
+      .TAGS(TAGS)
+  ) u_unquar_pick (
+      .clk(clk),
+      .rst_n(rst_n),
+      .req(unquar_req),
+      .hold(1'b0),
+      .valid(unquar_cand_valid),
+      .index(unquar_cand),
+      .onehot(unquar_cand_bit)
   );
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      expire_cand_valid <= 1'b0;
-      expire_cand <= '0;
-      expire_cand_bit <= '0;
-      unquar_cand_valid <= 1'b0;
-      unquar_cand <= '0;
-      unquar_cand_bit <= '0;
-    end else begin
-      expire_cand_valid <= expire_found;
-      expire_cand <= expire_next;
-      expire_cand_bit <= lowest_one(expire_req);
-      unquar_cand_valid <= unquar_found;
-      unquar_cand <= unquar_next;
-      unquar_cand_bit <= lowest_one(unquar_req);
-    end
-  end
 
   // A candidate was picked from last cycle's flags, so it is checked again before it acts.
   assign expire_valid = expire_cand_valid && (|(live & ~busy & expire_due & expire_cand_bit)) &&
