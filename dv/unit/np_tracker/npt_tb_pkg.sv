@@ -298,8 +298,20 @@ package npt_tb_pkg;
     int unsigned wbuf_count;
     bit cand_valid;
     int unsigned cand;
+    int unsigned cand_ptr;
     bit qcand_valid;
     int unsigned qcand;
+    int unsigned qcand_ptr;
+    int unsigned holds;
+
+    // how long tags wait for their turn, for the bound of the round-robin picks
+    bit expirable_prev[TAGS];
+    bit releasable_prev[TAGS];
+    int unsigned due_from[TAGS];
+    int unsigned holds_from[TAGS];
+    int unsigned release_due_from[TAGS];
+    int unsigned worst_expiry_wait;
+    int unsigned worst_release_wait;
 
     // completion path
     piped_t pipe[$];
@@ -366,12 +378,19 @@ package npt_tb_pkg;
         entry[i].written = 1'b0;
       end
       free_list.delete();
-      init_next   = 0;
-      init_done   = 1'b0;
-      take_hist   = '{0, 0};
-      wbuf_count  = 0;
-      cand_valid  = 1'b0;
-      qcand_valid = 1'b0;
+      init_next          = 0;
+      init_done          = 1'b0;
+      take_hist          = '{0, 0};
+      wbuf_count         = 0;
+      cand_valid         = 1'b0;
+      qcand_valid        = 1'b0;
+      cand_ptr           = TAGS - 1;
+      qcand_ptr          = TAGS - 1;
+      holds              = 0;
+      worst_expiry_wait  = 0;
+      worst_release_wait = 0;
+      expirable_prev     = '{default: 0};
+      releasable_prev    = '{default: 0};
       pipe.delete();
       in_cpl = 1'b0;
       cur_fwd = 1'b0;
@@ -509,7 +528,14 @@ package npt_tb_pkg;
         bit aged = limit != 0 && age[i] >= limit;
         expirable[i]  = state[i] == S_LIVE && !busy[i] && (aged || force_expire);
         releasable[i] = state[i] == S_QUAR && (aged || limit == 0);
+        if (expirable[i] && !expirable_prev[i]) begin
+          due_from[i]   = cycle;
+          holds_from[i] = holds;
+        end
+        if (releasable[i] && !releasable_prev[i]) release_due_from[i] = cycle;
       end
+      expirable_prev = expirable;
+      releasable_prev = releasable;
 
       // expiry, when the timeout queue and the error output have room
       events_now = waiting.valid + match_event_prev.valid + expire_prev;
@@ -677,11 +703,15 @@ package npt_tb_pkg;
         entry[take_tag_hist[1]] = take_entry_hist[1];
       end
       if (expire_tag >= 0) begin
+        int unsigned waited = cycle - due_from[expire_tag] - (holds - holds_from[expire_tag]);
+        if (waited > worst_expiry_wait) worst_expiry_wait = waited;
         state[expire_tag] = S_QUAR;
         expiries.push_back(expire_tag);
         expiry_cycles.push_back(cycle);
       end
       if (unquar_tag >= 0) begin
+        if (cycle - release_due_from[unquar_tag] > worst_release_wait)
+          worst_release_wait = cycle - release_due_from[unquar_tag];
         state[unquar_tag] = S_FREE;
         unquar_tags.push_back(unquar_tag);
         unquar_cycles.push_back(cycle);
@@ -697,24 +727,35 @@ package npt_tb_pkg;
         if (unquar_tag >= 0) free_list.push_back(unquar_tag);
       end
 
-      // next candidates, lowest tag first, leaving out the current ones
+      // Next candidates: the first qualifying tag after the last candidate, in cyclic order,
+      // leaving out the current one. An expiry candidate held back for room stays.
       begin
+        bit hold = cand_valid && !(room || quiet);
         bit last_valid = cand_valid;
         int unsigned last = cand;
         bit qlast_valid = qcand_valid;
         int unsigned qlast = qcand;
-        cand_valid  = 1'b0;
-        qcand_valid = 1'b0;
-        for (int i = 0; i < TAGS; i++) begin
-          if (!cand_valid && expirable[i] && !(last_valid && i == last)) begin
-            cand_valid = 1'b1;
-            cand = i;
+        if (hold) holds++;
+        if (!hold) begin
+          cand_valid = 1'b0;
+          for (int k = 1; k <= TAGS; k++) begin
+            int unsigned i = (cand_ptr + k) % TAGS;
+            if (!cand_valid && expirable[i] && !(last_valid && i == last)) begin
+              cand_valid = 1'b1;
+              cand = i;
+            end
           end
+          if (cand_valid) cand_ptr = cand;
+        end
+        qcand_valid = 1'b0;
+        for (int k = 1; k <= TAGS; k++) begin
+          int unsigned i = (qcand_ptr + k) % TAGS;
           if (!qcand_valid && releasable[i] && !(qlast_valid && i == qlast)) begin
             qcand_valid = 1'b1;
             qcand = i;
           end
         end
+        if (qcand_valid) qcand_ptr = qcand;
       end
 
       // write buffer

@@ -483,6 +483,45 @@ module tb;
     read_all_registers();
   endtask
 
+  // Every tag ages out at once while reads keep taking the tags that come back, so low tags
+  // are due again long before the sweep reaches the high ones. The highest tag must still
+  // expire, and leave quarantine, within the bound of the round-robin pick.
+  task automatic test_fair();
+    localparam int unsigned LIMIT = 16;
+    int first_high = -1;
+    int unsigned repeats = 0;
+    int unsigned seen[TAGS];
+    set_timeout(1, 0);
+    issue(TAGS, 4);
+    wait_taken();
+    wait_cycles(LIMIT + 8);
+    issue(4000, 4);
+    env.reg_write(0, 'h04, LIMIT);
+    wait_cycles(3 * TAGS);
+    foreach (env.model.expiries[i]) begin
+      int unsigned t = env.model.expiries[i];
+      if (seen[t] > 0) repeats++;
+      seen[t]++;
+      if (t == TAGS - 1 && first_high < 0) first_high = i;
+    end
+    nk_report::info("tb", $sformatf(
+                    "%0d expiries, %0d of tags already expired once, tag %0d after %0d",
+                    env.model.expiries.size(),
+                    repeats,
+                    TAGS - 1,
+                    first_high
+                    ));
+    if (first_high < 0) nk_report::error("tb", "the highest tag did not expire");
+    if (repeats == 0) nk_report::error("tb", "no tag was taken and expired again");
+    if (env.model.worst_expiry_wait > TAGS || env.model.worst_release_wait > TAGS)
+      nk_report::error("tb", "a tag waited longer than the bound");
+    // keep the churn going past a few turns of the pointer
+    wait_cycles(6 * TAGS);
+    env.np_q.delete();
+    wait_cycles(3 * TAGS);
+    read_all_registers();
+  endtask
+
   // Three tags expire one tick apart while every tag is live and a read waits. Their
   // completions reach the match stage one cycle before, in, and one cycle after the expiry.
   task automatic test_tmo_boundary();
@@ -863,6 +902,12 @@ module tb;
                     ));
     if (env.fc_sops > 0 && (env.latency_min != 5 || env.latency_max != 5))
       nk_report::error("tb", "fc latency is not 5 cycles");
+    if (env.model.worst_expiry_wait > TAGS || env.model.worst_release_wait > TAGS)
+      nk_report::error("tb", $sformatf(
+                       "a tag waited %0d cycles for its expiry and %0d for its release",
+                       env.model.worst_expiry_wait,
+                       env.model.worst_release_wait
+                       ));
   endtask
 
   initial begin
@@ -918,6 +963,7 @@ module tb;
       "expiry": test_expiry();
       "wbuf_hold": test_wbuf_hold();
       "tmo_boundary": test_tmo_boundary();
+      "fair": test_fair();
       "quarantine": test_quarantine();
       "containment": test_containment(1'b0);
       "containment_off": test_containment(1'b1);
