@@ -1,7 +1,8 @@
-// MSI-X table, pending bits and vector map of one side. A trigger marks its vector as owed;
-// an owed vector that is unmasked while MSI-X is enabled and the function unmasked is picked
+// MSI-X table, pending bits and vector map of one side. A trigger marks its vector as owed.
+// An owed vector that is unmasked while MSI-X is enabled and the function unmasked is picked
 // round robin, one per cycle, and its message is built from the table into the LP stream.
-// An owed vector that cannot send shows as pending, and several triggers coalesce into one.
+// A message is offered to LP only while its vector can send. A pick or an offered message
+// whose vector is masked is withdrawn to the owed bits and picked again on unmask.
 module nk_msix
   import nk_pkg::*;
 #(
@@ -68,7 +69,6 @@ module nk_msix
       addr_lo  <= '0;
       addr_hi  <= '0;
       msg_data <= '0;
-      vec_mask <= '1;
       for (int s = 0; s < 2 * SRC_MAP_QWORDS; s++) src_map[s] <= VEC_W'(s);
       for (int i = 0; i < NUM_DOORBELL; i++) db_map[i] <= VEC_W'(i);
     end else if (write_en) begin
@@ -79,7 +79,6 @@ module nk_msix
         end
         if (write_qword == QW_TABLE + CSR_QW_ADDR_W'(2 * v + 1)) begin
           msg_data[v] <= merge(msg_data[v], write_low, low_strb);
-          if (high_strb[0]) vec_mask[v] <= write_high[0];
         end
       end
       for (int q = 0; q < SRC_MAP_QWORDS; q++) begin
@@ -111,26 +110,63 @@ module nk_msix
     end
   end
 
+  // Vector masks, as registered and as they will be after this edge. The output register
+  // is loaded from the next-cycle values, so an offered message is never masked in the
+  // cycle LP takes it.
+  logic [NUM_VEC-1:0] vec_mask_next;
+  logic function_open;
+  logic function_open_next;
+  logic [NUM_VEC-1:0] vec_open;
+  logic [NUM_VEC-1:0] vec_open_next;
+
+  always_comb begin
+    vec_mask_next = vec_mask;
+    for (int v = 0; v < NUM_VEC; v++) begin
+      if (write_en && high_strb[0] && write_qword == QW_TABLE + CSR_QW_ADDR_W'(2 * v + 1)) begin
+        vec_mask_next[v] = write_high[0];
+      end
+    end
+  end
+
+  assign function_open_next = cfg_own.msix_en && !cfg_own.msix_fn_mask;
+  assign vec_open = function_open ? ~vec_mask : '0;
+  assign vec_open_next = function_open_next ? ~vec_mask_next : '0;
+
+  // registered masks
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      vec_mask <= '1;
+      function_open <= 1'b0;
+    end else begin
+      vec_mask <= vec_mask_next;
+      function_open <= function_open_next;
+    end
+  end
+
   // owed vectors and the pick
   logic [NUM_VEC-1:0] owed;
   logic [NUM_VEC-1:0] eligible;
   logic [NUM_VEC-1:0] after_last;
   logic [NUM_VEC-1:0] taken;
+  logic [NUM_VEC-1:0] withdrawn;
   logic [VEC_W-1:0] last_vec;
   logic [VEC_W-1:0] upper_index;
   logic [VEC_W-1:0] lowest_index;
   logic [VEC_W-1:0] grant_index;
   logic upper_found;
   logic any_found;
-  logic function_open;
   logic out_free;
   logic pick_free;
   logic pick_valid_q;
   logic [VEC_W-1:0] pick_vec_q;
+  logic pick_live;
+  logic pick_load;
+  logic pick_withdraw;
+  logic [VEC_W-1:0] out_vec_q;
+  logic out_keep;
+  logic out_withdraw;
 
-  assign eligible  = function_open ? (owed & ~vec_mask) : '0;
-  assign out_free  = !lp.valid || lp.ready;
-  assign pick_free = !pick_valid_q || out_free;
+  assign eligible = owed & vec_open;
 
   // round robin: the lowest eligible vector above the last one picked, else the lowest
   always_comb begin
@@ -156,19 +192,33 @@ module nk_msix
   assign grant_index = upper_found ? upper_index : lowest_index;
   assign taken = (pick_free && any_found) ? NUM_VEC'(1) << grant_index : '0;
 
+  // Stage moves. A pick whose vector is masked now is dropped, and so is one that would be
+  // masked in the output register. An offered message that LP does not take is dropped when
+  // its vector will be masked in the next cycle. Either way the vector is owed again.
+  assign out_free = !lp.valid || lp.ready;
+  assign pick_live = pick_valid_q && vec_open[pick_vec_q];
+  assign pick_free = !pick_live || out_free;
+  assign pick_load = pick_live && out_free && vec_open_next[pick_vec_q];
+  assign pick_withdraw = pick_valid_q && pick_free && !pick_load;
+  assign out_keep = lp.valid && !lp.ready && vec_open_next[out_vec_q];
+  assign out_withdraw = lp.valid && !lp.ready && !vec_open_next[out_vec_q];
+
+  always_comb begin
+    withdrawn = '0;
+    if (pick_withdraw) withdrawn[pick_vec_q] = 1'b1;
+    if (out_withdraw) withdrawn[out_vec_q] = 1'b1;
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      function_open <= 1'b0;
       trigger_q <= '0;
       owed <= '0;
       last_vec <= '1;
       pick_valid_q <= 1'b0;
       pick_vec_q <= '0;
     end else begin
-      // the enable and function mask come from a top-level input, so they are registered first
-      function_open <= cfg_own.msix_en && !cfg_own.msix_fn_mask;
       trigger_q <= trigger;
-      owed <= (owed & ~taken) | trigger_q;
+      owed <= (owed & ~taken) | trigger_q | withdrawn;
       if (pick_free) begin
         pick_valid_q <= any_found;
         pick_vec_q   <= grant_index;
@@ -194,13 +244,18 @@ module nk_msix
     msg_hdr[3] = wide ? sel_addr_lo : 32'd0;
   end
 
+  // Output register. Valid falls without a take when the vector is masked. This is safe
+  // because LP keeps nothing of a beat it did not take, and its ready does not look at valid.
+  // The beat is loaded whenever the register is free, so the mask only reaches valid.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      lp.valid <= 1'b0;
-      lp.data  <= '0;
-    end else if (out_free) begin
-      lp.valid <= pick_valid_q;
-      if (pick_valid_q) begin
+      lp.valid  <= 1'b0;
+      lp.data   <= '0;
+      out_vec_q <= '0;
+    end else begin
+      lp.valid <= pick_load || out_keep;
+      if (out_free && pick_valid_q) begin
+        out_vec_q <= pick_vec_q;
         lp.data <= '0;
         lp.data[HDR_W-1:0] <= msg_hdr;
         lp.data[HDR_W+:32] <= msg_data[pick_vec_q];
@@ -215,11 +270,19 @@ module nk_msix
   assign lp.bad = 1'b0;
   assign lp.tracked = 1'b0;
 
-  // read data, taken before this cycle's writes
+  // Pending bits. A pick of a masked vector is owed again from the next cycle, so it shows
+  // here too. The output register never holds a masked vector.
+  logic [NUM_VEC-1:0] held;
   logic [NUM_VEC-1:0] pending;
 
-  assign pending = owed & (vec_mask | {NUM_VEC{!function_open}});
+  always_comb begin
+    held = '0;
+    if (pick_valid_q) held[pick_vec_q] = 1'b1;
+  end
 
+  assign pending = (owed | held) & ~vec_open;
+
+  // read data, taken before this cycle's writes
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       csr.rdata <= '0;

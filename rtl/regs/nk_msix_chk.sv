@@ -8,10 +8,19 @@ module nk_msix_chk
     input logic [NUM_VEC-1:0] owed,
     input logic [NUM_VEC-1:0] vec_mask,
     input logic function_open,
+    input logic pick_valid,
+    input logic [VEC_W-1:0] pick_vec,
+    input logic [VEC_W-1:0] out_vec,
     input logic lp_valid,
     input logic lp_ready,
     input logic [HDR_W+31:0] lp_beat
 );
+
+  logic out_masked;
+  logic pick_masked;
+
+  assign out_masked  = vec_mask[out_vec] || !function_open;
+  assign pick_masked = vec_mask[pick_vec] || !function_open;
 
   // at most one vector leaves per cycle, and only an owed, open one
   a_one_taken :
@@ -21,12 +30,27 @@ module nk_msix_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       taken != '0 |-> (taken & ~(owed & ~vec_mask)) == '0 && function_open);
 
-  // the message holds until LP takes it
+  // no message leaves for a masked vector
+  a_lp_open :
+  assert property (@(posedge clk) disable iff (!rst_n) lp_valid && lp_ready |-> !out_masked);
+
+  // an offered message holds until LP takes it, or is withdrawn because its vector is masked
   a_lp_hold :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      lp_valid && !lp_ready |=> lp_valid && $stable(
+  assert property (@(posedge clk) disable iff (!rst_n) lp_valid && !lp_ready |=> lp_valid ? $stable(
       lp_beat
-  ));
+  ) && $stable(
+      out_vec
+  ) : out_masked);
+
+  // a withdrawn message is owed again
+  a_out_owed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      lp_valid && !lp_ready ##1 !lp_valid |-> owed[out_vec]);
+
+  a_pick_owed :
+  assert property (@(posedge clk) disable iff (!rst_n) pick_valid && pick_masked |=> owed[$past(
+      pick_vec
+  )]);
 
 endmodule
 
@@ -37,6 +61,9 @@ bind nk_msix nk_msix_chk u_chk (
     .owed(owed),
     .vec_mask(vec_mask),
     .function_open(function_open),
+    .pick_valid(pick_valid_q),
+    .pick_vec(pick_vec_q),
+    .out_vec(out_vec_q),
     .lp_valid(lp.valid),
     .lp_ready(lp.ready),
     .lp_beat(lp.data[HDR_W+31:0])
