@@ -587,6 +587,7 @@ module tb;
       "counters": test_counters();
       "errors": test_errors();
       "msix": test_msix();
+      "msix_mask": test_msix_mask();
       "lreq": test_lreq();
       "contain_exit": test_contain_exit();
       "lreq_contain": test_lreq_contain();

@@ -633,7 +633,10 @@ task automatic test_errors();
   idle(4);
   expect32(H, nk_hdr("NK_STATUS"), 32'h07, "max payload mismatch");
   expect32(H, nk_hdr("NK_ERR_STATUS"), 32'h1 << 14, "mismatch logged");
+  expect32(C, nk_hdr("NK_ERR_STATUS"), 32'h1 << 14, "mismatch seen from the chassis");
+  expect32(C, nk_hdr("NK_STATUS"), 32'h07, "mismatch in STATUS from the chassis");
   check(pulses[H][0] == 1, "mismatch is correctable");
+  check(pulses[C][0] == 0, "mismatch pulses the host only");
   @(negedge clk);
   cfg_c.max_payload  = 3'd1;
   cfg_h.max_read_req = 3'd5;
@@ -663,6 +666,93 @@ function automatic logic [511:0] expected_msg(input logic [15:0] bdf, input logi
   beat[159:128] = data;
   return beat;
 endfunction
+
+// MSI-X reference of both sides, from the register reference: the table as written and
+// the masks as the unit sees them. A write applied in a cycle, and the sideband in a cycle,
+// count from the next cycle. Every message that LP takes must match an open vector's entry.
+logic [31:0] ref_addr_lo[NUM_SIDES][NUM_VEC];
+logic [31:0] ref_addr_hi[NUM_SIDES][NUM_VEC];
+logic [31:0] ref_data[NUM_SIDES][NUM_VEC];
+bit ref_masked[NUM_SIDES][NUM_VEC];
+bit ref_function_open[NUM_SIDES];
+int unsigned ref_messages[NUM_SIDES];
+
+function automatic logic [31:0] ref_merge(input logic [31:0] old, input logic [31:0] value,
+                                          input logic [3:0] enables);
+  logic [31:0] result;
+  for (int b = 0; b < 4; b++) result[8*b+:8] = enables[b] ? value[8*b+:8] : old[8*b+:8];
+  return result;
+endfunction
+
+function automatic void ref_write(input int side, input logic [CSR_QW_ADDR_W-1:0] qword,
+                                  input logic [7:0] strb, input logic [63:0] wdata);
+  int unsigned base;
+  int unsigned stride;
+  base   = nk_hdr_at("NK_MSIX_ENTRY", 0);
+  stride = nk_hdr_at("NK_MSIX_ENTRY", 1) - base;
+  for (int d = 0; d < 2; d++) begin
+    int unsigned offset;
+    int unsigned v;
+    logic [ 3:0] enables;
+    logic [31:0] value;
+    offset = 8 * int'(qword) + 4 * d;
+    enables = strb[4*d+:4];
+    value = wdata[32*d+:32];
+    if (enables == 0 || offset < base || offset >= base + stride * NUM_VEC) continue;
+    v = (offset - base) / stride;
+    if ((offset - base) % stride == nk_hdr("NK_MSIX_ADDR_LO")) begin
+      ref_addr_lo[side][v] = ref_merge(ref_addr_lo[side][v], value, enables) &
+          nk_hdr("NK_MSIX_ADDR_LO_ADDR_MASK");
+    end else if ((offset - base) % stride == nk_hdr("NK_MSIX_ADDR_HI")) begin
+      ref_addr_hi[side][v] = ref_merge(ref_addr_hi[side][v], value, enables);
+    end else if ((offset - base) % stride == nk_hdr("NK_MSIX_DATA")) begin
+      ref_data[side][v] = ref_merge(ref_data[side][v], value, enables);
+    end else if (enables[0]) begin
+      ref_masked[side][v] = (value & nk_hdr("NK_MSIX_VCTRL_MASKED_MASK")) != 0;
+    end
+  end
+endfunction
+
+function automatic void ref_take(input int side, input logic [511:0] beat);
+  bit matched;
+  bit open;
+  logic [15:0] bdf;
+  bdf = (side == H) ? BDF_H : BDF_C;
+  matched = 1'b0;
+  open = 1'b0;
+  for (int v = 0; v < NUM_VEC; v++) begin
+    if (beat == expected_msg(bdf, {ref_addr_hi[side][v], ref_addr_lo[side][v]}, ref_data[side][v]))
+    begin
+      matched = 1'b1;
+      if (!ref_masked[side][v] && ref_function_open[side]) open = 1'b1;
+    end
+  end
+  check(matched, $sformatf("side %0d message %h matches no table entry", side, beat[159:0]));
+  check(!matched || open, $sformatf("side %0d message %h of a masked vector", side, beat[159:0]));
+  ref_messages[side]++;
+endfunction
+
+always @(posedge clk) begin
+  if (!rst_n) begin
+    for (int s = 0; s < NUM_SIDES; s++) begin
+      for (int v = 0; v < NUM_VEC; v++) begin
+        ref_addr_lo[s][v] = '0;
+        ref_addr_hi[s][v] = '0;
+        ref_data[s][v] = '0;
+        ref_masked[s][v] = 1'b1;
+      end
+      ref_function_open[s] = 1'b0;
+      ref_messages[s] = 0;
+    end
+  end else begin
+    if (lp_h.valid && lp_h.ready) ref_take(H, lp_h.data);
+    if (lp_c.valid && lp_c.ready) ref_take(C, lp_c.data);
+    if (reg_h.valid && reg_h.write) ref_write(H, reg_h.addr, reg_h.strb, reg_h.wdata);
+    if (reg_c.valid && reg_c.write) ref_write(C, reg_c.addr, reg_c.strb, reg_c.wdata);
+    ref_function_open[H] = cfg_h.msix_en && !cfg_h.msix_fn_mask;
+    ref_function_open[C] = cfg_c.msix_en && !cfg_c.msix_fn_mask;
+  end
+end
 
 task automatic program_vector(input int side, input int v, input logic [63:0] addr,
                               input logic [31:0] data, input bit masked);
@@ -854,6 +944,113 @@ task automatic test_msix();
       end
     end
   end
+endtask
+
+// Masking a vector while its message is on the way. A doorbell ring applied in cycle N gives
+// a message that LP takes in cycle N + 5 at the earliest, and exactly then when LP is ready.
+// So a mask that counts from cycle N + 5 or earlier withholds the message, and it must come
+// once, with the table entry as it is after the unmask.
+localparam int MASK_VCTRL = 0;
+localparam int MASK_FUNCTION = 1;
+localparam int MASK_DISABLE = 2;
+localparam int RING_TO_LP = 5;
+
+task automatic drive(input access_t a_h, input access_t a_c);
+  @(negedge clk);
+  reg_h.valid = a_h.en;
+  reg_h.write = a_h.write;
+  reg_h.addr  = a_h.offset[15:3];
+  reg_h.strb  = a_h.strb;
+  reg_h.wdata = a_h.wdata;
+  reg_c.valid = a_c.en;
+  reg_c.write = a_c.write;
+  reg_c.addr  = a_c.offset[15:3];
+  reg_c.strb  = a_c.strb;
+  reg_c.wdata = a_c.wdata;
+endtask
+
+task automatic mask_case(input int kind, input int delay, input bit ready_low, input int id);
+  localparam int VEC = 7;
+  localparam int BELL = 3;
+  logic [15:0] vctrl;
+  logic [63:0] old_addr;
+  logic [31:0] old_data;
+  logic [63:0] new_addr;
+  logic [31:0] new_data;
+  logic [511:0] none[$];
+  bit sent_early;
+  string what;
+
+  what = $sformatf("mask kind %0d in ring cycle + %0d, LP %s", kind, delay,
+                   ready_low ? "not ready" : "ready");
+  vctrl = 16'(nk_hdr_at("NK_MSIX_ENTRY", VEC) + nk_hdr("NK_MSIX_VCTRL"));
+  old_addr = 64'hFEE0_0000 + 64'(16 * id);
+  old_data = 32'hA000_0000 + 32'(id);
+  new_addr = 64'h0000_0001_2340_0000 + 64'(16 * id);
+  new_data = 32'hB000_0000 + 32'(id);
+  sent_early = !ready_low && delay >= RING_TO_LP;
+
+  program_vector(H, VEC, old_addr, old_data, 1'b0);
+  write32(H, nk_hdr_at("NK_MSIX_DB_VEC", BELL), VEC);
+  write32(H, nk_hdr("NK_DB_STATUS"), 32'h1 << BELL);
+  idle(8);
+  msg_h.delete();
+  lp_h_ready = !ready_low;
+
+  // ring in cycle N, mask in cycle N + delay
+  for (int cycle = 0; cycle <= delay; cycle++) begin
+    access_t ring;
+    access_t mask;
+    ring = (cycle == 0) ? dword_access(1'b1, 16'(nk_hdr("NK_DB_RING")), 32'h1 << BELL) :
+        no_access();
+    mask = (cycle == delay && kind == MASK_VCTRL) ? dword_access(1'b1, vctrl, 1) : no_access();
+    drive(mask, ring);
+    if (cycle == delay && kind == MASK_FUNCTION) cfg_h.msix_fn_mask = 1'b1;
+    if (cycle == delay && kind == MASK_DISABLE) cfg_h.msix_en = 1'b0;
+  end
+  drive(no_access(), no_access());
+  idle(10);
+  if (sent_early) begin
+    expect_msgs(H, '{expected_msg(BDF_H, old_addr, old_data)}, {what, ": taken before the mask"});
+  end else begin
+    expect_msgs(H, none, {what, ": withheld"});
+  end
+  expect32(H, nk_hdr("NK_MSIX_PBA"), sent_early ? 0 : 32'h1 << VEC, {what, ": pending bit"});
+
+  // new entry while masked, then unmask, and LP ready a little later
+  write32(H, nk_hdr_at("NK_MSIX_ENTRY", VEC) + nk_hdr("NK_MSIX_ADDR_LO"), new_addr[31:0]);
+  write32(H, nk_hdr_at("NK_MSIX_ENTRY", VEC) + nk_hdr("NK_MSIX_ADDR_HI"), new_addr[63:32]);
+  write32(H, nk_hdr_at("NK_MSIX_ENTRY", VEC) + nk_hdr("NK_MSIX_DATA"), new_data);
+  @(negedge clk);
+  if (kind == MASK_VCTRL) write32(H, vctrl, 0);
+  cfg_h.msix_fn_mask = 1'b0;
+  cfg_h.msix_en = 1'b1;
+  idle(4);
+  lp_h_ready = 1'b1;
+  idle(10);
+  if (sent_early) begin
+    expect_msgs(H, none, {what, ": nothing on unmask"});
+  end else begin
+    expect_msgs(H, '{expected_msg(BDF_H, new_addr, new_data)}, {what, ": sent on unmask"});
+  end
+  expect32(H, nk_hdr("NK_MSIX_PBA"), 0, {what, ": pending bit cleared"});
+endtask
+
+task automatic test_msix_mask();
+  int id;
+  id = 0;
+  for (int kind = MASK_VCTRL; kind <= MASK_DISABLE; kind++) begin
+    for (int delay = 0; delay <= RING_TO_LP + 1; delay++) begin
+      mask_case(kind, delay, 1'b0, id);
+      id++;
+    end
+    for (int delay = RING_TO_LP - 2; delay <= RING_TO_LP + 4; delay++) begin
+      mask_case(kind, delay, 1'b1, id);
+      id++;
+    end
+  end
+  check(ref_messages[H] == 3 * (RING_TO_LP + 2 + 7), $sformatf(
+        "%0d messages checked by the reference", ref_messages[H]));
 endtask
 
 // local completions
