@@ -370,9 +370,11 @@ both sides. Each side has a 32-vector MSI-X table and pending-bit array in its o
 Every interrupt source (each doorbell bit, epoch complete, overflow, pool full, cut
 overrun, error and containment) has a programmable vector. A vector that is masked, or
 whose function is masked or has MSI-X disabled, sets its pending bit instead and sends
-when it becomes unmasked. Triggers of one vector before its message is sent coalesce. A
-message is a one-dword posted write of the vector's data to its address, with the side's
-own ID as requester, queued in that side's LP.
+when it becomes unmasked. Its message enters LP only while the vector can send, so a mask
+also stops a message that was on its way but not yet in LP, and that message is sent on
+unmask with the table entry as it is then. Triggers of one vector before its message is
+sent coalesce. A message is a one-dword posted write of the vector's data to its address,
+with the side's own ID as requester, queued in that side's LP.
 
 Dirty-page tracker
 ------------------
@@ -680,6 +682,13 @@ one outcome.
   retired tags are answered is free, one per cycle.
 * A message answers the oldest trigger of its vector, and later triggers before it is sent
   may coalesce into it.
+* An MSI-X message enters LP only in a cycle in which its vector can send. A VCTRL write
+  applied in cycle N counts from cycle N + 1, and a change of ``msix_en`` or
+  ``msix_fn_mask`` on the pins in cycle N counts from cycle N + 2. A message that entered
+  LP before the mask counts is sent with the entry it was built from. The message of a
+  doorbell ring applied in cycle N enters LP in cycle N + 5 at the earliest, so a mask
+  applied in cycle N + 4 or earlier always stops it. A message reaches the TX pins 3 cycles
+  or more after it enters LP.
 
 Where requests meet
 -------------------

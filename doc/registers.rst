@@ -304,9 +304,11 @@ A trigger marks its vector as owed. An owed vector sends one message when it is 
 the function is unmasked (``msix_fn_mask`` low) and MSI-X is enabled (``msix_en`` high).
 Until then it reads 1 in the PBA. Triggers of a vector that fall before its message is
 chosen coalesce into that message, and a trigger in the same cycle as the choice owes a
-new one. Once a vector is chosen its message is sent even if the vector is masked while
-the message waits for LP. Owed vectors that can send are served round robin, one per
-cycle.
+new one. A chosen message enters LP only while its vector can send. If the vector is
+masked first, the message is withdrawn, the vector reads 1 in the PBA again, and the
+message is chosen anew and built from the table once the vector can send. A VCTRL write
+counts from the cycle after it is applied. Owed vectors that can send are served round
+robin, one per cycle.
 
 A message is one posted memory write of one dword, with DATA[v] as payload, requester ID
 equal to the side's own ``bdf``, tag 0, TC 0, attributes 0, first byte enables 0xF and last

@@ -128,6 +128,11 @@ boundary, the message goes first, and a message that arrives while a log TLP is 
 written waits behind it. ``lp_log.ready`` and ``lp_msg.ready`` are low while LP holds 128
 beats or 32 TLPs. An LP TLP becomes eligible only when its last beat is in.
 
+The MSI-X unit may drop ``lp_msg.valid`` without a take, when the message's vector becomes
+masked (see the register block notes, section MSI-X). LP keeps nothing of a beat that it
+did not take, and ``lp_msg.ready`` does not depend on ``lp_msg.valid``, so a withdrawn
+message leaves no trace.
+
 On C TX, LP holds four one-beat messages of a header and up to two data dwords, and
 ``lp_log.ready`` is held low.
 

@@ -62,15 +62,75 @@ after the write, as before.
 MSI-X
 -----
 
-Each vector has one "owed" bit. A trigger sets it, a send clears it, and the PBA is the
+Each vector has one "owed" bit. A trigger sets it, a pick clears it, and the PBA shows the
 owed bits of vectors that cannot send. The pick is round robin: one priority encoder looks
 at the owed vectors that can send above the last one picked, a second at all of them, and
 the first wins if it found one. So a busy low vector cannot starve a high one, and no
 carry chain sits on the path. The common ``nk_rr_arb`` has two in series, and with it this
-was the slowest path of the unit in a trial synthesis. The pick is registered, and the message is built from the table in the next
-stage into the LP output register. MSI-X enable and function mask are registered before
-use, so a change takes effect one cycle later. The table has 32 entries of 97 bits, 3,104
-bits in all, and is kept in flops.
+was the slowest path of the unit in a trial synthesis. The pick is registered, and the
+message is built from the table in the next stage into the LP output register. The table
+has 32 entries of 97 bits, 3,104 bits in all, and is kept in flops.
+
+With LP ready and nothing else owed, the message of a doorbell ring applied in cycle N is
+taken by LP in cycle N + 5.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cycle
+     - Work
+   * - N
+     - ring applied to DB_STATUS
+   * - N + 1
+     - doorbell interrupt, trigger by vector
+   * - N + 2
+     - trigger register
+   * - N + 3
+     - owed bit, pick
+   * - N + 4
+     - pick register, message built into the output register
+   * - N + 5
+     - ``lp.valid``, taken by LP
+
+Masking
+~~~~~~~
+
+No message leaves for a masked vector. A vector is masked from the cycle after its VCTRL
+write is applied, and the function is masked or disabled from the cycle after the unit's
+``cfg_own`` input changes, because the unit registers it. The output register is loaded
+with the masks as they will be after the clock edge: the VCTRL bits with this cycle's write
+already merged, and the function state from the sideband input. So ``lp.valid`` is never
+high in a cycle in which its vector is masked, and LP can only take a message while its
+vector can send.
+
+A message whose vector is masked on the way is withdrawn, and its owed bit is set again.
+This happens to:
+
+* a pick whose vector is masked now, or will be masked when it would enter the output
+  register,
+* a message in the output register that LP does not take in this cycle, and whose vector
+  will be masked in the next.
+
+The vector is picked again once it can send, and the message is then built from the table
+as it is at that time. Triggers in between coalesce into it. The PBA includes the vector
+of a masked pick, which is owed again only in the next cycle, so a PBA read sees the bit
+from the first cycle in which the vector is masked. For example, with the ring above, a
+mask written in any cycle up to N + 4 keeps the message out of LP. One written in cycle
+N + 5 comes too late, and the message leaves with the old table entry. While LP holds
+``ready`` low, any mask withdraws the waiting message.
+
+Withdrawing means that ``lp.valid`` can fall without a take, which the other LP sources
+never do. This is safe for the LP queue, for three reasons. LP changes its state only in a
+cycle in which ``valid`` and ``ready`` are both high. ``lp_msg.ready`` depends on the queue's
+own state (log TLP in progress, beat and TLP room on H TX, full on C TX) and never on
+``lp_msg.valid``. And on H TX the log writer waits for ``lp_log.ready``, which only rises
+when the message goes away at a TLP boundary, the same as when no message was there. The
+log writer holds its own beat until it is taken.
+
+The path from a register write to ``lp.valid`` ends at the output register. It is the
+VCTRL address decode followed by a 32-to-1 select of the next-cycle masks at the picked
+vector and at the offered one. ``lp.valid`` stays a flop, and the queue sees no new logic
+in front of it.
 
 Local completions
 -----------------
@@ -96,13 +156,15 @@ arrive later are the side's own register accesses and are answered as usual.
 Limitations
 -----------
 
-A vector that is masked after its message was picked still sends that message, even while
-the message waits for LP. The PCIe rule is that a masked vector sends nothing, so the
-window is the two pipeline stages plus any time LP holds ``ready`` low. Withdrawing a beat
-that is already offered would break the LP handshake, so we left it.
-
 The configuration mismatch report always names the host side, because no TLP is behind
-it.
+it. Its status bit, counter and first-error log are in the shared error block, so software
+on either side sees them through its own BAR, and only the pulse and IRQ_ERROR go to the
+host alone.
+
+The bridge's own writes that a containment flush drops (log records and MSI-X messages
+toward the host, MSI-X messages toward the chassis) are not counted. The ingress counters
+count decisions on TLPs that arrived on a side, and these writes arrived on neither.
+Containment of the host declares tracker overflow, which covers the lost records.
 
 Checks
 ------
@@ -110,16 +172,19 @@ Checks
 Each unit has a bound checker: one owner per access, the STATUS side read, the tracker
 channel idle without the tracker, containment entry and exit causes, first-error log
 stability, status bits rising only with events, rings always landing, doorbell interrupts
-only for set and unmasked bits, one MSI-X pick per cycle and only of an open vector, LP and
-LC holding their beat until ready, no local queue overflow, both local sources served
+only for set and unmasked bits, one MSI-X pick per cycle and only of an open vector, no
+MSI-X message taken for a masked vector, a message withdrawn only when masked and then
+owed again, LC holding its beat until ready, no local queue overflow, both local sources served
 within two free cycles, no containment exit while ``flush_busy`` is high, and a credit for
 every dropped local request.
 
 The unit testbench in ``dv/unit/regs`` compiles ``sw/nk_ntb_regs.h`` through DPI-C and
 reaches every register through the header's offsets and masks, with expectations typed in
 from the register reference. Other register owners are replaced by stand-ins that answer
-with a tag of their block, channel and address. The build without tracker and segment
-table is checked by a second register block in the same testbench.
+with a tag of their block, channel and address. An MSI-X reference in the testbench
+follows the table and the masks from the register writes and the sideband, and checks that
+every message LP takes is the entry of a vector that can send. The build without tracker
+and segment table is checked by a second register block in the same testbench.
 
 .. csv-table::
    :header: "Test", "What it checks"
@@ -133,8 +198,9 @@ table is checked by a second register block in the same testbench.
    "counters", "random counter events, write clear, clear with event, wrap"
    "errors", "every type's status, count, severity pulse and interrupt, first-error priority, masking, containment entries and exit, link down, configuration mismatch"
    "msix", "3-DW and 4-DW messages, coalescing, pending bits under vector mask, function mask and disable, doorbell mask, ring and clear in one cycle, LP backpressure, all 32 vectors at once"
+   "msix_mask", "a vector mask, function mask or disable in each cycle from the ring to the cycle after the take with LP ready, and from N + 3 to N + 9 with LP holding ``ready`` low; the pending bit, then a new table entry and an unmask, and exactly one message with the entry that the cycle calls for"
    "contain_exit", "a software exit held while ``flush_busy`` is high and for the settle time, a flush of the other side not holding it, a held exit cancelled by link down and by a write of 1"
    "lreq_contain", "queued requests dropped with their credits at containment, the completion already offered still sent, a register read while contained answered, a refused 4-DW read answered with UR without a credit"
    "lreq", "register read completions, UR and CA byte counts and lower addresses, timeout completions, round robin, a full queue drained under backpressure, NP credit returns"
    "random_a, random_b", "random accesses from both sides against a model of the doorbell, scratchpad, MSI-X map and mask registers"
-   "\*_x", "the reset, errors, msix and lreq tests started from a random state of one unit"
+   "\*_x", "the reset, errors, msix, msix_mask and lreq tests started from a random state of one unit"
