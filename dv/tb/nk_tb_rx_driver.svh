@@ -81,6 +81,18 @@ class nk_rx_driver;
     foreach (queues[kind]) queues[kind].delete();
   endfunction
 
+  // Link down or reset: the TLP on the pins is cut and the gap drawn after the last TLP is
+  // dropped, so the first TLP after the link returns goes as soon as it has credit.
+  function void clear_link_state();
+    if (current != null) current.aborted = 1;
+    current = null;
+    beats.delete();
+    beat_index = 0;
+    last_dw_count = 0;
+    gap_left = 0;
+    clear_credits();
+  endfunction
+
   function void clear_credits();
     first_np_credit_edge = -1;
     foreach (avail_hdr[kind]) begin
@@ -213,9 +225,7 @@ class nk_rx_driver;
   function void step();
     nk_tlp next;
     if (sys.rst_n !== 1'b1) begin
-      if (current != null) current.aborted = 1;
-      current = null;
-      clear_credits();
+      clear_link_state();
       vif.link_up <= link_target;
       link_state = link_target;
       drive_idle();
@@ -232,11 +242,7 @@ class nk_rx_driver;
       abort_tlp   = null;
     end
     if (!link_target) begin
-      if (current != null) begin
-        current.aborted = 1;
-        current = null;
-      end
-      clear_credits();
+      clear_link_state();
       link_state = 0;
       vif.link_up <= 1'b0;
       drive_idle();
