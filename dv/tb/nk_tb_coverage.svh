@@ -93,13 +93,28 @@ class nk_coverage;
     event_side: cross contain_event, contain_side;
   endgroup
 
+  // tag reuse: what freed the tag, and cycles past the first cycle allowed
+  int reuse_way;
+  longint reuse_margin;
+  covergroup reuse_cg;
+    coverpoint reuse_way {bins completion = {0}; bins quarantine = {1};}
+    coverpoint reuse_margin {bins at_bound = {[0 : 3]}; bins near = {[4 : 15]}; bins later = {[16 : $]};}
+    way_margin: cross reuse_way, reuse_margin;
+  endgroup
+
   function new();
+    process self = process::self();
+    string state;
     contain_cg = new();
     forwarded_cg = new();
     error_cg = new();
     completion_cg = new();
     tracker_cg = new();
     msix_cg = new();
+    // added after the others, so the seeds of the earlier tests keep their stimulus
+    state = self.get_randstate();
+    reuse_cg = new();
+    self.set_randstate(state);
   endfunction
 
   function void sample_forwarded(nk_expect entry, nk_tlp seen, bit rid_enabled, bit segment_mode);
@@ -155,11 +170,18 @@ class nk_coverage;
     contain_cg.sample();
   endfunction
 
+  function void sample_reuse(bit after_quarantine, longint margin);
+    reuse_way = after_quarantine;
+    reuse_margin = margin;
+    reuse_cg.sample();
+  endfunction
+
   function void summary();
     $display(
-        "coverage: forwarded %0.1f%%, errors %0.1f%%, completions %0.1f%%, tracker %0.1f%%, MSI-X %0.1f%%, containment %0.1f%%",
+        "coverage: forwarded %0.1f%%, errors %0.1f%%, completions %0.1f%%, tracker %0.1f%%, MSI-X %0.1f%%, containment %0.1f%%, tag reuse %0.1f%%",
         forwarded_cg.get_inst_coverage(), error_cg.get_inst_coverage(),
         completion_cg.get_inst_coverage(), tracker_cg.get_inst_coverage(),
-        msix_cg.get_inst_coverage(), contain_cg.get_inst_coverage());
+        msix_cg.get_inst_coverage(), contain_cg.get_inst_coverage(),
+        reuse_cg.get_inst_coverage());
   endfunction
 endclass

@@ -44,7 +44,7 @@ class nk_cpl_commit;
   int tag;
   int unsigned remaining;
   bit [6:0] next_lower;
-  bit released;
+  bit releases;
 endclass
 
 // where the first error log may have come from
@@ -310,6 +310,8 @@ class nk_model;
   function void quarantine_quietly(side_e egress, int tag);
     release_tag(egress, tag, 1);
     tags[egress][tag].quiet_edge = edge_now;
+    sb.ledger.quarantine(egress, tag, quarantine_end_bound(egress, edge_now),
+                         "requester contained");
   endfunction
 
   // A flushed forwarded write, refused read or dropped read of a contained side, reported
@@ -814,6 +816,7 @@ class nk_model;
       pulses_open[side] = 1;
       sb.optional_trigger(side, src_vec[side][IRQ_ERROR][4:0]);
       sb.note_dropped(cpl);
+      sb.ledger.may_release(side, cpl.tag, cpl.rx_time);
       return;
     end
     if (completion_late(state, cpl.rx_time)) begin
@@ -832,7 +835,7 @@ class nk_model;
       error_for(cpl, ERR_CPL_STATUS);
       count(side, CNT_FWD_CPL);
       if (!entry.must_nullify) begin
-        remember(cpl, side, state);
+        remember(cpl, side, state, 1);
         release_tag(side, cpl.tag, 0);
       end
       sb.expect_forward(entry);
@@ -866,7 +869,7 @@ class nk_model;
     if (delivered > state.remaining) delivered = state.remaining;
     entry.delivered_bytes = delivered;
     is_last = (delivered >= state.remaining);
-    remember(cpl, side, state);
+    remember(cpl, side, state, is_last);
     state.remaining -= delivered;
     state.next_lower = 7'(cpl.lower_addr + delivered);
     if (is_last) release_tag(side, cpl.tag, 0);
@@ -875,14 +878,14 @@ class nk_model;
 
   nk_cpl_commit uncommitted[$];
 
-  function void remember(nk_tlp cpl, side_e egress, nk_tag_state state);
+  function void remember(nk_tlp cpl, side_e egress, nk_tag_state state, bit releases);
     nk_cpl_commit entry = new();
     entry.cpl = cpl;
     entry.egress = egress;
     entry.tag = cpl.tag;
     entry.remaining = state.remaining;
     entry.next_lower = state.next_lower;
-    entry.released = 1;
+    entry.releases = releases;
     uncommitted.push_back(entry);
   endfunction
 
@@ -898,6 +901,7 @@ class nk_model;
         state.release_edge = -1;
         uncommitted.delete(i);
       end else if (entry.cpl.eop_time >= 0 && entry.cpl.eop_time <= edge_now) begin
+        if (entry.releases) sb.ledger.release_at(entry.egress, entry.tag, entry.cpl.eop_time);
         uncommitted.delete(i);
       end
     end
@@ -1002,6 +1006,13 @@ class nk_model;
     return 0;
   endfunction
 
+  // First cycle in which the quarantine of a tag retired in cycle expiry or later can end. The
+  // tick of the cycle before the expiry may already count toward the new age.
+  function longint quarantine_end_bound(side_e egress, longint expiry);
+    if (npt_limit[egress][7:0] == 0) return expiry;
+    return limit_edge(egress, expiry - 1);
+  endfunction
+
   function void release_tag(side_e egress, int tag, bit quarantine);
     nk_tag_state state = tags[egress][tag];
     state.live = 0;
@@ -1071,6 +1082,12 @@ class nk_model;
     cpl.lower_addr = state.next_lower;
     entry = new(EXP_LOCAL_CPL, request.rx_side, request, cpl);
     entry.expiry_edge = at_cycle;
+    // The expiry is applied no earlier than a lone tag's would be, nor before the containment
+    // that retires it.
+    sb.ledger.quarantine(egress, tag, quarantine_end_bound(egress, (state.expire_edge >= 0 &&
+                                                           state.expire_edge < at_cycle) ?
+                                                           state.expire_edge : at_cycle),
+                         $sformatf("retired at %0d", at_cycle));
     nk_report::debug("model", $sformatf(
                      "tag %0d of %s TX expires at %0d", tag, side_name(egress), at_cycle));
     npt_timeouts[egress]++;
@@ -1539,8 +1556,12 @@ class nk_model;
           N_PRESCALE: begin
             npt_prescale[s] = merge(npt_prescale[s], value, enables) & 32'hFF_FFFF;
             tick_base[s] = edge_now;
+            sb.ledger.timeout_changed(side_e'(s), edge_now);
           end
-          N_LIMIT: npt_limit[s] = merge(npt_limit[s], value, enables) & 32'hFF;
+          N_LIMIT: begin
+            npt_limit[s] = merge(npt_limit[s], value, enables) & 32'hFF;
+            sb.ledger.timeout_changed(side_e'(s), edge_now);
+          end
           N_LATE_CNT: npt_late[s] = 0;
           N_UNEXP_CNT: npt_unexpected[s] = 0;
           N_TMO_CNT: npt_timeouts[s] = 0;

@@ -13,6 +13,7 @@ package nk_tb_pkg;
   `include "nk_tb_rx_driver.svh"
   `include "nk_tb_tx_monitor.svh"
   `include "nk_tb_completer.svh"
+  `include "nk_tb_tag_ledger.svh"
   `include "nk_tb_trk_model.svh"
   `include "nk_tb_model.svh"
   `include "nk_tb_scoreboard.svh"

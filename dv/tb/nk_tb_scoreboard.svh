@@ -14,6 +14,7 @@ class nk_scoreboard;
   nk_model model;
   nk_mem host_mem;
   nk_coverage coverage;
+  nk_tag_ledger ledger;
 
   // forwarded TLPs still to come, per TX port and class
   nk_expect forwarded[2][3][$];
@@ -48,6 +49,14 @@ class nk_scoreboard;
   function new(nk_mem host_mem);
     this.host_mem = host_mem;
     coverage = new();
+    begin
+      // The ledger only checks, so it must not move the stimulus of a seed.
+      process self = process::self();
+      string state = self.get_randstate();
+      ledger = new();
+      self.set_randstate(state);
+    end
+    ledger.coverage = coverage;
   endfunction
 
   // A TLP toward a side that entered containment may still start on its TX up to this many
@@ -273,6 +282,7 @@ class nk_scoreboard;
     end
     foreach (outstanding[side]) outstanding[side].delete();
     foreach (orphaned[side]) orphaned[side].delete();
+    ledger.clear();
     finished.delete();
     read_known.delete();
     foreach (triggers[side, vector]) begin
@@ -586,6 +596,7 @@ class nk_scoreboard;
                        });
     check_posted_ahead(side, head.src.rx_time, {"read ", head.src.sprint()});
     head.tracker_tag = tlp.tag[7:0];
+    ledger.take(side, tlp.tag[7:0], tlp, tlp.tx_time);
     model.tag_taken(side, tlp.tag[7:0], head, tlp.tx_time);
     matched[side][EXP_FWD_NP]++;
   endfunction
@@ -647,6 +658,7 @@ class nk_scoreboard;
       end else begin
         check_posted_ahead(side, answer.src.rx_time, {"completion to ", answer.src.sprint()});
       end
+      nk_report::debug("scoreboard", {"bridge completion ", tlp.sprint()});
       problem = compare_local(answer, tlp);
       model.register_read_seen(answer.exp.id, tlp);
       coverage.sample_completion(tlp.status, 0, 0, request.timeout_allowed);
@@ -1039,6 +1051,7 @@ class nk_scoreboard;
 
   function void final_checks(longint now);
     coverage.summary();
+    ledger.summary();
     foreach (model.trk.logs[number])
     if (model.trk.logs[number].closed && !model.trk.logs[number].completed)
       nk_report::error("tracker", $sformatf("epoch %0d was cut but never completed", number));

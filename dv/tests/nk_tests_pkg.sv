@@ -24,6 +24,7 @@ package nk_tests_pkg;
   `include "test_containment.svh"
   `include "test_order.svh"
   `include "test_contain_flush.svh"
+  `include "test_tag_reuse.svh"
 
   function automatic nk_test create(string name, nk_env env);
     test_smoke smoke_test;
@@ -52,6 +53,7 @@ package nk_tests_pkg;
     test_contain_retire contain_retire_test;
     test_contain_quarantine contain_quarantine_test;
     test_contain_long_write contain_long_write_test;
+    test_tag_reuse tag_reuse_test;
     case (name)
       "smoke": begin
         smoke_test = new(name, env);
@@ -156,6 +158,10 @@ package nk_tests_pkg;
       "contain_long_write": begin
         contain_long_write_test = new(name, env);
         return contain_long_write_test;
+      end
+      "tag_reuse": begin
+        tag_reuse_test = new(name, env);
+        return tag_reuse_test;
       end
       default: return null;
     endcase
