@@ -30,9 +30,12 @@ module nk_msix_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       taken != '0 |-> (taken & ~(owed & ~vec_mask)) == '0 && function_open);
 
-  // no message leaves for a masked vector
+  // no message leaves for a masked vector, and none is even offered
   a_lp_open :
   assert property (@(posedge clk) disable iff (!rst_n) lp_valid && lp_ready |-> !out_masked);
+
+  a_lp_offer_open :
+  assert property (@(posedge clk) disable iff (!rst_n) lp_valid |-> !out_masked);
 
   // an offered message holds until LP takes it, or is withdrawn because its vector is masked
   a_lp_hold :
