@@ -46,21 +46,17 @@ module nk_np_tracker
   // allocation
   logic alloc_valid;
   logic [IDX_W-1:0] alloc_tag;
+  npt_entry_t alloc_entry;
   logic [IDX_W-1:0] tag_offer;
-
-  // entry RAM write port
-  logic wr_valid;
-  logic wr_full;
-  logic [IDX_W-1:0] wr_tag;
-  npt_entry_t wr_entry;
-  logic [1:0][IDX_W-1:0] lookup_tag;
-  logic [1:0] lookup_hit;
-  npt_entry_t [1:0] lookup_entry;
 
   // match stage
   logic match_rd_en;
   logic [IDX_W-1:0] match_rd_tag;
   match_word_t match_rd_word;
+  progress_t match_rd_progress;
+  logic [IDX_W-1:0] match_progress_tag;
+  logic match_progress_flag;
+  logic [TAGS-1:0] progressed;
   logic [IDX_W-1:0] head_tag;
   logic [IDX_W-1:0] state_tag;
   logic state_live;
@@ -69,7 +65,7 @@ module nk_np_tracker
   logic busy_clear;
   logic release_valid;
   logic commit_valid;
-  npt_entry_t commit_entry;
+  progress_t commit_progress;
   logic event_valid;
   err_type_e event_type;
   logic [HDR_W-1:0] event_hdr;
@@ -102,16 +98,7 @@ module nk_np_tracker
       .unquar_tag(unquar_tag),
       .alloc_valid(alloc_valid),
       .alloc_tag(alloc_tag),
-      .commit_valid(commit_valid),
-      .commit_tag(state_tag),
-      .commit_entry(commit_entry),
-      .wr_valid(wr_valid),
-      .wr_full(wr_full),
-      .wr_tag(wr_tag),
-      .wr_entry(wr_entry),
-      .lookup_tag(lookup_tag),
-      .lookup_hit(lookup_hit),
-      .lookup_entry(lookup_entry)
+      .alloc_entry(alloc_entry)
   );
 
   assign tag.tag = TAG_W'(tag_offer);
@@ -141,12 +128,12 @@ module nk_np_tracker
       .rd_en(match_rd_en),
       .rd_tag(match_rd_tag),
       .rd_word(match_rd_word),
-      .wr_valid(wr_valid),
-      .wr_tag(wr_tag),
-      .wr_entry(wr_entry),
-      .lookup_tag(lookup_tag[0]),
-      .lookup_hit(lookup_hit[0]),
-      .lookup_entry(lookup_entry[0]),
+      .rd_progress(match_rd_progress),
+      .progress_tag(match_progress_tag),
+      .progress_flag(match_progress_flag),
+      .alloc_valid(alloc_valid),
+      .alloc_tag(alloc_tag),
+      .alloc_entry(alloc_entry),
       .head_tag(head_tag),
       .state_tag(state_tag),
       .state_live(state_live),
@@ -157,7 +144,7 @@ module nk_np_tracker
       .expire_valid(expire_valid),
       .expire_tag(expire_tag),
       .commit_valid(commit_valid),
-      .commit_entry(commit_entry),
+      .commit_progress(commit_progress),
       .out_valid(fc.valid),
       .out_sop(fc.sop),
       .out_eop(fc.eop),
@@ -203,52 +190,99 @@ module nk_np_tracker
       .live_count(live_count)
   );
 
-  // entry RAM, one copy per reader
+  // Entry RAMs, one copy per reader, written when a tag goes live, and progress RAMs, written
+  // by completion updates, so that the two never meet on a write port. A tag's flag says
+  // whether its progress RAM words are newer than its entry.
   retire_word_t retire_rd_word;
+  progress_t retire_rd_progress;
+
+  assign match_progress_flag = progressed[match_progress_tag];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      progressed <= '0;
+    end else begin
+      if (alloc_valid) progressed[alloc_tag] <= 1'b0;
+      if (commit_valid) progressed[state_tag] <= 1'b1;
+    end
+  end
 
   nk_ram_1r1w #(
       .WIDTH(MATCH_W),
       .DEPTH(TAGS)
   ) u_match_ram (
       .clk(clk),
-      .wr_en(wr_valid),
-      .wr_addr(wr_tag),
-      .wr_data(to_match_word(wr_entry)),
+      .wr_en(alloc_valid),
+      .wr_addr(alloc_tag),
+      .wr_data(to_match_word(alloc_entry)),
       .rd_en(match_rd_en),
       .rd_addr(match_rd_tag),
       .rd_data(match_rd_word)
   );
 
-  nk_ram_1r1w_mask #(
+  nk_ram_1r1w #(
+      .WIDTH(PROGRESS_W),
+      .DEPTH(TAGS)
+  ) u_match_progress_ram (
+      .clk(clk),
+      .wr_en(commit_valid),
+      .wr_addr(state_tag),
+      .wr_data(commit_progress),
+      .rd_en(match_rd_en),
+      .rd_addr(match_rd_tag),
+      .rd_data(match_rd_progress)
+  );
+
+  nk_ram_1r1w #(
       .WIDTH(RETIRE_W),
       .DEPTH(TAGS)
   ) u_retire_ram (
       .clk(clk),
-      .wr_en(wr_valid),
-      .wr_addr(wr_tag),
-      .wr_data(to_retire_word(wr_entry)),
-      .wr_mask(wr_full ? '1 : RETIRE_PROGRESS_MASK),
+      .wr_en(alloc_valid),
+      .wr_addr(alloc_tag),
+      .wr_data(to_retire_word(alloc_entry)),
       .rd_en(expire_valid),
       .rd_addr(expire_tag),
       .rd_data(retire_rd_word)
   );
 
-  // retire read, one cycle after the expiry
+  nk_ram_1r1w #(
+      .WIDTH(PROGRESS_W),
+      .DEPTH(TAGS)
+  ) u_retire_progress_ram (
+      .clk(clk),
+      .wr_en(commit_valid),
+      .wr_addr(state_tag),
+      .wr_data(commit_progress),
+      .rd_en(expire_valid),
+      .rd_addr(expire_tag),
+      .rd_data(retire_rd_progress)
+  );
+
+  // Retire read, one cycle after the expiry. Neither RAM is written at an expiring tag in the
+  // expiry cycle, because the tag is live and a completion that meets its expiry is late.
   logic retire_valid;
-  logic [IDX_W-1:0] retire_tag;
-  logic retire_wr_valid;
-  logic [IDX_W-1:0] retire_wr_tag;
-  npt_entry_t retire_wr_entry;
+  logic retire_progressed;
   retire_word_t retire_word;
 
   // A quiet expiry quarantines its tag and sends nothing, because its requester is contained.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       retire_valid <= 1'b0;
-      retire_wr_valid <= 1'b0;
     end else begin
       retire_valid <= expire_valid && !contained[REQ_SIDE];
-      retire_wr_valid <= wr_valid && wr_full;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    retire_progressed <= progressed[expire_tag];
+  end
+
+  always_comb begin
+    retire_word = retire_rd_word;
+    if (retire_progressed) begin
+      retire_word.byte_count = retire_rd_progress.byte_count;
+      retire_word.lower_addr = retire_rd_progress.lower_addr;
     end
   end
 
@@ -263,23 +297,6 @@ module nk_np_tracker
       take_q <= tag.take;
       flush_busy <= contained != '0 && (live_count != '0 || tag.take || take_q || alloc_valid);
     end
-  end
-
-  always_ff @(posedge clk) begin
-    retire_tag <= expire_tag;
-    retire_wr_tag <= wr_tag;
-    retire_wr_entry <= wr_entry;
-  end
-
-  // An allocation can still be buffered, or written in the read cycle, when its tag expires.
-  assign lookup_tag[1] = retire_tag;
-
-  always_comb begin
-    retire_word = retire_rd_word;
-    if (retire_wr_valid && retire_wr_tag == retire_tag) begin
-      retire_word = to_retire_word(retire_wr_entry);
-    end
-    if (lookup_hit[1]) retire_word = to_retire_word(lookup_entry[1]);
   end
 
   // timeout requests

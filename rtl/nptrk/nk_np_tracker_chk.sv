@@ -1,7 +1,6 @@
 // Assertions for the non-posted tracker
 module nk_np_tracker_chk
   import nk_pkg::*;
-  import nk_npt_pkg::*;
 #(
     parameter  int unsigned TAGS  = 256,
     localparam int unsigned IDX_W = $clog2(TAGS)
@@ -25,8 +24,6 @@ module nk_np_tracker_chk
     input logic [IDX_W-1:0] alloc_tag,
     input logic release_q,
     input logic [IDX_W-1:0] release_tag_q,
-    input logic [WBUF_DEPTH-1:0] wbuf_valid,
-    input logic wbuf_drain,
 
     // tag flags
     input logic [TAGS-1:0] live,
@@ -228,11 +225,6 @@ module nk_np_tracker_chk
   a_one_end :
   assert property (@(posedge clk) disable iff (!rst_n) !(release_valid && commit_valid));
 
-  // write buffer
-  a_wbuf_no_overflow :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      alloc_valid |-> !(&wbuf_valid) || wbuf_drain);
-
   // FC framing
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -286,8 +278,6 @@ bind nk_np_tracker nk_np_tracker_chk #(
     .alloc_tag(alloc_tag),
     .release_q(u_alloc.release_q),
     .release_tag_q(u_alloc.release_tag_q),
-    .wbuf_valid(u_alloc.wbuf_valid),
-    .wbuf_drain(u_alloc.wbuf_drain),
     .live(u_state.live),
     .busy(u_state.busy),
     .quar(u_state.quar),

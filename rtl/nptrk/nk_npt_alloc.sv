@@ -1,14 +1,12 @@
 // Tag allocation. Free tags wait in a FIFO that is filled with every tag after reset, and
 // the head is offered to the NP queue. A taken tag's entry is built from the request header
-// two cycles later, when the tag goes live, and waits in a small write buffer until the
-// entry RAM's write port is free of completion updates. Reads forward from the buffer.
+// two cycles later, when the tag goes live, and is written to the entry RAM in that cycle.
 module nk_npt_alloc
   import nk_pkg::*;
   import nk_npt_pkg::*;
 #(
-    parameter int unsigned TAGS = 256,
-    localparam int unsigned IDX_W = $clog2(TAGS),
-    localparam int unsigned LOOKUPS = 2
+    parameter  int unsigned TAGS  = 256,
+    localparam int unsigned IDX_W = $clog2(TAGS)
 ) (
     input logic clk,
     input logic rst_n,
@@ -30,29 +28,11 @@ module nk_npt_alloc
     input logic unquar_valid,
     input logic [IDX_W-1:0] unquar_tag,
 
-    // a tag goes live with its entry
+    // a tag goes live with its entry, which is written to the entry RAM
     output logic alloc_valid,
     output logic [IDX_W-1:0] alloc_tag,
-
-    // completion update, which owns the write port in its cycle
-    input logic commit_valid,
-    input logic [IDX_W-1:0] commit_tag,
-    input npt_entry_t commit_entry,
-
-    // entry RAM write port
-    output logic wr_valid,
-    output logic wr_full,
-    output logic [IDX_W-1:0] wr_tag,
-    output npt_entry_t wr_entry,
-
-    // buffer lookups, the youngest entry wins
-    input logic [LOOKUPS-1:0][IDX_W-1:0] lookup_tag,
-    output logic [LOOKUPS-1:0] lookup_hit,
-    output npt_entry_t [LOOKUPS-1:0] lookup_entry
+    output npt_entry_t alloc_entry
 );
-
-  localparam int unsigned WBUF_CNT_W = $clog2(WBUF_DEPTH + 1);
-  localparam int unsigned WBUF_IDX_W = $clog2(WBUF_DEPTH);
 
   // free list and its fill after reset
   logic init_active;
@@ -79,16 +59,6 @@ module nk_npt_alloc
   logic [3:0] take_last_be_q;
   logic [6:2] take_addr_q;
   npt_entry_t take_entry;
-  npt_entry_t alloc_entry;
-
-  // write buffer
-  logic [WBUF_DEPTH-1:0] wbuf_valid;
-  logic [WBUF_IDX_W-1:0] wbuf_rd_ptr;
-  logic [WBUF_IDX_W-1:0] wbuf_wr_ptr;
-  logic [IDX_W-1:0] wbuf_tag[WBUF_DEPTH];
-  npt_entry_t wbuf_entry[WBUF_DEPTH];
-  logic [WBUF_CNT_W-1:0] wbuf_count;
-  logic wbuf_drain;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -165,9 +135,7 @@ module nk_npt_alloc
     if (unquar_valid) free_store[free_wr_ptr+IDX_W'(free_push)] <= unquar_tag;
   end
 
-  // The buffer must hold every take already in the pipeline.
-  assign tag_avail = !init_active && !free_empty &&
-      (32'(wbuf_count) + 32'(take_valid_q) + 32'(alloc_valid) < WBUF_DEPTH);
+  assign tag_avail = !init_active && !free_empty;
 
   // request header to entry
   always_ff @(posedge clk) begin
@@ -215,66 +183,6 @@ module nk_npt_alloc
     if (take_valid_q) begin
       alloc_tag   <= take_tag_q;
       alloc_entry <= take_entry;
-    end
-  end
-
-  // Write buffer, a ring so that a drain moves no data. A completion update of a buffered
-  // tag is copied into the buffer, because the buffered allocation reaches the RAM later.
-  assign wbuf_drain = !commit_valid && wbuf_count != '0;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      wbuf_valid  <= '0;
-      wbuf_count  <= '0;
-      wbuf_rd_ptr <= '0;
-      wbuf_wr_ptr <= '0;
-    end else begin
-      logic [WBUF_DEPTH-1:0] valid_next;
-      valid_next = wbuf_valid;
-      if (wbuf_drain) valid_next[wbuf_rd_ptr] = 1'b0;
-      if (alloc_valid) valid_next[wbuf_wr_ptr] = 1'b1;
-      wbuf_valid  <= valid_next;
-      wbuf_count  <= wbuf_count + WBUF_CNT_W'(alloc_valid) - WBUF_CNT_W'(wbuf_drain);
-      wbuf_rd_ptr <= wbuf_rd_ptr + WBUF_IDX_W'(wbuf_drain);
-      wbuf_wr_ptr <= wbuf_wr_ptr + WBUF_IDX_W'(alloc_valid);
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    for (int i = 0; i < WBUF_DEPTH; i++) begin
-      if (alloc_valid && wbuf_wr_ptr == WBUF_IDX_W'(i)) begin
-        wbuf_entry[i] <= alloc_entry;
-        wbuf_tag[i]   <= alloc_tag;
-      end else if (commit_valid && wbuf_valid[i] && wbuf_tag[i] == commit_tag) begin
-        wbuf_entry[i].byte_count <= commit_entry.byte_count;
-        wbuf_entry[i].lower_addr <= commit_entry.lower_addr;
-      end
-    end
-  end
-
-  // write port
-  assign wr_valid = commit_valid || wbuf_drain;
-  assign wr_full  = !commit_valid;
-  assign wr_tag   = commit_valid ? commit_tag : wbuf_tag[wbuf_rd_ptr];
-  assign wr_entry = commit_valid ? commit_entry : wbuf_entry[wbuf_rd_ptr];
-
-  // lookups see the entry going live this cycle as the youngest
-  always_comb begin
-    for (int port = 0; port < LOOKUPS; port++) begin
-      lookup_hit[port]   = 1'b0;
-      lookup_entry[port] = alloc_entry;
-      for (int age = 0; age < WBUF_DEPTH; age++) begin
-        logic [WBUF_IDX_W-1:0] slot;
-        slot = wbuf_rd_ptr + WBUF_IDX_W'(age);
-        if (wbuf_valid[slot] && wbuf_tag[slot] == lookup_tag[port]) begin
-          lookup_hit[port]   = 1'b1;
-          lookup_entry[port] = wbuf_entry[slot];
-        end
-      end
-      if (alloc_valid && alloc_tag == lookup_tag[port]) begin
-        lookup_hit[port]   = 1'b1;
-        lookup_entry[port] = alloc_entry;
-      end
     end
   end
 

@@ -1,7 +1,8 @@
 // Completion path of the non-posted tracker, five register stages from the ingress beat to
-// the FC write. Stage 1 takes the entry from the RAM, stage 2 forwards newer updates into it
-// and compares, and stage 3 decides against the tag flags, serialized with expiries there.
-// A forwarded completion advances or releases its tag only at a good last beat.
+// the FC write. Stage 1 takes the entry and the progress of a split read from their RAMs,
+// stage 2 forwards newer writes into them and compares, and stage 3 decides against the tag
+// flags, serialized with expiries there. A forwarded completion advances or releases its tag
+// only at a good last beat.
 module nk_npt_match
   import nk_pkg::*;
   import nk_npt_pkg::*;
@@ -38,18 +39,18 @@ module nk_npt_match
     // completer ID on the requester's side
     input logic [15:0] cpl_id,
 
-    // entry RAM
+    // entry and progress RAMs, and whether the tag has progress of its own
     output logic rd_en,
     output logic [IDX_W-1:0] rd_tag,
     input match_word_t rd_word,
-    input logic wr_valid,
-    input logic [IDX_W-1:0] wr_tag,
-    input npt_entry_t wr_entry,
+    input progress_t rd_progress,
+    output logic [IDX_W-1:0] progress_tag,
+    input logic progress_flag,
 
-    // write buffer lookup
-    output logic [IDX_W-1:0] lookup_tag,
-    input logic lookup_hit,
-    input npt_entry_t lookup_entry,
+    // allocation, which writes the entry RAM
+    input logic alloc_valid,
+    input logic [IDX_W-1:0] alloc_tag,
+    input npt_entry_t alloc_entry,
 
     // tag flags
     output logic [IDX_W-1:0] head_tag,
@@ -64,7 +65,7 @@ module nk_npt_match
 
     // progress of a split read
     output logic commit_valid,
-    output npt_entry_t commit_entry,
+    output progress_t commit_progress,
 
     // forwarded beats
     output logic out_valid,
@@ -199,27 +200,49 @@ module nk_npt_match
     s1_head.next_lower_addr = {s1_lower_addr[6:2] + s1_beat.payload_dw[4:0], 2'b00};
   end
 
-  // The RAM returns unknown data for the address written in the read cycle.
-  logic last_wr_valid;
-  logic [IDX_W-1:0] last_wr_tag;
-  npt_entry_t last_wr_entry;
+  // The RAMs return unknown data for the address written in the read cycle. The flag is read
+  // here, so it already counts the writes of that cycle.
+  logic last_alloc_valid;
+  logic [IDX_W-1:0] last_alloc_tag;
+  npt_entry_t last_alloc_entry;
+  logic last_commit_valid;
+  logic [IDX_W-1:0] last_commit_tag;
+  progress_t last_commit_progress;
+  npt_entry_t s1_base;
+  progress_t s1_progress;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      last_wr_valid <= 1'b0;
+      last_alloc_valid  <= 1'b0;
+      last_commit_valid <= 1'b0;
     end else begin
-      last_wr_valid <= wr_valid;
+      last_alloc_valid  <= alloc_valid;
+      last_commit_valid <= commit_valid;
     end
   end
 
   always_ff @(posedge clk) begin
-    last_wr_tag   <= wr_tag;
-    last_wr_entry <= wr_entry;
+    last_alloc_tag <= alloc_tag;
+    last_alloc_entry <= alloc_entry;
+    last_commit_tag <= state_tag;
+    last_commit_progress <= commit_progress;
   end
 
-  assign s1_entry = (last_wr_valid && last_wr_tag == s1_head.tag) ? last_wr_entry : from_match_word(
+  assign progress_tag = s1_head.tag;
+  assign s1_base = (last_alloc_valid && last_alloc_tag == s1_head.tag) ? last_alloc_entry :
+      from_match_word(
       rd_word
   );
+  assign s1_progress = (last_commit_valid && last_commit_tag == s1_head.tag) ?
+      last_commit_progress : rd_progress;
+
+  always_comb begin
+    s1_entry = s1_base;
+    if (progress_flag) begin
+      s1_entry.byte_count = s1_progress.byte_count;
+      s1_entry.lower_addr = s1_progress.lower_addr;
+    end
+  end
 
   // stage 2
   beat_t s2_beat;
@@ -250,8 +273,11 @@ module nk_npt_match
     s2_ram_entry <= s1_entry;
   end
 
-  // forwarding, youngest first: this cycle's commit, the buffer, last cycle's write
-  assign lookup_tag = s2_head.tag;
+  // forwarding, youngest first: this cycle's commit, this cycle's allocation, last cycle's
+  // writes
+
+  // the entry as the match stage leaves it, the commit of this cycle
+  npt_entry_t next_entry;
 
   // The commit of this cycle is decided late, so both candidates are compared and the commit
   // selects between the results.
@@ -271,14 +297,18 @@ module nk_npt_match
 
   always_comb begin
     s2_older_entry = s2_ram_entry;
-    if (last_wr_valid && last_wr_tag == s2_head.tag) s2_older_entry = last_wr_entry;
-    if (lookup_hit) s2_older_entry = lookup_entry;
+    if (last_alloc_valid && last_alloc_tag == s2_head.tag) s2_older_entry = last_alloc_entry;
+    if (last_commit_valid && last_commit_tag == s2_head.tag) begin
+      s2_older_entry.byte_count = last_commit_progress.byte_count;
+      s2_older_entry.lower_addr = last_commit_progress.lower_addr;
+    end
+    if (alloc_valid && alloc_tag == s2_head.tag) s2_older_entry = alloc_entry;
   end
 
   assign s2_commit_hit = commit_valid && state_tag == s2_head.tag;
-  assign s2_entry = s2_commit_hit ? commit_entry : s2_older_entry;
+  assign s2_entry = s2_commit_hit ? next_entry : s2_older_entry;
   assign {s2_rid_ok, s2_seq_ok} = s2_commit_hit ? entry_checks(
-      commit_entry.xlat_rid, commit_entry.byte_count, commit_entry.lower_addr, s2_check
+      next_entry.xlat_rid, next_entry.byte_count, next_entry.lower_addr, s2_check
   ) : entry_checks(
       s2_older_entry.xlat_rid, s2_older_entry.byte_count, s2_older_entry.lower_addr, s2_check
   );
@@ -328,7 +358,6 @@ module nk_npt_match
   logic is_unexp;
   logic beat_fwd;
   logic good_end;
-  npt_entry_t next_entry;
 
   assign head_beat = s3_beat.valid && s3_beat.sop;
   assign head_tag = s3_head.tag;
@@ -385,7 +414,10 @@ module nk_npt_match
   assign busy_clear = beat_fwd && s3_beat.eop && !s3_beat.sop;
   assign release_valid = good_end && end_release;
   assign commit_valid = good_end && !end_release;
-  assign commit_entry = next_entry;
+  assign commit_progress = '{
+          byte_count: next_entry.byte_count,
+          lower_addr: next_entry.lower_addr
+      };
 
   // events
   always_comb begin

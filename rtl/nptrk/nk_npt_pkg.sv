@@ -7,7 +7,6 @@ package nk_npt_pkg;
   localparam int unsigned AGE_W = 8;
   localparam int unsigned PRESCALE_W = 24;
   localparam int unsigned COUNTER_W = 32;
-  localparam int unsigned WBUF_DEPTH = 4;
   localparam int unsigned TMO_DEPTH = 3;
   localparam int unsigned CR_REL_DATA_MAX = 127;
 
@@ -53,18 +52,16 @@ package nk_npt_pkg;
     logic [LA_W-1:0] lower_addr;
   } retire_word_t;
 
+  // Progress of a split read, written by completion updates into RAMs of its own. Until a
+  // tag's first update, the byte count and lower address of its entry hold.
+  typedef struct packed {
+    logic [BC_W-1:0] byte_count;
+    logic [LA_W-1:0] lower_addr;
+  } progress_t;
+
   localparam int unsigned MATCH_W = $bits(match_word_t);
   localparam int unsigned RETIRE_W = $bits(retire_word_t);
-
-  // retire copy bits that a completion commit rewrites
-  localparam retire_word_t RETIRE_PROGRESS_MASK = '{
-      orig_rid: '0,
-      orig_tag: '0,
-      tc: '0,
-      attr: '0,
-      byte_count: '1,
-      lower_addr: '1
-  };
+  localparam int unsigned PROGRESS_W = $bits(progress_t);
 
   // Each copy keeps only the fields its reader needs.
   /* verilator lint_off UNUSEDSIGNAL */
