@@ -5,7 +5,6 @@ package npt_tb_pkg;
   `include "nk_tb_report.svh"
 
   localparam int unsigned TAGS = 256;
-  localparam int unsigned WBUF_SLOTS = 4;
   localparam int unsigned TMO_SLOTS = 3;
   localparam int unsigned CPL_TO_STAGE3 = 3;
   localparam int unsigned CPL_TO_FC = 5;
@@ -295,7 +294,6 @@ package npt_tb_pkg;
     bit take_hist[2];
     int unsigned take_tag_hist[2];
     entry_t take_entry_hist[2];
-    int unsigned wbuf_count;
     bit cand_valid;
     int unsigned cand;
     int unsigned cand_ptr;
@@ -381,7 +379,6 @@ package npt_tb_pkg;
       init_next          = 0;
       init_done          = 1'b0;
       take_hist          = '{0, 0};
-      wbuf_count         = 0;
       cand_valid         = 1'b0;
       qcand_valid        = 1'b0;
       cand_ptr           = TAGS - 1;
@@ -411,8 +408,7 @@ package npt_tb_pkg;
 
     // tag offer in the current cycle
     function bit avail();
-      return init_done && free_list.size() > 0 &&
-          (wbuf_count + take_hist[0] + take_hist[1] < WBUF_SLOTS);
+      return init_done && free_list.size() > 0;
     endfunction
 
     function int unsigned offer();
@@ -758,9 +754,7 @@ package npt_tb_pkg;
         if (qcand_valid) qcand_ptr = qcand;
       end
 
-      // write buffer
-      if (wbuf_count > 0 && !partial) wbuf_count--;
-      if (take_hist[1]) wbuf_count++;
+      // take pipeline
       take_hist[1] = take_hist[0];
       take_tag_hist[1] = take_tag_hist[0];
       take_entry_hist[1] = take_entry_hist[0];

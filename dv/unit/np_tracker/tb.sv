@@ -401,13 +401,13 @@ module tb;
     return newest;
   endfunction
 
-  // A tag's allocation held in the write buffer by a stream of one-beat partial completions
-  // to another tag, while its own completions update it there, and while it expires.
+  // A tag allocated during a stream of one-beat partial completions to another tag, while its
+  // own completions update it, and while it expires.
   task automatic test_wbuf_hold();
     int unsigned stream;
     int unsigned held;
     set_timeout(1, 0);
-    // updates of a buffered tag
+    // updates of a tag allocated during the stream
     env.np_q.push_back(long_read());
     wait_taken();
     stream = newest_tag();
@@ -420,8 +420,8 @@ module tb;
     wait_quiet();
     wait_cycles(8);
     complete_all();
-    // Expiry of a buffered tag. Every tag is live and old, and the buffered read takes tag 0,
-    // so it expires first.
+    // Expiry of a tag allocated during the stream. Every tag is live and old, and that read
+    // takes tag 0, so it expires first.
     issue(TAGS - 3, 4);
     env.np_q.push_back(long_read());
     env.np_q.push_back(long_read());
@@ -440,10 +440,35 @@ module tb;
     env.reg_write(0, 'h04, 1);
     wait_cycles(8);
     if (env.model.expiries.size() == 0 || env.model.expiries[0] != held)
-      nk_report::error("tb", "the buffered tag did not expire first");
-    else if (env.model.wbuf_count == 0)
-      nk_report::error("tb", "the buffered tag left the buffer before its expiry");
+      nk_report::error("tb", "the tag allocated during the stream did not expire first");
     wait_cycles(300);
+    read_all_registers();
+  endtask
+
+  // One-beat partial completions update a tag's progress in every cycle while reads take
+  // tags. No read waits for a tag.
+  task automatic test_update_stream();
+    int unsigned stream;
+    int unsigned takes_before;
+    int unsigned no_tag_before;
+    set_timeout(100, 0);
+    env.np_q.push_back(long_read());
+    wait_taken();
+    stream = newest_tag();
+    for (int i = 0; i < 80; i++) env.send(env.next_cpl(stream, 1'b1, 12));
+    wait_cycles(6);
+    takes_before  = env.takes;
+    no_tag_before = env.no_tag_cycles;
+    issue(40, 8);
+    while (env.np_q.size() > 0) @(posedge clk);
+    if (env.cpl_q.size() == 0) nk_report::error("tb", "the update stream ended before the takes");
+    if (env.takes - takes_before != 40 || env.no_tag_cycles != no_tag_before)
+      nk_report::error("tb", $sformatf(
+                       "%0d cycles a read found no tag during the update stream",
+                       env.no_tag_cycles - no_tag_before
+                       ));
+    wait_quiet();
+    complete_all();
     read_all_registers();
   endtask
 
@@ -962,6 +987,7 @@ module tb;
       "b2b": test_b2b();
       "expiry": test_expiry();
       "wbuf_hold": test_wbuf_hold();
+      "update_stream": test_update_stream();
       "tmo_boundary": test_tmo_boundary();
       "fair": test_fair();
       "quarantine": test_quarantine();
