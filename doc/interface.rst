@@ -303,17 +303,25 @@ last beat changes nothing in the tracker.
 
 The completion timeout is programmable per direction with a prescaler and a limit in
 ticks. A tag whose age reaches the limit expires, and the tracker sends a completion with
-Completer Abort status and the remaining byte count to the requester. At most one tag
-expires per cycle. A completion that arrives after its tag expired is late, it is dropped
-and logged.
+Completer Abort status and the remaining byte count to the requester. A completion that
+arrives after its tag expired is late, it is dropped and logged.
+
+At most one tag expires per cycle, and tags that are due together expire round-robin. A tag
+is due while it is live, not between the first and last beat of a completion, and its age
+is at least TMO_LIMIT (or a side is contained). In every cycle the tracker chooses the
+candidate for the next cycle: the first due tag after the last candidate chosen, in the
+cyclic order of the tracker tags 0 to 255, other than the current candidate. After a reset
+the search starts at tag 0. The candidate expires in its cycle if it is still due and the
+expiry has room. A candidate that is held back for room stays the candidate, so a tag that
+is due in every cycle from cycle n on expires by cycle n + 256 + h, where h counts the
+cycles in which the candidate was held back. Quarantined tags are freed in the same order
+and are never held back.
 
 The prescaler ticks every TMO_PRESCALE cycles and restarts after reset and after every
 write to TMO_PRESCALE. A tag's age counts ticks from the cycle in which the tag goes live.
 That is two cycles after its request leaves NP, the cycle in which the request's first beat
-is on the TX pins, unless the tracker's entry RAM is busy with completion updates, which can
-delay it by a few cycles. For a
-tag that expires alone, the expiry is applied three cycles after the tick that brings its
-age to TMO_LIMIT. The boundary is stated at the RX port:
+is on the TX pins. For a tag that expires alone, the expiry is applied three cycles after
+the tick that brings its age to TMO_LIMIT. The boundary is stated at the RX port:
 
    A completion whose first beat is on the RX pins in cycle t is late if the expiry of its
    tag is applied in or before cycle t + 5, and is checked as usual otherwise.

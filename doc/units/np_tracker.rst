@@ -8,15 +8,14 @@ complete with a timeout request to the requester's side. The top level has two i
 ``u_npt_c`` (``REQ_SIDE = SIDE_H``) serves host reads that leave on C TX, and ``u_npt_h``
 (``REQ_SIDE = SIDE_C``) serves chassis reads that leave on H TX.
 
-The design is split into four modules under ``rtl/nptrk``:
+The design is split into five modules under ``rtl/nptrk``:
 
-* ``nk_npt_alloc`` holds the free list, builds the entry of a taken tag and owns the write
-  buffer in front of the entry RAM.
+* ``nk_npt_alloc`` holds the free list and builds the entry of a taken tag.
 * ``nk_npt_match`` is the completion path, five register stages from ``cpl_ing`` to ``fc``.
 * ``nk_npt_timeout`` holds the per-tag flags and ages and picks expiries and quarantine
-  releases with two priority encoders.
-* ``nk_np_tracker`` joins them, holds the two RAM copies, the timeout request queue, the
-  error output, the credit release and the registers.
+  releases with two instances of ``nk_npt_pick``, a registered round-robin pick.
+* ``nk_np_tracker`` joins them, holds the entry and progress RAMs, the timeout request
+  queue, the error output, the credit release and the registers.
 
 The number of tags is the parameter ``TAGS`` (256, a power of two, so proofs can run at 16).
 
@@ -72,8 +71,7 @@ completion spends one cycle on its way to the free list.
 After reset the free list is filled with tags 0 to ``TAGS - 1``, one per cycle, and no tag is
 offered until it is full. The first cycle out of reset is called r below, so the first offer
 is in cycle r + ``TAGS`` and it is tag 0. ``tag.avail`` is high when the free list is not
-empty and the write buffer has room for every take still in flight (see below), and
-``tag.tag`` is the head of the list. A take in cycle c pops the head. The tag is allocating in
+empty, and ``tag.tag`` is the head of the list. A take in cycle c pops the head. The tag is allocating in
 c + 1 and c + 2 and live from c + 3. Tags are handed out in the order they were freed. A
 tag released by a completion in the match stage in cycle x is pushed at the end of x + 1 and
 can be offered from x + 2. A quarantine release in cycle x is pushed at the end of x, after a
@@ -92,19 +90,16 @@ side only.
 The entry RAM is kept twice, because two readers need it in the same cycle. The match copy
 (translated and original IDs, tag, byte count, lower address) is read by completion
 headers. The retire copy (original IDs, tag, traffic class, attributes, byte count, lower
-address) is read by expiries. Both take the same writes. A completion update rewrites only
-the byte count and lower address of the retire copy, through its write mask.
+address) is read by expiries. Both are written in cycle c + 2 of a take, when the tag goes
+live, and by nothing else.
 
-Allocations and completion updates meet on the one write port. The completion path always
-wins, so allocations wait in a four-entry write buffer and drain in a cycle without a
-completion update. A take in cycle c enters the buffer at the end of c + 2.
-``tag.avail`` in cycle c requires the buffer fill plus the takes of c - 1 and c - 2 to be
-below four. The buffer forwards its contents, and the entry that goes live in the current
-cycle, to both readers (the youngest copy of a tag wins), and a completion update of a tag
-that is still buffered is also copied into the buffer. Under a continuous stream of split
-completions that update the RAM in every cycle, the buffer does not drain and reads wait for
-a tag. Only partial completions update the RAM. A completion that releases its tag writes
-nothing, so the usual one-completion read costs one write.
+A partial completion moves the byte count and lower address on. We keep that progress in
+two more RAMs, one per reader, that only completion updates write, so allocations and
+updates never meet on a write port and neither waits for the other. A flag per tag, cleared
+when the tag goes live and set by its first update, tells the readers whether to take the
+byte count and lower address from the progress RAM or from the entry. Only partial
+completions update. A completion that releases its tag writes nothing, so the usual
+one-completion read costs no update.
 
 Completion path
 ---------------
@@ -124,12 +119,13 @@ never shifted.
    * - t0
      - beat on ``cpl_ing``; a completion header reads the match copy at its tag
    * - t0 + 1
-     - RAM data, corrected for the RAM write of t0; byte span and next byte count and lower
-       address computed from the header alone
+     - RAM data, corrected for the RAM writes of t0, with the progress taken when the tag's
+       flag is set; byte span and next byte count and lower address computed from the header
+       alone
    * - t0 + 2
-     - newer updates forwarded into the entry: the completion update of this cycle, the
-       entry going live this cycle, the write buffer and the RAM write of t0 + 1; requester
-       ID, byte count and lower address compared
+     - newer writes forwarded into the entry: the completion update and the entry going live
+       in this cycle, and the RAM writes of t0 + 1; requester ID, byte count and lower
+       address compared
    * - t0 + 3
      - match stage: decision against the tag flags and the expiry of this cycle, busy mark,
        and at a good last beat the update or release; error event and credit release
@@ -219,13 +215,30 @@ before it reaches the 256 age counters, so the ages of the tags that are live or
 in the cycle after a tick go up by one at the end of that cycle, up to 255. ``TMO_LIMIT`` of
 zero turns the timeout off.
 
-A live tag that is not busy expires when its age is at least ``TMO_LIMIT``. A priority
-encoder picks the lowest such tag in every cycle, leaving out the tag it picked in the cycle
-before, and the pick is applied in the next cycle if the tag still qualifies. So tags retire
-one per cycle, and a pick that is held back (see below) is picked again one cycle later at
-the earliest. For a lone tag, the expiry is
-applied three cycles after the tick that brings its age to the limit. Expiries are also held
-back when the timeout request queue or the error output has no room:
+A live tag that is not busy is due when its age is at least ``TMO_LIMIT``, and it then
+expires. Due tags are served round-robin, one per cycle. In every cycle the expiry pick
+chooses the candidate for the next cycle: the first due tag after the pointer in the cyclic
+order 0, 1, ..., 255, 0, ..., other than the current candidate. The pointer is the last tag
+picked. After reset it is tag 255, so the first search starts at tag 0, and it does not move
+while no tag is due. The candidate expires in its cycle if it is still live, not busy and due
+and the expiry has room (see below). A candidate that is held back for room stays the
+candidate in the next cycle, and the pointer stays with it, so it keeps its turn.
+
+So a tag that becomes due behind the pointer waits for the next sweep, however often the
+tags ahead of it come due again. For example, if tags 3, 40 and 200 are due and tag 100 was
+picked last, they expire in the order 200, 3, 40, and a tag 150 that becomes due once 200
+is picked comes after 40. As a bound, a tag that is due in every cycle from cycle n on expires by
+cycle n + 256 + h, where h is the number of cycles from n on in which the candidate was held
+back. For a lone tag, the expiry is applied three cycles after the tick that brings its age
+to the limit.
+
+The pick works on 16 groups of 16 tags. Each group finds its lowest due tag, once over the
+whole group and once over the tags after the pointer, and the group level takes the
+pointer's own group if it has a due tag after the pointer, else the first group above with a
+due tag, else the lowest group with one. The candidate is kept as a one-hot word and as an
+index, and the index is the pointer, so no 256-bit index is decoded on the way to the pick.
+
+Expiries are held back when the timeout request queue or the error output has no room:
 
 * The timeout request queue holds three requests. An expiry is applied in a cycle only if
   the requests queued plus the one being read for the previous cycle's expiry are fewer
@@ -234,8 +247,8 @@ back when the timeout request queue or the error output has no room:
   hand in that cycle (an event still waiting, the match stage event of the previous cycle
   and the timeout event of the previous cycle's expiry) are fewer than two.
 
-An applied expiry makes the tag quarantined and sets its age to zero. The retire copy is
-read in the same cycle, so the timeout request is on ``tmo`` two cycles after the expiry
+An applied expiry makes the tag quarantined and sets its age to zero. The retire copy and
+its progress RAM are read in the same cycle, so the timeout request is on ``tmo`` two cycles after the expiry
 (original requester ID and tag, traffic class, attributes, remaining byte count and lower
 address). ERR_CPL_TIMEOUT is logged with the header of the CA completion that the request
 will produce (completer ID ``cfg_req.bdf``, status CA, remaining byte count), on the
@@ -256,8 +269,9 @@ complete the read, and one on the pins in 998 is late.
 
 A completion that reaches the match stage after the expiry finds the tag quarantined. A
 quarantined tag is freed when its age reaches ``TMO_LIMIT`` again, that is after one more
-timeout period counted in ticks. A second encoder, which works like the first, frees one
-such tag per cycle, three cycles after that tick for a lone tag. Completions to it before
+timeout period counted in ticks. A second pick, which works like the first but is never held
+back, frees one such tag per cycle, three cycles after that tick for a lone tag, and within
+256 cycles of the cycle from which the tag qualifies. Completions to it before
 then are late. While ``TMO_LIMIT`` is zero quarantined tags stay quarantined, because the
 period that protects them is not defined.
 
@@ -334,7 +348,7 @@ Containment
 -----------
 
 Containment uses the expiry path. While either side is contained, every live tag that is
-not busy counts as aged out, so the expiry encoder retires them one per cycle, in the same
+not busy counts as aged out, so the expiry pick retires them one per cycle, in the same
 way and with the same checks as timeouts. A completion that meets such an expiry in the
 match stage is late, as for a timeout.
 
@@ -361,9 +375,10 @@ Limitations
 These follow from the design and were found by reasoning, not by a failing test:
 
 * Expiries wait while the match stage logs an event in every cycle, because the error output
-  carries one event per cycle and a drop cannot wait. They resume at the first gap.
-* Reads wait for a tag while partial completions update the entry RAM in every cycle,
-  because allocations drain from the write buffer only in cycles without an update.
+  carries one event per cycle and a drop cannot wait. They resume at the first gap. A queue
+  for timeout events would not remove this, because under such a stream it never drains and
+  only lets as many expiries through as it has entries. Removing it needs a second event
+  input into the error block.
 * A tag quarantined while ``TMO_LIMIT`` is zero is freed at once, so it has no protection
   against a late completion.
 * Containment retires one tag per cycle, also when the requester is contained and no answer
@@ -386,8 +401,21 @@ These are the facts at the ports that verification relies on, for the specificat
   after the tick that brings its age to ``TMO_LIMIT``.
 * A completion whose first beat is on the RX pins in cycle t finds its tag live if the tag
   was taken in or before cycle t + 2.
-* Tags retire at most one per cycle, in the order of the encoder above. A quarantined tag
-  is reused after one more timeout period.
+* Expiries are picked round-robin. The candidate of cycle n + 1 is the candidate of cycle n
+  if that one was held back in cycle n, that is, the timeout request queue or the error
+  output had no room and the requester's side was not contained. Otherwise it is the first
+  tag after the pointer, in the cyclic order 0 to 255, that in cycle n is live, not busy and
+  due (age at least ``TMO_LIMIT``, or a side contained), other than the candidate of cycle
+  n, and there is none if no tag qualifies. The pointer is the last candidate chosen, 255
+  after reset, and it stays while no candidate is chosen or the candidate is held. A
+  candidate expires in its cycle if it is still live, not busy and due and there is room or
+  the expiry is quiet, so at most one tag expires per cycle.
+* Quarantine releases are picked in the same way, among quarantined tags whose age is at
+  least ``TMO_LIMIT`` (every quarantined tag while it is zero), and are never held back. A
+  quarantined tag is reused after one more timeout period.
+* A tag that is due in every cycle from cycle n on expires by cycle n + 256 + h, where h is
+  the number of cycles from n on in which an expiry candidate was held back. A tag that may
+  leave quarantine in every cycle from n on leaves by n + 256.
 * The completion path is five cycles from ``cpl_ing`` to ``fc``.
 
 Verification
@@ -401,7 +429,9 @@ The driver sends completions on ``cpl_ing`` (with posted writes mixed in, which 
 must ignore), takes tags for queued reads, and toggles ``tmo.ready``. The checker
 ``nk_np_tracker_chk`` is bound in every test. It checks, among other things, that every tag
 is in exactly one state, that no tag is offered twice, that busy tags are live, that the live
-count matches the flags, and that no queue overflows.
+count matches the flags, and that no queue overflows. At the end of every test the model's
+own record is checked against the bounds of the round-robin picks: no tag waited more than
+256 cycles for its expiry, not counting held cycles, or for its quarantine release.
 
 .. list-table::
    :header-rows: 1
@@ -422,14 +452,21 @@ count matches the flags, and that no queue overflows.
      - UR and CA completions, alone and after partial completions, with and without data
    * - b2b
      - one-beat completions at full rate to one tag and alternating between two tags, takes
-       in every cycle while updates hold the write port, and completions from two cycles
+       in every cycle while updates come in every cycle, and completions from two cycles
        before to four cycles after the take of their tag
    * - wbuf_hold
-     - an allocation held in the write buffer by one-beat partial completions to another tag,
-       while its own completions update it and while it expires
+     - a tag allocated during a stream of one-beat partial completions to another tag, while
+       its own completions update it and while it expires
+   * - update_stream
+     - 80 one-beat partial completions to one tag in consecutive cycles while 40 reads take
+       tags; no read may wait for a tag
    * - expiry
      - 64 tags expiring together, one per cycle, with ``tmo.ready`` backpressure and
        unexpected completions meeting the expiries
+   * - fair
+     - all 256 tags due at once while reads keep taking the tags that come back, so low tags
+       are due again long before the sweep reaches the high ones; tag 255 must still expire,
+       and every tag expire and leave quarantine within the bound
    * - tmo_boundary
      - all tags live and a read waiting; three tags expire one tick apart, and their
        completions reach the match stage one cycle before, in, and one cycle after the
@@ -486,5 +523,5 @@ window (cycles 3,000 to 9,000). The limit is the ``cpl_ing`` stream of nine-beat
 completions (56.9 bytes per cycle), not the tracker.
 
 The tests use ``u_npt_c``'s parameters (``REQ_SIDE = SIDE_H``) except regs_c and random_c,
-which drive ``u_npt_h``. The unit tests run at 256 tags only. The formal proofs at 16 tags
-are not written yet.
+which drive ``u_npt_h``. The unit tests run at 256 tags only. The formal proofs run at 16
+tags and are described in the Nikko-NTB formal proofs, section Non-posted tracker.
