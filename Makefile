@@ -19,10 +19,11 @@ TOP = nk_ntb_top
 BUILDS = default notrk
 default_LIST = rtl/nk_ntb.f
 default_PARAMS =
-default_CHECKERS = rtl/nk_ntb_chk.f rtl/nk_ntb_chk_trk.f
+default_CHECKERS = rtl/nk_ntb_chk.f rtl/nk_ntb_chk_trk.f formal/sim/formal_chk.f \
+  formal/sim/formal_chk_trk.f
 notrk_LIST = rtl/nk_ntb_notrk.f
 notrk_PARAMS = TRACKER_EN=0
-notrk_CHECKERS = rtl/nk_ntb_chk.f
+notrk_CHECKERS = rtl/nk_ntb_chk.f formal/sim/formal_chk.f
 
 RUN_TESTS = python3 dv/run_tests.py --jobs $(JOBS) --timeout $(TEST_TIMEOUT) \
   --check '$(SIM_CHECK)' --run '$(SIM_RUN)' --param '$(SIM_PARAM)' \

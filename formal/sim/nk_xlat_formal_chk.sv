@@ -1,6 +1,5 @@
 // Simulation twins of the epoch attribution proof
 module nk_xlat_formal_chk
-  import nk_pkg::*;
 #(
     parameter bit TRACK_EN = 1'b0,
     localparam int unsigned STAGES = 5
