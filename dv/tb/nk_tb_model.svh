@@ -1201,8 +1201,9 @@ class nk_model;
     vector_trigger(side, vector, at_cycle, cause);
   endfunction
 
-  function void vector_trigger(side_e side, int vector, longint at_cycle, nk_tlp cause);
-    sb.trigger(side, vector, at_cycle, cause);
+  function void vector_trigger(side_e side, int vector, longint at_cycle, nk_tlp cause,
+                              bit doorbell = 0);
+    sb.trigger(side, vector, at_cycle, cause, doorbell);
   endfunction
 
   function bit vector_masked(side_e side, int vector);
@@ -1629,7 +1630,7 @@ class nk_model;
       unmasked &= ~db_mask[side];
       for (int i = 0; i < NUM_DOORBELL; i++)
       if (unmasked[i] && db_status[side][i])
-        vector_trigger(side, db_vec[side][i][4:0], edge_now, cause);
+        vector_trigger(side, db_vec[side][i][4:0], edge_now, cause, 1);
       return;
     end
     if (offset == R_DB_RING) begin
@@ -1639,7 +1640,7 @@ class nk_model;
         if (!ring[i]) continue;
         if (db_status[peer][i] && !clear_now[peer][i]) continue;
         db_status[peer][i] = 1;
-        if (!db_mask[peer][i]) vector_trigger(peer, db_vec[peer][i][4:0], edge_now, cause);
+        if (!db_mask[peer][i]) vector_trigger(peer, db_vec[peer][i][4:0], edge_now, cause, 1);
       end
       return;
     end
@@ -1660,7 +1661,12 @@ class nk_model;
         0: msix_addr_lo[side][index] = merge(msix_addr_lo[side][index], value, enables) & ~32'h3;
         4: msix_addr_hi[side][index] = merge(msix_addr_hi[side][index], value, enables);
         8: msix_data[side][index] = merge(msix_data[side][index], value, enables);
-        default: msix_vctrl[side][index] = merge(msix_vctrl[side][index], value, enables) & 32'h1;
+        default: begin
+          bit was = msix_vctrl[side][index][0];
+          msix_vctrl[side][index] = merge(msix_vctrl[side][index], value, enables) & 32'h1;
+          if (msix_vctrl[side][index][0] != was)
+            sb.msix_mask_changed(side, index, msix_vctrl[side][index][0], edge_now + 1);
+        end
       endcase
       return;
     end

@@ -8,6 +8,7 @@ class nk_msix_trigger;
   nk_tlp cause;
   // covered, perhaps, by a message that was chosen about when this trigger came
   bit maybe_covered;
+  bit doorbell;
 endclass
 
 class nk_scoreboard;
@@ -28,6 +29,14 @@ class nk_scoreboard;
   int unsigned messages[2][NUM_VEC];
   int unsigned untriggered[NUM_VEC];
   longint last_message[2][NUM_VEC];
+
+  // A message enters LP only while its vector can send, and reaches TX 3 or more cycles
+  // later. The message of a doorbell ring applied in cycle N enters LP in N + 5 at the
+  // earliest. A VCTRL mask or unmask counts from the cycle after it is applied.
+  localparam int DOORBELL_TO_LP = 5;
+  localparam int LP_TO_TX = 3;
+  longint mask_from[2][NUM_VEC];
+  longint unmask_from[2][NUM_VEC];
 
   // counts
   longint matched[2][5];
@@ -288,6 +297,8 @@ class nk_scoreboard;
     foreach (triggers[side, vector]) begin
       triggers[side][vector].delete();
       messages[side][vector] = 0;
+      mask_from[side][vector] = 0;
+      unmask_from[side][vector] = -1;
     end
   endfunction
 
@@ -381,12 +392,26 @@ class nk_scoreboard;
     triggers[side][vector].push_back(entry);
   endfunction
 
-  function void trigger(side_e side, int vector, longint at_cycle, nk_tlp cause);
+  function void msix_mask_changed(side_e side, int vector, bit masked, longint from_edge);
+    if (masked) mask_from[side][vector] = from_edge;
+    else unmask_from[side][vector] = from_edge;
+  endfunction
+
+  // VCTRL masked in every cycle from first to last
+  function bit masked_throughout(side_e side, int vector, longint first, longint last);
+    longint masked = mask_from[side][vector];
+    longint unmasked = unmask_from[side][vector];
+    return masked >= 0 && masked <= first && (unmasked < masked || unmasked > last);
+  endfunction
+
+  function void trigger(side_e side, int vector, longint at_cycle, nk_tlp cause,
+                        bit doorbell = 0);
     nk_msix_trigger entry = new();
     nk_report::debug("MSI-X", $sformatf(
                      "trigger of vector %0d of %s at %0d", vector, side_name(side), at_cycle));
     entry.at_cycle = at_cycle;
     entry.cause = cause;
+    entry.doorbell = doorbell;
     triggers[side][vector].push_back(entry);
   endfunction
 
@@ -802,6 +827,18 @@ class nk_scoreboard;
           ));
       return;
     end
+    // The function mask and MSI-X enable are not followed here, only VCTRL.
+    if (triggers[side][vector][0].doorbell && !triggers[side][vector][0].maybe_covered &&
+        masked_throughout(side, vector, triggers[side][vector][0].at_cycle + DOORBELL_TO_LP,
+                          tlp.tx_time - LP_TO_TX))
+      nk_report::error("MSI-X", $sformatf(
+                       "vector %0d of %s sent while masked, ring at %0d, mask from %0d: %s",
+                       vector,
+                       side_name(side),
+                       triggers[side][vector][0].at_cycle,
+                       mask_from[side][vector],
+                       tlp.sprint()
+                       ));
     if (triggers[side][vector][0].cause != null && !triggers[side][vector][0].maybe_covered)
       check_posted_ahead(side, triggers[side][vector][0].cause.rx_time, $sformatf(
                          "MSI-X %0d", vector));

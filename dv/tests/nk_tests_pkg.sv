@@ -25,6 +25,7 @@ package nk_tests_pkg;
   `include "test_order.svh"
   `include "test_contain_flush.svh"
   `include "test_tag_reuse.svh"
+  `include "test_msix_mask.svh"
 
   function automatic nk_test create(string name, nk_env env);
     test_smoke smoke_test;
@@ -54,6 +55,7 @@ package nk_tests_pkg;
     test_contain_quarantine contain_quarantine_test;
     test_contain_long_write contain_long_write_test;
     test_tag_reuse tag_reuse_test;
+    test_msix_mask msix_mask_test;
     case (name)
       "smoke": begin
         smoke_test = new(name, env);
@@ -162,6 +164,10 @@ package nk_tests_pkg;
       "tag_reuse": begin
         tag_reuse_test = new(name, env);
         return tag_reuse_test;
+      end
+      "msix_mask": begin
+        msix_mask_test = new(name, env);
+        return msix_mask_test;
       end
       default: return null;
     endcase
