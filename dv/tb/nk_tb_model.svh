@@ -195,6 +195,8 @@ class nk_model;
       npt_timeouts[side] = 0;
       for (int tag = 0; tag < NUM_TAGS; tag++) tags[side][tag] = new();
       earliest[side] = -1;
+      expiry_pointer[side] = NUM_TAGS - 1;
+      release_pointer[side] = NUM_TAGS - 1;
       contained[side] = 0;
       contain_on_fatal[side] = 0;
       contain_edge[side] = -1;
@@ -1038,31 +1040,44 @@ class nk_model;
       earliest[egress] = deadline;
   endfunction
 
-  // One expiry and one end of quarantine per tracker and cycle, lowest tag first.
+  // One expiry and one end of quarantine per tracker and cycle, each round-robin: the first
+  // due tag after the last one picked. The model does not know when the bridge holds an
+  // expiry back, so its expiry cycles are the earliest ones.
+  int expiry_pointer[2];
+  int release_pointer[2];
+
   function void expire_tags(longint at_cycle);
     edge_now = at_cycle;
     for (int side = 0; side < 2; side++) begin
+      int tag;
       if (earliest[side] < 0 || at_cycle < earliest[side]) continue;
       earliest[side] = -1;
       for (int tag = 0; tag < NUM_TAGS; tag++)
       if (tags[side][tag].live || tags[side][tag].quarantined)
         note_deadline(side_e'(side), tags[side][tag].expire_edge);
-      for (int tag = 0; tag < NUM_TAGS; tag++) begin
-        nk_tag_state state = tags[side][tag];
-        if (state.quarantined && state.expire_edge >= 0 && at_cycle >= state.expire_edge) begin
-          state.quarantined = 0;
-          state.request = null;
-          break;
-        end
+      tag = next_due(side_e'(side), release_pointer[side], 1, at_cycle);
+      if (tag >= 0) begin
+        release_pointer[side] = tag;
+        tags[side][tag].quarantined = 0;
+        tags[side][tag].request = null;
       end
-      for (int tag = 0; tag < NUM_TAGS; tag++) begin
-        nk_tag_state state = tags[side][tag];
-        if (state.live && state.expire_edge >= 0 && at_cycle >= state.expire_edge) begin
-          retire(side_e'(side), tag, at_cycle);
-          break;
-        end
+      tag = next_due(side_e'(side), expiry_pointer[side], 0, at_cycle);
+      if (tag >= 0) begin
+        expiry_pointer[side] = tag;
+        retire(side_e'(side), tag, at_cycle);
       end
     end
+  endfunction
+
+  function int next_due(side_e egress, int pointer, bit quarantined, longint at_cycle);
+    for (int step = 1; step <= NUM_TAGS; step++) begin
+      int tag = (pointer + step) % NUM_TAGS;
+      nk_tag_state state = tags[egress][tag];
+      if ((quarantined ? state.quarantined : state.live) && state.expire_edge >= 0 &&
+          at_cycle >= state.expire_edge)
+        return tag;
+    end
+    return -1;
   endfunction
 
   function void retire(side_e egress, int tag, longint at_cycle);
@@ -1081,7 +1096,9 @@ class nk_model;
     cpl.byte_count = 12'(state.remaining);
     cpl.lower_addr = state.next_lower;
     entry = new(EXP_LOCAL_CPL, request.rx_side, request, cpl);
-    entry.expiry_edge = at_cycle;
+    // the earliest cycle the bridge may have applied it, for the ordering check
+    entry.expiry_edge = (state.expire_edge >= 0 && state.expire_edge < at_cycle) ?
+        state.expire_edge : at_cycle;
     // The expiry is applied no earlier than a lone tag's would be, nor before the containment
     // that retires it.
     sb.ledger.quarantine(egress, tag, quarantine_end_bound(egress, (state.expire_edge >= 0 &&

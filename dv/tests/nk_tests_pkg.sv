@@ -26,6 +26,7 @@ package nk_tests_pkg;
   `include "test_contain_flush.svh"
   `include "test_tag_reuse.svh"
   `include "test_msix_mask.svh"
+  `include "test_expiry_fair.svh"
 
   function automatic nk_test create(string name, nk_env env);
     test_smoke smoke_test;
@@ -56,6 +57,7 @@ package nk_tests_pkg;
     test_contain_long_write contain_long_write_test;
     test_tag_reuse tag_reuse_test;
     test_msix_mask msix_mask_test;
+    test_expiry_fair expiry_fair_test;
     case (name)
       "smoke": begin
         smoke_test = new(name, env);
@@ -168,6 +170,10 @@ package nk_tests_pkg;
       "msix_mask": begin
         msix_mask_test = new(name, env);
         return msix_mask_test;
+      end
+      "expiry_fair": begin
+        expiry_fair_test = new(name, env);
+        return expiry_fair_test;
       end
       default: return null;
     endcase
