@@ -184,9 +184,16 @@ While the token travels (and while a second commit waits), writes to that window
 pending copy with a dirty bit per register instead of the shadow, and ``WSTATUS`` bit 0 reads
 1. Reads return the shadow. In the first cycle with no token in flight the dirty registers
 move to the shadow, and if the pending copy holds a CTRL write, its commit starts then. A
-CTRL write on the chassis channel in the same cycle as a host-channel CTRL write to the same
-window is held the same way, so the two commits stay in order. The segment and requester-ID
-tables are written directly: S1 reads the requester-ID table and S4 the segment table.
+chassis-channel write in the same cycle as a host-channel CTRL write to the same window is
+held the same way, so a second CTRL write commits after the first. The segment and
+requester-ID tables are written directly: S1 reads the requester-ID table and S4 the segment
+table.
+
+The two register channels are decoded side by side. Every register picks its next value from
+both channels at once, byte by byte with the chassis channel's byte over the host's, rather
+than applying the host's write and then the chassis's. The only link between the channels is
+the host's commit, which makes the window busy for the chassis channel. This is what keeps a
+register write, from the address register in routing to the shadow, within one clock.
 
 Routing
 ~~~~~~~

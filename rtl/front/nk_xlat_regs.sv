@@ -74,15 +74,6 @@ module nk_xlat_regs
     return mask;
   endfunction
 
-  function automatic logic [31:0] merge_dw(input logic [31:0] old, input logic [31:0] wdata,
-                                           input logic [3:0] strb, input logic [31:0] mask);
-    logic [31:0] result;
-    for (int b = 0; b < 4; b++) begin
-      result[8*b+:8] = strb[b] ? wdata[8*b+:8] : old[8*b+:8];
-    end
-    return result & mask;
-  endfunction
-
   // state
   logic [NUM_WIN-1:0][NUM_WREG-1:0][31:0] shadow;
   logic [NUM_WIN-1:0][NUM_WREG-1:0][31:0] pending;
@@ -124,86 +115,163 @@ module nk_xlat_regs
     end
   end
 
-  // writes, host channel first; a pending commit moves to the shadow before new writes land
+  // Writes, host channel first. Every register's next value is picked from the two channels
+  // in parallel, so neither channel's address decode waits on the other's merge. The chassis
+  // channel sees the window busy when the host channel commits it in the same cycle.
+  logic [NUM_SIDES-1:0] block_write;
+  logic [NUM_SIDES-1:0][NUM_WIN-1:0][NUM_WREG-1:0] win_write;
+  logic [NUM_SIDES-1:0][NUM_SEG-1:0] seg_write;
+  logic [NUM_SIDES-1:0][NUM_RID-1:0] rid_write;
+  logic [NUM_SIDES-1:0] xctrl_write;
+
   always_comb begin
-    logic [LOCAL_QW_W-1:0] qw;
-    int unsigned win;
-    int unsigned idx;
-    int unsigned reg_idx;
-    logic [31:0] old;
-
-    qw = '0;
-    win = 0;
-    idx = 0;
-    reg_idx = 0;
-    old = '0;
-    shadow_next = shadow;
-    pending_next = pending;
-    dirty_next = dirty;
-    pend_commit_next = pend_commit;
-    go = '0;
-    seg_lo_next = seg_lo;
-    seg_hi_next = seg_hi;
-    rid_entry_next = rid_entry;
-    rid_valid_next = rid_valid_q;
-    xctrl_rid_en_next = xctrl_rid_en;
-
-    for (int w = 0; w < NUM_WIN; w++) begin
-      if (!in_flight[w] && (dirty[w] != '0 || pend_commit[w])) begin
+    for (int ch = 0; ch < NUM_SIDES; ch++) begin
+      block_write[ch] = block_hit[ch] && csr.write[ch];
+      for (int w = 0; w < NUM_WIN; w++) begin
         for (int r = 0; r < NUM_WREG; r++) begin
-          if (dirty[w][r]) shadow_next[w][r] = pending[w][r];
+          win_write[ch][w][r] = block_write[ch] && local_qw[ch][LOCAL_QW_W-1:5] == '0 &&
+              local_qw[ch][4:2] == 3'(w) && local_qw[ch][1:0] == 2'(r / 2) &&
+              csr.strb[ch][4*(r%2)+:4] != 4'h0;
         end
-        go[w] = pend_commit[w];
-        dirty_next[w] = '0;
-        pend_commit_next[w] = 1'b0;
+      end
+      for (int i = 0; i < NUM_SEG; i++) begin
+        seg_write[ch][i] = SEGMENT_EN && block_write[ch] &&
+            local_qw[ch][LOCAL_QW_W-1:5] == 2'b01 && local_qw[ch][4:0] == 5'(i);
+      end
+      for (int i = 0; i < NUM_RID; i++) begin
+        rid_write[ch][i] = block_write[ch] && local_qw[ch][LOCAL_QW_W-1:4] == 3'b100 &&
+            local_qw[ch][3:0] == 4'(i / 2);
+      end
+      xctrl_write[ch] = block_write[ch] && local_qw[ch] == LOCAL_QW_W'(80);
+    end
+  end
+
+  // per byte, the chassis channel's byte wins over the host's, which wins over the old one
+  function automatic logic [31:0] pick_dw(
+      input logic [31:0] old, input logic [31:0] host_data, input logic [3:0] host_strb,
+      input logic [31:0] chassis_data, input logic [3:0] chassis_strb);
+    logic [31:0] result;
+    for (int b = 0; b < 4; b++) begin
+      result[8*b+:8] = chassis_strb[b] ? chassis_data[8*b+:8] :
+          host_strb[b] ? host_data[8*b+:8] : old[8*b+:8];
+    end
+    return result;
+  endfunction
+
+  // window state
+  logic [NUM_WIN-1:0] move;
+  logic [NUM_WIN-1:0] host_busy;
+  logic [NUM_WIN-1:0] chassis_busy;
+  logic [NUM_WIN-1:0] host_commit;
+  logic [NUM_WIN-1:0] chassis_commit;
+
+  always_comb begin
+    for (int w = 0; w < NUM_WIN; w++) begin
+      move[w] = !in_flight[w] && (dirty[w] != '0 || pend_commit[w]);
+      host_busy[w] = in_flight[w] || pend_commit[w];
+      host_commit[w] = win_write[SIDE_H][w][WR_CTRL] && !host_busy[w];
+      chassis_busy[w] = host_busy[w] || host_commit[w];
+      chassis_commit[w] = win_write[SIDE_C][w][WR_CTRL] && !chassis_busy[w];
+      go[w] = (!in_flight[w] && pend_commit[w]) || host_commit[w] || chassis_commit[w];
+      pend_commit_next[w] = (pend_commit[w] && !move[w]) ||
+          (win_write[SIDE_H][w][WR_CTRL] && host_busy[w]) ||
+          (win_write[SIDE_C][w][WR_CTRL] && chassis_busy[w]);
+    end
+  end
+
+  // window registers
+  always_comb begin
+    for (int w = 0; w < NUM_WIN; w++) begin
+      for (int r = 0; r < NUM_WREG; r++) begin
+        logic [31:0] mask;
+        logic [31:0] moved;
+        logic [31:0] base;
+        logic host_to_shadow;
+        logic chassis_to_shadow;
+        logic host_to_pending;
+        logic chassis_to_pending;
+
+        host_to_shadow = win_write[SIDE_H][w][r] && !host_busy[w];
+        chassis_to_shadow = win_write[SIDE_C][w][r] && !chassis_busy[w];
+        host_to_pending = win_write[SIDE_H][w][r] && host_busy[w];
+        chassis_to_pending = win_write[SIDE_C][w][r] && chassis_busy[w];
+
+        mask = wreg_mask(w, r);
+        moved = (move[w] && dirty[w][r]) ? pending[w][r] : shadow[w][r];
+        shadow_next[w][r] = moved;
+        if (host_to_shadow || chassis_to_shadow) begin
+          shadow_next[w][r] = mask & pick_dw(
+            moved,
+            csr.wdata[SIDE_H][32*(r%2)+:32],
+            {4{host_to_shadow}} & csr.strb[SIDE_H][4*(r%2)+:4],
+            csr.wdata[SIDE_C][32*(r%2)+:32],
+            {4{chassis_to_shadow}} & csr.strb[SIDE_C][4*(r%2)+:4]
+          );
+        end
+
+        // A held write lands on the pending copy if it is dirty and on the shadow otherwise. A
+        // chassis write held behind a host commit of this cycle lands on the host's bytes.
+        base = dirty[w][r] ? pending[w][r] : shadow[w][r];
+        pending_next[w][r] = pending[w][r];
+        if (host_to_pending || chassis_to_pending) begin
+          pending_next[w][r] = mask & pick_dw(
+            base,
+            csr.wdata[SIDE_H][32*(r%2)+:32],
+            {4{win_write[SIDE_H][w][r]}} & csr.strb[SIDE_H][4*(r%2)+:4],
+            csr.wdata[SIDE_C][32*(r%2)+:32],
+            {4{chassis_to_pending}} & csr.strb[SIDE_C][4*(r%2)+:4]
+          );
+        end
+
+        dirty_next[w][r] = (dirty[w][r] && !move[w]) || host_to_pending || chassis_to_pending;
+      end
+    end
+  end
+
+  // segment and requester-ID tables
+  always_comb begin
+    for (int i = 0; i < NUM_SEG; i++) begin
+      seg_lo_next[i] = seg_lo[i];
+      seg_hi_next[i] = seg_hi[i];
+      if (seg_write[SIDE_H][i] || seg_write[SIDE_C][i]) begin
+        seg_lo_next[i] = (LO_MASK | 32'h1) & pick_dw(
+          seg_lo[i],
+          csr.wdata[SIDE_H][31:0],
+          {4{seg_write[SIDE_H][i]}} & csr.strb[SIDE_H][3:0],
+          csr.wdata[SIDE_C][31:0],
+          {4{seg_write[SIDE_C][i]}} & csr.strb[SIDE_C][3:0]
+        );
+        seg_hi_next[i] = pick_dw(
+          seg_hi[i],
+          csr.wdata[SIDE_H][63:32],
+          {4{seg_write[SIDE_H][i]}} & csr.strb[SIDE_H][7:4],
+          csr.wdata[SIDE_C][63:32],
+          {4{seg_write[SIDE_C][i]}} & csr.strb[SIDE_C][7:4]
+        );
       end
     end
 
+    for (int i = 0; i < NUM_RID; i++) begin
+      rid_entry_next[i] = pick_dw(
+        rid_entry[i],
+        csr.wdata[SIDE_H][32*(i%2)+:32],
+        {4{rid_write[SIDE_H][i]}} & csr.strb[SIDE_H][4*(i%2)+:4],
+        csr.wdata[SIDE_C][32*(i%2)+:32],
+        {4{rid_write[SIDE_C][i]}} & csr.strb[SIDE_C][4*(i%2)+:4]
+      );
+    end
+
+    rid_valid_next = pick_dw(
+      rid_valid_q,
+      csr.wdata[SIDE_H][31:0],
+      {4{xctrl_write[SIDE_H]}} & csr.strb[SIDE_H][3:0],
+      csr.wdata[SIDE_C][31:0],
+      {4{xctrl_write[SIDE_C]}} & csr.strb[SIDE_C][3:0]
+    );
+    xctrl_rid_en_next = xctrl_rid_en;
     for (int ch = 0; ch < NUM_SIDES; ch++) begin
-      qw = local_qw[ch];
-      if (block_hit[ch] && csr.write[ch]) begin
-        if (qw < LOCAL_QW_W'(32)) begin
-          win = int'(qw[4:2]);
-          for (int half = 0; half < 2; half++) begin
-            reg_idx = 2 * int'(qw[1:0]) + half;
-            if (reg_idx < NUM_WREG && csr.strb[ch][4*half+:4] != 4'h0) begin
-              if (in_flight[win] || go[win]) begin
-                old = dirty_next[win][reg_idx] ? pending_next[win][reg_idx] :
-                    shadow_next[win][reg_idx];
-                pending_next[win][reg_idx] = merge_dw(old, csr.wdata[ch][32*half+:32], csr.strb[ch][
-                                                      4*half+:4], wreg_mask(win, reg_idx));
-                dirty_next[win][reg_idx] = 1'b1;
-                if (reg_idx == WR_CTRL) pend_commit_next[win] = 1'b1;
-              end else begin
-                shadow_next[win][reg_idx] = merge_dw(
-                  shadow_next[win][reg_idx],
-                  csr.wdata[ch][32*half+:32],
-                  csr.strb[ch][4*half+:4],
-                  wreg_mask(
-                    win, reg_idx)
-                );
-                if (reg_idx == WR_CTRL) go[win] = 1'b1;
-              end
-            end
-          end
-        end else if (qw < LOCAL_QW_W'(64)) begin
-          if (SEGMENT_EN) begin
-            idx = int'(qw[4:0]);
-            seg_lo_next[idx] =
-                merge_dw(seg_lo_next[idx], csr.wdata[ch][31:0], csr.strb[ch][3:0], LO_MASK | 32'h1);
-            seg_hi_next[idx] =
-                merge_dw(seg_hi_next[idx], csr.wdata[ch][63:32], csr.strb[ch][7:4], '1);
-          end
-        end else if (qw < LOCAL_QW_W'(80)) begin
-          for (int half = 0; half < 2; half++) begin
-            idx = 2 * int'(qw[3:0]) + half;
-            rid_entry_next[idx] = merge_dw(rid_entry_next[idx], csr.wdata[ch][32*half+:32],
-                                           csr.strb[ch][4*half+:4], '1);
-          end
-        end else if (qw == LOCAL_QW_W'(80)) begin
-          rid_valid_next = merge_dw(rid_valid_next, csr.wdata[ch][31:0], csr.strb[ch][3:0], '1);
-          xctrl_rid_en_next = csr.strb[ch][4] ? csr.wdata[ch][32] : xctrl_rid_en_next;
-        end
+      if (xctrl_write[ch]) begin
+        xctrl_rid_en_next = csr.strb[ch][4] ? csr.wdata[ch][32] : xctrl_rid_en_next;
       end
     end
   end
