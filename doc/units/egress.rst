@@ -218,6 +218,12 @@ is left after every charge so far, including the charge of the TLP whose first b
 ``nk_tx_if`` in the same cycle. The arbiter's grant in that cycle reaches ``nk_tx_if`` one
 cycle later, so two grants in back-to-back cycles never overdraw.
 
+The arbiter registers each charge twice: as ``cr_type`` and ``cr_data``, and split by type
+in ``charge`` and ``charge_data``, which are zero for the other types. The counters and
+``data_avail`` subtract ``charge_data`` without decoding the type, because ``data_avail``
+feeds the next grant and, through the tag take, the non-posted tracker's free list in the
+same cycle. The TX framing checker asserts that both forms agree.
+
 When a TLP leaves with nullify, the controller returns no credits for it, so TX framing adds
 back the header and data credits it charged for the TLP, in the cycle of its last beat on
 ``nk_tx_if``. Restored credits can be used by a TLP that starts on the pins two cycles after

@@ -22,6 +22,7 @@ module nk_egress_arb
   localparam int unsigned CLS_NP = 1;
   localparam int unsigned CLS_CPL = 2;
   localparam int unsigned NUM_CLASSES = 3;
+  localparam int unsigned NUM_CR_TYPES = 3;
 
   function automatic logic [1:0] queue_cr_type(input int unsigned q);
     case (q)
@@ -53,6 +54,7 @@ module nk_egress_arb
   logic [NUM_QUEUES-1:0] send;
   beat_t out_beat;
   logic [1:0] out_cr_type;
+  logic [NUM_CR_TYPES-1:0] out_charge;
 
   // credit check: one header and all data credits of the TLP
   always_comb begin
@@ -142,6 +144,15 @@ module nk_egress_arb
     end
   end
 
+  // The charge is also registered split by type, so that TX framing subtracts it from its
+  // credit counts without decoding the type first. That subtraction feeds the next credit
+  // check, and with it the tag take of the non-posted tracker.
+  always_comb begin
+    for (int t = 0; t < NUM_CR_TYPES; t++) begin
+      out_charge[t] = send != '0 && !dropping && out_beat.sop && out_cr_type == 2'(t);
+    end
+  end
+
   // output register
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -151,6 +162,8 @@ module nk_egress_arb
       tx.nullify <= 1'b0;
       tx.cr_type <= CR_P;
       tx.cr_data <= '0;
+      tx.charge <= '0;
+      tx.charge_data <= '0;
     end else begin
       tx.valid <= send != '0 && !dropping;
       tx.sop <= send != '0 && !dropping && out_beat.sop;
@@ -158,6 +171,10 @@ module nk_egress_arb
       tx.nullify <= send != '0 && !dropping && out_beat.eop && out_beat.bad;
       tx.cr_type <= out_cr_type;
       tx.cr_data <= out_beat.need;
+      tx.charge <= out_charge;
+      for (int t = 0; t < NUM_CR_TYPES; t++) begin
+        tx.charge_data[t] <= out_charge[t] ? out_beat.need : '0;
+      end
     end
   end
 

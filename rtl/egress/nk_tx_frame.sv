@@ -61,11 +61,8 @@ module nk_tx_frame
   logic restore_hdr;
   logic [CR_DATA_W-1:0] restore_data;
 
-  always_comb begin
-    for (int t = 0; t < TYPES; t++) begin
-      charge[t] = tx.valid && tx.sop && tx.cr_type == 2'(t);
-    end
-  end
+  // the arbiter registers the charge split by type as well as by cr_type
+  assign charge = tx.charge;
 
   // charge of the TLP starting now, without its infinite parts
   logic charge_hdr;
@@ -122,7 +119,7 @@ module nk_tx_frame
         hdr_next  = hdr_count[t] + HDR_CNT_W'(hdr_grant[t]);
         data_next = data_count[t] + DATA_CNT_W'(data_grant[t]);
         if (charge[t] && !hdr_inf[t]) hdr_next = hdr_next - 1'b1;
-        if (charge[t] && !tx.data_inf[t]) data_next = data_next - DATA_CNT_W'(tx.cr_data);
+        if (!tx.data_inf[t]) data_next = data_next - DATA_CNT_W'(tx.charge_data[t]);
         if (restore[t]) begin
           hdr_next  = hdr_next + HDR_CNT_W'(restore_hdr);
           data_next = data_next + DATA_CNT_W'(restore_data);
@@ -146,7 +143,7 @@ module nk_tx_frame
   always_comb begin
     for (int t = 0; t < TYPES; t++) begin
       tx.hdr_ok[t] = link_up && (hdr_inf[t] || (charge[t] ? hdr_two[t] : hdr_one[t]));
-      tx.data_avail[t] = charge[t] ? data_count[t] - DATA_CNT_W'(tx.cr_data) : data_count[t];
+      tx.data_avail[t] = data_count[t] - DATA_CNT_W'(tx.charge_data[t]);
     end
   end
 

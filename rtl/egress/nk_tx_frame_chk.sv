@@ -18,7 +18,9 @@ module nk_tx_frame_chk
     input logic [TYPES-1:0][DATA_CNT_W-1:0] data_count,
     input logic [TYPES-1:0][CR_HDR_W-1:0] hdr_grant,
     input logic [TYPES-1:0][CR_DATA_W-1:0] data_grant,
+    input logic [1:0] cr_type,
     input logic [CR_DATA_W-1:0] cr_data,
+    input logic [TYPES-1:0][CR_DATA_W-1:0] charge_data,
     input logic [CR_DATA_W-1:0] restore_data,
     input logic [TYPES-1:0] hdr_ok,
     input logic start,
@@ -29,6 +31,13 @@ module nk_tx_frame_chk
 );
 
   for (genvar t = 0; t < TYPES; t++) begin : g_type
+    // the arbiter's charge by type must agree with the beat's own type and amount
+    a_charge_by_type :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        charge[t] == (start && cr_type == 2'(t)) &&
+        charge_data[t] == (charge[t] ? cr_data : '0))
+    else $error("charge by type differs from the beat's credit type (type %0d)", t);
+
     a_hdr_covered :
     assert property (@(posedge clk) disable iff (!rst_n || !link_up)
         charge[t] && !hdr_inf[t] |-> hdr_count[t] >= HDR_CNT_W'(1))
@@ -105,7 +114,9 @@ bind nk_tx_frame nk_tx_frame_chk u_chk (
     .data_count(data_count),
     .hdr_grant(hdr_grant),
     .data_grant(data_grant),
+    .cr_type(tx.cr_type),
     .cr_data(tx.cr_data),
+    .charge_data(tx.charge_data),
     .restore_data(restore_data),
     .hdr_ok(tx.hdr_ok),
     .start(tx.valid && tx.sop),

@@ -13,17 +13,21 @@ interface nk_tx_if;
   logic [1:0] cr_type;
   logic [CR_DATA_W-1:0] cr_data;
 
+  // the same charge split by type, zero for the other types and off an sop
+  logic [2:0] charge;
+  logic [2:0][CR_DATA_W-1:0] charge_data;
+
   // credits free for a grant next cycle, after all charges made so far
   logic [2:0] hdr_ok;
   logic [2:0][CR_DATA_W:0] data_avail;
   logic [2:0] data_inf;
 
   modport queue(
-      output valid, sop, eop, data, dw_count, nullify, cr_type, cr_data,
+      output valid, sop, eop, data, dw_count, nullify, cr_type, cr_data, charge, charge_data,
       input hdr_ok, data_avail, data_inf
   );
   modport frame(
-      input valid, sop, eop, data, dw_count, nullify, cr_type, cr_data,
+      input valid, sop, eop, data, dw_count, nullify, cr_type, cr_data, charge, charge_data,
       output hdr_ok, data_avail, data_inf
   );
 endinterface
