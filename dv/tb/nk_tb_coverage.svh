@@ -103,7 +103,7 @@ class nk_coverage;
   endgroup
 
   function new();
-    process self = process::self();
+    std::process self = std::process::self();
     string state;
     contain_cg = new();
     forwarded_cg = new();

@@ -60,7 +60,7 @@ class nk_scoreboard;
     coverage = new();
     begin
       // The ledger only checks, so it must not move the stimulus of a seed.
-      process self = process::self();
+      std::process self = std::process::self();
       string state = self.get_randstate();
       ledger = new();
       self.set_randstate(state);
