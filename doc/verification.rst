@@ -29,7 +29,8 @@ Environment
        beat, beats back to back, with optional idle gaps, and only within the RX credits
        that the bridge has returned. A request or completion never passes an older posted
        write. It also drives ``link_up`` and can drop the link at a chosen beat of a chosen
-       TLP.
+       TLP. Link down and reset clear the TLP on the pins, the idle gap still owed and the
+       credits, so the first TLP after the link returns goes as soon as it has credit.
    * - TX monitor
      - The controller's receive side. It collects TLPs from the TX pins, checks the beat
        protocol and that the bridge never starts a TLP without credit, drops nullified
@@ -84,11 +85,31 @@ Non-posted requests are tracked from the moment the scoreboard sees the forwarde
 on TX, which gives its tracker tag. The model takes the tag as live in the cycle of that
 first beat, two cycles after the request left NP, counts prescaler ticks from the last write to
 ``TMO_PRESCALE`` or the end of reset, counts the ticks from the cycle the tag went live,
-applies an expiry three cycles after the tick that brings the age to ``TMO_LIMIT``, one tag
-per cycle, and takes a completion as late when the expiry is applied in or before its
-arrival cycle plus 5. Expired tags are quarantined for one more period. The model does not
-hold an expiry back while a completion to the tag is between its first and last beat, so
-the tests keep multi-beat completions away from expiries.
+applies an expiry three cycles after the tick that brings the age to ``TMO_LIMIT``, and takes
+a completion as late when the expiry is applied in or before its arrival cycle plus 5.
+Expiries and quarantine releases go one per cycle each, round-robin from the tag picked
+last, as the specification gives them. The model cannot see when the bridge holds an expiry
+back, so its expiry cycles are the earliest possible ones, and the ordering check of a
+timeout completion uses the tag's own earliest expiry. Expired tags are quarantined for one
+more period. The model does not hold an expiry back while a completion to the tag is
+between its first and last beat, so the tests keep multi-beat completions away from
+expiries.
+
+Besides the model's tag state, the scoreboard keeps a ledger of the tracker tags as the
+ports show them and checks the tag of every forwarded read against it. A tag is held from
+the first beat of the read that carries it on TX until the good last beat of the completion
+that ends the read, or until the tag is retired. A completion whose last beat is on the RX
+pins in cycle ``e`` frees the tag for a read whose first beat is on TX in cycle ``e + 5``
+or later. A take in cycle ``e + 2`` is still ahead of that completion by the rule at the RX
+port, and a read reaches TX two cycles after its take. The interface specification leaves
+the cycles after that open (the Nikko-NTB non-posted tracker notes, section Tags, give
+``e + 9``), so the ledger allows the whole range. A retired tag stays quarantined until
+its age reaches TMO_LIMIT again, and the ledger takes the earliest cycle in which that can
+end: the expiry no earlier than a lone tag's or than the containment entry, a tick in the
+cycle before the expiry already counting, the end three cycles after the tick that
+completes the period, and the read on TX two cycles after its take. A write to TMO_PRESCALE or TMO_LIMIT lets every quarantine of that tracker end at
+once, and a completion that may have been forwarded just after a containment frees its tag
+as if it had been.
 
 The tracker part of the model keeps one log per epoch. A good, forwarded posted write with
 nonzero byte enables that arrives on the chassis port into a tracked window is entered in
@@ -144,6 +165,14 @@ Checks
        passes the posted writes that arrived before its trigger. No log record, producer index, completion record or epoch interrupt passes
        a data write of its epoch. A timeout completion never passes a forwarded completion
        of its request. Once a TLP used a newer window set, no later one uses an older set.
+   * - MSI-X masking
+     - No message of a doorbell's vector leaves while VCTRL has masked the vector in every
+       cycle from five cycles after the ring to three cycles before the message's first
+       beat on TX, the earliest cycles in which it could enter LP and leave it. The function
+       mask and MSI-X enable are not followed by this check.
+   * - tag reuse
+     - The tracker tag of every forwarded read is neither held by an earlier read that has
+       not ended nor in a quarantine that cannot have ended yet (see the ledger above).
    * - one answer
      - Every non-posted request ends with exactly one complete answer (all its bytes, or an
        error status) or a timeout completion, except the ones the bridge must drop.
@@ -398,6 +427,36 @@ run in both builds. Plusargs choose a part of a test.
    * - ``read_bw``
      - default
      - Read throughput target.
+   * - ``tag_reuse_release``
+     - default
+     - 512-byte reads with a 512-byte max payload on both sides, all 256 tags live and 16
+       reads waiting. The reads are answered back to back, mostly with one nine-beat
+       completion each, so every waiting read takes a tag freed a few cycles earlier by a
+       last beat.
+   * - ``tag_reuse_timeout``
+     - default
+     - 320 host reads, one every other cycle, none answered, tick every 4 cycles and
+       TMO_LIMIT 200. The last 64 take tags as their quarantines end, and every read ends
+       with a timeout completion.
+   * - ``expiry_fair``
+     - default
+     - Tags 0 to 127 used once, then 900 host reads that all time out, tick every cycle and
+       TMO_LIMIT 40. Tags 128 to 254 come due before tag 255, and the low tags keep coming
+       due while it waits. From the cycle tag 255 is due, at most 255 other timeout
+       completions (and 8 already on their way) may reach H TX before its own. The bound of
+       the specification counts held cycles, which the ports do not show, so the test
+       counts the expiries that one sweep allows instead.
+   * - ``msix_mask_in_flight``
+     - default
+     - The host rings a chassis doorbell and the chassis masks its vector 0 to 4 cycles
+       later, twice per distance. No message leaves while the vector is masked and its PBA
+       bit reads 1. The entry's address and data are rewritten, and after the unmask exactly
+       one message leaves, with the new entry.
+   * - ``tag_reuse_contain``
+     - default
+     - All 256 tags toward the chassis live, tick every cycle and TMO_LIMIT 250, when the
+       host contains the chassis. Every read ends with a CA, the host releases the chassis,
+       and 32 new reads take tags as the quarantines end.
    * - ``tracker_random``
      - both
      - Random tracked and untracked writes with register cuts from both sides, then timer
@@ -537,6 +596,9 @@ Cover points
      - write dropped, read refused, completion dropped, tag retired, tag quarantined, read of
        the contained side dropped, exit held, TLP on TX sent whole; by side, by cause (link
        down or not)
+   * - tag reuse
+     - tag freed by a completion or by a quarantine, by the cycles between the first cycle
+       the ledger allows and the reuse (0 to 3, 4 to 15, 16 or more)
 
 Running
 -------
@@ -551,8 +613,10 @@ a window or table change use either state.
 Results
 -------
 
-All 53 lines of the top-level suite were run with the runner of ``make test`` on the
-design as it stood when this plan was last updated, and all 53 pass. Verilator 5.052 reads
+All 58 lines of the top-level suite were run with the runner of ``make test`` on the
+committed design as it stood when this plan was last updated, with the simulation twins of
+the formal proofs bound. 56 pass, and ``tag_reuse_contain`` and ``expiry_fair`` fail as
+listed below. Verilator 5.052 reads
 the testbench with the design without error (``--lint-only --timing``, lint and style
 warnings off, and SYMRSVDWORD off for the argument named ``reference``); no test has been
 run in Verilator yet.
@@ -595,4 +659,19 @@ The tracked build carries 98.1% of the untracked build's throughput in this meas
 Known failing tests
 -------------------
 
-No top-level test is listed in ``dv/known_issues.txt`` at present.
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Test
+     - Reason
+   * - ``tag_reuse_contain``
+     - The host contains the chassis with all 256 tags toward it live. The specification
+       retires them one per cycle, but the CA completions leave H TX about one per two
+       cycles, so the tags are retired about 220 cycles later than the model's latest exit.
+       CONTAIN still reads 1 after that, and the tracker's timeout-bound twin fires.
+   * - ``expiry_fair``
+     - The testbench's checks pass (tag 255 expires after 67 others), but the tracker's
+       timeout-bound twin fires. Timeout completions leave H TX about one per two cycles,
+       and the twin's bound leaves out the held cycles that the specification's bound
+       counts.
