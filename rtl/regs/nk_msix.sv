@@ -148,7 +148,7 @@ module nk_msix
   logic [NUM_VEC-1:0] eligible;
   logic [NUM_VEC-1:0] after_last;
   logic [NUM_VEC-1:0] taken;
-  logic [NUM_VEC-1:0] withdrawn;
+  logic [NUM_VEC-1:0] returned;
   logic [VEC_W-1:0] last_vec;
   logic [VEC_W-1:0] upper_index;
   logic [VEC_W-1:0] lowest_index;
@@ -165,6 +165,9 @@ module nk_msix
   logic [VEC_W-1:0] out_vec_q;
   logic out_keep;
   logic out_withdraw;
+  logic pick_return_q;
+  logic [VEC_W-1:0] pick_return_vec_q;
+  logic out_return_q;
 
   assign eligible = owed & vec_open;
 
@@ -194,7 +197,8 @@ module nk_msix
 
   // Stage moves. A pick whose vector is masked now is dropped, and so is one that would be
   // masked in the output register. An offered message that LP does not take is dropped when
-  // its vector will be masked in the next cycle. Either way the vector is owed again.
+  // its vector will be masked in the next cycle. Either way the vector is owed again, one
+  // cycle later, so that the mask write decode does not reach the owed bits.
   assign out_free = !lp.valid || lp.ready;
   assign pick_live = pick_valid_q && vec_open[pick_vec_q];
   assign pick_free = !pick_live || out_free;
@@ -203,10 +207,11 @@ module nk_msix
   assign out_keep = lp.valid && !lp.ready && vec_open_next[out_vec_q];
   assign out_withdraw = lp.valid && !lp.ready && !vec_open_next[out_vec_q];
 
+  // the output register is free after a withdrawal but keeps out_vec_q for a cycle
   always_comb begin
-    withdrawn = '0;
-    if (pick_withdraw) withdrawn[pick_vec_q] = 1'b1;
-    if (out_withdraw) withdrawn[out_vec_q] = 1'b1;
+    returned = '0;
+    if (pick_return_q) returned[pick_return_vec_q] = 1'b1;
+    if (out_return_q) returned[out_vec_q] = 1'b1;
   end
 
   always_ff @(posedge clk) begin
@@ -216,9 +221,15 @@ module nk_msix
       last_vec <= '1;
       pick_valid_q <= 1'b0;
       pick_vec_q <= '0;
+      pick_return_q <= 1'b0;
+      pick_return_vec_q <= '0;
+      out_return_q <= 1'b0;
     end else begin
       trigger_q <= trigger;
-      owed <= (owed & ~taken) | trigger_q | withdrawn;
+      owed <= (owed & ~taken) | trigger_q | returned;
+      pick_return_q <= pick_withdraw;
+      pick_return_vec_q <= pick_vec_q;
+      out_return_q <= out_withdraw;
       if (pick_free) begin
         pick_valid_q <= any_found;
         pick_vec_q   <= grant_index;
@@ -270,8 +281,8 @@ module nk_msix
   assign lp.bad = 1'b0;
   assign lp.tracked = 1'b0;
 
-  // Pending bits. A pick of a masked vector is owed again from the next cycle, so it shows
-  // here too. The output register never holds a masked vector.
+  // Pending bits. A masked pick and a withdrawn message are owed again only later, so they
+  // show here too. The output register never holds a masked vector.
   logic [NUM_VEC-1:0] held;
   logic [NUM_VEC-1:0] pending;
 
@@ -280,7 +291,7 @@ module nk_msix
     if (pick_valid_q) held[pick_vec_q] = 1'b1;
   end
 
-  assign pending = (owed | held) & ~vec_open;
+  assign pending = (owed | held | returned) & ~vec_open;
 
   // read data, taken before this cycle's writes
   always_ff @(posedge clk) begin

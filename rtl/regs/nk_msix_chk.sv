@@ -45,14 +45,16 @@ module nk_msix_chk
       out_vec
   ) : out_masked);
 
-  // a withdrawn message is owed again
+  // a withdrawn message is owed again two cycles after its withdrawal
   a_out_owed :
   assert property (@(posedge clk) disable iff (!rst_n)
-      lp_valid && !lp_ready ##1 !lp_valid |-> owed[out_vec]);
+      lp_valid && !lp_ready ##1 !lp_valid |=> owed[$past(
+      out_vec
+  )]);
 
   a_pick_owed :
-  assert property (@(posedge clk) disable iff (!rst_n) pick_valid && pick_masked |=> owed[$past(
-      pick_vec
+  assert property (@(posedge clk) disable iff (!rst_n) pick_valid && pick_masked |=> ##1 owed[$past(
+      pick_vec, 2
   )]);
 
 endmodule
