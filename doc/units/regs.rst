@@ -103,8 +103,8 @@ already merged, and the function state from the sideband input. So ``lp.valid`` 
 high in a cycle in which its vector is masked, and LP can only take a message while its
 vector can send.
 
-A message whose vector is masked on the way is withdrawn, and its owed bit is set again.
-This happens to:
+A message whose vector is masked on the way is withdrawn, and its owed bit is set again
+two cycles later. This happens to:
 
 * a pick whose vector is masked now, or will be masked when it would enter the output
   register,
@@ -112,12 +112,13 @@ This happens to:
   will be masked in the next.
 
 The vector is picked again once it can send, and the message is then built from the table
-as it is at that time. Triggers in between coalesce into it. The PBA includes the vector
-of a masked pick, which is owed again only in the next cycle, so a PBA read sees the bit
-from the first cycle in which the vector is masked. For example, with the ring above, a
-mask written in any cycle up to N + 4 keeps the message out of LP. One written in cycle
-N + 5 comes too late, and the message leaves with the old table entry. While LP holds
-``ready`` low, any mask withdraws the waiting message.
+as it is at that time. Triggers in between coalesce into it. The withdrawal is registered
+before it sets the owed bit, to keep the VCTRL decode off the path into the owed bits, and
+the PBA includes a masked pick and a registered withdrawal. So a PBA read sees the bit from
+the first cycle in which the vector is masked. For example, with the ring above, a mask
+written in any cycle up to N + 4 keeps the message out of LP. One written in cycle N + 5
+comes too late, and the message leaves with the old table entry. While LP holds ``ready``
+low, any mask withdraws the waiting message.
 
 Withdrawing means that ``lp.valid`` can fall without a take, which the other LP sources
 never do. This is safe for the LP queue, for three reasons. LP changes its state only in a
@@ -130,7 +131,8 @@ log writer holds its own beat until it is taken.
 The path from a register write to ``lp.valid`` ends at the output register. It is the
 VCTRL address decode followed by a 32-to-1 select of the next-cycle masks at the picked
 vector and at the offered one. ``lp.valid`` stays a flop, and the queue sees no new logic
-in front of it.
+in front of it. The beat itself is loaded whenever the output register is free, so the
+mask select does not reach its load enable either.
 
 Local completions
 -----------------
