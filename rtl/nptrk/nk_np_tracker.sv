@@ -37,6 +37,8 @@ module nk_np_tracker
   // registers
   logic [PRESCALE_W-1:0] tmo_prescale;
   logic [AGE_W-1:0] tmo_limit;
+  logic [PRESCALE_W-1:0] tmo_prescale_next;
+  logic [AGE_W-1:0] tmo_limit_next;
   logic prescale_write;
   logic [COUNTER_W-1:0] late_count;
   logic [COUNTER_W-1:0] unexp_count;
@@ -171,6 +173,7 @@ module nk_np_tracker
       .prescale(tmo_prescale),
       .prescale_write(prescale_write),
       .limit(tmo_limit),
+      .limit_next(tmo_limit_next),
       .force_expire(contained != '0),
       .quiet(contained[REQ_SIDE]),
       .live_set(alloc_valid),
@@ -489,25 +492,25 @@ module nk_np_tracker
   endfunction
 
   // host channel first, then the chassis channel
+  always_comb begin
+    tmo_prescale_next = tmo_prescale;
+    tmo_limit_next = tmo_limit;
+    for (int s = 0; s < NUM_SIDES; s++) begin
+      if (dword_write[s][REG_TMO_PRESCALE]) begin
+        tmo_prescale_next = (tmo_prescale_next & ~PRESCALE_W'(byte_mask(csr.strb[s][3:0]))) |
+            (PRESCALE_W'(csr.wdata[s][31:0]) & PRESCALE_W'(byte_mask(csr.strb[s][3:0])));
+      end
+      if (dword_write[s][REG_TMO_LIMIT] && csr.strb[s][4]) tmo_limit_next = csr.wdata[s][39:32];
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       tmo_prescale <= TMO_PRESCALE_RESET;
       tmo_limit <= TMO_LIMIT_RESET;
     end else begin
-      logic [PRESCALE_W-1:0] prescale_next;
-      logic [AGE_W-1:0] limit_next;
-
-      prescale_next = tmo_prescale;
-      limit_next = tmo_limit;
-      for (int s = 0; s < NUM_SIDES; s++) begin
-        if (dword_write[s][REG_TMO_PRESCALE]) begin
-          prescale_next = (prescale_next & ~PRESCALE_W'(byte_mask(csr.strb[s][3:0]))) |
-              (PRESCALE_W'(csr.wdata[s][31:0]) & PRESCALE_W'(byte_mask(csr.strb[s][3:0])));
-        end
-        if (dword_write[s][REG_TMO_LIMIT] && csr.strb[s][4]) limit_next = csr.wdata[s][39:32];
-      end
-      tmo_prescale <= prescale_next;
-      tmo_limit <= limit_next;
+      tmo_prescale <= tmo_prescale_next;
+      tmo_limit <= tmo_limit_next;
     end
   end
 

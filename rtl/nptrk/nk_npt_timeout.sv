@@ -18,6 +18,7 @@ module nk_npt_timeout
     input logic [PRESCALE_W-1:0] prescale,
     input logic prescale_write,
     input logic [AGE_W-1:0] limit,
+    input logic [AGE_W-1:0] limit_next,
 
     // containment: retire every live tag, without an answer when quiet
     input logic force_expire,
@@ -86,10 +87,29 @@ module nk_npt_timeout
     end
   end
 
-  // ages
+  // Ages. Each aged-out flag is registered from the next age and the next limit, so it equals
+  // the compare of the current ones, and the limit's fanout and the compare stay off the picks.
+  logic [ TAGS-1:0] age_clear;
+  logic [ TAGS-1:0] age_step;
+  logic [AGE_W-1:0] limit_below;
+
+  assign limit_below = limit_next - 1'b1;
+
   always_comb begin
     for (int i = 0; i < TAGS; i++) begin
-      aged_out[i] = (limit != '0) && (age[i] >= limit);
+      age_clear[i] = (live_set && live_set_tag == IDX_W'(i)) || (expire_valid && expire_cand_bit[i]);
+      age_step[i] = tick_q && (live[i] || quar[i]) && age[i] != '1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      aged_out <= '0;
+    end else begin
+      for (int i = 0; i < TAGS; i++) begin
+        aged_out[i] <= !age_clear[i] && limit_next != '0 &&
+            (age_step[i] ? age[i] >= limit_below : age[i] >= limit_next);
+      end
     end
   end
 
@@ -105,9 +125,9 @@ module nk_npt_timeout
       for (int i = 0; i < TAGS; i++) age[i] <= '0;
     end else begin
       for (int i = 0; i < TAGS; i++) begin
-        if ((live_set && live_set_tag == IDX_W'(i)) || (expire_valid && expire_cand_bit[i])) begin
+        if (age_clear[i]) begin
           age[i] <= '0;
-        end else if (tick_q && (live[i] || quar[i]) && age[i] != '1) begin
+        end else if (age_step[i]) begin
           age[i] <= age[i] + 1'b1;
         end
       end
