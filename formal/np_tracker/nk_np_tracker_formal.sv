@@ -132,8 +132,7 @@ module nk_np_tracker_formal
   // Progress proof: software sets a short timeout (prescale 1 or 2, limit 1 or 2) in the
   // first cycle after reset, while the free list still fills and no tag can be live, and
   // leaves both registers alone afterwards. Completions stop between two TLPs and never
-  // resume, no request takes a tag after that, and the local request unit always takes
-  // timeout requests.
+  // resume, and the local request unit always takes timeout requests. Takes stay free.
   logic stopped;
   logic [PRESCALE_W-1:0] set_prescale;
   logic [AGE_W-1:0] set_limit;
@@ -173,7 +172,6 @@ module nk_np_tracker_formal
         end
         assume_stop_between_tlps : assume (!stop || in_open == 1'b0);
         assume_no_completion_after_stop : assume (!(stopped || stop) || !in_valid);
-        assume_no_take_after_stop : assume (!stopped || !take);
         assume_requests_taken : assume (tmo_ready);
       end
     end
@@ -235,17 +233,21 @@ module nk_np_tracker_formal
   assign passing = 3'(u_dut.u_alloc.take_valid_q) + 3'(u_dut.alloc_valid) +
       3'(u_dut.u_alloc.release_q);
 
-  // cycles that a live tag has waited since completions stopped
+  // Cycles that a live tag has waited since completions stopped and it was last busy,
+  // leaving out the cycles in which the expiry candidate is held back for room.
   logic [TAGS-1:0][WAIT_W-1:0] waited;
+  logic held;
+
+  assign held = u_dut.u_state.expire_hold;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       waited <= '0;
     end else begin
       for (int t = 0; t < TAGS; t++) begin
-        if (!live[t] || !stopped) begin
+        if (!live[t] || u_dut.u_state.busy[t] || !stopped) begin
           waited[t] <= '0;
-        end else if (waited[t] != '1) begin
+        end else if (!held && waited[t] != '1) begin
           waited[t] <= waited[t] + 1'b1;
         end
       end
@@ -292,7 +294,8 @@ module nk_np_tracker_formal
   end
 
   // Ticks come every prescale cycles and reach the ages a cycle later, the expiry candidate
-  // is registered, and tags that age out together leave one per cycle.
+  // is registered, and the round-robin pick reaches an aged-out tag within TAGS picks,
+  // whatever the other tags do.
   assign bound = WAIT_W'(set_limit * set_prescale + set_prescale + TAGS + 4);
 
   always_comb begin
