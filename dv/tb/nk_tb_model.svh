@@ -416,8 +416,10 @@ class nk_model;
     };
   endfunction
 
+  // at_cycle is the cycle whose edge first samples the new value
   function void set_cfg(side_e side, nk_cfg_t value, longint at_cycle);
     cfg[side] = value;
+    sb.msix_function_changed(side, value.msix_fn_mask || !value.msix_en, at_cycle + 2);
     check_cfg(at_cycle);
   endfunction
 

@@ -32,11 +32,15 @@ class nk_scoreboard;
 
   // A message enters LP only while its vector can send, and reaches TX 3 or more cycles
   // later. The message of a doorbell ring applied in cycle N enters LP in N + 5 at the
-  // earliest. A VCTRL mask or unmask counts from the cycle after it is applied.
+  // earliest. A VCTRL mask or unmask counts from the cycle after it is applied, and a change
+  // of the function mask or MSI-X enable from two cycles after it is on the pins.
   localparam int DOORBELL_TO_LP = 5;
   localparam int LP_TO_TX = 3;
   longint mask_from[2][NUM_VEC];
   longint unmask_from[2][NUM_VEC];
+  bit function_blocked[2];
+  longint block_from[2];
+  longint unblock_from[2];
 
   // counts
   longint matched[2][5];
@@ -300,6 +304,11 @@ class nk_scoreboard;
       mask_from[side][vector] = 0;
       unmask_from[side][vector] = -1;
     end
+    foreach (function_blocked[side]) begin
+      function_blocked[side] = 0;
+      block_from[side] = -1;
+      unblock_from[side] = -1;
+    end
   endfunction
 
   static function bit [25:0] key_of(bit [15:0] req_id, bit [9:0] tag);
@@ -397,11 +406,21 @@ class nk_scoreboard;
     else unmask_from[side][vector] = from_edge;
   endfunction
 
-  // VCTRL masked in every cycle from first to last
+  function void msix_function_changed(side_e side, bit blocked, longint from_edge);
+    if (blocked == function_blocked[side]) return;
+    function_blocked[side] = blocked;
+    if (blocked) block_from[side] = from_edge;
+    else unblock_from[side] = from_edge;
+  endfunction
+
+  // last hold from on, last release from off: held in every cycle from first to last
+  static function bit held_throughout(longint on, longint off, longint first, longint last);
+    return on >= 0 && on <= first && (off < on || off > last);
+  endfunction
+
   function bit masked_throughout(side_e side, int vector, longint first, longint last);
-    longint masked = mask_from[side][vector];
-    longint unmasked = unmask_from[side][vector];
-    return masked >= 0 && masked <= first && (unmasked < masked || unmasked > last);
+    return held_throughout(mask_from[side][vector], unmask_from[side][vector], first, last) ||
+        held_throughout(block_from[side], unblock_from[side], first, last);
   endfunction
 
   function void trigger(side_e side, int vector, longint at_cycle, nk_tlp cause,
@@ -827,16 +846,16 @@ class nk_scoreboard;
           ));
       return;
     end
-    // The function mask and MSI-X enable are not followed here, only VCTRL.
     if (triggers[side][vector][0].doorbell && !triggers[side][vector][0].maybe_covered &&
         masked_throughout(side, vector, triggers[side][vector][0].at_cycle + DOORBELL_TO_LP,
                           tlp.tx_time - LP_TO_TX))
       nk_report::error("MSI-X", $sformatf(
-                       "vector %0d of %s sent while masked, ring at %0d, mask from %0d: %s",
+                       "vector %0d of %s sent while masked, ring at %0d, VCTRL from %0d, function from %0d: %s",
                        vector,
                        side_name(side),
                        triggers[side][vector][0].at_cycle,
                        mask_from[side][vector],
+                       block_from[side],
                        tlp.sprint()
                        ));
     if (triggers[side][vector][0].cause != null && !triggers[side][vector][0].maybe_covered)

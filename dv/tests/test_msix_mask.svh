@@ -3,8 +3,11 @@
 
 class test_msix_mask extends nk_test;
   // A ring applied in cycle N enters LP in N + 5 at the earliest, so a mask applied up to
-  // four cycles after the ring always stops its message.
+  // four cycles after the ring always stops its message, and so does a function mask on the
+  // pins up to three cycles after it.
   localparam int unsigned MASK_AFTER_MAX = 4;
+  localparam int unsigned PINS_AFTER_MAX = 3;
+  localparam int unsigned APPLY_CYCLE = 7;
   localparam int unsigned LEAD = 30;
   localparam int unsigned SETTLE = 300;
   localparam bit [63:0] NEW_MSIX_BASE = 64'h0000_0000_FEE8_0000;
@@ -93,10 +96,76 @@ class test_msix_mask extends nk_test;
     env.sync(SIDE_C);
   endtask
 
+  // As above, with the chassis's function mask set on its pins pins_after cycles after the
+  // ring is applied, and cleared after the entry is rewritten.
+  task ring_then_function_mask(int bit_index, int unsigned pins_after);
+    int vector = env.model.db_vec[SIDE_C][bit_index][4:0];
+    bit [15:0] entry = R_MSIX_TABLE + 16'(16 * vector);
+    bit [31:0] pba;
+    bit [31:0] new_data = 32'hF00D_0000 + 32'(vector);
+    nk_cfg_t cfg;
+    int unsigned earlier;
+    nk_tlp ring;
+    longint start;
+    longint pins_edge;
+    longint unmask_edge;
+
+    env.phase = $sformatf("function masked %0d cycles after the ring of vector %0d", pins_after,
+                          vector);
+    env.wait_idle();
+    earlier = env.sb.messages[SIDE_C][vector];
+    start = env.now() + LEAD;
+    ring = reg_write_tlp(SIDE_H, R_DB_RING, 32'(1) << bit_index);
+    ring.not_before = start;
+    env.send(SIDE_H, ring);
+    // set_cfg drives the pins after its next edge, and they are first sampled one edge later
+    while (env.now() + 2 < start + APPLY_CYCLE + pins_after) @(posedge env.sys.clk);
+    cfg = env.cfg[SIDE_C];
+    cfg.msix_fn_mask = 1;
+    env.set_cfg(SIDE_C, cfg);
+    pins_edge = env.now() + 1;
+    env.cycles(SETTLE);
+    if (ring.rx_time != start || pins_edge != start + APPLY_CYCLE + pins_after)
+      nk_report::error(name, $sformatf(
+                       "ring arrived at %0d and function mask at %0d, chosen %0d and %0d",
+                       ring.rx_time,
+                       pins_edge,
+                       start,
+                       start + APPLY_CYCLE + pins_after
+                       ));
+    if (env.sb.messages[SIDE_C][vector] != earlier)
+      nk_report::error(name, $sformatf("vector %0d sent a message while the function was masked",
+                                       vector));
+    env.reg_read(SIDE_C, R_MSIX_PBA, pba);
+    if (!pba[vector])
+      nk_report::error(name, $sformatf("PBA %08h: vector %0d not pending while masked", pba,
+                                       vector));
+
+    env.reg_write(SIDE_C, entry + 16'h8, new_data);
+    env.sync(SIDE_C);
+    cfg.msix_fn_mask = 0;
+    env.set_cfg(SIDE_C, cfg);
+    unmask_edge = env.now();
+    env.cycles(SETTLE);
+    if (env.sb.messages[SIDE_C][vector] != earlier + 1)
+      nk_report::error(name, $sformatf(
+                       "vector %0d sent %0d messages after the function unmask, expected 1",
+                       vector,
+                       env.sb.messages[SIDE_C][vector] - earlier
+                       ));
+    else if (env.sb.last_message[SIDE_C][vector] <= unmask_edge)
+      nk_report::error(name, $sformatf("vector %0d message at %0d, before the unmask", vector,
+                                       env.sb.last_message[SIDE_C][vector]));
+    env.reg_write(SIDE_C, R_DB_STATUS, 32'(1) << bit_index);
+    env.sync(SIDE_C);
+  endtask
+
   virtual task run();
     bring_up(0);
     for (int round = 0; round < 2; round++)
       for (int unsigned after = 0; after <= MASK_AFTER_MAX; after++)
         ring_then_mask(8 + 5 * round + int'(after), after);
+    for (int unsigned after = 0; after <= PINS_AFTER_MAX; after++)
+      ring_then_function_mask(18 + int'(after), after);
   endtask
 endclass
