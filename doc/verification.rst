@@ -166,10 +166,11 @@ Checks
        a data write of its epoch. A timeout completion never passes a forwarded completion
        of its request. Once a TLP used a newer window set, no later one uses an older set.
    * - MSI-X masking
-     - No message of a doorbell's vector leaves while VCTRL has masked the vector in every
-       cycle from five cycles after the ring to three cycles before the message's first
-       beat on TX, the earliest cycles in which it could enter LP and leave it. The function
-       mask and MSI-X enable are not followed by this check.
+     - No message of a doorbell's vector leaves while VCTRL, or the function mask or MSI-X
+       enable of its side, held it back in every cycle from five cycles after the ring to
+       three cycles before the message's first beat on TX, the earliest cycles in which it
+       could enter LP and leave it. A VCTRL write counts from the cycle after it is applied
+       and a sideband change from two cycles after it is on the pins.
    * - tag reuse
      - The tracker tag of every forwarded read is neither held by an earlier read that has
        not ended nor in a quarantine that cannot have ended yet (see the ledger above).
@@ -451,7 +452,8 @@ run in both builds. Plusargs choose a part of a test.
      - The host rings a chassis doorbell and the chassis masks its vector 0 to 4 cycles
        later, twice per distance. No message leaves while the vector is masked and its PBA
        bit reads 1. The entry's address and data are rewritten, and after the unmask exactly
-       one message leaves, with the new entry.
+       one message leaves, with the new entry. Then the same with the chassis's function
+       mask set on its pins 0 to 3 cycles after the ring is applied.
    * - ``tag_reuse_contain``
      - default
      - All 256 tags toward the chassis live, tick every cycle and TMO_LIMIT 250, when the
