@@ -28,23 +28,40 @@ TWIN_RUNS = [
      "timer", 9, ["+TEST=timer"]),
     ("tracker", ["formal/sim/nk_epoch_formal_chk.sv", "formal/sim/nk_cut_timer_formal_chk.sv"],
      "random", 12, ["+TEST=random"]),
+    ("egress_q", ["formal/sim/nk_egress_q_formal_chk.sv"], "stamps", 3, ["+test=stamps"]),
+    ("egress_q", ["formal/sim/nk_egress_q_formal_chk.sv"], "length_mismatch", 17,
+     ["+test=length_mismatch"]),
+    ("egress_q", ["formal/sim/nk_egress_q_formal_chk.sv"], "containment", 18,
+     ["+test=containment"]),
+    ("egress_q", ["formal/sim/nk_egress_q_formal_chk.sv"], "random_a", 12,
+     ["+test=random", "+count=1500"]),
+    ("egress_q", ["formal/sim/nk_egress_q_formal_chk.sv"], "random_c", 14,
+     ["+test=random", "+count=1500", "+side=c"]),
 ]
 
 
 def run_command(command, log_path, timeout):
+    """exit code (None on time-out), wall seconds and CPU seconds of the command and its
+    children"""
     started = time.monotonic()
     with open(log_path, "w") as log:
         log.write("$ " + " ".join(command) + "\n")
         log.flush()
         process = subprocess.Popen(command, stdout=log, stderr=subprocess.STDOUT,
                                    stdin=subprocess.DEVNULL, start_new_session=True)
-        try:
-            code = process.wait(timeout=timeout)
-        except subprocess.TimeoutExpired:
-            os.killpg(process.pid, signal.SIGKILL)
-            process.wait()
-            code = None
-    return code, time.monotonic() - started
+        code = None
+        while True:
+            pid, status, usage = os.wait4(process.pid, os.WNOHANG)
+            if pid:
+                code = os.waitstatus_to_exitcode(status)
+                break
+            if time.monotonic() - started > timeout:
+                os.killpg(process.pid, signal.SIGKILL)
+                pid, status, usage = os.wait4(process.pid, 0)
+                break
+            time.sleep(0.2)
+        process.returncode = code
+    return code, time.monotonic() - started, usage.ru_utime + usage.ru_stime
 
 
 def read_known(path):
@@ -94,8 +111,8 @@ def prove(args):
         work.parent.mkdir(parents=True, exist_ok=True)
         mode, depth = sby_options(sby, task)
         log = args.out / sby.parent.name / f"{task}.log"
-        code, seconds = run_command(["sby", "-f", "-d", str(work), str(sby), task], log,
-                                    args.timeout)
+        code, seconds, cpu = run_command(["sby", "-f", "-d", str(work), str(sby), task], log,
+                                         args.timeout)
         status = subprocess.run(["sby", "-d", str(work), str(sby), "--statusfmt", "csv"],
                                 capture_output=True, text=True).stdout
         rows = [row for row in csv.DictReader(io.StringIO(status)) if row.get("task_name") == task]
@@ -103,7 +120,7 @@ def prove(args):
         for row in rows:
             final[row["name"].split(".", 1)[-1].lstrip("\\")] = row
         verdict = (work / "status").read_text().split()[0] if (work / "status").exists() else ""
-        return name, mode, depth, code, seconds, verdict, final, log
+        return name, mode, depth, code, seconds, cpu, verdict, final, log
 
     results = []
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
@@ -112,7 +129,7 @@ def prove(args):
 
     passed = failed = 0
     seen = set()
-    for name, mode, depth, code, seconds, verdict, final, log in sorted(results):
+    for name, mode, depth, code, seconds, cpu, verdict, final, log in sorted(results):
         if not final:
             print(f"{name}: {verdict.lower() or 'no result'}, no property status, see {log}")
             failed += 1
@@ -143,14 +160,15 @@ def prove(args):
                 passed += 1
             else:
                 failed += 1
-            print(f"{ident}: {text} ({seconds:.0f} s)")
+            print(f"{ident}: {text} ({seconds:.0f} s, {cpu:.0f} s CPU)")
         if verdict not in ("PASS", "FAIL") or code is None:
             print(f"{name}: sby ended {verdict or 'without a status'}, see {log}")
             failed += 1
     for ident in sorted(set(known) - seen):
         print(f"{ident}: listed as a known failure, but no task reported it")
         failed += 1
-    print(f"formal: {passed} passed, {failed} failed")
+    print(f"formal: {passed} passed, {failed} failed, "
+          f"{sum(result[5] for result in results):.0f} s CPU in all tasks")
     return 1 if failed or not results else 0
 
 
@@ -166,7 +184,7 @@ def twins(args):
         command = shlex.split(args.run.format(files=files, top="tb", seed=seed,
                                               cache=args.out / f"cache_{suite}"))
         log = args.out / f"{suite}_{test}.log"
-        code, seconds = run_command(command + plusargs, log, args.timeout)
+        code, seconds, _ = run_command(command + plusargs, log, args.timeout)
         text = log.read_text(errors="replace").splitlines()
         good = code == 0 and sum(line.strip() == "TEST PASSED" for line in text) == 1
         return f"{suite}/{test}", good, seconds, log

@@ -1,0 +1,292 @@
+// Simulation twin of the egress queue proofs
+module nk_egress_q_formal_chk
+  import nk_pkg::*;
+  import nk_egress_pkg::*;
+#(
+    // longest TLP: 4096 bytes of payload after the 48 bytes of the first beat
+    parameter int unsigned MAX_BEATS = 65
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic fp_valid,
+    input logic fp_sop,
+    input logic fp_eop,
+    input logic [HDR_W-1:0] fp_hdr,
+    input logic [10:0] fp_payload_dw,
+    input logic fc_valid,
+    input logic fc_sop,
+    input logic fc_eop,
+    input logic [HDR_W-1:0] fc_hdr,
+    input logic [10:0] fc_payload_dw,
+    input logic np_valid,
+    input logic [HDR_W-1:0] np_hdr,
+    input logic msg_take,
+    input logic [HDR_W-1:0] msg_hdr,
+    input logic log_take,
+    input logic log_sop,
+    input logic log_eop,
+    input logic [HDR_W-1:0] log_hdr,
+    input logic lc_take,
+    input logic [HDR_W-1:0] lc_hdr,
+    input logic [NUM_QUEUES-1:0] start,
+    input logic [NUM_QUEUES-1:0] drop_start,
+    input logic [NUM_QUEUES-1:0] request,
+    input beat_t [NUM_QUEUES-1:0] head,
+    input logic tx_valid,
+    input logic tx_sop,
+    input logic tx_eop,
+    input logic [HDR_W-1:0] tx_hdr
+);
+
+  // one record per TLP in each queue: its header, the beats stored so far, and how many
+  // TLPs of FP, LP and FC had entered by its own entry cycle
+  typedef struct {
+    logic [HDR_W-1:0] hdr;
+    int beats;
+    bit closed;
+    int fp;
+    int lp;
+    int fc;
+  } entry_t;
+
+  entry_t held[NUM_QUEUES][$];
+  int entered[NUM_QUEUES];
+  int left[NUM_QUEUES];
+  int allowed[NUM_QUEUES];
+  int beats_in[NUM_QUEUES];
+  bit open[NUM_QUEUES];
+
+  function automatic int beats_allowed(input logic [10:0] payload_dw);
+    int tail_bytes;
+    tail_bytes = int'(payload_dw) * 4 - 48;
+    return (tail_bytes <= 0) ? 1 : 1 + (tail_bytes + 63) / 64;
+  endfunction
+
+  // the header as it leaves: a read carries the tracker tag and Tag[9:8] zero
+  function automatic logic [HDR_W-1:0] sent_form(input int q, input logic [HDR_W-1:0] hdr,
+                                                 input logic [HDR_W-1:0] seen);
+    logic [HDR_W-1:0] form;
+    form = hdr;
+    if (q == Q_NP) begin
+      form[47:40] = seen[47:40];
+      form[23] = 1'b0;
+      form[19] = 1'b0;
+    end
+    return form;
+  endfunction
+
+  // the TLP granted in the last cycle, and the one on TX with its beats sent and stored
+  int granted;
+  int sending;
+  int sent_beats;
+  int stored_beats;
+  bit stored_all;
+  logic order_ok;
+  logic leave_ok;
+  logic beats_ok;
+
+  function automatic void store_beat(input int q, input logic sop, input logic eop,
+                                     input logic [10:0] payload_dw);
+    if (sop) begin
+      allowed[q] = (q == Q_LP) ? LP_BEATS : beats_allowed(payload_dw);
+      open[q] = !eop && allowed[q] > 1;
+      held[q][$].closed = !open[q];
+    end else if (open[q]) begin
+      open[q] = !eop && beats_in[q] + 1 < allowed[q];
+      if (held[q].size() > 0) begin
+        held[q][$].beats++;
+        held[q][$].closed = !open[q];
+      end else if (sending == q) begin
+        stored_beats++;
+        stored_all = !open[q];
+      end
+    end
+    beats_in[q] = sop ? 1 : beats_in[q] + 1;
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      for (int q = 0; q < NUM_QUEUES; q++) begin
+        held[q].delete();
+        entered[q] = 0;
+        left[q] = 0;
+        allowed[q] = 0;
+        beats_in[q] = 0;
+        open[q] = 0;
+      end
+      granted = -1;
+      sending = -1;
+      sent_beats = 0;
+      stored_beats = 0;
+      stored_all = 0;
+      order_ok <= 1'b1;
+      leave_ok <= 1'b1;
+      beats_ok <= 1'b1;
+    end else begin
+      entry_t entry;
+      logic [NUM_QUEUES-1:0] enter;
+      logic [NUM_QUEUES-1:0][HDR_W-1:0] enter_hdr;
+      logic order_now;
+      logic leave_now;
+      logic beats_now;
+
+      order_now = 1'b1;
+      leave_now = 1'b1;
+      beats_now = 1'b1;
+
+      // the next beat of the TLP on TX
+      if (sending >= 0) begin
+        sent_beats++;
+        beats_now = tx_valid && !tx_sop && sent_beats <= stored_beats &&
+            tx_eop == (stored_all && sent_beats == stored_beats);
+        if (tx_eop || !tx_valid) sending = -1;
+      end
+
+      // the first beat of the TLP granted in the last cycle
+      if (tx_valid && tx_sop) begin
+        if (granted < 0 || held[granted].size() == 0) begin
+          leave_now = 1'b0;
+        end else begin
+          entry = held[granted].pop_front();
+          leave_now = tx_hdr == sent_form(granted, entry.hdr, tx_hdr);
+          if (granted != Q_FP) begin
+            order_now = left[Q_FP] >= entry.fp && (granted == Q_LP || left[Q_LP] >= entry.lp) &&
+                (granted != Q_LC || left[Q_FC] >= entry.fc);
+          end
+          left[granted]++;
+          sent_beats = 1;
+          stored_beats = entry.beats;
+          stored_all = entry.closed;
+          beats_now = beats_now && tx_eop == (entry.closed && entry.beats == 1);
+          sending = tx_eop ? -1 : granted;
+        end
+      end
+
+      // flushed TLPs leave in the cycle of their grant
+      for (int q = 0; q < NUM_QUEUES; q++) begin
+        if (drop_start[q]) begin
+          if (held[q].size() == 0) begin
+            leave_now = 1'b0;
+          end else begin
+            entry = held[q].pop_front();
+            leave_now = leave_now &&
+                head[q].data[HDR_W-1:0] == sent_form(q, entry.hdr, head[q].data[HDR_W-1:0]);
+            left[q]++;
+          end
+        end
+      end
+      granted = -1;
+      for (int q = 0; q < NUM_QUEUES; q++) begin
+        if (start[q] && !drop_start[q]) granted = q;
+      end
+
+      // entries, counted in their own cycle
+      enter = '0;
+      enter[Q_FP] = fp_valid && fp_sop;
+      enter[Q_FC] = fc_valid && fc_sop;
+      enter[Q_NP] = np_valid;
+      enter[Q_LP] = msg_take || (log_take && log_sop);
+      enter[Q_LC] = lc_take;
+      enter_hdr[Q_FP] = fp_hdr;
+      enter_hdr[Q_FC] = fc_hdr;
+      enter_hdr[Q_NP] = np_hdr;
+      enter_hdr[Q_LP] = msg_take ? msg_hdr : log_hdr;
+      enter_hdr[Q_LC] = lc_hdr;
+      for (int q = 0; q < NUM_QUEUES; q++) entered[q] += int'(enter[q]);
+      for (int q = 0; q < NUM_QUEUES; q++) begin
+        if (enter[q]) begin
+          entry.hdr = enter_hdr[q];
+          entry.beats = 1;
+          entry.closed = 1'b1;
+          entry.fp = entered[Q_FP];
+          entry.lp = entered[Q_LP];
+          entry.fc = entered[Q_FC];
+          held[q].push_back(entry);
+        end
+      end
+
+      // beats stored, forwarded TLPs cut at the last beat their Length allows
+      if (fp_valid) store_beat(Q_FP, fp_sop, fp_eop, fp_payload_dw);
+      if (fc_valid) store_beat(Q_FC, fc_sop, fc_eop, fc_payload_dw);
+      if (msg_take) store_beat(Q_LP, 1'b1, 1'b1, '0);
+      if (log_take) store_beat(Q_LP, log_sop, log_eop, '0);
+
+      order_ok <= order_now;
+      leave_ok <= leave_now;
+      beats_ok <= beats_now;
+    end
+  end
+
+  // The checks below are registered, so each one fails a cycle after its event.
+
+  // Nothing passes an older posted write (or, for LC, an older forwarded completion). The
+  // counts of what left include the flushed TLPs.
+  a_after_older :
+  assert property (@(posedge clk) disable iff (!rst_n) order_ok)
+  else $error("a TLP left TX ahead of an older posted write or forwarded completion");
+
+  // In each queue the TLP that leaves is the oldest one still in it, sent or flushed, and a
+  // queue with nothing in it lets nothing leave.
+  a_queue_order :
+  assert property (@(posedge clk) disable iff (!rst_n) leave_ok)
+  else $error("a TLP left out of its queue's order, or twice");
+
+  // Its beats leave back to back, as many as were stored, with eop on the last.
+  a_beats_whole :
+  assert property (@(posedge clk) disable iff (!rst_n) beats_ok)
+  else $error("a TLP left TX with a gap, or with more or fewer beats than were stored");
+
+  // A head that requests in every cycle starts within six of the longest TLPs: the one on
+  // the port and five others of the other classes and of its class partner.
+  int request_wait[NUM_QUEUES];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int q = 0; q < NUM_QUEUES; q++) request_wait[q] <= 0;
+    end else begin
+      for (int q = 0; q < NUM_QUEUES; q++) begin
+        request_wait[q] <= (request[q] && !start[q]) ? request_wait[q] + 1 : 0;
+      end
+    end
+  end
+
+  for (genvar q = 0; q < NUM_QUEUES; q++) begin : g_queue
+    a_request_served :
+    assert property (@(posedge clk) disable iff (!rst_n) request_wait[q] < 6 * MAX_BEATS)
+    else $error("a requesting head waited longer than six of the longest TLPs");
+  end
+
+endmodule
+
+bind nk_egress_q nk_egress_q_formal_chk u_formal_chk (
+    .clk(clk),
+    .rst_n(rst_n),
+    .fp_valid(fp.valid),
+    .fp_sop(fp.sop),
+    .fp_eop(fp.eop),
+    .fp_hdr(fp.data[HDR_W-1:0]),
+    .fp_payload_dw(fp.payload_dw),
+    .fc_valid(fc.valid),
+    .fc_sop(fc.sop),
+    .fc_eop(fc.eop),
+    .fc_hdr(fc.data[HDR_W-1:0]),
+    .fc_payload_dw(fc.payload_dw),
+    .np_valid(np.valid),
+    .np_hdr(np.hdr),
+    .msg_take(lp_msg.valid && lp_msg.ready),
+    .msg_hdr(lp_msg.data[HDR_W-1:0]),
+    .log_take(lp_log.valid && lp_log.ready),
+    .log_sop(lp_log.sop),
+    .log_eop(lp_log.eop),
+    .log_hdr(lp_log.data[HDR_W-1:0]),
+    .lc_take(lc.valid && lc.ready),
+    .lc_hdr(lc.hdr),
+    .start(start),
+    .drop_start(drop_start),
+    .request(u_arb.request),
+    .head(head),
+    .tx_valid(tx.valid),
+    .tx_sop(tx.sop),
+    .tx_eop(tx.eop),
+    .tx_hdr(tx.data[HDR_W-1:0])
+);
