@@ -62,6 +62,7 @@ module nk_binmap #(
     output logic page_parity,
     output logic [nk_pkg::PAGE_IDX_W-1:0] page_index,
     input logic [1:0][NUM_BINS-1:0] nonempty,
+    input logic [NUM_BINS-1:0] visit_open,
 
     // reverse entry read for the drain, data one cycle later
     input logic rev_rd_en,
@@ -438,7 +439,9 @@ module nk_binmap #(
   assign lookup_discard = lookup && (!enable || (!hit && !can_alloc && give_up));
   assign park_now = lookup && enable && !hit && !can_alloc && !give_up;
 
-  // a free request needs its slot to still map its key to its bin, and both halves empty
+  // A free request needs its slot to still map its key to its bin, both halves empty and no
+  // drain visit open on the bin. A stale request can arrive while the drain visits the bin
+  // again, when the flag is already clear and the read page not yet.
   always_comb begin
     if (t2_slot.stash) begin
       free_match = stash_fwd_match[t2_slot.index[STASH_W-1:0]] &&
@@ -449,7 +452,7 @@ module nk_binmap #(
   end
 
   assign free_take = t2_valid && t2_free && free_match && !nonempty[0][t2_bin] &&
-      !nonempty[1][t2_bin];
+      !nonempty[1][t2_bin] && !visit_open[t2_bin];
 
   assign set_bin = hit ? hit_bin : fl_head;
   assign fl_pop = lookup_alloc;

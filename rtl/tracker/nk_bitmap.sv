@@ -1,7 +1,8 @@
 // Bitmap store: two 512-bit page bitmaps per bin, one per epoch parity, in eight 64-bit
 // banks per parity, with a non-empty flag per bin half. A page set is one masked write.
 // The drain reads a bin half with its reverse entry and later clears exactly the bits it
-// read, bank by bank, giving way to page sets on the same bank.
+// read, bank by bank, giving way to page sets on the same bank. A bin is marked open from a
+// drain read until the clear of what was read lands, so the bin map never frees it meanwhile.
 module nk_bitmap #(
     parameter int unsigned NUM_BINS = nk_pkg::NUM_BINS,
     parameter int unsigned SLOT_W = 10,
@@ -27,6 +28,7 @@ module nk_bitmap #(
     input logic page_parity,
     input logic [nk_pkg::PAGE_IDX_W-1:0] page_index,
     output logic [1:0][NUM_BINS-1:0] nonempty,
+    output logic [NUM_BINS-1:0] visit_open,
 
     // drain read
     input logic rd_valid,
@@ -288,6 +290,49 @@ module nk_bitmap #(
               (set3_parity[p] && set3_hi[b>>LO_W] && set3_lo[b%LO_N]);
           nonempty[p][b] <= (nonempty[p][b] && !clear) || set;
         end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------
+  // open drain visits
+
+  // The flag of a bin half falls two cycles after its read, long before the read pages are
+  // cleared, so the bin map also needs to know which bins are between the two. A visit opens
+  // the cycle after the read and closes after its clear is done, or after its data if the
+  // read found nothing, because the drain need not clear an empty read.
+  logic [HI_N-1:0] open_hi;
+  logic [LO_N-1:0] open_lo;
+  logic [BIN_W-1:0] r3_bin;
+  logic data_empty;
+  logic [HI_N-1:0] data_hi;
+  logic [LO_N-1:0] data_lo;
+  logic [HI_N-1:0] done_hi;
+  logic [LO_N-1:0] done_lo;
+
+  assign open_hi = rd_valid ? decode_hi(rd_bin[BIN_W-1-:HI_W]) : '0;
+  assign open_lo = decode_lo(rd_bin[LO_W-1:0]);
+  assign data_empty = rd_data_valid && (rd_words == '0);
+  assign data_hi = decode_hi(r3_bin[BIN_W-1-:HI_W]);
+  assign data_lo = decode_lo(r3_bin[LO_W-1:0]);
+
+  always_ff @(posedge clk) begin
+    if (r2_valid) r3_bin <= r2_bin;
+    done_hi <= decode_hi(clr_bin_q[BIN_W-1-:HI_W]);
+    done_lo <= decode_lo(clr_bin_q[LO_W-1:0]);
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      visit_open <= '0;
+    end else begin
+      for (int b = 0; b < NUM_BINS; b++) begin
+        logic opening;
+        logic closing;
+        opening = open_hi[b>>LO_W] && open_lo[b%LO_N];
+        closing = (data_empty && data_hi[b>>LO_W] && data_lo[b%LO_N]) ||
+            (clr_done && done_hi[b>>LO_W] && done_lo[b%LO_N]);
+        visit_open[b] <= (visit_open[b] && !closing) || opening;
       end
     end
   end

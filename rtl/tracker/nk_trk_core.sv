@@ -106,6 +106,7 @@ module nk_trk_core #(
   logic page_parity;
   logic [nk_pkg::PAGE_IDX_W-1:0] page_index;
   logic [1:0][NUM_BINS-1:0] nonempty;
+  logic [NUM_BINS-1:0] visit_open;
   logic rev_rd_en;
   logic [BIN_W-1:0] rev_rd_bin;
   logic [nk_pkg::KEY_W-1:0] rev_key;
@@ -152,6 +153,7 @@ module nk_trk_core #(
       .page_parity(page_parity),
       .page_index(page_index),
       .nonempty(nonempty),
+      .visit_open(visit_open),
       .rev_rd_en(rev_rd_en),
       .rev_rd_bin(rev_rd_bin),
       .rev_key(rev_key),
@@ -183,6 +185,7 @@ module nk_trk_core #(
       .page_parity(page_parity),
       .page_index(page_index),
       .nonempty(nonempty),
+      .visit_open(visit_open),
       .rd_valid(trk.rd_valid),
       .rd_bin(trk.rd_bin[BIN_W-1:0]),
       .rd_parity(trk.rd_parity),
