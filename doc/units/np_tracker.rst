@@ -237,6 +237,9 @@ whole group and once over the tags after the pointer, and the group level takes 
 pointer's own group if it has a due tag after the pointer, else the first group above with a
 due tag, else the lowest group with one. The candidate is kept as a one-hot word and as an
 index, and the index is the pointer, so no 256-bit index is decoded on the way to the pick.
+Each tag's aged-out flag is a register loaded from the next age and the next ``TMO_LIMIT``,
+so it always equals the compare of the current ones, and neither the limit's fanout nor the
+compare lies on the way to the pick.
 
 Expiries are held back when the timeout request queue or the error output has no room:
 
