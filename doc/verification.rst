@@ -107,9 +107,10 @@ the cycles after that open (the Nikko-NTB non-posted tracker notes, section Tags
 its age reaches TMO_LIMIT again, and the ledger takes the earliest cycle in which that can
 end: the expiry no earlier than a lone tag's or than the containment entry, a tick in the
 cycle before the expiry already counting, the end three cycles after the tick that
-completes the period, and the read on TX two cycles after its take. A write to TMO_PRESCALE or TMO_LIMIT lets every quarantine of that tracker end at
-once, and a completion that may have been forwarded just after a containment frees its tag
-as if it had been.
+completes the period, and the read on TX two cycles after its take. A write to
+TMO_PRESCALE or TMO_LIMIT lets every quarantine of that tracker end at once, and a
+completion that may have been forwarded just after a containment frees its tag as if it
+had been.
 
 The tracker part of the model keeps one log per epoch. A good, forwarded posted write with
 nonzero byte enables that arrives on the chassis port into a tracked window is entered in
@@ -670,7 +671,7 @@ Known failing tests
    * - ``tag_reuse_contain``
      - The host contains the chassis with all 256 tags toward it live. The specification
        retires them one per cycle, but the CA completions leave H TX about one per two
-       cycles, so the tags are retired about 220 cycles later than the model's latest exit.
+       cycles, also with infinite host credits, so the tags are retired about 220 cycles later than the model's latest exit.
        CONTAIN still reads 1 after that, and the tracker's timeout-bound twin fires.
    * - ``expiry_fair``
      - The testbench's checks pass (tag 255 expires after 67 others), but the tracker's
