@@ -67,10 +67,9 @@ push into the FIFO.
      - Software writes a prescale of 1 or 2 and a limit of 1 or 2 in the first cycle after
        reset, while the free list still fills and no tag can be live, and leaves both
        registers alone afterwards. Other register writes are free.
-   * - (progress only) ``assume_stop_between_tlps``, ``assume_no_completion_after_stop``,
-       ``assume_no_take_after_stop``
-     - Completions stop between two TLPs and do not resume, and no request takes a tag
-       after that. Before the stop everything is free.
+   * - (progress only) ``assume_stop_between_tlps``, ``assume_no_completion_after_stop``
+     - Completions stop between two TLPs and do not resume. Before the stop everything is
+       free, and takes stay free after it.
    * - (progress only) ``assume_requests_taken``
      - The local request unit takes every timeout request at once.
 
@@ -111,9 +110,12 @@ Register writes, configuration and the containment inputs are free in every task
      - ``nk_np_tracker_chk.a_unquar_quar``
    * - ``live_tag_timeout_bound`` (progress)
      - Once completions stop, a live tag is expired within limit × prescale + prescale +
-       20 cycles (16 tags leave one per cycle, plus the tick and candidate registers).
+       20 cycles, not counting cycles in which the expiry candidate is held back for room,
+       while requests go on taking tags (the round-robin pick reaches an aged-out tag within
+       16 picks, plus the tick and candidate registers).
      - abc bmc3, depth 52
-     - ``nk_np_tracker_formal_chk.a_live_tag_timeout_bound``
+     - ``nk_np_tracker_formal_chk.a_live_tag_timeout_bound``,
+       ``nk_np_tracker_chk.a_expiry_turn``
 
 The supporting invariants are proved with the properties and are listed here with their
 twins: ``free_list_pointers`` (write pointer equals read pointer plus count, count at most
@@ -122,18 +124,23 @@ nothing else moves; ``a_free_list_init``), ``tag_total`` (FIFO count, tags betwe
 live and quarantined tags add up to 16; ``a_tag_total``), ``release_expiry_apart`` (a tag is
 never released and expired in one cycle; ``a_release_expiry_apart``), ``busy_tags_live``
 (``nk_np_tracker_chk.a_busy_live``), ``candidates_consistent`` (each expiry and quarantine
-candidate's one-hot word matches its index; no twin, it is a fact of the encoder pair) and
+candidate's one-hot word matches its index; ``nk_np_tracker_chk.a_expire_cand_onehot``,
+``a_unquar_cand_onehot``) and
 ``quiet_match_stage`` (five cycles after completions stop, the match stage releases,
 commits and marks nothing; no twin, it only serves the progress proof).
 
-The ownership task cuts out the completion path and the expiry encoders and assumes the
+The ownership task cuts out the completion path and the expiry picks' requests and assumes the
 match task's facts in their place. The progress task cuts out the completion path and
 assumes the match and quiet tasks' facts.
 
 The progress proof is bounded. The bound is at most 26 cycles at these settings and the
 first tag can go live at cycle 20, after the free list has filled, so depth 52 covers every
 run in which a tag starts to wait by cycle 25. Up to six tags can be live by then, not all
-16.
+16. Because takes stay free, other tags keep going live, expiring and coming back from
+quarantine while a tag waits, which is the case the round-robin pick is there for. The
+waiting count starts again while the tag is busy, because the cut-out match stage may keep a
+tag busy for a few cycles after the stop, until ``quiet_match_stage`` holds, and a busy tag is
+not due.
 
 Bin map
 -------
