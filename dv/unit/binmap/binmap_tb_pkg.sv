@@ -398,6 +398,10 @@ package binmap_tb_pkg;
     read_t reads[$];
     bit clear_pending;
     words_t clear_mask;
+    bit [NUM_BINS-1:0] visit_open;
+    bit [NUM_BINS-1:0] visit_open_before;
+    bit [NUM_BINS-1:0] visit_opens;
+    bit [NUM_BINS-1:0] visit_closes;
     int unsigned clear_bin;
     bit clear_parity;
 
@@ -420,6 +424,7 @@ package binmap_tb_pkg;
     int unsigned stat_parks;
     int unsigned stat_frees_taken;
     int unsigned stat_frees_dropped;
+    int unsigned stat_frees_open;
     int unsigned stat_reads;
     int unsigned stat_clears;
     int unsigned stat_read_t3_kept;
@@ -450,6 +455,10 @@ package binmap_tb_pkg;
       free_expect.delete();
       reads.delete();
       clear_pending = 0;
+      visit_open = '0;
+      visit_open_before = '0;
+      visit_opens = '0;
+      visit_closes = '0;
       drive = '{default: 0};
       prev_drive = '{default: 0};
       prev = '{default: 0};
@@ -464,7 +473,8 @@ package binmap_tb_pkg;
     endfunction
 
     function bit idle();
-      return desc_sent >= desc_total && desc_plan.size() == 0 && pending.size() == 0 &&
+      return desc_sent >= desc_total && desc_plan.size() == 0 && !drive.desc_valid &&
+          pending.size() == 0 &&
           !draining && drain_state == DRAIN_IDLE && free_queue.size() == 0 &&
           free_expect.size() == 0 && reads.size() == 0 && visit_plan.size() == 0 &&
           free_plan.size() == 0;
@@ -490,6 +500,7 @@ package binmap_tb_pkg;
       end
       pushed_last = s.free_done && s.free_taken;
       handshakes(s);
+      update_visits();
       prev = s;
       prev_drive = drive;
       if (s.init_done) begin
@@ -560,6 +571,15 @@ package binmap_tb_pkg;
       lefts++;
     endfunction
 
+    // A bin is open to the bin map from the cycle after its read until the cycle after its
+    // clear is done, or after its data if the read found nothing.
+    function void update_visits();
+      visit_open_before = visit_open;
+      visit_open = (visit_open & ~visit_closes) | visit_opens;
+      visit_opens = '0;
+      visit_closes = '0;
+    endfunction
+
     // a free request is decided FREE_LATENCY cycles after it is taken
     function void check_free(input sample_t s);
       free_req_t f;
@@ -571,16 +591,23 @@ package binmap_tb_pkg;
       f = free_expect[cycle];
       free_expect.delete(cycle);
       if (verbose) begin
-        $display("cycle %0d: free bin %0d key %s slot %0h taken %0d, maps %0d flags %0d%0d", cycle,
-                 f.bin, hex(f.key), f.slot, s.free_taken, model.maps(f.key, f.bin, f.slot),
-                 prev.nonempty[0][f.bin], prev.nonempty[1][f.bin]);
+        $display(
+            "cycle %0d: free bin %0d key %s slot %0h taken %0d, maps %0d flags %0d%0d open %0d",
+            cycle, f.bin, hex(f.key), f.slot, s.free_taken, model.maps(f.key, f.bin, f.slot),
+            prev.nonempty[0][f.bin], prev.nonempty[1][f.bin], visit_open_before[f.bin]);
       end
       if (!s.free_done) begin
         error("free request not decided in time");
         return;
       end
       expected = model.maps(f.key, f.bin, f.slot) && !prev.nonempty[0][f.bin] &&
-          !prev.nonempty[1][f.bin];
+          !prev.nonempty[1][f.bin] && !visit_open_before[f.bin];
+      if (model.maps(
+              f.key, f.bin, f.slot
+          ) && !prev.nonempty[0][f.bin] && !prev.nonempty[1][f.bin] &&
+              visit_open_before[f.bin]) begin
+        stat_frees_open++;
+      end
       if (s.free_taken != expected) begin
         error($sformatf(
               "free of bin %0d key %s slot %0h: taken %0d, expected %0d",
@@ -631,6 +658,7 @@ package binmap_tb_pkg;
         return;
       end
       model.bits[clear_parity][clear_bin] &= ~clear_mask;
+      visit_closes[clear_bin] = 1;
       clear_pending = 0;
       stat_clears++;
       if (cycle - clear_taken > 2) stat_clear_waits++;
@@ -683,6 +711,7 @@ package binmap_tb_pkg;
                 ));
         end
         if (!r.live && s.rd_words != '0) error($sformatf("free bin %0d read with pages", r.bin));
+        if (s.rd_words == '0) visit_closes[r.bin] = 1;
         on_read_data(r, s);
       end else if (s.rd_data_valid) begin
         error("read data with no read due");
@@ -731,6 +760,7 @@ package binmap_tb_pkg;
           r.slot = model.bin_slot[r.bin];
         end
         reads.push_back(r);
+        visit_opens[r.bin] = 1;
         stat_reads++;
         if (verbose) $display("cycle %0d: read bin %0d parity %0d", cycle, r.bin, r.parity);
       end

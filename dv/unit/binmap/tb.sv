@@ -589,6 +589,33 @@ module tb;
     flush();
   endtask
 
+  // a stale free request of a bin reaches T2 at each cycle of a drain visit to that bin,
+  // from the read to after the clear of the read page has landed
+  task automatic test_stale_free_visit();
+    key_t keys[$];
+    env.drain_on = 0;
+    env.free_after_visit = 0;
+    fill_pool(1, keys);
+    for (int offset = 0; offset < 10; offset++) begin
+      int unsigned at;
+      int unsigned bin;
+      free_req_t   f;
+      plan_desc(env.cycle + 2, keys[0], 38, 0);
+      wait_idle();
+      bin = env.model.map[keys[0]].bin;
+      f   = '{bin: bin, key: keys[0], slot: env.model.map[keys[0]].slot};
+
+      // the read is issued at at + 1 and the free reaches T2 at at + 1 + offset
+      at  = env.cycle + 8;
+      plan_visit(at, bin, 0);
+      env.free_plan.push_back('{cycle: at + offset - 3, req: f});
+      wait_idle();
+    end
+    if (env.stat_frees_open == 0) env.error("no free request met an open drain visit");
+    env.free_after_visit = 1;
+    flush();
+  endtask
+
   // a parked lookup squashes younger hits, which then leave in order
   task automatic test_park_squash();
     key_t keys  [$];
@@ -649,6 +676,7 @@ module tb;
       "clear_meets_set": test_clear_meets_set();
       "wake_same_cycle": test_wake_same_cycle();
       "park_squash": test_park_squash();
+      "stale_free_visit": test_stale_free_visit();
       default: env.error($sformatf("unknown test %s", test_name));
     endcase
     env.report(test_name);
