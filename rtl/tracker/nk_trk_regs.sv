@@ -1,6 +1,6 @@
-// Tracker registers at RB_TRACKER. Both register channels can write in one cycle; we apply
-// the host channel and then the chassis channel to the same next-state values, so the
-// chassis write wins on a plain register. Reads return the state before the cycle's writes.
+// Tracker registers at RB_TRACKER. Both register channels can write in one cycle, and a byte
+// that both write takes the chassis channel's value, as if the host's write came first.
+// Reads return the state before the cycle's writes.
 module nk_trk_regs
   import nk_pkg::*;
 #(
@@ -71,15 +71,18 @@ module nk_trk_regs
   localparam logic [QW_W-1:0] Q_STALL_OVF = 4'd11;
   localparam logic [QW_W-1:0] Q_CNT_RECORDS_EPOCHS = 4'd12;
   localparam logic [QW_W-1:0] Q_CNT_POOL_DISCARD = 4'd13;
+  localparam int unsigned NUM_QW = 14;
 
   localparam logic [RING_SIZE_W-1:0] RING_SIZE_RESET = RING_SIZE_W'(16);
 
-  // byte-strobed merge of one dword
-  function automatic logic [31:0] merge(input logic [31:0] old, input logic [31:0] data,
-                                        input logic [3:0] strb);
+  // per byte, the chassis channel's byte wins over the host's, which wins over the old one
+  function automatic logic [31:0] pick_dw(
+      input logic [31:0] old, input logic [31:0] host_data, input logic [3:0] host_strb,
+      input logic [31:0] chassis_data, input logic [3:0] chassis_strb);
     logic [31:0] result;
     for (int b = 0; b < 4; b++) begin
-      result[8*b+:8] = strb[b] ? data[8*b+:8] : old[8*b+:8];
+      result[8*b+:8] = chassis_strb[b] ? chassis_data[8*b+:8] :
+          host_strb[b] ? host_data[8*b+:8] : old[8*b+:8];
     end
     return result;
   endfunction
@@ -120,94 +123,87 @@ module nk_trk_regs
   assign cmp_value = cmp_n;
   assign timer_load_value = load_n;
 
-  // writes, host channel first
-  always_comb begin
-    logic [QW_W-1:0] qw;
-    logic [3:0] strb_lo;
-    logic [3:0] strb_hi;
-    logic [31:0] data_lo;
-    logic [31:0] data_hi;
-    logic hit;
+  // Writes. Each channel's qword is decoded on its own, and every register picks its bytes
+  // from both channels at once, the chassis byte over the host byte. The strobes are gated
+  // per register rather than once per channel, which keeps each decode net small.
+  logic [NUM_SIDES-1:0][NUM_QW-1:0] write_qw;
+  logic [NUM_SIDES-1:0][NUM_QW-1:0][3:0] strb_lo;
+  logic [NUM_SIDES-1:0][NUM_QW-1:0][3:0] strb_hi;
+  logic [NUM_SIDES-1:0][31:0] data_lo;
+  logic [NUM_SIDES-1:0][31:0] data_hi;
 
-    enable_n = enable;
-    stall_limit_n = stall_limit;
-    ring_base_n = ring_base;
-    ring_size_n = ring_size;
-    ring_cons_n = ring_cons;
+  always_comb begin
+    for (int side = 0; side < NUM_SIDES; side++) begin
+      logic hit;
+      hit = csr.req[side] && csr.write[side]
+          && (csr.addr[side][CSR_QW_ADDR_W-1:QW_W] == BLOCK_QW[CSR_QW_ADDR_W-1:QW_W]);
+      for (int q = 0; q < NUM_QW; q++) begin
+        write_qw[side][q] = hit && csr.addr[side][QW_W-1:0] == QW_W'(q);
+        strb_lo[side][q]  = {4{write_qw[side][q]}} & csr.strb[side][3:0];
+        strb_hi[side][q]  = {4{write_qw[side][q]}} & csr.strb[side][7:4];
+      end
+      data_lo[side] = csr.wdata[side][31:0];
+      data_hi[side] = csr.wdata[side][63:32];
+    end
+  end
+
+  // one dword of register q, low or high half of the qword
+  function automatic logic [31:0] pick_lo(input logic [31:0] old, input logic [QW_W-1:0] q);
+    return pick_dw(old, data_lo[SIDE_H], strb_lo[SIDE_H][q], data_lo[SIDE_C], strb_lo[SIDE_C][q]);
+  endfunction
+
+  function automatic logic [31:0] pick_hi(input logic [31:0] old, input logic [QW_W-1:0] q);
+    return pick_dw(old, data_hi[SIDE_H], strb_hi[SIDE_H][q], data_hi[SIDE_C], strb_hi[SIDE_C][q]);
+  endfunction
+
+  // one bit of the low half
+  function automatic logic pick_bit(input logic old, input logic [QW_W-1:0] q,
+                                    input int unsigned bit_idx);
+    if (strb_lo[SIDE_C][q][bit_idx/8]) return data_lo[SIDE_C][bit_idx];
+    if (strb_lo[SIDE_H][q][bit_idx/8]) return data_lo[SIDE_H][bit_idx];
+    return old;
+  endfunction
+
+  always_comb begin
+    enable_n = pick_bit(enable, Q_CTRL_STATUS, 0);
+    ring_base_n[31:4] = 28'(pick_lo({ring_base[31:4], 4'd0}, Q_RING_BASE) >> 4);
+    ring_base_n[63:32] = pick_hi(ring_base[63:32], Q_RING_BASE);
+    ring_size_n = RING_SIZE_W'(pick_lo(32'(ring_size), Q_SIZE_CONS));
+    ring_cons_n = RING_IDX_W'(pick_hi(32'(ring_cons), Q_SIZE_CONS));
+
     crec_n = crec_q;
+    if (write_qw[SIDE_H][Q_CREC] || write_qw[SIDE_C][Q_CREC]) begin
+      crec_n[31:0]  = pick_lo(crec_q[31:0], Q_CREC) & 32'hFFFF_FFE0;
+      crec_n[63:32] = pick_hi(crec_q[63:32], Q_CREC);
+    end
     pidx_n = pidx_q;
-    load_n = load_q;
-    cmp_n = cmp;
-    period_n = period;
-    cmp_enable_n = cmp_enable;
+    if (write_qw[SIDE_H][Q_PIDX] || write_qw[SIDE_C][Q_PIDX]) begin
+      pidx_n[31:0]  = pick_lo(pidx_q[31:0], Q_PIDX) & 32'hFFFF_FFFC;
+      pidx_n[63:32] = pick_hi(pidx_q[63:32], Q_PIDX);
+    end
+
+    load_n = {pick_hi(load_q[63:32], Q_TIMER_LOAD), pick_lo(load_q[31:0], Q_TIMER_LOAD)};
+    cmp_n = {pick_hi(cmp[63:32], Q_CMP), pick_lo(cmp[31:0], Q_CMP)};
+    cmp_enable_n = pick_bit(cmp_enable, Q_TCTRL_PERIOD, 0);
+    period_n = pick_hi(period, Q_TCTRL_PERIOD);
+    stall_limit_n = pick_lo(stall_limit, Q_STALL_OVF);
+
     cut_write = 1'b0;
     timer_load = 1'b0;
     cmp_write = 1'b0;
     ovf_clear = 1'b0;
     overrun_clear = 1'b0;
     cnt_clear = '0;
-
     for (int side = 0; side < NUM_SIDES; side++) begin
-      qw = csr.addr[side][QW_W-1:0];
-      hit = csr.req[side] && csr.write[side]
-          && (csr.addr[side][CSR_QW_ADDR_W-1:QW_W] == BLOCK_QW[CSR_QW_ADDR_W-1:QW_W]);
-      strb_lo = hit ? csr.strb[side][3:0] : 4'd0;
-      strb_hi = hit ? csr.strb[side][7:4] : 4'd0;
-      data_lo = csr.wdata[side][31:0];
-      data_hi = csr.wdata[side][63:32];
-
-      case (qw)
-        Q_CTRL_STATUS: begin
-          if (strb_lo[0]) enable_n = data_lo[0];
-        end
-        Q_RING_BASE: begin
-          ring_base_n[31:4]  = 28'(merge({ring_base_n[31:4], 4'd0}, data_lo, strb_lo) >> 4);
-          ring_base_n[63:32] = merge(ring_base_n[63:32], data_hi, strb_hi);
-        end
-        Q_SIZE_CONS: begin
-          ring_size_n = RING_SIZE_W'(merge(32'(ring_size_n), data_lo, strb_lo));
-          ring_cons_n = RING_IDX_W'(merge(32'(ring_cons_n), data_hi, strb_hi));
-        end
-        Q_CREC: begin
-          crec_n[31:0]  = merge(crec_n[31:0], data_lo, strb_lo) & 32'hFFFF_FFE0;
-          crec_n[63:32] = merge(crec_n[63:32], data_hi, strb_hi);
-        end
-        Q_PIDX: begin
-          pidx_n[31:0]  = merge(pidx_n[31:0], data_lo, strb_lo) & 32'hFFFF_FFFC;
-          pidx_n[63:32] = merge(pidx_n[63:32], data_hi, strb_hi);
-        end
-        Q_CUT_EPOCH: begin
-          if (strb_lo[0] && data_lo[0]) cut_write = 1'b1;
-        end
-        Q_TIMER_LOAD: begin
-          load_n[31:0]  = merge(load_n[31:0], data_lo, strb_lo);
-          load_n[63:32] = merge(load_n[63:32], data_hi, strb_hi);
-          if (strb_hi != '0) timer_load = 1'b1;
-        end
-        Q_CMP: begin
-          cmp_n[31:0]  = merge(cmp_n[31:0], data_lo, strb_lo);
-          cmp_n[63:32] = merge(cmp_n[63:32], data_hi, strb_hi);
-          if ((strb_lo | strb_hi) != '0) cmp_write = 1'b1;
-        end
-        Q_TCTRL_PERIOD: begin
-          if (strb_lo[0]) cmp_enable_n = data_lo[0];
-          period_n = merge(period_n, data_hi, strb_hi);
-        end
-        Q_STALL_OVF: begin
-          stall_limit_n = merge(stall_limit_n, data_lo, strb_lo);
-          if (strb_hi[0] && data_hi[0]) ovf_clear = 1'b1;
-          if (strb_hi[0] && data_hi[1]) overrun_clear = 1'b1;
-        end
-        Q_CNT_RECORDS_EPOCHS: begin
-          if (strb_lo != '0) cnt_clear[0] = 1'b1;
-          if (strb_hi != '0) cnt_clear[1] = 1'b1;
-        end
-        Q_CNT_POOL_DISCARD: begin
-          if (strb_lo != '0) cnt_clear[2] = 1'b1;
-          if (strb_hi != '0) cnt_clear[3] = 1'b1;
-        end
-        default: ;
-      endcase
+      if (strb_lo[side][Q_CUT_EPOCH][0] && data_lo[side][0]) cut_write = 1'b1;
+      if (strb_hi[side][Q_TIMER_LOAD] != '0) timer_load = 1'b1;
+      if ((strb_lo[side][Q_CMP] | strb_hi[side][Q_CMP]) != '0) cmp_write = 1'b1;
+      if (strb_hi[side][Q_STALL_OVF][0] && data_hi[side][0]) ovf_clear = 1'b1;
+      if (strb_hi[side][Q_STALL_OVF][0] && data_hi[side][1]) overrun_clear = 1'b1;
+      if (strb_lo[side][Q_CNT_RECORDS_EPOCHS] != '0) cnt_clear[0] = 1'b1;
+      if (strb_hi[side][Q_CNT_RECORDS_EPOCHS] != '0) cnt_clear[1] = 1'b1;
+      if (strb_lo[side][Q_CNT_POOL_DISCARD] != '0) cnt_clear[2] = 1'b1;
+      if (strb_hi[side][Q_CNT_POOL_DISCARD] != '0) cnt_clear[3] = 1'b1;
     end
   end
 
