@@ -1,24 +1,23 @@
 // Record builder for one drained bin: a short record per nonzero word when fewer than five
-// words are nonzero, else one full record of five slots.
+// words are nonzero, else one full record of five slots. Which word goes to which short record
+// is planned ahead by the drain, as a one-hot pick per record.
 module nk_compact
   import nk_pkg::*;
-(
+#(
+    localparam int unsigned SHORT_MAX = 4
+) (
     input logic [BITMAP_WORDS-1:0][63:0] words,
     input logic [KEY_W-1:0] key,
     input logic [7:0] epoch_tag,
+    input logic [SHORT_MAX-1:0][BITMAP_WORDS-1:0] pick,
+    input logic full,
 
-    output logic [4:0][127:0] slots,
-    output logic [2:0] slot_count,
-    output logic full
+    output logic [4:0][127:0] slots
 );
 
-  localparam int unsigned SHORT_MAX = 4;
   localparam logic [1:0] TYPE_SHORT = 2'd1;
   localparam logic [1:0] TYPE_FULL = 2'd2;
 
-  logic [BITMAP_WORDS-1:0] nonzero;
-  logic [BITMAP_WORDS-1:0][3:0] rank;
-  logic [3:0] count;
   logic [WIN_IDX_W-1:0] window;
   logic [REGION_W-1:0] region;
   logic [4:0][127:0] short_slots;
@@ -26,32 +25,17 @@ module nk_compact
   assign window = key[KEY_W-1:REGION_W];
   assign region = key[REGION_W-1:0];
 
-  // rank of each nonzero word among the nonzero words below it
-  always_comb begin
-    logic [3:0] seen;
-    seen = '0;
-    for (int w = 0; w < BITMAP_WORDS; w++) begin
-      nonzero[w] = (words[w] != '0);
-      rank[w] = seen;
-      seen = seen + 4'(nonzero[w]);
-    end
-    count = seen;
-  end
-
   // short records, packed to the low slots
   always_comb begin
     short_slots = '0;
     for (int s = 0; s < SHORT_MAX; s++) begin
       for (int w = 0; w < BITMAP_WORDS; w++) begin
-        if (nonzero[w] && rank[w] == 4'(s)) begin
-          short_slots[s] = {words[w], 5'd0, region, epoch_tag, window, 3'(w), TYPE_SHORT};
+        if (pick[s][w]) begin
+          short_slots[s] |= {words[w], 5'd0, region, epoch_tag, window, 3'(w), TYPE_SHORT};
         end
       end
     end
   end
-
-  assign full = (count > 4'(SHORT_MAX));
-  assign slot_count = full ? 3'd5 : count[2:0];
 
   always_comb begin
     if (full) begin

@@ -65,9 +65,16 @@ module nk_drain
     logic [SLOT_W-1:0] slot;
   } bin_ref_t;
 
+  localparam int unsigned SHORT_MAX = 4;
+
+  // a returned bin with its compaction plan: the word of each short record, the record count
+  // and whether the bin takes a full record
   typedef struct packed {
     bin_ref_t ref_;
     logic [BITMAP_WORDS-1:0][63:0] words;
+    logic [SHORT_MAX-1:0][BITMAP_WORDS-1:0] pick;
+    logic [2:0] count;
+    logic full;
   } result_t;
 
   // scan
@@ -137,9 +144,34 @@ module nk_drain
       .count()
   );
 
+  // The plan is made as the words arrive, so that only the record build sits between the
+  // result queue and the record stage.
+  logic [SHORT_MAX-1:0][BITMAP_WORDS-1:0] plan_pick;
+  logic [2:0] plan_count;
+  logic plan_full;
+
+  always_comb begin
+    logic [3:0] seen;
+    seen = '0;
+    plan_pick = '0;
+    for (int w = 0; w < BITMAP_WORDS; w++) begin
+      if (rd_words[w] != '0) begin
+        for (int s = 0; s < SHORT_MAX; s++) begin
+          if (seen == 4'(s)) plan_pick[s][w] = 1'b1;
+        end
+        seen = seen + 1'b1;
+      end
+    end
+    plan_full  = (seen > 4'(SHORT_MAX));
+    plan_count = plan_full ? 3'd5 : seen[2:0];
+  end
+
   assign result_in = '{
           ref_: '{bin: inflight_bin, key: rd_key, slot: rd_slot},
-          words: rd_words
+          words: rd_words,
+          pick: plan_pick,
+          count: plan_count,
+          full: plan_full
       };
 
   nk_fifo #(
@@ -166,10 +198,13 @@ module nk_drain
       .words(result_head.words),
       .key(result_head.ref_.key),
       .epoch_tag(epoch_tag),
-      .slots(built_slots),
-      .slot_count(built_count),
-      .full(built_full)
+      .pick(result_head.pick),
+      .full(result_head.full),
+      .slots(built_slots)
   );
+
+  assign built_count = result_head.count;
+  assign built_full  = result_head.full;
 
   // record stage: records first, then the clear of the same bits
   logic stage_valid;
