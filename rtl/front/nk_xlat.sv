@@ -251,6 +251,7 @@ module nk_xlat
   logic st3_use_seg;
   logic st3_seg_oor;
   logic [NUM_SEG-1:0] st3_seg_sel;
+  logic [NUM_WIN-1:0] st3_win_sel;
   logic [PAGE_W-1:0] st3_offset;
   logic st3_tracked;
   logic st3_rid_en;
@@ -306,7 +307,8 @@ module nk_xlat
     st3_win <= s3_win;
     st3_use_seg <= s3_use_seg;
     st3_seg_oor <= (st2_offset[0] & s3_above_mask) != '0;
-    st3_seg_sel <= NUM_SEG'(1) << s3_seg_shifted;
+    st3_seg_sel <= s3_use_seg ? NUM_SEG'(1) << s3_seg_shifted : '0;
+    st3_win_sel <= s3_use_seg ? '0 : (s3_first | NUM_WIN'(!s3_any_hit));
     st3_offset <= s3_use_seg ? (st2_offset[0] & s3_in_seg_mask) : s3_offset_win;
     st3_tracked <= TRACK_EN && ((s3_first & s3_tracked) != '0);
     st3_rid_en <= st2_rid_en;
@@ -332,20 +334,19 @@ module nk_xlat
   logic [PAGE_W-1:0] s4_base;
   logic s4_seg_valid;
 
-  // The segment is selected one-hot, decoded in S3, so that no loaded index bit sits ahead
-  // of the add.
+  // The segment and the window are selected one-hot, decoded in S3, and at most one of the
+  // two selects has a bit set. So the base is a single AND-OR over all of them, with no index
+  // bit and no choice between segment and window ahead of the add.
   always_comb begin
     s4_seg_base = '0;
     for (int s = 0; s < NUM_SEG; s++) begin
       s4_seg_base |= st3_seg_sel[s] ? seg_base[s] : '0;
     end
-    if (SEGMENT_EN && st3_use_seg) begin
-      s4_base = s4_seg_base;
-      s4_seg_valid = (st3_seg_sel & seg_valid) != '0;
-    end else begin
-      s4_base = s4_xlat[st3_win];
-      s4_seg_valid = 1'b1;
+    s4_base = SEGMENT_EN ? s4_seg_base : '0;
+    for (int w = 0; w < NUM_WIN; w++) begin
+      s4_base |= st3_win_sel[w] ? s4_xlat[w] : '0;
     end
+    s4_seg_valid = !(SEGMENT_EN && st3_use_seg) || (st3_seg_sel & seg_valid) != '0;
   end
 
   always_ff @(posedge clk) begin
