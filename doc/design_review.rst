@@ -5,7 +5,8 @@ The architecture plan was reviewed before any RTL was written, and a second revi
 plan followed. Each review worked concrete cases through the plan and reported only faults
 that it could show with a failing case. The table keeps every finding, what was changed and
 which test or run covers it. Findings DR1 to DR13 come from the first review and DR14 to DR18
-from the second. Tests are named as ``suite/test`` and run under ``make test``.
+from the second. DR6b is a second case of DR6 that a seed sweep of the bin map's unit tests
+found in the RTL. Tests are named as ``suite/test`` and run under ``make test``.
 
 .. list-table::
    :header-rows: 1
@@ -58,6 +59,17 @@ from the second. Tests are named as ``suite/test`` and run under ``make test``.
      - A free request carries bin, key and slot and frees only if the slot still maps the
        key to the bin and both flags are clear.
      - binmap/double_visit, the tracker pipeline model under make model
+   * - DR6b
+     - A late write brings the drain back to a bin it has already sent a free request for.
+       The stale request reaches T2 after the second read has cleared the flag but before
+       the clear of the read page lands, so it finds both flags clear and frees the bin
+       with the page set. The page is later lost or reported under the next region's key.
+     - high
+     - The bitmap store keeps a visit bit per bin from a drain read until the clear of
+       what it read is done, and a free request is also dropped while its bin has a visit
+       open.
+     - binmap/stale_free_visit, binmap/small_soak_seed1006, the tracker pipeline model
+       under make model
    * - DR7
      - A chassis data write followed by a doorbell ring. The doorbell is written before the
        data reaches FP, so a host read sees the doorbell before the data.

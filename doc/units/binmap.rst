@@ -26,7 +26,8 @@ empty. ``nk_trk_core`` sits in ``nk_tracker`` and talks to control through ``nk_
    * - ``nk_binmap_freelist``
      - a FIFO of free bin numbers, holding every bin after reset
    * - ``nk_bitmap``
-     - 16 bitmap banks, the flags, the drain read pipeline and the clear stage
+     - 16 bitmap banks, the flags, the open drain visits, the drain read pipeline and the
+       clear stage
 
 Every size is a parameter with the package's value as default (``NUM_BINS``,
 ``NUM_SUBTABLES``, ``SUBTABLE_DEPTH``, ``STASH_ENTRIES``, ``DESC_FIFO_DEPTH``), so the core
@@ -176,8 +177,8 @@ Decision
    * - neither
      - park
    * - free request
-     - take the bin if its slot still maps its key to its bin and both flags of the bin
-       are clear, else drop
+     - take the bin if its slot still maps its key to its bin, both flags of the bin are
+       clear and no drain visit is open on it, else drop
 
 A descriptor leaves the FIFO when its lookup hits, allocates or is discarded at T2.
 ``desc_left`` is asserted in the next cycle, together with exactly one of ``bit_set`` and
@@ -256,10 +257,11 @@ for the bit. The page set is registered and compared with the read in t + 2, bes
 data, because the read bin in t + 1 drives the address of every bank macro and is too
 heavily loaded to start a compare. Pages written at T3 in cycle t or earlier are in the data.
 
-A read must not be issued for a bin half whose clear is still pending, and the drain reads
-only bins with a flag set. The checkers assert that a clear never writes the bin half being
-read, and that a read never meets the allocation of its bin, which is when the reverse entry
-is written.
+A bin must not be read again, in either parity, while a visit to it is open (see below),
+and the drain reads only bins with a flag set. A read that returns any set bit must be
+followed by a clear of exactly those bits. The checkers assert that a clear never writes
+the bin half being read, and that a read never meets the allocation of its bin, which is
+when the reverse entry is written.
 
 Masked clear
 ~~~~~~~~~~~~
@@ -272,13 +274,51 @@ the cycle after the last bank write, so a clear taken in cycle t is done in t + 
 waited. A clear with an all-zero mask is done in t + 2 as well. ``clr_ready`` is high when
 the stage is empty or finishes in that cycle, and never depends on ``clr_valid``.
 
+Drain visits
+~~~~~~~~~~~~
+
+The flag of a bin half falls two cycles after the read, but the pages that were read stay
+set until their clear lands, which can be many cycles later when the log writer holds the
+records. In between, the flags alone would let a free through. So ``nk_bitmap`` also keeps
+one visit bit per bin (256 flops, ``visit_open``), which the bin map reads at T2 beside the
+flags.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Event
+     - Visit bit of the bin
+   * - ``rd_valid`` in cycle t
+     - set from t + 1
+   * - ``rd_data_valid`` with all eight words zero, in cycle t
+     - clear from t + 1, since there is nothing to clear
+   * - ``clr_done`` in cycle t
+     - clear from t + 1
+   * - a read and a close in one cycle
+     - the read wins
+
+The set is decoded from ``rd_bin`` directly, and the closes from registered decodes of the
+read and clear bins, in the same two halves as the flags. Together with the flag, which is
+still set in t + 1, a bin with pages read and not yet cleared is never freed. At T2
+the visit bit is one more 256-to-1 select of ``t2_bin``, in parallel with the two flag
+selects, so the decision path gets no deeper.
+
+For example, the drain reads bin 5 (page 38 set) in cycle t and its record waits for the
+log writer, so the clear lands only in t + 20. A free request for bin 5 left over from the
+previous visit reaches T2 in t + 10, when both flags are clear. The visit bit is set, so the
+request is dropped. The drain sends a new request after its clear, and that one frees the
+bin.
+
 Free requests
 ~~~~~~~~~~~~~
 
-A free request taken in cycle t is at T2 in t + 3, where it reads the flags, and
-``free_done`` with ``free_taken`` follows in t + 4. Requests are answered in order. Control
-need not wait for the answer, and a request for a bin that has been freed already, or
-moved on to another key, is dropped (design review DR6).
+A free request taken in cycle t is at T2 in t + 3, where it reads the flags and the visit
+bits, and ``free_done`` with ``free_taken`` follows in t + 4. Requests are answered in
+order. Control need not wait for the answer, and a request for a bin that has been freed
+already, moved on to another key or visited again is dropped (design review DR6 and DR6b).
+No bin is lost by a drop: the visit that blocked it ends with a clear, after which the drain
+sends a request of its own.
 
 Initialization
 --------------
@@ -329,6 +369,11 @@ T3.
   read. A clear never writes the address being read. No bitmap access during the sweep.
 * ``desc_left`` comes with exactly one of ``bit_set`` and ``discard``. ``free_*`` and
   ``clr_*`` hold until taken, and every ``free_done`` and ``clr_done`` has a request.
+* ``nk_trk_core_chk`` keeps its own visit bits from the ports (read, data of an empty
+  read, ``clr_done`` of the clears in order) and asserts that a freed bin had both flags
+  clear and no visit open in its T2 cycle (``a_free_idle_bin``), that read data follows
+  three cycles after the read and that ``free_done`` follows four cycles after the
+  request is taken.
 
 Verification
 ------------
@@ -346,7 +391,9 @@ twice or long after (stale). The scoreboard checks, in every cycle:
   allocate);
 * each read's words, key and slot against the model, including the zeroed bank, and the
   flag two cycles after the read;
-* each free's answer against the model's map and the flags the core saw at T2;
+* each free's answer against the model's map, the flags the core saw at T2 and the
+  drain visits open then (from the cycle after the read up to the cycle of its
+  ``clr_done``, or of its data if it found nothing);
 * each park against the model (no bin or no slot for the head descriptor);
 * at the end of each drain, that the pages reported for the epoch equal the pages written,
   and that no bit of the old parity is left;
@@ -402,8 +449,14 @@ twice or long after (stale). The scoreboard checks, in every cycle:
        free
    * - ``small_stall_limit``, ``small_init_reset``
      - those tests on the small build
+   * - ``small_soak_seed1006``
+     - ``small_soak`` on the seed that found DR6b
+   * - ``stale_free_visit``, ``small_stale_free_visit``
+     - a stale free of a bin reaches T2 at each of ten cycles from a second read of the bin
+       onwards, so both flag-only and visit-only drops and the first take after the clear
+       are hit (DR6b)
 
-``make test`` ran all 25 tests of the suite with no failure, and ``rate`` measured one
+``make test`` ran all 28 tests of the suite with no failure, and ``rate`` measured one
 lookup per cycle (``binmap_lookup_rate`` 1.000).
 
 The directed tests ``twins``, ``same_region``, ``double_visit``, ``read_collision``,

@@ -129,8 +129,8 @@ as the mask and holds it until ``clr_ready``. Both can happen in the same cycle.
 Clears wait in an eight-entry queue for ``clr_done``, in issue order. When the head's clear
 is done and ``nonempty[new][bin]`` is clear, the bin, key and slot go to a four-entry free
 queue that drives ``free_*``. The core checks the request again (design review DR6), so a
-stale request is harmless. The drain counts ``free_done`` and is idle only when every free
-request has been answered.
+stale request is harmless, also one that meets a later visit to the same bin (DR6b). The
+drain counts ``free_done`` and is idle only when every free request has been answered.
 
 Compaction
 ~~~~~~~~~~
