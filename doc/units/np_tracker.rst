@@ -382,6 +382,9 @@ These follow from the design and were found by reasoning, not by a failing test:
   for timeout events would not remove this, because under such a stream it never drains and
   only lets as many expiries through as it has entries. Removing it needs a second event
   input into the error block.
+* An expiry that sends an answer needs room in the timeout request queue, so expiries go no
+  faster than the local request unit takes requests, and the bound of the pick grows by
+  every cycle in which ``tmo.ready`` holds an expiry back.
 * A tag quarantined while ``TMO_LIMIT`` is zero is freed at once, so it has no protection
   against a late completion.
 * Containment retires one tag per cycle, also when the requester is contained and no answer
