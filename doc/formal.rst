@@ -333,6 +333,137 @@ are free in every cycle.
 period equal what they stand for (``nk_cut_timer_chk.a_increments_ahead``,
 ``a_advance_ready``).
 
+Egress ordering
+---------------
+
+The harness ``formal/egress/nk_egress_q_formal.sv`` instantiates ``nk_egress_q`` as H TX,
+with LP in RAM. ``defparam`` shrinks the RAMs of FP, FC, LP and NP to two entries and the
+stamp tables of FC, NP and LP to two TLPs. LC keeps its four entries. TLPs are at most
+two beats long. The stamp counters keep their 8 bits, because their width is a package
+constant.
+
+Each queue has one watched TLP at a time, picked freely by the solver as it enters. Header
+bit 1 marks the watched TLP on every beat and header bit 0 tells the bridge's own TLPs (LP,
+LC) from forwarded ones, so a beat on ``nk_tx_if`` names its queue by its credit type and
+that bit. The queues never read either bit, and the rest of every header and payload is held
+at zero to keep the RAMs narrow. The harness counts the TLPs in front of the watched one,
+its beats as the queue stores them (with its own model of the trim for overlong TLPs) and
+its beats on TX. A TLP leaves its queue when it is granted or flushed, and its first beat is
+on ``nk_tx_if`` in the next cycle.
+
+.. list-table:: Assumptions
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Assumption
+     - Why it is legal
+   * - ``assume_fp_frame``, ``assume_fc_frame``, ``assume_log_frame``
+     - RX framing and translation deliver a forwarded TLP's beats back to back, first beat
+       with sop. The log writer sends a record TLP with sop first. Every beat keeps its TLP's
+       marks.
+   * - ``assume_legal_length``
+     - A Length field gives at most 1,024 dwords.
+   * - ``assume_forwarded_source``, ``assume_local_source``
+     - Header bit 0 is set on the bridge's own TLPs only (a harness convention).
+   * - ``assume_fp_room``, ``assume_fc_room``, ``assume_np_room``, ``assume_msg_room``,
+       ``assume_log_room``
+     - The RX credits returned to the peer keep what FP, FC and NP hold within their RAMs
+       alone (96 of 128 beats at full size), and the LP ready does so for LP. A TLP enters
+       only with room for all the beats its Length allows.
+   * - ``assume_one_watched``
+     - A harness rule: a queue's next watched TLP enters after the last one has left.
+   * - (progress only) ``assume_no_containment``
+     - Neither side is contained and the link stays up.
+   * - (progress only) ``assume_credit_returns``, ``assume_credit_kept``
+     - Header credit and all data credits of each type, and a tag, are back within four
+       cycles, and stay until a TLP of that type starts or a tag is taken.
+   * - (progress only) ``assume_log_back_to_back``
+     - The log writer sends the beats of a record TLP back to back.
+
+Tags, credits, containment, the link and ``refuse.ready`` are otherwise free.
+
+.. list-table:: Properties
+   :header-rows: 1
+   :widths: 27 33 14 26
+
+   * - Property (task)
+     - Meaning
+     - Engine
+     - Simulation twin
+   * - ``read_after_posted`` (order_np)
+     - No read is sent ahead of a posted write (FP or LP) that entered in or before its own
+       entry cycle and has not been sent or flushed.
+     - abc bmc3, depth 8
+     - ``nk_egress_q_formal_chk.a_after_older``, ``nk_egress_q_chk.a_np_order``
+   * - ``completion_after_posted`` (order_fc)
+     - The same for a forwarded completion.
+     - as above
+     - ``a_after_older``, ``nk_egress_q_chk.a_fc_order``
+   * - ``local_completion_after_older`` (order_lc)
+     - The same for a completion of the bridge, which also waits for older forwarded
+       completions.
+     - as above
+     - ``a_after_older``, ``nk_egress_q_chk.a_lc_order``
+   * - ``local_write_after_forwarded`` (order_lp)
+     - A posted write of the bridge is not sent ahead of an older forwarded posted write.
+     - as above
+     - ``a_after_older``, ``nk_egress_q_chk.a_lp_order``
+   * - ``queue_order`` (queue_fp, queue_lp, queue_np, queue_fc, queue_lc)
+     - In each queue the TLP that leaves, sent or flushed, is the oldest one still in it.
+       With the watched TLP free, every TLP leaves in its turn, so none is lost.
+     - abc pdr for NP, abc bmc3 at depth 8 for the other queues
+     - ``nk_egress_q_formal_chk.a_queue_order``
+   * - ``leaves_once`` (as above)
+     - No beat of the watched TLP leaves outside its turn, so no TLP leaves twice.
+     - as above
+     - ``a_queue_order``
+   * - ``beats_whole`` (as above)
+     - The watched TLP's beats leave on consecutive cycles, sop first, exactly as many as
+       the queue stored, with eop on the last.
+     - as above
+     - ``nk_egress_q_formal_chk.a_beats_whole``, ``nk_egress_q_chk.a_tx_no_gap``
+   * - ``tx_names_grant`` (arbiter)
+     - A first beat on ``nk_tx_if`` follows each grant that is not a flush, and only those,
+       and names the granted queue.
+     - as above
+     - ``nk_egress_q_chk.a_tx_sop_per_grant``, ``a_tx_grant_sop``
+   * - ``request_served`` (arbiter)
+     - A head that requests in every cycle starts within 6 × 2 cycles: the TLP on the port
+       and five more of the other two classes and of its class partner.
+     - as above
+     - ``nk_egress_q_formal_chk.a_request_served`` (6 × 65 cycles)
+   * - ``head_leaves_in_time`` (progress)
+     - With credits and tags back within four cycles, a head whose stamps are reached (and,
+       for LP, whose last beat is in) starts within 16 cycles.
+     - abc bmc3, depth 21
+     - none
+
+Each task follows only the queues it needs, given by the harness parameter ``WATCH``: a
+``queue_*`` task watches one queue, an ``order_*`` task the queue whose order it checks
+and the queues that entry must wait for, and ``arbiter`` none. A queue that is not
+followed still carries traffic, only none of its TLPs is watched. With all five queues in
+one task, neither ``abc pdr`` nor ``abc bmc3`` got far. Split this way, ``abc pdr``
+proved the NP queue. For the other queues, the arbiter and the ordering tasks it did not
+converge in the time we could give it, so those tasks run as bounded proofs at depth 8,
+which is enough for two TLPs to enter and leave behind each other, a write to wait for
+credit while a read enters behind it, and a trimmed TLP to leave (the reach task reaches
+each of these by step 4).
+
+The ordering properties take a TLP as leaving when it is granted, and ``tx_names_grant``
+ties the grant to the first beat on TX, so the ``order_*`` tasks need not carry the data
+bits. The ``queue_*`` and ``arbiter`` tasks cut the stamp tables' outputs (``cutpoint``),
+because which TLP leaves a queue does not depend on when its head becomes eligible.
+
+The progress bound counts from the cycle in which nothing older holds the head back. A read
+behind k older posted writes therefore waits for those writes in turn, each within the same
+bound. A bound of 10 is too short: ``abc bmc3`` finds a completion of the bridge that
+waits 11 cycles while forwarded completions that need no data credit pass it. Depth 21
+covers every wait that begins by cycle 3.
+
+The twin of ``request_served`` takes the full-size TLP of 65 beats. It checks the
+round robin alone, because a simulation does not bound when credits come back, and
+``head_leaves_in_time`` has no twin for the same reason.
+
 Reachability
 ------------
 
@@ -342,92 +473,136 @@ tag returning to the free list and all tags taken; for the bin map an allocation
 stash, a free taken, a free dropped because its bin was freed one cycle earlier, a parked
 lookup and an empty pool; for epochs a cut with a write in flight, a completed drain and a
 refused cut; for the cut timer a periodic fire and a fire right after a load; for attribution a
-descriptor, and a descriptor whose parity differs from the current one.
+descriptor, and a descriptor whose parity differs from the current one; for the egress
+queues a read and a forwarded completion sent behind older posted writes, a posted write
+passing a waiting read, a trimmed write sent with nullify, a watched completion flushed and
+a write sent from a full FP.
 
 Results
 -------
 
-The table gives the result of each task and its run time, measured by ``make formal`` with
-``FORMAL_JOBS=2`` on a machine shared with other jobs. The whole target took 6.5 minutes
-of wall time and 616 seconds of task time.
+The table gives the result and the time of each task. The machine was shared with other
+jobs while these were measured, at a load average between 50 and 110 on eight cores, so
+the wall-clock times are many times the CPU times. The CPU time is what a quiet machine
+needs. The bin map, epoch, cut timer and attribution tasks were measured together by
+``formal/run_formal.py``, the runner of ``make formal``, with two jobs, and took 230
+seconds of CPU in all. The non-posted tracker tasks were measured by ``make formal`` at the
+start of the work, before the runner reported CPU time. The egress tasks were each run
+with ``sby`` on their own, as ``make formal`` runs them, and their CPU time is the one
+``sby`` reports.
 
 .. list-table::
    :header-rows: 1
-   :widths: 26 26 10 22 16
+   :widths: 24 24 10 24 18
 
    * - Task
      - Engine
      - Depth
      - Result
-     - Time (s)
+     - Wall / CPU time (s)
    * - ``np_tracker.match``
      - abc pdr
      - full
      - 6 proved
-     - 17
+     - 16 / not measured
    * - ``np_tracker.ownership``
      - smtbmc bitwuzla, k-induction
      - full (k = 2)
-     - 6 proved
-     - 202
+     - out of time at 300 s
+     - 302 / not measured
    * - ``np_tracker.quiet``
      - abc pdr
      - full
      - 1 proved
-     - 18
+     - 103 / not measured
    * - ``np_tracker.progress``
      - abc bmc3
      - 52 cycles
-     - 1 bounded
-     - 47
+     - out of time at 300 s
+     - 303 / not measured
    * - ``np_tracker.reach``
      - smtbmc bitwuzla
      - 34 cycles
-     - 3 reached
-     - 182
+     - 2 reached, out of time at 300 s before ``cover_all_taken``
+     - 302 / not measured
    * - ``binmap.ownership``
      - smtbmc bitwuzla, k-induction
      - full (k = 2)
      - 14 proved
-     - 33
+     - 133 / 68
    * - ``binmap.reach``
      - smtbmc bitwuzla
      - 24 cycles
      - 6 reached
-     - 47
+     - 166 / 88
    * - ``epoch.accounting``
      - abc pdr
      - full
      - 5 proved
-     - 3
+     - 7 / 3
    * - ``epoch.reach``
      - smtbmc yices
      - 24 cycles
      - 3 reached
-     - 2
+     - 5 / 1
    * - ``xlat.attribution``
      - smtbmc bitwuzla, k-induction
      - full (k = 3)
      - 9 proved
-     - 23
+     - 32 / 16
    * - ``xlat.reach``
      - smtbmc bitwuzla
      - 12 cycles
      - 2 reached
-     - 40
+     - 92 / 44
    * - ``cut_timer.exact``
      - smtbmc bitwuzla, k-induction
      - full (k = 2)
      - 4 proved
-     - 1
+     - 4 / 1
    * - ``cut_timer.reach``
      - smtbmc yices
      - 8 cycles
      - 2 reached
-     - 1
+     - 2 / 0
+   * - ``egress.queue_np``
+     - abc pdr
+     - full
+     - 3 proved
+     - 441 / 21
+   * - ``egress.queue_fp``, ``queue_lp``, ``queue_fc``, ``queue_lc``
+     - abc bmc3
+     - 8 cycles
+     - 3 bounded each
+     - 413 to 424 / 18 each
+   * - ``egress.arbiter``
+     - abc bmc3
+     - 8 cycles
+     - 2 bounded
+     - 411 / 18
+   * - ``egress.order_lp``, ``order_np``, ``order_fc``, ``order_lc``
+     - abc bmc3
+     - 8 cycles
+     - 1 bounded each
+     - 420 to 426 / 18 each
+   * - ``egress.reach``
+     - smtbmc bitwuzla
+     - 16 cycles
+     - 6 reached
+     - 465 / 22
+   * - ``egress.progress``
+     - abc bmc3
+     - 21 cycles
+     - 1 bounded
+     - 281 / 53
 
 Every task has a time limit of 300 seconds in its ``.sby`` file, and ``FORMAL_TIMEOUT``
-(600 seconds) bounds each run from outside. No property is listed as a known failure.
+(600 seconds) bounds each run from outside. On a machine this busy, the non-posted
+tracker's ownership, progress and reach tasks ran out of that limit. The other tasks add
+up to 488 seconds of CPU, about four minutes with ``FORMAL_JOBS=2`` on a quiet machine.
+The tracker's tasks took 466 seconds of task time in the previous version of this table
+(``make formal``, two jobs), which brings the whole target to about eight minutes. No
+property is listed as a known failure.
 
 Simulation twins
 ----------------
@@ -442,7 +617,8 @@ to its unit:
    * - File list
      - Checkers
    * - ``formal/sim/formal_chk.f``
-     - ``nk_np_tracker_formal_chk.sv`` and ``nk_xlat_formal_chk.sv``, for every build
+     - ``nk_np_tracker_formal_chk.sv``, ``nk_xlat_formal_chk.sv`` and
+       ``nk_egress_q_formal_chk.sv``, for every build
    * - ``formal/sim/formal_chk_trk.f``
      - ``nk_binmap_formal_chk.sv``, ``nk_epoch_formal_chk.sv`` and
        ``nk_cut_timer_formal_chk.sv``, for builds with the tracker
@@ -451,11 +627,21 @@ The twin of the timeout bound counts, for each live tag, the cycles without a co
 beat, a take or a write to the tracker's registers, and fails when the count passes the
 bound computed from the current settings.
 
+The Makefile adds ``formal/sim/formal_chk.f`` to the checkers of both shipped builds and
+``formal/sim/formal_chk_trk.f`` to those of the build with the tracker, so every top-level
+test of ``make test`` runs with the twins bound.
+
+The egress twin keeps a record of every TLP in each queue (its header, the beats stored
+with the same trim model, and the FP, LP and FC entries up to its own entry cycle) and
+checks each TLP that leaves against the oldest record of its queue.
+
 ``make formal-twins`` runs the unit tests ``np_tracker/expiry``, ``np_tracker/quarantine``,
 ``np_tracker/random``, ``xlat/track``, ``xlat/random``, ``binmap/smoke``,
-``binmap/same_region``, ``binmap/rate``, ``tracker/timer`` and ``tracker/random`` with the
-matching checkers added. The tracker unit
-testbench uses a stand-in core, so there only the epoch and cut timer twins are bound.
+``binmap/same_region``, ``binmap/rate``, ``tracker/timer``, ``tracker/random``,
+``egress_q/stamps``, ``egress_q/length_mismatch``, ``egress_q/containment``,
+``egress_q/random_a`` and ``egress_q/random_c`` with the matching checkers added. The
+tracker unit testbench uses a stand-in core, so there only the epoch and cut timer twins
+are bound.
 
 Known failures and open points
 ------------------------------
@@ -478,6 +664,20 @@ Open points, each found while writing the proofs and not yet closed:
   descriptor is set or discarded exactly once, one of each per cycle at most) is an
   assumption. In simulation, ``nk_trk_core_chk`` checks that a descriptor leaves the core
   with exactly one page set or discard.
-- The designers' checker files do not yet list the twins. ``formal/sim/formal_chk.f``
-  belongs with the checkers of every shipped build and ``formal/sim/formal_chk_trk.f`` with
-  those of the build with the tracker.
+- The egress proofs are full only for the NP queue. For FP, LP, FC and LC, for the arbiter
+  and for the four ordering rules they are bounded at 8 cycles, and the progress bound at
+  21 cycles. The FP queue ran with ``abc pdr`` for 25 minutes and the others for about 15
+  minutes of wall time on the busy machine without converging, and ``abc bmc3`` slows
+  down about threefold with each cycle beyond 8. Full proofs of these are still to come.
+- The egress harness builds H TX, with LP in RAM. C TX, whose LP holds four one-beat
+  messages in flops, has no harness. Its twin runs in ``egress_q/random_c`` and in every
+  top-level test of the build. The harness follows two header bits of each TLP. Payloads,
+  dword counts, nullify and the tag a read carries are checked by the unit testbench, not
+  by the proofs.
+- The twin ``nk_np_tracker_formal_chk.a_live_tag_timeout_bound`` fires in
+  ``top/expiry_fair`` (seed 95, on ``u_npt_c``, first at time 4349 and 168 times in all): a
+  live tag waits longer than limit × prescale + prescale + 260 cycles (256 tags) with no
+  completion beat, take or settings write. The test's own checks pass. The tracker's progress
+  property now leaves out the cycles in which an expiry is held back for room, and the twin
+  still counts them. The test is listed in ``dv/known_issues.txt``, and the twin is left
+  as it is until the two are brought together.
