@@ -112,6 +112,10 @@ reset.
 The buffer size less the occupancy is also kept in a register of its own (``room``). The
 controller's next count is then picked from values that are ready early in the cycle, instead
 of being added after the advertised amount, which is what keeps this counter within the clock.
+The room less the controller's credit, which is what the controller is owed, is kept in a
+third register (``slack``) and follows the same three cases as the credit. The amount to
+advertise and the choice among the cases then start from a register, not from a sum of
+occupancy and credit. The checker asserts that ``slack`` equals ``room`` less the credit.
 
 Releases from translation, the egress queue, the local-request unit and the non-posted
 tracker are added per type. A tracked write returns its P header through two pulses instead:

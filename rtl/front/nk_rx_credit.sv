@@ -51,13 +51,14 @@ module nk_rx_credit #(
   assign take_hdr  = HDR_CNT_W'(consume);
   assign take_data = consume ? consume_data : '0;
 
-  logic [ HDR_CNT_W-1:0] used_hdr;
-  logic [DATA_CNT_W-1:0] used_data;
+  // The buffer size less the occupancy and the controller's credit is kept in a register of
+  // its own (slack), so no sum of occupancy and credit sits ahead of the give and the compares.
+  // Held and controller credit never pass the buffer size, so slack is what is owed.
+  logic [ HDR_CNT_W-1:0] slack_hdr;
+  logic [DATA_CNT_W-1:0] slack_data;
 
-  assign used_hdr  = held_hdr + ctrl_hdr;
-  assign used_data = held_data + ctrl_data;
-  assign owed_hdr  = (used_hdr < HDR_FULL) ? HDR_FULL - used_hdr : '0;
-  assign owed_data = (used_data < DATA_FULL) ? DATA_FULL - used_data : '0;
+  assign owed_hdr  = slack_hdr;
+  assign owed_data = slack_data;
 
   always_comb begin
     give_hdr  = '0;
@@ -91,18 +92,18 @@ module nk_rx_credit #(
   logic data_capped;
   logic data_below_cap;
 
-  assign hdr_owes_none  = used_hdr >= HDR_FULL;
-  assign data_owes_none = used_data >= DATA_FULL;
+  assign hdr_owes_none  = slack_hdr == '0;
+  assign data_owes_none = slack_data == '0;
 
   // the cap applies only where the buffer is larger than the increment field
   if (HDR_TOTAL > HDR_FIELD_MAX) begin : g_hdr_cap
-    assign hdr_capped = used_hdr < HDR_FULL - HDR_INC_MAX;
+    assign hdr_capped = slack_hdr > HDR_INC_MAX;
   end else begin : g_hdr_no_cap
     assign hdr_capped = 1'b0;
   end
 
   if (DATA_TOTAL > DATA_FIELD_MAX) begin : g_data_cap
-    assign data_capped = used_data < DATA_FULL - DATA_INC_MAX;
+    assign data_capped = slack_data > DATA_INC_MAX;
   end else begin : g_data_no_cap
     assign data_capped = 1'b0;
   end
@@ -137,27 +138,63 @@ module nk_rx_credit #(
       ({DATA_CNT_W{data_capped}} & data_left_cap) |
       ({DATA_CNT_W{data_below_cap}} & data_left_room);
 
+  // Slack after this cycle, by the same three cases as the credit. Where the spend takes all
+  // of a sum, the credit floors at zero and slack is the new room.
+  logic [ HDR_CNT_W-1:0] room_hdr_next;
+  logic [DATA_CNT_W-1:0] room_data_next;
+  logic [ HDR_CNT_W-1:0] slack_hdr_next;
+  logic [DATA_CNT_W-1:0] slack_data_next;
+
+  assign room_hdr_next  = room_hdr - take_hdr + HDR_CNT_W'(release_hdr);
+  assign room_data_next = room_data - take_data + DATA_CNT_W'(release_data);
+
+  always_comb begin
+    slack_hdr_next = room_hdr_next;
+    if (hdr_owes_none && ctrl_hdr > take_hdr) begin
+      slack_hdr_next = slack_hdr + HDR_CNT_W'(release_hdr);
+    end
+    if (hdr_capped && ctrl_hdr + HDR_INC_MAX > take_hdr) begin
+      slack_hdr_next = slack_hdr - HDR_INC_MAX + HDR_CNT_W'(release_hdr);
+    end
+    if (hdr_below_cap && room_hdr > take_hdr) slack_hdr_next = HDR_CNT_W'(release_hdr);
+
+    slack_data_next = room_data_next;
+    if (data_owes_none && ctrl_data > take_data) begin
+      slack_data_next = slack_data + DATA_CNT_W'(release_data);
+    end
+    if (data_capped && ctrl_data + DATA_INC_MAX > take_data) begin
+      slack_data_next = slack_data - DATA_INC_MAX + DATA_CNT_W'(release_data);
+    end
+    if (data_below_cap && room_data > take_data) slack_data_next = DATA_CNT_W'(release_data);
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      held_hdr  <= '0;
+      held_hdr <= '0;
       held_data <= '0;
-      room_hdr  <= HDR_FULL;
+      room_hdr <= HDR_FULL;
       room_data <= DATA_FULL;
-      ctrl_hdr  <= '0;
+      slack_hdr <= HDR_FULL;
+      slack_data <= DATA_FULL;
+      ctrl_hdr <= '0;
       ctrl_data <= '0;
-      inc_hdr   <= '0;
-      inc_data  <= '0;
+      inc_hdr <= '0;
+      inc_data <= '0;
     end else begin
       held_hdr  <= held_hdr + take_hdr - HDR_CNT_W'(release_hdr);
       held_data <= held_data + take_data - DATA_CNT_W'(release_data);
-      room_hdr  <= room_hdr - take_hdr + HDR_CNT_W'(release_hdr);
-      room_data <= room_data - take_data + DATA_CNT_W'(release_data);
+      room_hdr  <= room_hdr_next;
+      room_data <= room_data_next;
       if (!link_up) begin
-        ctrl_hdr  <= '0;
-        ctrl_data <= '0;
+        ctrl_hdr   <= '0;
+        ctrl_data  <= '0;
+        slack_hdr  <= room_hdr_next;
+        slack_data <= room_data_next;
       end else begin
-        ctrl_hdr  <= ctrl_hdr_next;
-        ctrl_data <= ctrl_data_next;
+        ctrl_hdr   <= ctrl_hdr_next;
+        ctrl_data  <= ctrl_data_next;
+        slack_hdr  <= slack_hdr_next;
+        slack_data <= slack_data_next;
       end
       inc_hdr  <= give_hdr[HDR_INC_W-1:0];
       inc_data <= give_data[DATA_INC_W-1:0];

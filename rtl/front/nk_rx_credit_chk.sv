@@ -20,7 +20,9 @@ module nk_rx_credit_chk #(
     input logic [HDR_CNT_W-1:0] ctrl_hdr,
     input logic [DATA_CNT_W-1:0] ctrl_data,
     input logic [HDR_CNT_W-1:0] room_hdr,
-    input logic [DATA_CNT_W-1:0] room_data
+    input logic [DATA_CNT_W-1:0] room_data,
+    input logic [HDR_CNT_W-1:0] slack_hdr,
+    input logic [DATA_CNT_W-1:0] slack_data
 );
 
   // the controller spends only what it was given
@@ -63,6 +65,15 @@ module nk_rx_credit_chk #(
   assert property (@(posedge clk) disable iff (!rst_n)
       room_data == DATA_CNT_W'(DATA_TOTAL) - held_data)
   else $error("data room out of step with the occupancy");
+
+  // slack shadows the room less the controller's credit
+  a_hdr_slack :
+  assert property (@(posedge clk) disable iff (!rst_n) slack_hdr == room_hdr - ctrl_hdr)
+  else $error("header slack out of step with room and credit");
+
+  a_data_slack :
+  assert property (@(posedge clk) disable iff (!rst_n) slack_data == room_data - ctrl_data)
+  else $error("data slack out of step with room and credit");
 
 endmodule
 
