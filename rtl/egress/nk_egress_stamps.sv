@@ -38,12 +38,16 @@ module nk_egress_stamps
 
   // a stamp is reached when the read count equals it
   logic [ENTRIES-1:0][SOURCES-1:0] at_count;
+  logic [SOURCES-1:0] head_at_count;
 
   always_comb begin
     for (int e = 0; e < ENTRIES; e++) begin
       for (int s = 0; s < SOURCES; s++) begin
         at_count[e][s] = stamp[e][s] == rd_count[s];
       end
+    end
+    for (int s = 0; s < SOURCES; s++) begin
+      head_at_count[s] = stamp[rd_idx][s] == rd_count[s];
     end
   end
 
@@ -63,8 +67,6 @@ module nk_egress_stamps
     end
   end
 
-  // The head takes its entry's compare of this cycle, picked after the compares so that the
-  // read index selects single bits rather than whole stamps.
-  assign head_reached = &(reached[rd_idx] | at_count[rd_idx]);
+  assign head_reached = &(reached[rd_idx] | head_at_count);
 
 endmodule
