@@ -11,6 +11,8 @@ const
   NBIN: 2;
   NKEY: 3;
   FIFO_DEPTH: 2;
+  -- 1 lets the log writer hold the drain's records for any number of cycles
+  REC_WAIT: 0;
   NTABLE: NSUB * NROW;
   NSLOT: NSUB * NROW + NSTASH;
 
@@ -61,7 +63,7 @@ type
   end;
 
   ParkState: enum { P_NONE, P_WAIT, P_FLIGHT };
-  DrainState: enum { D_IDLE, D_READ, D_CLEAR, D_FREE };
+  DrainState: enum { D_IDLE, D_READ, D_RECORD, D_CLEAR, D_FREE };
 
   Reverse: record
     key: KeyT;
@@ -198,6 +200,15 @@ begin
   return !(exists p: ParT do nonempty[b][p] end);
 end;
 
+-- a drain visit is open from the read until its clear is done
+function visit_open(b: BinT): boolean;
+begin
+  if drain = D_READ | drain = D_RECORD | drain = D_CLEAR then
+    return drain_bin = b;
+  end;
+  return false;
+end;
+
 function slot_free_for(k: KeyT): boolean;
 begin
   return (exists i: SubT do !mem[candidate(i, k)].valid end)
@@ -245,7 +256,7 @@ begin
   credits := credits + 1;
 end;
 
-procedure cycle(arrival: ArrivalT; cut: boolean; stall_limit: boolean);
+procedure cycle(arrival: ArrivalT; cut: boolean; stall_limit: boolean; rec_wait: boolean);
 var
   old_par: ParT;
   snap: Snapshot;
@@ -371,7 +382,7 @@ begin
     commit_in_flight := commit;
   elsif t2.kind = OP_FREE then
     e := view(t2.slot);
-    if maps_key_to_bin(e, t2.key, t2.bin) & bin_empty(t2.bin) then
+    if maps_key_to_bin(e, t2.key, t2.bin) & bin_empty(t2.bin) & !visit_open(t2.bin) then
       next_t3.act := A_TAKE;
       next_t3.bin := t2.bin;
       next_t3.slot := t2.slot;
@@ -433,11 +444,22 @@ begin
         assert written[old_par] "unwritten page reported";
         reported[old_par] := true;
       end;
+      if rec_wait then
+        drain := D_RECORD;
+      else
+        assert !clr_valid "clear stage busy";
+        clr_request := true;
+        drain := D_CLEAR;
+      end;
+    else
+      drain := D_FREE;
+    end;
+  elsif drain = D_RECORD then
+    -- the log writer may hold the records, and the clear waits behind them
+    if !rec_wait then
       assert !clr_valid "clear stage busy";
       clr_request := true;
       drain := D_CLEAR;
-    else
-      drain := D_FREE;
     end;
   elsif drain = D_CLEAR then
     if clr_done then
@@ -697,13 +719,16 @@ end;
 ruleset arrival: ArrivalT do
   ruleset cut: boolean do
     ruleset stall_limit: boolean do
-      rule "cycle"
-        (arrival = NKEY | credits > 0)
-        & (!cut | !draining)
-        & (!stall_limit | park = P_WAIT)
-      ==>
-      begin
-        cycle(arrival, cut, stall_limit);
+      ruleset rec_wait: boolean do
+        rule "cycle"
+          (arrival = NKEY | credits > 0)
+          & (!cut | !draining)
+          & (!stall_limit | park = P_WAIT)
+          & (!rec_wait | REC_WAIT = 1 & (drain = D_READ | drain = D_RECORD))
+        ==>
+        begin
+          cycle(arrival, cut, stall_limit, rec_wait);
+        end;
       end;
     end;
   end;

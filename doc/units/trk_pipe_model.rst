@@ -5,8 +5,9 @@ The tracker core reads the bin map, the free list and the bitmap flags in one pi
 and writes them two stages later, while the drain reads, clears and frees the same bins. We
 checked that pipeline cycle by cycle in Murphi before writing its RTL. The model,
 ``model/nk_trk_pipe.m``, fires one rule per clock cycle. Each firing takes the chassis
-inputs of that cycle (a descriptor or none, a cut or none, and whether a stall limit
-expires) and computes the next state of every register from the current one, as the RTL
+inputs of that cycle (a descriptor or none, a cut or none, whether a stall limit expires,
+and, with ``REC_WAIT`` set to 1, whether the log writer holds the drain's records) and
+computes the next state of every register from the current one, as the RTL
 does at a clock edge.
 
 What the model holds
@@ -33,9 +34,10 @@ What the model holds
    * - parking
      - waiting, replay in flight, the wake flag, discard by the stall limit
    * - drain
-     - cut and epoch parity, scan of the old parity lowest bin first, read, clear of the
-       bits read, free request (bin, key, slot) into a one-entry register that does not
-       wait for the answer
+     - cut and epoch parity, scan of the old parity lowest bin first, read, a record
+       stage that the log writer may hold for any number of cycles (``REC_WAIT``), clear
+       of the bits read, free request (bin, key, slot) into a one-entry register that does not wait
+       for the answer
    * - ghost state
      - the key whose write set each bit, the watched key's page per parity, overflow per
        parity
@@ -88,6 +90,12 @@ What it leaves out
 * The initialization sweep. The model starts with every row invalid and every bit clear.
 * The drain's own pipelining. The model's drain handles one bin at a time, waits for each
   clear, and checks only the new half before sending the free request.
+* Log writer back-pressure in ``make model``. ``REC_WAIT`` is 0 there, so the clear follows
+  the read data at once. A stale free request then never reaches T2 between a second read
+  of its bin and that read's clear, and the model passed without the visit check of rule
+  4, which is how design review DR6b got past it. With ``REC_WAIT`` 1 the model finds
+  DR6b in 12 cycles (fault ``free_no_visit`` below), but the full check of the model with
+  the visit check at ``REC_WAIT`` 1 is too large for the time limit (see Results).
 * The descriptor's page and window fields, the log writer and the registers.
 
 Rules for the specification
@@ -111,8 +119,9 @@ them again with the RTL's cycle numbers.
    tail. T2 takes the bin, T3 pushes freed bins, so a bin freed by the operation in T3 is
    not available to the lookup in T2 in the same cycle.
 #. A free request frees its bin only if, at T2 and after forwarding, its slot maps its key
-   to its bin, and both flags of the bin are clear. Otherwise it is dropped. A drop is
-   normal: the drain may send a request twice or after the bin has moved on.
+   to its bin, both flags of the bin are clear and no drain visit is open on the bin (from
+   its read until its clear is done). Otherwise it is dropped. A drop is normal: the drain
+   may send a request twice, after the bin has moved on, or while it visits the bin again.
 #. A lookup sets the flag of its bin half at T2 and writes the page bit at T3. A drain read
    clears the flag in its RAM read cycle, unless a lookup in T2 sets it in that cycle or a
    lookup in T3 writes that bin half in that cycle.
@@ -136,12 +145,21 @@ Results
 -------
 
 ``make model`` builds the model with rumur's default options and gives it five minutes. On
-this 8-core machine, shared with other jobs, it checked 2,080,448 states with no error in
-121 s, liveness included.
+this 8-core machine, shared with other jobs, it checked 1,723,932 states with no error in
+210 s, liveness included (``make model MODEL_TIMEOUT=1200``, at ``REC_WAIT`` 0). A run
+at the default limit during heavier load was cut off in the liveness pass. The version
+before the visit check had 2,080,448 states.
+
+At ``REC_WAIT`` 1 the full check did not finish: it had explored 2.47 million states after
+763 s on eight threads, with about 100,000 still queued, when it was stopped. A variant
+whose log writer holds the records for one cycle at most also finds DR6b without the visit
+check (17 cycles), but did not finish either (1.65 million states after 302 s). The fault
+run below is therefore the model's evidence for DR6b, and the fix itself is checked by the
+unit tests and the proof of ``bin_freed_idle``.
 
 Every check was shown to be able to fail. ``model/nk_trk_pipe_faults.sh`` applies each
 fault below to a copy of the model (these are deliberate test faults, not options of the
-model) and expects the run to fail. All nine fail. Each fault breaks one rule, and each rule
+model) and expects the run to fail. All ten fail. Each fault breaks one rule, and each rule
 has a directed test in the core's unit testbench that targets the same case in the RTL.
 The cycle count is the length of the counterexample.
 
@@ -155,7 +173,7 @@ The cycle count is the length of the counterexample.
      - Unit test
    * - ``no_t4_forward``
      - T2 forwards from T3 only
-     - a new key reads the unknown row of a key allocated two cycles earlier (19 cycles)
+     - a new key reads the unknown row of a key allocated two cycles earlier (7 cycles)
      - ``twins``
    * - ``no_t3_forward``
      - T2 forwards from T4 only
@@ -165,10 +183,15 @@ The cycle count is the length of the counterexample.
      - a free checks the flags only
      - a second free of a bin already freed and reallocated frees it again (16 cycles)
      - ``double_visit``
+   * - ``free_no_visit``
+     - a free checks the slot and the flags, not the open visit
+     - a stale free of a bin reaches T2 while the drain's second visit to it holds its
+       record, and the bin is freed with its bit set (12 cycles)
+     - ``stale_free_visit``
    * - ``flag_clear_unheld``
      - the read clears the flag even with a write in T3
-     - the bit lands after the read with its flag clear, and the bin is freed with the bit
-       set (12 cycles)
+     - the bit lands after the read with its flag clear, and the epoch ends without it
+       being reported (9 cycles)
      - ``read_collision``
    * - ``credit_at_issue``
      - the credit returns when the lookup is issued
@@ -176,7 +199,7 @@ The cycle count is the length of the counterexample.
      - ``pool_full``
    * - ``late_wake_only``
      - only a free after the parking cycle wakes
-     - a lookup waits with a bin free (12 cycles); the liveness check alone does not fail,
+     - a lookup waits with a bin free (13 cycles); the liveness check alone does not fail,
        because a later cut and drain free another bin
      - ``wake_same_cycle``
    * - ``read_collision_unknown``
@@ -191,5 +214,5 @@ The cycle count is the length of the counterexample.
    * - ``park_no_squash``
      - younger lookups are not squashed
      - a younger lookup commits ahead of the parked one and the count of lookups in flight
-       goes below zero (13 cycles)
+       goes below zero (11 cycles)
      - ``park_squash``
