@@ -35,12 +35,13 @@ def run_tests(runner, workdir, out, tests):
 
 
 def apply(row, root, folder):
-    """Copies rtl/ into the mutant's folder and changes the row's line there."""
+    """Copies rtl/ into the mutant's folder, links the testbench and twin checkers, and changes the row's line there."""
     if folder.exists():
         shutil.rmtree(folder)
     folder.mkdir(parents=True)
     shutil.copytree(root / "rtl", folder / "rtl")
     (folder / "dv").symlink_to(root / "dv")
+    (folder / "formal").symlink_to(root / "formal")
     path = folder / row["file"]
     if not path.exists():
         return "line gone: no file"
