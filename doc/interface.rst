@@ -317,6 +317,12 @@ is due in every cycle from cycle n on expires by cycle n + 256 + h, where h coun
 cycles in which the candidate was held back. Quarantined tags are freed in the same order
 and are never held back.
 
+The expiry has room when the requester's local request unit takes its timeout request.
+That unit writes LC at most once a cycle and gives timeout requests and the requests
+waiting in its own queue (register reads, UR and CA answers) the write in turns. So while
+the requester's local request queue holds requests, a timeout completion is written at most
+every second cycle and the candidate is held back in the cycles between.
+
 The prescaler ticks every TMO_PRESCALE cycles and restarts after reset and after every
 write to TMO_PRESCALE. A tag's age counts ticks from the cycle in which the tag goes live.
 That is two cycles after its request leaves NP, the cycle in which the request's first beat
@@ -649,8 +655,9 @@ is up, and its completions, such as register read data, leave while the link is 
 dropped while it is down.
 
 Every live tag of a read toward the contained side is retired without waiting for its
-timeout, one per cycle, with a Completer Abort completion for the remaining byte count to
-the requester, and is quarantined as for a timeout (it is reported and counted as one).
+timeout, by the expiry rule above (one per cycle, held back only while the requester's
+local request unit gives its write to a queued request), with a Completer Abort completion
+for the remaining byte count to the requester, and is quarantined as for a timeout (it is reported and counted as one).
 Every live tag of a read that the contained side made is quarantined without an answer.
 Reads that the contained side made and that wait, in the other port's NP queue or in its
 own local request queue when containment begins, are dropped with their credits returned
@@ -687,7 +694,7 @@ one outcome.
 * A TLP toward a side that enters containment may still start on that side's TX port up to
   3 cycles after the containment takes effect, and is then sent whole.
 * Flushed completions and flushed bridge-made writes are not reported. The order in which
-  retired tags are answered is free, one per cycle.
+  retired tags are answered follows the expiry rule, at most one per cycle.
 * A message answers the oldest trigger of its vector, and later triggers before it is sent
   may coalesce into it.
 * An MSI-X message enters LP only in a cycle in which its vector can send. A VCTRL write
