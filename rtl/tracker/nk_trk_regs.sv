@@ -251,6 +251,23 @@ module nk_trk_regs
 
   // Counters. A write clears, and an event of the same cycle counts after the clear. The
   // clear comes late from the CSR decode, so it selects after the increment, not before it.
+  //
+  // The record count comes late from the log writer, so its sum is built in two parts: the
+  // low three bits add the count, and their carry picks the upper bits or the upper bits plus
+  // one, which are ready from the register.
+  localparam int unsigned REC_LO_W = 3;
+
+  logic [REC_LO_W:0] records_lo_sum;
+  logic [31:REC_LO_W] records_hi_inc;
+  logic [31:0] records_sum;
+
+  assign records_lo_sum = {1'b0, records_cnt[REC_LO_W-1:0]} + (REC_LO_W + 1)'(records_written);
+  assign records_hi_inc = records_cnt[31:REC_LO_W] + 1'b1;
+  assign records_sum = {
+    records_lo_sum[REC_LO_W] ? records_hi_inc : records_cnt[31:REC_LO_W],
+    records_lo_sum[REC_LO_W-1:0]
+  };
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       records_cnt  <= '0;
@@ -258,7 +275,7 @@ module nk_trk_regs
       poolfull_cnt <= '0;
       discard_cnt  <= '0;
     end else begin
-      records_cnt  <= cnt_clear[0] ? 32'(records_written) : records_cnt + 32'(records_written);
+      records_cnt  <= cnt_clear[0] ? 32'(records_written) : records_sum;
       epochs_cnt   <= cnt_clear[1] ? 32'(epoch_done) : epochs_cnt + 32'(epoch_done);
       poolfull_cnt <= cnt_clear[2] ? 32'(park_start) : poolfull_cnt + 32'(park_start);
       discard_cnt  <= cnt_clear[3] ? 32'(discard) : discard_cnt + 32'(discard);
