@@ -37,7 +37,8 @@ module nk_np_tracker_formal_chk
     input logic [PRESCALE_W-1:0] tmo_prescale,
     input logic [AGE_W-1:0] tmo_limit,
     input logic settings_write,
-    input logic cpl_beat
+    input logic cpl_beat,
+    input logic expire_hold
 );
 
   // copies of each tag in the free list, from what enters and leaves it
@@ -90,7 +91,8 @@ module nk_np_tracker_formal_chk
       !release_valid || !expire_valid || state_tag != expire_tag);
 
   // Cycles a live tag has waited with no completion beat, no take and no change of the
-  // timeout settings. Past the bound it must have been expired.
+  // timeout settings. Cycles in which the expiry candidate is held back for room are not
+  // counted, as in the specification's bound. Past the bound the tag must have expired.
   localparam int unsigned WAIT_W = 40;
 
   logic [TAGS-1:0][WAIT_W-1:0] waited;
@@ -107,7 +109,7 @@ module nk_np_tracker_formal_chk
       for (int t = 0; t < TAGS; t++) begin
         if (!live[t] || busy[t] || cpl_beat || tag_take || settings_write) begin
           waited[t] <= '0;
-        end else if (waited[t] != '1) begin
+        end else if (!expire_hold && waited[t] != '1) begin
           waited[t] <= waited[t] + 1'b1;
         end
       end
@@ -152,5 +154,6 @@ bind nk_np_tracker nk_np_tracker_formal_chk #(
     .tmo_prescale(tmo_prescale),
     .tmo_limit(tmo_limit),
     .settings_write(dword_write != '0),
-    .cpl_beat(cpl_ing.valid)
+    .cpl_beat(cpl_ing.valid),
+    .expire_hold(u_state.expire_hold)
 );
