@@ -181,6 +181,12 @@ row or stash entry), or between its pop at T2 and its slot write at T3.
      - A free never pushes a bin that is already on the free list.
      - as above
      - ``nk_binmap_formal_chk.a_bin_freed_once``
+   * - ``bin_freed_idle`` (ownership)
+     - A free pushes a bin only if, in its T2 cycle, both flags of the bin were clear and
+       no drain visit was open on it (DR6b). The visit bits come from the bitmap store,
+       driven by the free reads and clears.
+     - as above
+     - ``nk_trk_core_chk.a_free_idle_bin``
    * - ``free_list_unique`` (ownership)
      - No two filled free-list positions hold the same bin.
      - as above
@@ -203,6 +209,13 @@ cycle), ``rows_consistent`` (T1 and T2 rows are the key's hashes, or the free re
 row) and ``sweep_before_issue`` (during the initialization sweep nothing is issued, the
 stash is empty, the free list holds every bin in order, and swept rows are invalid). The
 last four have no twin; they describe the pipeline registers and serve only the induction.
+
+The reach task does not finish within its 300 s limit since the fix of DR6b. A visit bit
+also closes on a read that returns no set bit, so the bitmap's read data is now in the cone
+of every free decision. In two runs of ``formal/run_formal.py`` on a loaded machine,
+``cover_park`` and ``cover_pool_empty`` were not reached in time (step 17), while the
+version before the fix reached every cover in about 40 s. The ownership task proves all
+its properties, ``bin_freed_idle`` included.
 
 Epoch control
 -------------

@@ -369,6 +369,13 @@ module nk_binmap_formal
     end
   end
 
+  // bins with a flag set or a drain visit open in the cycle of each T2 decision
+  logic [BINS-1:0] free_blocked;
+
+  always_ff @(posedge clk) begin
+    free_blocked <= u_dut.nonempty[0] | u_dut.nonempty[1] | u_dut.visit_open;
+  end
+
   // Properties
 
   always_comb begin
@@ -381,6 +388,7 @@ module nk_binmap_formal
       free_list_not_owned : assert ((listed & (owned | allocating)) == '0);
       free_list_unique : assert (list_apart);
       bin_freed_once : assert (!t3_take || !listed[t3_bin]);
+      bin_freed_idle : assert (!t3_take || !free_blocked[t3_bin]);
       bin_one_place : assert (one_place == '1);
       decision_consistent : assert (t3_ok);
       write_landed : assert (t4_ok);
@@ -404,6 +412,10 @@ module nk_binmap_formal
       cover_stash_alloc : cover (t3_alloc && t3_slot[3]);
       cover_free_taken : cover (t3_take);
       cover_free_dropped : cover (dropped_free && u_dut.u_binmap.free_match);
+      cover_free_dropped_open :
+      cover (dropped_free && u_dut.u_binmap.free_match &&
+             !u_dut.nonempty[0][u_dut.u_binmap.t2_bin] &&
+             !u_dut.nonempty[1][u_dut.u_binmap.t2_bin]);
       cover_second_free_dropped :
       cover (dropped_free && t3_take && u_dut.u_binmap.t2_bin == t3_bin);
       cover_park : cover (u_dut.u_binmap.park_now);
