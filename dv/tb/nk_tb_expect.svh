@@ -42,6 +42,8 @@ class nk_expect;
   int tracker_tag = -1;
   // timeout completion: the edge of the cycle in which the model applies the expiry
   longint expiry_edge = -1;
+  // register read data, UR or CA answer: first cycle it may wait in the local request queue
+  longint queued_edge = -1;
 
   // forwarded completions: the tracker entry it updates
   int unsigned delivered_bytes;

@@ -120,6 +120,8 @@ class nk_model;
   bit exit_pending[2];
   longint exit_write_edge[2];
   longint exit_ready[2];
+  // expiries held back for the local request unit while the side is contained
+  longint contain_held[2];
   // tracker registers and reports that move while tags are retired one per cycle
   longint tags_settle[2];
   longint timeout_settle;
@@ -202,6 +204,9 @@ class nk_model;
       contain_edge[side] = -1;
       exit_pending[side] = 0;
       exit_ready[side] = -1;
+      contain_held[side] = 0;
+      writes_due[side] = 0;
+      wrote_last[side] = 0;
       tags_settle[side] = -1;
       late_uncertain[side] = 0;
       db_status[side] = 0;
@@ -287,6 +292,7 @@ class nk_model;
     nk_report::debug("model", $sformatf("%s contained at %0d", side_name(side), edge_now));
     contained[side] = 1;
     contain_edge[side] = edge_now;
+    contain_held[side] = 0;
     exit_pending[side] = 0;
     sb.contain_flush(side, edge_now, by_link);
     irq_trigger(side, IRQ_CONTAIN, edge_now, cause);
@@ -343,7 +349,8 @@ class nk_model;
 
   // A software exit is taken once the side has been contained long enough and its flush is
   // done. The model knows the earliest edge; after it, a read of the bit that sees 0 takes
-  // the exit, and after the hold limit the exit must have happened.
+  // the exit, and after the hold limit the exit must have happened. Every expiry that may
+  // have been held back since the entry moves that limit by a cycle.
   function void contain_exits(longint at_cycle);
     for (int side = 0; side < 2; side++) begin
       if (!exit_pending[side]) continue;
@@ -359,7 +366,8 @@ class nk_model;
                          "%s may leave containment from %0d", side_name(side_e'(side)), at_cycle));
       end
       if (exit_ready[side] >= 0 &&
-          at_cycle >= exit_ready[side] + EXIT_HOLD_LIMIT + sb.flushed_beats[side])
+          at_cycle >= exit_ready[side] + EXIT_HOLD_LIMIT + sb.flushed_beats[side] +
+          contain_held[side])
         leave_containment(side_e'(side));
     end
   endfunction
@@ -461,6 +469,7 @@ class nk_model;
     while (inflight.size() != 0 && inflight[0].rx_time + 7 <= at_cycle) void'(inflight.pop_front());
     settle_completions();
     expire_tags(at_cycle);
+    pace_timeout_writes(at_cycle);
     contain_exits(at_cycle);
   endfunction
 
@@ -588,6 +597,7 @@ class nk_model;
   function void answer_locally(nk_tlp request, bit [2:0] status, err_type_e etype, bit log_it);
     nk_tlp cpl = make_local_cpl(request, status, 0);
     nk_expect entry = new(EXP_LOCAL_CPL, request.rx_side, request, cpl);
+    entry.queued_edge = edge_now;
     if (log_it) error_for(request, etype);
     count(request.rx_side, CNT_DROP_NP);
     count(request.rx_side, CNT_LOCAL_CPL);
@@ -1044,7 +1054,8 @@ class nk_model;
 
   // One expiry and one end of quarantine per tracker and cycle, each round-robin: the first
   // due tag after the last one picked. The model does not know when the bridge holds an
-  // expiry back, so its expiry cycles are the earliest ones.
+  // expiry back, so its expiry cycles are the earliest ones, and pace_timeout_writes gives
+  // the latest.
   int expiry_pointer[2];
   int release_pointer[2];
 
@@ -1112,7 +1123,38 @@ class nk_model;
     npt_timeouts[egress]++;
     log_error(ERR_CPL_TIMEOUT, request.rx_side, none, 0, at_cycle);
     release_tag(egress, tag, 1);
+    writes_due[egress]++;
     sb.expect_timeout(entry);
+  endfunction
+
+  // Timeout completions of each tracker that the requester's local request unit may still
+  // have to write, paced as slowly as its turns allow. Right after a timeout write, a cycle
+  // in which one of the requester's own answers may be queued goes to that answer, and the
+  // candidate of the tracker is held back in it.
+  int unsigned writes_due[2];
+  bit wrote_last[2];
+
+  function void pace_timeout_writes(longint at_cycle);
+    for (int side = 0; side < 2; side++) begin
+      if (writes_due[side] == 0) begin
+        wrote_last[side] = 0;
+        continue;
+      end
+      if (wrote_last[side] && sb.local_request_waiting(other_side(side_e'(side)), at_cycle)) begin
+        wrote_last[side] = 0;
+        expiry_held(side_e'(side), at_cycle);
+      end else begin
+        writes_due[side]--;
+        wrote_last[side] = 1;
+      end
+    end
+  endfunction
+
+  // the tracker's registers, the timeout report and a waiting exit settle a cycle later
+  function void expiry_held(side_e egress, longint at_cycle);
+    if (tags_settle[egress] >= at_cycle) tags_settle[egress]++;
+    if (timeout_settle >= at_cycle) timeout_settle++;
+    for (int side = 0; side < 2; side++) if (contained[side]) contain_held[side]++;
   endfunction
 
   // ---------------------------------------------------------------------------------------
@@ -1336,6 +1378,7 @@ class nk_model;
       end
     end
     entry = new(EXP_LOCAL_CPL, tlp.rx_side, tlp, cpl);
+    entry.queued_edge = edge_now;
     count(tlp.rx_side, CNT_LOCAL_CPL);
     sb.expect_local(entry);
   endfunction

@@ -215,6 +215,7 @@ class nk_scoreboard;
       if (request != null) begin
         nk_tlp refusal = model.make_local_cpl(entry.src, CPL_UR, 0);
         request.local_answer = new(EXP_LOCAL_CPL, entry.src.rx_side, entry.src, refusal);
+        request.local_answer.queued_edge = entry_edge;
         request.forwarded = 0;
         if (flush_maybe_lost && !own_read) request.lost = 1;
       end
@@ -348,6 +349,19 @@ class nk_scoreboard;
       return;
     end
     request.local_answer = entry;
+  endfunction
+
+  // A register read or UR or CA answer of the side may sit in its local request queue: it
+  // is queued by the model and not yet seen on TX. Its write to LC comes some cycles before
+  // TX, so this also takes in the cycles it spends in LC.
+  function bit local_request_waiting(side_e side, longint at_cycle);
+    foreach (outstanding[side][key]) begin
+      nk_outstanding request = outstanding[side][key];
+      if (request.done || request.timeout_allowed || request.local_answer == null) continue;
+      if (request.local_answer.queued_edge >= 0 && request.local_answer.queued_edge <= at_cycle)
+        return 1;
+    end
+    return 0;
   endfunction
 
   function void expect_timeout(nk_expect entry);
