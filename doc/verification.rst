@@ -90,8 +90,15 @@ a completion as late when the expiry is applied in or before its arrival cycle p
 Expiries and quarantine releases go one per cycle each, round-robin from the tag picked
 last, as the specification gives them. The model cannot see when the bridge holds an expiry
 back, so its expiry cycles are the earliest possible ones, and the ordering check of a
-timeout completion uses the tag's own earliest expiry. Expired tags are quarantined for one
-more period. The model does not hold an expiry back while a completion to the tag is
+timeout completion uses the tag's own earliest expiry. For the latest ones, the model
+writes the timeout completions of each tracker as slowly as the requester's local request
+unit may. Right after a timeout write, a cycle in which a register read, UR or CA answer of
+the requester may wait in its local request queue goes to that answer, and the expiry is
+counted as held in it. Such an answer may wait from the cycle the model queues it (cycle 7
+for a register read, the arrival cycle for a UR or CA answer, the entry for a flush
+refusal) until it is seen on TX, because the ports do not show its LC write. The model
+allows no held cycles for other reasons, such as a full LC. Expired tags are quarantined
+for one more period. The model does not hold an expiry back while a completion to the tag is
 between its first and last beat, so the tests keep multi-beat completions away from
 expiries.
 
@@ -140,9 +147,9 @@ A CONTAIN write of 0 sets a waiting exit. The model knows the earliest cycle at 
 exit may be taken: 15 cycles after entry, after the write, once the flush is resolved and
 no tag is live in either tracker. From then on the contained bit of CONTAIN and STATUS is
 not compared, and a read that sees 0 takes the exit in the model. If no read has seen 0 by
-256 cycles plus one per flushed beat later, the model takes the exit itself and a later
-read of 1 fails. Software in the tests leaves containment with ``leave_containment``, which
-polls CONTAIN until the bit reads 0.
+256 cycles plus one per flushed beat and one per expiry held since the entry later, the
+model takes the exit itself and a later read of 1 fails. Software in the tests leaves
+containment with ``leave_containment``, which polls CONTAIN until the bit reads 0.
 
 Checks
 ------
@@ -243,8 +250,9 @@ finds the design otherwise reports it.
 * The order and cycles of the tag retirement are open. The model retires every tag in the
   entry cycle, which gives the loosest ordering check for the CA completions, and accepts
   them in any order. LIVE, TMO_CNT, LATE_CNT and the timeout count and status bit are not
-  compared for 288 cycles (256 tags and 32) after an entry, nor the containment-drop count
-  and status bit until 288 cycles plus one per flushed beat after the flush.
+  compared for 288 cycles (256 tags and 32) and one per held expiry after an entry, nor
+  the containment-drop count and status bit until 288 cycles plus one per flushed beat
+  after the flush.
 * The quiet quarantine of the contained side's tags has no stated rate. A completion for
   such a tag that arrives within 288 cycles of the entry may be late, or forwarded and then
   flushed, and its counters are left open. Later ones must be late while the quarantine
@@ -617,12 +625,11 @@ Results
 -------
 
 All 58 lines of the top-level suite were run with the runner of ``make test`` on the
-committed design as it stood when this plan was last updated, with the simulation twins of
-the formal proofs bound. 56 pass, and ``tag_reuse_contain`` and ``expiry_fair`` fail as
-listed below. Verilator 5.052 reads
-the testbench with the design without error (``--lint-only --timing``, lint and style
-warnings off, and SYMRSVDWORD off for the argument named ``reference``); no test has been
-run in Verilator yet.
+design as it stood when this plan was last updated, with the simulation twins of the
+formal proofs bound. 57 pass, and ``tag_reuse_contain`` fails as listed below.
+Verilator 5.052 reads the testbench with the design without error (``--lint-only
+--timing``, lint and style warnings off, and SYMRSVDWORD off for the argument named
+``reference``); no test has been run in Verilator yet.
 
 .. list-table:: Targets, measured by ``make test``
    :header-rows: 1
@@ -669,12 +676,11 @@ Known failing tests
    * - Test
      - Reason
    * - ``tag_reuse_contain``
-     - The host contains the chassis with all 256 tags toward it live. The specification
-       retires them one per cycle, but the CA completions leave H TX about one per two
-       cycles, also with infinite host credits, so the tags are retired about 220 cycles later than the model's latest exit.
-       CONTAIN still reads 1 after that, and the tracker's timeout-bound twin fires.
-   * - ``expiry_fair``
-     - The testbench's checks pass (tag 255 expires after 67 others), but the tracker's
-       timeout-bound twin fires. Timeout completions leave H TX about one per two cycles,
-       and the twin's bound leaves out the held cycles that the specification's bound
-       counts.
+     - The host contains the chassis with all 256 tags toward it live. The CA completions
+       leave H TX about one per two cycles, in turns with the host's MSI-X error messages,
+       also in cycles in which no register read or answer of the host can be queued (CA
+       completions in cycles 998, 1000, 1002 and 1004, between a CONTAIN read answered in
+       997 and the next one applied in 1006). Once the messages stop, the last three leave
+       back to back. The specification holds an expiry back only for a queued request, so
+       the last tag is retired and CONTAIN reads 0 about 90 cycles after the model's latest
+       exit.
