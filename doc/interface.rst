@@ -318,10 +318,11 @@ cycles in which the candidate was held back. Quarantined tags are freed in the s
 and are never held back.
 
 The expiry has room when the requester's local request unit takes its timeout request.
-That unit writes LC at most once a cycle and gives timeout requests and the requests
-waiting in its own queue (register reads, UR and CA answers) the write in turns. So while
-the requester's local request queue holds requests, a timeout completion is written at most
-every second cycle and the candidate is held back in the cycles between.
+That unit writes LC at most once a cycle, only while LC has room, and gives timeout
+requests and the requests waiting in its own queue (register reads, UR and CA answers) the
+write in turns. So while the requester's local request queue holds requests, a timeout
+completion is written at most every second cycle, and while the requester's TX port sends
+other TLPs, LC fills and the candidate is held back until LC drains.
 
 The prescaler ticks every TMO_PRESCALE cycles and restarts after reset and after every
 write to TMO_PRESCALE. A tag's age counts ticks from the cycle in which the tag goes live.
@@ -655,8 +656,8 @@ is up, and its completions, such as register read data, leave while the link is 
 dropped while it is down.
 
 Every live tag of a read toward the contained side is retired without waiting for its
-timeout, by the expiry rule above (one per cycle, held back only while the requester's
-local request unit gives its write to a queued request), with a Completer Abort completion
+timeout, by the expiry rule above (one per cycle, held back while the requester's local
+request unit gives its write to a queued request or LC has no room), with a Completer Abort completion
 for the remaining byte count to the requester, and is quarantined as for a timeout (it is reported and counted as one).
 Every live tag of a read that the contained side made is quarantined without an answer.
 Reads that the contained side made and that wait, in the other port's NP queue or in its
