@@ -116,9 +116,12 @@ found in the RTL. Tests are named as ``suite/test`` and run under ``make test``.
      - The host LP queue must hold whole record TLPs, and the tracker entry RAM is written by
        an allocation and a completion update in one cycle.
      - low
-     - LP data RAM on the host TX port. Allocations go through a write buffer that yields to
-       the match pipeline and forwards to it.
-     - np_tracker/b2b, np_tracker/wbuf_hold, egress_q/lp_merge
+     - LP data RAM on the host TX port. The tracker keeps split-read progress in RAMs of its
+       own that only completion updates write, with a flag per tag that says whether the
+       progress or the entry is current, so an allocation and an update never share a write
+       port. This replaced an allocation write buffer, which made reads wait for a tag while
+       updates came in every cycle.
+     - np_tracker/b2b, np_tracker/wbuf_hold, np_tracker/update_stream, egress_q/lp_merge
    * - DR14
      - The ring fills while epoch N drains and sets the sticky overflow. A write of N+1 is
        then discarded at once, software clears the sticky status, and N+1's record shows no
