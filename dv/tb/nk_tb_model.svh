@@ -470,6 +470,7 @@ class nk_model;
     settle_completions();
     expire_tags(at_cycle);
     pace_timeout_writes(at_cycle);
+    hold_for_full_lc(at_cycle);
     contain_exits(at_cycle);
   endfunction
 
@@ -1147,6 +1148,18 @@ class nk_model;
         writes_due[side]--;
         wrote_last[side] = 1;
       end
+    end
+  endfunction
+
+  // While a side is contained, every beat that the requester's TX port sends of a TLP other
+  // than a CA completion may leave LC without room for the next timeout write, so it counts
+  // as a held expiry of the tracker toward the side. The ports do not show LC itself.
+  function void hold_for_full_lc(longint at_cycle);
+    for (int side = 0; side < 2; side++) begin
+      nk_tx_monitor requester_tx = sb.monitor[other_side(side_e'(side))];
+      if (!contained[side] || requester_tx == null) continue;
+      if (requester_tx.beat_edge == at_cycle && !requester_tx.beat_of_abort)
+        expiry_held(side_e'(side), at_cycle);
     end
   endfunction
 

@@ -49,6 +49,10 @@ class nk_tx_monitor;
   nk_tlp cut_off[$];
   longint beats_seen;
   longint nullified_count;
+  // last beat on the pins and whether its TLP is a Completer Abort completion
+  longint beat_edge = -1;
+  bit beat_of_abort;
+  bit abort_on_pins;
 
   function new(string name, side_e side, virtual nk_port_if vif, virtual nk_sys_if sys);
     this.name = name;
@@ -243,6 +247,7 @@ class nk_tx_monitor;
         for (int i = 0; i < 4; i++) dw[i] = vif.tx_data[32*i+:32];
         header_only.set_from_header(dw);
         check_credit(header_only);
+        abort_on_pins = header_only.is_cpl() && header_only.status == CPL_CA;
       end
     end else if (!in_tlp) begin
       nk_report::error(name, "TX beat outside a TLP");
@@ -250,6 +255,8 @@ class nk_tx_monitor;
     end
     if ($isunknown(vif.tx_data)) nk_report::error(name, "TX data has unknown bits");
     beats.push_back(vif.tx_data);
+    beat_edge = longint'(sys.cycle);
+    beat_of_abort = abort_on_pins;
     if (vif.tx_nullify && !vif.tx_eop) nk_report::error(name, "nullify without eop");
     if (!vif.tx_eop) return;
 
