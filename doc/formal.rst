@@ -212,10 +212,11 @@ last four have no twin; they describe the pipeline registers and serve only the 
 
 The reach task does not finish within its 300 s limit since the fix of DR6b. A visit bit
 also closes on a read that returns no set bit, so the bitmap's read data is now in the cone
-of every free decision. In two runs of ``formal/run_formal.py`` on a loaded machine,
-``cover_park`` and ``cover_pool_empty`` were not reached in time (step 17), while the
-version before the fix reached every cover in about 40 s. The ownership task proves all
-its properties, ``bin_freed_idle`` included.
+of every free decision. In three runs of ``formal/run_formal.py`` on a loaded machine,
+``cover_park`` and ``cover_pool_empty`` were not reached in time, while the version before
+the fix reached every cover in about 40 s. With the limit raised to 1,500 s in a copy of
+the task, every cover was reached, the last (``cover_pool_empty``, step 21) after 661 s.
+The ownership task proves all its properties, ``bin_freed_idle`` included.
 
 Epoch control
 -------------
