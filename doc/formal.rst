@@ -110,9 +110,9 @@ Register writes, configuration and the containment inputs are free in every task
      - ``nk_np_tracker_chk.a_unquar_quar``
    * - ``live_tag_timeout_bound`` (progress)
      - Once completions stop, a live tag is expired within limit × prescale + prescale +
-       20 cycles, not counting cycles in which the expiry candidate is held back for room,
-       while requests go on taking tags (the round-robin pick reaches an aged-out tag within
-       16 picks, plus the tick and candidate registers).
+       20 cycles, not counting cycles in which the expiry candidate is held back for room
+       (the round-robin pick reaches an aged-out tag within 16 picks, plus the tick and
+       candidate registers).
      - abc bmc3, depth 52
      - ``nk_np_tracker_formal_chk.a_live_tag_timeout_bound``,
        ``nk_np_tracker_chk.a_expiry_turn``
@@ -136,8 +136,13 @@ assumes the match and quiet tasks' facts.
 The progress proof is bounded. The bound is at most 26 cycles at these settings and the
 first tag can go live at cycle 20, after the free list has filled, so depth 52 covers every
 run in which a tag starts to wait by cycle 25. Up to six tags can be live by then, not all
-16. Because takes stay free, other tags keep going live, expiring and coming back from
-quarantine while a tag waits, which is the case the round-robin pick is there for. The
+16. The task assumes that no request takes a tag after completions stop. With takes left
+free (the harness parameter ``TAKES_AFTER_STOP``), other tags keep going live, expiring and
+coming back from quarantine while a tag waits, which is the case the round-robin pick is
+there for. That variant found no counterexample up to depth 46, but each further cycle
+took about three times as long as the one before, and depth 52 was not reached in 300
+seconds, so it is not run by ``make formal``. In simulation, ``nk_np_tracker_chk.a_expiry_turn``
+checks the round-robin bound with takes going on. The
 waiting count starts again while the tag is busy, because the cut-out match stage may keep a
 tag busy for a few cycles after the stop, until ``quiet_match_stage`` holds, and a busy tag is
 not due.
@@ -666,11 +671,9 @@ stops the harness from elaborating, and ``make formal`` then fails rather than p
 Open points, each found while writing the proofs and not yet closed:
 
 - The timeout progress proof assumes that no request takes a tag once completions have
-  stopped. The expiry encoder always serves the lowest eligible tag, so while requests keep
-  taking tags and timing out, a high tag waits behind every lower tag that ages out first.
-  No bound on that wait is proved. Settling it would need either a proof with takes left
-  free, which the bounded engine did not reach the depth for, or an expiry pick that
-  rotates its starting point.
+  stopped. The expiry pick is round-robin, so a bound exists with takes going on, but the
+  bounded engine did not reach the needed depth with takes left free (see Non-posted
+  tracker). That bound is checked in simulation only.
 - The progress proof is bounded at 52 cycles and covers up to six live tags, as stated
   above.
 - The epoch harness models the ingress pipeline and the core. The attribution proof shows
@@ -688,10 +691,6 @@ Open points, each found while writing the proofs and not yet closed:
   top-level test of the build. The harness follows two header bits of each TLP. Payloads,
   dword counts, nullify and the tag a read carries are checked by the unit testbench, not
   by the proofs.
-- The twin ``nk_np_tracker_formal_chk.a_live_tag_timeout_bound`` fires in
-  ``top/expiry_fair`` (seed 95, on ``u_npt_c``, first at time 4349 and 168 times in all): a
-  live tag waits longer than limit × prescale + prescale + 260 cycles (256 tags) with no
-  completion beat, take or settings write. The test's own checks pass. The tracker's progress
-  property now leaves out the cycles in which an expiry is held back for room, and the twin
-  still counts them. The test is listed in ``dv/known_issues.txt``, and the twin is left
-  as it is until the two are brought together.
+- The twin ``nk_np_tracker_formal_chk.a_live_tag_timeout_bound`` leaves out the cycles in
+  which the expiry candidate is held back for room, as the specification's bound and the
+  progress property do.
