@@ -2,9 +2,9 @@
 # per property; `make formal-twins` runs unit testbenches with the proofs' simulation twins.
 # The simulator command comes from SIM_RUN in the tools include.
 
-FORMAL_JOBS ?= 2
+FORMAL_JOBS ?= 4
 FORMAL_OUT ?= build/formal
-FORMAL_TIMEOUT ?= 600
+FORMAL_TIMEOUT ?= 900
 FORMAL_SBY = $(sort $(wildcard formal/*/*.sby))
 
 .PHONY: formal formal-twins

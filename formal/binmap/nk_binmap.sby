@@ -1,13 +1,16 @@
 [tasks]
 ownership
-reach
+reach covers
+reach_open covers
+reach_pool covers
 
 [options]
 ownership: mode prove
 ownership: depth 2
-reach: mode cover
-reach: depth 24
-timeout 300
+covers: mode cover
+covers: depth 24
+covers: vcd off
+timeout 600
 
 [engines]
 smtbmc bitwuzla
@@ -16,6 +19,9 @@ smtbmc bitwuzla
 read_slang -U SYNTHESIS -f files.f --top nk_binmap_formal
 prep -top nk_binmap_formal
 setundef -anyseq
+reach: chformal -remove c:cover_free_dropped_open c:cover_pool_empty
+reach_open: chformal -remove c:cover_stash_alloc c:cover_free_taken c:cover_free_dropped c:cover_second_free_dropped c:cover_park c:cover_pool_empty
+reach_pool: chformal -remove c:cover_stash_alloc c:cover_free_taken c:cover_free_dropped c:cover_free_dropped_open c:cover_second_free_dropped c:cover_park
 
 [files]
 rtl rtl

@@ -15,7 +15,7 @@ reach: vcd off
 quiet: mode prove
 progress: mode bmc
 progress: depth 52
-timeout 300
+timeout 600
 
 [engines]
 match: abc pdr
