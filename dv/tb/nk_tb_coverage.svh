@@ -87,7 +87,16 @@ class nk_coverage;
   side_e contain_side;
   bit contain_by_link;
   covergroup contain_cg;
-    coverpoint contain_event;
+    coverpoint contain_event {
+      bins write_dropped = {CONTAIN_WRITE_DROPPED};
+      bins read_refused = {CONTAIN_READ_REFUSED};
+      bins cpl_dropped = {CONTAIN_CPL_DROPPED};
+      bins tag_retired = {CONTAIN_TAG_RETIRED};
+      bins tag_quarantined = {CONTAIN_TAG_QUARANTINED};
+      bins own_read_dropped = {CONTAIN_OWN_READ_DROPPED};
+      bins exit_held = {CONTAIN_EXIT_HELD};
+      bins started_whole = {CONTAIN_STARTED_WHOLE};
+    }
     coverpoint contain_side;
     coverpoint contain_by_link;
     event_side: cross contain_event, contain_side;

@@ -541,6 +541,7 @@ class nk_scoreboard;
       void'(forwarded[side][kind].pop_front());
       if (head.must_nullify || head.src.aborted) begin
         head.chosen = -2;
+        sample(head, tlp);
         return;
       end
       if (head.may_vanish) continue;
@@ -756,6 +757,7 @@ class nk_scoreboard;
       void'(forwarded[side][2].pop_front());
       head.src.forwarded_as = tlp;
       check_started_in_time(side, head, tlp);
+      sample(head, tlp);
       coverage.sample_completion(
           tlp.status, tlp.byte_count != 12'(4 * tlp.length_dw()) && tlp.has_data(), 0, 0);
       check_posted_ahead(side, head.src.rx_time, {"completion ", head.src.sprint()});
