@@ -66,8 +66,7 @@ Each vector has one "owed" bit. A trigger sets it, a pick clears it, and the PBA
 owed bits of vectors that cannot send. The pick is round robin: one priority encoder looks
 at the owed vectors that can send above the last one picked, a second at all of them, and
 the first wins if it found one. So a busy low vector cannot starve a high one, and no
-carry chain sits on the path. The common ``nk_rr_arb`` has two in series, and with it this
-was the slowest path of the unit in a trial synthesis. The pick is registered, and the
+carry chain sits on the path. The pick is registered, and the
 message is built from the table in the next stage into the LP output register. The table
 has 32 entries of 97 bits, 3,104 bits in all, and is kept in flops.
 

@@ -2,4 +2,3 @@ rtl/common/nk_fifo.sv
 rtl/common/nk_prio_enc.sv
 rtl/common/nk_ram_1r1w.sv
 rtl/common/nk_ram_1r1w_mask.sv
-rtl/common/nk_rr_arb.sv
