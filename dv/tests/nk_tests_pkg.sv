@@ -27,6 +27,7 @@ package nk_tests_pkg;
   `include "test_tag_reuse.svh"
   `include "test_msix_mask.svh"
   `include "test_expiry_fair.svh"
+  `include "test_cov_paths.svh"
 
   function automatic nk_test create(string name, nk_env env);
     test_smoke smoke_test;
@@ -58,6 +59,7 @@ package nk_tests_pkg;
     test_tag_reuse tag_reuse_test;
     test_msix_mask msix_mask_test;
     test_expiry_fair expiry_fair_test;
+    test_cov_paths cov_paths_test;
     case (name)
       "smoke": begin
         smoke_test = new(name, env);
@@ -174,6 +176,10 @@ package nk_tests_pkg;
       "expiry_fair": begin
         expiry_fair_test = new(name, env);
         return expiry_fair_test;
+      end
+      "cov_paths": begin
+        cov_paths_test = new(name, env);
+        return cov_paths_test;
       end
       default: return null;
     endcase
