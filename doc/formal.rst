@@ -215,13 +215,12 @@ row) and ``sweep_before_issue`` (during the initialization sweep nothing is issu
 stash is empty, the free list holds every bin in order, and swept rows are invalid). The
 last four have no twin; they describe the pipeline registers and serve only the induction.
 
-The reach task does not finish within its 300 s limit since the fix of DR6b. A visit bit
-also closes on a read that returns no set bit, so the bitmap's read data is now in the cone
-of every free decision. In three runs of ``formal/run_formal.py`` on a loaded machine,
-``cover_park`` and ``cover_pool_empty`` were not reached in time, while the version before
-the fix reached every cover in about 40 s. With the limit raised to 1,500 s in a copy of
-the task, every cover was reached, the last (``cover_pool_empty``, step 21) after 661 s.
-The ownership task proves all its properties, ``bin_freed_idle`` included.
+A visit bit also closes on a read that returns no set bit, so the bitmap's read data is in
+the cone of every free decision since the fix of DR6b, and the cover statements are slow
+to reach together. They are therefore split over three tasks: ``reach_pool`` holds
+``cover_pool_empty`` (step 21), ``reach_open`` holds ``cover_free_dropped_open``, and
+``reach`` the rest. Alone, each is reached within its task's limit (see Results), where the
+single task had not reached ``cover_pool_empty`` after 300 s. The ownership task proves all its properties, ``bin_freed_idle`` included.
 
 Epoch control
 -------------
@@ -500,127 +499,128 @@ a write sent from a full FP.
 Results
 -------
 
-The table gives the result and the time of each task. The machine was shared with other
-jobs while these were measured, at a load average between 50 and 110 on eight cores, so
-the wall-clock times are many times the CPU times. The CPU time is what a quiet machine
-needs. The bin map, epoch, cut timer and attribution tasks were measured together by
-``formal/run_formal.py``, the runner of ``make formal``, with two jobs, and took 230
-seconds of CPU in all. The non-posted tracker tasks were measured by ``make formal`` at the
-start of the work, before the runner reported CPU time. The egress tasks were each run
-with ``sby`` on their own, as ``make formal`` runs them, and their CPU time is the one
-``sby`` reports.
+The table gives the result and the CPU time of each task in one run of ``make formal``
+with four jobs (``FORMAL_JOBS``, the default). The run took eight minutes of wall time and
+1,429 seconds of CPU in all, on a machine that other jobs shared. It proved 49 properties,
+bounded 20 at their stated depths and reached 23 cover statements, and nothing failed.
 
 .. list-table::
    :header-rows: 1
-   :widths: 24 24 10 24 18
+   :widths: 30 26 12 18 14
 
    * - Task
      - Engine
      - Depth
      - Result
-     - Wall / CPU time (s)
+     - CPU (s)
    * - ``np_tracker.match``
      - abc pdr
      - full
      - 6 proved
-     - 16 / not measured
+     - 17
    * - ``np_tracker.ownership``
      - smtbmc bitwuzla, k-induction
      - full (k = 2)
-     - out of time at 300 s
-     - 302 / not measured
+     - 6 proved
+     - 308
    * - ``np_tracker.quiet``
      - abc pdr
      - full
      - 1 proved
-     - 103 / not measured
+     - 26
    * - ``np_tracker.progress``
      - abc bmc3
      - 52 cycles
-     - out of time at 300 s
-     - 303 / not measured
+     - 1 bounded
+     - 160
    * - ``np_tracker.reach``
      - smtbmc bitwuzla
      - 34 cycles
-     - 2 reached, out of time at 300 s before ``cover_all_taken``
-     - 302 / not measured
+     - 3 reached
+     - 139
    * - ``binmap.ownership``
      - smtbmc bitwuzla, k-induction
      - full (k = 2)
-     - 14 proved
-     - 133 / 68
+     - 15 proved
+     - 124
    * - ``binmap.reach``
      - smtbmc bitwuzla
      - 24 cycles
-     - 6 reached
-     - 166 / 88
+     - 5 reached
+     - 126
+   * - ``binmap.reach_open``
+     - smtbmc bitwuzla
+     - 24 cycles
+     - 1 reached
+     - 39
+   * - ``binmap.reach_pool``
+     - smtbmc bitwuzla
+     - 24 cycles
+     - 1 reached
+     - 191
    * - ``epoch.accounting``
      - abc pdr
      - full
      - 5 proved
-     - 7 / 3
+     - 4
    * - ``epoch.reach``
      - smtbmc yices
      - 24 cycles
      - 3 reached
-     - 5 / 1
+     - 2
    * - ``xlat.attribution``
      - smtbmc bitwuzla, k-induction
      - full (k = 3)
      - 9 proved
-     - 32 / 16
+     - 15
    * - ``xlat.reach``
      - smtbmc bitwuzla
      - 12 cycles
      - 2 reached
-     - 92 / 44
+     - 42
    * - ``cut_timer.exact``
      - smtbmc bitwuzla, k-induction
      - full (k = 2)
      - 4 proved
-     - 4 / 1
+     - 2
    * - ``cut_timer.reach``
      - smtbmc yices
      - 8 cycles
      - 2 reached
-     - 2 / 0
+     - 1
    * - ``egress.queue_np``
      - abc pdr
      - full
      - 3 proved
-     - 441 / 21
+     - 19
    * - ``egress.queue_fp``, ``queue_lp``, ``queue_fc``, ``queue_lc``
      - abc bmc3
      - 8 cycles
      - 3 bounded each
-     - 413 to 424 / 18 each
+     - 16 to 17 each
    * - ``egress.arbiter``
      - abc bmc3
      - 8 cycles
      - 2 bounded
-     - 411 / 18
+     - 17
    * - ``egress.order_lp``, ``order_np``, ``order_fc``, ``order_lc``
      - abc bmc3
      - 8 cycles
      - 1 bounded each
-     - 420 to 426 / 18 each
+     - 17 to 18 each
    * - ``egress.reach``
      - smtbmc bitwuzla
      - 16 cycles
      - 6 reached
-     - 465 / 22
+     - 21
    * - ``egress.progress``
      - abc bmc3
      - 21 cycles
      - 1 bounded
-     - 281 / 53
+     - 42
 
-Every task has a time limit of 300 seconds in its ``.sby`` file, and ``FORMAL_TIMEOUT``
-(600 seconds) bounds each run from outside. On a machine this busy, the non-posted
-tracker's ownership, progress and reach tasks ran out of that limit. The other tasks add
-up to 488 seconds of CPU, about four minutes with ``FORMAL_JOBS=2`` on a quiet machine.
-The tracker's tasks took 466 seconds of task time in the previous version of this table
-(``make formal``, two jobs), which brings the whole target to about eight minutes. No
+The bin map and tracker tasks have a limit of 600 seconds in their ``.sby`` files, the
+others 120 or 300, and ``FORMAL_TIMEOUT`` (900 seconds) bounds each run from outside. No
 property is listed as a known failure.
 
 Simulation twins
