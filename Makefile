@@ -1,4 +1,4 @@
-# Nikko-NTB checks and flows. CI runs lint, test, elab and mutants-ci.
+# Nikko-NTB checks and flows. CI runs lint, test, elab, mutants-ci, coverage and formal.
 
 SHELL := bash
 .SHELLFLAGS := -o pipefail -c
@@ -41,7 +41,7 @@ help:
 
 check-tools:
 	@missing=0; \
-	for program in verilator slang verible-verilog-format $(TOOL_PROGRAMS); do \
+	for program in verilator verilator_coverage slang verible-verilog-format yosys sby bitwuzla yices-smt2 $(TOOL_PROGRAMS); do \
 	  command -v $$program > /dev/null || { echo "missing on PATH: $$program"; missing=1; }; \
 	done; \
 	exit $$missing
