@@ -673,3 +673,141 @@ Known failing tests
 -------------------
 
 No test of the top-level suite is known to fail.
+
+Coverage
+--------
+
+``make coverage`` measures which lines and branches of the RTL the tests reach and checks
+that the cover points above are hit. The simulator counts neither, so the run uses
+Verilator 5.052: ``cov/coverage.py`` builds the top-level testbench once per shipped build
+(default, and ``TRACKER_EN=0``), and any unit bench that the list names, with
+``--coverage-line --coverage-user``, runs the tests listed in ``cov/tests.txt`` on
+``COV_JOBS`` jobs (``JOBS`` unless set), merges their data with ``verilator_coverage`` and
+reports per unit folder. Every file under ``rtl/`` that a shipped build compiles is measured
+except the bound checkers. A point counts
+once per place in the source, hit when any instance of it in either build was hit; unit
+benches may add hits to those points but bring none of their own. Line and branch figures
+are Verilator's: a line point is a block of statements, a branch point an arm of an
+``if``, ``case`` or ``?:``.
+
+The run fails when either figure is below 90%, when a cover point is not hit, when a test
+fails or times out, when an exclusion matches nothing, when the RTL changes during the run,
+or when a list, log line or data file cannot be read. A miss listed in
+``cov/known_misses.txt`` is printed as a known miss instead, and the run fails once a listed
+miss is met, so that the list cannot go stale. ``make coverage-rank`` runs every test of
+every suite and ranks them by new points per second, a build included for the first test
+of its image; ``cov/tests.txt`` was chosen from it. The report is in
+``build/coverage/summary.txt`` and the annotated RTL in ``build/coverage/annotated``.
+
+Tests
+~~~~~
+
+All top-level tests that pass under Verilator are in the run, and ``np_tracker/status``
+and ``np_tracker/expiry`` of the tracker's unit bench, which reach two branches that no
+top-level test does. The other unit benches add at most one branch for a build of several
+minutes, and those of the bin map, the tracker and the register block do not build in
+Verilator. Thirteen randomized top-level tests are left out for now: Verilator's constraint
+solver gets a malformed query from ``nk_request_desc`` (a constraint that indexes an unpacked
+array with a random variable), so ``randomize()`` fails in ``random_traffic`` (three lines),
+``b2b``, ``window_commit``, ``link_flap_full``, the three ``reset_*`` lines, ``np_random``,
+``tracker_random`` (both builds) and ``tracker_remap``.
+
+``cov_paths`` (both builds) was added for the gaps the other tests left: a write and a read
+through every window of both sides, so each header form leaves toward each side; requests
+through the requester-ID table and the segment window; window sets written again while
+their commit runs; reads of every translation register and table; clears of the ingress,
+error, tracker and non-posted tracker counters; the MSI-X table read back and the doorbell
+vectors written; a tracker register written from the chassis; the log ring below 4 GiB; and
+the cut timer loaded just below its carry. It found one open point: without the tracker
+the design reads the tracked bit of a chassis window's CTRL as 0, while the model keeps it
+as written, and the register reference does not say which is right.
+
+Figures
+~~~~~~~
+
+.. list-table:: Coverage by ``make coverage``, 49 tests, 4 jobs
+   :header-rows: 1
+   :widths: 20 40 40
+
+   * - Unit
+     - Lines
+     - Branches
+   * - common
+     - 100.0% (13/13)
+     - 95.8% (23/24)
+   * - egress
+     - 92.2% (71/77)
+     - 99.2% (129/130)
+   * - front
+     - 100.0% (142/142)
+     - 99.5% (203/204)
+   * - nptrk
+     - 93.5% (100/107)
+     - 100.0% (154/154)
+   * - regs
+     - 91.0% (132/145)
+     - 90.7% (234/258)
+   * - top
+     - 100.0% (3/3)
+     - 100.0% (2/2)
+   * - tracker
+     - 89.5% (153/171)
+     - 97.1% (264/272)
+   * - total
+     - 93.3% (614/658)
+     - 96.6% (1009/1044)
+
+The run took 360 s of wall time on 4 jobs while other work kept the machine busy (load
+about 12), and 785 CPU seconds, 688 of them building the three images; each test takes
+seconds. 38 of the 40 cover points of the plan are hit.
+
+Exclusions
+~~~~~~~~~~
+
+Each is in ``cov/exclusions.txt`` with its reason, and covers something no shipped build
+can do.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Point
+     - Reason
+   * - ``rtl/*/*_chk.sv``, whole files
+     - Bound checkers hold assertions only and are not synthesized.
+   * - ``nk_rx_credit.sv``, the clamps of the header and data increments (``?:``)
+     - Every instance's credit totals (32 headers, at most 256 data credits) are below the
+       increment fields' maximum, so what is owed never exceeds the clamp.
+   * - ``nk_rx_credit.sv``, the two ``if`` of the capped slack
+     - ``hdr_capped`` and ``data_capped`` are tied to 0 for the same reason.
+   * - ``nk_xlat.sv``, ``SEGMENT_EN ? ... : '0``, and ``nk_xlat_regs.sv``, the ``else`` of
+       ``if (SEGMENT_EN)`` in the segment table read
+     - ``SEGMENT_EN`` is 1 in both shipped builds.
+
+Not reached
+~~~~~~~~~~~
+
+Of the 44 lines and 35 branches missed, 41 lines and 24 branches are arms of an ``if`` or
+``case`` inside a function that end in ``return``: Verilator 5.052 places its counter after
+the last statement of an arm, so it never counts one that returns (``coverage.py`` lists
+them apart and leaves them in the figures). Most are the decodes of ``nk_regs``,
+``nk_local_req``, ``nk_err``, ``nk_trk_regs``, ``nk_np_tracker`` and ``nk_egress_arb``. The
+other 14 are real gaps:
+
+* the tracker's bin map stash is never written (``nk_binmap_stash.sv`` two branches, and the
+  stash forward from stage 4 in ``nk_binmap.sv``), nor does a parked lookup see its write
+  discarded; a read of a zeroed bitmap word, a descriptor committed without being in flight,
+  a record group cut short by the ring's room, and the stall counter's saturation at
+  2^32 - 1 are not reached either;
+* RX framing's beat index saturating past 127 beats, which only an oversized malformed TLP
+  reaches;
+* a read meeting a write to the same address in the masked RAM model;
+* the containment drop of a local-completion queue entry in ``nk_egress_q`` and of a queued
+  local request in ``nk_local_req``, and the refusal of a queued read with a 3-DW header;
+* the MSI-X pick with no free slot (``nk_msix.sv``, being changed).
+
+Two cover points of the tag reuse group stay known misses: no test reuses a tag freed by a
+completion within 3 cycles of the first cycle the ledger allows (976 reuses come 4 to 15
+cycles after it), and none reuses a tag freed by a quarantine 4 to 15 cycles after it (65
+come within 3 cycles). Whether the design can do either is for the tag reuse tests to
+settle.
