@@ -8,9 +8,8 @@ must leave either TX port with a transaction-level reference model, and checks w
 actually leaves against that prediction and against the ordering rules. A test ends with
 exactly one line, ``TEST PASSED`` or ``TEST FAILED: <reason>``.
 
-The testbench is plain SystemVerilog: classes, queues and a scoreboard, with no UVM. It is
-kept to what Verilator can also run, so that the same tests can later give line and
-branch coverage.
+The testbench is plain SystemVerilog: classes, queues and a scoreboard, with no UVM. Most of it
+also runs in Verilator, which gives the line and branch coverage (see Coverage).
 
 Environment
 -----------
@@ -632,7 +631,8 @@ design as it stood when this plan was last updated, with the simulation twins of
 formal proofs bound. All 58 pass.
 Verilator 5.052 reads the testbench with the design without error (``--lint-only
 --timing``, lint and style warnings off, and SYMRSVDWORD off for the argument named
-``reference``); no test has been run in Verilator yet.
+``reference``). The tests that run under Verilator are those of ``make coverage``
+(see Coverage).
 
 .. list-table:: Targets, measured by ``make test``
    :header-rows: 1
