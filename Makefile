@@ -10,7 +10,7 @@ include tools/tools.mk
 BUILD ?= build
 JOBS ?= $(shell nproc)
 TEST_TIMEOUT ?= 900
-MODEL_TIMEOUT ?= 300
+MODEL_TIMEOUT ?= 900
 TESTS ?=
 MUTANT_TABLE ?= dv/mutants/table.tsv
 
