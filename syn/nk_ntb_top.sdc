@@ -10,8 +10,8 @@ set input_min 40.0
 set output_max [expr {0.25 * $clock_period}]
 set output_min -20.0
 
-# The reset is synchronous, so rst_n is timed as a data input at every stage, and synthesis
-# buffers its fanout like that of any data net.
+# The reset stays unbuffered until placement, so synthesis times data pins only. The layout
+# sets nk_time_reset once the reset net is buffered, and then times rst_n like any input.
 set data_inputs [all_inputs -no_clocks]
 
 set_input_delay -clock clk -max $input_max $data_inputs
@@ -22,3 +22,8 @@ set_output_delay -clock clk -min $output_min [all_outputs]
 # port electrical
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs
 set_load 2.0 [all_outputs]
+
+# untimed reset before placement
+if {![info exists nk_time_reset] || !$nk_time_reset} {
+  set_false_path -from [get_ports rst_n]
+}
