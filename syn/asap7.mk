@@ -21,3 +21,11 @@ SYN_MACRO_MODELS = $(foreach macro,$(SYN_MACRO_NAMES),syn/models/$(macro).sv)
 SYN_DONT_USE = *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
 
 SYN_SDC = syn/nk_ntb_top.sdc
+
+# cells of a routed netlist without logic: taps, fill and decap
+ASAP7_PHYSICAL_CELLS = TAPCELL_ASAP7_75t_R FILLER_ASAP7_75t_R FILLERxp5_ASAP7_75t_R \
+  $(foreach size,1 2 4 6 10,DECAPx$(size)_ASAP7_75t_R)
+
+# cell models for gate-level simulation, without timing
+ASAP7_SIM_MODELS = $(sort $(wildcard $(ASAP7_DIR)/verilog/stdcell/*RVT*.v)) \
+  $(ASAP7_DIR)/verilog/stdcell/empty.v
