@@ -1,6 +1,7 @@
 # gatesyn script for make synth
 # words: top, output folder, file list, then parameters as name=value
-# environment: SYN_CELL_LIBS, SYN_MACRO_LIBS, SYN_DONT_USE, SYN_SDC, SYN_THREADS
+# environment: SYN_CELL_LIBS, SYN_MACRO_LIBS, SYN_DONT_USE, SYN_SDC, SYN_THREADS, and for
+# eqcheck SYN_STAGES (a folder for the inner stages) and SYN_BOXES (modules kept as boxes)
 
 lassign $argv top out_dir file_list
 set parameters [lrange $argv 3 end]
@@ -40,12 +41,22 @@ set read_options [list -top $top -ignore_assertions]
 foreach parameter $parameters {
   lappend read_options -parameter $parameter
 }
+if {[info exists ::env(SYN_BOXES)] && $::env(SYN_BOXES) ne ""} {
+  foreach box $::env(SYN_BOXES) {
+    lappend read_options -blackbox $box
+  }
+  lappend read_options -boxes_by_parameters
+}
 # Registers keep their polarity so that equivalence checking can pair them.
 set_design_rules -same_polarity
 
 read_rtl {*}$read_options {*}[list_sources $file_list]
 read_sdc $::env(SYN_SDC)
-synthesize
+if {[info exists ::env(SYN_STAGES)] && $::env(SYN_STAGES) ne ""} {
+  synthesize -stages $::env(SYN_STAGES)
+} else {
+  synthesize
+}
 
 write_verilog $out_dir/$top.v
 report_results > $out_dir/summary.rpt

@@ -22,3 +22,19 @@ elab_command = gatesyn lint --top $(1) $(ELAB_RULES) \
 synth_command = SYN_CELL_LIBS='$(SYN_CELL_LIBS)' SYN_MACRO_LIBS='$(SYN_MACRO_LIBS)' \
   SYN_DONT_USE='$(SYN_DONT_USE)' SYN_SDC='$(SYN_SDC)' SYN_THREADS=$(JOBS) \
   gatesyn tools/synth.tcl $(1) $(2) $(3) $(4)
+
+# Equivalence for make equiv:
+#   $(call equiv_synth_command,top,folder,file list,overrides,boxes)
+#   $(call equiv_command,top,folder,file list,netlist,overrides,boxes)
+# The unit is synthesized again with its stages, which guide the checker also for a routed
+# netlist of the same unit. Boxes are units proved on their own.
+EQUIV_WALL ?= 1800
+equiv_synth_command = SYN_STAGES=$(2)/in/stages SYN_BOXES='$(5)' \
+  $(call synth_command,$(1),$(2)/in,$(3),$(4))
+equiv_command = SYN_CELL_LIBS='$(SYN_CELL_LIBS)' SYN_MACRO_LIBS='$(SYN_MACRO_LIBS)' \
+  SYN_MACRO_NAMES='$(SYN_MACRO_NAMES)' PHYSICAL_CELLS='$(ASAP7_PHYSICAL_CELLS)' \
+  EQUIV_BOXES='$(6)' EQUIV_WALL=$(EQUIV_WALL) EQUIV_THREADS=$(JOBS) \
+  tools/equiv.sh $(1) $(2) $(3) $(4) $(5)
+
+# Gate-level runs of the netlist, with the cell models' timing left out
+SIM_GATE_OPTIONS = -nospecify
