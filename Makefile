@@ -33,10 +33,10 @@ RUN_TESTS = python3 dv/run_tests.py --jobs $(JOBS) --timeout $(TEST_TIMEOUT) \
 include formal/formal.mk
 include cov/coverage.mk
 
-.PHONY: help check-tools lint test elab model synth pnr mutants mutants-ci clean
+.PHONY: help check-tools lint test elab model synth equiv gls pnr mutants mutants-ci clean
 
 help:
-	@echo "make lint | test | elab | coverage | formal | model | synth | pnr | mutants | mutants-ci | clean"
+	@echo "make lint | test | elab | coverage | formal | model | synth | equiv | gls | pnr | mutants | mutants-ci | clean"
 	@echo "make test TESTS='top/smoke binmap/smoke' runs only those tests"
 
 check-tools:
@@ -108,6 +108,59 @@ synth:
 	  echo "synth: clock not met, worst slack $$slack ps"; exit 1; \
 	fi
 
+# Equivalence of one unit's netlist to its RTL. Without EQUIV_NETLIST the unit is synthesized
+# here and that netlist is proved. The folder is named by the netlist's origin and overrides,
+# e.g. build/equiv/nk_rx_frame/synth-SIDE1.
+EQUIV_TOP ?= $(TOP)
+EQUIV_NETLIST ?=
+EQUIV_PARAMS ?=
+EQUIV_BOXES ?=
+empty :=
+space := $(empty) $(empty)
+EQUIV_DIR = $(BUILD)/equiv/$(EQUIV_TOP)/$(if $(EQUIV_NETLIST),given,synth)$(if $(strip \
+  $(EQUIV_PARAMS)),-$(subst =,,$(subst $(space),-,$(strip $(EQUIV_PARAMS)))))
+
+equiv:
+	rm -rf $(EQUIV_DIR)
+	mkdir -p $(EQUIV_DIR)/in
+	$(call equiv_synth_command,$(EQUIV_TOP),$(EQUIV_DIR),$(default_LIST),$(EQUIV_PARAMS),$(EQUIV_BOXES)) \
+	  > $(EQUIV_DIR)/synth.log 2>&1 || { tail -20 $(EQUIV_DIR)/synth.log; exit 1; }
+	$(call equiv_command,$(EQUIV_TOP),$(EQUIV_DIR),$(default_LIST),$(or \
+	  $(abspath $(EQUIV_NETLIST)),$(EQUIV_DIR)/in/$(EQUIV_TOP).v),$(EQUIV_PARAMS),$(EQUIV_BOXES))
+
+# Gate-level run of the synthesized netlist (make synth) with the top-level testbench, from
+# unknown register values. A shell named like the top holds the netlist and checks that
+# every control output is known from the end of reset on. The netlist is the default build,
+# and the build without the tracker is named only so that the test list reads.
+GLS_TESTS ?= top/smoke
+GLS_TIMEOUT ?= 7200
+GLS_NETLIST ?= $(BUILD)/synth/$(TOP).v
+
+gls:
+	@test -s $(GLS_NETLIST) || { echo "gls: no netlist $(GLS_NETLIST), run make synth"; exit 1; }
+	rm -rf $(BUILD)/gls
+	mkdir -p $(BUILD)/gls
+	sed 's/^module $(TOP)(/module $(TOP)_gates(/' $(GLS_NETLIST) > $(BUILD)/gls/$(TOP)_gates.v
+	@grep -q '^module $(TOP)_gates(' $(BUILD)/gls/$(TOP)_gates.v || \
+	  { echo "gls: no module $(TOP) in $(GLS_NETLIST)"; exit 1; }
+	printf '%s\n' $(SIM_GATE_OPTIONS) $(ASAP7_SIM_MODELS) $(SYN_MACRO_MODELS) \
+	  $(BUILD)/gls/$(TOP)_gates.v > $(BUILD)/gls/gates.f
+	python3 dv/run_tests.py --jobs 1 --timeout $(GLS_TIMEOUT) \
+	  --check '$(SIM_CHECK)' --run '$(SIM_RUN)' --param '$(SIM_PARAM)' \
+	  --random-state '$(SIM_RANDOM_STATE)' --known /dev/null \
+	  --build default '$(BUILD)/gls/gates.f dv/gls/gls.f' '' \
+	  --build notrk '$(BUILD)/gls/gates.f dv/gls/gls.f' 'TRACKER_EN=0' --out $(BUILD)/gls/test \
+	  --only $(GLS_TESTS)
+	@for test in $(GLS_TESTS); do \
+	  log=$(BUILD)/gls/test/$$test.log; \
+	  for side in H C; do \
+	    line=$$(grep "^X check $$side: [0-9]* cycles" $$log) || \
+	      { echo "gls $$test: no X check summary for $$side in $$log"; exit 1; }; \
+	    echo "gls $$test: $$line"; \
+	    echo "$$line" | grep -q ": [1-9][0-9]* cycles checked after reset, 0 with" || exit 1; \
+	  done; \
+	done
+
 pnr:
 	@echo "make pnr: the layout flow is not set up yet"
 	@exit 1
@@ -121,4 +174,4 @@ mutants-ci:
 	  --table $(MUTANT_TABLE) --units dv/mutants/ci_units.txt
 
 clean:
-	rm -rf $(addprefix $(BUILD)/,test elab model synth pnr mutants)
+	rm -rf $(addprefix $(BUILD)/,test elab model synth equiv gls pnr mutants)
