@@ -48,14 +48,17 @@ if grep -qE '^(x|undriven|full_case|parallel_case)\b' "$inputs/findings.txt"; th
 fi
 
 # Fill, tap and decap cells of a routed netlist are missing from the libraries and have no
-# logic pins, so the job drops the ones that the netlist holds.
-cp "$netlist" "$inputs/netlist.v"
-ignored=""
-for cell in $PHYSICAL_CELLS; do
-  if grep -qE "^\s*$cell\s" "$inputs/netlist.v"; then
-    ignored+="${ignored:+, }'$cell'"
-  fi
-done
+# pins. The copy leaves out exactly those instances, one line each with no connection, so
+# that the job can run under no_guess, where eqcheck refuses any other cell it would drop.
+awk -v physical="$PHYSICAL_CELLS" '
+  BEGIN { n = split(physical, names, " "); for (i = 1; i <= n; i++) cell[names[i]] = 1 }
+  $1 in cell && $0 ~ /^[ \t]*[A-Za-z0-9_]+[ \t]+[^ \t(]+[ \t]*\([ \t]*\)[ \t]*;[ \t]*$/ {
+    dropped[$1]++
+    next
+  }
+  { print }
+  END { for (name in dropped) print name, dropped[name] > "/dev/stderr" }
+' "$netlist" > "$inputs/netlist.v" 2> "$folder/physical.txt"
 
 libraries=""
 for library in $SYN_CELL_LIBS $SYN_MACRO_LIBS; do
@@ -78,7 +81,7 @@ golden_x: $golden_x
 coarse_cells: true
 clock: ['clk']
 $hints
-${ignored:+ignored_cells: [$ignored]}
+no_guess: true
 threads: ${EQUIV_THREADS:-2}
 budget_wall_s: ${EQUIV_WALL:-1800}
 report_json: 'report.json'
@@ -107,6 +110,7 @@ case $code in
   2) verdict="no answer" ;;
   *) verdict="could not run (exit $code)" ;;
 esac
-echo "equiv $top ${parameters[*]}: $verdict in $seconds s, ${cells:-unknown} cells, golden_x $golden_x, see $folder" \
+physical=$(awk '{count += $2} END {print count + 0}' "$folder/physical.txt")
+echo "equiv $top ${parameters[*]}: $verdict in $seconds s, $cells cells ($physical physical left out), golden_x $golden_x, see $folder" \
   | tee "$folder/result.txt"
 [ $code -eq 0 ]
