@@ -33,10 +33,10 @@ RUN_TESTS = python3 dv/run_tests.py --jobs $(JOBS) --timeout $(TEST_TIMEOUT) \
 include formal/formal.mk
 include cov/coverage.mk
 
-.PHONY: help check-tools lint test elab model synth equiv gls pnr mutants mutants-ci clean
+.PHONY: help check-tools lint test elab model synth equiv equiv-units gls pnr mutants mutants-ci clean
 
 help:
-	@echo "make lint | test | elab | coverage | formal | model | synth | equiv | gls | pnr | mutants | mutants-ci | clean"
+	@echo "make lint | test | elab | coverage | formal | model | synth | equiv | equiv-units | gls | pnr | mutants | mutants-ci | clean"
 	@echo "make test TESTS='top/smoke binmap/smoke' runs only those tests"
 
 check-tools:
@@ -127,6 +127,30 @@ equiv:
 	  > $(EQUIV_DIR)/synth.log 2>&1 || { tail -20 $(EQUIV_DIR)/synth.log; exit 1; }
 	$(call equiv_command,$(EQUIV_TOP),$(EQUIV_DIR),$(default_LIST),$(or \
 	  $(abspath $(EQUIV_NETLIST)),$(EQUIV_DIR)/in/$(EQUIV_TOP).v),$(EQUIV_PARAMS),$(EQUIV_BOXES))
+
+# Every unit of the default build, as module or module:name=value,.. for each parameter set
+# that the top uses, then the top with the units as boxes. Together they make up the design.
+EQUIV_UNITS = nk_rx_frame:SIDE=0 nk_rx_frame:SIDE=1 nk_xlat:SIDE=0,TRACK_EN=0 \
+  nk_xlat:SIDE=1,TRACK_EN=1 nk_np_tracker:REQ_SIDE=0 nk_np_tracker:REQ_SIDE=1 nk_local_req \
+  nk_egress_q:SIDE=0,LP_RAM=1 nk_egress_q:SIDE=1,LP_RAM=0 nk_tx_frame nk_regs \
+  nk_doorbell:SIDE=0 nk_doorbell:SIDE=1 nk_msix:SIDE=0 nk_msix:SIDE=1 nk_err nk_tracker
+comma := ,
+equiv_unit_top = $(word 1,$(subst :, ,$(1)))
+equiv_unit_params = $(subst $(comma), ,$(word 2,$(subst :, ,$(1))))
+
+equiv-units:
+	@rm -f $(BUILD)/equiv/units.txt; \
+	mkdir -p $(BUILD)/equiv; \
+	failed=0; \
+	$(foreach unit,$(EQUIV_UNITS),$(MAKE) -s --no-print-directory equiv \
+	  EQUIV_TOP=$(call equiv_unit_top,$(unit)) EQUIV_PARAMS='$(call equiv_unit_params,$(unit))' \
+	  | tee -a $(BUILD)/equiv/units.txt || failed=1;) \
+	$(MAKE) -s --no-print-directory equiv EQUIV_TOP=$(TOP) \
+	  EQUIV_BOXES='$(sort $(foreach unit,$(EQUIV_UNITS),$(call equiv_unit_top,$(unit))))' \
+	  | tee -a $(BUILD)/equiv/units.txt || failed=1; \
+	awk '/^equiv / {for (i = 1; i < NF; i++) if ($$(i + 1) == "cells") sum += $$i} \
+	  END {print "equiv-units: " sum " cells in all"}' $(BUILD)/equiv/units.txt; \
+	exit $$failed
 
 # Gate-level run of the synthesized netlist (make synth) with the top-level testbench, from
 # unknown register values. A shell named like the top holds the netlist and checks that
