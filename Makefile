@@ -129,11 +129,13 @@ equiv:
 	  $(abspath $(EQUIV_NETLIST)),$(EQUIV_DIR)/in/$(EQUIV_TOP).v),$(EQUIV_PARAMS),$(EQUIV_BOXES))
 
 # Every unit of the default build, as module or module:name=value,.. for each parameter set
-# that the top uses, then the top with the units as boxes. Together they make up the design.
+# that the top uses, then the top with the units as boxes. Together they make up the design,
+# where the top places the units of EQUIV_TWICE twice with the same parameters.
 EQUIV_UNITS = nk_rx_frame:SIDE=0 nk_rx_frame:SIDE=1 nk_xlat:SIDE=0,TRACK_EN=0 \
   nk_xlat:SIDE=1,TRACK_EN=1 nk_np_tracker:REQ_SIDE=0 nk_np_tracker:REQ_SIDE=1 nk_local_req \
   nk_egress_q:SIDE=0,LP_RAM=1 nk_egress_q:SIDE=1,LP_RAM=0 nk_tx_frame nk_regs \
   nk_doorbell:SIDE=0 nk_doorbell:SIDE=1 nk_msix:SIDE=0 nk_msix:SIDE=1 nk_err nk_tracker
+EQUIV_TWICE = nk_local_req nk_tx_frame
 comma := ,
 equiv_unit_top = $(word 1,$(subst :, ,$(1)))
 equiv_unit_params = $(subst $(comma), ,$(word 2,$(subst :, ,$(1))))
@@ -148,8 +150,10 @@ equiv-units:
 	$(MAKE) -s --no-print-directory equiv EQUIV_TOP=$(TOP) \
 	  EQUIV_BOXES='$(sort $(foreach unit,$(EQUIV_UNITS),$(call equiv_unit_top,$(unit))))' \
 	  | tee -a $(BUILD)/equiv/units.txt || failed=1; \
-	awk '/^equiv / {for (i = 1; i < NF; i++) if ($$(i + 1) == "cells") sum += $$i} \
-	  END {print "equiv-units: " sum " cells in all"}' $(BUILD)/equiv/units.txt; \
+	awk -v twice='$(EQUIV_TWICE)' 'BEGIN {split(twice, names, " "); for (i in names) count[names[i]] = 2} \
+	  /^equiv / {for (i = 1; i < NF; i++) if ($$(i + 1) ~ /^cells/) \
+	    sum += $$i * (($$2 in count) ? 2 : 1)} \
+	  END {print "equiv-units: " sum " cells in the design"}' $(BUILD)/equiv/units.txt; \
 	exit $$failed
 
 # Gate-level run of the synthesized netlist (make synth) with the top-level testbench, from

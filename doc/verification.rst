@@ -811,3 +811,201 @@ completion within 3 cycles of the first cycle the ledger allows (976 reuses come
 cycles after it), and none reuses a tag freed by a quarantine 4 to 15 cycles after it (65
 come within 3 cycles). Whether the design can do either is for the tag reuse tests to
 settle.
+
+Gate-level simulation
+---------------------
+
+The synthesized netlist of the full design (``make synth``) runs the top-level smoke test
+with ``make gls``. The simulator reads the ASAP7 cell models without their timing and the
+register-file models in ``syn/models/``, and every register starts unknown. No random start
+state is given. The testbench is the one of ``make test``, unchanged. ``dv/gls/nk_ntb_top.sv``
+stands in for the RTL top: it takes the testbench's parameters, refuses any build but the
+default one (the netlist is that build) and places the netlist, which the recipe renames to
+``nk_ntb_top_gates``.
+
+``dv/gls/nk_gls_xcheck.sv`` watches each side's control outputs: TX valid, sop, eop and
+nullify, the six RX credit returns and the three error pulses. From the first clock edge
+that sees ``rst_n`` high to the end of the run, every one of them must be 0 or 1 at every
+edge, whether or not TX is valid. An unknown bit is an error, which fails the test, and the
+checker prints the count of cycles checked, so a run in which reset was never released also
+fails. The RTL checker ``nk_port_checker`` keeps its own, looser rules (sop, eop and nullify
+only while valid).
+
+.. list-table:: Gate-level run, measured by ``make gls``
+   :header-rows: 1
+   :widths: 30 40
+
+   * - Item
+     - Result
+   * - Netlist
+     - 412,011 cells from ``make synth``
+   * - top/smoke
+     - pass, 23 s of simulation, 34 s for the whole target
+   * - Control outputs after reset
+     - 1,234 cycles checked on each side, none unknown
+
+A planted fault was run once to see the check fail. In a copy of the netlist the inverter
+that drives ``h_err_cor`` was fed from an undriven net, and ``make gls GLS_NETLIST=<copy>``
+failed top/smoke with ``X check H: unknown after reset ... err_cor`` from the first edge
+after reset. ``make gls`` runs top/smoke alone. ``GLS_TESTS`` can name more tests, and one
+run of ``make gls GLS_TESTS='top/smoke top/random_traffic top/errors top/np_random
+top/tracker_cut'`` passed all five with no unknown control output (5.5 minutes, 36 to 88 s
+of simulation each). The bound RTL checkers are not part of the run, because the netlist
+holds none of the units that they bind to.
+
+Equivalence
+-----------
+
+The full design is too large for the equivalence checker in one piece, so it is proved
+unit by unit. ``make equiv EQUIV_TOP=<module> EQUIV_PARAMS='<name>=<value> ..'`` synthesizes
+one unit with the same libraries and constraints as ``make synth`` and proves that netlist
+equal to the unit's RTL. With ``EQUIV_NETLIST=<file>`` it proves a given netlist instead,
+such as a routed one. The register-file macros are compared at their pins. Each run
+writes its verdict to ``build/equiv/<module>/<origin>[-<overrides>]/result.txt``. Only a
+proof counts as a pass: a difference, a refusal and a run that ends without an answer
+within ``EQUIV_WALL`` seconds (1,800 by default) all fail.
+
+``make equiv-units`` proves every unit that the top places, once for each set of
+parameters, and then the top itself with those units as boxes, so that the proofs together
+cover the whole default build. ``nk_local_req`` and ``nk_tx_frame`` are placed twice with
+the same parameters and proved once. The build without the tracker is not proved.
+
+.. list-table:: Equivalence of the synthesized units, measured by ``make equiv-units``
+   :header-rows: 1
+   :widths: 18 26 10 12 8 12
+
+   * - Unit
+     - Parameters
+     - Cells
+     - Result
+     - Check (s)
+     - Unknowns
+   * - ``nk_rx_frame``
+     - ``SIDE=0``
+     - 4,889
+     - equivalent
+     - 21
+     - must agree
+   * - ``nk_rx_frame``
+     - ``SIDE=1``
+     - 4,890
+     - equivalent
+     - 16
+     - must agree
+   * - ``nk_xlat``
+     - ``SIDE=0 TRACK_EN=0``
+     - 45,145
+     - equivalent
+     - 129
+     - must agree
+   * - ``nk_xlat``
+     - ``SIDE=1 TRACK_EN=1``
+     - 45,586
+     - equivalent
+     - 127
+     - must agree
+   * - ``nk_np_tracker``
+     - ``REQ_SIDE=0``
+     - 49,092
+     - equivalent
+     - 122
+     - must agree
+   * - ``nk_np_tracker``
+     - ``REQ_SIDE=1``
+     - 48,790
+     - equivalent
+     - 102
+     - must agree
+   * - ``nk_local_req``
+     - (defaults)
+     - 14,985
+     - equivalent
+     - 24
+     - any value
+   * - ``nk_egress_q``
+     - ``SIDE=0 LP_RAM=1``
+     - 35,011
+     - equivalent
+     - 56
+     - any value
+   * - ``nk_egress_q``
+     - ``SIDE=1 LP_RAM=0``
+     - 30,707
+     - equivalent
+     - 50
+     - any value
+   * - ``nk_tx_frame``
+     - (defaults)
+     - 1,730
+     - equivalent
+     - 33
+     - must agree
+   * - ``nk_regs``
+     - (defaults)
+     - 6,173
+     - equivalent
+     - 21
+     - must agree
+   * - ``nk_doorbell``
+     - ``SIDE=0``
+     - 2,038
+     - equivalent
+     - 14
+     - must agree
+   * - ``nk_doorbell``
+     - ``SIDE=1``
+     - 2,084
+     - equivalent
+     - 17
+     - must agree
+   * - ``nk_msix``
+     - ``SIDE=0``
+     - 17,144
+     - equivalent
+     - 75
+     - must agree
+   * - ``nk_msix``
+     - ``SIDE=1``
+     - 17,148
+     - equivalent
+     - 101
+     - must agree
+   * - ``nk_err``
+     - (defaults)
+     - 6,065
+     - equivalent
+     - 34
+     - must agree
+   * - ``nk_tracker``
+     - (defaults)
+     - 77,839
+     - equivalent
+     - 156
+     - any value
+   * - ``nk_ntb_top``
+     - units as boxes
+     - 459
+     - equivalent
+     - 9
+     - must agree
+
+The check times are those of the checker alone, with two threads on a shared machine under
+heavy load (a load average of about 37). The whole target took 24.6 minutes with
+synthesis. The 18 netlists hold 426,490 cells with the two doubled units counted twice,
+against 412,011 in the flat netlist of ``make synth``, because flat synthesis also
+simplifies across the units' ports (constant inputs and unread outputs, for example).
+
+"Unknowns" tells how an x of the RTL is treated. Where synthesis's reference writer reports
+an x, the job lets the netlist take any value there, and the proof then says less for those
+bits. In ``nk_local_req``, ``nk_egress_q`` and ``nk_tracker`` the reference writer puts an x
+on the arm of an ``if``/``else if`` chain that no condition selects, for registers that
+hold their value in that case (``timeout_turn`` and ``refuse_held`` in ``nk_local_req``, for
+example), and ``nk_tracker`` also reads ``rec_slots`` in the log writer at an index that
+synthesis warns can pass the end of the array.
+
+Routed netlists are proved with ``make equiv EQUIV_NETLIST=<routed netlist>``, which leaves
+out the pinless fill, tap and decap cells and gives their count. One has been run so far,
+from a layout trial of ``nk_egress_ram_q`` (``WIDTH=576``, nine ``fakeregfile_128x64``
+macros, 13,924 cells) whose flow did not pass its own checks. Its netlist was proved equal
+to the RTL in 11 s. The same netlist with a tap, a fill and a decap cell added by hand was
+also proved, with the three cells left out.
