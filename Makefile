@@ -110,7 +110,7 @@ synth:
 
 # Equivalence of one unit's netlist to its RTL. Without EQUIV_NETLIST the unit is synthesized
 # here and that netlist is proved. The folder is named by the netlist's origin and overrides,
-# e.g. build/equiv/nk_rx_frame/synth-SIDE1.
+# e.g. build/equiv/nk_rx_frame/synth-SIDE1, and ends in -boxes where EQUIV_BOXES are kept.
 EQUIV_TOP ?= $(TOP)
 EQUIV_NETLIST ?=
 EQUIV_PARAMS ?=
@@ -118,7 +118,8 @@ EQUIV_BOXES ?=
 empty :=
 space := $(empty) $(empty)
 EQUIV_DIR = $(BUILD)/equiv/$(EQUIV_TOP)/$(if $(EQUIV_NETLIST),given,synth)$(if $(strip \
-  $(EQUIV_PARAMS)),-$(subst =,,$(subst $(space),-,$(strip $(EQUIV_PARAMS)))))
+  $(EQUIV_PARAMS)),-$(subst =,,$(subst $(space),-,$(strip $(EQUIV_PARAMS)))))$(if $(strip \
+  $(EQUIV_BOXES)),-boxes)
 
 equiv:
 	rm -rf $(EQUIV_DIR)

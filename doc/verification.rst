@@ -861,8 +861,8 @@ unit by unit. ``make equiv EQUIV_TOP=<module> EQUIV_PARAMS='<name>=<value> ..'``
 one unit with the same libraries and constraints as ``make synth`` and proves that netlist
 equal to the unit's RTL. With ``EQUIV_NETLIST=<file>`` it proves a given netlist instead,
 such as a routed one. The register-file macros are compared at their pins. Each run
-writes its verdict to ``build/equiv/<module>/<origin>[-<overrides>]/result.txt``. Only a
-proof counts as a pass: a difference, a refusal and a run that ends without an answer
+writes its verdict to ``result.txt`` in ``build/equiv/<module>/<origin>[-<overrides>]/``
+(``-boxes`` is added where units are kept as boxes). Only a proof counts as a pass: a difference, a refusal and a run that ends without an answer
 within ``EQUIV_WALL`` seconds (1,800 by default) all fail.
 
 ``make equiv-units`` proves every unit that the top places, once for each set of
