@@ -108,6 +108,21 @@ synth:
 	  echo "synth: clock not met, worst slack $$slack ps"; exit 1; \
 	fi
 
+pnr:
+	@echo "make pnr: the layout flow is not set up yet"
+	@exit 1
+
+mutants:
+	@python3 dv/mutants/run.py --runner "$(RUN_TESTS)" --jobs $(JOBS) --out $(BUILD)/mutants \
+	  --table $(MUTANT_TABLE)
+
+mutants-ci:
+	@python3 dv/mutants/run.py --runner "$(RUN_TESTS)" --jobs $(JOBS) --out $(BUILD)/mutants \
+	  --table $(MUTANT_TABLE) --units dv/mutants/ci_units.txt
+
+clean:
+	rm -rf $(addprefix $(BUILD)/,test elab model synth equiv gls pnr mutants)
+
 # Equivalence of one unit's netlist to its RTL. Without EQUIV_NETLIST the unit is synthesized
 # here and that netlist is proved. The folder is named by the netlist's origin and overrides,
 # e.g. build/equiv/nk_rx_frame/synth-SIDE1, and ends in -boxes where EQUIV_BOXES are kept.
@@ -189,18 +204,3 @@ gls:
 	    echo "$$line" | grep -q ": [1-9][0-9]* cycles checked after reset, 0 with" || exit 1; \
 	  done; \
 	done
-
-pnr:
-	@echo "make pnr: the layout flow is not set up yet"
-	@exit 1
-
-mutants:
-	@python3 dv/mutants/run.py --runner "$(RUN_TESTS)" --jobs $(JOBS) --out $(BUILD)/mutants \
-	  --table $(MUTANT_TABLE)
-
-mutants-ci:
-	@python3 dv/mutants/run.py --runner "$(RUN_TESTS)" --jobs $(JOBS) --out $(BUILD)/mutants \
-	  --table $(MUTANT_TABLE) --units dv/mutants/ci_units.txt
-
-clean:
-	rm -rf $(addprefix $(BUILD)/,test elab model synth equiv gls pnr mutants)
