@@ -135,13 +135,22 @@ module nk_logwr
 
   assign rec_ready = (count <= CNT_W'(BUF_SLOTS - GROUP_MAX));
 
+  // The group is widened to one slot per lane, so that every lane's offset indexes a slot.
+  // The slots past the group are zero and never written, because accept is at most GROUP_MAX.
+  logic [LANES-1:0][127:0] lane_slots;
+
+  always_comb begin
+    lane_slots = '0;
+    lane_slots[GROUP_MAX-1:0] = rec_slots;
+  end
+
   always_ff @(posedge clk) begin
     for (int lane = 0; lane < LANES; lane++) begin
       logic [2:0] offset;
       logic [1:0] row;
       offset = 3'(lane) - write_ptr[2:0];
       row = write_ptr[PTR_W-1:3] + 2'(3'(lane) < write_ptr[2:0]);
-      if (offset < accept) lanes[lane][row] <= rec_slots[offset];
+      if (offset < accept) lanes[lane][row] <= lane_slots[offset];
     end
   end
 

@@ -52,6 +52,10 @@ module nk_logwr_chk
   a_ring_space :
   assert property (@(posedge clk) disable iff (!rst_n) 4'(accept) <= room);
 
+  // the buffer write reads only the slots of one group
+  a_group_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) accept <= 3'd5);
+
   a_records_after_pipe :
   assert property (@(posedge clk) disable iff (!rst_n) pop != '0 && !tlp_active |-> pipe_clear);
 
