@@ -82,10 +82,11 @@ class nk_scoreboard;
   longint flush_pending_edge[2] = '{-1, -1};
   bit flush_by_link[2];
   longint flushed_beats[2];
-  // a TLP of the side was cut off on its pins when the link fell
+  // a TLP of the side was cut off on its pins when the link fell, and held the port then
   bit cut_seen[2];
   // The TLP granted as the link fell is lost before the pins, unseen, so one flushed TLP
-  // may instead have been lost without a report, a read then ending with a CA.
+  // may instead have been lost without a report, a read then ending with a CA. A TLP cut off
+  // with only its last beat missing left the arbiter free for that grant.
   bit flush_maybe_lost;
 
   // A side entered containment. What waits toward it is flushed unless it starts on TX
@@ -243,7 +244,7 @@ class nk_scoreboard;
   function void cut_off(side_e side, nk_tlp partial);
     int kind = partial.is_cpl() ? 2 : partial.is_mem_rd() ? 1 : 0;
     nk_report::info({"TX ", side_name(side)}, {"TLP cut off by link down: ", partial.sprint()});
-    cut_seen[side] = 1;
+    if (!partial.cut_at_last_beat) cut_seen[side] = 1;
     for (int i = 0; i < forwarded[side][kind].size(); i++) begin
       nk_expect entry = forwarded[side][kind][i];
       bit [31:0] mine[4];

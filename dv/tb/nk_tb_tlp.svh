@@ -54,6 +54,8 @@ class nk_tlp;
   bit nullified;
   bit aborted;
   int unsigned sent_beats;
+  // cut off on the TX pins with only its last beat missing
+  bit cut_at_last_beat;
   int unsigned seq;
   int epoch = -1;
   string note;

@@ -214,6 +214,9 @@ class nk_tx_monitor;
         for (int i = 0; i < 4; i++) dw[i] = beats[0][32*i+:32];
         partial.set_from_header(dw);
         partial.tx_time = sop_time;
+        // The pins still show the beat that was granted before the link fell. When it is the
+        // last one, the arbiter was free in that cycle and may have granted the next TLP.
+        partial.cut_at_last_beat = (valid === 1'b1 && vif.tx_eop === 1'b1);
         cut_off.push_back(partial);
       end
       in_tlp = 0;
