@@ -164,9 +164,9 @@ Arbitration
 
 In every cycle in which no TLP holds the port, ``nk_egress_arb`` looks at the five heads. A
 head requests when it is the first beat of a TLP, its stamps are reached (and, for LP, the
-TLP is complete, and for NP, ``tag.avail`` is high), and TX framing reports one header
-credit and the TLP's data credits for its type (``hdr_ok``, and ``data_inf`` or
-``data_avail`` at least the TLP's data credits). Round robin picks among posted (FP and LP,
+TLP is complete, and for NP, ``tag.avail`` is high), TX framing reports one header credit
+for its type (``hdr_ok``), and the type's data is infinite (``data_inf``) or the arbiter's
+``data_avail`` register holds at least the TLP's data credits. Round robin picks among posted (FP and LP,
 alternating), non-posted and completions (FC and LC, alternating). A head that lacks credit
 simply does not request, so a blocked class never holds the port. The credit check arrives
 late in the cycle, so the round-robin state and the two alternations are decoded from
@@ -213,21 +213,31 @@ TX framing
 increments are added every cycle. The first beat of a TLP on ``nk_tx_if`` charges one header
 credit and ``cr_data`` data credits of ``cr_type``. A type whose infinite flag is set is not
 charged, counts as always available and keeps no count, so the increments that a
-controller may still send with it cannot pile up. ``hdr_ok`` and ``data_avail`` tell the arbiter what
-is left after every charge so far, including the charge of the TLP whose first beat is on
+controller may still send with it cannot pile up. ``hdr_ok`` tells the arbiter what is left of the header
+credits after every charge so far, including the charge of the TLP whose first beat is on
 ``nk_tx_if`` in the same cycle. The arbiter's grant in that cycle reaches ``nk_tx_if`` one
 cycle later, so two grants in back-to-back cycles never overdraw.
 
+Data credits go the other way round, because the credit check feeds the grant, the beat
+select and, through the tag take, the non-posted tracker's free list in the same cycle, and a
+subtraction ahead of it does not fit. TX framing gives the arbiter ``data_next``, its data
+count of the next cycle before the charge of a TLP granted in this cycle. The arbiter forms
+what each head would leave of that count before the grant is known, and the grant only
+selects which one goes into its ``data_avail`` register. So the credit check compares a
+register with the head's need. The TX framing checker asserts that ``data_avail`` equals the
+count less ``charge_data`` in every cycle. Data credits granted or restored in a cycle are
+registered and join the count in the next one, to keep the grant inputs and the restore
+decode out of the path to ``data_avail``.
+
 The arbiter registers each charge twice: as ``cr_type`` and ``cr_data``, and split by type
-in ``charge`` and ``charge_data``, which are zero for the other types. The counters and
-``data_avail`` subtract ``charge_data`` without decoding the type, because ``data_avail``
-feeds the next grant and, through the tag take, the non-posted tracker's free list in the
-same cycle. The TX framing checker asserts that both forms agree.
+in ``charge`` and ``charge_data``, which are zero for the other types. The counters subtract
+``charge_data`` without decoding the type. The TX framing checker asserts that both forms
+agree.
 
 When a TLP leaves with nullify, the controller returns no credits for it, so TX framing adds
 back the header and data credits it charged for the TLP, in the cycle of its last beat on
-``nk_tx_if``. Restored credits can be used by a TLP that starts on the pins two cycles after
-the nullified TLP's last beat.
+``nk_tx_if`` (the data credits one cycle later, as for grants). Restored credits can be used
+by a TLP that starts on the pins three cycles after the nullified TLP's last beat.
 
 While ``link_up`` is low the counters and infinite flags are held at zero, and the pins stay
 idle. A TLP that is on TX when the link goes down is cut off: the rest of its beats still
@@ -253,7 +263,8 @@ These choices bear on other units or on the testbench.
 * An entry written in a cycle waits for TLPs of the stamped queues written in the same
   cycle, as the ordering model requires.
 * ``hdr_ok`` and ``data_avail`` include the charge of the TLP that starts on ``nk_tx_if`` in
-  the same cycle (see TX framing).
+  the same cycle, and data credits count from the cycle after they are granted or restored
+  (see TX framing).
 * At an LP TLP boundary a waiting message goes before a waiting log TLP. LP holds at most 32
   TLPs, and the log writer and MSI-X see ready low beyond that.
 * A TLP cut off by link down is not resumed, and its credits are released.

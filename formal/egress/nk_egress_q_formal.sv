@@ -126,7 +126,7 @@ module nk_egress_q_formal
   assign tag.avail = tag_avail;
   assign tag.tag = tag_tag;
   assign tx.hdr_ok = hdr_ok;
-  assign tx.data_avail = data_avail;
+  assign tx.data_next = data_avail;
   assign tx.data_inf = data_inf;
   assign refuse.ready = refuse_ready;
 
@@ -499,8 +499,10 @@ module nk_egress_q_formal
   end
 
   // Progress only: no containment, the link stays up, and each credit type and the tags come
-  // back within CREDIT_WAIT cycles and stay until a TLP uses them.
+  // back within CREDIT_WAIT cycles and stay until a TLP uses them. Data credits are those of
+  // the next cycle on nk_tx_if, so they count as good one cycle after the input shows them.
   logic [2:0] credit_good;
+  logic [2:0] data_good_q;
   logic [2:0][2:0] credit_starve;
   logic [2:0] tag_starve;
   logic [2:0] credit_good_q;
@@ -510,7 +512,7 @@ module nk_egress_q_formal
 
   always_comb begin
     for (int t = 0; t < 3; t++) begin
-      credit_good[t] = hdr_ok[t] && (data_inf[t] || data_avail[t] >= (CR_DATA_W + 1)'(4095));
+      credit_good[t] = hdr_ok[t] && (data_inf[t] || data_good_q[t]);
       credit_used[t] = tx.valid && tx.sop && tx.cr_type == 2'(t);
     end
   end
@@ -518,6 +520,7 @@ module nk_egress_q_formal
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       credit_starve <= '0;
+      data_good_q <= '0;
       tag_starve <= '0;
       credit_good_q <= '0;
       tag_avail_q <= 1'b0;
@@ -525,6 +528,7 @@ module nk_egress_q_formal
     end else begin
       for (int t = 0; t < 3; t++) begin
         credit_starve[t] <= credit_good[t] ? '0 : credit_starve[t] + 3'd1;
+        data_good_q[t] <= data_avail[t] >= (CR_DATA_W + 1)'(4095);
       end
       tag_starve <= tag_avail ? '0 : tag_starve + 3'd1;
       credit_good_q <= credit_good;

@@ -3,7 +3,11 @@
 // robin among posted (FP and LP alternating), non-posted and completions (FC and LC
 // alternating). A head without credit is skipped. The winner holds the port until its last
 // beat, one beat per cycle, and its beats go through the output register onto nk_tx_if.
+// The data credits free for a grant are kept here in a register, formed a cycle ahead from
+// TX framing's next count less the charge of the TLP granted in that cycle, so the credit
+// check starts from registers and compares only.
 module nk_egress_arb
+  import nk_pkg::*;
   import nk_egress_pkg::*;
 (
     input logic clk,
@@ -55,6 +59,10 @@ module nk_egress_arb
   beat_t out_beat;
   logic [1:0] out_cr_type;
   logic [NUM_CR_TYPES-1:0] out_charge;
+  logic [NUM_QUEUES-1:0] charge_by;
+  logic [NUM_QUEUES-1:0][CR_DATA_W:0] left_by;
+  logic [NUM_CR_TYPES-1:0][CR_DATA_W:0] avail;
+  logic [NUM_CR_TYPES-1:0][CR_DATA_W:0] avail_next;
 
   // credit check: one header and all data credits of the TLP
   always_comb begin
@@ -62,7 +70,7 @@ module nk_egress_arb
       logic [1:0] cr_type;
       cr_type = queue_cr_type(q);
       credit_ok[q] = tx.hdr_ok[cr_type] &&
-          (tx.data_inf[cr_type] || tx.data_avail[cr_type] >= {1'b0, head[q].need});
+          (tx.data_inf[cr_type] || avail[cr_type] >= {1'b0, head[q].need});
     end
   end
 
@@ -145,13 +153,46 @@ module nk_egress_arb
   end
 
   // The charge is also registered split by type, so that TX framing subtracts it from its
-  // credit counts without decoding the type first. That subtraction feeds the next credit
-  // check, and with it the tag take of the non-posted tracker.
+  // credit counts without decoding the type first.
   always_comb begin
     for (int t = 0; t < NUM_CR_TYPES; t++) begin
       out_charge[t] = send != '0 && !dropping && out_beat.sop && out_cr_type == 2'(t);
     end
   end
+
+  // Data credits free in the next cycle. What each head would leave of its type's next count
+  // is formed before the grant is known, and the grant only selects, so the late part of the
+  // cycle goes through no subtraction. A queue charges exactly when out_charge does for its
+  // type, since at most one queue sends.
+  always_comb begin
+    for (int q = 0; q < NUM_QUEUES; q++) begin
+      charge_by[q] = send[q] && !dropping && head[q].sop;
+      left_by[q] = tx.data_next[queue_cr_type(q)] - {1'b0, head[q].need};
+    end
+    for (int t = 0; t < NUM_CR_TYPES; t++) begin
+      logic charged;
+      logic [CR_DATA_W:0] left;
+      charged = 1'b0;
+      left = '0;
+      for (int q = 0; q < NUM_QUEUES; q++) begin
+        if (queue_cr_type(q) == 2'(t)) begin
+          charged |= charge_by[q];
+          left |= charge_by[q] ? left_by[q] : '0;
+        end
+      end
+      avail_next[t] = charged ? left : tx.data_next[t];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      avail <= '0;
+    end else begin
+      avail <= avail_next;
+    end
+  end
+
+  assign tx.data_avail = avail;
 
   // output register
   always_ff @(posedge clk) begin

@@ -423,19 +423,28 @@ module nk_egress_q
   logic [OWED_W-1:0] cpl_owed;
   logic [OWED_W-1:0] p_owed_sum;
   logic [OWED_W-1:0] cpl_owed_sum;
-  logic [OWED_W-1:0] p_release;
-  logic [OWED_W-1:0] cpl_release;
+  logic [6:0] p_release;
+  logic [6:0] cpl_release;
 
   assign fp_leaves = pop[Q_FP] && fp_head.eop;
   assign fc_leaves = pop[Q_FC] && fc_head.eop;
 
-  // data credits are summed a cycle later, off the grant path, and beyond what one cycle
-  // carries they follow in later cycles
+  // Data credits are summed a cycle later, off the grant path, and beyond what one cycle
+  // carries they follow in later cycles. What stays owed is the sum less the most one cycle
+  // carries, or nothing, so that subtraction runs beside the compare and not after it.
+  logic p_over;
+  logic cpl_over;
+  logic [OWED_W-1:0] p_owed_rest;
+  logic [OWED_W-1:0] cpl_owed_rest;
+
   assign p_owed_sum = p_owed + OWED_W'(p_left_data);
   assign cpl_owed_sum = cpl_owed + OWED_W'(cpl_left_data);
-  assign p_release = (p_owed_sum > OWED_W'(REL_DATA_MAX)) ? OWED_W'(REL_DATA_MAX) : p_owed_sum;
-  assign cpl_release = (cpl_owed_sum > OWED_W'(REL_DATA_MAX)) ?
-      OWED_W'(REL_DATA_MAX) : cpl_owed_sum;
+  assign p_over = p_owed_sum > OWED_W'(REL_DATA_MAX);
+  assign cpl_over = cpl_owed_sum > OWED_W'(REL_DATA_MAX);
+  assign p_release = p_over ? 7'(REL_DATA_MAX) : p_owed_sum[6:0];
+  assign cpl_release = cpl_over ? 7'(REL_DATA_MAX) : cpl_owed_sum[6:0];
+  assign p_owed_rest = p_over ? p_owed_sum - OWED_W'(REL_DATA_MAX) : '0;
+  assign cpl_owed_rest = cpl_over ? cpl_owed_sum - OWED_W'(REL_DATA_MAX) : '0;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -448,14 +457,14 @@ module nk_egress_q
     end else begin
       p_left_data <= fp_leaves ? fp_head.need : '0;
       cpl_left_data <= fc_leaves ? fc_head.need : '0;
-      p_owed <= p_owed_sum - p_release;
-      cpl_owed <= cpl_owed_sum - cpl_release;
+      p_owed <= p_owed_rest;
+      cpl_owed <= cpl_owed_rest;
       cr_rel.p_hdr <= 2'(fp_leaves && !fp_head.tracked);
-      cr_rel.p_data <= 7'(p_release);
+      cr_rel.p_data <= p_release;
       cr_rel.np_hdr <= 2'(start[Q_NP]);
       cr_rel.np_data <= '0;
       cr_rel.cpl_hdr <= 2'(fc_leaves);
-      cr_rel.cpl_data <= 7'(cpl_release);
+      cr_rel.cpl_data <= cpl_release;
       trk_fp_left <= fp_leaves && fp_head.tracked;
     end
   end

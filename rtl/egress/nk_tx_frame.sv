@@ -1,8 +1,11 @@
 // TX framing of one port. It keeps the P, NP and CPL header and data credits that the
 // controller grants, charges each TLP at its first beat and tells the egress arbiter what
-// is left after every charge so far, so grants in back-to-back cycles never overdraw. A TLP
-// sent with nullify gets its charge back, because the controller returns nothing for it.
-// Link down clears the credits, and TX stays idle until the link is up and a TLP starts.
+// is left after every charge so far, so grants in back-to-back cycles never overdraw. For
+// data credits it gives the count of the next cycle, and the arbiter takes off the charge
+// of the TLP it grants in this cycle and keeps the rest in a register. A TLP sent with
+// nullify gets its charge back, because the controller returns nothing for it. Granted and
+// restored data credits count from the cycle after. Link down clears the credits, and TX
+// stays idle until the link is up and a TLP starts.
 module nk_tx_frame
   import nk_pkg::*;
 (
@@ -103,49 +106,70 @@ module nk_tx_frame
     end
   end
 
-  // credit counters
+  // Data credits granted or restored in a cycle are added to the count in the next one. The
+  // count feeds the arbiter's credit register through two subtractions, and with the grant
+  // pins and the restore decode in front of them that path would not fit in one cycle.
+  logic [TYPES-1:0][DATA_CNT_W-1:0] data_in;
+
   always_ff @(posedge clk) begin
     if (!rst_n || !link_up) begin
-      hdr_count <= '0;
-      data_count <= '0;
-      hdr_inf <= '0;
-      tx.data_inf <= '0;
-      hdr_one <= '0;
-      hdr_two <= '0;
+      data_in <= '0;
     end else begin
       for (int t = 0; t < TYPES; t++) begin
-        logic [ HDR_CNT_W-1:0] hdr_next;
-        logic [DATA_CNT_W-1:0] data_next;
-        hdr_next  = hdr_count[t] + HDR_CNT_W'(hdr_grant[t]);
-        data_next = data_count[t] + DATA_CNT_W'(data_grant[t]);
-        if (charge[t] && !hdr_inf[t]) hdr_next = hdr_next - 1'b1;
-        if (!tx.data_inf[t]) data_next = data_next - DATA_CNT_W'(tx.charge_data[t]);
-        if (restore[t]) begin
-          hdr_next  = hdr_next + HDR_CNT_W'(restore_hdr);
-          data_next = data_next + DATA_CNT_W'(restore_data);
-        end
-        // an infinite type keeps no count, so grants sent with it cannot pile up
-        if (hdr_inf[t]) hdr_next = '0;
-        if (tx.data_inf[t]) data_next = '0;
-        hdr_count[t] <= hdr_next;
-        data_count[t] <= data_next;
-        hdr_one[t] <= hdr_next >= HDR_CNT_W'(1);
-        hdr_two[t] <= hdr_next >= HDR_CNT_W'(2);
+        data_in[t] <= DATA_CNT_W'(data_grant[t]) + (restore[t] ? DATA_CNT_W'(restore_data) : '0);
       end
-      hdr_inf <= hdr_inf_in;
-      tx.data_inf <= data_inf_in;
     end
   end
 
-  // What is left after the charge of the TLP starting on tx in this cycle. The counters clear
-  // only at the end of the first cycle with the link down, so hdr_ok takes link_up directly to
-  // keep a TLP from being granted in that cycle and lost before the pins.
+  // next credit counts, zero in reset and while the link is down
+  logic [TYPES-1:0][HDR_CNT_W-1:0] hdr_next;
+  logic [TYPES-1:0][DATA_CNT_W-1:0] data_next;
+
+  always_comb begin
+    for (int t = 0; t < TYPES; t++) begin
+      hdr_next[t] = hdr_count[t] + HDR_CNT_W'(hdr_grant[t]);
+      if (charge[t] && !hdr_inf[t]) hdr_next[t] = hdr_next[t] - 1'b1;
+      if (restore[t]) hdr_next[t] = hdr_next[t] + HDR_CNT_W'(restore_hdr);
+      data_next[t] = data_count[t] + data_in[t] -
+          (tx.data_inf[t] ? '0 : DATA_CNT_W'(tx.charge_data[t]));
+      // an infinite type keeps no count, so grants sent with it cannot pile up
+      if (hdr_inf[t]) hdr_next[t] = '0;
+      if (tx.data_inf[t]) data_next[t] = '0;
+      if (!rst_n || !link_up) begin
+        hdr_next[t]  = '0;
+        data_next[t] = '0;
+      end
+    end
+  end
+
+  // credit counters
+  always_ff @(posedge clk) begin
+    if (!rst_n || !link_up) begin
+      hdr_inf <= '0;
+      tx.data_inf <= '0;
+    end else begin
+      hdr_inf <= hdr_inf_in;
+      tx.data_inf <= data_inf_in;
+    end
+    for (int t = 0; t < TYPES; t++) begin
+      hdr_count[t] <= hdr_next[t];
+      data_count[t] <= data_next[t];
+      hdr_one[t] <= hdr_next[t] >= HDR_CNT_W'(1);
+      hdr_two[t] <= hdr_next[t] >= HDR_CNT_W'(2);
+    end
+  end
+
+  // Header credits left after the charge of the TLP starting on tx in this cycle. The counters
+  // clear only at the end of the first cycle with the link down, so hdr_ok takes link_up
+  // directly to keep a TLP from being granted in that cycle and lost before the pins. The data
+  // credits of the next cycle go to the arbiter, which subtracts its grant of this cycle.
   always_comb begin
     for (int t = 0; t < TYPES; t++) begin
       tx.hdr_ok[t] = link_up && (hdr_inf[t] || (charge[t] ? hdr_two[t] : hdr_one[t]));
-      tx.data_avail[t] = data_count[t] - DATA_CNT_W'(tx.charge_data[t]);
     end
   end
+
+  assign tx.data_next = data_next;
 
   // output register; a TLP cut off by link down is not resumed
   logic passing;

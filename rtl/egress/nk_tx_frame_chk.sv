@@ -1,5 +1,6 @@
-// TX framing checks: credits never go negative or wrap, TX beat structure on the pins, idle
-// in reset and while the link is down
+// TX framing checks: credits never go negative or wrap, the arbiter's registered data
+// credits match the counts, TX beat structure on the pins, idle in reset and while the link
+// is down
 module nk_tx_frame_chk
   import nk_pkg::*;
 #(
@@ -23,6 +24,8 @@ module nk_tx_frame_chk
     input logic [TYPES-1:0][CR_DATA_W-1:0] charge_data,
     input logic [CR_DATA_W-1:0] restore_data,
     input logic [TYPES-1:0] hdr_ok,
+    input logic [TYPES-1:0][DATA_CNT_W-1:0] data_avail,
+    input logic [TYPES-1:0][DATA_CNT_W-1:0] data_in,
     input logic start,
     input logic tx_valid,
     input logic tx_sop,
@@ -48,16 +51,28 @@ module nk_tx_frame_chk
         charge[t] && !data_inf[t] |-> data_count[t] >= DATA_CNT_W'(cr_data))
     else $error("data credits charged beyond those free (type %0d)", t);
 
+    // the arbiter's registered data credits are what is left after every charge so far
+    a_data_avail_exact :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        data_avail[t] == data_count[t] - DATA_CNT_W'(charge_data[t]))
+    else $error("arbiter's data credits differ from the count less the charge (type %0d)", t);
+
     a_hdr_no_wrap :
     assert property (@(posedge clk) disable iff (!rst_n || !link_up)
         {1'b0, hdr_count[t]} + (HDR_CNT_W + 1)'(hdr_grant[t]) + (HDR_CNT_W + 1)'(restore[t])
         < (HDR_CNT_W + 1)'(1 << HDR_CNT_W))
     else $error("header credit count wraps (type %0d)", t);
 
+    // granted and restored data credits join the count one cycle later
+    a_data_in :
+    assert property (@(posedge clk) disable iff (!rst_n || !link_up)
+        rst_n && link_up |=> data_in[t] == DATA_CNT_W'($past(data_grant[t])) +
+        ($past(restore[t]) ? DATA_CNT_W'($past(restore_data)) : '0))
+    else $error("granted or restored data credits lost (type %0d)", t);
+
     a_data_no_wrap :
     assert property (@(posedge clk) disable iff (!rst_n || !link_up)
-        {1'b0, data_count[t]} + (DATA_CNT_W + 1)'(data_grant[t]) +
-        (restore[t] ? (DATA_CNT_W + 1)'(restore_data) : '0) < (DATA_CNT_W + 1)'(1 << DATA_CNT_W))
+        {1'b0, data_count[t]} + (DATA_CNT_W + 1)'(data_in[t]) < (DATA_CNT_W + 1)'(1 << DATA_CNT_W))
     else $error("data credit count wraps (type %0d)", t);
   end
 
@@ -119,6 +134,8 @@ bind nk_tx_frame nk_tx_frame_chk u_chk (
     .charge_data(tx.charge_data),
     .restore_data(restore_data),
     .hdr_ok(tx.hdr_ok),
+    .data_avail(tx.data_avail),
+    .data_in(data_in),
     .start(tx.valid && tx.sop),
     .tx_valid(tx_valid),
     .tx_sop(tx_sop),

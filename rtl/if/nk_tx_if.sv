@@ -17,17 +17,25 @@ interface nk_tx_if;
   logic [2:0] charge;
   logic [2:0][CR_DATA_W-1:0] charge_data;
 
-  // credits free for a grant next cycle, after all charges made so far
+  // header credits free for a grant in this cycle, after all charges made so far
   logic [2:0] hdr_ok;
-  logic [2:0][CR_DATA_W:0] data_avail;
   logic [2:0] data_inf;
+
+  // Data credits that TX framing holds in the next cycle: its count after the charges made so
+  // far, the grants and the restores of this cycle, but before the charge of a TLP granted in
+  // this cycle. The arbiter takes that charge off and registers the result as data_avail, the
+  // data credits free for a grant, so that its credit check starts from a register.
+  logic [2:0][CR_DATA_W:0] data_next;
+  logic [2:0][CR_DATA_W:0] data_avail;
 
   modport queue(
       output valid, sop, eop, data, dw_count, nullify, cr_type, cr_data, charge, charge_data,
-      input hdr_ok, data_avail, data_inf
+      output data_avail,
+      input hdr_ok, data_next, data_inf
   );
   modport frame(
       input valid, sop, eop, data, dw_count, nullify, cr_type, cr_data, charge, charge_data,
-      output hdr_ok, data_avail, data_inf
+      input data_avail,
+      output hdr_ok, data_next, data_inf
   );
 endinterface
