@@ -97,12 +97,19 @@ fire path adds. We keep the timer as two halves plus their increments (``timer_l
 is a mux. We also keep ``cmp + CUT_PERIOD`` as a low-half sum with its carry and an
 incremented high half, recomputed each cycle from the next compare and period values. The
 register ``fire`` is then loaded with the equality of the next timer and the next compare,
-both muxed from registers and write data, and the compare enable. The widest adders are
-32 bits.
+both muxed from registers, and the compare enable. The widest adders are 32 bits.
+
+The register write decode arrives late in the cycle, too late for a 32-bit adder after it, so
+``nk_trk_regs`` hands TIMER_LOAD_HI, CMP, TIMER_CTRL and CUT_PERIOD writes to the timer one
+cycle after they are applied, from registers. A write applied in cycle N therefore acts on
+the timer in cycle N + 1: a loaded value is the timer's value in cycle N + 2, and a new compare
+value, enable or period takes part in the compare from cycle N + 2. CMP reads and the byte
+merge of a later CMP write see the written value from cycle N + 1, while the write is still on
+its way. The ring mask follows a RING_SIZE write one cycle later in the same way.
 
 Write order within a cycle is host then chassis. A TIMER_LOAD_HI write loads the timer with
 the two load registers as they stand after the cycle's writes. A CMP write and the advance
-after a timer cut can meet in one cycle; the write wins. The compare advances after every
+after a timer cut can meet in one cycle at the timer; the write wins. The compare advances after every
 timer cut while CUT_PERIOD is nonzero, also after one that was refused as an overrun, so a
 periodic schedule keeps its phase.
 

@@ -1827,9 +1827,10 @@ class nk_model;
       R_PIDX_ADDR_HI: trk.pidx_addr[63:32] = merge(trk.pidx_addr[63:32], value, enables);
       R_CUT: if (value[0] && enables[0]) void'(fire_cut(edge_now));
       R_TIMER_LOAD_LO: trk.load_lo = merge(trk.load_lo, value, enables);
+      // the load reaches the timer one cycle after the write is applied
       R_TIMER_LOAD_HI: begin
         trk.timer_value = {merge(32'h0, value, enables), trk.load_lo};
-        trk.timer_edge  = edge_now + 1;
+        trk.timer_edge  = edge_now + 2;
       end
       R_CMP_LO: trk.compare[31:0] = merge(trk.compare[31:0], value, enables);
       R_CMP_HI: trk.compare[63:32] = merge(trk.compare[63:32], value, enables);

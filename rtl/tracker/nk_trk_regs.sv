@@ -1,6 +1,9 @@
 // Tracker registers at RB_TRACKER. Both register channels can write in one cycle, and a byte
 // that both write takes the chassis channel's value, as if the host's write came first.
-// Reads return the state before the cycle's writes.
+// Reads return the state before the cycle's writes. Writes to the timer registers reach the
+// cut timer one cycle after they are applied, from registers, because the write decode
+// arrives too late in the cycle for the timer's adders. The ring mask follows a RING_SIZE
+// write one cycle later for the same reason.
 module nk_trk_regs
   import nk_pkg::*;
 #(
@@ -92,6 +95,10 @@ module nk_trk_regs
   logic [ADDR_W-1:0] pidx_q;
   logic [RING_SIZE_W-1:0] ring_size;
   logic [TIME_W-1:0] load_q;
+  logic load_pending;
+  logic cmp_pending;
+  logic [TIME_W-1:0] cmp_written;
+  logic [TIME_W-1:0] cmp_reg;
   logic cmp_enable;
   logic overrun_sticky;
   logic [31:0] period;
@@ -112,16 +119,24 @@ module nk_trk_regs
   logic [TIME_W-1:0] cmp_n;
   logic [31:0] period_n;
   logic cmp_enable_n;
+  logic load_write;
+  logic cmp_update;
   logic ovf_clear;
   logic overrun_clear;
   logic [3:0] cnt_clear;
 
   assign crec_addr = {crec_q[ADDR_W-1:5], 3'd0};
   assign pidx_addr = pidx_q[ADDR_W-1:2];
-  assign cmp_enable_next = cmp_enable_n;
-  assign period_next = period_n;
-  assign cmp_value = cmp_n;
-  assign timer_load_value = load_n;
+  // timer controls, one cycle after the write
+  assign timer_load = load_pending;
+  assign timer_load_value = load_q;
+  assign cmp_write = cmp_pending;
+  assign cmp_value = cmp_written;
+  assign cmp_enable_next = cmp_enable;
+  assign period_next = period;
+
+  // COMPARE as software sees it, with a write still on its way to the timer
+  assign cmp_reg = cmp_pending ? cmp_written : cmp;
 
   // Writes. Each channel's qword is decoded on its own, and every register picks its bytes
   // from both channels at once, the chassis byte over the host byte. The strobes are gated
@@ -183,21 +198,21 @@ module nk_trk_regs
     end
 
     load_n = {pick_hi(load_q[63:32], Q_TIMER_LOAD), pick_lo(load_q[31:0], Q_TIMER_LOAD)};
-    cmp_n = {pick_hi(cmp[63:32], Q_CMP), pick_lo(cmp[31:0], Q_CMP)};
+    cmp_n = {pick_hi(cmp_reg[63:32], Q_CMP), pick_lo(cmp_reg[31:0], Q_CMP)};
     cmp_enable_n = pick_bit(cmp_enable, Q_TCTRL_PERIOD, 0);
     period_n = pick_hi(period, Q_TCTRL_PERIOD);
     stall_limit_n = pick_lo(stall_limit, Q_STALL_OVF);
 
     cut_write = 1'b0;
-    timer_load = 1'b0;
-    cmp_write = 1'b0;
+    load_write = 1'b0;
+    cmp_update = 1'b0;
     ovf_clear = 1'b0;
     overrun_clear = 1'b0;
     cnt_clear = '0;
     for (int side = 0; side < NUM_SIDES; side++) begin
       if (strb_lo[side][Q_CUT_EPOCH][0] && data_lo[side][0]) cut_write = 1'b1;
-      if (strb_hi[side][Q_TIMER_LOAD] != '0) timer_load = 1'b1;
-      if ((strb_lo[side][Q_CMP] | strb_hi[side][Q_CMP]) != '0) cmp_write = 1'b1;
+      if (strb_hi[side][Q_TIMER_LOAD] != '0) load_write = 1'b1;
+      if ((strb_lo[side][Q_CMP] | strb_hi[side][Q_CMP]) != '0) cmp_update = 1'b1;
       if (strb_hi[side][Q_STALL_OVF][0] && data_hi[side][0]) ovf_clear = 1'b1;
       if (strb_hi[side][Q_STALL_OVF][0] && data_hi[side][1]) overrun_clear = 1'b1;
       if (strb_lo[side][Q_CNT_RECORDS_EPOCHS] != '0) cnt_clear[0] = 1'b1;
@@ -219,6 +234,9 @@ module nk_trk_regs
       crec_q <= '0;
       pidx_q <= '0;
       load_q <= '0;
+      load_pending <= 1'b0;
+      cmp_pending <= 1'b0;
+      cmp_written <= '0;
       period <= '0;
       cmp_enable <= 1'b0;
     end else begin
@@ -226,11 +244,14 @@ module nk_trk_regs
       stall_limit <= stall_limit_n;
       ring_base <= ring_base_n;
       ring_size <= ring_size_n;
-      ring_mask <= RING_IDX_W'(ring_size_n - 1'b1);
+      ring_mask <= RING_IDX_W'(ring_size - 1'b1);
       ring_cons <= ring_cons_n;
       crec_q <= crec_n;
       pidx_q <= pidx_n;
       load_q <= load_n;
+      load_pending <= load_write;
+      cmp_pending <= cmp_update;
+      cmp_written <= cmp_n;
       period <= period_n;
       cmp_enable <= cmp_enable_n;
     end
@@ -294,7 +315,7 @@ module nk_trk_regs
       Q_CUT_EPOCH: return {epoch, 32'd0};
       Q_TIMER: return timer;
       Q_TIMER_LOAD: return load_q;
-      Q_CMP: return cmp;
+      Q_CMP: return cmp_reg;
       Q_TCTRL_PERIOD: return {period, 31'd0, cmp_enable};
       Q_STALL_OVF: return {28'd0, ovf_parity, overrun_sticky, ovf_sticky, stall_limit};
       Q_CNT_RECORDS_EPOCHS: return {epochs_cnt, records_cnt};

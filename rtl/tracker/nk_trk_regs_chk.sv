@@ -7,7 +7,12 @@ module nk_trk_regs_chk
     nk_csr_if.slave csr,
     input logic ovf_set,
     input logic ovf_sticky,
-    input logic ovf_irq
+    input logic ovf_irq,
+    input logic cmp_pending,
+    input logic [TIME_W-1:0] cmp_written,
+    input logic [TIME_W-1:0] cmp,
+    input logic [20:0] ring_size,
+    input logic [19:0] ring_mask
 );
 
   for (genvar side = 0; side < NUM_SIDES; side++) begin : g_side
@@ -27,6 +32,17 @@ module nk_trk_regs_chk
   a_sticky_holds :
   assert property (@(posedge clk) disable iff (!rst_n) rst_n && ovf_set |=> ovf_sticky);
 
+  // a compare write reaches the timer one cycle late and wins over its advance
+  a_compare_reaches_timer :
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && cmp_pending |=> cmp == $past(
+      cmp_written
+  ));
+
+  a_ring_mask_follows :
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n |=> ring_mask == 20'($past(
+      ring_size
+  ) - 1'b1));
+
 endmodule
 
 bind nk_trk_regs nk_trk_regs_chk u_chk (
@@ -35,5 +51,10 @@ bind nk_trk_regs nk_trk_regs_chk u_chk (
     .csr(csr),
     .ovf_set(ovf_set),
     .ovf_sticky(ovf_sticky),
-    .ovf_irq(ovf_irq)
+    .ovf_irq(ovf_irq),
+    .cmp_pending(cmp_pending),
+    .cmp_written(cmp_written),
+    .cmp(cmp),
+    .ring_size(ring_size),
+    .ring_mask(ring_mask)
 );

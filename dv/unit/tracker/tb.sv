@@ -292,6 +292,13 @@ module tb;
   bit [31:0] load_hi_shadow;
   bit cmp_enable_shadow;
   bit [31:0] period_shadow;
+  // timer register writes reach the timer one cycle after they are applied
+  bit load_late;
+  longint unsigned load_value_late;
+  bit cmp_write_late;
+  longint unsigned cmp_value_late;
+  bit cmp_enable_late;
+  bit [31:0] period_late;
   int unsigned overrun_expected[$];
   int unsigned overrun_seen;
   int unsigned cut_cycles[$];
@@ -304,6 +311,12 @@ module tb;
       load_hi_shadow = 0;
       cmp_enable_shadow = 0;
       period_shadow = 0;
+      load_late = 0;
+      load_value_late = 0;
+      cmp_write_late = 0;
+      cmp_value_late = 0;
+      cmp_enable_late = 0;
+      period_late = 0;
       cycle <= 0;
     end else begin
       bit cut_write;
@@ -328,7 +341,7 @@ module tb;
       cut_write = 0;
       load = 0;
       cmp_write = 0;
-      cmp_value = model.cmp;
+      cmp_value = cmp_write_late ? cmp_value_late : model.cmp;
       for (int side = 0; side < 2; side++) begin
         if (csr.req[side] && csr.write[side]) begin
           int unsigned offset;
@@ -358,16 +371,20 @@ module tb;
       end
       result = model.step(
           cut_write,
-          load,
-          {
-            load_hi_shadow, load_lo_shadow
-          },
-          cmp_write,
-          cmp_value,
-          cmp_enable_shadow,
-          period_shadow,
+          load_late,
+          load_value_late,
+          cmp_write_late,
+          cmp_value_late,
+          cmp_enable_late,
+          period_late,
           cycle
       );
+      load_late = load;
+      load_value_late = {load_hi_shadow, load_lo_shadow};
+      cmp_write_late = cmp_write;
+      cmp_value_late = cmp_value;
+      cmp_enable_late = cmp_enable_shadow;
+      period_late = period_shadow;
       if (result == 1) cut_cycles.push_back(cycle);
       if (result == 2) overrun_expected.push_back(cycle);
     end
