@@ -155,11 +155,12 @@ Stages
        tracked bit
    * - S4
      - *t+5*
-     - segment entry or translated base, low 20 bits of the add
-     - low sum and carry, high halves of base and offset, miss flag
+     - segment entry or translated base, low 20 bits of the add, top 16 bits of the add
+       for both carries
+     - low sum and carry, high halves of base and offset, the two top sums, miss flag
    * - S5
      - *t+6*
-     - high 32 bits of the add, header rewrite, routing, credit and counter events
+     - middle 16 bits of the add, header rewrite, routing, credit and counter events
      - every output (``fp``, ``np``, ``regs``, ``lreq``, ``desc``, ``cr_rel``, ``err``, ``cnt``)
 
 Bits [11:0] of every base are zero, so both compares and the add work on the 52-bit page
@@ -169,9 +170,14 @@ low 32 bits as two independent 16-bit chunks. S2 takes the lower chunk's borrow 
 upper chunk, where it passes on only if that chunk is zero, and the borrow of the whole low
 half into the high 20 bits. The subtraction that gives each window's offset is the same one
 that gives its lower-bound compare, which is why all eight offsets exist after S2 and S3
-only has to select one. In S5 the 4-DW decision is taken from the operands of the high add
-(the sum is zero exactly when ``a ^ b`` equals ``{(a | b)[30:0], carry}``), not from the
-sum, to keep it off the carry chain.
+only has to select one. A 32-bit add does not fit after the header's fan-out in S5, so S4
+adds the top 16 bits of base and offset both without and with a carry in, and S5 adds the
+middle 16 bits with the carry of the low sum and lets their carry pick one of the two top
+sums. In S5 the 4-DW decision is taken from the operands of the high add (the sum is zero
+exactly when ``a ^ b`` equals ``{(a | b)[30:0], carry}``), not from the sum, to keep it off
+the carry chain. The lowest matching requester-ID entry in S1 is found by a tree of pairs in
+which the lower entry wins, because the requester ID reaches all 32 compares with a large
+fan-out.
 
 Commits
 ~~~~~~~

@@ -1,7 +1,8 @@
 // Window translation and request routing of one side. Every beat goes through five register
 // stages: the address is compared against all windows in two 32-bit halves, the lowest hit is
 // selected with its offset (or its segment in segment mode), the translated address is added
-// in two halves, and the last stage rewrites the header and routes the TLP. Window registers
+// in pieces over the last two stages, and the last stage rewrites the header and routes the
+// TLP. Window registers
 // change only through a commit that reaches each stage one cycle after the one before.
 
 // cfg_own belongs to the fixed port list and is not needed here
@@ -39,6 +40,8 @@ module nk_xlat
   localparam int unsigned PAGE_W = ADDR_W - PAGE_SHIFT;
   localparam int unsigned LO_PAGE_W = 32 - PAGE_SHIFT;
   localparam int unsigned HI_PAGE_W = PAGE_W - LO_PAGE_W;
+  // the upper half of the high add is formed in S4 for both carries
+  localparam int unsigned HI_UP_W = HI_PAGE_W / 2;
   // the compares split the 52-bit page number into 32 low and 20 high bits
   localparam int unsigned CMP_LO_W = 32;
   localparam int unsigned CMP_HI_W = PAGE_W - CMP_LO_W;
@@ -152,8 +155,25 @@ module nk_xlat
   logic [NUM_WIN-1:0][1:0] s1_borrow_lo;
   logic [NUM_WIN-1:0] s1_le_lo;
   logic [NUM_RID-1:0] s1_rid_match;
-  logic [NUM_RID-1:0] s1_rid_first;
   logic [15:0] s1_rid_new;
+
+  // The lowest matching entry is found by a tree of pairs in which the lower one wins. The
+  // requester ID reaches all 32 compares with a large fan-out, and a carry-style search for
+  // the lowest bit after them does not fit in the cycle.
+  function automatic logic [15:0] lowest_rid(input logic [NUM_RID-1:0] match,
+                                             input logic [NUM_RID-1:0][15:0] xlat);
+    logic [NUM_RID-1:0] any;
+    logic [NUM_RID-1:0][15:0] value;
+    any   = match;
+    value = xlat;
+    for (int width = NUM_RID; width > 1; width = width / 2) begin
+      for (int i = 0; i < width / 2; i++) begin
+        value[i] = any[2*i] ? value[2*i] : value[2*i+1];
+        any[i]   = any[2*i] || any[2*i+1];
+      end
+    end
+    return any[0] ? value[0] : 16'h0;
+  endfunction
 
   // The low subtraction is done as two 16-bit chunks, each with its own borrow, because the
   // address bits arrive with a large fan-out. S2 takes the lower chunk's borrow into the upper.
@@ -169,11 +189,7 @@ module nk_xlat
     for (int i = 0; i < NUM_RID; i++) begin
       s1_rid_match[i] = rid_valid[i] && (rid_src[i] == in_beat.hdr.req_id);
     end
-    s1_rid_first = s1_rid_match & (~s1_rid_match + 1'b1);
-    s1_rid_new   = '0;
-    for (int i = 0; i < NUM_RID; i++) begin
-      s1_rid_new |= s1_rid_first[i] ? rid_xlat[i] : 16'h0;
-    end
+    s1_rid_new = lowest_rid(s1_rid_match, rid_xlat);
   end
 
   always_ff @(posedge clk) begin
@@ -325,6 +341,8 @@ module nk_xlat
   logic st4_carry;
   logic [HI_PAGE_W-1:0] st4_base_hi;
   logic [HI_PAGE_W-1:0] st4_offset_hi;
+  logic [HI_UP_W-1:0] st4_sum_up;
+  logic [HI_UP_W-1:0] st4_sum_up_inc;
   logic st4_tracked;
   logic st4_rid_en;
   logic st4_rid_hit;
@@ -364,6 +382,8 @@ module nk_xlat
     {st4_carry, st4_sum_lo} <= {1'b0, s4_base[LO_PAGE_W-1:0]} + {1'b0, st3_offset[LO_PAGE_W-1:0]};
     st4_base_hi <= s4_base[PAGE_W-1:LO_PAGE_W];
     st4_offset_hi <= st3_offset[PAGE_W-1:LO_PAGE_W];
+    st4_sum_up <= s4_base[PAGE_W-1-:HI_UP_W] + st3_offset[PAGE_W-1-:HI_UP_W];
+    st4_sum_up_inc <= s4_base[PAGE_W-1-:HI_UP_W] + st3_offset[PAGE_W-1-:HI_UP_W] + 1'b1;
     st4_tracked <= st3_tracked;
     st4_rid_en <= st3_rid_en;
     st4_rid_hit <= st3_rid_hit;
@@ -399,6 +419,8 @@ module nk_xlat
       .carry(st4_carry),
       .base_hi(st4_base_hi),
       .offset_hi(st4_offset_hi),
+      .sum_up(st4_sum_up),
+      .sum_up_inc(st4_sum_up_inc),
       .tracked(st4_tracked),
       .rid_en(st4_rid_en),
       .rid_hit(st4_rid_hit),

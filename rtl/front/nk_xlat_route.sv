@@ -33,6 +33,8 @@ module nk_xlat_route
     input logic carry,
     input logic [HI_PAGE_W-1:0] base_hi,
     input logic [HI_PAGE_W-1:0] offset_hi,
+    input logic [HI_PAGE_W/2-1:0] sum_up,
+    input logic [HI_PAGE_W/2-1:0] sum_up_inc,
     input logic tracked,
     input logic rid_en,
     input logic rid_hit,
@@ -82,7 +84,15 @@ module nk_xlat_route
   logic [1:0] hint;
   logic [HDR_W-1:0] new_hdr;
 
-  assign sum_hi = base_hi + offset_hi + 32'(carry);
+  // The lower half of the high add takes the carry here, and its own carry picks one of the
+  // upper half's two sums, which S4 formed ahead.
+  localparam int unsigned HI_LOW_W = HI_PAGE_W / 2;
+
+  logic [HI_LOW_W:0] sum_mid;
+
+  assign sum_mid = {1'b0, base_hi[HI_LOW_W-1:0]} + {1'b0, offset_hi[HI_LOW_W-1:0]} +
+      (HI_LOW_W + 1)'(carry);
+  assign sum_hi = {sum_mid[HI_LOW_W] ? sum_up_inc : sum_up, sum_mid[HI_LOW_W-1:0]};
   assign xaddr = {sum_hi, sum_lo, hdr.addr[PAGE_SHIFT-1:2]};
   // The sum is zero exactly when every sum bit's carry-in equals a ^ b, and that carry-in is
   // then a | b of the bit below. Checking this in parallel keeps the 3-DW or 4-DW choice off
@@ -254,10 +264,20 @@ module nk_xlat_route
     end
   end
 
+  // what stays owed is formed beside the compare, not after it
+  logic p_over;
+  logic np_over;
+  logic [OWED_W-1:0] owed_p_rest;
+  logic [OWED_W-1:0] owed_np_rest;
+
   assign owed_p_sum = owed_p + OWED_W'(rel_p_data);
   assign owed_np_sum = owed_np + OWED_W'(rel_np_data);
-  assign give_p = (owed_p_sum > OWED_W'(REL_DATA_MAX)) ? 7'(REL_DATA_MAX) : 7'(owed_p_sum);
-  assign give_np = (owed_np_sum > OWED_W'(REL_DATA_MAX)) ? 7'(REL_DATA_MAX) : 7'(owed_np_sum);
+  assign p_over = owed_p_sum > OWED_W'(REL_DATA_MAX);
+  assign np_over = owed_np_sum > OWED_W'(REL_DATA_MAX);
+  assign give_p = p_over ? 7'(REL_DATA_MAX) : 7'(owed_p_sum);
+  assign give_np = np_over ? 7'(REL_DATA_MAX) : 7'(owed_np_sum);
+  assign owed_p_rest = p_over ? owed_p_sum - OWED_W'(REL_DATA_MAX) : '0;
+  assign owed_np_rest = np_over ? owed_np_sum - OWED_W'(REL_DATA_MAX) : '0;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -265,8 +285,8 @@ module nk_xlat_route
       owed_np <= '0;
       cr_rel  <= CR_REL_NONE;
     end else begin
-      owed_p <= owed_p_sum - OWED_W'(give_p);
-      owed_np <= owed_np_sum - OWED_W'(give_np);
+      owed_p <= owed_p_rest;
+      owed_np <= owed_np_rest;
       cr_rel <= '{
           p_hdr: rel_p_hdr,
           p_data: give_p,
