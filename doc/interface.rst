@@ -692,6 +692,15 @@ one outcome.
   toward its age.
 * A TRK_CTRL write takes effect within 12 cycles of the cycle it is applied, so writes that
   arrive that close to it may be recorded or not.
+* A TIMER_LOAD_HI, CMP, TIMER_CTRL or CUT_PERIOD write applied in cycle N acts on the cut
+  timer from cycle N + 2 on. The timer holds a loaded value in cycle N + 2, and a written
+  compare value can fire a cut in cycle N + 2 at the earliest. A CMP read returns the written
+  value from cycle N + 1. A RING_SIZE write applied in cycle N governs the log writer from
+  cycle N + 2.
+* TX credits granted on the credit inputs in cycle N can pay for a TLP whose first beat is on
+  the TX pins in cycle N + 3 (header credits) and N + 4 (data credits) at the earliest. The
+  credits restored for a nullified TLP can pay for a TLP whose first beat is on the TX pins
+  three cycles after the nullified TLP's last beat.
 * A TLP toward a side that enters containment may still start on that side's TX port up to
   3 cycles after the containment takes effect, and is then sent whole.
 * Flushed completions and flushed bridge-made writes are not reported. The order in which
