@@ -394,7 +394,9 @@ on ``nk_tx_if`` in the next cycle.
      - Neither side is contained and the link stays up.
    * - (progress only) ``assume_credit_returns``, ``assume_credit_kept``
      - Header credit and all data credits of each type, and a tag, are back within four
-       cycles, and stay until a TLP of that type starts or a tag is taken.
+       cycles, and stay until a TLP of that type starts or a tag is taken. The data credits
+       on ``nk_tx_if`` are those of the next cycle, so they count from the cycle after the
+       input shows them.
    * - (progress only) ``assume_log_back_to_back``
      - The log writer sends the beats of a record TLP back to back.
 
