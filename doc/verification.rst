@@ -838,9 +838,9 @@ only while valid).
    * - Item
      - Result
    * - Netlist
-     - 412,011 cells from ``make synth``
+     - 418,611 cells from ``make synth``
    * - top/smoke
-     - pass, 23 s of simulation, 34 s for the whole target
+     - pass, 59 s of simulation, 103 s for the whole target
    * - Control outputs after reset
      - 1,234 cycles checked on each side, none unknown
 
@@ -856,14 +856,16 @@ holds none of the units that they bind to.
 Equivalence
 -----------
 
-The full design is too large for the equivalence checker in one piece, so it is proved
-unit by unit. ``make equiv EQUIV_TOP=<module> EQUIV_PARAMS='<name>=<value> ..'`` synthesizes
-one unit with the same libraries and constraints as ``make synth`` and proves that netlist
-equal to the unit's RTL. With ``EQUIV_NETLIST=<file>`` it proves a given netlist instead,
+The design is proved unit by unit, which takes minutes per unit, where the whole design in
+one piece takes close to half an hour and 10 GB (see below).
+``make equiv EQUIV_TOP=<module> EQUIV_PARAMS='<name>=<value> ..'`` synthesizes one unit
+with the same libraries and constraints as ``make synth`` and proves that netlist equal to
+the unit's RTL. With ``EQUIV_NETLIST=<file>`` it proves a given netlist instead,
 such as a routed one. The register-file macros are compared at their pins. Each run
 writes its verdict to ``result.txt`` in ``build/equiv/<module>/<origin>[-<overrides>]/``
-(``-boxes`` is added where units are kept as boxes). Only a proof counts as a pass: a difference, a refusal and a run that ends without an answer
-within ``EQUIV_WALL`` seconds (1,800 by default) all fail.
+(``-boxes`` is added where units are kept as boxes). Only a proof counts as a pass: a
+difference, a refusal and a run that ends without an answer within ``EQUIV_WALL`` seconds
+(1,800 by default) all fail.
 
 ``make equiv-units`` proves every unit that the top places, once for each set of
 parameters, and then the top itself with those units as boxes, so that the proofs together
@@ -884,103 +886,103 @@ the same parameters and proved once. The build without the tracker is not proved
      - ``SIDE=0``
      - 4,889
      - equivalent
-     - 21
+     - 46
      - must agree
    * - ``nk_rx_frame``
      - ``SIDE=1``
      - 4,890
      - equivalent
-     - 16
+     - 39
      - must agree
    * - ``nk_xlat``
      - ``SIDE=0 TRACK_EN=0``
-     - 45,145
+     - 45,339
      - equivalent
-     - 129
+     - 181
      - must agree
    * - ``nk_xlat``
      - ``SIDE=1 TRACK_EN=1``
-     - 45,586
+     - 45,654
      - equivalent
-     - 127
+     - 106
      - must agree
    * - ``nk_np_tracker``
      - ``REQ_SIDE=0``
      - 49,092
      - equivalent
-     - 122
+     - 99
      - must agree
    * - ``nk_np_tracker``
      - ``REQ_SIDE=1``
      - 48,790
      - equivalent
-     - 102
+     - 49
      - must agree
    * - ``nk_local_req``
      - (defaults)
      - 14,985
      - equivalent
-     - 24
+     - 11
      - any value
    * - ``nk_egress_q``
      - ``SIDE=0 LP_RAM=1``
-     - 35,011
+     - 35,318
      - equivalent
-     - 56
+     - 29
      - any value
    * - ``nk_egress_q``
      - ``SIDE=1 LP_RAM=0``
-     - 30,707
+     - 30,996
      - equivalent
-     - 50
+     - 33
      - any value
    * - ``nk_tx_frame``
      - (defaults)
-     - 1,730
+     - 1,713
      - equivalent
-     - 33
+     - 9
      - must agree
    * - ``nk_regs``
      - (defaults)
      - 6,173
      - equivalent
-     - 21
+     - 11
      - must agree
    * - ``nk_doorbell``
      - ``SIDE=0``
      - 2,038
      - equivalent
-     - 14
+     - 5
      - must agree
    * - ``nk_doorbell``
      - ``SIDE=1``
      - 2,084
      - equivalent
-     - 17
+     - 5
      - must agree
    * - ``nk_msix``
      - ``SIDE=0``
      - 17,144
      - equivalent
-     - 75
+     - 20
      - must agree
    * - ``nk_msix``
      - ``SIDE=1``
      - 17,148
      - equivalent
-     - 101
+     - 17
      - must agree
    * - ``nk_err``
      - (defaults)
      - 6,065
      - equivalent
-     - 34
+     - 8
      - must agree
    * - ``nk_tracker``
      - (defaults)
-     - 77,839
+     - 77,144
      - equivalent
-     - 156
+     - 135
      - any value
    * - ``nk_ntb_top``
      - units as boxes
@@ -990,10 +992,16 @@ the same parameters and proved once. The build without the tracker is not proved
      - must agree
 
 The check times are those of the checker alone, with two threads on a shared machine under
-heavy load (a load average of about 37). The whole target took 24.6 minutes with
-synthesis. The 18 netlists hold 426,490 cells with the two doubled units counted twice,
-against 412,011 in the flat netlist of ``make synth``, because flat synthesis also
-simplifies across the units' ports (constant inputs and unread outputs, for example).
+heavy load (a load average of about 30). The whole target took 19 minutes with synthesis.
+The 18 netlists hold 426,619 cells with the two doubled units counted twice, against
+418,611 in the flat netlist of ``make synth``, because flat synthesis also simplifies
+across the units' ports (constant inputs and unread outputs, for example).
+
+The flat netlist of the whole design can also be proved in one piece, with a longer budget:
+``make equiv EQUIV_TOP=nk_ntb_top EQUIV_WALL=3600``. On the design before its latest timing
+changes (412,011 cells) the check took 1,666 s of wall time and 650 s of processor time on
+two threads, and up to 10.2 GB of memory, and proved the netlist equal. It has not been run
+on the present design, and at the default budget of 1,800 s it would have little margin.
 
 "Unknowns" tells how an x of the RTL is treated. Where synthesis's reference writer reports
 an x, the job lets the netlist take any value there, and the proof then says less for those
