@@ -849,8 +849,8 @@ that drives ``h_err_cor`` was fed from an undriven net, and ``make gls GLS_NETLI
 failed top/smoke with ``X check H: unknown after reset ... err_cor`` from the first edge
 after reset. ``make gls`` runs top/smoke alone. ``GLS_TESTS`` can name more tests, and one
 run of ``make gls GLS_TESTS='top/smoke top/random_traffic top/errors top/np_random
-top/tracker_cut'`` passed all five with no unknown control output (5.5 minutes, 36 to 88 s
-of simulation each). The bound RTL checkers are not part of the run, because the netlist
+top/tracker_cut'`` passed all five with no unknown control output (4.9 minutes, 28 to 106
+s of simulation each). The bound RTL checkers are not part of the run, because the netlist
 holds none of the units that they bind to.
 
 Equivalence
