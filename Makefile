@@ -184,8 +184,8 @@ gls:
 	@test -s $(GLS_NETLIST) || { echo "gls: no netlist $(GLS_NETLIST), run make synth"; exit 1; }
 	rm -rf $(BUILD)/gls
 	mkdir -p $(BUILD)/gls
-	sed 's/^module $(TOP)(/module $(TOP)_gates(/' $(GLS_NETLIST) > $(BUILD)/gls/$(TOP)_gates.v
-	@grep -q '^module $(TOP)_gates(' $(BUILD)/gls/$(TOP)_gates.v || \
+	sed 's/^module $(TOP)\([ (]\)/module $(TOP)_gates\1/' $(GLS_NETLIST) > $(BUILD)/gls/$(TOP)_gates.v
+	@grep -q '^module $(TOP)_gates[ (]' $(BUILD)/gls/$(TOP)_gates.v || \
 	  { echo "gls: no module $(TOP) in $(GLS_NETLIST)"; exit 1; }
 	printf '%s\n' $(SIM_GATE_OPTIONS) $(ASAP7_SIM_MODELS) $(SYN_MACRO_MODELS) \
 	  $(BUILD)/gls/$(TOP)_gates.v > $(BUILD)/gls/gates.f
