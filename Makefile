@@ -10,7 +10,7 @@ include tools/tools.mk
 BUILD ?= build
 JOBS ?= $(shell nproc)
 TEST_TIMEOUT ?= 900
-MODEL_TIMEOUT ?= 900
+MODEL_TIMEOUT ?= 300
 TESTS ?=
 MUTANT_TABLE ?= dv/mutants/table.tsv
 
@@ -88,7 +88,7 @@ model:
 	  elif [ $$code -ne 0 ] || ! grep -q "No error found" $$out.log; then \
 	    echo "model $$name: failed (exit $$code), see $$out.log"; failed=1; \
 	  else \
-	    echo "model $$name: $$(grep -m1 "states" $$out.log)"; \
+	    echo "model $$name: $$(grep -m1 "states, " $$out.log | sed "s/^[[:space:]]*//")"; \
 	  fi; \
 	done; \
 	exit $$failed

@@ -2,17 +2,16 @@
 --
 -- Descriptor FIFO, bin map stages T0 to T3, bitmap store with its read and clear
 -- ports, and a drain, at two sub-tables of two rows, one stash entry, two bins,
--- three keys and one page per region.
+-- two keys and one page per region. The log writer may hold the drain's records for any
+-- number of cycles.
 
 const
   NSUB: 2;
   NROW: 2;
   NSTASH: 1;
   NBIN: 2;
-  NKEY: 3;
+  NKEY: 2;
   FIFO_DEPTH: 2;
-  -- 1 lets the log writer hold the drain's records for any number of cycles
-  REC_WAIT: 0;
   NTABLE: NSUB * NROW;
   NSLOT: NSUB * NROW + NSTASH;
 
@@ -246,7 +245,7 @@ end;
 
 procedure pop_fifo();
 begin
-  for i: 0..FIFO_DEPTH-2 do
+  for i: 0..FIFO_DEPTH-1 do
     if i + 1 < fifo_count then
       fifo[i] := fifo[i + 1];
     end;
@@ -568,7 +567,7 @@ begin
 
   -- free list: pop at T2, push at T3
   if next_t3.act = A_ALLOC then
-    for i: 0..NBIN-2 do
+    for i: 0..NBIN-1 do
       if i + 1 < free_count then
         free_list[i] := free_list[i + 1];
       end;
@@ -724,7 +723,7 @@ ruleset arrival: ArrivalT do
           (arrival = NKEY | credits > 0)
           & (!cut | !draining)
           & (!stall_limit | park = P_WAIT)
-          & (!rec_wait | REC_WAIT = 1 & (drain = D_READ | drain = D_RECORD))
+          & (!rec_wait | drain = D_READ | drain = D_RECORD)
         ==>
         begin
           cycle(arrival, cut, stall_limit, rec_wait);

@@ -13,7 +13,7 @@ faults=(
   "no_t4_forward|s/  elsif writes_slot(t4, s) then/  elsif false then/"
   "no_t3_forward|s/  if writes_slot(t3, s) then/  if false then/"
   "free_flags_only|s/if maps_key_to_bin(e, t2.key, t2.bin) \& bin_empty/if bin_empty/"
-  "free_no_visit|s/  REC_WAIT: 0;/  REC_WAIT: 1;/;;s/ \& !visit_open(t2.bin)//"
+  "free_no_visit|s/ \& !visit_open(t2.bin)//"
   "flag_clear_unheld|s/    if !(set_t3 \& t3.bin = rd_bin \& t3.par = old_par) then/    if true then/"
   "credit_at_issue|s/  credits := credits + 1;/  credits := credits;/;;s/    spec := spec + 1;/    spec := spec + 1; credits := credits + 1;/"
   "late_wake_only|s/    wake := take_t3;/    wake := false;/"

@@ -6,9 +6,8 @@ and writes them two stages later, while the drain reads, clears and frees the sa
 checked that pipeline cycle by cycle in Murphi before writing its RTL. The model,
 ``model/nk_trk_pipe.m``, fires one rule per clock cycle. Each firing takes the chassis
 inputs of that cycle (a descriptor or none, a cut or none, whether a stall limit expires,
-and, with ``REC_WAIT`` set to 1, whether the log writer holds the drain's records) and
-computes the next state of every register from the current one, as the RTL
-does at a clock edge.
+and whether the log writer holds the drain's records) and computes the next state of every
+register from the current one, as the RTL does at a clock edge.
 
 What the model holds
 --------------------
@@ -35,16 +34,17 @@ What the model holds
      - waiting, replay in flight, the wake flag, discard by the stall limit
    * - drain
      - cut and epoch parity, scan of the old parity lowest bin first, read, a record
-       stage that the log writer may hold for any number of cycles (``REC_WAIT``), clear
-       of the bits read, free request (bin, key, slot) into a one-entry register that does not wait
-       for the answer
+       stage that the log writer may hold for any number of cycles, clear of the bits read,
+       free request (bin, key, slot) into a one-entry register that does not wait for the
+       answer
    * - ghost state
      - the key whose write set each bit, the watched key's page per parity, overflow per
        parity
 
-Three keys share two bins. At the plan's three bins and three keys a lookup can never park,
-because a key owns at most one bin, so the model runs one bin short. Parity is a
-two-element scalarset, which halves the state space. Every field of an idle stage, an
+Two keys share two bins. A key owns at most one bin, so with as many bins as keys a lookup
+still parks when its key's bin is being freed in T3, because T2 cannot take a bin pushed in
+the same cycle. Both keys map to row 0 of sub-table 0, so their lookups collide there.
+Parity is a two-element scalarset, which halves the state space. Every field of an idle stage, an
 empty FIFO entry, an invalid slot, a free bin's reverse entry and an idle drain is
 undefined, so a read of it stops the run.
 
@@ -74,6 +74,11 @@ Checks
 What it leaves out
 ------------------
 
+* A third key. The model was first checked with three keys and two bins, so that a lookup
+  could wait while the other two keys held both bins. With the log writer's wait that check
+  did not finish (2.47 million states explored after 763 s on eight threads, about 100,000
+  still queued), so the model now has two keys. A lookup then parks only in the cycle its
+  own bin is freed, and no lookup waits for a bin that another key holds.
 * FIFO depth three. With two entries a park squashes at most one younger lookup from the
   FIFO. The speculative pointer does not depend on the depth, but the case of the design
   review (DR8) with two squashed lookups is not in the checked run. A run of an earlier
@@ -90,12 +95,6 @@ What it leaves out
 * The initialization sweep. The model starts with every row invalid and every bit clear.
 * The drain's own pipelining. The model's drain handles one bin at a time, waits for each
   clear, and checks only the new half before sending the free request.
-* Log writer back-pressure in ``make model``. ``REC_WAIT`` is 0 there, so the clear follows
-  the read data at once. A stale free request then never reaches T2 between a second read
-  of its bin and that read's clear, and the model passed without the visit check of rule
-  4, which is how design review DR6b got past it. With ``REC_WAIT`` 1 the model finds
-  DR6b in 12 cycles (fault ``free_no_visit`` below), but the full check of the model with
-  the visit check at ``REC_WAIT`` 1 is too large for the time limit (see Results).
 * The descriptor's page and window fields, the log writer and the registers.
 
 Rules for the specification
@@ -144,22 +143,15 @@ them again with the RTL's cycle numbers.
 Results
 -------
 
-``make model`` builds the model with rumur's default options and gives it five minutes. On
-this 8-core machine, shared with other jobs, it checked 1,723,932 states with no error in
-210 s, liveness included (``make model MODEL_TIMEOUT=1200``, at ``REC_WAIT`` 0). A run
-at the default limit during heavier load was cut off in the liveness pass. The version
-before the visit check had 2,080,448 states.
-
-At ``REC_WAIT`` 1 the full check did not finish: it had explored 2.47 million states after
-763 s on eight threads, with about 100,000 still queued, when it was stopped. A variant
-whose log writer holds the records for one cycle at most also finds DR6b without the visit
-check (17 cycles), but did not finish either (1.65 million states after 302 s). The fault
-run below is therefore the model's evidence for DR6b, and the fix itself is checked by the
-unit tests and the proof of ``bin_freed_idle``.
+``make model`` builds each model with rumur's default options, compiles it with ``-O2
+-mcx16`` and gives it five minutes (``MODEL_TIMEOUT``). On this 8-core machine, shared with
+other jobs, the tracker pipeline model checked 506,720 states with no error in 129 s,
+liveness included, and the whole target took 4 minutes 14 seconds with the ordering model.
+The same model with three keys did not finish (see What it leaves out).
 
 Every check was shown to be able to fail. ``model/nk_trk_pipe_faults.sh`` applies each
 fault below to a copy of the model (these are deliberate test faults, not options of the
-model) and expects the run to fail. All ten fail. Each fault breaks one rule, and each rule
+model) and expects the run to fail. All ten fail, each within a second or two. Each fault breaks one rule, and each rule
 has a directed test in the core's unit testbench that targets the same case in the RTL.
 The cycle count is the length of the counterexample.
 
@@ -186,12 +178,13 @@ The cycle count is the length of the counterexample.
    * - ``free_no_visit``
      - a free checks the slot and the flags, not the open visit
      - a stale free of a bin reaches T2 while the drain's second visit to it holds its
-       record, and the bin is freed with its bit set (12 cycles)
+       record, and the bin is freed with its bit set (12 cycles, 2,800 states). This is design
+       review DR6b, which the model missed while the clear followed the read at once.
      - ``stale_free_visit``
    * - ``flag_clear_unheld``
      - the read clears the flag even with a write in T3
      - the bit lands after the read with its flag clear, and the epoch ends without it
-       being reported (9 cycles)
+       being reported (10 cycles)
      - ``read_collision``
    * - ``credit_at_issue``
      - the credit returns when the lookup is issued
@@ -208,11 +201,11 @@ The cycle count is the length of the counterexample.
      - ``read_collision``
    * - ``clear_beats_set``
      - the clear wins the bank
-     - the page set is lost and the watched key's page is missing from its epoch (14
+     - the page set is lost and the watched key's page is missing from its epoch (26
        cycles)
      - ``clear_meets_set``
    * - ``park_no_squash``
      - younger lookups are not squashed
      - a younger lookup commits ahead of the parked one and the count of lookups in flight
-       goes below zero (11 cycles)
+       goes below zero (15 cycles)
      - ``park_squash``
