@@ -1,4 +1,5 @@
-// Proof harness of the egress queues of one TX port, with LP in RAM, at small queue sizes
+// Proof harness of the egress queues of one TX port at small queue sizes, as H TX with LP in
+// RAM, or as C TX with LP in flops when LP_FLOPS is defined
 module nk_egress_q_formal
   import nk_pkg::*;
   import nk_egress_pkg::*;
@@ -6,10 +7,19 @@ module nk_egress_q_formal
     parameter bit PROGRESS = 1'b0,
     parameter logic [4:0] WATCH = 5'b11111,
     parameter int unsigned WAIT_BOUND = 24,
+    // beats a RAM queue may hold; from four on, beats pass through the RAM
+    parameter int unsigned ROOM_BEATS = 2,
     localparam int unsigned RAM_BEATS = 2,
     localparam int unsigned TLP_ENTRIES = 2,
     localparam int unsigned MAX_BEATS = 2,
-    localparam int unsigned CREDIT_WAIT = 4
+    localparam int unsigned CREDIT_WAIT = 4,
+`ifdef LP_FLOPS
+    localparam bit LP_RAM = 1'b0,
+`else
+    localparam bit LP_RAM = 1'b1,
+`endif
+    localparam side_e SIDE = LP_RAM ? SIDE_H : SIDE_C,
+    localparam int unsigned LP_ENTRIES = LP_RAM ? TLP_ENTRIES : LP_MSG_ENTRIES
 ) (
     input logic clk,
 
@@ -131,8 +141,8 @@ module nk_egress_q_formal
   assign refuse.ready = refuse_ready;
 
   nk_egress_q #(
-      .SIDE(SIDE_H),
-      .LP_RAM(1'b1)
+      .SIDE(SIDE),
+      .LP_RAM(LP_RAM)
   ) u_dut (
       .clk(clk),
       .rst_n(rst_n),
@@ -156,16 +166,18 @@ module nk_egress_q_formal
   );
 
   // Small queues: two RAM entries for FP, FC, LP and NP, and two TLPs in each stamp table.
-  // LC keeps its four entries. The input assumptions below keep what a queue holds within
-  // its RAM alone, as the returned RX credits and the LP ready do at the full sizes (96 of
-  // 128 beats).
+  // LC and the LP flops of C TX keep their four entries. The input assumptions below keep
+  // what a RAM queue holds within its RAM alone, as the returned RX credits and the LP ready
+  // do at the full sizes (96 of 128 beats).
   defparam u_dut.u_fp.DEPTH = RAM_BEATS;
   defparam u_dut.u_fc.DEPTH = RAM_BEATS;
-  defparam u_dut.u_lp.g_ram.u_queue.DEPTH = RAM_BEATS;
   defparam u_dut.u_np.DEPTH = RAM_BEATS;
   defparam u_dut.u_fc_stamps.ENTRIES = TLP_ENTRIES;
-  defparam u_dut.u_lp_stamps.ENTRIES = TLP_ENTRIES;
+  defparam u_dut.u_lp_stamps.ENTRIES = LP_ENTRIES;
   defparam u_dut.u_np_stamps.ENTRIES = TLP_ENTRIES;
+`ifndef LP_FLOPS
+  defparam u_dut.u_lp.g_ram.u_queue.DEPTH = RAM_BEATS;
+`endif
 
   // Marking. Header bit 0 tells the bridge's own TLPs (LP, LC) from forwarded ones, so that
   // every TX beat names its queue together with its credit type. Header bit 1 marks the one
@@ -475,17 +487,17 @@ module nk_egress_q_formal
       // LP ready does the same for LP. A TLP starts only with room for all its beats.
       assume_fp_room :
       assume (!(fp_valid && fp_sop) || beats_held[Q_FP] + 4'(allowed_now[Q_FP]) <=
-          4'(RAM_BEATS));
+          4'(ROOM_BEATS));
       assume_fc_room :
       assume (!(fc_valid && fc_sop) || (beats_held[Q_FC] + 4'(allowed_now[Q_FC]) <=
-          4'(RAM_BEATS) && tlps_held[Q_FC] < 4'(TLP_ENTRIES)));
+          4'(ROOM_BEATS) && tlps_held[Q_FC] < 4'(TLP_ENTRIES)));
       assume_np_room : assume (!np_valid || tlps_held[Q_NP] < 4'(TLP_ENTRIES));
       assume_msg_room :
-      assume (!msg_valid || (tlps_held[Q_LP] < 4'(TLP_ENTRIES) &&
-          beats_held[Q_LP] < 4'(RAM_BEATS)));
+      assume (!LP_RAM || !msg_valid || (tlps_held[Q_LP] < 4'(TLP_ENTRIES) &&
+          beats_held[Q_LP] < 4'(ROOM_BEATS)));
       assume_log_room :
-      assume (!log_valid || log_open || (tlps_held[Q_LP] < 4'(TLP_ENTRIES) &&
-          beats_held[Q_LP] + 4'(MAX_BEATS) <= 4'(RAM_BEATS)));
+      assume (!LP_RAM || !log_valid || log_open || (tlps_held[Q_LP] < 4'(TLP_ENTRIES) &&
+          beats_held[Q_LP] + 4'(MAX_BEATS) <= 4'(ROOM_BEATS)));
     end
   end
 
@@ -604,6 +616,354 @@ module nk_egress_q_formal
     end
   end
 
+  // Stamp bookkeeping, for the induction of the ordering proofs. A TLP counts as in its
+  // queue until its grant, which is a cycle before the harness sees it leave.
+  localparam int unsigned NP_IDX_W = $clog2(TLP_ENTRIES);
+  localparam int unsigned FC_IDX_W = $clog2(TLP_ENTRIES);
+  localparam int unsigned LP_IDX_W = $clog2(LP_ENTRIES);
+  localparam int unsigned LC_IDX_W = $clog2(LC_ENTRIES);
+
+  logic [NUM_QUEUES-1:0][3:0] in_queue;
+  logic [NUM_QUEUES-1:0] watch_in;
+  logic [NUM_QUEUES-1:0][3:0] watch_pos;
+  count_t [NUM_QUEUES-1:0] written;
+  count_t [NUM_QUEUES-1:0] granted;
+
+  always_comb begin
+    written = '0;
+    granted = '0;
+    written[Q_FP] = u_dut.fp_wr;
+    granted[Q_FP] = u_dut.fp_rd;
+    written[Q_LP] = u_dut.lp_wr;
+    granted[Q_LP] = u_dut.lp_rd;
+    written[Q_FC] = u_dut.fc_wr;
+    granted[Q_FC] = u_dut.fc_rd;
+    for (int q = 0; q < NUM_QUEUES; q++) begin
+      in_queue[q] = tlps_held[q] - 4'(leave[q]);
+      watch_in[q] = watch_wait[q] && !(leave[q] && watch_ahead[q] == '0);
+      watch_pos[q] = watch_ahead[q] - 4'(leave[q]);
+    end
+  end
+
+  // A stamp that is not reached lies no further ahead of its source's read count than the
+  // source's write count. The watched TLP's stamp of an older watched posted write lies
+  // beyond that write.
+  function automatic logic stamp_ok(input logic reached, input count_t stamp,
+                                    input int unsigned source, input logic watched_after);
+    count_t ahead;
+    ahead = stamp - granted[source];
+    return (reached || ahead <= count_t'(written[source] - granted[source])) &&
+        (!watched_after || (!reached && ahead > count_t'(watch_pos[source])));
+  endfunction
+
+  function automatic logic after_watched(input int unsigned b, input int unsigned a);
+    return WATCH[a] && WATCH[b] && watch_in[b] && watch_in[a] && after[b][a];
+  endfunction
+
+  logic counts_ok;
+  logic np_stamps_ok;
+  logic fc_stamps_ok;
+  logic lp_stamps_ok;
+  logic lc_stamps_ok;
+
+  always_comb begin
+    counts_ok = 1'b1;
+    for (int q = 0; q < NUM_QUEUES; q++) begin
+      counts_ok &= tlps_held[q] >= 4'(leave[q]);
+      counts_ok &= !watch_in[q] || watch_pos[q] < in_queue[q];
+    end
+    for (int a = 0; a < NUM_QUEUES; a++) begin
+      if (a == Q_FP || a == Q_LP || a == Q_FC) begin
+        counts_ok &= count_t'(written[a] - granted[a]) == count_t'(in_queue[a]);
+      end
+    end
+    counts_ok &= in_queue[Q_NP] <= 4'(TLP_ENTRIES) && in_queue[Q_FC] <= 4'(TLP_ENTRIES) &&
+        in_queue[Q_LP] <= 4'(LP_ENTRIES) && in_queue[Q_LC] <= 4'(LC_ENTRIES);
+    counts_ok &= NP_IDX_W'(u_dut.u_np_stamps.wr_idx - u_dut.u_np_stamps.rd_idx) ==
+        NP_IDX_W'(in_queue[Q_NP]);
+    counts_ok &= FC_IDX_W'(u_dut.u_fc_stamps.wr_idx - u_dut.u_fc_stamps.rd_idx) ==
+        FC_IDX_W'(in_queue[Q_FC]);
+    counts_ok &= LP_IDX_W'(u_dut.u_lp_stamps.wr_idx - u_dut.u_lp_stamps.rd_idx) ==
+        LP_IDX_W'(in_queue[Q_LP]);
+    counts_ok &= LC_IDX_W'(u_dut.u_lc_stamps.wr_idx - u_dut.u_lc_stamps.rd_idx) ==
+        LC_IDX_W'(in_queue[Q_LC]);
+  end
+
+  always_comb begin
+    np_stamps_ok = 1'b1;
+    for (int p = 0; p < TLP_ENTRIES; p++) begin
+      logic [NP_IDX_W-1:0] e;
+      logic watched;
+      e = NP_IDX_W'(u_dut.u_np_stamps.rd_idx + p);
+      watched = watch_in[Q_NP] && watch_pos[Q_NP] == 4'(p);
+      if (4'(p) < in_queue[Q_NP]) begin
+        np_stamps_ok &= stamp_ok(u_dut.u_np_stamps.reached[e][0], u_dut.u_np_stamps.stamp[e][0],
+            Q_FP, watched && after_watched(Q_NP, Q_FP));
+        np_stamps_ok &= stamp_ok(u_dut.u_np_stamps.reached[e][1], u_dut.u_np_stamps.stamp[e][1],
+            Q_LP, watched && after_watched(Q_NP, Q_LP));
+      end
+    end
+    fc_stamps_ok = 1'b1;
+    for (int p = 0; p < TLP_ENTRIES; p++) begin
+      logic [FC_IDX_W-1:0] e;
+      logic watched;
+      e = FC_IDX_W'(u_dut.u_fc_stamps.rd_idx + p);
+      watched = watch_in[Q_FC] && watch_pos[Q_FC] == 4'(p);
+      if (4'(p) < in_queue[Q_FC]) begin
+        fc_stamps_ok &= stamp_ok(u_dut.u_fc_stamps.reached[e][0], u_dut.u_fc_stamps.stamp[e][0],
+            Q_FP, watched && after_watched(Q_FC, Q_FP));
+        fc_stamps_ok &= stamp_ok(u_dut.u_fc_stamps.reached[e][1], u_dut.u_fc_stamps.stamp[e][1],
+            Q_LP, watched && after_watched(Q_FC, Q_LP));
+      end
+    end
+    lp_stamps_ok = 1'b1;
+    for (int p = 0; p < LP_ENTRIES; p++) begin
+      logic [LP_IDX_W-1:0] e;
+      logic watched;
+      e = LP_IDX_W'(u_dut.u_lp_stamps.rd_idx + p);
+      watched = watch_in[Q_LP] && watch_pos[Q_LP] == 4'(p);
+      if (4'(p) < in_queue[Q_LP]) begin
+        lp_stamps_ok &= stamp_ok(u_dut.u_lp_stamps.reached[e][0], u_dut.u_lp_stamps.stamp[e][0],
+            Q_FP, watched && after_watched(Q_LP, Q_FP));
+      end
+    end
+    lc_stamps_ok = 1'b1;
+    for (int p = 0; p < LC_ENTRIES; p++) begin
+      logic [LC_IDX_W-1:0] e;
+      logic watched;
+      e = LC_IDX_W'(u_dut.u_lc_stamps.rd_idx + p);
+      watched = watch_in[Q_LC] && watch_pos[Q_LC] == 4'(p);
+      if (4'(p) < in_queue[Q_LC]) begin
+        lc_stamps_ok &= stamp_ok(u_dut.u_lc_stamps.reached[e][0], u_dut.u_lc_stamps.stamp[e][0],
+            Q_FP, watched && after_watched(Q_LC, Q_FP));
+        lc_stamps_ok &= stamp_ok(u_dut.u_lc_stamps.reached[e][1], u_dut.u_lc_stamps.stamp[e][1],
+            Q_LP, watched && after_watched(Q_LC, Q_LP));
+        lc_stamps_ok &= stamp_ok(u_dut.u_lc_stamps.reached[e][2], u_dut.u_lc_stamps.stamp[e][2],
+            Q_FC, watched && after_watched(Q_LC, Q_FC));
+      end
+    end
+  end
+
+  // The beats held in each queue, oldest first: output buffer, RAM read in flight, RAM. Each
+  // beat after an eop has sop, the first has sop unless its TLP holds the port, and the last
+  // has eop unless more of its TLP will be stored. The buffer's ring stays within its three
+  // entries, and the harness's beat counts match.
+  localparam int unsigned SOP_BIT = $bits(beat_t) - 1;
+  localparam int unsigned EOP_BIT = $bits(beat_t) - 2;
+  localparam int unsigned RAM_COUNT_W = $clog2(RAM_BEATS) + 1;
+  localparam int unsigned SEQ = RAM_BEATS + 4;
+
+`define NK_RAM_Q_BEATS(inst, sop_bit, eop_bit, sops, eops, marks, srcs, count, shape) \
+    shape = inst.slot_count + 2'(inst.in_flight) <= 2'd3 && inst.slot_rd < 2'd3 && \
+        inst.slot_wr < 2'd3 && 2'((inst.slot_rd + inst.slot_count) % 3) == inst.slot_wr && \
+        inst.ram_count <= RAM_COUNT_W'(RAM_BEATS); \
+    count = '0; \
+    for (int i = 0; i < 3; i++) begin \
+      if (2'(i) < inst.slot_count) begin \
+        sops[count] = inst.slot[(inst.slot_rd + i) % 3][sop_bit]; \
+        eops[count] = inst.slot[(inst.slot_rd + i) % 3][eop_bit]; \
+        marks[count] = inst.slot[(inst.slot_rd + i) % 3][MARK_BIT]; \
+        srcs[count] = inst.slot[(inst.slot_rd + i) % 3][SRC_BIT]; \
+        count += 4'd1; \
+      end \
+    end \
+    if (inst.in_flight) begin \
+      sops[count] = inst.u_ram.rd_data[sop_bit]; \
+      eops[count] = inst.u_ram.rd_data[eop_bit]; \
+      marks[count] = inst.u_ram.rd_data[MARK_BIT]; \
+      srcs[count] = inst.u_ram.rd_data[SRC_BIT]; \
+      count += 4'd1; \
+    end \
+    for (int i = 0; i < RAM_BEATS; i++) begin \
+      if (RAM_COUNT_W'(i) < inst.ram_count) begin \
+        sops[count] = inst.u_ram.mem[$clog2(RAM_BEATS)'(inst.fetch_ptr + i)][sop_bit]; \
+        eops[count] = inst.u_ram.mem[$clog2(RAM_BEATS)'(inst.fetch_ptr + i)][eop_bit]; \
+        marks[count] = inst.u_ram.mem[$clog2(RAM_BEATS)'(inst.fetch_ptr + i)][MARK_BIT]; \
+        srcs[count] = inst.u_ram.mem[$clog2(RAM_BEATS)'(inst.fetch_ptr + i)][SRC_BIT]; \
+        count += 4'd1; \
+      end \
+    end
+
+  // the same for a FIFO in flops, whose entries are one-beat TLPs
+`define NK_FIFO_BEATS(inst, entries, seq_mark, seq_src, held, shape) \
+    shape = inst.rd_sel != '0 && (inst.rd_sel & (inst.rd_sel - 1'b1)) == '0 && \
+        inst.count <= 3'(entries); \
+    held = 4'(inst.count); \
+    for (int i = 0; i < entries; i++) begin \
+      if (inst.rd_sel[i]) begin \
+        shape &= inst.wr_ptr == $clog2(entries)'(i + inst.count); \
+        for (int j = 0; j < entries; j++) begin \
+          if (4'(j) < held) begin \
+            seq_mark[j] = inst.store[(i + j) % entries][MARK_BIT]; \
+            seq_src[j] = inst.store[(i + j) % entries][SRC_BIT]; \
+          end \
+        end \
+      end \
+    end
+
+  logic [NUM_QUEUES-1:0][SEQ-1:0] seq_mark;
+  logic [NUM_QUEUES-1:0][SEQ-1:0] seq_src;
+  logic [NUM_QUEUES-1:0][SEQ-1:0] seq_sop;
+  logic [NUM_QUEUES-1:0][SEQ-1:0] seq_eop;
+  logic [NUM_QUEUES-1:0][3:0] seq_count;
+  logic [NUM_QUEUES-1:0] shape_ok;
+  logic [NUM_QUEUES-1:0] writing;
+  logic [NUM_QUEUES-1:0] holds_port;
+  logic [NUM_QUEUES-1:0] seq_ok;
+  logic [NUM_QUEUES-1:0][3:0] seq_sops;
+  logic trims_ok;
+  logic queues_ok;
+
+  always_comb begin
+    seq_sop = '0;
+    seq_eop = '0;
+    seq_mark = '0;
+    seq_src = '0;
+    seq_count = '0;
+    shape_ok = '1;
+    `NK_RAM_Q_BEATS(u_dut.u_fp, SOP_BIT, EOP_BIT, seq_sop[Q_FP], seq_eop[Q_FP], seq_mark[Q_FP],
+                    seq_src[Q_FP], seq_count[Q_FP], shape_ok[Q_FP])
+    `NK_RAM_Q_BEATS(u_dut.u_fc, SOP_BIT, EOP_BIT, seq_sop[Q_FC], seq_eop[Q_FC], seq_mark[Q_FC],
+                    seq_src[Q_FC], seq_count[Q_FC], shape_ok[Q_FC])
+    // an NP entry is one TLP, and its header's bit 1 sits in the same place
+    `NK_RAM_Q_BEATS(u_dut.u_np, MARK_BIT, MARK_BIT, seq_sop[Q_NP], seq_eop[Q_NP],
+                    seq_mark[Q_NP], seq_src[Q_NP],
+                    seq_count[Q_NP], shape_ok[Q_NP])
+    seq_sop[Q_NP] = '1;
+    seq_eop[Q_NP] = '1;
+    `NK_FIFO_BEATS(u_dut.u_lc, LC_ENTRIES, seq_mark[Q_LC], seq_src[Q_LC], seq_count[Q_LC],
+                   shape_ok[Q_LC])
+    seq_sop[Q_LC] = '1;
+    seq_eop[Q_LC] = '1;
+`ifdef LP_FLOPS
+    `NK_FIFO_BEATS(u_dut.u_lp.g_flops.u_queue, LP_MSG_ENTRIES, seq_mark[Q_LP], seq_src[Q_LP],
+                   seq_count[Q_LP], shape_ok[Q_LP])
+    seq_sop[Q_LP] = '1;
+    seq_eop[Q_LP] = '1;
+`else
+    `NK_RAM_Q_BEATS(u_dut.u_lp.g_ram.u_queue, SOP_BIT, EOP_BIT, seq_sop[Q_LP], seq_eop[Q_LP],
+                    seq_mark[Q_LP], seq_src[Q_LP], seq_count[Q_LP], shape_ok[Q_LP])
+`endif
+  end
+
+  always_comb begin
+    for (int q = 0; q < NUM_QUEUES; q++) begin
+      writing[q] = in_open[q] && in_beats[q] < in_allowed[q];
+      holds_port[q] = u_dut.u_arb.busy && u_dut.u_arb.current[q];
+      seq_ok[q] = shape_ok[q] && (seq_count[q] == '0 ? holds_port[q] == writing[q] :
+          seq_sop[q][0] == !holds_port[q] && seq_eop[q][seq_count[q]-1] == !writing[q]);
+      seq_sops[q] = '0;
+      for (int i = 0; i < SEQ; i++) begin
+        if (4'(i) < seq_count[q]) seq_sops[q] += 4'(seq_sop[q][i]);
+        if (i > 0 && 4'(i) < seq_count[q]) seq_ok[q] &= seq_sop[q][i] == seq_eop[q][i-1];
+      end
+    end
+    queues_ok = seq_ok == '1 && seq_sops == in_queue;
+    queues_ok &= (!u_dut.u_arb.busy || (u_dut.u_arb.current != '0 &&
+        (u_dut.u_arb.current & (u_dut.u_arb.current - 1'b1)) == '0));
+    for (int q = 0; q < NUM_QUEUES; q++) begin
+      queues_ok &= beats_held[q] == seq_count[q];
+    end
+    // room was taken for every beat a TLP being written may still bring
+    for (int q = 0; q < NUM_QUEUES; q++) begin
+      logic [3:0] due;
+      due = beats_held[q] + (writing[q] ? 4'(in_allowed[q] - in_beats[q]) : 4'd0);
+      if (q == Q_FP || q == Q_FC || (q == Q_LP && LP_RAM)) queues_ok &= due <= 4'(ROOM_BEATS);
+    end
+    queues_ok &= beats_held[Q_NP] <= 4'(TLP_ENTRIES) && (LP_RAM || beats_held[Q_LP] <=
+        4'(LP_ENTRIES));
+    // With at most three beats held, every beat goes straight into the output buffer, and
+    // the RAM itself is never written.
+    if (ROOM_BEATS <= 3) queues_ok &= u_dut.u_fp.ram_count == '0 && !u_dut.u_fp.in_flight &&
+        u_dut.u_fc.ram_count == '0 && !u_dut.u_fc.in_flight &&
+        u_dut.u_np.ram_count == '0 && !u_dut.u_np.in_flight;
+`ifndef LP_FLOPS
+    if (ROOM_BEATS <= 3) begin
+      queues_ok &= u_dut.u_lp.g_ram.u_queue.ram_count == '0 &&
+          !u_dut.u_lp.g_ram.u_queue.in_flight;
+    end
+`endif
+    // a TLP that holds the port, or is being written, has a beat in its queue
+    for (int q = 0; q < NUM_QUEUES; q++) begin
+      queues_ok &= seq_count[q] != '0 || (!holds_port[q] && !writing[q]);
+    end
+    // a TLP being written has one beat in, and only FP, FC and the log writer's records
+    // have more than one
+    for (int q = 0; q < NUM_QUEUES; q++) begin
+      queues_ok &= !in_open[q] || (in_beats[q] == 3'd1 && in_allowed[q] inside {3'd1, 3'd2} &&
+          (q == Q_FP || q == Q_FC || (q == Q_LP && LP_RAM)));
+    end
+    queues_ok &= !in_open[Q_LP] || in_allowed[Q_LP] == 3'(MAX_BEATS);
+    // the trims drop beats past the harness's count exactly when it does
+    trims_ok = (!in_open[Q_FP] || (u_dut.u_fp_trim.dropping == !writing[Q_FP] &&
+        (u_dut.u_fp_trim.dropping || u_dut.u_fp_trim.beats_left != '0))) &&
+        (!in_open[Q_FC] || (u_dut.u_fc_trim.dropping == !writing[Q_FC] &&
+        (u_dut.u_fc_trim.dropping || u_dut.u_fc_trim.beats_left != '0)));
+    trims_ok &= log_open == in_open[Q_LP] && (!log_open || log_beats == 3'd1);
+`ifndef LP_FLOPS
+    // LP counts what it holds, and a record TLP is complete once its last beat is in
+    trims_ok &= in_open[Q_LP] == u_dut.u_lp.g_ram.log_busy &&
+        8'(u_dut.u_lp.g_ram.beats) == 8'(seq_count[Q_LP]) &&
+        8'(u_dut.u_lp.g_ram.tlps) == 8'(in_queue[Q_LP]) &&
+        count_t'(u_dut.u_lp.g_ram.done_count - u_dut.u_lp.g_ram.read_count) ==
+        count_t'(in_queue[Q_LP] - 4'(in_open[Q_LP]));
+`endif
+  end
+
+  // Marks: a beat is marked exactly when it belongs to the watched TLP, by the first beats in
+  // front of it. Beats before the first one with sop belong to the TLP that holds the port,
+  // and are left out while it is being flushed. The watched TLP's beats stored, sent and
+  // still held add up.
+  logic [NUM_QUEUES-1:0] watch_going;
+  logic [NUM_QUEUES-1:0] marks_ok;
+  logic sources_ok;
+
+  // every beat held carries its queue's source bit
+  always_comb begin
+    sources_ok = 1'b1;
+    for (int q = 0; q < NUM_QUEUES; q++) begin
+      for (int i = 0; i < SEQ; i++) begin
+        if (4'(i) < seq_count[q]) sources_ok &= seq_src[q][i] == (q == Q_LP || q == Q_LC);
+      end
+    end
+  end
+
+  always_comb begin
+    for (int q = 0; q < NUM_QUEUES; q++) begin
+      logic [3:0] tlp;
+      logic [3:0] marked;
+      logic [2:0] sent_now;
+      watch_going[q] = (watch_wait[q] && !watch_in[q] && sent[q]) || watch_send[q];
+      marks_ok[q] = !(watch_wait[q] && watch_send[q]) && tlps_held[q] >= 4'(leave[q]) &&
+          (!watch_in[q] || watch_pos[q] < in_queue[q]);
+      marks_ok[q] &= !(watch_going[q] && !tx.eop) ||
+          (holds_port[q] && !u_dut.u_arb.current_drop);
+      marks_ok[q] &= ((watch_wait[q] || watch_send[q]) && !watch_closed[q]) ==
+          (writing[q] && in_mark[q]);
+      tlp = '0;
+      marked = '0;
+      for (int i = 0; i < SEQ; i++) begin
+        if (4'(i) < seq_count[q]) begin
+          tlp += 4'(seq_sop[q][i]);
+          marked += 4'(seq_mark[q][i]);
+          if (tlp == '0) begin
+            if (!u_dut.u_arb.current_drop) marks_ok[q] &= seq_mark[q][i] == watch_going[q];
+          end else begin
+            marks_ok[q] &= seq_mark[q][i] == (watch_in[q] && tlp == watch_pos[q] + 4'd1);
+          end
+          if (4'(i) == seq_count[q] - 4'd1 && writing[q]) begin
+            marks_ok[q] &= seq_mark[q][i] == in_mark[q];
+          end
+        end
+      end
+      sent_now = watch_beat[q] ? sent_next[q] : 3'd0;
+      if (watch_in[q] || watch_going[q]) begin
+        marks_ok[q] &= 4'(watch_written[q]) == marked + 4'(sent_now) &&
+            watch_written[q] != '0 && watch_written[q] <= 3'(MAX_BEATS);
+      end
+    end
+  end
+
   // Properties
   always_comb begin
     if (rst_n) begin
@@ -612,6 +972,12 @@ module nk_egress_q_formal
       completion_after_posted : assert (!(watch_start[Q_FC] && passed[Q_FC]));
       local_completion_after_older : assert (!(watch_start[Q_LC] && passed[Q_LC]));
       local_write_after_forwarded : assert (!(watch_start[Q_LP] && passed[Q_LP]));
+
+      // supporting invariants of the ordering proofs
+      stamps_consistent :
+      assert (counts_ok && np_stamps_ok && fc_stamps_ok && lp_stamps_ok && lc_stamps_ok);
+      queues_consistent : assert (queues_ok && trims_ok);
+      marks_consistent : assert ((marks_ok | ~WATCH) == '1 && sources_ok);
 
       queue_order : assert ((order_ok | ~WATCH) == '1);
       leaves_once : assert ((once_ok | ~WATCH) == '1);
@@ -645,7 +1011,9 @@ module nk_egress_q_formal
       cover_write_passes_read : cover (watch_start[Q_FP] && watch_wait[Q_NP]);
       cover_trimmed_write : cover (watch_start[Q_FP] && tx.eop && tx.nullify && !fp_bad);
       cover_watched_dropped : cover (dropped[Q_FC] && dropped_mark[Q_FC]);
-      cover_queue_full : cover (beats_held[Q_FP] == 4'(RAM_BEATS) && u_dut.start[Q_FP]);
+      cover_queue_full : cover (beats_held[Q_FP] == 4'(ROOM_BEATS) && u_dut.start[Q_FP]);
+      // a beat read back from the RAM, which needs a room of four beats
+      cover_ram_path : cover (u_dut.u_fp.in_flight && u_dut.start[Q_FP]);
     end
   end
 

@@ -290,3 +290,126 @@ bind nk_egress_q nk_egress_q_formal_chk u_formal_chk (
     .tx_eop(tx.eop),
     .tx_hdr(tx.data[HDR_W-1:0])
 );
+
+// Twins of the supporting invariants of the egress ordering proofs: every stamp that is not
+// reached lies no further ahead of its source's read count than the source's write count,
+// and only the queue whose TLP holds the port has a head without sop.
+module nk_egress_q_stamps_chk
+  import nk_pkg::*;
+  import nk_egress_pkg::*;
+#(
+    parameter int unsigned NP_TLPS = NP_ENTRIES,
+    parameter int unsigned FC_TABLE = FC_TLPS,
+    parameter int unsigned LP_TABLE = LP_TLPS,
+    parameter int unsigned LC_TABLE = LC_ENTRIES
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic [NUM_QUEUES-1:0] push,
+    input logic [NUM_QUEUES-1:0] start,
+    input count_t [2:0] written,
+    input count_t [2:0] granted,
+    input count_t [NP_TLPS-1:0][1:0] np_stamp,
+    input logic [NP_TLPS-1:0][1:0] np_reached,
+    input logic [$clog2(NP_TLPS)-1:0] np_rd_idx,
+    input count_t [FC_TABLE-1:0][1:0] fc_stamp,
+    input logic [FC_TABLE-1:0][1:0] fc_reached,
+    input logic [$clog2(FC_TABLE)-1:0] fc_rd_idx,
+    input count_t [LP_TABLE-1:0][0:0] lp_stamp,
+    input logic [LP_TABLE-1:0][0:0] lp_reached,
+    input logic [$clog2(LP_TABLE)-1:0] lp_rd_idx,
+    input count_t [LC_TABLE-1:0][2:0] lc_stamp,
+    input logic [LC_TABLE-1:0][2:0] lc_reached,
+    input logic [$clog2(LC_TABLE)-1:0] lc_rd_idx,
+    input logic [NUM_QUEUES-1:0] head_valid,
+    input logic [NUM_QUEUES-1:0] head_sop,
+    input logic busy,
+    input logic [NUM_QUEUES-1:0] current
+);
+
+  // sources of the counts: FP, LP, FC
+  localparam int unsigned S_FP = 0;
+  localparam int unsigned S_LP = 1;
+  localparam int unsigned S_FC = 2;
+
+  int in_table[NUM_QUEUES];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int q = 0; q < NUM_QUEUES; q++) in_table[q] <= 0;
+    end else begin
+      for (int q = 0; q < NUM_QUEUES; q++) in_table[q] <= in_table[q] + int'(push[q]) - int'(start[q]);
+    end
+  end
+
+  function automatic bit stamp_within(input bit reached, input count_t stamp, input int source);
+    return reached || count_t'(stamp - granted[source]) <= count_t'(written[source] - granted[source]);
+  endfunction
+
+  bit stamps_ok;
+
+  always_comb begin
+    stamps_ok = 1'b1;
+    for (int p = 0; p < in_table[Q_NP] && p < NP_TLPS; p++) begin
+      int e;
+      e = (int'(np_rd_idx) + p) % NP_TLPS;
+      stamps_ok &= stamp_within(np_reached[e][0], np_stamp[e][0], S_FP) &&
+          stamp_within(np_reached[e][1], np_stamp[e][1], S_LP);
+    end
+    for (int p = 0; p < in_table[Q_FC] && p < FC_TABLE; p++) begin
+      int e;
+      e = (int'(fc_rd_idx) + p) % FC_TABLE;
+      stamps_ok &= stamp_within(fc_reached[e][0], fc_stamp[e][0], S_FP) &&
+          stamp_within(fc_reached[e][1], fc_stamp[e][1], S_LP);
+    end
+    for (int p = 0; p < in_table[Q_LP] && p < LP_TABLE; p++) begin
+      int e;
+      e = (int'(lp_rd_idx) + p) % LP_TABLE;
+      stamps_ok &= stamp_within(lp_reached[e][0], lp_stamp[e][0], S_FP);
+    end
+    for (int p = 0; p < in_table[Q_LC] && p < LC_TABLE; p++) begin
+      int e;
+      e = (int'(lc_rd_idx) + p) % LC_TABLE;
+      stamps_ok &= stamp_within(lc_reached[e][0], lc_stamp[e][0], S_FP) &&
+          stamp_within(lc_reached[e][1], lc_stamp[e][1], S_LP) &&
+          stamp_within(lc_reached[e][2], lc_stamp[e][2], S_FC);
+    end
+  end
+
+  a_stamps_within :
+  assert property (@(posedge clk) disable iff (!rst_n) stamps_ok)
+  else $error("a waiting stamp lies beyond its source's write count");
+
+  for (genvar q = 0; q < NUM_QUEUES; q++) begin : g_head
+    a_head_sop :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        head_valid[q] |-> head_sop[q] == !(busy && current[q]))
+    else $error("a queue head without sop while its TLP does not hold the port, or the reverse");
+  end
+
+endmodule
+
+bind nk_egress_q nk_egress_q_stamps_chk u_stamps_chk (
+    .clk(clk),
+    .rst_n(rst_n),
+    .push({lc.valid && lc.ready, fc.valid && fc.sop, np.valid, lp_wr_sop, fp.valid && fp.sop}),
+    .start(start),
+    .written({fc_wr, lp_wr, fp_wr}),
+    .granted({fc_rd, lp_rd, fp_rd}),
+    .np_stamp(u_np_stamps.stamp),
+    .np_reached(u_np_stamps.reached),
+    .np_rd_idx(u_np_stamps.rd_idx),
+    .fc_stamp(u_fc_stamps.stamp),
+    .fc_reached(u_fc_stamps.reached),
+    .fc_rd_idx(u_fc_stamps.rd_idx),
+    .lp_stamp(u_lp_stamps.stamp),
+    .lp_reached(u_lp_stamps.reached),
+    .lp_rd_idx(u_lp_stamps.rd_idx),
+    .lc_stamp(u_lc_stamps.stamp),
+    .lc_reached(u_lc_stamps.reached),
+    .lc_rd_idx(u_lc_stamps.rd_idx),
+    .head_valid(head_valid),
+    .head_sop({head[4].sop, head[3].sop, head[2].sop, head[1].sop, head[0].sop}),
+    .busy(u_arb.busy),
+    .current(u_arb.current)
+);
