@@ -28,6 +28,8 @@ package nk_tests_pkg;
   `include "test_msix_mask.svh"
   `include "test_expiry_fair.svh"
   `include "test_cov_paths.svh"
+  `include "test_err_flood.svh"
+  `include "test_contain_exit.svh"
 
   function automatic nk_test create(string name, nk_env env);
     test_smoke smoke_test;
@@ -60,6 +62,8 @@ package nk_tests_pkg;
     test_msix_mask msix_mask_test;
     test_expiry_fair expiry_fair_test;
     test_cov_paths cov_paths_test;
+    test_err_flood err_flood_test;
+    test_contain_exit contain_exit_test;
     case (name)
       "smoke": begin
         smoke_test = new(name, env);
@@ -180,6 +184,14 @@ package nk_tests_pkg;
       "cov_paths": begin
         cov_paths_test = new(name, env);
         return cov_paths_test;
+      end
+      "err_flood": begin
+        err_flood_test = new(name, env);
+        return err_flood_test;
+      end
+      "contain_exit": begin
+        contain_exit_test = new(name, env);
+        return contain_exit_test;
       end
       default: return null;
     endcase
