@@ -294,16 +294,17 @@ class nk_env;
   endfunction
 
   // watch for a link that the driver took down by itself, at a chosen beat
+  // A test that holds a link down through a global reset clears its bit here, because the
+  // link then never falls.
+  bit link_seen[2] = '{1, 1};
+
   task link_watch();
-    bit seen[2];
-    seen[SIDE_H] = 1;
-    seen[SIDE_C] = 1;
     forever begin
       @(negedge sys.clk);
       for (int side = 0; side < 2; side++) begin
-        if (driver[side].link_state != seen[side] && sys.rst_n === 1'b1) begin
-          seen[side] = driver[side].link_state;
-          link_changed(side_e'(side), seen[side]);
+        if (driver[side].link_state != link_seen[side] && sys.rst_n === 1'b1) begin
+          link_seen[side] = driver[side].link_state;
+          link_changed(side_e'(side), link_seen[side]);
         end
       end
     end

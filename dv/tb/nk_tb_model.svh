@@ -114,9 +114,14 @@ class nk_model;
   // containment: entry edge, a software exit that waits for the flush, and the edge from
   // which the exit may have been taken
   localparam int CONTAIN_MIN_CYCLES = 15;
-  localparam int EXIT_HOLD_LIMIT = 256;
   localparam int SETTLE_MARGIN = 32;
+  // Tags taken in the two cycles before the entry are live at the bridge but not yet seen
+  // on TX, so they are added to the count of live tags that the exit waits for.
+  localparam int TAKEN_UNSEEN = 2;
   longint contain_edge[2];
+  // tags the exit waits for and the flushed beats before the entry
+  int unsigned exit_tags[2];
+  longint flushed_base[2];
   bit exit_pending[2];
   longint exit_write_edge[2];
   longint exit_ready[2];
@@ -134,6 +139,16 @@ class nk_model;
   } nk_exit_probe_t;
   nk_exit_probe_t exit_probes[int unsigned][$];
   nk_exit_probe_t probes_now[$];
+  // Bridge-made writes that a containment flush drops, per side: LOG_DROP and MSIX_DROP.
+  // A count is compared only once the model knows what waited in LP at the entry.
+  localparam int DRAIN_SETTLED = 1500;
+  localparam int MSIX_SETTLED = 16;
+  localparam int LP_SLOTS_H = 32;
+  localparam int LP_MESSAGES_C = 4;
+  bit [31:0] cdrop[2][2];
+  bit cdrop_open[2][2];
+  longint cdrop_settle[2];
+
   // edges of unmasked reports per side and severity, for the pulse count
   longint report_edges[2][4][$];
   bit [2:0] mismatch_seen;
@@ -221,6 +236,11 @@ class nk_model;
       for (int s = 0; s < NUM_IRQ_SRC; s++) src_vec[side][s] = s;
       for (int i = 0; i < NUM_DOORBELL; i++) db_vec[side][i] = i;
       for (int k = 0; k < 4; k++) report_edges[side][k].delete();
+      for (int k = 0; k < 2; k++) begin
+        cdrop[side][k] = 0;
+        cdrop_open[side][k] = 0;
+      end
+      cdrop_settle[side] = -1;
     end
     err_status = 0;
     err_mask = 0;
@@ -294,6 +314,11 @@ class nk_model;
     contain_edge[side] = edge_now;
     contain_held[side] = 0;
     exit_pending[side] = 0;
+    exit_tags[side] = live_tags(SIDE_H);
+    if (live_tags(SIDE_C) > exit_tags[side]) exit_tags[side] = live_tags(SIDE_C);
+    exit_tags[side] += TAKEN_UNSEEN;
+    flushed_base[side] = sb.flushed_beats[side];
+    predict_bridge_drops(side);
     sb.contain_flush(side, edge_now, by_link);
     irq_trigger(side, IRQ_CONTAIN, edge_now, cause);
     if (side == SIDE_H) trk_declare_overflow();
@@ -312,6 +337,56 @@ class nk_model;
     tags_settle[side] = edge_now + NUM_TAGS + SETTLE_MARGIN;
     tags_settle[peer] = edge_now + NUM_TAGS + SETTLE_MARGIN;
     if (retired != 0) timeout_settle = edge_now + retired + SETTLE_MARGIN;
+  endfunction
+
+  // What the flush of a side drops from LP: the messages chosen for its vectors and, on the
+  // host, the log writes of an epoch that drains. A message of a vector that could send is in
+  // LP some cycles after its trigger, and a drain long past its cut has written everything
+  // into LP while H TX lacked credit. Anything less settled leaves the count open.
+  function void predict_bridge_drops(side_e side);
+    int unsigned messages;
+    int unsigned log_writes;
+    cdrop_settle[side] = edge_now + MSIX_SETTLED;
+    for (int vector = 0; vector < NUM_VEC; vector++) begin
+      longint changed = sb.mask_from[side][vector];
+      if (sb.unmask_from[side][vector] > changed) changed = sb.unmask_from[side][vector];
+      if (sb.block_from[side] > changed) changed = sb.block_from[side];
+      if (sb.unblock_from[side] > changed) changed = sb.unblock_from[side];
+      if (sb.triggers[side][vector].size() == 0) continue;
+      if (sb.triggers[side][vector].size() > 1 || sb.triggers[side][vector][0].maybe_covered ||
+          sb.triggers[side][vector][0].at_cycle > edge_now - MSIX_SETTLED ||
+          changed >= sb.triggers[side][vector][0].at_cycle)
+        cdrop_open[side][CDROP_MSIX] = 1;
+      else if (!vector_masked(side, vector)) messages++;
+    end
+    if (side == SIDE_H && trk.built) begin
+      foreach (trk.logs[number]) begin
+        nk_epoch_log log = trk.logs[number];
+        int unsigned writes;
+        int unsigned slots;
+        if (!log.closed || log.completed) continue;
+        if (log.cut_edge > edge_now - DRAIN_SETTLED || log.seen_crec ||
+            !trk.log_writes(log, size_code_bytes(cfg[SIDE_H].max_payload), writes, slots)) begin
+          cdrop_open[side][CDROP_LOG] = 1;
+          cdrop_open[side][CDROP_MSIX] = 1;
+          continue;
+        end
+        log_writes += writes - log.writes_seen;
+        if (!vector_masked(SIDE_H, src_vec[SIDE_H][IRQ_EPOCH][4:0])) messages++;
+        nk_report::debug("model", $sformatf(
+                         "log writes of epoch %0d dropped by the flush", log.number));
+        log.lost_in_flush = 1;
+        log.completed = 1;
+        trk.producer = (trk.producer + slots) & (trk.ring_size - 1);
+        trk.overflow_pending[log.number%2] = 0;
+      end
+    end
+    if (messages + log_writes > ((side == SIDE_H) ? LP_SLOTS_H : LP_MESSAGES_C)) begin
+      cdrop_open[side][CDROP_LOG] = 1;
+      cdrop_open[side][CDROP_MSIX] = 1;
+    end
+    cdrop[side][CDROP_LOG] += log_writes;
+    cdrop[side][CDROP_MSIX] += messages;
   endfunction
 
   // a live tag of a read that a contained side made: no answer, no report
@@ -349,8 +424,11 @@ class nk_model;
 
   // A software exit is taken once the side has been contained long enough and its flush is
   // done. The model knows the earliest edge; after it, a read of the bit that sees 0 takes
-  // the exit, and after the hold limit the exit must have happened. Every expiry that may
-  // have been held back since the entry moves that limit by a cycle.
+  // the exit. The latest edge is the specification's max(W + 1, C + 16, R + 3), with the
+  // containment in effect from C, one cycle after the entry, the write of 0 applied in W and
+  // the last tag retired in R = C + n + h + 2 at the latest. Every expiry that may have been
+  // held back since the entry counts in h, and every flushed beat adds a cycle for the rest
+  // of the flush and for the drops of queued reads, which take the arbiter's turns.
   function void contain_exits(longint at_cycle);
     for (int side = 0; side < 2; side++) begin
       if (!exit_pending[side]) continue;
@@ -365,11 +443,18 @@ class nk_model;
         nk_report::debug("model", $sformatf(
                          "%s may leave containment from %0d", side_name(side_e'(side)), at_cycle));
       end
-      if (exit_ready[side] >= 0 &&
-          at_cycle >= exit_ready[side] + EXIT_HOLD_LIMIT + sb.flushed_beats[side] +
-          contain_held[side])
+      if (exit_ready[side] >= 0 && at_cycle >= exit_deadline(side_e'(side)))
         leave_containment(side_e'(side));
     end
+  endfunction
+
+  function longint exit_deadline(side_e side);
+    longint effect = contain_edge[side] + 1;
+    longint deadline = exit_write_edge[side] + 1;
+    if (effect + CONTAIN_MIN_CYCLES + 1 > deadline) deadline = effect + CONTAIN_MIN_CYCLES + 1;
+    if (effect + exit_tags[side] + contain_held[side] + 5 > deadline)
+      deadline = effect + exit_tags[side] + contain_held[side] + 5;
+    return deadline + sb.flushed_beats[side] - flushed_base[side];
   endfunction
 
   function void leave_containment(side_e side);
@@ -1198,6 +1283,11 @@ class nk_model;
     if (err_mask[etype]) return;
     if (level != SEV_NONE) report_edges[side][level].push_back(at_cycle);
     if (raise_irq) irq_trigger(side, IRQ_ERROR, at_cycle, null);
+    // the configuration mismatch is logged with the host but acts on both sides
+    if (etype == ERR_CFG_MISMATCH) begin
+      report_edges[other_side(side)][level].push_back(at_cycle);
+      if (raise_irq) irq_trigger(other_side(side), IRQ_ERROR, at_cycle, null);
+    end
     candidate.etype = etype;
     candidate.side = side;
     candidate.hdr = hdr;
@@ -1254,6 +1344,7 @@ class nk_model;
     begin
       nk_epoch_log current = trk.log_of(trk.epoch);
       current.overflow_possible = 1;
+      current.overflow_certain = 1;
     end
   endfunction
 
@@ -1422,6 +1513,12 @@ class nk_model;
       side_e bank = (offset >= R_CNT_C) ? SIDE_C : SIDE_H;
       if (counters_uncertain) known = 0;
       return counters[bank][(offset-((bank==SIDE_C)?R_CNT_C : R_CNT_H))/4];
+    end
+    if (offset >= R_CDROP_H && offset < R_CDROP_C + 16'h8) begin
+      side_e bank = (offset >= R_CDROP_C) ? SIDE_C : SIDE_H;
+      int index = (offset - ((bank == SIDE_C) ? R_CDROP_C : R_CDROP_H)) / 4;
+      if (cdrop_open[bank][index] || edge_now < cdrop_settle[bank]) known = 0;
+      return cdrop[bank][index];
     end
     for (int s = 0; s < 2; s++) begin
       base = xlat_block(side_e'(s));
@@ -1616,6 +1713,13 @@ class nk_model;
     if (offset >= R_CNT_H && offset < R_CNT_H + 16'h80) begin
       side_e bank = (offset >= R_CNT_C) ? SIDE_C : SIDE_H;
       counters[bank][(offset-((bank==SIDE_C)?R_CNT_C : R_CNT_H))/4] = 0;
+      return;
+    end
+    if (offset >= R_CDROP_H && offset < R_CDROP_C + 16'h8) begin
+      side_e bank = (offset >= R_CDROP_C) ? SIDE_C : SIDE_H;
+      int index = (offset - ((bank == SIDE_C) ? R_CDROP_C : R_CDROP_H)) / 4;
+      cdrop[bank][index] = 0;
+      cdrop_open[bank][index] = 0;
       return;
     end
     for (int s = 0; s < 2; s++) begin

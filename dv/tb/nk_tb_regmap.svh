@@ -17,6 +17,11 @@ localparam int CNT_MSG = 6;
 localparam int CNT_LOCAL_CPL = 7;
 localparam int NUM_CNT = 8;
 
+localparam bit [15:0] R_CDROP_H = 16'h0180;
+localparam bit [15:0] R_CDROP_C = 16'h0188;
+localparam int CDROP_LOG = 0;
+localparam int CDROP_MSIX = 1;
+
 localparam bit [15:0] R_XLAT_H = 16'h0400;
 localparam bit [15:0] R_XLAT_C = 16'h0800;
 localparam bit [15:0] W_BASE_LO = 16'h00;
@@ -121,6 +126,11 @@ endfunction
 
 function automatic bit [15:0] counter_reg(side_e side, int index);
   return ((side == SIDE_H) ? R_CNT_H : R_CNT_C) + 16'(4 * index);
+endfunction
+
+// containment drop counter of a side, CDROP_LOG or CDROP_MSIX
+function automatic bit [15:0] cdrop_reg(side_e side, int index);
+  return ((side == SIDE_H) ? R_CDROP_H : R_CDROP_C) + 16'(4 * index);
 endfunction
 
 function automatic side_e other_side(side_e side);

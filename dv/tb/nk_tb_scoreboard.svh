@@ -930,6 +930,7 @@ class nk_scoreboard;
         check_epoch_data_ahead(log.number, "log record");
       end
       log.seen_record = 1;
+      log.writes_seen++;
       if (log.seen_pidx) nk_report::error("tracker", "log record after the producer index");
       return;
     end
@@ -943,6 +944,7 @@ class nk_scoreboard;
       if (tlp.payload.size() != 4)
         nk_report::error("tracker", {"producer index write is not one dword: ", tlp.sprint()});
       log.seen_pidx = 1;
+      log.writes_seen++;
       read_records(log, {tlp.payload[3], tlp.payload[2], tlp.payload[1], tlp.payload[0]});
       return;
     end
@@ -959,6 +961,7 @@ class nk_scoreboard;
     end
     log.crec_time = tlp.tx_time;
     log.seen_crec = 1;
+    log.writes_seen++;
     check_crec(log, tlp);
   endfunction
 

@@ -26,6 +26,9 @@ class nk_epoch_log;
   longint crec_time = -1;
   longint msix_time = -1;
   int unsigned record_slots;
+  // its log writes were dropped by a containment flush of the host
+  bit lost_in_flush;
+  int unsigned writes_seen;
 
   function new(int unsigned number);
     this.number = number;
@@ -194,6 +197,34 @@ class nk_trk_model;
       if (!pages.exists(key)) pages[key] = '0;
       pages[key][form.addr[20:12]] = 1'b1;
     end
+  endfunction
+
+  // Log writes of an epoch, its records, producer index and completion record, when the
+  // count is certain: its pages known, the ring with room, and every record in one write.
+  function bit log_writes(nk_epoch_log log, int unsigned payload_bytes, output int unsigned writes,
+                          output int unsigned slots);
+    bit [511:0] pages[bit [45:0]];
+    bit [511:0] possible[bit [45:0]];
+    int unsigned lost;
+    bit [63:0] first;
+    bit [63:0] last;
+    writes = 0;
+    slots = 0;
+    if (log.overflow_possible) return 0;
+    expected_pages(log, pages, possible, lost);
+    if (lost != 0 || pages.num() != possible.num()) return 0;
+    foreach (pages[key]) begin
+      if (pages[key] != possible[key]) return 0;
+      slots += slots_of(pages[key]);
+    end
+    if (slots >= ring_free()) return 0;
+    first = ring_base + 64'(producer) * SLOT_BYTES;
+    last = first + 64'(slots) * SLOT_BYTES - 1;
+    if (slots != 0 && (slots * SLOT_BYTES > payload_bytes || producer + slots > ring_size ||
+                       first[63:12] != last[63:12]))
+      return 0;
+    writes = (slots != 0) + 2;
+    return 1;
   endfunction
 
   static function int unsigned slots_of(bit [511:0] bitmap);

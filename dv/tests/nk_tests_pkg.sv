@@ -30,6 +30,8 @@ package nk_tests_pkg;
   `include "test_cov_paths.svh"
   `include "test_err_flood.svh"
   `include "test_contain_exit.svh"
+  `include "test_reset_sweep.svh"
+  `include "test_contain_drops.svh"
 
   function automatic nk_test create(string name, nk_env env);
     test_smoke smoke_test;
@@ -64,6 +66,8 @@ package nk_tests_pkg;
     test_cov_paths cov_paths_test;
     test_err_flood err_flood_test;
     test_contain_exit contain_exit_test;
+    test_reset_sweep reset_sweep_test;
+    test_contain_drops contain_drops_test;
     case (name)
       "smoke": begin
         smoke_test = new(name, env);
@@ -192,6 +196,14 @@ package nk_tests_pkg;
       "contain_exit": begin
         contain_exit_test = new(name, env);
         return contain_exit_test;
+      end
+      "reset_sweep": begin
+        reset_sweep_test = new(name, env);
+        return reset_sweep_test;
+      end
+      "contain_drops": begin
+        contain_drops_test = new(name, env);
+        return contain_drops_test;
       end
       default: return null;
     endcase

@@ -2,12 +2,13 @@
 // and with other TLPs leaving on H TX while the tags are retired
 
 class test_contain_exit extends nk_contain_test;
-  localparam int unsigned POLL_GAP = 4;
+  localparam int unsigned POLL_GAP = 2;
   localparam int unsigned POLL_LIMIT = 2000;
   localparam int unsigned HOST_READ_GAP = 2;
   localparam int unsigned RING_GAP = 6;
   localparam bit [15:0] FILL_RID = 16'h0070;
-  localparam int unsigned CONTAIN_MIN_EXIT = 16;
+  // a register access is applied in cycle 7 of its path
+  localparam int unsigned REG_STAGE = 7;
   localparam int unsigned LONG_PRESCALE = 1000;
 
   nk_tlp reads[$];
@@ -75,22 +76,22 @@ class test_contain_exit extends nk_contain_test;
 
   virtual task run();
     nk_tlp released;
-    nk_tlp last_held;
-    bit [31:0] value;
     bit [31:0] values[$];
     nk_tlp entry;
     nk_tlp leave;
-    longint exit_latest;
-    longint exit_earliest;
-    longint bound;
-    int unsigned late_answers;
+    longint effect;
+    longint deadline;
+    longint exit_edge;
+    longint last_held = -1;
+    int unsigned held_bound;
+    int unsigned unanswered;
     busy_port = $test$plusargs("TX_TRAFFIC");
     start();
+    // no read may time out by itself before the containment
+    env.reg_write(SIDE_H, R_NPT_C + N_PRESCALE, LONG_PRESCALE);
     // On an idle port the timeout reports raise no error interrupt, so that H TX carries
     // the CA completions alone.
     if (!busy_port) env.reg_write(SIDE_H, R_ERR_MASK, 32'h1 << ERR_CPL_TIMEOUT);
-    // no read may time out by itself before the containment
-    env.reg_write(SIDE_H, R_NPT_C + N_PRESCALE, LONG_PRESCALE);
     env.sync(SIDE_H);
 
     env.phase = "every tag toward the chassis live";
@@ -123,44 +124,50 @@ class test_contain_exit extends nk_contain_test;
     env.cycles(16);
     poll_exit(released);
     retiring = 0;
-    entry_edge = entry.rx_time + 7;
-    exit_write_edge = leave.rx_time + 7;
+    env.wait_idle();
+
+    foreach (reads[i])
+      if (reads[i].answer == null || reads[i].answer.status != CPL_CA) unanswered++;
+    if (unanswered != 0)
+      nk_report::error(name, $sformatf("%0d reads not ended with a CA", unanswered));
     if (released == null) begin
       nk_report::error(name, $sformatf("the chassis was still contained %0d cycles after the entry",
-                                       env.now() - entry_edge));
+                                       env.now() - entry.rx_time));
       return;
     end
-    foreach (polls[k])
-      if (polls[k] != released && polls[k].rx_time < released.rx_time &&
-          (last_held == null || polls[k].rx_time > last_held.rx_time))
-        last_held = polls[k];
-    exit_latest = released.rx_time + 7 - entry_edge;
-    exit_earliest = (last_held == null) ? 0 : last_held.rx_time + 8 - entry_edge;
 
-    env.wait_idle();
-    foreach (reads[i])
-      if (reads[i].answer == null || reads[i].answer.status != CPL_CA) late_answers++;
-    if (late_answers != 0)
-      nk_report::error(name, $sformatf("%0d reads not ended with a CA", late_answers));
-
-    bound = exit_bound(NUM_TAGS);
+    // The containment takes effect in C, the cycle after the CONTAIN write is applied. Each
+    // host register read may take one LC write from the timeout completions, and so may each
+    // beat of another TLP on H TX, so together they bound the held expiries.
+    effect = entry.rx_time + REG_STAGE + 1;
+    held_bound = other_beats;
+    foreach (host_reads[i]) if (host_reads[i].rx_time + REG_STAGE >= effect) held_bound++;
+    deadline = exit_deadline(effect, leave.rx_time + REG_STAGE, NUM_TAGS, held_bound);
+    exit_edge = released.rx_time + REG_STAGE;
+    foreach (polls[k]) begin
+      longint applied = polls[k].rx_time + REG_STAGE;
+      if (polls[k].answer == null || polls[k].answer.payload.size() < 4) continue;
+      if (polls[k].answer.payload[0][SIDE_C] && applied > last_held) last_held = applied;
+      if (polls[k].answer.payload[0][SIDE_C] && applied >= deadline)
+        nk_report::error(name, $sformatf(
+                         "CONTAIN read in C + %0d still shows the chassis contained, bound C + %0d",
+                         applied - effect, deadline - effect));
+    end
     nk_report::info(name, $sformatf(
-                    "%s: exit %0d to %0d cycles after the entry, bound %0d; %0d beats of other TLPs and %0d of CA completions on H TX, %0d host register reads, %0d doorbell rings",
-                    busy_port ? "H TX busy" : "H TX idle",
-                    exit_earliest, exit_latest, bound, other_beats, abort_beats,
-                    host_reads.size(), rings_sent));
-    if (exit_earliest > bound)
-      nk_report::error(name, $sformatf(
-                       "containment exit took at least %0d cycles after the entry, bound %0d",
-                       exit_earliest, bound));
+                    "%s: exit in C + %0d to C + %0d, bound C + %0d with %0d tags and at most %0d held expiries; %0d beats of other TLPs and %0d of CA completions on H TX, %0d host register reads, %0d doorbell rings",
+                    busy_port ? "H TX busy" : "H TX idle", last_held + 1 - effect,
+                    exit_edge - effect, deadline - effect, NUM_TAGS, held_bound, other_beats,
+                    abort_beats, host_reads.size(), rings_sent));
     expect_register(SIDE_H, npt_block(SIDE_C) + N_TMO_CNT, NUM_TAGS, "TMO_CNT toward C");
   endtask
 
-  // The bound of the interface specification on the exit, counted from the entry.
-  function longint exit_bound(int unsigned live);
-    longint turns = 0;
-    foreach (host_reads[i])
-      if (host_reads[i].rx_time >= entry_edge - 7) turns++;
-    return CONTAIN_MIN_EXIT + live + turns + other_beats;
+  // The interface specification's latest exit: max(W + 1, C + 16, R + 3) with the last
+  // tag retired in R = C + n + h + 2 at the latest.
+  static function longint exit_deadline(longint effect, longint write, int unsigned tags,
+                                        int unsigned held);
+    longint deadline = write + 1;
+    if (effect + 16 > deadline) deadline = effect + 16;
+    if (effect + tags + held + 5 > deadline) deadline = effect + tags + held + 5;
+    return deadline;
   endfunction
 endclass

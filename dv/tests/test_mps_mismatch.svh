@@ -1,5 +1,5 @@
-// Mismatched max payload and max read request sizes: the configuration error, and TLPs too
-// large for the egress side dropped or refused and logged
+// Mismatched max payload and max read request sizes: the configuration error on both sides,
+// and TLPs too large for the egress side dropped or refused and logged
 
 class test_mps_mismatch extends nk_test;
   function new(string name, nk_env env);
@@ -11,6 +11,102 @@ class test_mps_mismatch extends nk_test;
     env.reg_read(SIDE_H, R_STATUS, value);
     if ((value & 32'hC) != expected)
       nk_report::error(name, $sformatf("%s: STATUS %08h", what, value));
+  endtask
+
+  // One mismatch of max payload, then the match restored. The report is counted once and
+  // pulses both controllers; each side's error interrupt goes through its own vector.
+  task mismatch_round(string what, bit pulses, bit host_message, bit chassis_message);
+    nk_cfg_t setting;
+    int unsigned vector[2];
+    int unsigned pulses_before[2];
+    int unsigned messages_before[2];
+    bit [31:0] count_before;
+    bit [31:0] count_after;
+    env.phase = what;
+    for (int side = 0; side < 2; side++) begin
+      vector[side] = env.model.src_vec[side][IRQ_ERROR][4:0];
+      pulses_before[side] = env.pulses_seen[side][SEV_COR];
+      messages_before[side] = env.sb.messages[side][vector[side]];
+    end
+    env.reg_read(SIDE_H, R_ERR_CNT + 16'(4 * ERR_CFG_MISMATCH), count_before);
+    setting = env.cfg[SIDE_C];
+    setting.max_payload = env.cfg[SIDE_H].max_payload + 3'd1;
+    env.set_cfg(SIDE_C, setting);
+    env.cycles(60);
+    expect_status(32'h4, what);
+    env.reg_read(SIDE_C, R_ERR_CNT + 16'(4 * ERR_CFG_MISMATCH), count_after);
+    if (count_after - count_before != 1)
+      nk_report::error(name, $sformatf("%s: ERR_CNT of ERR_CFG_MISMATCH grew by %0d, expected 1",
+                                       what, count_after - count_before));
+    for (int side = 0; side < 2; side++) begin
+      bit message = (side == SIDE_H) ? host_message : chassis_message;
+      int unsigned pulses_now = env.pulses_seen[side][SEV_COR] - pulses_before[side];
+      int unsigned messages_now = env.sb.messages[side][vector[side]] - messages_before[side];
+      if (pulses_now != (pulses ? 1 : 0))
+        nk_report::error(name, $sformatf("%s: %0d correctable pulses on %s, expected %0d", what,
+                                         pulses_now, side_name(side_e'(side)), pulses ? 1 : 0));
+      if (messages_now != (message ? 1 : 0))
+        nk_report::error(name, $sformatf("%s: %0d error messages (vector %0d) on %s TX, expected %0d",
+                                         what, messages_now, vector[side], side_name(side_e'(side)),
+                                         message ? 1 : 0));
+    end
+    setting.max_payload = env.cfg[SIDE_H].max_payload;
+    env.set_cfg(SIDE_C, setting);
+    env.cycles(20);
+    expect_status(0, {what, ", matched again"});
+  endtask
+
+  task set_vector_mask(side_e side, bit masked);
+    int unsigned vector = env.model.src_vec[side][IRQ_ERROR][4:0];
+    env.reg_write(side, R_MSIX_TABLE + 16'(16 * vector + 12), {31'h0, masked});
+    env.sync(side);
+  endtask
+
+  task expect_pending(side_e side, bit pending, string what);
+    bit [31:0] value;
+    int unsigned vector = env.model.src_vec[side][IRQ_ERROR][4:0];
+    env.reg_read(side, R_MSIX_PBA, value);
+    if (value[vector] != pending)
+      nk_report::error(name, $sformatf("%s: PBA of %s reads %08h, vector %0d expected %0d", what,
+                                       side_name(side), value, vector, pending));
+  endtask
+
+  // The mismatch report on both sides: each side's vector, its VCTRL mask and ERR_MASK.
+  task both_sides();
+    int unsigned vector;
+    int unsigned sent_before;
+    bit [31:0] info;
+    // the chassis takes its error interrupt on a vector of its own
+    env.reg_write(SIDE_C, R_MSIX_SRC_VEC + 16'(4 * IRQ_ERROR), 32'd19);
+    env.reg_write(SIDE_H, R_ERR_FIRST_INFO, 32'h8000_0000);
+    env.sync(SIDE_C);
+    env.sync(SIDE_H);
+    mismatch_round("mismatch reported on both sides", 1, 1, 1);
+    env.reg_read(SIDE_C, R_ERR_FIRST_INFO, info);
+    if (info != {1'b1, 22'h0, 1'b0, 3'h0, 5'(ERR_CFG_MISMATCH)})
+      nk_report::error(name, $sformatf("FIRST_INFO %08h, expected the mismatch with side 0", info));
+
+    foreach (env.cfg[masked_side]) begin
+      side_e side = side_e'(masked_side);
+      vector = env.model.src_vec[side][IRQ_ERROR][4:0];
+      set_vector_mask(side, 1);
+      mismatch_round($sformatf("mismatch with the error vector of %s masked", side_name(side)), 1,
+                     side != SIDE_H, side != SIDE_C);
+      expect_pending(side, 1, "masked error vector");
+      sent_before = env.sb.messages[side][vector];
+      set_vector_mask(side, 0);
+      env.cycles(40);
+      if (env.sb.messages[side][vector] != sent_before + 1)
+        nk_report::error(name, $sformatf("the owed error message of %s did not follow its unmask",
+                                         side_name(side)));
+      expect_pending(side, 0, "unmasked error vector");
+    end
+
+    env.reg_write(SIDE_H, R_ERR_MASK, 32'h1 << ERR_CFG_MISMATCH);
+    env.sync(SIDE_H);
+    mismatch_round("mismatch with ERR_CFG_MISMATCH masked", 0, 0, 0);
+    env.reg_write(SIDE_H, R_ERR_MASK, 32'h0);
+    env.sync(SIDE_H);
   endtask
 
   virtual task run();
@@ -82,5 +178,6 @@ class test_mps_mismatch extends nk_test;
     env.set_cfg(SIDE_C, setting);
     env.cycles(10);
     expect_status(0, "matched again");
+    both_sides();
   endtask
 endclass
