@@ -139,8 +139,10 @@ when it holds one header credit and the data credits for the whole TLP. The cont
 returns no credits for a TLP sent with nullify. The bridge restores the credits it charged
 for that TLP itself, when it sends the nullify.
 
-On RX the bridge returns credits for its own buffers. After reset, once ``link_up`` is high,
-it returns the full amounts below, spread over as many cycles as the field widths need.
+On RX the bridge returns credits for its own buffers. After reset it returns none until the
+initialization sweeps are done (see Resets, link down and containment). Then, once
+``link_up`` is high, it returns the full amounts below, spread over as many cycles as the
+field widths need.
 Later it returns credits as its buffers free. The controller must never exceed what has
 been returned.
 
@@ -324,6 +326,11 @@ write in turns. So while the requester's local request queue holds requests, a t
 completion is written at most every second cycle, and while the requester's TX port sends
 other TLPs, LC fills and the candidate is held back until LC drains.
 
+Error reporting never holds an expiry back. Each tracker reports its timeouts to the error
+block on an input of their own, apart from the reports of its completion checks, so a
+completer that sends a bad or unexpected completion in every cycle delays no timeout, and
+every report of either kind is logged and counted.
+
 The prescaler ticks every TMO_PRESCALE cycles and restarts after reset and after every
 write to TMO_PRESCALE. A tag's age counts ticks from the cycle in which the tag goes live.
 That is two cycles after its request leaves NP, the cycle in which the request's first beat
@@ -355,6 +362,30 @@ egress side's max read request size must cover the ingress side's. A mismatch is
 as a configuration error. A read larger than the egress side's max read request size gets a
 UR completion. A write or completion larger than the egress side's max payload size is
 dropped and logged, and the request then times out.
+
+Tag reuse
+~~~~~~~~~
+
+A tag is freed either by the completion that ends its read or by the end of its
+quarantine, and the earliest reuse is fixed for each. Freed tags are handed out in the
+order they were freed, so a tag comes back at the earliest cycle only when no other tag is
+free and a read waits at the head of NP with credit.
+
+* Freed by a completion: when the last beat of the completion that releases the tag is on
+  the RX pins in cycle e, the tag can be carried by a new request whose first beat is on the
+  TX pins in cycle e + 9 or later. For example, a read whose one-beat completion arrives on
+  C RX in cycle 500 frees its tag for a request that starts on C TX in cycle 509.
+* Freed by the end of a quarantine: the quarantine age counts the ticks from the cycle in
+  which the expiry is applied, that cycle included. A lone release is applied three cycles
+  after the tick that brings the quarantine age to TMO_LIMIT, and releases that are due
+  together are applied one per cycle, round-robin as for expiries, and are never held back.
+  A tag released in cycle q can be carried by a new request whose first beat is on the TX
+  pins in cycle q + 3 or later. For example, with TMO_PRESCALE at 100 and TMO_LIMIT at 4, a
+  tag whose expiry is applied in cycle 1003 (after the tick of cycle 1000) counts the ticks
+  of cycles 1100, 1200, 1300 and 1400, is released in cycle 1403 and can be on
+  TX again from cycle 1406.
+* With TMO_LIMIT at zero, a quarantine left by containment ends at once. The release is
+  applied two cycles after the expiry, so the tag can be on TX from the expiry cycle + 5.
 
 Register accesses
 -----------------
@@ -390,6 +421,18 @@ also stops a message that was on its way but not yet in LP, and that message is 
 unmask with the table entry as it is then. Triggers of one vector before its message is
 sent coalesce. A message is a one-dword posted write of the vector's data to its address,
 with the side's own ID as requester, queued in that side's LP.
+
+A message carries the address and data that its vector's table entry holds in the cycle
+before the message enters LP. So a table write applied in cycle W is carried by every
+message of that vector that enters LP in cycle W + 2 or later. A message that entered LP in
+cycle W + 1 or earlier leaves with the entry as it was before the write, however long it
+then waits in LP, for example behind posted writes that lack credit. A message waits in
+the MSI-X unit, and keeps taking up rewrites of its entry, only while LP has no room for
+it. LP holds 32 TLPs on H TX, where a message also waits while a log record is being
+written into LP, and 4 messages on C TX. For example, if the chassis rings a host
+doorbell whose write is applied in cycle N, the host's message enters LP in cycle N + 5
+when LP has room, and carries the entry as it was in cycle N + 4, so a rewrite of the
+entry applied in cycle N + 3 or earlier is in the message and one applied in N + 4 is not.
 
 Dirty-page tracker
 ------------------
@@ -597,7 +640,7 @@ Errors
      - ERR_BME_DROP
      - correctable
    * - max payload or max read request sizes of the two sides mismatched
-     - status, reported on the host side with a zero header
+     - status, reported with a zero header, pulse and interrupt on both sides
      - ERR_CFG_MISMATCH
      - correctable
    * - link down of a side
@@ -607,7 +650,10 @@ Errors
 
 Every error type has a status bit, a mask bit and a counter. The header of the first
 unmasked error is logged with its type and side until software clears the log. The error
-pulse goes to the controller of the side on which the offending TLP arrived. A masked type
+pulse goes to the controller of the side on which the offending TLP arrived. The
+configuration mismatch concerns both sides, so its one report pulses both controllers and
+raises the error interrupt of both sides, each through that side's own MSI-X vector, and
+is counted once and logged with the host side. A masked type
 is counted but raises no pulse and no interrupt. Every unmasked error that is logged raises
 the error interrupt (IRQ_ERROR) of the side it is reported on, and a side that enters
 containment raises its containment interrupt (IRQ_CONTAIN) once. The Nikko-NTB register
@@ -618,12 +664,17 @@ Resets, link down and containment
 ---------------------------------
 
 The global reset clears all control state. RAM contents are not reset, and every RAM bit
-is written before it is read, by traffic or by the tracker's initialization sweep, which
-runs for 256 cycles after every global reset before the first tracked write is taken.
-Forwarding is not held up by the sweep; tracked writes that arrive meanwhile wait in the
-descriptor queue. During reset no RX credit is returned and TX is idle, so no port accepts
-a transfer while the logic behind it is in reset. The first access after reset is served normally once ``link_up`` is high and
-credits have been returned.
+is written before it is read, by traffic or by an initialization sweep. After every global
+reset the dirty-page tracker clears its 256 bins and each non-posted tracker fills its free
+list with its 256 tags, one per cycle, and no RX credit is returned until these sweeps are
+done. Counting the first cycle in which ``rst_n`` is sampled high as cycle 0, the sweeps run
+in cycles 0 to 255, and the first RX credits of a port are on its credit outputs in cycle
+257, or in the cycle after its ``link_up`` rises if that is later. Both builds wait the same
+time. So the first TLP that the controller can send finds the sweeps done, and a tracked
+write is recorded from the first one on. During reset no RX credit is returned and TX is
+idle, so no port accepts a transfer while the logic behind it is in reset. The first
+access after reset is served normally once ``link_up`` is high and credits have been
+returned.
 
 Link down on one port is a reset of that side only. Every RX beat that is on the pins in a
 cycle with ``link_up`` high is taken, so a TLP whose last beat arrived in the last cycle
@@ -673,6 +724,21 @@ local request queue, and no tag is live in either tracker. Until then the exit w
 CONTAIN reads 1. A write of 1 or a new entry cancels a waiting exit, so software that leaves
 containment polls CONTAIN.
 
+The exit mostly waits for the trackers. Let C be the cycle in which containment takes
+effect and n the larger of the two trackers' counts of tags that are live in C or were
+taken before it. Each tracker retires its tags one per cycle from cycle C + 1, so the last
+is retired in cycle R = C + n + h, where h counts the cycles in which an expiry of the
+tracker of reads toward the contained side was held back. The other tracker's retirements
+are quiet and never held back. An expiry is held back only in a cycle in which the
+requester's local request unit takes no timeout request, because its LC write goes to a
+queued request or because LC is full while the requester's TX port sends other TLPs, lacks
+completion credit or holds LC behind earlier posted writes. While that port sends nothing
+else and has completion credit and the local request queue is empty, h is zero. Once the
+rest of the flush is complete, a CONTAIN write of 0 applied in cycle W takes effect (the bit
+reads 0) in cycle max(W + 1, C + 16, R + 3) at the latest. For example, with all 256 tags
+toward the chassis live and an idle H TX port, a chassis exit written in cycle C + 20 takes
+effect by cycle C + 259.
+
 Details settled for verification
 --------------------------------
 
@@ -694,7 +760,9 @@ one outcome.
   arrive that close to it may be recorded or not.
 * A TLP toward a side that enters containment may still start on that side's TX port up to
   3 cycles after the containment takes effect, and is then sent whole.
-* Flushed completions and flushed bridge-made writes are not reported. The order in which
+* Flushed completions and flushed bridge-made writes are not reported. Flushed bridge-made
+  writes are counted instead, per side, in LOG_DROP (the log writer's writes) and MSIX_DROP
+  (MSI-X messages), one count per TLP, as the flush drops them. The order in which
   retired tags are answered follows the expiry rule, at most one per cycle.
 * A message answers the oldest trigger of its vector, and later triggers before it is sent
   may coalesce into it.
@@ -704,7 +772,8 @@ one outcome.
   LP before the mask counts is sent with the entry it was built from. The message of a
   doorbell ring applied in cycle N enters LP in cycle N + 5 at the earliest, so a mask
   applied in cycle N + 4 or earlier always stops it. A message reaches the TX pins 3 cycles
-  or more after it enters LP.
+  or more after it enters LP. Its address and data are those of its entry in the cycle
+  before it enters LP (see Doorbells and MSI-X).
 
 Where requests meet
 -------------------

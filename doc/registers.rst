@@ -54,7 +54,7 @@ Block map
    :widths: 25, 45, 30
 
    "0x0000-0x00FF", "global", "both sides, shared"
-   "0x0100-0x01FF", "ingress counters", "both sides, shared"
+   "0x0100-0x01FF", "ingress and containment drop counters", "both sides, shared"
    "0x0400-0x07FF", "host-side translation", "both sides, shared"
    "0x0800-0x0BFF", "chassis-side translation", "both sides, shared"
    "0x0C00-0x0CFF", "non-posted tracker, requests leaving H TX", "both sides, shared"
@@ -98,6 +98,24 @@ on it, the host's at 0x100 and the chassis's at 0x140. All are RC with reset 0.
    "+0x14", "DROP_CPL", "completions dropped"
    "+0x18", "MSG", "messages consumed"
    "+0x1C", "LOCAL_CPL", "completions made by the bridge"
+
+Containment drop counters
+-------------------------
+
+The containment flush of a side drops the bridge's own posted writes that wait toward it
+(see the interface specification, section Resets, link down and containment). They are
+not reported as errors, because the error interrupt's own message would be dropped and
+reported again, so each side has two 32-bit wrapping counters of them, the host's at 0x180
+and the chassis's at 0x188. Both are RC with reset 0 and count one per TLP. A TLP that the
+flush drops in cycle d is seen by a read applied in cycle d+2. Only H TX carries log
+writes, so the chassis's LOG_DROP stays 0.
+
+.. csv-table::
+   :header: "Offset in bank", "Name", "Counts"
+   :widths: 15, 15, 70
+
+   "+0x00", "LOG_DROP", "writes of the log writer (records, producer index, completion record) dropped by the flush"
+   "+0x04", "MSIX_DROP", "MSI-X messages dropped by the flush"
 
 Translation
 -----------
@@ -176,14 +194,19 @@ toward the controllers and the error interrupt all show a report two cycles afte
 reporting unit raises it. ERR_CNT[t] grows by the number of reports of type t in the cycle.
 The first-error log takes the first unmasked report after it was armed. Among reports in
 one cycle the lowest source wins, in this order: H RX framing, C RX framing, H
-translation, C translation, the tracker of requests leaving H TX, the tracker of requests
-leaving C TX, the register block, H egress, C egress, then link down of H and of C. A
-report raised in cycle e is seen by a read applied in cycle e+2. A clear of FIRST_INFO
-applied in cycle e+1 still leaves that report logged.
+translation, C translation, the completion checks and then the timeouts of the tracker of
+requests leaving H TX, the same two of the tracker of requests leaving C TX, the register
+block, H egress, C egress, then link down of H and of C. A tracker's completion checks and
+its timeouts report on separate inputs, so each can report in every cycle and no report
+waits or is lost. A report raised in cycle e is seen by a read applied in cycle e+2. A
+clear of FIRST_INFO applied in cycle e+1 still leaves that report logged.
 
 An unmasked report pulses the controller's correctable, non-fatal or fatal error output of
 its side by the severity in the table below, and raises that side's IRQ_ERROR interrupt.
-Reports of one side in one cycle give one pulse per severity and one interrupt.
+Reports of one side in one cycle give one pulse per severity and one interrupt. The
+configuration mismatch is the one report that acts on both sides: it is counted once and
+logged with side 0, and it pulses the correctable output and raises IRQ_ERROR of both
+sides, each interrupt through that side's own vector map and MSI-X table.
 
 .. csv-table::
    :header: "Bit", "Type", "Severity", "Reported when"
@@ -203,7 +226,7 @@ Reports of one side in one cycle give one pulse per severity and one interrupt.
    "11", "ERR_OVERSIZE", "fatal", "a TLP exceeds the egress side's max payload or read request size"
    "12", "ERR_CONTAINED_DROP", "correctable", "a TLP is dropped because of containment"
    "13", "ERR_BME_DROP", "correctable", "a request is dropped because bus master enable is clear"
-   "14", "ERR_CFG_MISMATCH", "correctable", "STATUS bit2 or bit3 becomes set; reported on the host side with a zero header"
+   "14", "ERR_CFG_MISMATCH", "correctable", "STATUS bit2 or bit3 becomes set; reported with a zero header, logged with side 0, pulse and interrupt on both sides"
    "15", "ERR_LINK_DOWN", "none", "``link_up`` of a side falls; reported on that side with a zero header"
    "16", "ERR_CPL_MISMATCH", "correctable", "a completion does not continue its request"
 

@@ -49,6 +49,12 @@
 #define NK_CNT_LOCAL_CPL 7
 #define NK_NUM_CNT 8
 
+/* Containment drop counters, one bank per side; any write clears the counter written */
+#define NK_CDROP_H 0x0180u
+#define NK_CDROP_C 0x0188u
+#define NK_CDROP_LOG 0x0u
+#define NK_CDROP_MSIX 0x4u
+
 /* Translation, one block per side */
 #define NK_XLAT_H 0x0400u
 #define NK_XLAT_C 0x0800u
