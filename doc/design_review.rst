@@ -6,7 +6,8 @@ plan followed. Each review worked concrete cases through the plan and reported o
 that it could show with a failing case. The table keeps every finding, what was changed and
 which test or run covers it. Findings DR1 to DR13 come from the first review and DR14 to DR18
 from the second. DR6b is a second case of DR6 that a seed sweep of the bin map's unit tests
-found in the RTL. Tests are named as ``suite/test`` and run under ``make test``.
+found in the RTL, and DR19 was found by reasoning about the RTL. Tests are named as
+``suite/test`` and run under ``make test``.
 
 .. list-table::
    :header-rows: 1
@@ -158,3 +159,13 @@ found in the RTL. Tests are named as ``suite/test`` and run under ``make test``.
      - The region and page come from the translated host address, and the window number
        stays in the key.
      - top/tracker_remap, top/tracker_window
+   * - DR19
+     - A completer sends a bad or unexpected completion in every cycle while reads toward it
+       are due. The tracker's one error output carries the drop reports, each expiry waits
+       for a cycle in which it has room, and no read is answered while the stream lasts, so
+       the specification's timeout bound does not hold.
+     - high
+     - Timeouts report to the error block on an input of their own, apart from the
+       completion checks, and an expiry waits only for room in the timeout request queue.
+       No report is dropped, so the error counters see every one.
+     - np_tracker/err_flood, top/err_flood

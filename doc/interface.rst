@@ -344,7 +344,7 @@ For example, if the tick in cycle 1000 brings tag 17's age to the limit, the exp
 applied in cycle 1003. A completion for tag 17 whose first beat is on the RX pins in cycle
 997 can still complete the read, and one in cycle 998 is late. The Nikko-NTB non-posted
 tracker notes, section Timeout, give the cases in which several tags expire together and
-an expiry is held back by one or two cycles.
+an expiry is held back for room in the timeout request queue.
 
 A tag that was retired without its last byte is quarantined for one more timeout period
 before it is reused, so a late completion is not taken as the answer to a newer request on

@@ -260,7 +260,9 @@ These choices bear on other units or on the testbench.
 * Overlong forwarded TLPs are trimmed in the egress queue (see Overlong TLPs).
 * ``err`` carries only ``ERR_CONTAINED_DROP``, one event per flushed forwarded write or read.
   Flushed LP writes are not reported, because the report would raise an error interrupt
-  whose MSI-X message toward the contained side is flushed and reported again.
+  whose MSI-X message toward the contained side is flushed and reported again. They are
+  counted instead: ``lp_drop_log`` and ``lp_drop_msg`` pulse one cycle after each flushed
+  log TLP or message, told apart by the ``tracked`` bit that LP sets on messages.
 
 Containment flush
 -----------------

@@ -105,9 +105,11 @@ Credit return
 still holds (advertised and not yet spent). Each cycle with the link up it advertises the
 difference between the buffer size and the sum of the two, capped at 255 headers and 4,095
 data credits. Link down clears only the controller's part, so at link up exactly the free
-space is advertised, and buffers still held return their credit as they free. After reset
-this gives the full ``RX_*_CREDITS`` in the first cycle with the link up, and nothing during
-reset.
+space is advertised, and buffers still held return their credit as they free. RX framing
+gives it the link as down while its ``credits_open`` input is low, which the top level
+holds low for the 256 cycles of the initialization sweeps after reset. After reset this
+gives the full ``RX_*_CREDITS`` in the first cycle with the link up and the sweeps done
+(cycle 257 counting the first cycle out of reset as 0), and nothing before.
 
 The buffer size less the occupancy is also kept in a register of its own (``room``). The
 controller's next count is then picked from values that are ready early in the cycle, instead

@@ -15,7 +15,7 @@ The design is split into five modules under ``rtl/nptrk``:
 * ``nk_npt_timeout`` holds the per-tag flags and ages and picks expiries and quarantine
   releases with two instances of ``nk_npt_pick``, a registered round-robin pick.
 * ``nk_np_tracker`` joins them, holds the entry and progress RAMs, the timeout request
-  queue, the error output, the credit release and the registers.
+  queue, the error outputs, the credit release and the registers.
 
 The number of tags is the parameter ``TAGS`` (256, a power of two, so proofs can run at 16).
 
@@ -56,7 +56,10 @@ Ports
      - CPL credits of dropped completions; the other fields are zero
    * - ``err``
      - ``err_event_t``
-     - at most one error event per cycle
+     - error events of the match stage, at most one per cycle
+   * - ``tmo_err``
+     - ``err_event_t``
+     - ERR_CPL_TIMEOUT events, at most one per cycle
    * - ``flush_busy``
      - 1
      - a side is contained and a tag is still live or on its way to live
@@ -241,14 +244,11 @@ Each tag's aged-out flag is a register loaded from the next age and the next ``T
 so it always equals the compare of the current ones, and neither the limit's fanout nor the
 compare lies on the way to the pick.
 
-Expiries are held back when the timeout request queue or the error output has no room:
-
-* The timeout request queue holds three requests. An expiry is applied in a cycle only if
-  the requests queued plus the one being read for the previous cycle's expiry are fewer
-  than three. With ``tmo.ready`` held high this never holds an expiry back.
-* The error output sends one event per cycle. An expiry is applied only if the events on
-  hand in that cycle (an event still waiting, the match stage event of the previous cycle
-  and the timeout event of the previous cycle's expiry) are fewer than two.
+Expiries are held back only when the timeout request queue has no room. The queue holds
+three requests, and an expiry is applied in a cycle only if the requests queued plus the
+one being read for the previous cycle's expiry are fewer than three. With ``tmo.ready``
+held high this never holds an expiry back. Error reporting never does, because timeouts
+have an error output of their own.
 
 An applied expiry makes the tag quarantined and sets its age to zero. The retire copy and
 its progress RAM are read in the same cycle, so the timeout request is on ``tmo`` two cycles after the expiry
@@ -281,11 +281,13 @@ period that protects them is not defined.
 Errors and credits
 ------------------
 
-At most one error event leaves per cycle. Match stage events come out two cycles after the
-match stage. When a match event and a timeout event meet, the older waits one cycle in a
-one-entry holding register, which is why expiries are held back as described above. Events
-of completions carry the received header and the completion side. Under a continuous stream
-of logged drops in every cycle, expiries therefore wait until the stream has a gap.
+Match stage events leave on ``err`` two cycles after the match stage, with the received
+header and the completion side. Timeout events leave on ``tmo_err`` two cycles after the
+expiry, in the cycle in which the timeout request is on ``tmo``. The two outputs are
+separate inputs of the error block, so neither kind waits for the other, nothing is
+dropped, and a completer that sends a logged drop in every cycle does not delay any
+expiry. The error block gives the completion checks the first-error priority when both
+report in one cycle.
 
 Every dropped completion releases one CPL header credit and ceil(payload bytes / 16) data
 credits on ``cr_rel`` in the cycle after the match stage. ``cr_rel.cpl_data`` carries at most
@@ -360,7 +362,7 @@ quarantined, exactly as if it had timed out (``ERR_CPL_TIMEOUT`` is reported and
 counts it). When the requester's side is contained, the expiry is quiet: the tag is
 quarantined, but nothing is pushed to the timeout FIFO, no event is raised and TMO_CNT does
 not count, because the requester cannot take the answer. A quiet expiry needs no room in
-the timeout FIFO or the error output, so a stalled ``tmo.ready`` does not hold it back. When
+the timeout FIFO, so a stalled ``tmo.ready`` does not hold it back. When
 both sides are contained, the expiry is quiet.
 
 A busy tag is retired after its completion's last beat. RX framing lets a TLP that has
@@ -377,11 +379,6 @@ Limitations
 
 These follow from the design and were found by reasoning, not by a failing test:
 
-* Expiries wait while the match stage logs an event in every cycle, because the error output
-  carries one event per cycle and a drop cannot wait. They resume at the first gap. A queue
-  for timeout events would not remove this, because under such a stream it never drains and
-  only lets as many expiries through as it has entries. Removing it needs a second event
-  input into the error block.
 * An expiry that sends an answer needs room in the timeout request queue, so expiries go no
   faster than the local request unit takes requests, and the bound of the pick grows by
   every cycle in which ``tmo.ready`` holds an expiry back.
@@ -408,8 +405,8 @@ These are the facts at the ports that verification relies on, for the specificat
 * A completion whose first beat is on the RX pins in cycle t finds its tag live if the tag
   was taken in or before cycle t + 2.
 * Expiries are picked round-robin. The candidate of cycle n + 1 is the candidate of cycle n
-  if that one was held back in cycle n, that is, the timeout request queue or the error
-  output had no room and the requester's side was not contained. Otherwise it is the first
+  if that one was held back in cycle n, that is, the timeout request queue had no room and
+  the requester's side was not contained. Otherwise it is the first
   tag after the pointer, in the cyclic order 0 to 255, that in cycle n is live, not busy and
   due (age at least ``TMO_LIMIT``, or a side contained), other than the candidate of cycle
   n, and there is none if no tag qualifies. The pointer is the last candidate chosen, 255
@@ -469,6 +466,10 @@ own record is checked against the bounds of the round-robin picks: no tag waited
    * - expiry
      - 64 tags expiring together, one per cycle, with ``tmo.ready`` backpressure and
        unexpected completions meeting the expiries
+   * - err_flood
+     - 600 unexpected completions in consecutive cycles while 64 tags come due; all 64
+       expire during the flood in consecutive cycles, and every completion and every
+       timeout is reported
    * - fair
      - all 256 tags due at once while reads keep taking the tags that come back, so low tags
        are due again long before the sweep reaches the high ones; tag 255 must still expire,

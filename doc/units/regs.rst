@@ -44,7 +44,14 @@ severities of unmasked reports per side and picks the first-error candidate with
 priority encoder over the sources (the two link-down sources come last). The second
 stage applies all of that to the status, counters and log, and the pulse and interrupt
 outputs come straight from the first-stage flops. The split keeps the popcount over
-eleven sources away from the 32-bit counter adds.
+thirteen sources away from the 32-bit counter adds. Each tracker has two sources, its
+completion checks and its timeouts, so a stream of bad completions never holds a timeout
+back and no report is lost.
+
+The configuration mismatch is reported once by ``nk_regs``, with the host side and a zero
+header, and is counted and logged once. The first stage then marks both sides, so the
+correctable pulse and IRQ_ERROR go to both controllers and both MSI-X units, each of which
+sends through its own vector map and table. ERR_MASK bit 14 masks both.
 
 Containment entry from a fall of ``link_up`` uses the input directly, so the side is
 contained one cycle after the fall, before any later TLP of that side could be forwarded
@@ -67,11 +74,24 @@ owed bits of vectors that cannot send. The pick is round robin: one priority enc
 at the owed vectors that can send above the last one picked, a second at all of them, and
 the first wins if it found one. So a busy low vector cannot starve a high one, and no
 carry chain sits on the path. The pick is registered, and the
-message is built from the table in the next stage into the LP output register. The table
-has 32 entries of 97 bits, 3,104 bits in all, and is kept in flops.
+message is built from the table in the next stage into the LP output register. While LP
+does not take it, the register is loaded again from the same vector's entry in every
+cycle, so a message carries its entry as it was in the cycle before LP takes it, and a
+rewrite of the entry while LP is full still reaches it. Once in LP a message is not
+changed. The table has 32 entries of 97 bits, 3,104 bits in all, and is kept in flops.
 
 With LP ready and nothing else owed, the message of a doorbell ring applied in cycle N is
 taken by LP in cycle N + 5.
+
+Containment drop counters
+-------------------------
+
+The bridge's own writes that a containment flush drops (log writes and MSI-X messages
+toward the host, MSI-X messages toward the chassis) are counted in ``nk_regs``, per side,
+in LOG_DROP and MSIX_DROP. The egress queue tells the two kinds apart by the ``tracked``
+bit of the LP beat, which LP sets on MSI-X messages and which has no other use there, and
+sends a registered pulse per dropped TLP, so the count shows two cycles after the drop.
+Containment of the host also declares tracker overflow, which covers the lost records.
 
 .. list-table::
    :header-rows: 1
@@ -157,15 +177,8 @@ arrive later are the side's own register accesses and are answered as usual.
 Limitations
 -----------
 
-The configuration mismatch report always names the host side, because no TLP is behind
-it. Its status bit, counter and first-error log are in the shared error block, so software
-on either side sees them through its own BAR, and only the pulse and IRQ_ERROR go to the
-host alone.
-
-The bridge's own writes that a containment flush drops (log records and MSI-X messages
-toward the host, MSI-X messages toward the chassis) are not counted. The ingress counters
-count decisions on TLPs that arrived on a side, and these writes arrived on neither.
-Containment of the host declares tracker overflow, which covers the lost records.
+The configuration mismatch report always names the host side in the first-error log,
+because no TLP is behind it.
 
 Checks
 ------
@@ -183,8 +196,9 @@ The unit testbench in ``dv/unit/regs`` compiles ``sw/nk_ntb_regs.h`` through DPI
 reaches every register through the header's offsets and masks, with expectations typed in
 from the register reference. Other register owners are replaced by stand-ins that answer
 with a tag of their block, channel and address. An MSI-X reference in the testbench
-follows the table and the masks from the register writes and the sideband, and checks that
-every message LP takes is the entry of a vector that can send. The build without tracker
+follows the table and the masks from the register writes and the sideband, one cycle late
+because a message carries its entry as it was in the cycle before LP takes it, and checks
+that every message LP takes is the entry of a vector that can send. The build without tracker
 and segment table is checked by a second register block in the same testbench.
 
 .. csv-table::
@@ -197,8 +211,9 @@ and segment table is checked by a second register block in the same testbench.
    "banks", "own and peer scratchpads, per-side doorbell and MSI-X banks, same-cycle writes and reads from both sides"
    "route", "each owner block from both sides: address, data, strobes and read data; nothing else reaches them"
    "counters", "random counter events, write clear, clear with event, wrap"
-   "errors", "every type's status, count, severity pulse and interrupt, first-error priority, masking, containment entries and exit, link down, configuration mismatch"
-   "msix", "3-DW and 4-DW messages, coalescing, pending bits under vector mask, function mask and disable, doorbell mask, ring and clear in one cycle, LP backpressure, all 32 vectors at once"
+   "drop_counters", "random drop pulses of both kinds on both sides, both builds, write clear of one counter, a drop in the cycle of a clear"
+   "errors", "every type's status, count, severity pulse and interrupt, first-error priority, masking, containment entries and exit, link down, configuration mismatch pulsing and interrupting both sides once, and masked"
+   "msix", "3-DW and 4-DW messages, coalescing, pending bits under vector mask, function mask and disable, doorbell mask, ring and clear in one cycle, LP backpressure, a DATA rewrite while LP holds the message, taken one cycle (old entry) and two cycles (new entry) after the write, all 32 vectors at once"
    "msix_mask", "a vector mask, function mask or disable in each cycle from the ring to the cycle after the take with LP ready, and from N + 3 to N + 9 with LP holding ``ready`` low; the pending bit, then a new table entry and an unmask, and exactly one message with the entry that the cycle calls for"
    "contain_exit", "a software exit held while ``flush_busy`` is high and for the settle time, a flush of the other side not holding it, a held exit cancelled by link down and by a write of 1"
    "lreq_contain", "queued requests dropped with their credits at containment, the completion already offered still sent, a register read while contained answered, a refused 4-DW read answered with UR without a credit"
