@@ -73,6 +73,7 @@ module nk_xlat_formal
       .cfg_own(cfg_c),
       .cfg_peer(cfg_h),
       .contained(contained),
+      .credits_open(1'b1),
       .epoch_parity(epoch_parity),
       .cr_rel_xlat(cr_rel_xlat),
       .cr_rel_egress(cr_rel_egress),

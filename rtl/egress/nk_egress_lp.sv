@@ -56,6 +56,7 @@ module nk_egress_lp
       if (msg_take) begin
         wr_beat.sop = 1'b1;
         wr_beat.eop = 1'b1;
+        wr_beat.tracked = 1'b1;
         wr_beat.bad = lp_msg.bad;
         wr_beat.need = data_credits(lp_msg.payload_dw);
         wr_beat.dw_count = lp_msg.dw_count;
@@ -114,7 +115,7 @@ module nk_egress_lp
     assign head_complete = done_count != read_count;
     assign complete_tlps = $bits(complete_tlps)'(done_count - read_count);
 
-    // tracked has no meaning for the bridge's own writes, and a message is one beat
+    // the writers' tracked bits have no meaning here, and a message is one beat
     /* verilator lint_off UNUSEDSIGNAL */
     /* slang lint_off unused-but-set-variable */
     logic unused_tracked;
@@ -170,6 +171,7 @@ module nk_egress_lp
       head = '0;
       head.sop = 1'b1;
       head.eop = 1'b1;
+      head.tracked = 1'b1;
       head.bad = head_msg.bad;
       head.need = head_msg.need;
       head.dw_count = head_msg.dw_count;

@@ -24,7 +24,8 @@ package nk_egress_pkg;
   // TLP counters; a queue never holds half their range
   typedef logic [STAMP_W-1:0] count_t;
 
-  // one beat as stored and sent; need is the TLP's data credits, kept on every beat
+  // One beat as stored and sent. need is the TLP's data credits, kept on every beat. tracked
+  // marks a tracked write in FP and an MSI-X message in LP.
   typedef struct packed {
     logic sop;
     logic eop;

@@ -31,6 +31,8 @@ module nk_egress_q
     output cr_rel_t cr_rel,
     output logic trk_fp_left,
     output err_event_t err,
+    output logic lp_drop_log,
+    output logic lp_drop_msg,
     output logic flush_busy,
     output logic peer_flush_busy
 );
@@ -472,6 +474,17 @@ module nk_egress_q
       err.etype <= ERR_CONTAINED_DROP;
       err.side  <= PEER;
       err.hdr   <= drop_start[Q_NP] ? np_head.hdr : fp_head.data[HDR_W-1:0];
+    end
+  end
+
+  // The bridge's own writes that the flush drops are counted instead, by kind.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      lp_drop_log <= 1'b0;
+      lp_drop_msg <= 1'b0;
+    end else begin
+      lp_drop_log <= drop_start[Q_LP] && !lp_head.tracked;
+      lp_drop_msg <= drop_start[Q_LP] && lp_head.tracked;
     end
   end
 

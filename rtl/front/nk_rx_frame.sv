@@ -26,6 +26,8 @@ module nk_rx_frame
     input cfg_side_t cfg_peer,
     /* verilator lint_on UNUSEDSIGNAL */
     input logic contained,
+    // low while the initialization sweeps after reset run, holding back every RX credit
+    input logic credits_open,
     input logic epoch_parity,
     input cr_rel_t cr_rel_xlat,
     input cr_rel_t cr_rel_egress,
@@ -288,7 +290,7 @@ module nk_rx_frame
   ) u_cr_p (
       .clk(clk),
       .rst_n(rst_n),
-      .link_up(link_up),
+      .link_up(link_up && credits_open),
       .consume(take_sop && dec_class == CLASS_P),
       .consume_data(take_data),
       .release_hdr(rel_p_hdr),
@@ -307,7 +309,7 @@ module nk_rx_frame
   ) u_cr_np (
       .clk(clk),
       .rst_n(rst_n),
-      .link_up(link_up),
+      .link_up(link_up && credits_open),
       .consume(take_sop && dec_class == CLASS_NP),
       .consume_data(take_data),
       .release_hdr(rel_np_hdr),
@@ -326,7 +328,7 @@ module nk_rx_frame
   ) u_cr_cpl (
       .clk(clk),
       .rst_n(rst_n),
-      .link_up(link_up),
+      .link_up(link_up && credits_open),
       .consume(take_sop && dec_class == CLASS_CPL),
       .consume_data(take_data),
       .release_hdr(rel_cpl_hdr),

@@ -27,6 +27,7 @@ module nk_np_tracker
     input logic [NUM_SIDES-1:0] contained,
     output cr_rel_t cr_rel,
     output err_event_t err,
+    output err_event_t tmo_err,
     output logic flush_busy
 );
 
@@ -358,18 +359,19 @@ module nk_np_tracker
 
   assign tmo_room = 32'(tmo_fill) + 32'(retire_valid) < TMO_DEPTH;
 
-  // Error events leave one per cycle. A match event and a timeout of the same cycle meet
-  // here, so one of them waits, and no expiry is applied while an event would still wait.
+  // Match stage events and timeout events leave on outputs of their own, so neither waits
+  // for the other and no expiry is held back by error reporting.
+  // Both leave two cycles after their cause, the match stage or the expiry.
   err_event_t match_event_q;
   err_event_t timeout_event;
-  err_event_t waiting_event;
-  logic [1:0] events_now;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       match_event_q <= '0;
+      err <= '0;
     end else begin
       match_event_q <= '{valid: event_valid, etype: event_type, side: CPL_SIDE, hdr: event_hdr};
+      err <= match_event_q;
     end
   end
 
@@ -394,24 +396,13 @@ module nk_np_tracker
     };
   end
 
-  assign events_now  = 2'(waiting_event.valid) + 2'(match_event_q.valid) + 2'(timeout_event.valid);
-  assign expire_room = tmo_room && events_now < 2'd2;
+  assign expire_room = tmo_room;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      err <= '0;
-      waiting_event <= '0;
+      tmo_err <= '0;
     end else begin
-      if (waiting_event.valid) begin
-        err <= waiting_event;
-        waiting_event <= match_event_q.valid ? match_event_q : timeout_event;
-      end else if (match_event_q.valid) begin
-        err <= match_event_q;
-        waiting_event <= timeout_event;
-      end else begin
-        err <= timeout_event;
-        waiting_event <= '0;
-      end
+      tmo_err <= timeout_event;
     end
   end
 

@@ -65,7 +65,11 @@ module nk_np_tracker_chk
     input logic [12:0] tmo_byte_count,
     input logic retire_valid,
     input logic tmo_full,
-    input logic [1:0] events_now,
+    input logic tmo_room,
+    input logic err_valid,
+    input err_type_e err_type,
+    input logic tmo_err_valid,
+    input err_type_e tmo_err_type,
     input logic [8:0] cr_data_backlog,
 
     // containment
@@ -251,9 +255,61 @@ module nk_np_tracker_chk
       tmo_byte_count
   ));
 
-  // error events and credits
-  a_events_fit :
-  assert property (@(posedge clk) disable iff (!rst_n) events_now <= 2'd2);
+  // Error events. Timeouts leave on their own output two cycles after the expiry, and only
+  // a full timeout queue holds an expiry back.
+  a_tmo_err_type :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      tmo_err_valid |-> tmo_err_type == ERR_CPL_TIMEOUT);
+
+  a_match_err_type :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      err_valid |-> err_type != ERR_CPL_TIMEOUT);
+
+  a_tmo_err_follows_retire :
+  assert property (@(posedge clk) disable iff (!rst_n) retire_valid |=> tmo_err_valid);
+
+  a_tmo_err_has_retire :
+  assert property (@(posedge clk) disable iff (!rst_n) tmo_err_valid |-> $past(retire_valid));
+
+  a_hold_only_for_queue :
+  assert property (@(posedge clk) disable iff (!rst_n) expire_hold |-> !tmo_room);
+
+  // Containment retire bound. The n tags live or allocating when a containment begins in
+  // cycle C are retired by C + n + h + 2, h counting the cycles in which an expiry is held
+  // back or a completion to a live tag is between its beats. The egress queues take no tag
+  // while a side is contained, and a take that the unit testbench makes then adds four.
+  logic force_q;
+  logic retire_open;
+  logic [IDX_W+2:0] retire_budget;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      force_q <= 1'b0;
+      retire_open <= 1'b0;
+      retire_budget <= '0;
+    end else begin
+      force_q <= force_expire;
+      if (force_expire && !force_q) begin
+        retire_open <= 1'b1;
+        retire_budget <= (IDX_W + 3)'(live_count) + (IDX_W + 3)'(take_valid_q) +
+            (IDX_W + 3)'(alloc_valid) + (IDX_W + 3)'(2);
+      end else if (!force_expire) begin
+        retire_open <= 1'b0;
+      end else if (tag_take) begin
+        retire_budget <= retire_budget + (IDX_W + 3)'(4) -
+            (IDX_W + 3)'(!expire_hold && (live & busy) == '0 && retire_budget != '0);
+      end else if (!expire_hold && (live & busy) == '0 && retire_budget != '0) begin
+        retire_budget <= retire_budget - 1'b1;
+      end
+    end
+  end
+
+  a_contain_retire_bound :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      retire_open && force_expire && retire_budget == '0 |->
+      live_count == '0 && !alloc_valid && !take_valid_q);
+
+  // credits
 
   a_backlog_bound :
   assert property (@(posedge clk) disable iff (!rst_n) cr_data_backlog <= 9'd384);
@@ -311,7 +367,11 @@ bind nk_np_tracker nk_np_tracker_chk #(
     .tmo_byte_count(tmo.byte_count),
     .retire_valid(retire_valid),
     .tmo_full(tmo_full),
-    .events_now(events_now),
+    .tmo_room(tmo_room),
+    .err_valid(err.valid),
+    .err_type(err.etype),
+    .tmo_err_valid(tmo_err.valid),
+    .tmo_err_type(tmo_err.etype),
     .cr_data_backlog(cr_data_backlog),
     .quiet(contained[REQ_SIDE]),
     .force_expire(contained != '0),

@@ -197,17 +197,20 @@ package nk_pkg;
     logic [HDR_W-1:0] hdr;
   } err_event_t;
 
-  // error sources into nk_err
+  // Error sources into nk_err, in first-error order. NPT_IN is the tracker of requests
+  // leaving H TX and NPT_OUT the one of requests leaving C TX, each with its timeouts apart.
   localparam int unsigned ERR_SRC_RX_H = 0;
   localparam int unsigned ERR_SRC_RX_C = 1;
   localparam int unsigned ERR_SRC_XLAT_H = 2;
   localparam int unsigned ERR_SRC_XLAT_C = 3;
-  localparam int unsigned ERR_SRC_NPT_OUT = 4;
-  localparam int unsigned ERR_SRC_NPT_IN = 5;
-  localparam int unsigned ERR_SRC_REGS = 6;
-  localparam int unsigned ERR_SRC_EGR_H = 7;
-  localparam int unsigned ERR_SRC_EGR_C = 8;
-  localparam int unsigned NUM_ERR_SRC = 9;
+  localparam int unsigned ERR_SRC_NPT_IN = 4;
+  localparam int unsigned ERR_SRC_NPT_IN_TMO = 5;
+  localparam int unsigned ERR_SRC_NPT_OUT = 6;
+  localparam int unsigned ERR_SRC_NPT_OUT_TMO = 7;
+  localparam int unsigned ERR_SRC_REGS = 8;
+  localparam int unsigned ERR_SRC_EGR_H = 9;
+  localparam int unsigned ERR_SRC_EGR_C = 10;
+  localparam int unsigned NUM_ERR_SRC = 11;
 
   // ingress credit releases, one count per type and cycle
   typedef struct packed {

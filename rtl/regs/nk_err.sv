@@ -144,6 +144,13 @@ module nk_err
         endcase
       end
     end
+
+    // The configuration mismatch concerns both sides, so its one report pulses and
+    // interrupts both. Only the register block reports it.
+    if (unmasked[ERR_SRC_REGS] && inputs[ERR_SRC_REGS].etype == ERR_CFG_MISMATCH) begin
+      side_any = '1;
+      for (int s = 0; s < NUM_SIDES; s++) side_sev[s][0] = 1'b1;
+    end
   end
 
   nk_prio_enc #(

@@ -13,6 +13,8 @@ module nk_err_chk
     input logic [NUM_SIDES-1:0] exit_pending,
     input logic [NUM_SIDES-1:0] flush_busy,
     input logic [NUM_SIDES-1:0][2:0] side_sev_q,
+    input logic [NUM_SIDES-1:0] side_any_q,
+    input logic mismatch_unmasked,
     input logic [NUM_SIDES-1:0] fatal_contain_en,
     input logic [NUM_ERR_TYPES-1:0] err_status,
     input logic [NUM_ERR_TYPES-1:0] status_clear,
@@ -60,6 +62,11 @@ module nk_err_chk
     assert property (@(posedge clk) disable iff (!rst_n) type_count_q[t] != '0 |=> err_status[t]);
   end
 
+  // the configuration mismatch reaches both sides
+  a_mismatch_both_sides :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mismatch_unmasked |=> side_any_q == '1 && side_sev_q[SIDE_H][0] && side_sev_q[SIDE_C][0]);
+
   // the first-error log holds until software clears it
   a_first_held :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -84,6 +91,8 @@ bind nk_err nk_err_chk #(
     .exit_pending(exit_pending),
     .flush_busy(flush_busy),
     .side_sev_q(side_sev_q),
+    .side_any_q(side_any_q),
+    .mismatch_unmasked(unmasked[ERR_SRC_REGS] && inputs[ERR_SRC_REGS].etype == ERR_CFG_MISMATCH),
     .fatal_contain_en(fatal_contain_en),
     .err_status(err_status),
     .status_clear(status_clear[NUM_ERR_TYPES-1:0]),

@@ -238,13 +238,18 @@ module nk_msix
     end
   end
 
-  // message beat
+  // Message beat. A message that LP does not take is built again from its entry in every
+  // cycle, so it carries the entry as it was in the cycle before LP takes it.
+  logic [VEC_W-1:0] build_vec;
+  logic build_load;
   logic [31:0] sel_addr_lo;
   logic [31:0] sel_addr_hi;
   logic [MSG_HDR_DW-1:0][31:0] msg_hdr;
 
-  assign sel_addr_lo = {addr_lo[pick_vec_q], 2'b00};
-  assign sel_addr_hi = addr_hi[pick_vec_q];
+  assign build_vec = out_free ? pick_vec_q : out_vec_q;
+  assign build_load = out_free ? pick_valid_q : 1'b1;
+  assign sel_addr_lo = {addr_lo[build_vec], 2'b00};
+  assign sel_addr_hi = addr_hi[build_vec];
 
   always_comb begin
     logic wide;
@@ -265,11 +270,11 @@ module nk_msix
       out_vec_q <= '0;
     end else begin
       lp.valid <= pick_load || out_keep;
-      if (out_free && pick_valid_q) begin
-        out_vec_q <= pick_vec_q;
+      if (out_free && pick_valid_q) out_vec_q <= pick_vec_q;
+      if (build_load) begin
         lp.data <= '0;
         lp.data[HDR_W-1:0] <= msg_hdr;
-        lp.data[HDR_W+:32] <= msg_data[pick_vec_q];
+        lp.data[HDR_W+:32] <= msg_data[build_vec];
       end
     end
   end

@@ -13,7 +13,8 @@ module nk_msix_chk
     input logic [VEC_W-1:0] out_vec,
     input logic lp_valid,
     input logic lp_ready,
-    input logic [HDR_W+31:0] lp_beat
+    input logic [HDR_W+31:0] lp_beat,
+    input logic table_write
 );
 
   logic out_masked;
@@ -37,13 +38,16 @@ module nk_msix_chk
   a_lp_offer_open :
   assert property (@(posedge clk) disable iff (!rst_n) lp_valid |-> !out_masked);
 
-  // an offered message holds until LP takes it, or is withdrawn because its vector is masked
+  // An offered message holds its vector until LP takes it, or is withdrawn because its vector
+  // is masked. Its beat changes only two cycles after a table write, when it is rebuilt.
   a_lp_hold :
   assert property (@(posedge clk) disable iff (!rst_n) lp_valid && !lp_ready |=> lp_valid ? $stable(
-      lp_beat
-  ) && $stable(
       out_vec
-  ) : out_masked);
+  ) && ($stable(
+      lp_beat
+  ) || $past(
+      table_write, 2
+  )) : out_masked);
 
   // a withdrawn message is owed again two cycles after its withdrawal
   a_out_owed :
@@ -71,5 +75,6 @@ bind nk_msix nk_msix_chk u_chk (
     .out_vec(out_vec_q),
     .lp_valid(lp.valid),
     .lp_ready(lp.ready),
-    .lp_beat(lp.data[HDR_W+31:0])
+    .lp_beat(lp.data[HDR_W+31:0]),
+    .table_write(write_en && write_qword >= QW_TABLE && write_qword < QW_PBA)
 );

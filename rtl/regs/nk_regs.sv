@@ -19,6 +19,8 @@ module nk_regs
     /* verilator lint_on UNUSEDSIGNAL */
     input cnt_event_t cnt_h,
     input cnt_event_t cnt_c,
+    input logic [NUM_SIDES-1:0] lp_drop_log,
+    input logic [NUM_SIDES-1:0] lp_drop_msg,
     nk_csr_if.master csr_xlat_h,
     nk_csr_if.master csr_xlat_c,
     nk_csr_if.master csr_npt_h,
@@ -40,6 +42,8 @@ module nk_regs
   localparam logic [CSR_QW_ADDR_W-1:0] QW_STATUS = CSR_QW_ADDR_W'(16'h0008 >> 3);
   localparam logic [CSR_QW_ADDR_W-1:0] QW_CNT_H = CSR_QW_ADDR_W'(16'h0100 >> 3);
   localparam logic [CSR_QW_ADDR_W-1:0] QW_CNT_C = CSR_QW_ADDR_W'(16'h0140 >> 3);
+  localparam logic [CSR_QW_ADDR_W-1:0] QW_CDROP_H = CSR_QW_ADDR_W'(16'h0180 >> 3);
+  localparam logic [CSR_QW_ADDR_W-1:0] QW_CDROP_C = CSR_QW_ADDR_W'(16'h0188 >> 3);
   localparam int unsigned CNT_QWORDS = NUM_CNT / 2;
 
   // CONTAIN in the error block, read alongside STATUS for the containment bits
@@ -307,6 +311,38 @@ module nk_regs
     end
   end
 
+  // Containment drop counters, log writes low and messages high in each side's quadword
+  logic [NUM_SIDES-1:0][1:0][31:0] drop_counter;
+  logic [NUM_SIDES-1:0][1:0] drop_inc;
+  logic [NUM_SIDES-1:0][1:0] drop_clear;
+
+  always_comb begin
+    drop_clear = '0;
+    for (int bank = 0; bank < NUM_SIDES; bank++) begin
+      drop_inc[bank] = {lp_drop_msg[bank], lp_drop_log[bank]};
+      for (int s = 0; s < NUM_SIDES; s++) begin
+        if (acc_valid[s] && acc_write[s] &&
+            acc_addr[s] == ((bank == int'(SIDE_H)) ? QW_CDROP_H : QW_CDROP_C)) begin
+          if (|acc_strb[s][3:0]) drop_clear[bank][0] = 1'b1;
+          if (|acc_strb[s][7:4]) drop_clear[bank][1] = 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      drop_counter <= '0;
+    end else begin
+      for (int bank = 0; bank < NUM_SIDES; bank++) begin
+        for (int k = 0; k < 2; k++) begin
+          drop_counter[bank][k] <= drop_clear[bank][k] ? 32'(drop_inc[bank][k]) :
+              drop_counter[bank][k] + 32'(drop_inc[bank][k]);
+        end
+      end
+    end
+  end
+
   // own read data, taken before this cycle's writes
   logic [31:0] status_word;
   logic [31:0] build_word;
@@ -318,9 +354,12 @@ module nk_regs
 
   function automatic logic [63:0] local_read(input logic [CSR_QW_ADDR_W-1:0] qword,
                                              input logic [31:0] status, input logic [31:0] build,
-                                             input logic [NUM_SIDES-1:0][NUM_CNT-1:0][31:0] cnt);
+                                             input logic [NUM_SIDES-1:0][NUM_CNT-1:0][31:0] cnt,
+                                             input logic [NUM_SIDES-1:0][1:0][31:0] drops);
     if (qword == QW_ID_BUILD) return {build, ID_VALUE};
     if (qword == QW_STATUS) return {32'd0, status};
+    if (qword == QW_CDROP_H) return {drops[SIDE_H][1], drops[SIDE_H][0]};
+    if (qword == QW_CDROP_C) return {drops[SIDE_C][1], drops[SIDE_C][0]};
     for (int q = 0; q < CNT_QWORDS; q++) begin
       if (qword == QW_CNT_H + CSR_QW_ADDR_W'(q)) return {cnt[SIDE_H][2*q+1], cnt[SIDE_H][2*q]};
       if (qword == QW_CNT_C + CSR_QW_ADDR_W'(q)) return {cnt[SIDE_C][2*q+1], cnt[SIDE_C][2*q]};
@@ -342,7 +381,8 @@ module nk_regs
         route_q[s] <= (acc_valid[s] && !acc_write[s]) ? route[s] : ROUTE_NONE;
         status_read_q[s] <= status_read[s];
         if (acc_valid[s] && !acc_write[s] && route[s] == ROUTE_LOCAL) begin
-          local_rdata_q[s] <= local_read(acc_addr[s], status_word, build_word, counter);
+          local_rdata_q[s] <= local_read(acc_addr[s], status_word, build_word, counter,
+                                         drop_counter);
         end
       end
     end

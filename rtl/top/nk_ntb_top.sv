@@ -232,6 +232,9 @@ module nk_ntb_top
   logic lreq_flush_c;
   logic npt_flush_h;
   logic npt_flush_c;
+  logic [NUM_SIDES-1:0] lp_drop_log;
+  logic [NUM_SIDES-1:0] lp_drop_msg;
+  logic credits_open;
 
   // RX framing
   nk_rx_frame #(
@@ -253,6 +256,7 @@ module nk_ntb_top
       .cfg_own(cfg_h),
       .cfg_peer(cfg_c),
       .contained(contained[SIDE_H]),
+      .credits_open(credits_open),
       .epoch_parity(1'b0),
       .cr_rel_xlat(cr_xlat_h),
       .cr_rel_egress(cr_egq_c),
@@ -283,6 +287,7 @@ module nk_ntb_top
       .cfg_own(cfg_c),
       .cfg_peer(cfg_h),
       .contained(contained[SIDE_C]),
+      .credits_open(credits_open),
       .epoch_parity(epoch_parity),
       .cr_rel_xlat(cr_xlat_c),
       .cr_rel_egress(cr_egq_h),
@@ -364,6 +369,7 @@ module nk_ntb_top
       .contained(contained),
       .cr_rel(cr_npt_c),
       .err(err_events[ERR_SRC_NPT_OUT]),
+      .tmo_err(err_events[ERR_SRC_NPT_OUT_TMO]),
       .flush_busy(npt_flush_c)
   );
 
@@ -381,6 +387,7 @@ module nk_ntb_top
       .contained(contained),
       .cr_rel(cr_npt_h),
       .err(err_events[ERR_SRC_NPT_IN]),
+      .tmo_err(err_events[ERR_SRC_NPT_IN_TMO]),
       .flush_busy(npt_flush_h)
   );
 
@@ -435,6 +442,8 @@ module nk_ntb_top
       .cr_rel(cr_egq_h),
       .trk_fp_left(trk_fp_left_h),
       .err(err_events[ERR_SRC_EGR_H]),
+      .lp_drop_log(lp_drop_log[SIDE_H]),
+      .lp_drop_msg(lp_drop_msg[SIDE_H]),
       .flush_busy(egq_flush_h),
       .peer_flush_busy(egq_peer_flush_h)
   );
@@ -460,6 +469,8 @@ module nk_ntb_top
       .cr_rel(cr_egq_c),
       .trk_fp_left(trk_fp_left_c),
       .err(err_events[ERR_SRC_EGR_C]),
+      .lp_drop_log(lp_drop_log[SIDE_C]),
+      .lp_drop_msg(lp_drop_msg[SIDE_C]),
       .flush_busy(egq_flush_c),
       .peer_flush_busy(egq_peer_flush_c)
   );
@@ -537,6 +548,8 @@ module nk_ntb_top
       .cfg_c(cfg_c),
       .cnt_h(cnt_h),
       .cnt_c(cnt_c),
+      .lp_drop_log(lp_drop_log),
+      .lp_drop_msg(lp_drop_msg),
       .csr_xlat_h(csr_xlat_h),
       .csr_xlat_c(csr_xlat_c),
       .csr_npt_h(csr_npt_h),
@@ -631,9 +644,24 @@ module nk_ntb_top
         .cfg_h(cfg_h),
         .host_contained(contained[SIDE_H]),
         .lp(lp_log_to_h),
-        .irq(irq_trk)
+        .irq(irq_trk),
+        .init_done(credits_open)
     );
   end else begin : g_no_tracker
+    // No RX credit before the cycle in which the tracker's sweep would end, so both builds
+    // start alike. The tag free lists fill in the same 256 cycles.
+    logic [7:0] init_count;
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        init_count <= '0;
+        credits_open <= 1'b0;
+      end else if (!credits_open) begin
+        init_count <= init_count + 1'b1;
+        if (init_count == 8'd255) credits_open <= 1'b1;
+      end
+    end
+
     assign epoch_parity = 1'b0;
     assign desc_left = 1'b0;
     assign irq_trk = '0;

@@ -18,7 +18,9 @@ module nk_tracker
     input logic host_contained,
 
     nk_qwr_if.src lp,
-    output logic [NUM_IRQ_SRC-1:0] irq
+    output logic [NUM_IRQ_SRC-1:0] irq,
+    // the initialization sweep is over; RX credits wait for it
+    output logic init_done
 );
 
   localparam int unsigned RING_IDX_W = 20;
@@ -32,6 +34,8 @@ module nk_tracker
       .desc_left(desc_left),
       .trk(trk)
   );
+
+  assign init_done = trk.init_done;
 
   // registers
   logic [ADDR_W-1:4] ring_base;

@@ -324,7 +324,6 @@ package npt_tb_pkg;
     int unsigned cur_next_la;
 
     // output paths
-    err_event_t waiting;
     err_event_t match_event_prev;
     bit expire_prev;
     tmo_req_t expire_prev_req;
@@ -334,6 +333,7 @@ package npt_tb_pkg;
     // expectations by cycle
     fc_beat_t exp_fc[int unsigned];
     err_event_t exp_err[int unsigned];
+    err_event_t exp_tmo_err[int unsigned];
     cr_rel_t exp_cr[int unsigned];
     logic [1:0][63:0] exp_rdata[int unsigned];
 
@@ -391,13 +391,13 @@ package npt_tb_pkg;
       pipe.delete();
       in_cpl = 1'b0;
       cur_fwd = 1'b0;
-      waiting = '0;
       match_event_prev = '0;
       expire_prev = 1'b0;
       tmo_q.delete();
       backlog = 0;
       exp_fc.delete();
       exp_err.delete();
+      exp_tmo_err.delete();
       exp_cr.delete();
       exp_rdata.delete();
     endfunction
@@ -497,7 +497,6 @@ package npt_tb_pkg;
       bit tick;
       int expire_tag;
       int unquar_tag;
-      int events_now;
       bit room;
       err_event_t match_event;
       bit drop;
@@ -533,9 +532,8 @@ package npt_tb_pkg;
       expirable_prev = expirable;
       releasable_prev = releasable;
 
-      // expiry, when the timeout queue and the error output have room
-      events_now = waiting.valid + match_event_prev.valid + expire_prev;
-      room = (tmo_q.size() + expire_prev < TMO_SLOTS) && events_now < 2;
+      // expiry, when the timeout queue has room; error reporting never holds it back
+      room = tmo_q.size() + expire_prev < TMO_SLOTS;
       expire_tag = (cand_valid && expirable[cand] && (room || quiet)) ? int'(cand) : -1;
       if (expire_tag >= 0 && quiet) quiet_expiries++;
 
@@ -800,16 +798,9 @@ package npt_tb_pkg;
         release_prev_tag = release_tag;
       end
 
-      // error output, oldest first, one a cycle
-      begin
-        err_event_t candidates[$];
-        if (waiting.valid) candidates.push_back(waiting);
-        if (match_event_prev.valid) candidates.push_back(match_event_prev);
-        if (expire_prev) candidates.push_back(timeout_event(expire_prev_req));
-        exp_err[cycle+1] = (candidates.size() > 0) ? candidates[0] : '0;
-        waiting = (candidates.size() > 1) ? candidates[1] : '0;
-        if (candidates.size() > 2) $error("model: error output overrun");
-      end
+      // error outputs, match stage events and timeouts apart, two cycles after their cause
+      exp_err[cycle+1] = match_event_prev;
+      exp_tmo_err[cycle+1] = expire_prev ? timeout_event(expire_prev_req) : '0;
 
       // timeout requests
       if (tmo_q.size() > 0 && tmo_ready) void'(tmo_q.pop_front());
@@ -886,6 +877,7 @@ package npt_tb_pkg;
     int unsigned fc_sops;
     int unsigned tmo_seen;
     int unsigned err_seen;
+    int unsigned tmo_err_seen;
     int unsigned cr_hdr_total;
     int unsigned cr_data_total;
 
@@ -905,9 +897,10 @@ package npt_tb_pkg;
     endfunction
 
     // outputs of the current cycle
-    function void check(err_event_t err, cr_rel_t cr_rel);
+    function void check(err_event_t err, err_event_t tmo_err, cr_rel_t cr_rel);
       fc_beat_t exp_fc;
       err_event_t exp_err;
+      err_event_t exp_tmo_err;
       cr_rel_t exp_cr;
       logic [1:0][63:0] exp_rdata;
 
@@ -999,6 +992,25 @@ package npt_tb_pkg;
                 exp_err.etype.name(),
                 exp_err.side,
                 exp_err.hdr
+                ));
+      end
+
+      exp_tmo_err = '0;
+      if (model.exp_tmo_err.exists(cycle)) exp_tmo_err = model.exp_tmo_err[cycle];
+      model.exp_tmo_err.delete(cycle);
+      if (tmo_err.valid !== exp_tmo_err.valid) begin
+        error($sformatf("tmo_err.valid %b, model %b", tmo_err.valid, exp_tmo_err.valid));
+      end else if (exp_tmo_err.valid) begin
+        tmo_err_seen++;
+        if (tmo_err !== exp_tmo_err)
+          error($sformatf(
+                "tmo_err %s side %0d hdr %h, model %s side %0d hdr %h",
+                tmo_err.etype.name(),
+                tmo_err.side,
+                tmo_err.hdr,
+                exp_tmo_err.etype.name(),
+                exp_tmo_err.side,
+                exp_tmo_err.hdr
                 ));
       end
 
@@ -1103,9 +1115,9 @@ package npt_tb_pkg;
       model.step(beat, tk, c, ready);
     endfunction
 
-    function void tick(err_event_t err, cr_rel_t cr_rel);
+    function void tick(err_event_t err, err_event_t tmo_err, cr_rel_t cr_rel);
       if (!active) return;
-      check(err, cr_rel);
+      check(err, tmo_err, cr_rel);
       drive();
       cycle++;
     endfunction

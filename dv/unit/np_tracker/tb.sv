@@ -33,6 +33,7 @@ module tb;
   cfg_side_t cfg[2];
   cr_rel_t cr_rel[2];
   err_event_t err[2];
+  err_event_t tmo_err[2];
   logic [1:0] contained[2];
   logic flush_busy[2];
 
@@ -59,6 +60,7 @@ module tb;
       .contained(contained[0]),
       .cr_rel(cr_rel[0]),
       .err(err[0]),
+      .tmo_err(tmo_err[0]),
       .flush_busy(flush_busy[0])
   );
 
@@ -76,6 +78,7 @@ module tb;
       .contained(contained[1]),
       .cr_rel(cr_rel[1]),
       .err(err[1]),
+      .tmo_err(tmo_err[1]),
       .flush_busy(flush_busy[1])
   );
 
@@ -98,7 +101,7 @@ module tb;
   // containment changes with the other inputs, so the model sees it in the same cycle
   always @(negedge clk) begin
     if (env != null) begin
-      env.tick(err[dut], cr_rel[dut]);
+      env.tick(err[dut], tmo_err[dut], cr_rel[dut]);
       contained[dut] = env.contained;
     end
   end
@@ -505,6 +508,56 @@ module tb;
           "%0d expiries, %0d in consecutive cycles", env.model.expiry_cycles.size(), gaps));
       if (gaps == 0) nk_report::error("tb", "no expiries in consecutive cycles");
     end
+    read_all_registers();
+  endtask
+
+  // A completer that sends an unexpected completion in every cycle while 64 tags come due.
+  // Error reporting must not hold the expiries back: all of them expire during the flood, one
+  // per cycle, and every unexpected completion is reported.
+  task automatic test_err_flood();
+    localparam int unsigned FLOOD = 600;
+    int unsigned flood_start;
+    int unsigned flood_end;
+    int unsigned during = 0;
+    int unsigned runs = 0;
+    int unsigned err_before;
+    set_timeout(1, 0);
+    issue(64, 8);
+    wait_taken();
+    wait_cycles(20);
+    err_before = env.err_seen;
+    for (int i = 0; i < FLOOD; i++) begin
+      npt_cpl c = new();
+      c.tag = 10'h300 | 10'(i % 256);
+      c.req_id = 16'($urandom);
+      c.byte_count = 4;
+      c.payload_dw = 1;
+      env.send(c);
+    end
+    while (env.cpl_q.size() > FLOOD - 40) @(posedge clk);
+    flood_start = cycle;
+    env.reg_write(0, 'h04, 8);
+    while (env.cpl_q.size() > 0) @(posedge clk);
+    flood_end = cycle;
+    wait_quiet();
+    foreach (env.model.expiry_cycles[i]) begin
+      if (env.model.expiry_cycles[i] > flood_start && env.model.expiry_cycles[i] < flood_end)
+        during++;
+      if (i > 0 && env.model.expiry_cycles[i] == env.model.expiry_cycles[i-1] + 1) runs++;
+    end
+    nk_report::info("tb", $sformatf(
+                    "%0d expiries during a flood of %0d cycles, %0d in consecutive cycles, %0d error events",
+                    during,
+                    flood_end - flood_start,
+                    runs,
+                    env.err_seen - err_before
+                    ));
+    if (during != 64) nk_report::error("tb", $sformatf("%0d of 64 expiries during the flood", during));
+    if (runs != 63) nk_report::error("tb", "the expiries were not in consecutive cycles");
+    if (env.err_seen - err_before != FLOOD)
+      nk_report::error("tb", $sformatf("%0d error events for %0d unexpected completions",
+                                       env.err_seen - err_before, FLOOD));
+    if (env.tmo_err_seen != 64) nk_report::error("tb", "timeout events missing");
     read_all_registers();
   endtask
 
@@ -916,13 +969,14 @@ module tb;
     if (env.model.tmo_q.size() != 0) nk_report::error("tb", "timeout requests left");
     if (env.model.fwd_entry_cycles.size() != 0) nk_report::error("tb", "headers missing on fc");
     nk_report::info("tb", $sformatf(
-                    "%0d fc beats, %0d headers, fc latency %0d..%0d, %0d timeout requests, %0d error events, %0d cpl header credits",
+                    "%0d fc beats, %0d headers, fc latency %0d..%0d, %0d timeout requests, %0d error events, %0d timeout events, %0d cpl header credits",
                     env.fc_beats,
                     env.fc_sops,
                     env.latency_min,
                     env.latency_max,
                     env.tmo_seen,
                     env.err_seen,
+                    env.tmo_err_seen,
                     env.cr_hdr_total
                     ));
     if (env.fc_sops > 0 && (env.latency_min != 5 || env.latency_max != 5))
@@ -990,6 +1044,7 @@ module tb;
       "update_stream": test_update_stream();
       "tmo_boundary": test_tmo_boundary();
       "fair": test_fair();
+      "err_flood": test_err_flood();
       "quarantine": test_quarantine();
       "containment": test_containment(1'b0);
       "containment_off": test_containment(1'b1);

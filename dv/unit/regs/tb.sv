@@ -60,6 +60,8 @@ module tb;
   logic c_err_nonfatal;
   logic c_err_fatal;
   cr_rel_t cr_lreq_h;
+  logic [NUM_SIDES-1:0] lp_drop_log;
+  logic [NUM_SIDES-1:0] lp_drop_msg;
 
   always_comb begin
     events = tb_events;
@@ -98,6 +100,8 @@ module tb;
       .cfg_c(cfg_c),
       .cnt_h(cnt_h),
       .cnt_c(cnt_c),
+      .lp_drop_log(lp_drop_log),
+      .lp_drop_msg(lp_drop_msg),
       .csr_xlat_h(csr_xlat_h),
       .csr_xlat_c(csr_xlat_c),
       .csr_npt_h(csr_npt_h),
@@ -254,6 +258,8 @@ module tb;
       .cfg_c(cfg_c),
       .cnt_h(cnt_h),
       .cnt_c(cnt_c),
+      .lp_drop_log(lp_drop_log),
+      .lp_drop_msg(lp_drop_msg),
       .csr_xlat_h(lite_csr_xlat_h),
       .csr_xlat_c(lite_csr_xlat_c),
       .csr_npt_h(lite_csr_npt_h),
@@ -505,6 +511,8 @@ module tb;
 
   // reset and initial settings
   task automatic set_defaults();
+    lp_drop_log = '0;
+    lp_drop_msg = '0;
     cfg_h = '0;
     cfg_c = '0;
     cfg_h.link_up = 1'b1;
@@ -585,6 +593,7 @@ module tb;
       "banks": test_banks();
       "route": test_route();
       "counters": test_counters();
+      "drop_counters": test_drop_counters();
       "errors": test_errors();
       "msix": test_msix();
       "msix_mask": test_msix_mask();

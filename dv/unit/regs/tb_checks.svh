@@ -476,6 +476,57 @@ task automatic test_counters();
   expect32(C, nk_hdr_at("NK_CNT_C", 5), 0, "counter wraps");
 endtask
 
+// Containment drop counters: one count per pulse, per side and kind, and a clear in the cycle
+// of a drop leaves one.
+task automatic test_drop_counters();
+  int unsigned expected[2][2];
+  for (int s = 0; s < 2; s++) for (int k = 0; k < 2; k++) expected[s][k] = 0;
+  for (int cycle = 0; cycle < 200; cycle++) begin
+    logic [3:0] ev;
+    ev = 4'($urandom);
+    @(negedge clk);
+    lp_drop_log = {ev[2], ev[0]};
+    lp_drop_msg = {ev[3], ev[1]};
+    expected[H][0] += ev[0];
+    expected[H][1] += ev[1];
+    expected[C][0] += ev[2];
+    expected[C][1] += ev[3];
+  end
+  @(negedge clk);
+  lp_drop_log = '0;
+  lp_drop_msg = '0;
+  expect32(H, nk_hdr("NK_CDROP_H") + nk_hdr("NK_CDROP_LOG"), expected[H][0], "H LOG_DROP");
+  expect32(C, nk_hdr("NK_CDROP_H") + nk_hdr("NK_CDROP_MSIX"), expected[H][1], "H MSIX_DROP");
+  expect32(H, nk_hdr("NK_CDROP_C") + nk_hdr("NK_CDROP_LOG"), expected[C][0], "C LOG_DROP");
+  expect32(C, nk_hdr("NK_CDROP_C") + nk_hdr("NK_CDROP_MSIX"), expected[C][1], "C MSIX_DROP");
+  // the lite build counts the same
+  expect32(H, nk_hdr("NK_CDROP_C") + nk_hdr("NK_CDROP_MSIX"), expected[C][1], "lite C MSIX_DROP",
+           1'b1);
+  // a write clears only the counter written
+  write32(C, nk_hdr("NK_CDROP_H") + nk_hdr("NK_CDROP_MSIX"), 32'h55);
+  expect32(H, nk_hdr("NK_CDROP_H") + nk_hdr("NK_CDROP_MSIX"), 0, "cleared MSIX_DROP");
+  expect32(H, nk_hdr("NK_CDROP_H") + nk_hdr("NK_CDROP_LOG"), expected[H][0], "LOG_DROP kept");
+  // one more drop, then a drop in the cycle of a clear counts from zero
+  @(negedge clk);
+  lp_drop_msg = 2'b10;
+  @(negedge clk);
+  lp_drop_msg = 2'b00;
+  expect32(H, nk_hdr("NK_CDROP_C") + nk_hdr("NK_CDROP_MSIX"), expected[C][1] + 1, "one more drop");
+  @(negedge clk);
+  reg_h.valid = 1'b1;
+  reg_h.write = 1'b1;
+  reg_h.addr  = 13'((nk_hdr("NK_CDROP_C") + nk_hdr("NK_CDROP_MSIX")) >> 3);
+  reg_h.strb  = 8'hF0;
+  reg_h.wdata = '0;
+  lp_drop_msg = 2'b10;
+  @(negedge clk);
+  reg_h.valid = 1'b0;
+  reg_h.write = 1'b0;
+  lp_drop_msg = 2'b00;
+  expect32(C, nk_hdr("NK_CDROP_C") + nk_hdr("NK_CDROP_MSIX"), 1, "drop in the cycle of a clear");
+  expect32(C, nk_hdr("NK_CDROP_C") + nk_hdr("NK_CDROP_LOG"), expected[C][0], "C LOG_DROP kept");
+endtask
+
 // errors and containment
 function automatic int severity_of(input int t);
   // 0 correctable, 1 non-fatal, 2 fatal, 3 none
@@ -627,6 +678,7 @@ task automatic test_errors();
   // configuration mismatch
   write32(H, nk_hdr("NK_ERR_STATUS"), 32'hFFFF_FFFF);
   write32(C, nk_hdr_at("NK_ERR_CNT", 14), 0);
+  write32(H, nk_hdr("NK_ERR_FIRST_INFO"), 32'h8000_0000);
   clear_monitors();
   @(negedge clk);
   cfg_c.max_payload = 3'd2;
@@ -636,13 +688,37 @@ task automatic test_errors();
   expect32(C, nk_hdr("NK_ERR_STATUS"), 32'h1 << 14, "mismatch seen from the chassis");
   expect32(C, nk_hdr("NK_STATUS"), 32'h07, "mismatch in STATUS from the chassis");
   check(pulses[H][0] == 1, "mismatch is correctable");
-  check(pulses[C][0] == 0, "mismatch pulses the host only");
+  check(pulses[C][0] == 1, "mismatch pulses the chassis too");
+  check(pulses[H][1] + pulses[H][2] + pulses[C][1] + pulses[C][2] == 0,
+        "mismatch has no other severity");
+  check(irq_error_count[H] == 1 && irq_error_count[C] == 1, "mismatch interrupts both sides");
+  expect32(H, nk_hdr_at("NK_ERR_CNT", 14), 1, "mismatch counted once");
+  expect32(C, nk_hdr("NK_ERR_FIRST_INFO"), 32'h8000_000E, "mismatch logged with side 0");
   @(negedge clk);
   cfg_c.max_payload  = 3'd1;
   cfg_h.max_read_req = 3'd5;
   idle(4);
   expect32(H, nk_hdr("NK_STATUS"), 32'h0B, "max read request mismatch");
   expect32(H, nk_hdr_at("NK_ERR_CNT", 14), 2, "second mismatch counted");
+  // a masked mismatch is counted and pulses neither side
+  write32(C, nk_hdr("NK_ERR_MASK"), 32'h1 << 14);
+  clear_monitors();
+  @(negedge clk);
+  cfg_h.max_read_req = 3'd2;
+  cfg_c.max_read_req = 3'd2;
+  idle(2);
+  @(negedge clk);
+  cfg_c.max_payload = 3'd3;
+  idle(4);
+  expect32(H, nk_hdr_at("NK_ERR_CNT", 14), 3, "masked mismatch counted");
+  check(pulses[H][0] == 0 && pulses[C][0] == 0, "masked mismatch pulses neither side");
+  check(irq_error_count[H] == 0 && irq_error_count[C] == 0,
+        "masked mismatch interrupts neither side");
+  write32(H, nk_hdr("NK_ERR_MASK"), 0);
+  @(negedge clk);
+  cfg_c.max_payload = 3'd1;
+  cfg_c.max_read_req = 3'd5;
+  cfg_h.max_read_req = 3'd5;
   @(negedge clk);
   cfg_c.max_read_req = 3'd7;
   idle(4);
@@ -732,8 +808,16 @@ function automatic void ref_take(input int side, input logic [511:0] beat);
   ref_messages[side]++;
 endfunction
 
+// A message carries its entry as it was in the cycle before LP takes it, so the reference
+// table takes each write one cycle late.
+logic ref_wr_valid[NUM_SIDES];
+logic [CSR_QW_ADDR_W-1:0] ref_wr_addr[NUM_SIDES];
+logic [7:0] ref_wr_strb[NUM_SIDES];
+logic [63:0] ref_wr_data[NUM_SIDES];
+
 always @(posedge clk) begin
   if (!rst_n) begin
+    for (int s = 0; s < NUM_SIDES; s++) ref_wr_valid[s] = 1'b0;
     for (int s = 0; s < NUM_SIDES; s++) begin
       for (int v = 0; v < NUM_VEC; v++) begin
         ref_addr_lo[s][v] = '0;
@@ -747,8 +831,17 @@ always @(posedge clk) begin
   end else begin
     if (lp_h.valid && lp_h.ready) ref_take(H, lp_h.data);
     if (lp_c.valid && lp_c.ready) ref_take(C, lp_c.data);
-    if (reg_h.valid && reg_h.write) ref_write(H, reg_h.addr, reg_h.strb, reg_h.wdata);
-    if (reg_c.valid && reg_c.write) ref_write(C, reg_c.addr, reg_c.strb, reg_c.wdata);
+    for (int s = 0; s < NUM_SIDES; s++) begin
+      if (ref_wr_valid[s]) ref_write(s, ref_wr_addr[s], ref_wr_strb[s], ref_wr_data[s]);
+    end
+    ref_wr_valid[H] = reg_h.valid && reg_h.write;
+    ref_wr_addr[H] = reg_h.addr;
+    ref_wr_strb[H] = reg_h.strb;
+    ref_wr_data[H] = reg_h.wdata;
+    ref_wr_valid[C] = reg_c.valid && reg_c.write;
+    ref_wr_addr[C] = reg_c.addr;
+    ref_wr_strb[C] = reg_c.strb;
+    ref_wr_data[C] = reg_c.wdata;
     ref_function_open[H] = cfg_h.msix_en && !cfg_h.msix_fn_mask;
     ref_function_open[C] = cfg_c.msix_en && !cfg_c.msix_fn_mask;
   end
@@ -874,6 +967,37 @@ task automatic test_msix();
           "messages after backpressure");
     msg_h.delete();
   end
+
+  // A held message is built again from its entry in every cycle. A DATA write applied in
+  // cycle W is in a message that LP takes in W + 2, and not in one that LP takes in W + 1.
+  for (int late = 0; late < 2; late++) begin
+    logic [31:0] new_data;
+    new_data = 32'hD0D0_0000 | 32'(late);
+    write32(H, nk_hdr("NK_DB_STATUS"), 32'hFFFF_FFFF);
+    lp_h_ready = 1'b0;
+    write32(C, nk_hdr("NK_DB_RING"), 32'h1 << 5);
+    idle(8);
+    expect_msgs(H, none, "held for the rewrite");
+    @(negedge clk);
+    reg_h.valid = 1'b1;
+    reg_h.write = 1'b1;
+    reg_h.addr  = 13'((nk_hdr_at("NK_MSIX_ENTRY", 3) + nk_hdr("NK_MSIX_DATA")) >> 3);
+    reg_h.strb  = 8'h0F;
+    reg_h.wdata = {32'd0, new_data};
+    @(negedge clk);
+    reg_h.valid = 1'b0;
+    reg_h.write = 1'b0;
+    if (late == 1) @(negedge clk);
+    lp_h_ready = 1'b1;
+    @(negedge clk);
+    idle(4);
+    expect_msgs(H, '{(late == 0) ? beat3 : expected_msg(BDF_H, 64'h8000_0010_89AB_CDE0, new_data)},
+                (late == 0) ? "taken the cycle after the rewrite, old entry" :
+                "taken two cycles after the rewrite, new entry");
+    beat3 = expected_msg(BDF_H, 64'h8000_0010_89AB_CDE0, new_data);
+  end
+  write32(H, nk_hdr_at("NK_MSIX_ENTRY", 3) + nk_hdr("NK_MSIX_DATA"), 32'hCAFE_0003);
+  beat3 = expected_msg(BDF_H, 64'h8000_0010_89AB_CDE0, 32'hCAFE_0003);
 
   // the chassis side, and an error interrupt through the source map
   program_vector(C, 9, 64'h0000_0000_0000_9000, 32'h0000_C009, 1'b0);

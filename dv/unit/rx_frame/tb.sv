@@ -95,6 +95,7 @@ module tb;
       .cfg_own(cfg_own),
       .cfg_peer(cfg_peer),
       .contained(contained),
+      .credits_open(1'b1),
       .epoch_parity(epoch_parity),
       .cr_rel_xlat(rel_xlat),
       .cr_rel_egress(rel_egress),
