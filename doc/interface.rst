@@ -726,18 +726,24 @@ containment polls CONTAIN.
 
 The exit mostly waits for the trackers. Let C be the cycle in which containment takes
 effect and n the larger of the two trackers' counts of tags that are live in C or were
-taken before it. Each tracker retires its tags one per cycle from cycle C + 1, so the last
-is retired in cycle R = C + n + h, where h counts the cycles in which an expiry of the
-tracker of reads toward the contained side was held back. The other tracker's retirements
-are quiet and never held back. An expiry is held back only in a cycle in which the
-requester's local request unit takes no timeout request, because its LC write goes to a
-queued request or because LC is full while the requester's TX port sends other TLPs, lacks
-completion credit or holds LC behind earlier posted writes. While that port sends nothing
-else and has completion credit and the local request queue is empty, h is zero. Once the
-rest of the flush is complete, a CONTAIN write of 0 applied in cycle W takes effect (the bit
-reads 0) in cycle max(W + 1, C + 16, R + 3) at the latest. For example, with all 256 tags
-toward the chassis live and an idle H TX port, a chassis exit written in cycle C + 20 takes
-effect by cycle C + 259.
+taken before it. No read takes a tag while a side is contained. Each tracker retires its
+tags one per cycle from cycle C + 1, so the last is retired in a cycle R no later than C +
+n + h + 2, where h counts the cycles in which an expiry of that tracker was held back or a
+completion to one of its live tags was between its first and last beat. The tracker of the
+contained side's own reads retires quietly and is never held back. The tracker of reads
+toward the contained side is held back only in a cycle in which the requester's local
+request unit takes no timeout request, because its LC write goes to a queued request or
+because LC is full while the requester's TX port sends other TLPs, drops reads of the
+contained side that wait in its NP queue (each drop takes an arbiter turn as a TLP would),
+lacks completion credit or holds LC behind earlier posted writes. While that port sends and
+drops nothing else, has completion credit and no request is queued, no expiry is held back.
+Once the rest of the flush is complete, a CONTAIN write of 0 applied in cycle W takes
+effect (the bit reads 0) in cycle max(W + 1, C + 16, R + 3) at the latest. For example,
+with all 256 tags toward the chassis live, an idle H TX port with completion credit, no
+chassis read waiting in it and no request queued on the host side, a chassis exit written
+in cycle C + 20 takes effect by cycle C + 261. If 240 chassis reads wait in H TX's NP queue
+instead, the drops and the timeout completions take turns, and the exit can take about
+twice as long.
 
 Details settled for verification
 --------------------------------
