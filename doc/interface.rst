@@ -428,8 +428,8 @@ message of that vector that enters LP in cycle W + 2 or later. A message that en
 cycle W + 1 or earlier leaves with the entry as it was before the write, however long it
 then waits in LP, for example behind posted writes that lack credit. A message waits in
 the MSI-X unit, and keeps taking up rewrites of its entry, only while LP has no room for
-it. LP holds 32 TLPs on H TX, where a message also waits while a log record is being
-written into LP, and 4 messages on C TX. For example, if the chassis rings a host
+it. LP holds up to 32 TLPs and 128 beats on H TX, where a message also waits while a log
+write is being written into LP, and 4 messages on C TX. For example, if the chassis rings a host
 doorbell whose write is applied in cycle N, the host's message enters LP in cycle N + 5
 when LP has room, and carries the entry as it was in cycle N + 4, so a rewrite of the
 entry applied in cycle N + 3 or earlier is in the message and one applied in N + 4 is not.
