@@ -1,5 +1,6 @@
-// Containment exit with every tag toward the contained chassis live, on an idle host port
-// and with other TLPs leaving on H TX while the tags are retired
+// Containment exit with every tag toward the contained chassis live, on an idle host port,
+// with other TLPs leaving on H TX while the tags are retired, and with chassis reads queued
+// toward the host
 
 class test_contain_exit extends nk_contain_test;
   localparam int unsigned POLL_GAP = 2;
@@ -7,14 +8,19 @@ class test_contain_exit extends nk_contain_test;
   localparam int unsigned HOST_READ_GAP = 2;
   localparam int unsigned RING_GAP = 6;
   localparam bit [15:0] FILL_RID = 16'h0070;
+  localparam bit [15:0] CHASSIS_FILL_RID = 16'h0270;
+  // chassis reads beyond the tags toward the host, as many as its NP credits let wait
+  localparam int unsigned QUEUED = 32;
   // a register access is applied in cycle 7 of its path
   localparam int unsigned REG_STAGE = 7;
   localparam int unsigned LONG_PRESCALE = 1000;
 
   nk_tlp reads[$];
+  nk_tlp chassis_reads[$];
   nk_tlp polls[$];
   nk_tlp host_reads[$];
   bit busy_port;
+  bit queued_reads;
   bit retiring;
   longint entry_edge;
   longint exit_write_edge;
@@ -56,6 +62,23 @@ class test_contain_exit extends nk_contain_test;
     end
   endtask
 
+  // Every tag toward the host live and chassis reads waiting behind them in H TX's NP
+  // queue, which the containment drops.
+  task chassis_reads_waiting();
+    int unsigned waiting;
+    for (int i = 0; i < NUM_TAGS + QUEUED; i++) begin
+      chassis_reads.push_back(env.make_read(SIDE_C, plan.address(SIDE_C, 2, 64'(i) * 64'h40), 1,
+                                            CHASSIS_FILL_RID + 16'(i / 128)));
+      env.completer[SIDE_H].fixed_delays.push_back(-1);
+      env.send(SIDE_C, chassis_reads[$]);
+    end
+    env.cycles(NUM_TAGS + 200);
+    expect_register(SIDE_H, npt_block(SIDE_H) + N_LIVE, NUM_TAGS, "LIVE toward H");
+    foreach (chassis_reads[i])
+      if (chassis_reads[i].rx_time >= 0 && chassis_reads[i].forwarded_as == null) waiting++;
+    if (waiting == 0) nk_report::error(name, "no chassis read waits for a tag toward the host");
+  endtask
+
   // Chassis reads of CONTAIN, one every few cycles, until one sees the chassis released.
   task poll_exit(output nk_tlp seen_zero);
     seen_zero = null;
@@ -86,9 +109,11 @@ class test_contain_exit extends nk_contain_test;
     int unsigned held_bound;
     int unsigned unanswered;
     busy_port = $test$plusargs("TX_TRAFFIC");
+    queued_reads = $test$plusargs("QUEUED_READS");
     start();
     // no read may time out by itself before the containment
     env.reg_write(SIDE_H, R_NPT_C + N_PRESCALE, LONG_PRESCALE);
+    env.reg_write(SIDE_H, R_NPT_H + N_PRESCALE, LONG_PRESCALE);
     // On an idle port the timeout reports raise no error interrupt, so that H TX carries
     // the CA completions alone.
     if (!busy_port) env.reg_write(SIDE_H, R_ERR_MASK, 32'h1 << ERR_CPL_TIMEOUT);
@@ -101,8 +126,9 @@ class test_contain_exit extends nk_contain_test;
       env.completer[SIDE_C].fixed_delays.push_back(-1);
       env.send(SIDE_H, reads[$]);
     end
+    if (queued_reads) chassis_reads_waiting();
     env.cycles(NUM_TAGS + 200);
-    expect_register(SIDE_C, npt_block(SIDE_C) + N_LIVE, NUM_TAGS, "LIVE toward C");
+    expect_register(SIDE_H, npt_block(SIDE_C) + N_LIVE, NUM_TAGS, "LIVE toward C");
 
     // The host contains the chassis and asks for the exit at once, so the exit waits only
     // for the retirement of the tags.
@@ -141,6 +167,8 @@ class test_contain_exit extends nk_contain_test;
     // beat of another TLP on H TX, so together they bound the held expiries.
     effect = entry.rx_time + REG_STAGE + 1;
     held_bound = other_beats;
+    // each chassis read dropped from H TX's NP queue takes an arbiter turn
+    foreach (chassis_reads[i]) if (chassis_reads[i].forwarded_as == null) held_bound++;
     foreach (host_reads[i]) if (host_reads[i].rx_time + REG_STAGE >= effect) held_bound++;
     deadline = exit_deadline(effect, leave.rx_time + REG_STAGE, NUM_TAGS, held_bound);
     exit_edge = released.rx_time + REG_STAGE;
@@ -155,7 +183,8 @@ class test_contain_exit extends nk_contain_test;
     end
     nk_report::info(name, $sformatf(
                     "%s: exit in C + %0d to C + %0d, bound C + %0d with %0d tags and at most %0d held expiries; %0d beats of other TLPs and %0d of CA completions on H TX, %0d host register reads, %0d doorbell rings",
-                    busy_port ? "H TX busy" : "H TX idle", last_held + 1 - effect,
+                    busy_port ? "H TX busy" : queued_reads ? "chassis reads queued" : "H TX idle",
+                    last_held + 1 - effect,
                     exit_edge - effect, deadline - effect, NUM_TAGS, held_bound, other_beats,
                     abort_beats, host_reads.size(), rings_sent));
     expect_register(SIDE_H, npt_block(SIDE_C) + N_TMO_CNT, NUM_TAGS, "TMO_CNT toward C");

@@ -75,6 +75,11 @@ class test_reset_sweep extends nk_test;
   task check_first_credit(side_e side, string what);
     longint expected = reset_end + FIRST_CREDIT_CYCLE;
     if (link_rise[side] >= 0 && link_rise[side] + 1 > expected) expected = link_rise[side] + 1;
+    if (first_credit[side] >= 0)
+      nk_report::info(name, $sformatf("%s: first RX credit of %s in cycle %0d%s", what,
+                                      side_name(side), first_credit[side] - reset_end,
+                                      (link_rise[side] >= 0) ? $sformatf(
+                                      ", link up in cycle %0d", link_rise[side] - reset_end) : ""));
     if (first_credit[side] < 0)
       nk_report::error(name, $sformatf("%s: no RX credit on %s", what, side_name(side)));
     else if (first_credit[side] != expected)
