@@ -145,13 +145,37 @@ if the answer starts within the band.
 A CONTAIN write of 0 sets a waiting exit. The model knows the earliest cycle at which the
 exit may be taken: 15 cycles after entry, after the write, once the flush is resolved and
 no tag is live in either tracker. From then on the contained bit of CONTAIN and STATUS is
-not compared, and a read that sees 0 takes the exit in the model. If no read has seen 0 by
-256 cycles later, plus one per flushed beat and one per expiry held since the entry, the
-model takes the exit itself and a later read of 1 fails. Besides the queue turns, every
-cycle since the entry in which the requester's TX port sends a beat of a TLP other than a
-CA completion counts as a held expiry, because LC may then have no room (the host's MSI-X
-messages between the CA completions, for example). Software in the tests leaves
-containment with ``leave_containment``, which polls CONTAIN until the bit reads 0.
+not compared, and a read that sees 0 takes the exit in the model. The latest cycle is the
+specification's max(W + 1, C + 16, R + 3), where C is the cycle after the entry, W the
+cycle in which the write of 0 is applied and R = C + n + h + 2. For n the model counts the
+tags live in either tracker at the entry and adds two, because a tag taken in the two
+cycles before the entry is not yet on TX. For h it counts every expiry that may have been
+held since the entry, and it adds one cycle per flushed beat, which also covers the drops
+of the contained side's reads that wait in the peer's NP queue. If no read has seen 0 by
+then, the model takes the exit itself and a later read of 1 fails. Besides the queue
+turns, every cycle since the entry in which the requester's TX port sends a beat of a TLP
+other than a CA completion counts as a held expiry, because LC may then have no room (the
+host's MSI-X messages between the CA completions, for example). Software in the tests
+leaves containment with ``leave_containment``, which polls CONTAIN until the bit reads 0.
+
+The flush of a side drops the bridge's own writes that wait in its LP, and the model
+predicts the LOG_DROP and MSIX_DROP counters of that side at the entry. A vector with one
+trigger at least 16 cycles old, no mask change since it and no message seen is taken as a
+message in LP, one per vector. On the host, an epoch whose cut fired at least 1,500 cycles
+before the entry (the requirement's drain time) and whose completion record was not seen
+is taken as wholly written into LP: its records, producer index and completion record,
+less the ones already seen on TX, and its epoch interrupt. Its log is then closed without a
+completion record, and the producer index moves past its slots. The model gives that count
+only when the epoch's pages are certain and its records fit one write, and only when
+everything fits LP (32 TLPs on H TX, 4 messages on C TX). Anything less settled, such as a
+vector triggered twice or a drain still running, leaves the counter of that side open
+until software clears it. An entry of the host declares overflow for the epoch being
+recorded, whose completion record must carry the flag.
+
+The configuration mismatch is one report: the model counts it once and logs it with the
+host side, and expects a correctable pulse and an IRQ_ERROR trigger on both sides, each
+through that side's own vector. Every report of a tracker's completion checks and of its
+timeouts is counted, because the two report on separate inputs.
 
 Checks
 ------
@@ -195,9 +219,9 @@ Checks
      - ``nk_port_checker``: TX idle and no RX credit in reset, no unknown controls, nullify
        only with EOP, dword count 1 to 16. The TX monitor checks contiguous beats.
    * - errors
-     - ERR_STATUS, FIRST_INFO, FIRST_HDR, ERR_CNT and the ingress counters read back against
-       the model; the number of error pulses per side and severity between the number of
-       report clusters and the number of reports.
+     - ERR_STATUS, FIRST_INFO, FIRST_HDR, ERR_CNT, the ingress counters and the containment
+       drop counters read back against the model; the number of error pulses per side and
+       severity between the number of report clusters and the number of reports.
    * - tracker
      - Each epoch's reported pages are a subset of the model's. Without overflow they are
        equal. The overflow flag is set when the records surely do not fit, and clear when
@@ -239,8 +263,8 @@ finds the design otherwise reports it.
   ERR_CONTAINED_DROP count, the first-error log and the pulses of the reporting side are
   then no longer compared.
 * The interface specification lists dropped forwarded writes and refused reads as the
-  flushed TLPs that are reported. Flushed completions and bridge-made writes are taken as
-  not reported. A read that the contained side made and that waits in the peer's NP queue
+  flushed TLPs that are reported. Flushed completions and bridge-made writes are not
+  reported, and the bridge-made writes are counted in LOG_DROP and MSIX_DROP instead. A read that the contained side made and that waits in the peer's NP queue
   is reported on the contained side, as the register reference defines ERR_CONTAINED_DROP
   for any TLP dropped because of containment.
 * A request of the contained side that waits for the bridge's own answer may sit in the
@@ -327,7 +351,11 @@ run in both builds. Plusargs choose a part of a test.
      - default
      - Design review case DR9: max payload and max read request mismatches, the
        configuration error, an oversize write dropped, an oversize completion dropped and
-       its read timed out, an oversize read refused.
+       its read timed out, an oversize read refused. Then the mismatch on both sides, with
+       the chassis's IRQ_ERROR on a vector of its own: one count and a first-error log with
+       side 0, one correctable pulse and one error message on each side, the same with
+       either side's vector masked in VCTRL (its PBA bit set, its message sent on the
+       unmask), and no pulse and no message with ERR_CFG_MISMATCH masked.
    * - ``link_down_cut``
      - default
      - Design review case DR1: the chassis link drops at each beat of a 17-beat write that
@@ -340,6 +368,17 @@ run in both builds. Plusargs choose a part of a test.
      - default
      - Each reset alone in the middle of traffic, three times, and the first access in the
        first cycle the returned credits allow.
+   * - ``reset_sweep``
+     - both
+     - Two global resets, the first from a random start state and the second after tracked
+       writes to 200 regions, each with the chassis link held down through it. The first RX
+       credits of the host are on its pins in cycle 257 after the reset, and its first
+       register read goes in the first cycle they allow. The host programs the tracker and a
+       tracked chassis window, then the chassis link comes up with a tracked write waiting:
+       the chassis's first credits follow the rise of ``link_up`` by one cycle, the write goes
+       in the first cycle they allow, and it is in its epoch's log. Tracking cannot be
+       switched on earlier, because after a global reset the tracker is programmed by writes
+       that themselves wait for credits.
    * - ``nullify_restore``
      - default
      - 120 nullified writes in a row (payload shorter than Length, cut through) against 8
@@ -382,6 +421,26 @@ run in both builds. Plusargs choose a part of a test.
      - Two 1,024-byte chassis writes wait in H's FP for a posted header credit. One credit
        is granted and the host contains itself while the first write is on H TX. The first
        leaves whole and the second never starts.
+   * - ``contain_exit_idle``, ``contain_exit_busy``, ``contain_exit_queued``
+     - default, and ``busy`` also without the tracker
+     - All 256 tags toward the chassis live when the host contains the chassis and writes 0
+       to CONTAIN right after. The chassis polls CONTAIN every second cycle, and every poll
+       applied from the specification's latest exit cycle max(W + 1, C + 16, R + 3) on must
+       read 0. With an idle H TX port (the timeout's error interrupt masked) h is 0. In the
+       busy case the host reads its own registers every second cycle and the chassis rings
+       host doorbells, and h is bounded by the host's reads and the beats of other TLPs on
+       H TX. In the queued case 32 chassis reads wait in H TX's NP queue behind 256 live tags
+       toward the host, and each drop counts in h. Every read ends with a CA and TMO_CNT
+       counts 256.
+   * - ``contain_drops``
+     - both
+     - The host contains the chassis while a chassis doorbell message waits in C TX's LP
+       (posted grants withheld): MSIX_DROP of C counts 1. Then the chassis contains the host
+       while an epoch's record, producer index and completion record, its epoch interrupt
+       and a host doorbell message wait in H TX's LP, 1,600 cycles after the cut: LOG_DROP
+       of H counts 3 and MSIX_DROP 2 (without the tracker 0 and 1). Each count must equal
+       the model's, which must know it. The next epoch's completion record declares
+       overflow, and a write clears each counter.
    * - ``np_random``
      - default
      - Random reads both ways, split at 64 and 128 bytes, out of order across tags.
@@ -458,6 +517,17 @@ run in both builds. Plusargs choose a part of a test.
        completions (and 8 already on their way) may reach H TX before its own. The bound of
        the specification counts held cycles, which the ports do not show, so the test
        counts the expiries that one sweep allows instead.
+   * - ``err_flood``
+     - both
+     - The chassis sends a bad completion in every cycle for 1,200 cycles (six timeout
+       periods of 200 cycles): byte counts that do not continue a live read, requester IDs
+       that no read carries, tags with no read, and a TLP of an unknown type every 50th.
+       Meanwhile 160 host reads toward the chassis go live in waves and time out. Each
+       read's CA must leave H TX within one sweep of the tracker tags (256 cycles and 8 for
+       LC and TX) of its earliest expiry, with the host's error vector masked so that
+       nothing holds an expiry back. ERR_CNT of the unexpected, late and mismatch types adds
+       up to the completions sent, UNEXP_CNT, LATE_CNT, TMO_CNT and the malformed count
+       match, and the first-error log keeps the lone completion sent before the flood.
    * - ``msix_mask_in_flight``
      - default
      - The host rings a chassis doorbell and the chassis masks its vector 0 to 4 cycles
@@ -536,10 +606,10 @@ Each corner case of the requirements has a directed test.
      - ``window_commit``, ``tracker_window``, ``tracker_remap``
    * - each reset alone in mid-traffic, with an access in the first cycle after it ends
      - ``reset_global``, ``reset_link_h``, ``reset_link_c`` (the first access goes in the
-       first cycle the returned credits allow), ``tracker_reset``
+       first cycle the returned credits allow), ``tracker_reset``, ``reset_sweep``
    * - containment flush, held exit, and a TLP on TX at the entry
      - ``contain_flush``, ``contain_retire``, ``contain_quarantine``, ``queued_read``,
-       ``contain_long_write``
+       ``contain_long_write``, ``contain_exit_*``, ``contain_drops``
 
 The cases of the ordering model's table (Nikko-NTB ordering model, section Tests for the
 top-level testbench) map to these tests, in the table's order: ``order_cpl_expiry``,
@@ -626,9 +696,9 @@ a window or table change use either state.
 Results
 -------
 
-All 58 lines of the top-level suite were run with the runner of ``make test`` on the
+All 73 lines of the top-level suite were run with the runner of ``make test`` on the
 design as it stood when this plan was last updated, with the simulation twins of the
-formal proofs bound. All 58 pass.
+formal proofs bound. All 73 pass. The unit suites were not rerun for this update.
 Verilator 5.052 reads the testbench with the design without error (``--lint-only
 --timing``, lint and style warnings off, and SYMRSVDWORD off for the argument named
 ``reference``). The tests that run under Verilator are those of ``make coverage``
@@ -668,6 +738,42 @@ Verilator 5.052 reads the testbench with the design without error (``--lint-only
      - pass
 
 The tracked build carries 98.1% of the untracked build's throughput in this measurement.
+
+The containment, reset and error flood tests print what they measure. The limits are the
+interface specification's, and C is the cycle after the CONTAIN write is applied.
+
+.. list-table:: Cycles measured by ``make test``, default build
+   :header-rows: 1
+   :widths: 34 33 33
+
+   * - Figure (test)
+     - Measured
+     - Limit
+   * - Exit with 256 live tags, idle H TX (``contain_exit_idle``)
+     - C + 259
+     - C + 261
+   * - Exit with 256 live tags, 290 host register reads and 661 beats of other TLPs on
+       H TX (``contain_exit_busy``)
+     - C + 913
+     - C + 1,212
+   * - Exit with 256 live tags and 32 chassis reads dropped from H TX's NP queue
+       (``contain_exit_queued``)
+     - C + 285
+     - C + 293
+   * - First RX credit after a global reset, host link up (``reset_sweep``)
+     - cycle 257
+     - cycle 257
+   * - First RX credit of the chassis, its link up in cycle 442 (``reset_sweep``)
+     - cycle 443
+     - cycle 443
+   * - Latest timeout completion under the error flood, after its earliest expiry
+       (``err_flood``)
+     - 7 cycles
+     - 264 cycles
+
+The busy exit polls from the chassis every second cycle, so the measured cycle is the
+first poll that reads 0, and the one before it read 1. The bound of the busy case counts
+every host read and every beat of another TLP as a held expiry, which is why it is loose.
 
 Known failing tests
 -------------------

@@ -547,5 +547,7 @@ class nk_env;
     for (int t = 0; t < NUM_ERR_TYPES; t++) reg_read(side, R_ERR_CNT + 16'(4 * t), value);
     for (int s = 0; s < 2; s++)
       for (int k = 0; k < NUM_CNT; k++) reg_read(side, counter_reg(side_e'(s), k), value);
+    for (int s = 0; s < 2; s++)
+      for (int k = 0; k < 2; k++) reg_read(side, cdrop_reg(side_e'(s), k), value);
   endtask
 endclass

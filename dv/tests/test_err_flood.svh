@@ -12,7 +12,9 @@ class test_err_flood extends nk_test;
   localparam bit [15:0] REQUESTER = 16'h00F0;
   localparam bit [15:0] FLOOD_RID = 16'h0BAD;
   // A tag due in every cycle expires within one sweep of the tracker tags when nothing holds
-  // it back, and its completion then takes a few cycles through LC to the pins.
+  // it back. The sweep is counted here from the earliest expiry, three cycles after the tag
+  // is due, and the allowance for LC, the arbiter and TX framing, which the specification
+  // leaves open, is taken generously.
   localparam int unsigned EXPIRY_SWEEP = NUM_TAGS;
   localparam int unsigned EXPIRY_TO_TX = 8;
 
@@ -145,6 +147,12 @@ class test_err_flood extends nk_test;
     end
   endtask
 
+  task set_error_vector_mask(bit masked);
+    int unsigned vector = env.model.src_vec[SIDE_H][IRQ_ERROR][4:0];
+    env.reg_write(SIDE_H, R_MSIX_TABLE + 16'(16 * vector + 12), {31'h0, masked});
+    env.sync(SIDE_H);
+  endtask
+
   task expect_count(bit [15:0] offset, int unsigned expected, string what);
     bit [31:0] value;
     env.reg_read(SIDE_H, offset, value);
@@ -180,6 +188,10 @@ class test_err_flood extends nk_test;
     env.send(SIDE_C, first);
     env.cycles(60);
 
+    // The host's error interrupt waits masked, so that H TX carries the timeout completions
+    // alone and nothing may hold an expiry back.
+    set_error_vector_mask(1);
+
     env.phase = "bad completions in every cycle while reads time out";
     beats_before = env.driver[SIDE_C].beats_sent;
     fork
@@ -191,6 +203,7 @@ class test_err_flood extends nk_test;
     join
     flood_beats = env.driver[SIDE_C].beats_sent - beats_before;
     env.wait_idle();
+    set_error_vector_mask(0);
 
     env.phase = "flood checks";
     if (flood_beats < longint'(flood_end - flood_start) - 16)
