@@ -750,15 +750,15 @@ interface specification's, and C is the cycle after the CONTAIN write is applied
      - Measured
      - Limit
    * - Exit with 256 live tags, idle H TX (``contain_exit_idle``)
-     - C + 259
+     - C + 258 to C + 259
      - C + 261
    * - Exit with 256 live tags, 290 host register reads and 661 beats of other TLPs on
        H TX (``contain_exit_busy``)
-     - C + 913
+     - C + 912 to C + 913
      - C + 1,212
    * - Exit with 256 live tags and 32 chassis reads dropped from H TX's NP queue
        (``contain_exit_queued``)
-     - C + 285
+     - C + 284 to C + 285
      - C + 293
    * - First RX credit after a global reset, host link up (``reset_sweep``)
      - cycle 257
@@ -771,8 +771,8 @@ interface specification's, and C is the cycle after the CONTAIN write is applied
      - 7 cycles
      - 264 cycles
 
-The busy exit polls from the chassis every second cycle, so the measured cycle is the
-first poll that reads 0, and the one before it read 1. The bound of the busy case counts
+The chassis polls CONTAIN every second cycle, so an exit lies between the cycle after the
+last poll that read 1 and the first poll that read 0. The bound of the busy case counts
 every host read and every beat of another TLP as a held expiry, which is why it is loose.
 
 Known failing tests

@@ -22,9 +22,7 @@ class test_contain_exit extends nk_contain_test;
   bit busy_port;
   bit queued_reads;
   bit retiring;
-  longint entry_edge;
-  longint exit_write_edge;
-  // H TX beats of TLPs other than timeout completions, from the entry on
+  // H TX beats of TLPs other than timeout completions, from just before the entry on
   longint other_beats;
   longint abort_beats;
   longint rings_sent;

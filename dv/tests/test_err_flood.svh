@@ -24,7 +24,6 @@ class test_err_flood extends nk_test;
   int unsigned sent_malformed;
   longint flood_start;
   longint flood_end;
-  bit flooding;
 
   function new(string name, nk_env env);
     super.new(name, env);
@@ -116,7 +115,6 @@ class test_err_flood extends nk_test;
   // Keep the chassis RX busy with one bad TLP a cycle.
   task flood();
     int unsigned count;
-    flooding = 1;
     flood_start = env.now();
     while (env.now() < flood_start + FLOOD_CYCLES) begin
       while (env.driver[SIDE_C].pending() < 3) begin
@@ -132,7 +130,6 @@ class test_err_flood extends nk_test;
       @(posedge env.sys.clk);
     end
     flood_end = env.now();
-    flooding = 0;
   endtask
 
   task read_waves();
