@@ -359,9 +359,9 @@ module nk_np_tracker
 
   assign tmo_room = 32'(tmo_fill) + 32'(retire_valid) < TMO_DEPTH;
 
-  // Match stage events and timeout events leave on outputs of their own, so neither waits
-  // for the other and no expiry is held back by error reporting.
-  // Both leave two cycles after their cause, the match stage or the expiry.
+  // Match stage events and timeout events leave on outputs of their own, each two cycles
+  // after the match stage or the expiry, so neither waits for the other and error reporting
+  // never holds an expiry back.
   err_event_t match_event_q;
   err_event_t timeout_event;
 
