@@ -346,6 +346,11 @@ class nk_model;
   function void predict_bridge_drops(side_e side);
     int unsigned messages;
     int unsigned log_writes;
+    nk_tx_monitor port = sb.monitor[side];
+    // With posted credit, or a TLP on the pins, a message may still leave within the start
+    // band, so what waits in LP is known only on a port that is stalled and quiet.
+    bit stalled = port != null && !port.inf_hdr[CR_P] &&
+        port.granted_hdr[CR_P] <= port.charged_hdr[CR_P] && port.beat_edge < edge_now - 4;
     cdrop_settle[side] = edge_now + MSIX_SETTLED;
     for (int vector = 0; vector < NUM_VEC; vector++) begin
       longint changed = sb.mask_from[side][vector];
@@ -365,7 +370,7 @@ class nk_model;
         int unsigned writes;
         int unsigned slots;
         if (!log.closed || log.completed) continue;
-        if (log.cut_edge > edge_now - DRAIN_SETTLED || log.seen_crec ||
+        if (!stalled || log.cut_edge > edge_now - DRAIN_SETTLED || log.seen_crec ||
             !trk.log_writes(log, size_code_bytes(cfg[SIDE_H].max_payload), writes, slots)) begin
           cdrop_open[side][CDROP_LOG] = 1;
           cdrop_open[side][CDROP_MSIX] = 1;
@@ -381,7 +386,8 @@ class nk_model;
         trk.overflow_pending[log.number%2] = 0;
       end
     end
-    if (messages + log_writes > ((side == SIDE_H) ? LP_SLOTS_H : LP_MESSAGES_C)) begin
+    if (messages + log_writes > ((side == SIDE_H) ? LP_SLOTS_H : LP_MESSAGES_C) ||
+        messages != 0 && !stalled) begin
       cdrop_open[side][CDROP_LOG] = 1;
       cdrop_open[side][CDROP_MSIX] = 1;
     end
