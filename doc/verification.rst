@@ -159,9 +159,11 @@ host's MSI-X messages between the CA completions, for example). Software in the 
 leaves containment with ``leave_containment``, which polls CONTAIN until the bit reads 0.
 
 The flush of a side drops the bridge's own writes that wait in its LP, and the model
-predicts the LOG_DROP and MSIX_DROP counters of that side at the entry. A vector with one
-trigger at least 16 cycles old, no mask change since it and no message seen is taken as a
-message in LP, one per vector. On the host, an epoch whose cut fired at least 1,500 cycles
+predicts the LOG_DROP and MSIX_DROP counters of that side at the entry. It can do so only
+when the side's TX port has no posted header credit and no TLP on its pins in the last
+four cycles, because otherwise a message may still start within the band. A vector with
+one trigger at least 16 cycles old, no mask change since it and no message seen is then
+taken as a message in LP, one per vector. On the host, an epoch whose cut fired at least 1,500 cycles
 before the entry (the requirement's drain time) and whose completion record was not seen
 is taken as wholly written into LP: its records, producer index and completion record,
 less the ones already seen on TX, and its epoch interrupt. Its log is then closed without a
