@@ -355,7 +355,8 @@ run in both builds. Plusargs choose a part of a test.
        configuration error, an oversize write dropped, an oversize completion dropped and
        its read timed out, an oversize read refused. Then the mismatch on both sides, with
        the chassis's IRQ_ERROR on a vector of its own: one count and a first-error log with
-       side 0, one correctable pulse and one error message on each side, the same with
+       side 0, one correctable pulse and one error message on each side for a max payload
+       and for a max read request mismatch, the same with
        either side's vector masked in VCTRL (its PBA bit set, its message sent on the
        unmask), and no pulse and no message with ERR_CFG_MISMATCH masked.
    * - ``link_down_cut``

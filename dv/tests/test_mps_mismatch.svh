@@ -15,7 +15,8 @@ class test_mps_mismatch extends nk_test;
 
   // One mismatch of max payload, then the match restored. The report is counted once and
   // pulses both controllers; each side's error interrupt goes through its own vector.
-  task mismatch_round(string what, bit pulses, bit host_message, bit chassis_message);
+  task mismatch_round(string what, bit pulses, bit host_message, bit chassis_message,
+                      bit read_request = 0);
     nk_cfg_t setting;
     int unsigned vector[2];
     int unsigned pulses_before[2];
@@ -30,10 +31,11 @@ class test_mps_mismatch extends nk_test;
     end
     env.reg_read(SIDE_H, R_ERR_CNT + 16'(4 * ERR_CFG_MISMATCH), count_before);
     setting = env.cfg[SIDE_C];
-    setting.max_payload = env.cfg[SIDE_H].max_payload + 3'd1;
+    if (read_request) setting.max_read_req = env.cfg[SIDE_H].max_read_req - 3'd1;
+    else setting.max_payload = env.cfg[SIDE_H].max_payload + 3'd1;
     env.set_cfg(SIDE_C, setting);
     env.cycles(60);
-    expect_status(32'h4, what);
+    expect_status(read_request ? 32'h8 : 32'h4, what);
     env.reg_read(SIDE_C, R_ERR_CNT + 16'(4 * ERR_CFG_MISMATCH), count_after);
     if (count_after - count_before != 1)
       nk_report::error(name, $sformatf("%s: ERR_CNT of ERR_CFG_MISMATCH grew by %0d, expected 1",
@@ -51,6 +53,7 @@ class test_mps_mismatch extends nk_test;
                                          message ? 1 : 0));
     end
     setting.max_payload = env.cfg[SIDE_H].max_payload;
+    setting.max_read_req = env.cfg[SIDE_H].max_read_req;
     env.set_cfg(SIDE_C, setting);
     env.cycles(20);
     expect_status(0, {what, ", matched again"});
@@ -85,6 +88,8 @@ class test_mps_mismatch extends nk_test;
     env.reg_read(SIDE_C, R_ERR_FIRST_INFO, info);
     if (info != {1'b1, 22'h0, 1'b0, 3'h0, 5'(ERR_CFG_MISMATCH)})
       nk_report::error(name, $sformatf("FIRST_INFO %08h, expected the mismatch with side 0", info));
+
+    mismatch_round("max read request mismatch reported on both sides", 1, 1, 1, 1);
 
     foreach (env.cfg[masked_side]) begin
       side_e side = side_e'(masked_side);
