@@ -771,7 +771,7 @@ interface specification's, and C is the cycle after the CONTAIN write is applied
      - cycle 443
    * - Latest timeout completion under the error flood, after its earliest expiry
        (``err_flood``)
-     - 7 cycles
+     - 6 cycles
      - 264 cycles
 
 The chassis polls CONTAIN every second cycle, so an exit lies between the cycle after the
