@@ -338,12 +338,15 @@ module nk_egress_q_stamps_chk
     if (!rst_n) begin
       for (int q = 0; q < NUM_QUEUES; q++) in_table[q] <= 0;
     end else begin
-      for (int q = 0; q < NUM_QUEUES; q++) in_table[q] <= in_table[q] + int'(push[q]) - int'(start[q]);
+      for (int q = 0; q < NUM_QUEUES; q++) begin
+        in_table[q] <= in_table[q] + int'(push[q]) - int'(start[q]);
+      end
     end
   end
 
   function automatic bit stamp_within(input bit reached, input count_t stamp, input int source);
-    return reached || count_t'(stamp - granted[source]) <= count_t'(written[source] - granted[source]);
+    return reached ||
+        count_t'(stamp - granted[source]) <= count_t'(written[source] - granted[source]);
   endfunction
 
   bit stamps_ok;
