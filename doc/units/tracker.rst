@@ -94,10 +94,13 @@ Cut timer
 A 64-bit increment followed by a 64-bit compare does not fit in 1.876 ns, so nothing in the
 fire path adds. We keep the timer as two halves plus their increments (``timer_lo + 1`` and
 ``timer_hi + 1``) and a flag that the low half is at its maximum, so the next timer value
-is a mux. We also keep ``cmp + CUT_PERIOD`` as a low-half sum with its carry and an
-incremented high half, recomputed each cycle from the next compare and period values. The
-register ``fire`` is then loaded with the equality of the next timer and the next compare,
-both muxed from registers, and the compare enable. The widest adders are 32 bits.
+is a mux. We also keep ``cmp + CUT_PERIOD`` in parts, recomputed each cycle from the next
+compare and period values. The low half is added in four 8-bit parts, each part above the
+first both with and without a carry in, and the high half is incremented in two 16-bit
+parts. The carries are picked where the sum is used, because the compare's select of write,
+advance or hold fans out to every bit and leaves no room for a longer add in the same cycle.
+The register ``fire`` is then loaded with the equality of the next timer and the next
+compare, both muxed from registers, and the compare enable.
 
 The register write decode arrives late in the cycle, too late for a 32-bit adder after it, so
 ``nk_trk_regs`` hands TIMER_LOAD_HI, CMP, TIMER_CTRL and CUT_PERIOD writes to the timer one
@@ -113,9 +116,9 @@ after a timer cut can meet in one cycle at the timer; the write wins. The compar
 timer cut while CUT_PERIOD is nonzero, also after one that was refused as an overrun, so a
 periodic schedule keeps its phase.
 
-The checker proves in simulation that ``fire`` equals (enable and timer equal to compare)
-in every cycle, and that the precomputed increments and the advanced compare always hold
-their defined values.
+The checker asserts in simulation that ``fire`` equals (enable and timer equal to compare)
+in every cycle, and that the precomputed increments, the advanced compare and the sum parts
+not picked always hold their defined values.
 
 Drain
 -----

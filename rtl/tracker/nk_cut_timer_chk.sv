@@ -16,7 +16,14 @@ module nk_cut_timer_chk
     input logic [31:0] timer_hi_inc,
     input logic low_at_max,
     input logic [31:0] period,
-    input logic [TIME_W-1:0] cmp_plus_period
+    input logic [TIME_W-1:0] cmp_plus_period,
+    input logic [3:0][7:0] part_sum,
+    input logic [3:0] part_carry,
+    input logic [3:1][7:0] part_sum_inc,
+    input logic [3:1] part_carry_inc,
+    input logic [15:0] hi_inc_low,
+    input logic hi_low_max,
+    input logic [15:0] hi_inc_up
 );
 
   logic enabled;
@@ -47,6 +54,21 @@ module nk_cut_timer_chk
 
   a_advance_ready :
   assert property (@(posedge clk) disable iff (!rst_n) cmp_plus_period == cmp + TIME_W'(period));
+
+  // the parts not picked this cycle are ready as well
+  logic parts_ready;
+
+  always_comb begin
+    parts_ready = hi_inc_low == cmp[47:32] + 1'b1 && hi_low_max == (cmp[47:32] == '1)
+        && hi_inc_up == cmp[63:48] + 1'b1;
+    for (int part = 1; part < 4; part++) begin
+      if ({part_carry_inc[part], part_sum_inc[part]} != {part_carry[part], part_sum[part]} + 1'b1)
+        parts_ready = 1'b0;
+    end
+  end
+
+  a_parts_ready :
+  assert property (@(posedge clk) disable iff (!rst_n) parts_ready);
 
 endmodule
 
