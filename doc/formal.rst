@@ -14,7 +14,7 @@ every simulation that includes it.
 Running the proofs
 ------------------
 
-``make formal`` runs every task of every ``formal/*/*.sby`` file, two at a time
+``make formal`` runs every task of every ``formal/*/*.sby`` file, four at a time
 (``FORMAL_JOBS``), and prints one line per property, for example::
 
    binmap.ownership.bin_freed_once: proved (41 s)
@@ -36,7 +36,8 @@ free input (``setundef -anyseq``).
 
 Three engines are used. ``abc pdr`` gives a full proof where it converges, ``smtbmc
 bitwuzla`` with k-induction gives a full proof where the properties are made inductive by
-supporting invariants, and ``abc bmc3`` gives a bounded proof of the one progress property.
+supporting invariants, and ``abc bmc3`` gives bounded proofs of the two progress
+properties and of the LP queue at four beats.
 Cover statements run on ``smtbmc`` with bitwuzla or yices.
 Where a proof needs a fact about another part of the unit, that fact is proved on its own
 in another task and then assumed (``chformal -assert2assume``), and the part it covers is
@@ -139,10 +140,27 @@ run in which a tag starts to wait by cycle 25. Up to six tags can be live by the
 16. The task assumes that no request takes a tag after completions stop. With takes left
 free (the harness parameter ``TAKES_AFTER_STOP``), other tags keep going live, expiring and
 coming back from quarantine while a tag waits, which is the case the round-robin pick is
-there for. That variant found no counterexample up to depth 46, but each further cycle
-took about three times as long as the one before, and depth 52 was not reached in 300
-seconds, so it is not run by ``make formal``. In simulation, ``nk_np_tracker_chk.a_expiry_turn``
-checks the round-robin bound with takes going on. The
+there for. We tried that variant twice, and neither attempt decided it:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 18 60
+
+   * - Engine
+     - Limit
+     - Reached
+   * - ``abc bmc3``, depth 52
+     - 300 s
+     - no counterexample up to depth 46, each further cycle about three times as long as
+       the one before
+   * - ``abc pdr``, full proof
+     - 1,800 s
+     - frame 21 without a proof or a counterexample, so the bound holds for the first 20
+       cycles only
+
+``make formal`` therefore runs the variant without takes after the stop, which passes at
+depth 52. In simulation, ``nk_np_tracker_chk.a_expiry_turn`` checks the round-robin bound
+with takes going on. The
 waiting count starts again while the tag is busy, because the cut-out match stage may keep a
 tag busy for a few cycles after the stop, until ``quiet_match_stage`` holds, and a busy tag is
 not due.
@@ -358,7 +376,21 @@ The harness ``formal/egress/nk_egress_q_formal.sv`` instantiates ``nk_egress_q``
 with LP in RAM. ``defparam`` shrinks the RAMs of FP, FC, LP and NP to two entries and the
 stamp tables of FC, NP and LP to two TLPs. LC keeps its four entries. TLPs are at most
 two beats long. The stamp counters keep their 8 bits, because their width is a package
-constant.
+constant. With ``LP_FLOPS`` defined, the same harness builds C TX instead, whose LP holds
+up to four one-beat messages in flops and takes no log records. Its LP stamp table then
+keeps four entries, one per message, and the ``c_*`` tasks run that build.
+
+The room assumptions below let each RAM queue hold two beats (the harness parameter
+``ROOM_BEATS``). The output buffer of ``nk_egress_ram_q`` has three places, so at two beats
+every beat goes straight into the buffer and the RAM behind it is never written. The
+``queue_fp_ram``, ``queue_fc_ram`` and ``queue_lp_ram`` tasks raise the room to four beats,
+so that the fourth beat passes through the RAM and its read ahead, and ``reach_ram`` covers
+a grant while a beat is read back. FP and FC are proved there as well. For LP, ``abc bmc3``
+finds a gap on TX after 11 cycles (see Known failures), so ``queue_lp_ram`` checks
+``beats_whole`` alone, bounded at 12 cycles, and the full proof of the LP queue holds at two
+beats only. A one-off run at four beats (k = 6), on the design before the arbiter kept its
+free data credits in a register, also proved ``order_np``, ``order_lc``, ``arbiter`` and
+``c_queue_lp``. ``make formal`` leaves those at two beats, which keeps its time down.
 
 Each queue has one watched TLP at a time, picked freely by the solver as it enters. Header
 bit 1 marks the watched TLP on every beat and header bit 0 tells the bridge's own TLPs (LP,
@@ -387,7 +419,8 @@ on ``nk_tx_if`` in the next cycle.
        ``assume_log_room``
      - The RX credits returned to the peer keep what FP, FC and NP hold within their RAMs
        alone (96 of 128 beats at full size), and the LP ready does so for LP. A TLP enters
-       only with room for all the beats its Length allows.
+       only with room for all the beats its Length allows. The LP assumptions apply to H TX
+       only, since the flops of C TX refuse a message when full.
    * - ``assume_one_watched``
      - A harness rule: a queue's next watched TLP enters after the last one has left.
    * - (progress only) ``assume_no_containment``
@@ -413,7 +446,7 @@ Tags, credits, containment, the link and ``refuse.ready`` are otherwise free.
    * - ``read_after_posted`` (order_np)
      - No read is sent ahead of a posted write (FP or LP) that entered in or before its own
        entry cycle and has not been sent or flushed.
-     - abc bmc3, depth 8
+     - smtbmc bitwuzla, k-induction (k = 4)
      - ``nk_egress_q_formal_chk.a_after_older``, ``nk_egress_q_chk.a_np_order``
    * - ``completion_after_posted`` (order_fc)
      - The same for a forwarded completion.
@@ -431,7 +464,7 @@ Tags, credits, containment, the link and ``refuse.ready`` are otherwise free.
    * - ``queue_order`` (queue_fp, queue_lp, queue_np, queue_fc, queue_lc)
      - In each queue the TLP that leaves, sent or flushed, is the oldest one still in it.
        With the watched TLP free, every TLP leaves in its turn, so none is lost.
-     - abc pdr for NP, abc bmc3 at depth 8 for the other queues
+     - abc pdr for NP, smtbmc bitwuzla with k-induction (k = 4) for the other queues
      - ``nk_egress_q_formal_chk.a_queue_order``
    * - ``leaves_once`` (as above)
      - No beat of the watched TLP leaves outside its turn, so no TLP leaves twice.
@@ -445,29 +478,68 @@ Tags, credits, containment, the link and ``refuse.ready`` are otherwise free.
    * - ``tx_names_grant`` (arbiter)
      - A first beat on ``nk_tx_if`` follows each grant that is not a flush, and only those,
        and names the granted queue.
-     - as above
+     - smtbmc bitwuzla, k-induction (k = 4)
      - ``nk_egress_q_chk.a_tx_sop_per_grant``, ``a_tx_grant_sop``
-   * - ``request_served`` (arbiter)
+   * - ``request_served`` (arbiter_wait)
      - A head that requests in every cycle starts within 6 × 2 cycles: the TLP on the port
        and five more of the other two classes and of its class partner.
-     - as above
+     - smtbmc bitwuzla, k-induction (k = 14)
      - ``nk_egress_q_formal_chk.a_request_served`` (6 × 65 cycles)
    * - ``head_leaves_in_time`` (progress)
      - With credits and tags back within four cycles, a head whose stamps are reached (and,
        for LP, whose last beat is in) starts within 16 cycles.
      - abc bmc3, depth 21
      - none
+   * - ``stamps_consistent`` (order tasks)
+     - Supporting invariant, see below.
+     - as for the order tasks
+     - ``nk_egress_q_stamps_chk.a_stamps_within`` (the stamp bound); the rest relates the
+       harness's counts to the unit and has no twin
+   * - ``queues_consistent`` (queue, arbiter and order tasks)
+     - Supporting invariant, see below.
+     - as for the task
+     - ``nk_egress_q_stamps_chk.a_head_sop`` (a head lacks sop exactly while its TLP holds
+       the port); the rest has no twin, as above
+   * - ``marks_consistent`` (queue and arbiter tasks)
+     - Supporting invariant, see below.
+     - as for the task
+     - none, it follows the harness's marks
 
 Each task follows only the queues it needs, given by the harness parameter ``WATCH``: a
 ``queue_*`` task watches one queue, an ``order_*`` task the queue whose order it checks
 and the queues that entry must wait for, and ``arbiter`` none. A queue that is not
 followed still carries traffic, only none of its TLPs is watched. With all five queues in
 one task, neither ``abc pdr`` nor ``abc bmc3`` got far. Split this way, ``abc pdr``
-proved the NP queue. For the other queues, the arbiter and the ordering tasks it did not
-converge in the time we could give it, so those tasks run as bounded proofs at depth 8,
-which is enough for two TLPs to enter and leave behind each other, a write to wait for
-credit while a read enters behind it, and a trimmed TLP to leave (the reach task reaches
-each of these by step 4).
+proved the NP queue, but not the other queues, the arbiter or the ordering rules: the FP
+queue ran for 25 minutes and the others for about 15 without converging, and the FP queue
+and the NP ordering again for 10 minutes each with the arbiter's credit check cut out. Those
+tasks are proved by k-induction
+at depth 4 instead, with three supporting invariants proved in the same tasks:
+
+* ``stamps_consistent`` (ordering tasks): each source's write count minus its read count,
+  modulo 256, is the number of its TLPs not yet granted, and each stamp table holds one
+  entry per such TLP of its queue. A stamp that is not reached lies no further ahead of its
+  source's read count than the write count, and the watched TLP's stamp of an older watched
+  posted write lies beyond that write.
+* ``queues_consistent`` (queue, arbiter and ordering tasks): the beats each queue
+  holds, oldest first. A beat after an eop has sop, the first has sop unless its TLP holds
+  the port, and the last has eop unless more of its TLP will be stored. The harness's beat
+  and TLP counts match the queue, room was taken for the beats still to come, and the
+  trims and LP's own counts agree with the harness.
+* ``marks_consistent`` (queue and arbiter tasks): a beat held is marked exactly when it
+  belongs to the watched TLP, every beat carries its queue's source bit, and the watched
+  TLP's beats stored equal those sent plus those still held.
+
+Because the induction starts from any state that meets these invariants, not only from
+reset, the proofs hold for full queues and for stamp counters that wrap, which a bounded
+run from reset cannot reach (256 TLPs would have to pass first). The counts are compared
+modulo 256 for that reason. ``request_served`` needs a longer window, because a head may
+wait 11 cycles, so ``arbiter_wait`` runs the induction at depth 14 and ``arbiter`` keeps
+``tx_names_grant`` at depth 4. The NP queue keeps its ``abc pdr`` proof without the
+supporting invariants.
+
+The ``c_*`` tasks repeat the LP queue, the arbiter and the four ordering rules for C TX.
+FP, NP, FC and LC are the same RTL in both builds, so their queue tasks run for H TX only.
 
 The ordering properties take a TLP as leaving when it is granted, and ``tx_names_grant``
 ties the grant to the first beat on TX, so the ``order_*`` tasks need not carry the data
@@ -496,15 +568,20 @@ refused cut; for the cut timer a periodic fire and a fire right after a load; fo
 descriptor, and a descriptor whose parity differs from the current one; for the egress
 queues a read and a forwarded completion sent behind older posted writes, a posted write
 passing a waiting read, a trimmed write sent with nullify, a watched completion flushed and
-a write sent from a full FP.
+a write sent from a full FP, and in ``reach_ram``, at a room of four beats, a write sent from
+a full FP and a grant while a beat is read back from the RAM (steps 5 and 6).
 
 Results
 -------
 
 The table gives the result and the CPU time of each task in one run of ``make formal``
-with four jobs (``FORMAL_JOBS``, the default). The run took eight minutes of wall time and
-1,429 seconds of CPU in all, on a machine that other jobs shared. It proved 49 properties,
-bounded 20 at their stated depths and reached 23 cover statements, and nothing failed.
+with four jobs (``FORMAL_JOBS``, the default). The run took 19 minutes of wall time and
+2,147 seconds of CPU in all, on a machine that other jobs kept at a load of about 40. It
+proved 120 properties, bounded 2 at their stated depths and reached 25 cover statements.
+One property failed as listed in ``formal/known_failures.txt`` (see Known failures), and
+nothing else failed. Before the egress proofs were made full, the run took eight minutes
+and 1,429 seconds of CPU on a lighter load. The cut timer changed after this run, and its
+two tasks were run again on the new version with the same results.
 
 .. list-table::
    :header-rows: 1
@@ -524,47 +601,47 @@ bounded 20 at their stated depths and reached 23 cover statements, and nothing f
      - smtbmc bitwuzla, k-induction
      - full (k = 2)
      - 6 proved
-     - 308
+     - 326
    * - ``np_tracker.quiet``
      - abc pdr
      - full
      - 1 proved
-     - 26
+     - 23
    * - ``np_tracker.progress``
      - abc bmc3
      - 52 cycles
      - 1 bounded
-     - 160
+     - 132
    * - ``np_tracker.reach``
      - smtbmc bitwuzla
      - 34 cycles
      - 3 reached
-     - 139
+     - 108
    * - ``binmap.ownership``
      - smtbmc bitwuzla, k-induction
      - full (k = 2)
      - 15 proved
-     - 124
+     - 116
    * - ``binmap.reach``
      - smtbmc bitwuzla
      - 24 cycles
      - 5 reached
-     - 126
+     - 113
    * - ``binmap.reach_open``
      - smtbmc bitwuzla
      - 24 cycles
      - 1 reached
-     - 39
+     - 37
    * - ``binmap.reach_pool``
      - smtbmc bitwuzla
      - 24 cycles
      - 1 reached
-     - 191
+     - 183
    * - ``epoch.accounting``
      - abc pdr
      - full
      - 5 proved
-     - 4
+     - 3
    * - ``epoch.reach``
      - smtbmc yices
      - 24 cycles
@@ -574,12 +651,12 @@ bounded 20 at their stated depths and reached 23 cover statements, and nothing f
      - smtbmc bitwuzla, k-induction
      - full (k = 3)
      - 9 proved
-     - 15
+     - 13
    * - ``xlat.reach``
      - smtbmc bitwuzla
      - 12 cycles
      - 2 reached
-     - 42
+     - 39
    * - ``cut_timer.exact``
      - smtbmc bitwuzla, k-induction
      - full (k = 2)
@@ -594,36 +671,75 @@ bounded 20 at their stated depths and reached 23 cover statements, and nothing f
      - abc pdr
      - full
      - 3 proved
-     - 19
+     - 25
    * - ``egress.queue_fp``, ``queue_lp``, ``queue_fc``, ``queue_lc``
+     - smtbmc bitwuzla, k-induction
+     - full (k = 4)
+     - 5 proved each
+     - 20 to 32 each
+   * - ``egress.queue_fp_ram``, ``queue_fc_ram``
+     - smtbmc bitwuzla, k-induction
+     - full (k = 6)
+     - 5 proved each
+     - 97 to 104 each
+   * - ``egress.queue_lp_ram``
      - abc bmc3
-     - 8 cycles
-     - 3 bounded each
-     - 16 to 17 each
+     - 12 cycles
+     - 1 failed (known)
+     - 31
    * - ``egress.arbiter``
-     - abc bmc3
-     - 8 cycles
-     - 2 bounded
-     - 17
+     - smtbmc bitwuzla, k-induction
+     - full (k = 4)
+     - 3 proved
+     - 23
+   * - ``egress.arbiter_wait``
+     - smtbmc bitwuzla, k-induction
+     - full (k = 14)
+     - 3 proved
+     - 117
    * - ``egress.order_lp``, ``order_np``, ``order_fc``, ``order_lc``
-     - abc bmc3
-     - 8 cycles
-     - 1 bounded each
-     - 17 to 18 each
+     - smtbmc bitwuzla, k-induction
+     - full (k = 4)
+     - 3 proved each
+     - 27 to 31 each
+   * - ``egress.c_queue_lp``
+     - smtbmc bitwuzla, k-induction
+     - full (k = 4)
+     - 5 proved
+     - 20
+   * - ``egress.c_arbiter``
+     - smtbmc bitwuzla, k-induction
+     - full (k = 4)
+     - 3 proved
+     - 18
+   * - ``egress.c_arbiter_wait``
+     - smtbmc bitwuzla, k-induction
+     - full (k = 14)
+     - 3 proved
+     - 176
+   * - ``egress.c_order_lp``, ``c_order_np``, ``c_order_fc``, ``c_order_lc``
+     - smtbmc bitwuzla, k-induction
+     - full (k = 4)
+     - 3 proved each
+     - 22 to 23 each
    * - ``egress.reach``
      - smtbmc bitwuzla
      - 16 cycles
      - 6 reached
-     - 21
+     - 25
+   * - ``egress.reach_ram``
+     - smtbmc bitwuzla
+     - 12 cycles
+     - 2 reached
+     - 34
    * - ``egress.progress``
      - abc bmc3
      - 21 cycles
      - 1 bounded
-     - 42
+     - 56
 
-The bin map and tracker tasks have a limit of 600 seconds in their ``.sby`` files, the
-others 120 or 300, and ``FORMAL_TIMEOUT`` (900 seconds) bounds each run from outside. No
-property is listed as a known failure.
+The bin map, tracker and egress tasks have a limit of 600 seconds in their ``.sby`` files,
+the others 120 or 300, and ``FORMAL_TIMEOUT`` (900 seconds) bounds each run from outside.
 
 Simulation twins
 ----------------
@@ -654,7 +770,11 @@ test of ``make test`` runs with the twins bound.
 
 The egress twin keeps a record of every TLP in each queue (its header, the beats stored
 with the same trim model, and the FP, LP and FC entries up to its own entry cycle) and
-checks each TLP that leaves against the oldest record of its queue.
+checks each TLP that leaves against the oldest record of its queue. A second checker in the
+same file, ``nk_egress_q_stamps_chk``, checks the stamp bound and the head rule of the
+supporting invariants on every stamp table entry that waits. Both assertions fired in
+``egress_q/random`` when changed in a copy (the bound one short, the head rule inverted), so
+neither holds vacuously.
 
 ``make formal-twins`` runs the unit tests ``np_tracker/expiry``, ``np_tracker/quarantine``,
 ``np_tracker/random``, ``xlat/track``, ``xlat/random``, ``binmap/smoke``,
@@ -670,12 +790,37 @@ Known failures and open points
 The proofs read internal signals of the units by hierarchical name. A rename in the RTL
 stops the harness from elaborating, and ``make formal`` then fails rather than passing.
 
+``formal/known_failures.txt`` lists one property, which fails on the design:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 26 26 26
+
+   * - Property (task)
+     - Stimulus
+     - Expected
+     - Observed
+   * - ``beats_whole`` (queue_lp_ram)
+     - H TX, LP room of four beats. Earlier records fill the output buffer, so both beats of
+       a two-beat record TLP go into the RAM. Its last beat is written in cycle 8, the
+       TLP counts as complete in cycle 9 and is granted at once.
+     - Its second beat follows the first on TX in the next cycle (the beats of one TLP go
+       in consecutive cycles, Nikko-NTB interface specification, Beat format).
+     - The second beat is read from the RAM in cycle 9 and reaches the output buffer in
+       cycle 11, so TX idles in cycle 11 inside the TLP (counterexample at step 11).
+
+The LP queue counts a TLP complete when its last beat is written (``done_count``), but that
+beat is at the head of the buffer only two cycles later when it went through the RAM. A
+gap also lengthens the TLP on the port by a cycle, which the bound of ``request_served``
+does not allow for.
+
 Open points, each found while writing the proofs and not yet closed:
 
 - The timeout progress proof assumes that no request takes a tag once completions have
-  stopped. The expiry pick is round-robin, so a bound exists with takes going on, but the
-  bounded engine did not reach the needed depth with takes left free (see Non-posted
-  tracker). That bound is checked in simulation only.
+  stopped. The expiry pick is round-robin, so a bound exists with takes going on, but
+  neither ``abc bmc3`` (depth 46 of 52) nor ``abc pdr`` (frame 21 after 30 minutes)
+  decided it with takes left free (see Non-posted tracker). That bound is checked in
+  simulation only.
 - The progress proof is bounded at 52 cycles and covers up to six live tags, as stated
   above.
 - The epoch harness models the ingress pipeline and the core. The attribution proof shows
@@ -683,16 +828,12 @@ Open points, each found while writing the proofs and not yet closed:
   descriptor is set or discarded exactly once, one of each per cycle at most) is an
   assumption. In simulation, ``nk_trk_core_chk`` checks that a descriptor leaves the core
   with exactly one page set or discard.
-- The egress proofs are full only for the NP queue. For FP, LP, FC and LC, for the arbiter
-  and for the four ordering rules they are bounded at 8 cycles, and the progress bound at
-  21 cycles. The FP queue ran with ``abc pdr`` for 25 minutes and the others for about 15
-  minutes of wall time on the busy machine without converging, and ``abc bmc3`` slows
-  down about threefold with each cycle beyond 8. Full proofs of these are still to come.
-- The egress harness builds H TX, with LP in RAM. C TX, whose LP holds four one-beat
-  messages in flops, has no harness. Its twin runs in ``egress_q/random_c`` and in every
-  top-level test of the build. The harness follows two header bits of each TLP. Payloads,
-  dword counts, nullify and the tag a read carries are checked by the unit testbench, not
-  by the proofs.
+- The egress ordering tasks, the arbiter tasks and the LP queue run at a room of two
+  beats, so the RAM behind each output buffer is never written there. Only the FP and FC
+  queues are proved at four beats, through the RAM (see Egress ordering).
+- The egress progress bound is bounded at 21 cycles (see Egress ordering).
+- The harness follows two header bits of each TLP. Payloads, dword counts, nullify and the
+  tag a read carries are checked by the unit testbench, not by the proofs.
 - The twin ``nk_np_tracker_formal_chk.a_live_tag_timeout_bound`` leaves out the cycles in
   which the expiry candidate is held back for room, as the specification's bound and the
   progress property do.
