@@ -947,11 +947,13 @@ only while valid).
    * - Item
      - Result
    * - Netlist
-     - 418,611 cells from ``make synth``
+     - 415,269 cells from ``make synth``
    * - top/smoke
-     - pass, 59 s of simulation, 103 s for the whole target
+     - pass, 14 s of simulation, 23 s for the whole target
    * - Control outputs after reset
-     - 1,234 cycles checked on each side, none unknown
+     - 1,550 cycles checked on each side, none unknown
+
+Times were taken on a shared machine and vary by a factor of about three with its load.
 
 A planted fault was run once to see the check fail. In a copy of the netlist the inverter
 that drives ``h_err_cor`` was fed from an undriven net, and ``make gls GLS_NETLIST=<copy>``
@@ -993,117 +995,117 @@ the same parameters and proved once. The build without the tracker is not proved
      - Unknowns
    * - ``nk_rx_frame``
      - ``SIDE=0``
-     - 4,889
+     - 4,869
      - equivalent
-     - 46
+     - 6
      - must agree
    * - ``nk_rx_frame``
      - ``SIDE=1``
-     - 4,890
+     - 4,871
      - equivalent
-     - 39
+     - 6
      - must agree
    * - ``nk_xlat``
      - ``SIDE=0 TRACK_EN=0``
      - 45,339
      - equivalent
-     - 181
+     - 33
      - must agree
    * - ``nk_xlat``
      - ``SIDE=1 TRACK_EN=1``
      - 45,654
      - equivalent
-     - 106
+     - 47
      - must agree
    * - ``nk_np_tracker``
      - ``REQ_SIDE=0``
-     - 49,092
+     - 48,842
      - equivalent
-     - 99
+     - 59
      - must agree
    * - ``nk_np_tracker``
      - ``REQ_SIDE=1``
-     - 48,790
+     - 48,846
      - equivalent
-     - 49
+     - 74
      - must agree
    * - ``nk_local_req``
      - (defaults)
      - 14,985
      - equivalent
-     - 11
+     - 9
      - any value
    * - ``nk_egress_q``
      - ``SIDE=0 LP_RAM=1``
-     - 35,318
+     - 35,353
      - equivalent
-     - 29
+     - 23
      - any value
    * - ``nk_egress_q``
      - ``SIDE=1 LP_RAM=0``
-     - 30,996
+     - 31,034
      - equivalent
-     - 33
+     - 21
      - any value
    * - ``nk_tx_frame``
      - (defaults)
      - 1,713
      - equivalent
-     - 9
+     - 2
      - must agree
    * - ``nk_regs``
      - (defaults)
-     - 6,173
+     - 6,514
      - equivalent
-     - 11
+     - 7
      - must agree
    * - ``nk_doorbell``
      - ``SIDE=0``
      - 2,038
      - equivalent
-     - 5
+     - 4
      - must agree
    * - ``nk_doorbell``
      - ``SIDE=1``
      - 2,084
      - equivalent
-     - 5
+     - 4
      - must agree
    * - ``nk_msix``
      - ``SIDE=0``
-     - 17,144
+     - 17,145
      - equivalent
      - 20
      - must agree
    * - ``nk_msix``
      - ``SIDE=1``
-     - 17,148
+     - 17,163
      - equivalent
-     - 17
+     - 20
      - must agree
    * - ``nk_err``
      - (defaults)
-     - 6,065
+     - 6,300
      - equivalent
-     - 8
+     - 9
      - must agree
    * - ``nk_tracker``
      - (defaults)
-     - 77,144
+     - 77,102
      - equivalent
-     - 135
+     - 49
      - any value
    * - ``nk_ntb_top``
      - units as boxes
      - 459
      - equivalent
-     - 9
+     - 2
      - must agree
 
 The check times are those of the checker alone, with two threads on a shared machine under
-heavy load (a load average of about 30). The whole target took 19 minutes with synthesis.
-The 18 netlists hold 426,619 cells with the two doubled units counted twice, against
-418,611 in the flat netlist of ``make synth``, because flat synthesis also simplifies
+heavy load (a load average of about 30). The whole target took 9.6 minutes with synthesis.
+The 18 netlists hold 427,009 cells with the two doubled units counted twice, against
+415,269 in the flat netlist of ``make synth``, because flat synthesis also simplifies
 across the units' ports (constant inputs and unread outputs, for example).
 
 The flat netlist of the whole design can also be proved in one piece, with a longer budget:
@@ -1121,8 +1123,32 @@ example), and ``nk_tracker`` also reads ``rec_slots`` in the log writer at an in
 synthesis warns can pass the end of the array.
 
 Routed netlists are proved with ``make equiv EQUIV_NETLIST=<routed netlist>``, which leaves
-out the pinless fill, tap and decap cells and gives their count. One has been run so far,
-from a layout trial of ``nk_egress_ram_q`` (``WIDTH=576``, nine ``fakeregfile_128x64``
-macros, 13,924 cells) whose flow did not pass its own checks. Its netlist was proved equal
-to the RTL in 11 s. The same netlist with a tap, a fill and a decap cell added by hand was
-also proved, with the three cells left out.
+out the pinless fill, tap and decap cells and gives their count. Two have been run, both
+against the RTL from which their layout was synthesized, which precedes the latest timing
+changes:
+
+.. list-table:: Equivalence of routed netlists, measured by ``make equiv``
+   :header-rows: 1
+   :widths: 30 20 14 12 24
+
+   * - Netlist
+     - Parameters
+     - Cells
+     - Result
+     - Check
+   * - full design, layout with every net routed and no router fault
+     - (defaults)
+     - 485,268
+     - equivalent
+     - 682 s, 10.4 GB, ``EQUIV_WALL=3600``
+   * - ``nk_egress_ram_q``, an early layout trial whose flow failed its own checks
+     - ``WIDTH=576``
+     - 13,924
+     - equivalent
+     - 11 s
+
+The full layout holds 99 ``fakeregfile_128x64`` and 8 ``fakeregfile_32x46`` macros, and its
+netlist names no fill, tap or decap cell. The ``nk_egress_ram_q`` netlist with a tap, a fill
+and a decap cell added by hand was also proved, with the three cells left out. The same
+full netlist also passes ``make gls GLS_NETLIST=<routed netlist>`` (top/smoke, no unknown
+control output), on the testbench of the same commit.
