@@ -930,7 +930,7 @@ register-file models in ``syn/models/``, and every register starts unknown. No r
 state is given. The testbench is the one of ``make test``, unchanged. ``dv/gls/nk_ntb_top.sv``
 stands in for the RTL top: it takes the testbench's parameters, refuses any build but the
 default one (the netlist is that build) and places the netlist, which the recipe renames to
-``nk_ntb_top_gates``.
+``nk_ntb_top_gates``. The run has no delays, so it checks function and reset, not timing.
 
 ``dv/gls/nk_gls_xcheck.sv`` watches each side's control outputs: TX valid, sop, eop and
 nullify, the six RX credit returns and the three error pulses. From the first clock edge
@@ -960,8 +960,8 @@ that drives ``h_err_cor`` was fed from an undriven net, and ``make gls GLS_NETLI
 failed top/smoke with ``X check H: unknown after reset ... err_cor`` from the first edge
 after reset. ``make gls`` runs top/smoke alone. ``GLS_TESTS`` can name more tests, and one
 run of ``make gls GLS_TESTS='top/smoke top/random_traffic top/errors top/np_random
-top/tracker_cut'`` passed all five with no unknown control output (4.9 minutes, 28 to 106
-s of simulation each). The bound RTL checkers are not part of the run, because the netlist
+top/tracker_cut'`` passed all five with no unknown control output (81 s in all, 9 to 23 s
+of simulation each). The bound RTL checkers are not part of the run, because the netlist
 holds none of the units that they bind to.
 
 Equivalence
