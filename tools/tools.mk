@@ -22,3 +22,14 @@ elab_command = gatesyn lint --top $(1) $(ELAB_RULES) \
 synth_command = SYN_CELL_LIBS='$(SYN_CELL_LIBS)' SYN_MACRO_LIBS='$(SYN_MACRO_LIBS)' \
   SYN_DONT_USE='$(SYN_DONT_USE)' SYN_SDC='$(SYN_SDC)' SYN_THREADS=$(JOBS) \
   gatesyn tools/synth.tcl $(1) $(2) $(3) $(4)
+
+# Layout for make pnr: $(call pnr_command,config,top,work folder,netlist,cores)
+# The stock flow runs under laypnr from synthesis's netlist. The -o options keep make from
+# redoing the flow's own synthesis, whose outputs make pnr copies in before the run.
+PNR_EXE = $(shell command -v laypnr)
+pnr_results = $(abspath $(3))/results/asap7/$(2)/base
+pnr_command = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
+  DESIGN_CONFIG=$(abspath $(1)) DESIGN_NAME=$(2) WORK_HOME=$(abspath $(3)) \
+  FLOW_HOME=$(FLOW_HOME) OPENROAD_EXE=$(PNR_EXE) SYNTH_NETLIST_FILES=$(abspath $(4)) \
+  NUM_CORES=$(5) -o $(call pnr_results,$(1),$(2),$(3))/1_2_yosys.v \
+  -o $(call pnr_results,$(1),$(2),$(3))/1_2_yosys.sdc
