@@ -108,9 +108,51 @@ synth:
 	  echo "synth: clock not met, worst slack $$slack ps"; exit 1; \
 	fi
 
+# Layout of each block in PNR_BLOCKS: synthesis with the block's top and parameters, the
+# flow with syn/config.mk and the design's SDC, the layout check and equivalence of the
+# routed netlist. A block's name is its top unless pnr_NAME_TOP gives one.
+PNR_BLOCKS ?= full
+PNR_CONFIG = syn/config.mk
+PNR_CORES ?= 4
+pnr_full_TOP = $(TOP)
+pnr_full_PARAMS = $(default_PARAMS)
+
 pnr:
-	@echo "make pnr: the layout flow is not set up yet"
-	@exit 1
+	@failed=0; \
+	for block in $(PNR_BLOCKS); do \
+	  $(MAKE) --no-print-directory pnr-$$block || failed=1; \
+	done; \
+	echo "pnr summary:"; cat $(foreach block,$(PNR_BLOCKS),$(BUILD)/pnr/$(block)/result.txt) \
+	  2> /dev/null | grep -E ": (pass|fail)$$"; \
+	exit $$failed
+
+pnr-%: JOBS = $(PNR_CORES)
+pnr-%: PNR_TOP = $(or $(pnr_$*_TOP),$*)
+pnr-%: PNR_WORK = $(BUILD)/pnr/$*
+pnr-%: PNR_RESULTS = $(call pnr_results,$(PNR_CONFIG),$(PNR_TOP),$(PNR_WORK))
+pnr-%:
+	rm -rf $(PNR_WORK)
+	mkdir -p $(PNR_WORK)/synth $(PNR_RESULTS)
+	$(call synth_command,$(PNR_TOP),$(PNR_WORK)/synth,$(default_LIST),$(pnr_$*_PARAMS)) \
+	  > $(PNR_WORK)/synth/synth.log 2>&1
+	cp $(PNR_WORK)/synth/$(PNR_TOP).v $(PNR_RESULTS)/1_2_yosys.v
+	cp $(SYN_SDC) $(PNR_RESULTS)/1_2_yosys.sdc
+	python3 syn/macro_lef.py $(ASAP7_DIR)/lef/fakeregfile_128x64.lef $(PNR_WORK)/lef
+	@start=$$(date +%s); \
+	MACRO_LEF_DIR=$(abspath $(PNR_WORK)/lef) $(call pnr_command,$(PNR_CONFIG),$(PNR_TOP),$(PNR_WORK),$(PNR_RESULTS)/1_2_yosys.v,$(PNR_CORES)) \
+	  > $(PNR_WORK)/flow.log 2>&1; status=$$?; \
+	python3 syn/pnr_check.py --block $* --top $(PNR_TOP) --work $(PNR_WORK) \
+	  --flow-status $$status --seconds $$(( $$(date +%s) - start )) | tee $(PNR_WORK)/result.txt; \
+	check=$$?; \
+	if $(MAKE) --no-print-directory equiv EQUIV_TOP=$(PNR_TOP) \
+	     EQUIV_NETLIST=$(PNR_RESULTS)/6_final.v EQUIV_PARAMS='$(pnr_$*_PARAMS)' \
+	     > $(PNR_WORK)/equiv.log 2>&1; then \
+	  echo "pnr $* equivalence: $(PNR_RESULTS)/6_final.v: pass" | tee -a $(PNR_WORK)/result.txt; \
+	else \
+	  echo "pnr $* equivalence: see $(PNR_WORK)/equiv.log: fail" | tee -a $(PNR_WORK)/result.txt; \
+	  check=1; \
+	fi; \
+	exit $$check
 
 mutants:
 	@python3 dv/mutants/run.py --runner "$(RUN_TESTS)" --jobs $(JOBS) --out $(BUILD)/mutants \

@@ -3,7 +3,8 @@
 export PLATFORM = asap7
 export DESIGN_NAME ?= nk_ntb_top
 export DESIGN_NICKNAME ?= $(DESIGN_NAME)
-export SDC_FILE ?= $(dir $(DESIGN_CONFIG))nk_ntb_top.sdc
+LAYOUT_DIR := $(dir $(DESIGN_CONFIG))
+export SDC_FILE ?= $(LAYOUT_DIR)nk_ntb_top.sdc
 
 # slow and fast corners, with the register-file macros in both
 export CORNER = WC
@@ -11,15 +12,31 @@ export CORNERS = WC BC
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
-# register-file macros, which have no GDS of their own in the platform
+# Register-file macros, which have no GDS of their own in the platform. The 128x64 one is
+# read from make pnr's copy (MACRO_LEF_DIR), whose supply straps keep clear of the pins.
 REGFILES = fakeregfile_128x64 fakeregfile_64x64 fakeregfile_32x46
-export ADDITIONAL_LEFS = $(foreach macro,$(REGFILES),$(PLATFORM_DIR)/lef/$(macro).lef)
+MACRO_LEF_DIR ?= $(PLATFORM_DIR)/lef
+export ADDITIONAL_LEFS = $(MACRO_LEF_DIR)/fakeregfile_128x64.lef \
+  $(foreach macro,$(filter-out fakeregfile_128x64,$(REGFILES)),$(PLATFORM_DIR)/lef/$(macro).lef)
 export ADDITIONAL_LIBS = $(foreach macro,$(REGFILES),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
 export GDS_ALLOW_EMPTY = fake.*
-export MACRO_PLACE_HALO = 2 2
+
+# Macros keep a 5 um channel on each side for their pin column, and are then moved onto the
+# M4 and M5 tracks.
+export MACRO_PLACE_HALO ?= 5 2
+export MACRO_ROWS_HALO_X ?= 3
+export MACRO_ROWS_HALO_Y ?= 2
+export POST_MACRO_PLACE_TCL = $(LAYOUT_DIR)macro_grid.tcl
 
 # floorplan
 export CORE_UTILIZATION ?= 40
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
 export PLACE_DENSITY ?= 0.55
+
+# The reset is timed from the repair after placement on, when it has its buffer tree.
+export PRE_REPAIR_TIMING_POST_PLACE_TCL = $(LAYOUT_DIR)time_reset.tcl
+export PRE_CTS_TCL = $(LAYOUT_DIR)time_reset.tcl
+
+# per-corner timing and unrouted nets for the layout check
+export POST_FINAL_REPORT_TCL = $(LAYOUT_DIR)final_checks.tcl

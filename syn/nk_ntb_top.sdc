@@ -23,7 +23,9 @@ set_output_delay -clock clk -min $output_min [all_outputs]
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs
 set_load 2.0 [all_outputs]
 
-# untimed reset before placement
-if {![info exists nk_time_reset] || !$nk_time_reset} {
+# untimed reset before placement, timed again once the layout sets nk_time_reset
+if {![info exists ::nk_time_reset] || !$::nk_time_reset} {
   set_false_path -from [get_ports rst_n]
+} else {
+  unset_path_exceptions -from [get_ports rst_n]
 }
