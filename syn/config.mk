@@ -34,8 +34,7 @@ export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
 export PLACE_DENSITY ?= 0.55
 
-# The reset is timed from the repair after placement on, when it has its buffer tree.
-export PRE_REPAIR_TIMING_POST_PLACE_TCL = $(LAYOUT_DIR)time_reset.tcl
+# The reset is timed from clock tree synthesis on, once placement has buffered it.
 export PRE_CTS_TCL = $(LAYOUT_DIR)time_reset.tcl
 
 # per-corner timing and unrouted nets for the layout check
