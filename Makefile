@@ -122,8 +122,10 @@ pnr:
 	for block in $(PNR_BLOCKS); do \
 	  $(MAKE) --no-print-directory pnr-$$block || failed=1; \
 	done; \
-	echo "pnr summary:"; cat $(foreach block,$(PNR_BLOCKS),$(BUILD)/pnr/$(block)/result.txt) \
-	  2> /dev/null | grep -E ": (pass|fail)$$"; \
+	for block in $(PNR_BLOCKS); do \
+	  grep -h "^pnr $$block: " $(BUILD)/pnr/$$block/result.txt 2> /dev/null || \
+	    echo "pnr $$block: no result: fail"; \
+	done; \
 	exit $$failed
 
 pnr-%: JOBS = $(PNR_CORES)
@@ -143,16 +145,19 @@ pnr-%:
 	  > $(PNR_WORK)/flow.log 2>&1; status=$$?; \
 	python3 syn/pnr_check.py --block $* --top $(PNR_TOP) --work $(PNR_WORK) \
 	  --flow-status $$status --seconds $$(( $$(date +%s) - start )) | tee $(PNR_WORK)/result.txt; \
-	check=$$?; \
+	layout=$$?; \
 	if $(MAKE) --no-print-directory equiv EQUIV_TOP=$(PNR_TOP) \
-	     EQUIV_NETLIST=$(PNR_RESULTS)/6_final.v EQUIV_PARAMS='$(pnr_$*_PARAMS)' \
+	     EQUIV_NETLIST=$(abspath $(PNR_RESULTS))/6_final.v EQUIV_PARAMS='$(pnr_$*_PARAMS)' \
 	     > $(PNR_WORK)/equiv.log 2>&1; then \
-	  echo "pnr $* equivalence: $(PNR_RESULTS)/6_final.v: pass" | tee -a $(PNR_WORK)/result.txt; \
+	  equiv=pass; \
 	else \
-	  echo "pnr $* equivalence: see $(PNR_WORK)/equiv.log: fail" | tee -a $(PNR_WORK)/result.txt; \
-	  check=1; \
+	  equiv=fail; \
 	fi; \
-	exit $$check
+	echo "pnr $* equivalence: log in $(PNR_WORK)/equiv.log: $$equiv" | tee -a $(PNR_WORK)/result.txt; \
+	if [ $$layout -eq 0 ] && [ $$equiv = pass ]; then verdict=pass; else verdict=fail; fi; \
+	echo "pnr $*: layout $$([ $$layout -eq 0 ] && echo pass || echo fail), equivalence $$equiv: $$verdict" \
+	  | tee -a $(PNR_WORK)/result.txt; \
+	[ $$verdict = pass ]
 
 mutants:
 	@python3 dv/mutants/run.py --runner "$(RUN_TESTS)" --jobs $(JOBS) --out $(BUILD)/mutants \

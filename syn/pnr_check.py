@@ -158,7 +158,7 @@ def main():
         check("port delays", False, str(error))
 
     passed = all(checks)
-    print(f"pnr {block}: {'pass' if passed else 'fail'}")
+    print(f"pnr {block} layout: {'pass' if passed else 'fail'}")
     return 0 if passed else 1
 
 
