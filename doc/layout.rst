@@ -1,0 +1,156 @@
+Nikko-NTB layout
+================
+
+We lay the design out with the stock OpenROAD-flow-scripts flow on the ASAP7 platform, from
+the synthesized netlist, at two corners: WC (slow cells, SS) and BC (fast cells, FF), with the
+register-file macros in both. ``make pnr`` does it block by block. Each block is synthesized
+with its own top and parameters by the same synthesis script as ``make synth``, laid out from
+``syn/config.mk`` and ``syn/nk_ntb_top.sdc``, checked by ``syn/pnr_check.py`` and compared
+with the RTL by ``make equiv``. The default block, ``full``, is the whole design with the
+tracker.
+
+.. code-block:: shell
+
+   make pnr                                    # the full design
+   make pnr PNR_BLOCKS='nk_np_tracker'         # one unit, top and name alike
+   make pnr PNR_BLOCKS=nk_egress_ram_q pnr_nk_egress_ram_q_PARAMS='WIDTH=576 DEPTH=128'
+
+A block's work folder is ``build/pnr/<block>/``. The routed netlist is
+``results/asap7/<top>/base/6_final.v`` in it, beside the flow's DEF, GDS, SDC and reports, and
+``result.txt`` holds the check's lines.
+
+Settings
+--------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Setting
+     - Value and reason
+   * - Floorplan
+     - 40% core utilization, square core, 2 um margin, placement density 0.55
+   * - Corners
+     - ``CORNERS = WC BC``, each with the three register-file Liberty files added
+   * - Macro halo
+     - 5 um beside and 2 um above and below each macro (``MACRO_PLACE_HALO``), and rows kept
+       3 um off (``MACRO_ROWS_HALO_X``), so that the pin column has a channel
+   * - Macro grid
+     - ``syn/macro_grid.tcl``, run after macro placement, moves each macro by less than one
+       track so that its pins lie on M4 tracks (0.048 um pitch) and M5 tracks, and fixes it
+   * - 128x64 register file
+     - read from a copy of the platform's LEF made by ``syn/macro_lef.py``, with the M4
+       supply straps starting 0.096 um from the pin edge instead of 0.048 um
+   * - Reset timing
+     - ``syn/time_reset.tcl``, run before clock tree synthesis, sets ``nk_time_reset`` and
+       reads the SDC again, so ``rst_n`` is timed from there on
+   * - Final figures
+     - ``syn/final_checks.tcl``, run after the flow's final report, writes the worst setup and
+       hold paths of each corner and the count of unrouted signal nets
+
+The 128x64 register file is the only macro whose LEF needed a change. Its pins sit on M4 at
+the left edge, 0.024 um wide, with the macro's own VDD and VSS straps on the same tracks
+starting 0.024 um to their right. The M4 end-of-line rule wants 0.04 um, so every wire that
+lands on such a pin breaks it against the strap, and no placement can avoid that. The 64x64
+and 32x46 register files start their straps at 0.096 um, and the copy does the same. The
+macro has no GDS in the platform, so the change only concerns routing blockage.
+
+Before placement the reset is not buffered, and the SDC leaves ``rst_n`` untimed unless
+``nk_time_reset`` is set (``make synth`` times data pins only). From clock tree synthesis on,
+the flow times ``rst_n`` like any other input, with the same input delays, and the final SDC
+has no false path from a port.
+
+The check
+---------
+
+``syn/pnr_check.py`` reads the flow's reports and prints one line with ``pass`` or ``fail`` for
+each item below, then one for the block. Any missing report or line it cannot parse is a
+failure.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 35 40
+
+   * - Item
+     - Pass when
+     - Read from
+   * - flow
+     - the flow exits 0
+     - the flow's exit status
+   * - WC and BC setup, hold
+     - worst slack at least 0 at 1.876 ns
+     - ``6_timing_<corner>_<setup|hold>.rpt``
+   * - route DRC
+     - no fault left by detailed routing
+     - ``5_route_drc.rpt``
+   * - unrouted
+     - every signal net with two or more pins has wire
+     - ``6_unrouted.rpt``
+   * - port delays
+     - every input but ``clk`` and every output has a minimum and a maximum delay, and no
+       port has a false path
+     - ``6_final.sdc`` and the ports of ``6_final.v``
+   * - equivalence
+     - ``make equiv`` on the routed netlist exits 0
+     - its exit status, log in ``equiv.log``
+
+Results
+-------
+
+One run of ``make pnr`` laid out the full design (block ``full``, top ``nk_ntb_top`` with
+the tracker) and passed every item of the layout check. Its equivalence step failed only
+because this branch had no ``equiv`` target yet. The run used the RTL of main before the
+egress arbiter's credit register and the other timing fixes were merged, so the merged RTL
+has not yet been laid out.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Figure (``make pnr``, block ``full``)
+     - WC (SS)
+     - BC (FF)
+   * - Worst setup slack at 1.876 ns
+     - 55.81 ps (``rst_n`` to ``u_txf_h.data_count``)
+     - 781.00 ps
+   * - Worst hold slack
+     - 30.55 ps
+     - 0.38 ps (``u_npt_h.u_alloc`` into its retire RAM)
+   * - Faults left by detailed routing
+     - 0
+     -
+   * - Unrouted nets
+     - 0
+     -
+   * - Ports with a minimum and a maximum delay
+     - 1,355 inputs but ``clk``, 1,168 outputs, all of them, no false path
+     -
+   * - Cells after synthesis, after layout
+     - 412,011 (92,857 registers), 485,268 without taps and fillers
+     -
+   * - Macros
+     - 99 ``fakeregfile_128x64``, 8 ``fakeregfile_32x46``
+     -
+   * - Die, utilization
+     - 470.4 um square, 43% of the core
+     -
+   * - Run time, peak memory
+     - 82 min 40 s for the flow after 6 min of synthesis, 6.2 GB
+     -
+
+The run time was measured on an 8-core machine that other jobs kept at a load average of 35 to
+40, with the flow given 4 threads. Clock tree synthesis took 26 minutes of it, mostly its timing
+repair, which built the reset tree once ``rst_n`` was timed and added 25,839 hold buffers.
+Global placement took 14 minutes and detailed routing 10.
+
+The final timing uses extracted parasitics. At BC the platform's fast library has no
+A-to-Y timing group for ``XNOR2x1``, ``XNOR2x2``, ``XOR2x1`` and ``XOR2x2``, and the timer
+passes those arcs by, so BC paths through those cell inputs are not timed.
+
+Known limits
+------------
+
+- The margins are thin in places: BC hold meets by 0.38 ps.
+- The 128x64 register file routes only from the LEF copy with its straps cut back.
+- The flow takes over 80 minutes for the full design on a shared machine, so CI does not run
+  ``make pnr``.
