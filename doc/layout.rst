@@ -12,7 +12,7 @@ tracker.
 .. code-block:: shell
 
    make pnr                                    # the full design
-   make pnr PNR_BLOCKS='nk_np_tracker'         # one unit, top and name alike
+   make pnr PNR_BLOCKS=nk_egress_q             # one unit, top and name alike
    make pnr PNR_BLOCKS=nk_egress_ram_q pnr_nk_egress_ram_q_PARAMS='WIDTH=576 DEPTH=128'
 
 A block's work folder is ``build/pnr/<block>/``. The routed netlist is
@@ -147,8 +147,51 @@ The final timing uses extracted parasitics. At BC the platform's fast library ha
 A-to-Y timing group for ``XNOR2x1``, ``XNOR2x2``, ``XOR2x1`` and ``XOR2x2``, and the timer
 passes those arcs by, so BC paths through those cell inputs are not timed.
 
+A second run, on the merged RTL, laid out the host-side egress queue alone
+(``make pnr PNR_BLOCKS=nk_egress_q``, default parameters). It routed with no fault and no
+unrouted net and met setup, but missed hold at its ports.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Figure (``make pnr``, block ``nk_egress_q``)
+     - WC (SS)
+     - BC (FF)
+   * - Worst setup slack at 1.876 ns
+     - 33.78 ps
+     - 502.58 ps
+   * - Worst hold slack
+     - -223.87 ps (input ``fc.data[109]`` to ``u_fc.slot[109]``)
+     - -125.04 ps
+   * - Faults left by detailed routing, unrouted nets
+     - 0, 0
+     -
+   * - Ports with a minimum and a maximum delay
+     - 2,541 inputs but ``clk``, 1,095 outputs, all of them
+     -
+   * - Cells after synthesis, after layout
+     - 35,353 (8,652 registers), 66,453
+     -
+   * - Macros
+     - 27 ``fakeregfile_128x64``, 4 ``fakeregfile_32x46``
+     -
+   * - Run time
+     - 11 min 11 s for the flow
+     -
+
+The SDC's port delays describe the chip's pins, with 40 ps of minimum input delay against an
+ideal clock. A unit's inputs see its own clock tree, about 400 ps late at WC, so every input
+needs that much hold delay. Hold repair stopped at its buffer limit (10,121 buffers, 20% of the
+cells), and 6,788 endpoints were left short. In the full design these nets are internal and
+are timed register to register.
+
 Known limits
 ------------
+
+- The layout of the full design was measured on the RTL before the merge of the timing fixes
+  and has not been repeated on the merged RTL.
+- Units laid out alone fail hold at their inputs under the chip's port delays (see above).
 
 - The margins are thin in places: BC hold meets by 0.38 ps.
 - The 128x64 register file routes only from the LEF copy with its straps cut back.
