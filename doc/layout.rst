@@ -182,9 +182,9 @@ unrouted net and met setup, but missed hold at its ports.
 
 The SDC's port delays describe the chip's pins, with 40 ps of minimum input delay against an
 ideal clock. A unit's inputs see its own clock tree, about 400 ps late at WC, so every input
-needs that much hold delay. Hold repair stopped at its buffer limit (10,121 buffers, 20% of the
-cells), and 6,788 endpoints were left short. In the full design these nets are internal and
-are timed register to register.
+needs that much hold delay. Hold repair found 9,861 endpoints short after clock tree synthesis
+and 7,100 after global routing, and both times stopped at its buffer limit (10,121 and 12,259
+buffers). In the full design these nets are internal and are timed register to register.
 
 Known limits
 ------------
