@@ -13,6 +13,7 @@ module tb;
   binmap_env env;
   sample_t sample;
   drive_t drive;
+  drive_t no_drive = '{default: 0};
   bit running;
 
   initial clk = 1'b0;
@@ -83,8 +84,8 @@ module tb;
   endfunction
 
   always @(drive or small_build) begin
-    apply(desc, trk, small_build ? drive_t'('{default: 0}) : drive);
-    apply(desc_small, trk_small, small_build ? drive : drive_t'('{default: 0}));
+    apply(desc, trk, small_build ? no_drive : drive);
+    apply(desc_small, trk_small, small_build ? drive : no_drive);
   end
 
   // outputs of the cycle that ends at this edge

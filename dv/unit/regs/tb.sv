@@ -29,12 +29,12 @@ module tb;
     $fatal(1, "TEST FAILED: watchdog after %0d cycles", WATCHDOG_CYCLES);
   end
 
-  task automatic check(input bit ok, input string what);
+  function automatic void check(input bit ok, input string what);
     if (!ok) begin
       errors++;
       $error("%s", what);
     end
-  endtask
+  endfunction
 
   // stimulus and connections
   cfg_side_t cfg_h;

@@ -750,8 +750,8 @@ module tb;
   // Epochs of one to eight short records, so that the last record write of an epoch is one
   // beat of every fill, and the producer index it leaves is checked each time.
   task automatic test_short_epochs();
-    exact = 1;
     bit [31:0] value;
+    exact = 1;
     for (int unsigned count = 1; count <= 8; count++) begin
       make_regions(count);
       write_regions(1);
