@@ -127,6 +127,7 @@ class nk_model;
   longint timeout_settle;
   longint contained_drop_settle;
   bit late_uncertain[2];
+  bit timeouts_uncertain[2];
   typedef struct {
     side_e side;
     int dword;
@@ -209,6 +210,7 @@ class nk_model;
       wrote_last[side] = 0;
       tags_settle[side] = -1;
       late_uncertain[side] = 0;
+      timeouts_uncertain[side] = 0;
       db_status[side] = 0;
       db_mask[side] = 0;
       for (int i = 0; i < NUM_SPAD; i++) spad[side][i] = 0;
@@ -303,6 +305,9 @@ class nk_model;
         retire(side, tag, edge_now);
         sb.coverage.sample_contain(nk_coverage::CONTAIN_TAG_RETIRED, side, by_link);
         retired++;
+      end else if (!tags[side][tag].quarantined && tags[side][tag].request != null &&
+                   tags[side][tag].release_edge >= edge_now - LATE_WINDOW) begin
+        retire_may_catch(side, tag);
       end
       if (tags[peer][tag].live && tags[peer][tag].request.src.rx_side == side) begin
         quarantine_quietly(peer, tag);
@@ -312,6 +317,41 @@ class nk_model;
     tags_settle[side] = edge_now + NUM_TAGS + SETTLE_MARGIN;
     tags_settle[peer] = edge_now + NUM_TAGS + SETTLE_MARGIN;
     if (retired != 0) timeout_settle = edge_now + retired + SETTLE_MARGIN;
+  endfunction
+
+  // The retirement of a tag whose last completion arrived just before the containment may
+  // find that completion late. The read is then answered with CA for the bytes the completion
+  // carried, and the completion is dropped, or nullified if it had started on TX. Both
+  // outcomes are taken, with the reports and counts they move left open.
+  function void retire_may_catch(side_e egress, int tag);
+    nk_tlp request = tags[egress][tag].request.src;
+    side_e requester = request.rx_side;
+    nk_outstanding open = sb.find_outstanding(request);
+    nk_expect last;
+    nk_tlp answer;
+    if (open == null) return;
+    foreach (sb.forwarded[requester][2][i])
+    if (sb.forwarded[requester][2][i].exp.req_id == request.req_id &&
+        sb.forwarded[requester][2][i].exp.tag == request.tag)
+      last = sb.forwarded[requester][2][i];
+    if (last == null) return;
+    last.may_vanish = 1;
+    answer = make_local_cpl(request, CPL_CA, 0);
+    answer.byte_count = last.exp.byte_count;
+    answer.lower_addr = last.exp.lower_addr;
+    open.local_answer = new(EXP_LOCAL_CPL, requester, request, answer);
+    open.local_answer.expiry_edge = edge_now;
+    open.timeout_allowed = 1;
+    late_uncertain[egress] = 1;
+    timeouts_uncertain[egress] = 1;
+    err_uncertain[ERR_CPL_LATE] = 1;
+    err_uncertain[ERR_CPL_TIMEOUT] = 1;
+    counters_uncertain = 1;
+    if (!first_valid) first_uncertain = 1;
+    for (int s = 0; s < 2; s++) begin
+      pulses_open[s] = 1;
+      sb.optional_trigger(side_e'(s), src_vec[s][IRQ_ERROR][4:0]);
+    end
   endfunction
 
   // a live tag of a read that a contained side made: no answer, no report
@@ -1434,6 +1474,7 @@ class nk_model;
         if (edge_now < tags_settle[s] && offset - base inside {N_LIVE, N_TMO_CNT, N_LATE_CNT})
           known = 0;
         if (late_uncertain[s] && offset - base == N_LATE_CNT) known = 0;
+        if (timeouts_uncertain[s] && offset - base == N_TMO_CNT) known = 0;
         case (offset - base)
           N_PRESCALE: return {8'h0, npt_prescale[s][23:0]};
           N_LIMIT: return {24'h0, npt_limit[s][7:0]};

@@ -82,8 +82,6 @@ class nk_scoreboard;
   longint flush_pending_edge[2] = '{-1, -1};
   bit flush_by_link[2];
   longint flushed_beats[2];
-  // a TLP of the side was cut off on its pins when the link fell
-  bit cut_seen[2];
   // The TLP granted as the link fell is lost before the pins, unseen, so one flushed TLP
   // may instead have been lost without a report, a read then ending with a CA.
   bit flush_maybe_lost;
@@ -96,7 +94,6 @@ class nk_scoreboard;
     longint deadline = entry_edge + CONTAIN_START_BAND;
     flush_pending_edge[side] = entry_edge;
     flush_by_link[side] = by_link;
-    cut_seen[side] = 0;
     for (int kind = 0; kind < 3; kind++)
     for (int i = 0; i < forwarded[side][kind].size(); i++)
     mark_flush(forwarded[side][kind][i], deadline);
@@ -155,7 +152,9 @@ class nk_scoreboard;
       if (keep != null)
         coverage.sample_contain(nk_coverage::CONTAIN_STARTED_WHOLE, side, flush_by_link[side]);
     end
-    flush_maybe_lost = flush_by_link[side] && !cut_seen[side] && keep == null;
+    // A TLP cut off on the pins does not rule out one granted in the last cycle with the
+    // link up, which never reaches the pins.
+    flush_maybe_lost = flush_by_link[side] && keep == null;
     for (int kind = 0; kind < 3; kind++) begin
       remaining.delete();
       for (int i = 0; i < forwarded[side][kind].size(); i++) begin
@@ -243,7 +242,6 @@ class nk_scoreboard;
   function void cut_off(side_e side, nk_tlp partial);
     int kind = partial.is_cpl() ? 2 : partial.is_mem_rd() ? 1 : 0;
     nk_report::info({"TX ", side_name(side)}, {"TLP cut off by link down: ", partial.sprint()});
-    cut_seen[side] = 1;
     for (int i = 0; i < forwarded[side][kind].size(); i++) begin
       nk_expect entry = forwarded[side][kind][i];
       bit [31:0] mine[4];
@@ -544,13 +542,24 @@ class nk_scoreboard;
         sample(head, tlp);
         return;
       end
-      if (head.may_vanish) continue;
+      if (head.may_vanish) begin
+        if (same_header(head.exp, tlp)) return;
+        continue;
+      end
       nk_report::error({"TX ", side_name(side)}, {"nullified a TLP that was good: ", head.sprint()
                        });
       return;
     end
     nk_report::error({"TX ", side_name(side)}, {"nullified TLP that no one expected: ", tlp.sprint()
                      });
+  endfunction
+
+  static function bit same_header(nk_tlp expected, nk_tlp seen);
+    bit [31:0] mine[4];
+    bit [31:0] theirs[4];
+    expected.header_dwords(mine);
+    seen.header_dwords(theirs);
+    return mine[0] == theirs[0] && mine[1] == theirs[1] && mine[2] == theirs[2];
   endfunction
 
   function bit match_form(nk_expect entry, nk_tlp seen, bit check_tag, output string problem);
@@ -709,7 +718,8 @@ class nk_scoreboard;
                              "timeout completion to ", answer.src.sprint()});
         for (int i = 0; i < forwarded[side][2].size(); i++)
         if (forwarded[side][2][i].exp.req_id == tlp.req_id &&
-              forwarded[side][2][i].exp.tag == tlp.tag && !forwarded[side][2][i].src.aborted)
+              forwarded[side][2][i].exp.tag == tlp.tag && !forwarded[side][2][i].src.aborted &&
+              !forwarded[side][2][i].may_vanish)
           nk_report::error("ordering", {
                            "timeout completion passed a forwarded completion of its request: ",
                            forwarded[side][2][i].sprint()

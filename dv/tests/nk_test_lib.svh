@@ -64,54 +64,32 @@ class nk_window_plan;
   endfunction
 endclass
 
-// A random memory request through one window, drawn as a descriptor; the payload is filled
-// afterwards.
+// A random memory request through one window. The solver draws only the window and the
+// header fields, and post_randomize sizes and places the request and fills its payload. The
+// solver of Verilator 5.052 ignores dist weights, refuses a state array indexed by a random
+// variable and is slow on the size and 4 KiB rules, so those are drawn by hand in both
+// simulators.
 class nk_request_desc;
-  rand bit is_read;
-  rand int unsigned window;
-  rand bit [23:0] offset;
-  rand int unsigned dwords;
-  rand bit [3:0] first_be;
-  rand bit [3:0] last_be;
+  rand bit [$clog2(NUM_WIN)-1:0] window;
   rand bit [2:0] tc;
   rand bit [1:0] attr;
   rand bit [3:0] requester;
+  bit is_read;
+  bit [23:0] offset;
+  int unsigned dwords;
+  bit [3:0] first_be;
+  bit [3:0] last_be;
+  byte unsigned payload[$];
   int unsigned max_dwords = 64;
   int unsigned read_percent = 30;
   int unsigned requesters = 16;
   bit [NUM_WIN-1:0] windows_allowed = '1;
   bit [24:0] window_span[NUM_WIN];
 
-  constraint c_window {
-    window < NUM_WIN;
-    windows_allowed[window] == 1'b1;
-  }
-  constraint c_size {
-    dwords inside {[1 : max_dwords]};
-    dwords dist {
-      1 := 3,
-      [2 : 16] := 4,
-      [17 : max_dwords] := 3
-    };
-    offset[1:0] == 0;
-    {1'b0, offset} < window_span[window];
-    requester < requesters;
-    {12'h0, offset[11:0]} + 4 * dwords <= 4096;
-  }
-  constraint c_be {
-    dwords == 1 -> last_be == 0;
-    dwords > 1 -> first_be != 0 && last_be != 0;
-    dwords == 1 -> first_be != 0;
-    (dwords > 2 || dwords == 2 && offset[2]) ->
-    first_be inside {4'b1111, 4'b1110, 4'b1100, 4'b1000};
-    (dwords > 2 || dwords == 2 && offset[2]) -> last_be inside {4'b0001, 4'b0011, 4'b0111, 4'b1111};
-  }
-  constraint c_read {
-    is_read dist {
-      1 := read_percent,
-      0 := 100 - read_percent
-    };
-  }
+  // The shift stands for windows_allowed[window], whose bit select Verilator 5.052 solves
+  // against the wrong bit.
+  constraint c_window {((windows_allowed >> window) & NUM_WIN'(1)) != 0;}
+  constraint c_requester {requester < requesters;}
 
   nk_tlp tlp;
 
@@ -119,8 +97,47 @@ class nk_request_desc;
     foreach (window_span[w]) window_span[w] = 25'(WINDOW_SIZE);
   endfunction
 
+  // weights 3:4:3 for one dword, 2 to 16 and 17 to max_dwords, over the classes that fit
+  function int unsigned draw_dwords();
+    int unsigned weight_short = (max_dwords >= 2) ? 4 : 0;
+    int unsigned weight_long = (max_dwords >= 17) ? 3 : 0;
+    int unsigned pick = $urandom_range(3 + weight_short + weight_long - 1);
+    if (pick < 3) return 1;
+    if (pick < 3 + weight_short) return $urandom_range(max_dwords < 16 ? max_dwords : 16, 2);
+    return $urandom_range(max_dwords, 17);
+  endfunction
+
+  function void post_randomize();
+    int unsigned pages = 32'(window_span[window] >> 12);
+    bit [11:0] page;
+    bit [11:0] page_offset;
+
+    is_read = $urandom_range(99) < read_percent;
+    dwords = draw_dwords();
+
+    // a page of the window, and a dword in it that leaves room before the 4 KiB boundary
+    page = 12'($urandom_range(pages - 1));
+    page_offset = 12'($urandom_range((4096 - 4 * dwords) / 4) * 4);
+    offset = {page, page_offset};
+
+    // byte enables: any non-zero pair within one aligned quadword, contiguous otherwise
+    if (dwords == 1) begin
+      first_be = 4'($urandom_range(15, 1));
+      last_be = 0;
+    end else if (dwords == 2 && !offset[2]) begin
+      first_be = 4'($urandom_range(15, 1));
+      last_be = 4'($urandom_range(15, 1));
+    end else begin
+      first_be = 4'b1111 << $urandom_range(3);
+      last_be = 4'b1111 >> $urandom_range(3);
+    end
+
+    payload.delete();
+    if (!is_read) repeat (4 * dwords) payload.push_back(8'($urandom()));
+  endfunction
+
   function void build(nk_env env, nk_window_plan plan, side_e side, bit [15:0] req_id_base);
-    bit [63:0] addr = plan.address(side, window, {40'h0, offset});
+    bit [63:0] addr = plan.address(side, int'(window), {40'h0, offset});
     tlp = new();
     tlp.req_id = req_id_base + requester;
     tlp.addr = addr;
@@ -135,7 +152,7 @@ class nk_request_desc;
       tlp.tag = env.take_tag(tlp.req_id);
     end else begin
       tlp.fmt_type = (addr[63:32] != 0) ? FT_MWR64 : FT_MWR32;
-      for (int k = 0; k < 4 * dwords; k++) tlp.payload.push_back(8'($urandom()));
+      tlp.payload = payload;
     end
   endfunction
 endclass
