@@ -78,9 +78,12 @@ package npt_tb_pkg;
     return data;
   endfunction
 
-  // A memory read as the NP queue hands it over at the tag take.
+  // A memory read as the NP queue hands it over at the tag take. The length, the address
+  // within its page and the byte enables are drawn in post_randomize, because the solver
+  // of Verilator 5.052 is slow on these rules and a test draws thousands of reads. A test
+  // that needs a fixed shape sets those fields after randomize().
   class npt_read;
-    rand bit [9:0] length;
+    bit [9:0] length;
     rand bit [3:0] first_be;
     rand bit [3:0] last_be;
     rand bit [63:0] addr;
@@ -92,14 +95,17 @@ package npt_tb_pkg;
     rand bit [PCIE_TAG_W-1:0] orig_tag;
     int unsigned max_dw = 128;
 
-    constraint c_length {
-      length inside {[1 : max_dw]};
-      length == 1 -> last_be == 4'b0000;
-      length > 1 -> first_be != 4'b0000 && last_be != 4'b0000;
-      addr[1:0] == 2'b00;
-      // a read never crosses 4 KiB
-      (addr[11:0] + 4 * length) <= 4096;
-    }
+    // a read never crosses 4 KiB
+    function void post_randomize();
+      length = 10'($urandom_range(max_dw, 1));
+      addr[11:0] = 12'($urandom_range((4096 - 4 * length) / 4) * 4);
+      if (length == 1) begin
+        last_be = 4'b0000;
+      end else begin
+        if (first_be == 4'b0000) first_be = 4'($urandom_range(15, 1));
+        if (last_be == 4'b0000) last_be = 4'($urandom_range(15, 1));
+      end
+    endfunction
 
     function int unsigned dwords();
       return (length == 0) ? 1024 : length;

@@ -378,13 +378,11 @@ module tb;
   function automatic npt_read long_read();
     npt_read r = new();
     r.max_dw = 1020;
-    if (!r.randomize() with {
-          length == 1020;
-          addr[11:0] == 0;
-          first_be == 4'hf;
-          last_be == 4'hf;
-        })
-      nk_report::fatal("tb", "read randomization failed");
+    if (!r.randomize()) nk_report::fatal("tb", "read randomization failed");
+    r.length = 1020;
+    r.addr[11:0] = 0;
+    r.first_be = 4'hf;
+    r.last_be = 4'hf;
     return r;
   endfunction
 
@@ -854,13 +852,11 @@ module tb;
     env.take_gap = 8;
     for (int i = 0; i < 1200; i++) begin
       npt_read r = new();
-      if (!r.randomize() with {
-            length == 128;
-            first_be == 4'hf;
-            last_be == 4'hf;
-            addr[8:0] == 0;
-          })
-        nk_report::fatal("tb", "read randomization failed");
+      if (!r.randomize()) nk_report::fatal("tb", "read randomization failed");
+      r.length = 128;
+      r.first_be = 4'hf;
+      r.last_be = 4'hf;
+      r.addr[8:0] = 0;
       env.np_q.push_back(r);
     end
     while (cycle < WINDOW_END) begin
