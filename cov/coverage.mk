@@ -1,7 +1,7 @@
 # Line and branch coverage of the RTL under Verilator, and the test plan's cover points.
 # Included by the Makefile, which defines BUILD, JOBS, BUILDS and each build's file lists and
-# parameters. make coverage runs the tests in cov/tests.txt against the target;
-# make coverage-rank runs every test and ranks them, to choose that list.
+# parameters. make coverage runs every test of make test, but those that cov/tests.txt leaves
+# out, against the target.
 
 COV_OUT ?= $(BUILD)/coverage
 COV_JOBS ?= $(JOBS)
@@ -11,10 +11,7 @@ COV_TESTS ?= cov/tests.txt
 COVERAGE = python3 cov/coverage.py --out $(COV_OUT) --jobs $(COV_JOBS) --timeout $(COV_TIMEOUT) \
   $(foreach build,$(BUILDS),--build $(build) '$($(build)_LIST) $($(build)_CHECKERS)' '$($(build)_PARAMS)')
 
-.PHONY: coverage coverage-rank
+.PHONY: coverage
 
 coverage:
 	$(COVERAGE) --tests $(COV_TESTS)
-
-coverage-rank:
-	$(COVERAGE) --all --out $(COV_OUT)/rank

@@ -1,8 +1,8 @@
 #!/usr/bin/env python3
 """RTL line and branch coverage of the shipped builds under Verilator, and the test plan's
-cover points. Builds one image per suite and build, runs the chosen tests, merges their data
-with verilator_coverage, applies cov/exclusions.txt and compares with the target. With --all
-it runs every test and ranks them instead."""
+cover points. Builds one image per suite and build, runs every test of make test but those
+that cov/tests.txt leaves out, merges their data with verilator_coverage, applies
+cov/exclusions.txt and compares with the target."""
 
 import argparse
 import concurrent.futures
@@ -69,36 +69,27 @@ def read_suite(suite):
         words = raw.split("#", 1)[0].split()
         if not words:
             continue
-        fixed = 3 if is_top else 2
+        # a unit test may name a build after its seed, as in dv/run_tests.py
+        fixed = 3 if is_top or len(words) > 2 and not words[2].startswith("+") else 2
         if len(words) < fixed or not words[1].isdigit():
             fail(f"{path}:{number}: unparsed line")
-        tests[words[0]] = Test(suite, words[0], words[1], words[2] if is_top else "unit",
+        tests[words[0]] = Test(suite, words[0], words[1], words[2] if fixed == 3 else "unit",
                                words[fixed:])
     return tests
 
 
-def read_selection(path, run_all):
-    if run_all:
-        suites = ["top"] + sorted(p.name for p in Path("dv/unit").iterdir() if p.is_dir())
-        return [test for suite in suites for test in read_suite(suite).values()]
-    if not path.exists():
-        fail(f"no {path}")
-    chosen, suites = [], {}
-    for number, raw in enumerate(path.read_text().splitlines(), 1):
-        words = raw.split("#", 1)[0].split()
-        if not words:
-            continue
-        if len(words) != 1 or words[0].count("/") != 1:
-            fail(f"{path}:{number}: unparsed line, expected <suite>/<test>")
-        suite, name = words[0].split("/")
-        if suite not in suites:
-            suites[suite] = read_suite(suite)
-        if name not in suites[suite]:
-            fail(f"{path}:{number}: no test {words[0]}")
-        if suites[suite][name] in chosen:
-            fail(f"{path}:{number}: {words[0]} listed twice")
-        chosen.append(suites[suite][name])
-    return chosen
+def read_selection(suites_path, left_out_path):
+    """Every test of the suites of make test, and those of them that make coverage leaves out,
+    with the reasons."""
+    suites = [line.split("#", 1)[0].strip() for line in suites_path.read_text().splitlines()]
+    tests = [test for entry in suites if entry for test in read_suite(Path(entry).name).values()]
+    idents = {test.ident for test in tests}
+    left_out = {}
+    for where, (ident, reason) in rows(left_out_path, 2):
+        if ident not in idents:
+            fail(f"{where}: no test {ident}")
+        left_out[ident] = reason
+    return [test for test in tests if test.ident not in left_out], left_out
 
 
 def expand_list(path, seen=None):
@@ -169,8 +160,9 @@ def build_and_run(args, tests, builds):
     for folder in ("lists", "logs", "data"):
         shutil.rmtree(args.out / folder, ignore_errors=True)
         (args.out / folder).mkdir(parents=True)
-    images = sorted({test.image for test in tests})
-    build_jobs = max(1, args.jobs // len(images)) if images else 1
+    # The top-level images take longest and most tests wait on them, so they start first,
+    # each compiling on a quarter of the jobs; a unit bench compiles on one.
+    images = sorted({test.image for test in tests}, key=lambda image: (image[0] != "top", image))
     slots = threading.Semaphore(args.jobs)
     slot_lock = threading.Lock()
     built = {}
@@ -178,7 +170,9 @@ def build_and_run(args, tests, builds):
 
     def build(image):
         suite, build_name = image
-        lists, params = builds[build_name] if suite == "top" else ([], [])
+        build_jobs = max(1, args.jobs // 4) if suite == "top" else 1
+        lists, params = builds[build_name] if suite == "top" else \
+            ([], builds[build_name][1] if build_name in builds else [])
         tb_list = args.tb if suite == "top" else f"dv/unit/{suite}/tb.f"
         file_list = args.out / "lists" / f"{suite}_{build_name}.f"
         file_list.write_text("".join(f"-f {name}\n" for name in lists + [tb_list]))
@@ -187,7 +181,9 @@ def build_and_run(args, tests, builds):
         folder = args.out / "obj" / f"{suite}_{build_name}"
         shutil.rmtree(folder, ignore_errors=True)
         folder.mkdir(parents=True)
-        command = ["verilator", "-f", str(args.options), "-f", str(file_list),
+        options = [args.options] + ([] if suite == "top" else [args.unit_options])
+        command = ["verilator"] + [word for name in options for word in ("-f", name)] + [
+                   "-f", str(file_list),
                    "--top-module", "tb_top" if suite == "top" else "tb", "-Mdir", str(folder),
                    "-o", "sim", "-j", str(build_jobs)] + [f"-G{param}" for param in params]
         log = args.out / "logs" / f"build_{suite}_{build_name}.log"
@@ -228,7 +224,8 @@ def build_and_run(args, tests, builds):
         return test
 
     started = time.time()
-    with concurrent.futures.ThreadPoolExecutor(max_workers=len(images) + args.jobs) as pool:
+    # a thread per build and test, so that tests of a built image never wait behind others
+    with concurrent.futures.ThreadPoolExecutor(max_workers=len(images) + len(tests)) as pool:
         builders = [pool.submit(build, image) for image in images]
         runs = [pool.submit(run, test) for test in tests]
         for done in concurrent.futures.as_completed(runs):
@@ -426,11 +423,14 @@ def main():
                         help="shipped build: name, file lists, overrides name=value")
     parser.add_argument("--tb", default="dv/top/tb.f", help="top-level testbench file list")
     parser.add_argument("--options", default="cov/verilator.f")
+    parser.add_argument("--unit-options", default="cov/verilator_unit.f")
     parser.add_argument("--exclusions", type=Path, default=Path("cov/exclusions.txt"))
     parser.add_argument("--cover-points", type=Path, default=Path("cov/cover_points.txt"))
     parser.add_argument("--known-misses", type=Path, default=Path("cov/known_misses.txt"))
-    parser.add_argument("--tests", type=Path, default=Path("cov/tests.txt"))
-    parser.add_argument("--all", action="store_true", help="run every test and rank them")
+    parser.add_argument("--suites", type=Path, default=Path("dv/suites.txt"))
+    parser.add_argument("--tests", type=Path, default=Path("cov/tests.txt"),
+                        help="tests left out, with the reasons")
+    parser.add_argument("--known-issues", type=Path, default=Path("dv/known_issues.txt"))
     parser.add_argument("--out", type=Path, default=Path("build/coverage"))
     parser.add_argument("--jobs", type=int, default=4)
     parser.add_argument("--timeout", type=int, default=1200, help="seconds a build or test")
@@ -442,9 +442,14 @@ def main():
         if not shutil.which(program):
             fail(f"{program} is not on PATH")
     builds = {name: (lists.split(), params.split()) for name, lists, params in args.build}
-    tests = read_selection(args.tests, args.all)
+    tests, args.left_out = read_selection(args.suites, args.tests)
+    args.issues = {}
+    if args.known_issues.exists():
+        lines = args.known_issues.read_text().splitlines()
+        args.issues = dict(line.split(None, 1) for line in lines
+                           if line.strip() and not line.startswith("#"))
     for test in tests:
-        if test.suite == "top" and test.build not in builds:
+        if test.build != "unit" and test.build not in builds:
             fail(f"{test.ident}: unknown build {test.build}")
     rules = read_exclusions(args.exclusions)
     known = {}
@@ -462,12 +467,16 @@ def main():
 def report(args, tests, builds, built, rules, known, started, finished):
     passed = [test for test in tests if test.status == "PASS"]
     problems = [f"{test.ident} {test.status.lower()}: {test.reason}" for test in tests
-                if test.status != "PASS"]
-    lines = [f"{len(passed)} of {len(tests)} tests passed; builds and tests took "
-             f"{finished - started:.0f} s wall, "
+                if test.status != "PASS" and test.ident not in args.issues]
+    lines = [f"{len(passed)} of the {len(tests) + len(args.left_out)} tests of make test "
+             f"counted; builds and tests took {finished - started:.0f} s wall, "
              f"{sum(b[2] for b in built.values()) + sum(t.cpu for t in tests):.0f} s CPU "
              f"({sum(b[2] for b in built.values()):.0f} s of it building)"]
     lines += [f"  {problem}" for problem in problems]
+    lines += [f"  known issue, not counted: {test.ident} {test.status.lower()}: "
+              f"{args.issues[test.ident]}" for test in tests
+              if test.status != "PASS" and test.ident in args.issues]
+    lines += [f"  left out: {ident}: {reason}" for ident, reason in args.left_out.items()]
 
     # The measured points are the RTL points of the shipped builds' images, as the data of
     # their top-level tests lists them; unit benches add hits to those points only.
@@ -556,15 +565,11 @@ def report(args, tests, builds, built, rules, known, started, finished):
         problems.append("RTL changed during the run, so the data may not match it: "
                         + ", ".join(changed))
 
-    cover = []
-    if not args.all:
-        cover = check_cover_points(args.cover_points, cover_bins(points))
-        lines += ["", "cover points of the test plan:"]
-        for name, missing in cover:
-            lines.append(f"  {'hit ' if not missing else 'MISS'} {name}"
-                         + (f": not hit {' '.join(missing)}" if missing else ""))
-    else:
-        lines += [""] + rank(args, tests, passed, data, measured, rules, built)
+    cover = check_cover_points(args.cover_points, cover_bins(points))
+    lines += ["", "cover points of the test plan:"]
+    for name, missing in cover:
+        lines.append(f"  {'hit ' if not missing else 'MISS'} {name}"
+                     + (f": not hit {' '.join(missing)}" if missing else ""))
 
     # the target, and the known misses
     results = [(metric, percent(*total[metric]) >= TARGET, f"{percent(*total[metric]):.1f}%")
@@ -572,7 +577,7 @@ def report(args, tests, builds, built, rules, known, started, finished):
     results += [(f"cover {name}", not missing, "not hit" if missing else "hit")
                 for name, missing in cover]
     lines.append("")
-    for metric, good, value in results if not args.all else []:
+    for metric, good, value in results:
         if metric in known and good:
             problems.append(f"{metric} is listed in {args.known_misses} but reaches the target")
         elif metric in known:
@@ -580,60 +585,17 @@ def report(args, tests, builds, built, rules, known, started, finished):
                          f"{known[metric][1]}")
         elif not good:
             problems.append(f"{metric} misses the target: {value}")
-    for metric in set(known) - {metric for metric, _, _ in results} if not args.all else []:
+    for metric in set(known) - {metric for metric, _, _ in results}:
         problems.append(f"{args.known_misses}: no metric {metric}")
-    if not args.all:
-        for metric in METRICS:
-            value = percent(*total[metric])
-            lines.append(f"TARGET coverage_{metric} {value:.1f} {TARGET:.0f} "
-                         f"{'PASS' if value >= TARGET else 'MISS'}")
+    for metric in METRICS:
+        value = percent(*total[metric])
+        lines.append(f"TARGET coverage_{metric} {value:.1f} {TARGET:.0f} "
+                     f"{'PASS' if value >= TARGET else 'MISS'}")
     lines += [f"coverage: {problem}" for problem in problems]
     (args.out / "summary.txt").write_text("\n".join(lines) + "\n")
     print("\n" + "\n".join(lines))
     print(f"\nsummary in {args.out / 'summary.txt'}, annotated RTL in {args.out / 'annotated'}")
-    if args.all:
-        return 1 if not passed else 0
     return 1 if problems else 0
-
-
-def rank(args, tests, passed, data, measured, rules, built):
-    """Greedy order of the passing tests by new points per second of a job slot, where the
-    first test of an image also pays for building it, with the figures reached after each."""
-    kept = {key for key, (fields, _) in measured.items() if not excluded_by(fields, rules)}
-    totals = {metric: sum(1 for key in kept if key[3] == metric) for metric in METRICS}
-    covered = {}
-    for test in passed:
-        hit = collapse([(f, c) for f, c in data[test.ident] if f["t"] in METRICS])
-        covered[test.ident] = {key for key, (_, count) in hit.items() if count and key in kept}
-    by_ident = {test.ident: test for test in passed}
-    lines = ["rank (test, new points, seconds with any build, line %, branch %, "
-             "seconds so far):"]
-    seen, used, spent = set(), set(), 0.0
-    left = set(covered)
-
-    # A test holds its job slot for its wall time (a test that randomizes waits on the
-    # solver, which its CPU time does not show); a build costs its CPU time.
-    def cost(ident):
-        test = by_ident[ident]
-        return max(test.wall, 0.1) + (0 if test.image in used else built[test.image][2])
-
-    while left:
-        best = max(sorted(left), key=lambda ident: len(covered[ident] - seen) / cost(ident))
-        new = len(covered[best] - seen)
-        step = cost(best)
-        spent += step
-        seen |= covered[best]
-        used.add(by_ident[best].image)
-        left.remove(best)
-        figures = [percent(sum(1 for key in seen if key[3] == metric), totals[metric])
-                   for metric in METRICS]
-        lines.append(f"  {best:36} {new:5} {step:7.1f} {figures[0]:6.1f} {figures[1]:6.1f} "
-                     f"{spent:7.0f}")
-    failed = [test for test in tests if test.status != "PASS"]
-    if failed:
-        lines += ["", "not ranked:"]
-        lines += [f"  {test.ident}: {test.status.lower()}, {test.reason}" for test in failed]
-    return lines
 
 
 if __name__ == "__main__":
