@@ -484,15 +484,17 @@ def report(args, tests, builds, built, rules, known, started, finished):
                 for name in expand_list(file_list) if name.startswith("rtl/")}
     data = {test.ident: read_points(args.out / "data" / f"{test.suite}_{test.name}.dat")
             for test in passed}
-    shipped = {}
+    build_of = {test.ident: test.build for test in passed}
+    shipped, own = {}, defaultdict(set)
     for name in builds:
-        top = [ident for ident in data if ident.startswith("top/") and
-               next(t for t in passed if t.ident == ident).build == name]
+        top = [ident for ident in data if ident.startswith("top/") and build_of[ident] == name]
         if not top:
             problems.append(f"no passing top-level test of the {name} build, so no data on it")
         for ident in top:
-            shipped.update(collapse([(f, c) for f, c in data[ident]
-                                     if f["f"] in compiled and f["t"] in METRICS]))
+            found = collapse([(f, c) for f, c in data[ident]
+                              if f["f"] in compiled and f["t"] in METRICS])
+            shipped.update(found)
+            own[name].update(found)
     merged = args.out / "merged.dat"
     merged.unlink(missing_ok=True)
     if passed:
@@ -535,16 +537,29 @@ def report(args, tests, builds, built, rules, known, started, finished):
     total_path = args.out / "rtl.dat"
     write_points(total_path, kept)
     total = summary(total_path) if kept else {metric: (0, 0) for metric in METRICS}
+    # each build alone: its own points, hit by its top-level tests and the unit benches
+    alone = {}
+    for name in builds:
+        hit = collapse([(f, c) for ident in data if build_of[ident] in (name, "unit")
+                        for f, c in data[ident] if f["f"] in compiled and f["t"] in METRICS])
+        write_points(args.out / "units" / f"build_{name}.dat",
+                     [(shipped[key][0], hit[key][1] if key in hit else 0)
+                      for key in sorted(own[name]) if not excluded_by(shipped[key][0], rules)])
+        alone[name] = summary(args.out / "units" / f"build_{name}.dat") if own[name] else \
+            {metric: (0, 0) for metric in METRICS}
     shutil.rmtree(args.out / "annotated", ignore_errors=True)
     subprocess.run(["verilator_coverage", "--annotate", str(args.out / "annotated"),
                     "--annotate-min", "1", str(total_path)], stdout=subprocess.DEVNULL)
 
-    lines += ["", f"{'unit':10} {'line':>22} {'branch':>22}"]
+    lines += ["", f"{'unit':12} {'line':>22} {'branch':>22}"]
     for unit, figure in sorted(figures.items()):
-        lines.append(f"{unit:10} {figure_text(*figure['line']):>22} "
+        lines.append(f"{unit:12} {figure_text(*figure['line']):>22} "
                      f"{figure_text(*figure['branch']):>22}")
-    lines.append(f"{'total':10} {figure_text(*total['line']):>22} "
+    lines.append(f"{'total':12} {figure_text(*total['line']):>22} "
                  f"{figure_text(*total['branch']):>22}")
+    for name, figure in alone.items():
+        lines.append(f"{name + ' only':12} {figure_text(*figure['line']):>22} "
+                     f"{figure_text(*figure['branch']):>22}")
     if unit_only:
         lines.append(f"({len(unit_only)} points of unit benches' parameter sets that no shipped "
                      "build has are left out)")
@@ -574,6 +589,9 @@ def report(args, tests, builds, built, rules, known, started, finished):
     # the target, and the known misses
     results = [(metric, percent(*total[metric]) >= TARGET, f"{percent(*total[metric]):.1f}%")
                for metric in METRICS]
+    results += [(f"{metric} of the {name} build", percent(*figure[metric]) >= TARGET,
+                 f"{percent(*figure[metric]):.1f}%")
+                for name, figure in alone.items() for metric in METRICS]
     results += [(f"cover {name}", not missing, "not hit" if missing else "hit")
                 for name, missing in cover]
     lines.append("")
