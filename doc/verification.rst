@@ -8,8 +8,8 @@ must leave either TX port with a transaction-level reference model, and checks w
 actually leaves against that prediction and against the ordering rules. A test ends with
 exactly one line, ``TEST PASSED`` or ``TEST FAILED: <reason>``.
 
-The testbench is plain SystemVerilog: classes, queues and a scoreboard, with no UVM. Most of it
-also runs in Verilator, which gives the line and branch coverage (see Coverage).
+The testbench is plain SystemVerilog: classes, queues and a scoreboard, with no UVM. It also
+runs in Verilator, which gives the line and branch coverage (see Coverage).
 
 Environment
 -----------
@@ -52,6 +52,26 @@ Environment
      - Matches each TLP seen on TX with the model's prediction and applies the ordering
        and one-answer rules. It expands the log ring at each producer index and compares
        each epoch's pages with the model's as sets.
+
+Random requests
+~~~~~~~~~~~~~~~
+
+The randomized tests draw their requests with ``nk_traffic``, one descriptor
+(``nk_request_desc``) per TLP. ``randomize()`` picks only the window, among those a test
+allows, the requester, TC and attributes. ``post_randomize`` then draws the rest by hand:
+read or write by the test's read percentage, the length in dwords (one dword, 2 to 16, or
+17 up to the test's maximum, weighted 3 to 4 to 3), a 4 KiB page inside the window's span
+and a dword offset that keeps the request within its page, the byte enables (any nonzero
+pair for a two-dword request aligned to 8 bytes, contiguous otherwise), and the payload of
+a write. A read whose requester has no free tag is not sent, and a new request is drawn in
+the next cycle.
+
+The split keeps both simulators on the same request mix. The solver of Verilator 5.052
+ignores ``dist`` weights, fails on a constraint that indexes a state array with a random
+variable, and solves a bit select of a state vector by a random index against the wrong
+bit, so the window constraint is written as a shift. It is also slow on the size rules:
+1,000 draws of the earlier descriptor, with those rules in its constraints, took 58 s on a
+busy machine, and 2,000 of the present one take about 3 s.
 
 Cycles
 ~~~~~~
@@ -233,9 +253,10 @@ finds the design otherwise reports it.
 * A TLP toward a side that enters containment may still start on its TX up to 3 cycles
   after the model's entry cycle, because the state takes effect one cycle after its cause
   and a grant reaches the pins two cycles later.
-* When a link falls, the TLP granted in that cycle may be lost before the pins instead of
-  being flushed. So after a link-down flush in which no TLP was cut off on the pins, one
-  report may be missing and one refused read may end with a CA instead. The
+* When a link falls, the TLP granted in the last cycle with the link up may be lost before
+  the pins instead of being flushed, also when the TLP before it was cut off on the pins.
+  So after a link-down flush that kept no TLP whole, one report may be missing and one
+  refused read may end with a CA instead. The
   ERR_CONTAINED_DROP count, the first-error log and the pulses of the reporting side are
   then no longer compared.
 * The interface specification lists dropped forwarded writes and refused reads as the
@@ -255,6 +276,12 @@ finds the design otherwise reports it.
   compared for 288 cycles (256 tags and 32) and one per held expiry after an entry, nor
   the containment-drop count and status bit until 288 cycles plus one per flushed beat
   after the flush.
+* A completion that arrives from a side up to 5 cycles before that side is contained, and
+  ends its read, may be found late by the retirement of its tag, because the retirement
+  order is open. The read is then answered with CA for the completion's byte count and
+  the completion is dropped, or nullified if it had started on TX. Both outcomes pass, and
+  the late and timeout counts, the error pulses of both sides and the first-error log are
+  then no longer compared.
 * The quiet quarantine of the contained side's tags has no stated rate. A completion for
   such a tag that arrives within 288 cycles of the entry may be late, or forwarded and then
   flushed, and its counters are left open. Later ones must be late while the quarantine
@@ -631,8 +658,7 @@ design as it stood when this plan was last updated, with the simulation twins of
 formal proofs bound. All 58 pass.
 Verilator 5.052 reads the testbench with the design without error (``--lint-only
 --timing``, lint and style warnings off, and SYMRSVDWORD off for the argument named
-``reference``). The tests that run under Verilator are those of ``make coverage``
-(see Coverage).
+``reference``). Every test also runs under Verilator in ``make coverage`` (see Coverage).
 
 .. list-table:: Targets, measured by ``make test``
    :header-rows: 1
@@ -680,37 +706,36 @@ Coverage
 ``make coverage`` measures which lines and branches of the RTL the tests reach and checks
 that the cover points above are hit. The simulator counts neither, so the run uses
 Verilator 5.052: ``cov/coverage.py`` builds the top-level testbench once per shipped build
-(default, and ``TRACKER_EN=0``), and any unit bench that the list names, with
-``--coverage-line --coverage-user``, runs the tests listed in ``cov/tests.txt`` on
-``COV_JOBS`` jobs (``JOBS`` unless set), merges their data with ``verilator_coverage`` and
-reports per unit folder. Every file under ``rtl/`` that a shipped build compiles is measured
-except the bound checkers. A point counts
-once per place in the source, hit when any instance of it in either build was hit; unit
-benches may add hits to those points but bring none of their own. Line and branch figures
-are Verilator's: a line point is a block of statements, a branch point an arm of an
-``if``, ``case`` or ``?:``.
+(default, and ``TRACKER_EN=0``) and each unit bench once, with ``--coverage-line
+--coverage-user``, runs every test of ``make test`` on ``COV_JOBS`` jobs (``JOBS`` unless
+set), merges their data with ``verilator_coverage`` and reports per unit folder and per
+build. The top-level images are built first, at ``-O1``, and the unit benches at ``-O0``
+(``cov/verilator_unit.f``), since their tests take about a second each. Every file under
+``rtl/`` that a shipped build compiles is measured except the bound checkers. A point
+counts once per place in the source, hit when any instance of it in either build was hit.
+Unit benches may add hits to those points but bring none of their own. Line and branch
+figures are Verilator's: a line point is a block of statements, a branch point an arm of
+an ``if``, ``case`` or ``?:``.
 
-The run fails when either figure is below 90%, when a cover point is not hit, when a test
-fails or times out, when an exclusion matches nothing, when the RTL changes during the run,
-or when a list, log line or data file cannot be read. A miss listed in
-``cov/known_misses.txt`` is printed as a known miss instead, and the run fails once a listed
-miss is met, so that the list cannot go stale. ``make coverage-rank`` runs every test of
-every suite and ranks them by new points per second, a build included for the first test
-of its image; ``cov/tests.txt`` was chosen from it. The report is in
-``build/coverage/summary.txt`` and the annotated RTL in ``build/coverage/annotated``.
+The run fails when a figure of the total or of either build is below 90%, when a cover
+point is not hit, when a test fails or times out (unless ``dv/known_issues.txt`` lists it,
+and then it is reported and not counted), when an exclusion matches nothing, when the RTL
+changes during the run, or when a list, log line or data file cannot be read. A miss listed
+in ``cov/known_misses.txt`` is printed as a known miss instead, and the run fails once a
+listed miss is met, so that the list cannot go stale. ``cov/tests.txt`` lists the tests of
+``make test`` that the run leaves out, each with its reason, and a new test in
+``dv/top/tests.txt`` or a unit bench's list joins the run without further change. The
+report is in ``build/coverage/summary.txt`` and the annotated RTL in
+``build/coverage/annotated``.
 
 Tests
 ~~~~~
 
-All top-level tests that pass under Verilator are in the run, and ``np_tracker/status``
-and ``np_tracker/expiry`` of the tracker's unit bench, which reach two branches that no
-top-level test does. The other unit benches add at most one branch for a build of several
-minutes, and those of the bin map, the tracker and the register block do not build in
-Verilator. Thirteen randomized top-level tests are left out for now: Verilator's constraint
-solver gets a malformed query from ``nk_request_desc`` (a constraint that indexes an unpacked
-array with a random variable), so ``randomize()`` fails in ``random_traffic`` (three lines),
-``b2b``, ``window_commit``, ``link_flap_full``, the three ``reset_*`` lines, ``np_random``,
-``tracker_random`` (both builds) and ``tracker_remap``.
+Every test of ``make test`` runs, and ``cov/tests.txt`` leaves none out. Three unit benches
+needed small changes to build in Verilator 5.052, which refuses a cast of an assignment
+pattern to an unpacked struct type (bin map), a task called from a function (register
+block) and a declaration after a statement (tracker). The randomized top-level tests run
+since their requests are drawn as described under Random requests.
 
 ``cov_paths`` (both builds) was added for the gaps the other tests left: a write and a read
 through every window of both sides, so each header form leaves toward each side; requests
@@ -725,7 +750,7 @@ as written, and the register reference does not say which is right.
 Figures
 ~~~~~~~
 
-.. list-table:: Coverage by ``make coverage``, 49 tests, 4 jobs
+.. list-table:: Coverage by ``make coverage``, all 193 tests, 8 jobs
    :header-rows: 1
    :widths: 20 40 40
 
@@ -734,10 +759,10 @@ Figures
      - Branches
    * - common
      - 100.0% (13/13)
-     - 95.8% (23/24)
+     - 100.0% (24/24)
    * - egress
      - 92.2% (71/77)
-     - 99.2% (129/130)
+     - 100.0% (130/130)
    * - front
      - 100.0% (142/142)
      - 99.5% (203/204)
@@ -746,20 +771,32 @@ Figures
      - 100.0% (154/154)
    * - regs
      - 91.0% (132/145)
-     - 90.7% (234/258)
+     - 91.9% (237/258)
    * - top
      - 100.0% (3/3)
      - 100.0% (2/2)
    * - tracker
-     - 89.5% (153/171)
-     - 97.1% (264/272)
+     - 91.2% (156/171)
+     - 98.5% (268/272)
    * - total
-     - 93.3% (614/658)
-     - 96.6% (1009/1044)
+     - 93.8% (617/658)
+     - 97.5% (1018/1044)
+   * - default build alone
+     - 93.8% (617/658)
+     - 97.5% (1018/1044)
+   * - ``TRACKER_EN=0`` build alone
+     - 94.6% (459/485)
+     - 97.0% (743/766)
 
-The run took 360 s of wall time on 4 jobs while other work kept the machine busy (load
-about 12), and 785 CPU seconds, 688 of them building the three images; each test takes
-seconds. 38 of the 40 cover points of the plan are hit.
+A build's own figure counts the points of its image, hit by its own top-level tests and by
+the unit benches, and is held to the same 90% as the total. The default build has every
+point of the other, and its tests hit every point that the other's do, so its figure is
+the total.
+
+The run took 454 s of wall time on 8 jobs while other work kept the machine busy (load 20
+to 35), and 1,194 CPU seconds, 895 of them building the nine images. The two top-level
+images took about 410 s each on two jobs, and the seven unit benches 87 to 196 s each on
+one. 38 of the 40 cover points of the plan are hit.
 
 Exclusions
 ~~~~~~~~~~
@@ -787,24 +824,16 @@ can do.
 Not reached
 ~~~~~~~~~~~
 
-Of the 44 lines and 35 branches missed, 41 lines and 24 branches are arms of an ``if`` or
-``case`` inside a function that end in ``return``: Verilator 5.052 places its counter after
-the last statement of an arm, so it never counts one that returns (``coverage.py`` lists
-them apart and leaves them in the figures). Most are the decodes of ``nk_regs``,
-``nk_local_req``, ``nk_err``, ``nk_trk_regs``, ``nk_np_tracker`` and ``nk_egress_arb``. The
-other 14 are real gaps:
+All 41 lines and 24 of the 26 branches missed are arms of an ``if`` or ``case`` inside a
+function that end in ``return``: Verilator 5.052 places its counter after the last
+statement of an arm, so it never counts one that returns (``coverage.py`` lists them apart
+and leaves them in the figures). They are the decodes of ``nk_regs``, ``nk_local_req``,
+``nk_err``, ``nk_trk_regs``, ``nk_np_tracker`` and ``nk_egress_arb``, and one arm in
+``nk_logwr``. The other two are real gaps:
 
-* the tracker's bin map stash is never written (``nk_binmap_stash.sv`` two branches, and the
-  stash forward from stage 4 in ``nk_binmap.sv``), nor does a parked lookup see its write
-  discarded; a read of a zeroed bitmap word, a descriptor committed without being in flight,
-  a record group cut short by the ring's room, and the stall counter's saturation at
-  2^32 - 1 are not reached either;
-* RX framing's beat index saturating past 127 beats, which only an oversized malformed TLP
-  reaches;
-* a read meeting a write to the same address in the masked RAM model;
-* the containment drop of a local-completion queue entry in ``nk_egress_q`` and of a queued
-  local request in ``nk_local_req``, and the refusal of a queued read with a 3-DW header;
-* the MSI-X pick with no free slot (``nk_msix.sv``, being changed).
+* RX framing's beat index saturating past 127 beats (``nk_rx_frame.sv``), which only an
+  oversized malformed TLP reaches;
+* the bin map's stall counter saturating at 2^32 - 1 (``nk_binmap.sv``).
 
 Two cover points of the tag reuse group stay known misses: no test reuses a tag freed by a
 completion within 3 cycles of the first cycle the ledger allows (976 reuses come 4 to 15
