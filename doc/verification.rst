@@ -254,11 +254,10 @@ finds the design otherwise reports it.
   after the model's entry cycle, because the state takes effect one cycle after its cause
   and a grant reaches the pins two cycles later.
 * When a link falls, the TLP granted in the last cycle with the link up may be lost before
-  the pins instead of being flushed, also when the TLP before it was cut off on the pins.
-  So after a link-down flush that kept no TLP whole, one report may be missing and one
-  refused read may end with a CA instead. The
-  ERR_CONTAINED_DROP count, the first-error log and the pulses of the reporting side are
-  then no longer compared.
+  the pins instead of being flushed. So after a link-down flush that kept no TLP whole, and
+  in which no TLP was cut off on the pins short of its last beat, one report may be missing
+  and one refused read may end with a CA instead. The ERR_CONTAINED_DROP count, the
+  first-error log and the pulses of the reporting side are then no longer compared.
 * The interface specification lists dropped forwarded writes and refused reads as the
   flushed TLPs that are reported. Flushed completions and bridge-made writes are taken as
   not reported. A read that the contained side made and that waits in the peer's NP queue
