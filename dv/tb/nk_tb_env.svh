@@ -165,7 +165,9 @@ class nk_env;
         last_progress = at_cycle;
         sb.observe(side_e'(side), tlp);
         if (tlp.nullified) continue;
-        if (tlp.is_mem_rd() && !model.bar_hit(side_e'(side), tlp.addr))
+        // A read that ended on the pins as the link fell reaches us after the completer's
+        // flush. The controller lost it with the link, so it is not answered.
+        if (tlp.is_mem_rd() && !model.bar_hit(side_e'(side), tlp.addr) && cfg[side].link_up)
           completer[side].request(tlp, at_cycle);
         else if (tlp.is_mem_wr() && side == SIDE_C) mem[SIDE_C].write_tlp(tlp);
       end
