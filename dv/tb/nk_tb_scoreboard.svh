@@ -943,6 +943,7 @@ class nk_scoreboard;
         check_epoch_data_ahead(log.number, "log record");
       end
       log.seen_record = 1;
+      log.writes_seen++;
       if (log.seen_pidx) nk_report::error("tracker", "log record after the producer index");
       return;
     end
@@ -956,6 +957,7 @@ class nk_scoreboard;
       if (tlp.payload.size() != 4)
         nk_report::error("tracker", {"producer index write is not one dword: ", tlp.sprint()});
       log.seen_pidx = 1;
+      log.writes_seen++;
       read_records(log, {tlp.payload[3], tlp.payload[2], tlp.payload[1], tlp.payload[0]});
       return;
     end
@@ -972,6 +974,7 @@ class nk_scoreboard;
     end
     log.crec_time = tlp.tx_time;
     log.seen_crec = 1;
+    log.writes_seen++;
     check_crec(log, tlp);
   endfunction
 
