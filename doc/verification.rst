@@ -40,7 +40,9 @@ Environment
        range, split at a read completion boundary of 64 or 128 bytes, in address order per
        request and out of order across requests. On demand it sends error status, poisoned
        data, a wrong byte count, lower address or requester ID, a short or long payload,
-       late or no completions, or answers in an exact cycle.
+       late or no completions, or answers in an exact cycle. Its pending answers are
+       dropped when its link falls, and a read that ends on the pins as the link falls is
+       not answered.
    * - Host memory
      - A sparse byte memory that takes every posted write leaving H TX, including log
        records, producer index, completion records and MSI-X messages.
@@ -839,11 +841,14 @@ report is in ``build/coverage/summary.txt`` and the annotated RTL in
 Tests
 ~~~~~
 
-Every test of ``make test`` runs, and ``cov/tests.txt`` leaves none out. Three unit benches
+All 208 tests of ``make test`` run, and ``cov/tests.txt`` leaves none out. Three unit benches
 needed small changes to build in Verilator 5.052, which refuses a cast of an assignment
 pattern to an unpacked struct type (bin map), a task called from a function (register
 block) and a declaration after a statement (tracker). The randomized top-level tests run
-since their requests are drawn as described under Random requests.
+since their requests are drawn as described under Random requests, and the non-posted
+tracker's bench draws the length, page offset and byte enables of its reads in
+``post_randomize`` in the same way, because Verilator's solver took minutes over its
+random tests.
 
 ``cov_paths`` (both builds) was added for the gaps the other tests left: a write and a read
 through every window of both sides, so each header form leaves toward each side; requests
@@ -858,7 +863,7 @@ as written, and the register reference does not say which is right.
 Figures
 ~~~~~~~
 
-.. list-table:: Coverage by ``make coverage``, all 193 tests, 8 jobs
+.. list-table:: Coverage by ``make coverage``, all 208 tests, 8 jobs
    :header-rows: 1
    :widths: 20 40 40
 
@@ -869,42 +874,42 @@ Figures
      - 100.0% (13/13)
      - 100.0% (24/24)
    * - egress
-     - 92.2% (71/77)
-     - 100.0% (130/130)
+     - 93.1% (81/87)
+     - 100.0% (144/144)
    * - front
-     - 100.0% (142/142)
-     - 99.5% (203/204)
+     - 100.0% (144/144)
+     - 99.5% (211/212)
    * - nptrk
-     - 93.5% (100/107)
-     - 100.0% (154/154)
+     - 93.3% (97/104)
+     - 100.0% (152/152)
    * - regs
-     - 91.0% (132/145)
-     - 91.9% (237/258)
+     - 91.4% (139/152)
+     - 91.8% (257/280)
    * - top
-     - 100.0% (3/3)
-     - 100.0% (2/2)
+     - 100.0% (5/5)
+     - 100.0% (6/6)
    * - tracker
-     - 91.2% (156/171)
-     - 98.5% (268/272)
+     - 91.3% (157/172)
+     - 98.5% (270/274)
    * - total
-     - 93.8% (617/658)
-     - 97.5% (1018/1044)
+     - 93.9% (636/677)
+     - 97.4% (1064/1092)
    * - default build alone
-     - 93.8% (617/658)
-     - 97.5% (1018/1044)
+     - 93.9% (634/675)
+     - 97.4% (1060/1088)
    * - ``TRACKER_EN=0`` build alone
-     - 94.6% (459/485)
-     - 97.0% (743/766)
+     - 94.8% (477/503)
+     - 96.9% (787/812)
 
 A build's own figure counts the points of its image, hit by its own top-level tests and by
-the unit benches, and is held to the same 90% as the total. The default build has every
-point of the other, and its tests hit every point that the other's do, so its figure is
-the total.
+the unit benches, and is held to the same 90% as the total. The two builds share all but a
+few points, and the default build's tests hit every shared point that the other's do.
 
-The run took 454 s of wall time on 8 jobs while other work kept the machine busy (load 20
-to 35), and 1,194 CPU seconds, 895 of them building the nine images. The two top-level
-images took about 410 s each on two jobs, and the seven unit benches 87 to 196 s each on
-one. 38 of the 40 cover points of the plan are hit.
+The run took 627 s of wall time on 8 jobs while other work kept the machine busy (load 25
+to 42, a run of ``make test`` on 2 jobs among it), and 1,405 CPU seconds, 1,031 of them
+building the nine images. The two top-level images took 545 and 574 s each on two jobs,
+most of it waiting for the loaded machine (about 270 CPU seconds each), and the seven unit
+benches 112 to 208 s each on one. 38 of the 40 cover points of the plan are hit.
 
 Exclusions
 ~~~~~~~~~~
@@ -932,7 +937,7 @@ can do.
 Not reached
 ~~~~~~~~~~~
 
-All 41 lines and 24 of the 26 branches missed are arms of an ``if`` or ``case`` inside a
+All 41 lines and 26 of the 28 branches missed are arms of an ``if`` or ``case`` inside a
 function that end in ``return``: Verilator 5.052 places its counter after the last
 statement of an arm, so it never counts one that returns (``coverage.py`` lists them apart
 and leaves them in the figures). They are the decodes of ``nk_regs``, ``nk_local_req``,
