@@ -889,14 +889,14 @@ Figures
      - 100.0% (5/5)
      - 100.0% (6/6)
    * - tracker
-     - 91.3% (157/172)
-     - 98.5% (270/274)
+     - 91.4% (160/175)
+     - 98.6% (274/278)
    * - total
-     - 93.9% (636/677)
-     - 97.4% (1064/1092)
+     - 94.0% (639/680)
+     - 97.4% (1068/1096)
    * - default build alone
-     - 93.9% (634/675)
-     - 97.4% (1060/1088)
+     - 94.0% (637/678)
+     - 97.4% (1064/1092)
    * - ``TRACKER_EN=0`` build alone
      - 94.8% (477/503)
      - 96.9% (787/812)
@@ -905,11 +905,12 @@ A build's own figure counts the points of its image, hit by its own top-level te
 the unit benches, and is held to the same 90% as the total. The two builds share all but a
 few points, and the default build's tests hit every shared point that the other's do.
 
-The run took 627 s of wall time on 8 jobs while other work kept the machine busy (load 25
-to 42, a run of ``make test`` on 2 jobs among it), and 1,405 CPU seconds, 1,031 of them
-building the nine images. The two top-level images took 545 and 574 s each on two jobs,
-most of it waiting for the loaded machine (about 270 CPU seconds each), and the seven unit
-benches 112 to 208 s each on one. 38 of the 40 cover points of the plan are hit.
+The run took 453 s of wall time on 8 jobs while other work kept the machine busy (load 17
+to 38, a run of ``make test`` on 2 jobs among it), and 1,487 CPU seconds, 1,106 of them
+building the nine images. The two top-level images took 273 and 293 s each on two jobs
+(about 280 CPU seconds each), and the seven unit benches 91 to 190 s each on one. An
+earlier run under a load of 25 to 42 took 627 s. 38 of the 40 cover points of the plan are
+hit.
 
 Exclusions
 ~~~~~~~~~~
