@@ -98,10 +98,10 @@ Results
 -------
 
 One run of ``make pnr`` laid out the full design (block ``full``, top ``nk_ntb_top`` with
-the tracker) and passed every item of the layout check. Its equivalence step failed only
-because this branch had no ``equiv`` target yet. The run used the RTL of main before the
-egress arbiter's credit register and the other timing fixes were merged, so the merged RTL
-has not yet been laid out.
+the tracker) and passed every item of the layout check. The equivalence step could not run,
+because ``make equiv`` did not exist yet, so the block as a whole counts as failed. The run
+used the RTL from before the egress arbiter's credit register and the other timing fixes, so
+the current RTL has not been laid out whole.
 
 .. list-table::
    :header-rows: 1
@@ -147,7 +147,7 @@ The final timing uses extracted parasitics. At BC the platform's fast library ha
 A-to-Y timing group for ``XNOR2x1``, ``XNOR2x2``, ``XOR2x1`` and ``XOR2x2``, and the timer
 passes those arcs by, so BC paths through those cell inputs are not timed.
 
-A second run, on the merged RTL, laid out the host-side egress queue alone
+A second run, on the RTL with those fixes, laid out the host-side egress queue alone
 (``make pnr PNR_BLOCKS=nk_egress_q``, default parameters). It routed with no fault and no
 unrouted net and met setup, but missed hold at its ports.
 
@@ -189,8 +189,8 @@ buffers). In the full design these nets are internal and are timed register to r
 Known limits
 ------------
 
-- The layout of the full design was measured on the RTL before the merge of the timing fixes
-  and has not been repeated on the merged RTL.
+- The layout of the full design was measured on the RTL before the timing fixes and has not
+  been repeated since.
 - Units laid out alone fail hold at their inputs under the chip's port delays (see above).
 
 - The margins are thin in places: BC hold meets by 0.38 ps.
