@@ -884,7 +884,7 @@ module nk_egress_q_formal
 `ifndef LP_FLOPS
     if (ROOM_BEATS <= 3) begin
       queues_ok &= u_dut.u_lp.g_ram.u_queue.ram_count == '0 &&
-          !u_dut.u_lp.g_ram.u_queue.in_flight;
+          !u_dut.u_lp.g_ram.u_queue.in_flight && !u_dut.u_lp.g_ram.stored_done;
     end
 `endif
     // a TLP that holds the port, or is being written, has a beat in its queue
@@ -905,12 +905,13 @@ module nk_egress_q_formal
         (u_dut.u_fc_trim.dropping || u_dut.u_fc_trim.beats_left != '0)));
     trims_ok &= log_open == in_open[Q_LP] && (!log_open || log_beats == 3'd1);
 `ifndef LP_FLOPS
-    // LP counts what it holds, and a record TLP is complete once its last beat is in
+    // LP counts what it holds, and a record TLP is complete once its last beat is in, the
+    // count coming a cycle late when that beat went into the RAM
     trims_ok &= in_open[Q_LP] == u_dut.u_lp.g_ram.log_busy &&
         8'(u_dut.u_lp.g_ram.beats) == 8'(seq_count[Q_LP]) &&
         8'(u_dut.u_lp.g_ram.tlps) == 8'(in_queue[Q_LP]) &&
-        count_t'(u_dut.u_lp.g_ram.done_count - u_dut.u_lp.g_ram.read_count) ==
-        count_t'(in_queue[Q_LP] - 4'(in_open[Q_LP]));
+        count_t'(u_dut.u_lp.g_ram.done_count - u_dut.u_lp.g_ram.read_count +
+        count_t'(u_dut.u_lp.g_ram.stored_done)) == count_t'(in_queue[Q_LP] - 4'(in_open[Q_LP]));
 `endif
   end
 

@@ -1,7 +1,9 @@
 // LP queue: the bridge's own posted writes. With LP_RAM set it merges record TLPs from
 // lp_log and one-beat MSI-X messages from lp_msg at TLP boundaries into a RAM queue, a
 // message going first when both wait at a boundary. Without LP_RAM it holds only one-beat
-// messages in flops. A TLP is complete, and may be granted, once its last beat is in.
+// messages in flops. A TLP may be granted once its last beat is in, or a cycle later when
+// that beat went into the RAM, so that every beat reaches TX in the cycle after the one
+// before it.
 module nk_egress_lp
   import nk_pkg::*;
   import nk_egress_pkg::*;
@@ -32,6 +34,9 @@ module nk_egress_lp
     logic tlp_room;
     logic msg_take;
     logic log_take;
+    logic last_take;
+    logic stored;
+    logic stored_done;
     beat_t wr_beat;
 
     assign beat_room = beats < COUNT_W'(LP_BEATS);
@@ -42,6 +47,7 @@ module nk_egress_lp
     assign lp_log.ready = beat_room && (log_busy || (tlp_room && !lp_msg.valid));
     assign msg_take = lp_msg.valid && lp_msg.ready;
     assign log_take = lp_log.valid && lp_log.ready;
+    assign last_take = msg_take || (log_take && lp_log.eop);
 
     always_ff @(posedge clk) begin
       if (!rst_n) begin
@@ -87,11 +93,17 @@ module nk_egress_lp
         .head_data(head),
         /* verilator lint_off PINCONNECTEMPTY */
         // the beat count below tells the same
-        .empty()
+        .empty(),
         /* verilator lint_on PINCONNECTEMPTY */
+        .stored(stored)
     );
 
-    // beats and TLPs held, and TLPs whose last beat is in; the late pop only selects
+    // Beats and TLPs held, and TLPs that may be granted. The late pop only selects. A last
+    // beat written into the RAM in cycle n is at the head in cycle n + 3 at the earliest, so
+    // its TLP counts a cycle late (stored_done) and may be granted in n + 2. Granted in
+    // n + 1, a two-beat TLP would leave TX a one-cycle gap before its last beat. No other TLP
+    // completes in the cycle of a late count, since the push after a RAM write goes to the
+    // RAM as well, but the count adds both all the same.
     logic [COUNT_W-1:0] beats_in;
     logic [$bits(tlps)-1:0] tlps_in;
 
@@ -104,16 +116,20 @@ module nk_egress_lp
         tlps <= '0;
         done_count <= '0;
         read_count <= '0;
+        stored_done <= 1'b0;
       end else begin
         beats <= pop ? beats_in - 1'b1 : beats_in;
         tlps  <= (pop && head.sop) ? tlps_in - 1'b1 : tlps_in;
-        if (msg_take || (log_take && lp_log.eop)) done_count <= done_count + 1'b1;
+        stored_done <= last_take && stored;
+        done_count <= done_count + count_t'(last_take && !stored) + count_t'(stored_done);
         if (pop && head.sop) read_count <= read_count + 1'b1;
       end
     end
 
+    // The containment flush counts a TLP as soon as its last beat is in, and drops it once
+    // it may be granted.
     assign head_complete = done_count != read_count;
-    assign complete_tlps = $bits(complete_tlps)'(done_count - read_count);
+    assign complete_tlps = $bits(complete_tlps)'(done_count - read_count + count_t'(stored_done));
 
     // the writers' tracked bits have no meaning here, and a message is one beat
     /* verilator lint_off UNUSEDSIGNAL */

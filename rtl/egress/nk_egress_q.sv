@@ -149,7 +149,10 @@ module nk_egress_q
       .pop(pop[Q_FP]),
       .head_valid(fp_valid),
       .head_data(fp_head),
-      .empty(fp_empty)
+      .empty(fp_empty),
+      /* verilator lint_off PINCONNECTEMPTY */
+      .stored()
+      /* verilator lint_on PINCONNECTEMPTY */
   );
 
   assign fp_eligible = 1'b1;
@@ -187,7 +190,10 @@ module nk_egress_q
       .pop(pop[Q_FC]),
       .head_valid(fc_valid),
       .head_data(fc_head),
-      .empty(fc_empty)
+      .empty(fc_empty),
+      /* verilator lint_off PINCONNECTEMPTY */
+      .stored()
+      /* verilator lint_on PINCONNECTEMPTY */
   );
 
   nk_egress_stamps #(
@@ -257,7 +263,10 @@ module nk_egress_q
       .pop(pop[Q_NP]),
       .head_valid(np_valid),
       .head_data(np_head),
-      .empty(np_empty)
+      .empty(np_empty),
+      /* verilator lint_off PINCONNECTEMPTY */
+      .stored()
+      /* verilator lint_on PINCONNECTEMPTY */
   );
 
   nk_egress_stamps #(

@@ -133,6 +133,18 @@ module nk_egress_q_chk
   assert property (@(posedge clk) disable iff (!rst_n) start[Q_LP] |-> lp_whole)
   else $error("LP TLP granted before its last beat was in");
 
+  // a granted LP TLP has its next beat at the head in every cycle until its last
+  logic lp_open;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) lp_open <= 1'b0;
+    else if (pop[Q_LP]) lp_open <= !head[Q_LP].eop;
+  end
+
+  a_lp_beats_in_time :
+  assert property (@(posedge clk) disable iff (!rst_n) lp_open |-> head_valid[Q_LP])
+  else $error("LP TLP granted before its beats could reach TX in consecutive cycles");
+
   // queue bounds of the stamp tables
   a_np_bound :
   assert property (@(posedge clk) disable iff (!rst_n) np_ahead.size() <= NP_ENTRIES)

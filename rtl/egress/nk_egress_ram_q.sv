@@ -4,7 +4,9 @@
 // only in a cycle after it was written, so the RAM never sees a read of the address it is
 // writing. The pop comes late in the cycle from the arbiter, so nothing but the buffer's
 // read pointer and count depends on it; the third entry is what makes that possible without
-// a gap when a waiting TLP starts while its tail still arrives.
+// a gap when a waiting TLP starts while its tail still arrives. A push that goes into the
+// RAM (stored) reaches the head three cycles later at the earliest, one through the buffer
+// in the next cycle.
 module nk_egress_ram_q #(
     parameter  int unsigned WIDTH  = 64,
     parameter  int unsigned DEPTH  = 128,
@@ -17,7 +19,8 @@ module nk_egress_ram_q #(
     input logic pop,
     output logic head_valid,
     output logic [WIDTH-1:0] head_data,
-    output logic empty
+    output logic empty,
+    output logic stored
 );
 
   localparam int unsigned SLOTS = 3;
@@ -50,6 +53,7 @@ module nk_egress_ram_q #(
   // an empty queue hands the push to the output buffer
   assign bypass = push && ram_count == '0 && !in_flight && room;
   assign ram_write = push && !bypass;
+  assign stored = ram_write;
 
   // read ahead while the buffer will have room when the data lands
   assign ram_read = ram_count != '0 && room;

@@ -397,6 +397,79 @@ task automatic test_lp_merge();
   expect_before(fp_a, lp_after);
 endtask
 
+// one beat of a log TLP written on lp_log by the test itself, while the log driver is idle
+task automatic write_log_beat(egq_tlp tlp, int unsigned k);
+  @(negedge clk);
+  vlog.valid <= 1'b1;
+  vlog.sop <= (k == 0);
+  vlog.eop <= (k == tlp.beats.size() - 1);
+  vlog.data <= tlp.beats[k];
+  vlog.dw_count <= tlp.dw_counts[k];
+  vlog.payload_dw <= 11'(tlp.payload_dw);
+  vlog.bad <= 1'b0;
+  vlog.tracked <= 1'b0;
+  @(posedge clk);
+  while (!vlog.ready) @(posedge clk);
+  @(negedge clk);
+  vlog.valid <= 1'b0;
+  vlog.sop <= 1'b0;
+  vlog.eop <= 1'b0;
+endtask
+
+// H TX: three messages waiting for posted credit fill LP's output buffer, so every beat of
+// the log TLP behind them goes through the RAM. Credit comes, the messages leave, and the
+// last beat of the log TLP is written a few cycles later, so that the TLP is granted as
+// soon as it counts as complete. Its beats must still reach TX in consecutive cycles.
+task automatic test_lp_gap();
+  int unsigned prompt;
+  if (side != 0) nk_report::fatal("tb", "lp_gap needs LP in RAM (H TX)");
+  prompt = 0;
+  for (int unsigned length = 2; length <= 3; length++) begin
+    for (int unsigned delay = 0; delay < 8; delay++) begin
+      egq_tlp msgs[$];
+      egq_tlp record;
+      int unsigned baseline;
+      wait_cycles(10);
+      baseline = seen_count;
+      for (int i = 0; i < 3; i++) msgs.push_back(new_tlp(K_LP, 1));
+      foreach (msgs[i]) msg_box.put(msgs[i]);
+      while (msgs[2].write_cycle == 0) @(posedge clk);
+      wait_cycles(2);
+
+      record = new_tlp(K_LP, length == 2 ? 20 : 40);
+      if (record.beats.size() != length) nk_report::fatal("tb", "record length");
+      for (int unsigned k = 0; k + 1 < length; k++) write_log_beat(record, k);
+      wait_cycles(2);
+      expect_none_sent("there was no posted credit", baseline);
+
+      give(0, 4, 40);
+      wait_cycles(delay);
+      write_log_beat(record, length - 1);
+      wait_sent();
+
+      foreach (msgs[i]) expect_before(msgs[i], record);
+      if (last_beat_cycle[record.id] != first_sop_cycle[record.id] + length - 1)
+        nk_report::error("tb", $sformatf(
+                         "%0d-beat LP TLP %h took %0d cycles on TX (delay %0d)",
+                         length,
+                         record.id,
+                         last_beat_cycle[record.id] - first_sop_cycle[record.id] + 1,
+                         delay
+                         ));
+      $display("lp_gap %0d beats, delay %0d: last beat in %0d, TX %0d to %0d", length, delay,
+               record.complete_cycle, first_sop_cycle[record.id], last_beat_cycle[record.id]);
+
+      // the case that matters: complete while a message still waited in front of it, and
+      // granted at once
+      if (record.complete_cycle < first_sop_cycle[msgs[2].id] &&
+          first_sop_cycle[record.id] - record.complete_cycle <= LATENCY_BUDGET + 1)
+        prompt++;
+    end
+  end
+  if (prompt == 0)
+    nk_report::error("tb", "no log TLP completed behind a message and was granted at once");
+endtask
+
 // C TX keeps one-beat messages in flops; a full queue pushes back
 task automatic test_lp_flops();
   egq_tlp msgs[$];
@@ -761,6 +834,7 @@ task automatic run_test(string name);
     "back_to_back": test_back_to_back();
     "lp_merge": test_lp_merge();
     "lp_flops": test_lp_flops();
+    "lp_gap": test_lp_gap();
     "tracked": test_tracked();
     "link_down": test_link_down();
     "random": test_random();

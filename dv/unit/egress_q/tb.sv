@@ -438,6 +438,7 @@ module tb;
   int unsigned fc_seen;
   int unsigned cut_count;
   int unsigned first_sop_cycle[int unsigned];
+  int unsigned last_beat_cycle[int unsigned];
 
   // credit releases the bench expects, and those it has seen
   int unsigned exp_p_hdr;
@@ -599,6 +600,7 @@ module tb;
                            "%h nullify %0b on beat %0d", current.id, tx_nullify[side], beat_index));
         beat_index++;
         if (tx_eop[side]) begin
+          last_beat_cycle[current.id] = cycle;
           pin_eop(current);
           current = null;
         end
