@@ -6,7 +6,8 @@ plan followed. Each review worked concrete cases through the plan and reported o
 that it could show with a failing case. The table keeps every finding, what was changed and
 which test or run covers it. Findings DR1 to DR13 come from the first review and DR14 to DR18
 from the second. DR6b is a second case of DR6 that a seed sweep of the bin map's unit tests
-found in the RTL, and DR19 was found by reasoning about the RTL. Tests are named as
+found in the RTL, DR19 was found by reasoning about the RTL and DR20 by a formal proof of
+the egress queues. Tests are named as
 ``suite/test`` and run under ``make test``.
 
 .. list-table::
@@ -169,3 +170,13 @@ found in the RTL, and DR19 was found by reasoning about the RTL. Tests are named
        completion checks, and an expiry waits only for room in the timeout request queue.
        No report is dropped, so the error counters see every one.
      - np_tracker/err_flood, top/err_flood
+   * - DR20
+     - H TX with LP's output buffer full of earlier records, so both beats of a two-beat
+       record go into LP's RAM. The TLP counted as complete in the cycle after its last beat
+       was written and was granted at once, but that beat reached the head of the buffer a
+       cycle too late, so TX idled inside the TLP.
+     - high
+     - LP counts a TLP complete a cycle later when its last beat went into the RAM, so it is
+       granted only when every beat can follow in the next cycle. A last beat that goes
+       straight into the buffer still counts at once.
+     - egress_q/lp_gap, formal egress.queue_lp_ram (``beats_whole``)

@@ -385,10 +385,10 @@ The room assumptions below let each RAM queue hold two beats (the harness parame
 every beat goes straight into the buffer and the RAM behind it is never written. The
 ``queue_fp_ram``, ``queue_fc_ram`` and ``queue_lp_ram`` tasks raise the room to four beats,
 so that the fourth beat passes through the RAM and its read ahead, and ``reach_ram`` covers
-a grant while a beat is read back. FP and FC are proved there as well. For LP, ``abc bmc3``
-finds a gap on TX after 11 cycles (see Known failures), so ``queue_lp_ram`` checks
-``beats_whole`` alone, bounded at 12 cycles, and the full proof of the LP queue holds at two
-beats only. A one-off run at four beats (k = 6), on the design before the arbiter kept its
+a grant while a beat is read back. FP and FC are proved there as well. For LP,
+``queue_lp_ram`` checks ``beats_whole`` alone, bounded at 12 cycles, and the full proof of
+the LP queue holds at two beats only. That bound reaches the gap on TX that ``abc bmc3``
+found at step 11 before LP's completion count was fixed (see Known failures). A one-off run at four beats (k = 6), on the design before the arbiter kept its
 free data credits in a register, also proved ``order_np``, ``order_lc``, ``arbiter`` and
 ``c_queue_lp``. ``make formal`` leaves those at two beats, which keeps its time down.
 
@@ -474,7 +474,8 @@ Tags, credits, containment, the link and ``refuse.ready`` are otherwise free.
      - The watched TLP's beats leave on consecutive cycles, sop first, exactly as many as
        the queue stored, with eop on the last.
      - as above
-     - ``nk_egress_q_formal_chk.a_beats_whole``, ``nk_egress_q_chk.a_tx_no_gap``
+     - ``nk_egress_q_formal_chk.a_beats_whole``, ``nk_egress_q_chk.a_tx_no_gap``,
+       ``a_lp_beats_in_time``
    * - ``tx_names_grant`` (arbiter)
      - A first beat on ``nk_tx_if`` follows each grant that is not a flush, and only those,
        and names the granted queue.
@@ -578,10 +579,12 @@ The table gives the result and the CPU time of each task in one run of ``make fo
 with four jobs (``FORMAL_JOBS``, the default). The run took 19 minutes of wall time and
 2,147 seconds of CPU in all, on a machine that other jobs kept at a load of about 40. It
 proved 120 properties, bounded 2 at their stated depths and reached 25 cover statements.
-One property failed as listed in ``formal/known_failures.txt`` (see Known failures), and
-nothing else failed. Before the egress proofs were made full, the run took eight minutes
-and 1,429 seconds of CPU on a lighter load. The cut timer changed after this run, and its
-two tasks were run again on the new version with the same results.
+One property failed as listed in ``formal/known_failures.txt`` at the time, and nothing
+else failed. Before the egress proofs were made full, the run took eight minutes and 1,429
+seconds of CPU on a lighter load. The cut timer changed after this run, and its two tasks
+were run again on the new version with the same results. LP's completion count changed
+after it too (see Known failures). The egress tasks that involve LP were run again on the
+new version, each on its own with ``sby``, and the table gives their new results.
 
 .. list-table::
    :header-rows: 1
@@ -685,8 +688,8 @@ two tasks were run again on the new version with the same results.
    * - ``egress.queue_lp_ram``
      - abc bmc3
      - 12 cycles
-     - 1 failed (known)
-     - 31
+     - 1 bounded
+     - 30
    * - ``egress.arbiter``
      - smtbmc bitwuzla, k-induction
      - full (k = 4)
@@ -790,7 +793,8 @@ Known failures and open points
 The proofs read internal signals of the units by hierarchical name. A rename in the RTL
 stops the harness from elaborating, and ``make formal`` then fails rather than passing.
 
-``formal/known_failures.txt`` lists one property, which fails on the design:
+``formal/known_failures.txt`` lists no property. The last one listed failed on the design
+until LP's completion count was fixed:
 
 .. list-table::
    :header-rows: 1
@@ -809,10 +813,14 @@ stops the harness from elaborating, and ``make formal`` then fails rather than p
      - The second beat is read from the RAM in cycle 9 and reaches the output buffer in
        cycle 11, so TX idles in cycle 11 inside the TLP (counterexample at step 11).
 
-The LP queue counts a TLP complete when its last beat is written (``done_count``), but that
-beat is at the head of the buffer only two cycles later when it went through the RAM. A
-gap also lengthens the TLP on the port by a cycle, which the bound of ``request_served``
-does not allow for.
+The LP queue counted a TLP complete when its last beat was written (``done_count``), but
+that beat is at the head of the buffer only two cycles later when it went through the RAM.
+A gap also lengthens the TLP on the port by a cycle, which the bound of ``request_served``
+does not allow for. LP now counts such a TLP a cycle later (``stored_done``), so in this
+case it is granted in cycle 10 and its beats leave in cycles 10 and 11. With that,
+``queue_lp_ram`` holds to its bound of 12 cycles. The unit test ``egress_q/lp_gap``
+replays the case in simulation at full size, and the checker ``a_lp_beats_in_time`` asserts
+there that a granted LP TLP has its next beat at the head in every cycle.
 
 Open points, each found while writing the proofs and not yet closed:
 

@@ -701,7 +701,11 @@ Results
 
 All 73 lines of the top-level suite were run with the runner of ``make test`` on the
 design as it stood when this plan was last updated, with the simulation twins of the
-formal proofs bound. All 73 pass. The unit suites were not rerun for this update.
+formal proofs bound. All 73 pass. The unit suites were not rerun for this update. LP's
+completion count changed after that run, and 11 of the top-level tests (among them
+``drain_dense`` and ``drain_sparse``) were run again on the new design. The two drain
+figures below are from that rerun, a cycle more each than before, and the rest are from the
+full run.
 Verilator 5.052 reads the testbench with the design without error (``--lint-only
 --timing``, lint and style warnings off, and SYMRSVDWORD off for the argument named
 ``reference``). The tests that run under Verilator are those of ``make coverage``
@@ -732,11 +736,11 @@ Verilator 5.052 reads the testbench with the design without error (``--lint-only
      - 49.66
      - pass
    * - ``drain_cycles``, dense
-     - 821 cycles
+     - 822 cycles
      - 1,500
      - pass
    * - ``drain_cycles``, sparse mix
-     - 661 cycles
+     - 662 cycles
      - 1,500
      - pass
 

@@ -59,8 +59,9 @@ one before it.
      -
 
 The same three cycles hold for NP, LC and LP entries, counted from the cycle in which they
-are written (for LP, the cycle of the last beat). The unit test ``egress_q/latency`` of
-``make test`` measures 3 cycles for every queue.
+are written (for LP, the cycle of the last beat, and one more when that beat went through
+LP's RAM, see LP below). The unit test ``egress_q/latency`` of ``make test`` measures 3
+cycles for every queue.
 
 Queues
 ------
@@ -127,6 +128,16 @@ through one write port. A message is taken only between log TLPs. When both wait
 boundary, the message goes first, and a message that arrives while a log TLP is being
 written waits behind it. ``lp_log.ready`` and ``lp_msg.ready`` are low while LP holds 128
 beats or 32 TLPs. An LP TLP becomes eligible only when its last beat is in.
+
+That is not quite enough when the last beat goes into LP's RAM rather than straight into the
+ring. A beat written into the RAM in cycle n is read in n + 1 at the earliest and is at the
+head in n + 3. Take a two-beat record written in cycles 7 and 8 behind a full ring. Counted
+complete in cycle 9, it could be granted then, and its second beat would be due at the head
+in cycle 10, a cycle before it gets there. LP therefore counts a TLP whose last beat went
+into the RAM a cycle later, in n + 2, and a TLP whose last beat went into the ring at once,
+in n + 1. Longer TLPs would not need the extra cycle, since their earlier beats cover the
+read, but LP does not tell them apart. The containment flush counts the TLP from n + 1 in
+either case and drops it once it is eligible.
 
 The MSI-X unit may drop ``lp_msg.valid`` without a take, when the message's vector becomes
 masked (see the register block notes, section MSI-X). LP keeps nothing of a beat that it
@@ -339,7 +350,8 @@ Checks and tests
 The checkers ``nk_egress_q_chk``, ``nk_egress_ram_q_chk`` and ``nk_tx_frame_chk`` assert,
 among others: no queue overflows; no NP, FC, LC or LP TLP is granted before the posted (and,
 for LC, forwarded completion) TLPs written before it, computed independently of the stamps;
-no LP TLP before its last beat is in; one sop per grant; no gap inside a TLP on
+no LP TLP before its last beat is in, nor before every beat can follow the one before it
+in the next cycle; one sop per grant; no gap inside a TLP on
 ``nk_tx_if`` or on the pins; no grant while a TLP holds the port; credits never charged
 beyond those free and counters never wrapping; TX idle in reset and while the link is down;
 no flushed beat on ``nk_tx_if``; no grant of a forwarded TLP toward a contained side; no read of a contained peer sent or refused; no tag for a flushed read; and
@@ -352,7 +364,8 @@ was written: beats, dword counts, nullify, queue order, order against older post
 the NP tag, the controller's credit count, and every credit release. Its tests are listed
 in ``tests.txt``: latency, cut-through with and without waiting for credit, stamps with
 blocked reads and completions, credit skipping, nullify and credit restore, back-to-back
-one-beat TLPs, LP merge, LP in flops, tracked writes, link down, length mismatches,
+one-beat TLPs, LP merge, LP in flops, a log TLP granted as soon as it completes behind a
+full ring (``lp_gap``), tracked writes, link down, length mismatches,
 infinite credits, and random traffic, two of them from a random initial state. The
 containment tests are:
 
