@@ -119,7 +119,7 @@ module nk_egress_lp
         stored_done <= 1'b0;
       end else begin
         beats <= pop ? beats_in - 1'b1 : beats_in;
-        tlps  <= (pop && head.sop) ? tlps_in - 1'b1 : tlps_in;
+        tlps <= (pop && head.sop) ? tlps_in - 1'b1 : tlps_in;
         stored_done <= last_take && stored;
         done_count <= done_count + count_t'(last_take && !stored) + count_t'(stored_done);
         if (pop && head.sop) read_count <= read_count + 1'b1;

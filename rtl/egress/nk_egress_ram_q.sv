@@ -5,8 +5,8 @@
 // writing. The pop comes late in the cycle from the arbiter, so nothing but the buffer's
 // read pointer and count depends on it; the third entry is what makes that possible without
 // a gap when a waiting TLP starts while its tail still arrives. A push that goes into the
-// RAM (stored) reaches the head three cycles later at the earliest, one through the buffer
-// in the next cycle.
+// RAM (stored) reaches the head three cycles later at the earliest, and one that goes
+// straight into the buffer in the next cycle.
 module nk_egress_ram_q #(
     parameter  int unsigned WIDTH  = 64,
     parameter  int unsigned DEPTH  = 128,

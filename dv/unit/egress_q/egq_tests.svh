@@ -412,8 +412,8 @@ task automatic write_log_beat(egq_tlp tlp, int unsigned k);
   while (!vlog.ready) @(posedge clk);
   @(negedge clk);
   vlog.valid <= 1'b0;
-  vlog.sop <= 1'b0;
-  vlog.eop <= 1'b0;
+  vlog.sop   <= 1'b0;
+  vlog.eop   <= 1'b0;
 endtask
 
 // H TX: three messages waiting for posted credit fill LP's output buffer, so every beat of
