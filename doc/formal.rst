@@ -583,8 +583,11 @@ One property failed as listed in ``formal/known_failures.txt`` at the time, and 
 else failed. Before the egress proofs were made full, the run took eight minutes and 1,429
 seconds of CPU on a lighter load. The cut timer changed after this run, and its two tasks
 were run again on the new version with the same results. LP's completion count changed
-after it too (see Known failures). The egress tasks that involve LP were run again on the
-new version, each on its own with ``sby``, and the table gives their new results.
+after it too (see Known failures). The egress tasks that involve LP (``queue_lp``,
+``queue_lp_ram``, ``order_lp``, ``arbiter``, ``arbiter_wait``, ``reach_ram``, ``progress``,
+``c_queue_lp`` and ``c_order_lp``) were run again on the new version, each on its own with
+``sby``. They passed as before, and ``queue_lp_ram``, which had failed as listed, now
+passes. Its row gives the new result, and the other rows keep the times of the full run.
 
 .. list-table::
    :header-rows: 1
