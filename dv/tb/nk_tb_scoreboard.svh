@@ -545,13 +545,24 @@ class nk_scoreboard;
         sample(head, tlp);
         return;
       end
-      if (head.may_vanish) continue;
+      if (head.may_vanish) begin
+        if (same_header(head.exp, tlp)) return;
+        continue;
+      end
       nk_report::error({"TX ", side_name(side)}, {"nullified a TLP that was good: ", head.sprint()
                        });
       return;
     end
     nk_report::error({"TX ", side_name(side)}, {"nullified TLP that no one expected: ", tlp.sprint()
                      });
+  endfunction
+
+  static function bit same_header(nk_tlp expected, nk_tlp seen);
+    bit [31:0] mine[4];
+    bit [31:0] theirs[4];
+    expected.header_dwords(mine);
+    seen.header_dwords(theirs);
+    return mine[0] == theirs[0] && mine[1] == theirs[1] && mine[2] == theirs[2];
   endfunction
 
   function bit match_form(nk_expect entry, nk_tlp seen, bit check_tag, output string problem);
@@ -710,7 +721,8 @@ class nk_scoreboard;
                              "timeout completion to ", answer.src.sprint()});
         for (int i = 0; i < forwarded[side][2].size(); i++)
         if (forwarded[side][2][i].exp.req_id == tlp.req_id &&
-              forwarded[side][2][i].exp.tag == tlp.tag && !forwarded[side][2][i].src.aborted)
+              forwarded[side][2][i].exp.tag == tlp.tag && !forwarded[side][2][i].src.aborted &&
+              !forwarded[side][2][i].may_vanish)
           nk_report::error("ordering", {
                            "timeout completion passed a forwarded completion of its request: ",
                            forwarded[side][2][i].sprint()
