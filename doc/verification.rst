@@ -985,9 +985,9 @@ only while valid).
    * - Item
      - Result
    * - Netlist
-     - 415,269 cells from ``make synth``
+     - 413,939 cells from ``make synth``
    * - top/smoke
-     - pass, 14 s of simulation, 23 s for the whole target
+     - pass, 7 s of simulation, 12 s for the whole target
    * - Control outputs after reset
      - 1,550 cycles checked on each side, none unknown
 
@@ -998,7 +998,7 @@ that drives ``h_err_cor`` was fed from an undriven net, and ``make gls GLS_NETLI
 failed top/smoke with ``X check H: unknown after reset ... err_cor`` from the first edge
 after reset. ``make gls`` runs top/smoke alone. ``GLS_TESTS`` can name more tests, and one
 run of ``make gls GLS_TESTS='top/smoke top/random_traffic top/errors top/np_random
-top/tracker_cut'`` passed all five with no unknown control output (81 s in all, 9 to 23 s
+top/tracker_cut'`` passed all five with no unknown control output (77 s in all, 8 to 29 s
 of simulation each). The bound RTL checkers are not part of the run, because the netlist
 holds none of the units that they bind to.
 
