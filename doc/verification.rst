@@ -1035,91 +1035,91 @@ the same parameters and proved once. The build without the tracker is not proved
      - ``SIDE=0``
      - 4,869
      - equivalent
-     - 6
+     - 3
      - must agree
    * - ``nk_rx_frame``
      - ``SIDE=1``
      - 4,871
      - equivalent
-     - 6
+     - 3
      - must agree
    * - ``nk_xlat``
      - ``SIDE=0 TRACK_EN=0``
      - 45,339
      - equivalent
-     - 33
+     - 29
      - must agree
    * - ``nk_xlat``
      - ``SIDE=1 TRACK_EN=1``
      - 45,654
      - equivalent
-     - 47
+     - 27
      - must agree
    * - ``nk_np_tracker``
      - ``REQ_SIDE=0``
      - 48,842
      - equivalent
-     - 59
+     - 26
      - must agree
    * - ``nk_np_tracker``
      - ``REQ_SIDE=1``
      - 48,846
      - equivalent
-     - 74
+     - 25
      - must agree
    * - ``nk_local_req``
      - (defaults)
      - 14,985
      - equivalent
-     - 9
+     - 7
      - any value
    * - ``nk_egress_q``
      - ``SIDE=0 LP_RAM=1``
-     - 35,353
+     - 35,413
      - equivalent
-     - 23
+     - 20
      - any value
    * - ``nk_egress_q``
      - ``SIDE=1 LP_RAM=0``
      - 31,034
      - equivalent
-     - 21
+     - 18
      - any value
    * - ``nk_tx_frame``
      - (defaults)
      - 1,713
      - equivalent
-     - 2
+     - 3
      - must agree
    * - ``nk_regs``
      - (defaults)
      - 6,514
      - equivalent
-     - 7
+     - 8
      - must agree
    * - ``nk_doorbell``
      - ``SIDE=0``
      - 2,038
      - equivalent
-     - 4
+     - 3
      - must agree
    * - ``nk_doorbell``
      - ``SIDE=1``
      - 2,084
      - equivalent
-     - 4
+     - 3
      - must agree
    * - ``nk_msix``
      - ``SIDE=0``
      - 17,145
      - equivalent
-     - 20
+     - 15
      - must agree
    * - ``nk_msix``
      - ``SIDE=1``
      - 17,163
      - equivalent
-     - 20
+     - 16
      - must agree
    * - ``nk_err``
      - (defaults)
@@ -1131,7 +1131,7 @@ the same parameters and proved once. The build without the tracker is not proved
      - (defaults)
      - 77,102
      - equivalent
-     - 49
+     - 47
      - any value
    * - ``nk_ntb_top``
      - units as boxes
@@ -1140,11 +1140,11 @@ the same parameters and proved once. The build without the tracker is not proved
      - 2
      - must agree
 
-The check times are those of the checker alone, with two threads on a shared machine under
-heavy load (a load average of about 30). The whole target took 9.6 minutes with synthesis.
-The 18 netlists hold 427,009 cells with the two doubled units counted twice, against
-415,269 in the flat netlist of ``make synth``, because flat synthesis also simplifies
-across the units' ports (constant inputs and unread outputs, for example).
+The check times are those of the checker alone, with two threads on a shared machine (a
+load average of about 15). The whole target took 6.6 minutes with synthesis. The 18
+netlists hold 427,069 cells with the two doubled units counted twice, against 413,939 in
+the flat netlist of ``make synth``, because flat synthesis also simplifies across the
+units' ports (constant inputs and unread outputs, for example).
 
 The flat netlist of the whole design can also be proved in one piece, with a longer budget:
 ``make equiv EQUIV_TOP=nk_ntb_top EQUIV_WALL=3600``. On the design before its latest timing
