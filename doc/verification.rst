@@ -1141,7 +1141,7 @@ the same parameters and proved once. The build without the tracker is not proved
      - must agree
 
 The check times are those of the checker alone, with two threads on a shared machine (a
-load average of about 15). The whole target took 6.6 minutes with synthesis. The 18
+load average near 10). The whole target took 6.6 minutes with synthesis. The 18
 netlists hold 427,069 cells with the two doubled units counted twice, against 413,939 in
 the flat netlist of ``make synth``, because flat synthesis also simplifies across the
 units' ports (constant inputs and unread outputs, for example).
