@@ -235,11 +235,16 @@ cycle n + 256 + h, where h is the number of cycles from n on in which the candid
 back. For a lone tag, the expiry is applied three cycles after the tick that brings its age
 to the limit.
 
-The pick works on 16 groups of 16 tags. Each group finds its lowest due tag, once over the
-whole group and once over the tags after the pointer, and the group level takes the
-pointer's own group if it has a due tag after the pointer, else the first group above with a
-due tag, else the lowest group with one. The candidate is kept as a one-hot word and as an
-index, and the index is the pointer, so no 256-bit index is decoded on the way to the pick.
+The pick works on 16 groups of 16 tags. Each group finds its lowest due tag, the pointer's
+own group also over its tags after the pointer, and the group level takes the pointer's
+group if it has a due tag after the pointer, else the first group above with a due tag,
+else the lowest group with one. The candidate is kept as a one-hot word and as an index,
+and the index is the pointer, so no 256-bit index is decoded on the way to the pick. The
+pointer's group (one-hot) and the masks of the groups and tags after it are registers loaded
+with the pick, so the search starts from them and not from a compare against the index.
+They are the positions above the picked bit, which are the positions with a due tag below
+them, so each group's search gives them directly. ``nk_npt_pick_chk.a_pointer_masks``
+checks that they match the index.
 Each tag's aged-out flag is a register loaded from the next age and the next ``TMO_LIMIT``,
 so it always equals the compare of the current ones, and neither the limit's fanout nor the
 compare lies on the way to the pick.

@@ -47,30 +47,21 @@ module nk_npt_pick #(
     return result;
   endfunction
 
-  // The index of the last pick is the pointer, and it stays when nothing is picked. Its masks
-  // come straight from registers, so they are ready long before the requests.
-  logic [GROUP_W-1:0] last_group;
-  logic [ SLOT_W-1:0] last_slot;
-  logic [ GROUPS-1:0] groups_after;
-  logic [  SLOTS-1:0] slots_after;
+  // The index of the last pick is the pointer, and it stays when nothing is picked. Its group
+  // as a one-hot word and the masks of the groups and slots after it are registers of their
+  // own, loaded with the pick, so no compare against the index lies on the way to the next
+  // pick. Each mask is the set of positions above a one-hot pick, which is exactly the set
+  // of positions with a request below them, so it comes from the searches themselves.
+  logic [GROUPS-1:0] pointer_group;
+  logic [GROUPS-1:0] groups_after;
+  logic [ SLOTS-1:0] slots_after;
 
-  assign {last_group, last_slot} = index;
-
-  always_comb begin
-    for (int g = 0; g < GROUPS; g++) groups_after[g] = GROUP_W'(g) > last_group;
-    for (int i = 0; i < SLOTS; i++) slots_after[i] = SLOT_W'(i) > last_slot;
-  end
-
-  // each group on its own, all of it and the part after the pointer
+  // each group on its own
   logic [GROUPS-1:0][SLOTS-1:0] word;
   logic [GROUPS-1:0][SLOTS-1:0] below;
   logic [GROUPS-1:0][SLOTS-1:0] first;
   logic [GROUPS-1:0][SLOT_W-1:0] first_slot;
   logic [GROUPS-1:0] any;
-  logic [GROUPS-1:0][SLOTS-1:0] upper;
-  logic [GROUPS-1:0][SLOTS-1:0] upper_first;
-  logic [GROUPS-1:0][SLOT_W-1:0] upper_slot;
-  logic [GROUPS-1:0] upper_any;
 
   always_comb begin
     for (int g = 0; g < GROUPS; g++) begin
@@ -79,56 +70,80 @@ module nk_npt_pick #(
       first[g] = word[g] & ~below[g];
       first_slot[g] = slot_index(first[g]);
       any[g] = |word[g];
-      upper[g] = (last_group == GROUP_W'(g)) ? word[g] & slots_after : '0;
-      upper_first[g] = upper[g] & ~slots_below(upper[g]);
-      upper_slot[g] = slot_index(upper_first[g]);
-      upper_any[g] = |upper[g];
     end
   end
+
+  // the pointer's group after the pointer
+  logic [SLOTS-1:0] pointer_word;
+  logic [SLOTS-1:0] upper;
+  logic [SLOTS-1:0] upper_below;
+  logic [SLOTS-1:0] upper_first;
+  logic [SLOT_W-1:0] stay_slot;
+
+  always_comb begin
+    pointer_word = '0;
+    for (int g = 0; g < GROUPS; g++) pointer_word |= pointer_group[g] ? word[g] : '0;
+  end
+
+  assign upper = pointer_word & slots_after;
+  assign upper_below = slots_below(upper);
+  assign upper_first = upper & ~upper_below;
+  assign stay_slot = slot_index(upper_first);
 
   // Group level. A request after the pointer in its own group goes first, then the groups
   // above, then from the lowest group up, which ends at the pointer itself.
   logic stay;
   logic [GROUPS-1:0] ahead;
-  logic [GROUPS-1:0] ahead_pick;
-  logic [GROUPS-1:0] wrap_pick;
+  logic [GROUPS-1:0] ahead_below;
+  logic [GROUPS-1:0] any_below;
   logic [GROUPS-1:0] other_pick;
+  logic [GROUPS-1:0] other_after;
   logic [GROUPS-1:0] gate;
 
-  assign stay = upper_any != '0;
+  assign stay = upper != '0;
   assign ahead = any & groups_after;
-  assign ahead_pick = ahead & ~groups_below(ahead);
-  assign wrap_pick = any & ~groups_below(any);
-  assign other_pick = (ahead != '0) ? ahead_pick : wrap_pick;
+  assign ahead_below = groups_below(ahead);
+  assign any_below = groups_below(any);
+  assign other_pick = (ahead != '0) ? ahead & ~ahead_below : any & ~any_below;
+  assign other_after = (ahead != '0) ? ahead_below : any_below;
   assign gate = stay ? '0 : other_pick;
 
   // Only the pointer's group can have an upper request, so the two halves of the pick are
-  // simply joined, and stay selects only the index.
+  // simply joined, and stay selects only the index and the masks.
   logic [GROUPS-1:0][SLOTS-1:0] next_onehot;
-  logic [SLOT_W-1:0] stay_slot;
   logic [SLOT_W-1:0] other_slot;
+  logic [SLOTS-1:0] other_slots_after;
 
   always_comb begin
-    stay_slot  = '0;
     other_slot = '0;
+    other_slots_after = '0;
     for (int g = 0; g < GROUPS; g++) begin
-      next_onehot[g] = upper_first[g] | (gate[g] ? first[g] : '0);
-      stay_slot |= upper_slot[g];
+      next_onehot[g] = (pointer_group[g] ? upper_first : '0) | (gate[g] ? first[g] : '0);
       other_slot |= other_pick[g] ? first_slot[g] : '0;
+      other_slots_after |= other_pick[g] ? below[g] : '0;
     end
   end
 
   // The pointer starts at the last tag, so the first search starts at tag 0.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      valid  <= 1'b0;
-      index  <= '1;
+      valid <= 1'b0;
+      index <= '1;
       onehot <= '0;
+      pointer_group <= GROUPS'(1) << (GROUPS - 1);
+      groups_after <= '0;
+      slots_after <= '0;
     end else if (!hold) begin
       valid  <= any != '0;
       onehot <= next_onehot;
-      if (any != '0) begin
-        index <= stay ? {last_group, stay_slot} : {group_index(other_pick), other_slot};
+      if (stay) begin
+        index[SLOT_W-1:0] <= stay_slot;
+        slots_after <= upper_below;
+      end else if (any != '0) begin
+        index <= {group_index(other_pick), other_slot};
+        pointer_group <= other_pick;
+        groups_after <= other_after;
+        slots_after <= other_slots_after;
       end
     end
   end
