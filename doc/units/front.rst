@@ -141,14 +141,15 @@ Stages
      - registered at its end
    * - S1
      - *t+2*
-     - address bits [43:12] minus each window's base in two 16-bit chunks, and compared
-       with each limit; requester-ID CAM, lowest matching valid entry
-     - 8 low differences with the borrow of each chunk, 8 low limit results, ID hit and
+     - address bits [43:12] minus each window's base in two 16-bit chunks and bits [63:44]
+       in two 10-bit chunks, bits [43:12] compared with each limit; requester-ID CAM,
+       lowest matching valid entry
+     - 8 differences with the borrow of each chunk, 8 low limit results, ID hit and
        translated ID
    * - S2
      - *t+3*
-     - lower chunk's borrow taken into the upper chunk, bits [63:44] minus each base with
-       the borrow of the low half, compared with each limit; hit vector with the enables
+     - each chunk's borrow taken into the chunk above, bits [63:44] compared with each
+       limit; hit vector with the enables
      - 8 page offsets (52 bits each), hit vector
    * - S3
      - *t+4*
@@ -168,9 +169,9 @@ Stages
 Bits [11:0] of every base are zero, so both compares and the add work on the 52-bit page
 number and the low 12 address bits pass through. The compares split the page number into its
 low 32 and high 20 bits. The address reaches S1 with a large fan-out, so S1 subtracts the
-low 32 bits as two independent 16-bit chunks. S2 takes the lower chunk's borrow out of the
-upper chunk, where it passes on only if that chunk is zero, and the borrow of the whole low
-half into the high 20 bits. The subtraction that gives each window's offset is the same one
+base in independent chunks, the low 32 bits as two of 16 and the high 20 as two of 10. S2
+takes each chunk's borrow out of the chunk above, where it passes on only if that chunk is
+zero, so S2 has only zero detects and decrements and no carry chain. The subtraction that gives each window's offset is the same one
 that gives its lower-bound compare, which is why all eight offsets exist after S2 and S3
 only has to select one. A 32-bit add does not fit after the header's fan-out in S5, so S4
 adds the top 16 bits of base and offset both without and with a carry in, and S5 adds the

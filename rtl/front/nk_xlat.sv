@@ -47,6 +47,7 @@ module nk_xlat
   localparam int unsigned CMP_HI_W = PAGE_W - CMP_LO_W;
   localparam int unsigned CMP_SPLIT = PAGE_SHIFT + CMP_LO_W;
   localparam int unsigned CHUNK_W = CMP_LO_W / 2;
+  localparam int unsigned HI_CHUNK_W = CMP_HI_W / 2;
   localparam int unsigned SEG_SHIFT_MIN = 12;
   localparam int unsigned SEG_SHIFT_MAX = 40;
 
@@ -69,7 +70,7 @@ module nk_xlat
   // committed windows and tables
   logic [NUM_WIN-1:0][CMP_LO_W-1:0] s1_base_lo;
   logic [NUM_WIN-1:0][CMP_LO_W-1:0] s1_limit_lo;
-  logic [NUM_WIN-1:0][CMP_HI_W-1:0] s2_base_hi;
+  logic [NUM_WIN-1:0][CMP_HI_W-1:0] s1_base_hi;
   logic [NUM_WIN-1:0][CMP_HI_W-1:0] s2_limit_hi;
   logic [NUM_WIN-1:0] s2_enable;
   logic [NUM_WIN-1:0] s3_tracked;
@@ -93,7 +94,7 @@ module nk_xlat
       .csr(csr),
       .s1_base_lo(s1_base_lo),
       .s1_limit_lo(s1_limit_lo),
-      .s2_base_hi(s2_base_hi),
+      .s1_base_hi(s1_base_hi),
       .s2_limit_hi(s2_limit_hi),
       .s2_enable(s2_enable),
       .s3_tracked(s3_tracked),
@@ -141,12 +142,14 @@ module nk_xlat
     in_beat.mwr = ing.sop ? (ing.hdr.kind == TK_MWR) : in_mwr_hold;
   end
 
-  // S1: low halves of the base and limit compares, requester-ID lookup
+  // S1: base subtracts and low limit compare, requester-ID lookup
   logic st1_valid;
   beat_t st1;
   logic [NUM_WIN-1:0][CMP_LO_W-1:0] st1_diff_lo;
   logic [NUM_WIN-1:0][1:0] st1_borrow_lo;
   logic [NUM_WIN-1:0] st1_le_lo;
+  logic [NUM_WIN-1:0][CMP_HI_W-1:0] st1_diff_hi;
+  logic [NUM_WIN-1:0][1:0] st1_borrow_hi;
   logic st1_rid_en;
   logic st1_rid_hit;
   logic [15:0] st1_rid_new;
@@ -154,6 +157,8 @@ module nk_xlat
   logic [NUM_WIN-1:0][CMP_LO_W-1:0] s1_diff_lo;
   logic [NUM_WIN-1:0][1:0] s1_borrow_lo;
   logic [NUM_WIN-1:0] s1_le_lo;
+  logic [NUM_WIN-1:0][CMP_HI_W-1:0] s1_diff_hi;
+  logic [NUM_WIN-1:0][1:0] s1_borrow_hi;
   logic [NUM_RID-1:0] s1_rid_match;
   logic [15:0] s1_rid_new;
 
@@ -175,8 +180,9 @@ module nk_xlat
     return any[0] ? value[0] : 16'h0;
   endfunction
 
-  // The low subtraction is done as two 16-bit chunks, each with its own borrow, because the
-  // address bits arrive with a large fan-out. S2 takes the lower chunk's borrow into the upper.
+  // Both halves of the base subtraction are done here, each as two chunks with their own
+  // borrow, because the address bits arrive with a large fan-out. S2 passes the borrows up
+  // through the chunks, which then needs only zero detects and decrements there.
   always_comb begin
     for (int w = 0; w < NUM_WIN; w++) begin
       for (int c = 0; c < 2; c++) begin
@@ -184,6 +190,11 @@ module nk_xlat
             {1'b0, in_beat.hdr.addr[PAGE_SHIFT+c*CHUNK_W+:CHUNK_W]} -
             {1'b0, s1_base_lo[w][c*CHUNK_W+:CHUNK_W]};
       end
+      {s1_borrow_hi[w][0], s1_diff_hi[w][HI_CHUNK_W-1:0]} =
+          {1'b0, in_beat.hdr.addr[CMP_SPLIT+:HI_CHUNK_W]} - {1'b0, s1_base_hi[w][HI_CHUNK_W-1:0]};
+      {s1_borrow_hi[w][1], s1_diff_hi[w][CMP_HI_W-1:HI_CHUNK_W]} =
+          {1'b0, in_beat.hdr.addr[ADDR_W-1:CMP_SPLIT+HI_CHUNK_W]} -
+          {1'b0, s1_base_hi[w][CMP_HI_W-1:HI_CHUNK_W]};
       s1_le_lo[w] = (in_beat.hdr.addr[CMP_SPLIT-1:PAGE_SHIFT] <= s1_limit_lo[w]);
     end
     for (int i = 0; i < NUM_RID; i++) begin
@@ -205,12 +216,14 @@ module nk_xlat
     st1_diff_lo <= s1_diff_lo;
     st1_borrow_lo <= s1_borrow_lo;
     st1_le_lo <= s1_le_lo;
+    st1_diff_hi <= s1_diff_hi;
+    st1_borrow_hi <= s1_borrow_hi;
     st1_rid_en <= rid_en;
     st1_rid_hit <= (s1_rid_match != '0);
     st1_rid_new <= s1_rid_new;
   end
 
-  // S2: high halves with the borrow, hit vector
+  // S2: borrows through the chunks, hit vector
   logic st2_valid;
   beat_t st2;
   logic [NUM_WIN-1:0][PAGE_W-1:0] st2_offset;
@@ -221,6 +234,7 @@ module nk_xlat
 
   logic [NUM_WIN-1:0][CMP_LO_W-1:0] s2_diff_lo;
   logic [NUM_WIN-1:0] s2_borrow_lo;
+  logic [NUM_WIN-1:0] s2_borrow_mid;
   logic [NUM_WIN-1:0][CMP_HI_W-1:0] s2_diff_hi;
   logic [NUM_WIN-1:0] s2_borrow_hi;
   logic [NUM_WIN-1:0] s2_hit;
@@ -234,8 +248,14 @@ module nk_xlat
       };
       s2_borrow_lo[w] = st1_borrow_lo[w][1] ||
           (st1_borrow_lo[w][0] && st1_diff_lo[w][CMP_LO_W-1:CHUNK_W] == '0);
-      {s2_borrow_hi[w], s2_diff_hi[w]} = {1'b0, st1.hdr.addr[ADDR_W-1:CMP_SPLIT]} - {1'b0, s2_base_hi[w]} -
-          (CMP_HI_W + 1)'(s2_borrow_lo[w]);
+      s2_borrow_mid[w] = st1_borrow_hi[w][0] ||
+          (s2_borrow_lo[w] && st1_diff_hi[w][HI_CHUNK_W-1:0] == '0);
+      s2_diff_hi[w] = {
+        st1_diff_hi[w][CMP_HI_W-1:HI_CHUNK_W] - (CMP_HI_W - HI_CHUNK_W)'(s2_borrow_mid[w]),
+        st1_diff_hi[w][HI_CHUNK_W-1:0] - HI_CHUNK_W'(s2_borrow_lo[w])
+      };
+      s2_borrow_hi[w] = st1_borrow_hi[w][1] ||
+          (s2_borrow_mid[w] && st1_diff_hi[w][CMP_HI_W-1:HI_CHUNK_W] == '0);
       s2_hit[w] = s2_enable[w] && !s2_borrow_hi[w] &&
           ((st1.hdr.addr[ADDR_W-1:CMP_SPLIT] < s2_limit_hi[w]) ||
            (st1.hdr.addr[ADDR_W-1:CMP_SPLIT] == s2_limit_hi[w] && st1_le_lo[w]));

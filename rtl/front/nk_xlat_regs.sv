@@ -18,7 +18,7 @@ module nk_xlat_regs
     // committed window fields, each held for the stage that reads it
     output logic [NUM_WIN-1:0][CMP_LO_W-1:0] s1_base_lo,
     output logic [NUM_WIN-1:0][CMP_LO_W-1:0] s1_limit_lo,
-    output logic [NUM_WIN-1:0][CMP_HI_W-1:0] s2_base_hi,
+    output logic [NUM_WIN-1:0][CMP_HI_W-1:0] s1_base_hi,
     output logic [NUM_WIN-1:0][CMP_HI_W-1:0] s2_limit_hi,
     output logic [NUM_WIN-1:0] s2_enable,
     output logic [NUM_WIN-1:0] s3_tracked,
@@ -308,7 +308,7 @@ module nk_xlat_regs
     if (!rst_n) begin
       s1_base_lo <= '0;
       s1_limit_lo <= '0;
-      s2_base_hi <= '0;
+      s1_base_hi <= '0;
       s2_limit_hi <= '0;
       s2_enable <= '0;
       s3_tracked <= '0;
@@ -324,9 +324,9 @@ module nk_xlat_regs
           s1_limit_lo[w] <= {
             shadow[w][WR_LIMIT_HI][CMP_LO_W-LO_BITS-1:0], shadow[w][WR_LIMIT_LO][31:PAGE_SHIFT]
           };
+          s1_base_hi[w] <= shadow[w][WR_BASE_HI][31:CMP_LO_W-LO_BITS];
         end
         if (token[2][w]) begin
-          s2_base_hi[w]  <= shadow[w][WR_BASE_HI][31:CMP_LO_W-LO_BITS];
           s2_limit_hi[w] <= shadow[w][WR_LIMIT_HI][31:CMP_LO_W-LO_BITS];
           s2_enable[w]   <= shadow[w][WR_CTRL][CTRL_ENABLE];
         end
