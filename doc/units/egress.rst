@@ -154,7 +154,10 @@ stamp by half its range. ``nk_egress_stamps`` therefore keeps, next to each stam
 that is set once the registered read count equals it and stays set. Read counts move by at
 most one per cycle, so an equality compare finds that cycle. The head also compares its
 stamps with the read counts directly, so it is eligible in the first cycle in which they
-match, one cycle before its flag is set. The grant of the current cycle is not needed for
+match, one cycle before its flag is set. The head's stamps and flags are copied into
+registers of their own, loaded with the entry that heads the table in the next cycle (the
+next entry on a grant, the input on a write into that entry), so the head check reads no
+entry by index. ``nk_egress_stamps_chk.a_head_copy`` checks the copy against the entry. The grant of the current cycle is not needed for
 either compare, which keeps it off their timing path. The flags are kept per TLP in queue
 order (32 for NP, FC and LP, 4 for LC), indexed by the queue's own write and grant counts.
 The counters are 8 bits wide, and no queue holds more than 32 TLPs.

@@ -748,6 +748,19 @@ module nk_egress_q_formal
     end
   end
 
+  // each stamp table's head copy is its head entry
+  logic heads_ok;
+
+  assign heads_ok =
+      u_dut.u_np_stamps.head_stamp == u_dut.u_np_stamps.stamp[u_dut.u_np_stamps.rd_idx] &&
+      u_dut.u_np_stamps.head_flag == u_dut.u_np_stamps.reached[u_dut.u_np_stamps.rd_idx] &&
+      u_dut.u_fc_stamps.head_stamp == u_dut.u_fc_stamps.stamp[u_dut.u_fc_stamps.rd_idx] &&
+      u_dut.u_fc_stamps.head_flag == u_dut.u_fc_stamps.reached[u_dut.u_fc_stamps.rd_idx] &&
+      u_dut.u_lp_stamps.head_stamp == u_dut.u_lp_stamps.stamp[u_dut.u_lp_stamps.rd_idx] &&
+      u_dut.u_lp_stamps.head_flag == u_dut.u_lp_stamps.reached[u_dut.u_lp_stamps.rd_idx] &&
+      u_dut.u_lc_stamps.head_stamp == u_dut.u_lc_stamps.stamp[u_dut.u_lc_stamps.rd_idx] &&
+      u_dut.u_lc_stamps.head_flag == u_dut.u_lc_stamps.reached[u_dut.u_lc_stamps.rd_idx];
+
   // The beats held in each queue, oldest first: output buffer, RAM read in flight, RAM. Each
   // beat after an eop has sop, the first has sop unless its TLP holds the port, and the last
   // has eop unless more of its TLP will be stored. The buffer's ring stays within its three
@@ -979,7 +992,8 @@ module nk_egress_q_formal
 
       // supporting invariants of the ordering proofs
       stamps_consistent :
-      assert (counts_ok && np_stamps_ok && fc_stamps_ok && lp_stamps_ok && lc_stamps_ok);
+      assert (counts_ok && heads_ok && np_stamps_ok && fc_stamps_ok && lp_stamps_ok &&
+          lc_stamps_ok);
       queues_consistent : assert (queues_ok && trims_ok);
       marks_consistent : assert ((marks_ok | ~WATCH) == '1 && sources_ok);
 

@@ -2,8 +2,9 @@
 // every queue it must wait for and a sticky flag per count that is set once that queue's
 // registered read count reaches it. Read counts move by at most one per cycle, so equality
 // compares find the moment, and a TLP that waits long behind credits never sees a counter
-// wrap. The head also compares its stamps directly, so it is eligible in the cycle in which
-// the read count reaches them, and the grant stays off the compare path.
+// wrap. The head entry's stamps and flags are also held in registers of their own, loaded
+// with the entry that heads the table in the next cycle, so the head compares its stamps
+// without a read by index and is eligible in the cycle in which the read count reaches them.
 module nk_egress_stamps
   import nk_egress_pkg::*;
 #(
@@ -25,6 +26,8 @@ module nk_egress_stamps
   logic [ENTRIES-1:0][SOURCES-1:0] reached;
   logic [IDX_W-1:0] wr_idx;
   logic [IDX_W-1:0] rd_idx;
+  count_t [SOURCES-1:0] head_stamp;
+  logic [SOURCES-1:0] head_flag;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -47,7 +50,7 @@ module nk_egress_stamps
       end
     end
     for (int s = 0; s < SOURCES; s++) begin
-      head_at_count[s] = stamp[rd_idx][s] == rd_count[s];
+      head_at_count[s] = head_stamp[s] == rd_count[s];
     end
   end
 
@@ -67,6 +70,40 @@ module nk_egress_stamps
     end
   end
 
-  assign head_reached = &(reached[rd_idx] | head_at_count);
+  // Head copy. A pop moves it to the entry after the head, and a push into the entry that
+  // will be the head is taken straight from the input.
+  logic [IDX_W-1:0] rd_after;
+  logic push_here;
+  logic push_after;
+  logic [SOURCES-1:0] push_at_count;
+  logic [SOURCES-1:0] after_flag;
+
+  assign rd_after = rd_idx + 1'b1;
+  assign push_here = push && wr_idx == rd_idx;
+  assign push_after = push && wr_idx == rd_after;
+
+  always_comb begin
+    for (int s = 0; s < SOURCES; s++) begin
+      push_at_count[s] = push_stamp[s] == rd_count[s];
+      after_flag[s] = reached[rd_after][s] || at_count[rd_after][s];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      head_stamp <= '0;
+      head_flag  <= '0;
+    end else if (pop) begin
+      head_stamp <= push_after ? push_stamp : stamp[rd_after];
+      head_flag  <= push_after ? push_at_count : after_flag;
+    end else if (push_here) begin
+      head_stamp <= push_stamp;
+      head_flag  <= push_at_count;
+    end else begin
+      head_flag <= head_flag | head_at_count;
+    end
+  end
+
+  assign head_reached = &(head_flag | head_at_count);
 
 endmodule
