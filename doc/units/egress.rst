@@ -230,7 +230,11 @@ selects which one goes into its ``data_avail`` register. So the credit check com
 register with the head's need. The TX framing checker asserts that ``data_avail`` equals the
 count less ``charge_data`` in every cycle. Data credits granted or restored in a cycle are
 registered and join the count in the next one, to keep the grant inputs and the restore
-decode out of the path to ``data_avail``.
+decode out of the path to ``data_avail``. In reset and while the link is down the counts
+clear. ``data_next`` leaves that clear out and TX framing sends it separately as
+``data_clear``, which the arbiter applies to ``data_avail`` after its subtraction, because
+the link input arrives late in the cycle. Nothing is charged while the link is down (no
+header credit is free), so the register still ends up at zero.
 
 The arbiter registers each charge twice: as ``cr_type`` and ``cr_data``, and split by type
 in ``charge`` and ``charge_data``, which are zero for the other types. The counters subtract

@@ -137,6 +137,7 @@ module nk_egress_q_formal
   assign tag.tag = tag_tag;
   assign tx.hdr_ok = hdr_ok;
   assign tx.data_next = data_avail;
+  assign tx.data_clear = 1'b0;
   assign tx.data_inf = data_inf;
   assign refuse.ready = refuse_ready;
 
@@ -748,10 +749,22 @@ module nk_egress_q_formal
     end
   end
 
-  // each stamp table's head copy is its head entry
+  // Each stamp table's head copy is its head entry, and its registered eligibility is that
+  // of the head entry.
+`define NK_MET(inst, s, q) \
+    (inst.reached[inst.rd_idx][s] || inst.stamp[inst.rd_idx][s] == granted[q])
+
   logic heads_ok;
 
   assign heads_ok =
+      u_dut.u_np_stamps.head_ready ==
+          (`NK_MET(u_dut.u_np_stamps, 0, Q_FP) && `NK_MET(u_dut.u_np_stamps, 1, Q_LP)) &&
+      u_dut.u_fc_stamps.head_ready ==
+          (`NK_MET(u_dut.u_fc_stamps, 0, Q_FP) && `NK_MET(u_dut.u_fc_stamps, 1, Q_LP)) &&
+      u_dut.u_lp_stamps.head_ready == `NK_MET(u_dut.u_lp_stamps, 0, Q_FP) &&
+      u_dut.u_lc_stamps.head_ready ==
+          (`NK_MET(u_dut.u_lc_stamps, 0, Q_FP) && `NK_MET(u_dut.u_lc_stamps, 1, Q_LP) &&
+           `NK_MET(u_dut.u_lc_stamps, 2, Q_FC)) &&
       u_dut.u_np_stamps.head_stamp == u_dut.u_np_stamps.stamp[u_dut.u_np_stamps.rd_idx] &&
       u_dut.u_np_stamps.head_flag == u_dut.u_np_stamps.reached[u_dut.u_np_stamps.rd_idx] &&
       u_dut.u_fc_stamps.head_stamp == u_dut.u_fc_stamps.stamp[u_dut.u_fc_stamps.rd_idx] &&
@@ -760,6 +773,8 @@ module nk_egress_q_formal
       u_dut.u_lp_stamps.head_flag == u_dut.u_lp_stamps.reached[u_dut.u_lp_stamps.rd_idx] &&
       u_dut.u_lc_stamps.head_stamp == u_dut.u_lc_stamps.stamp[u_dut.u_lc_stamps.rd_idx] &&
       u_dut.u_lc_stamps.head_flag == u_dut.u_lc_stamps.reached[u_dut.u_lc_stamps.rd_idx];
+
+`undef NK_MET
 
   // The beats held in each queue, oldest first: output buffer, RAM read in flight, RAM. Each
   // beat after an eop has sop, the first has sop unless its TLP holds the port, and the last

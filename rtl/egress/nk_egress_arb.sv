@@ -184,8 +184,10 @@ module nk_egress_arb
     end
   end
 
+  // With the link down nothing is charged, since no header credit is free, so the clear
+  // can come last.
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
+    if (!rst_n || tx.data_clear) begin
       avail <= '0;
     end else begin
       avail <= avail_next;

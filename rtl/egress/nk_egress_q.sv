@@ -200,6 +200,7 @@ module nk_egress_q
       .push_stamp({lp_wr_next, fp_wr_next}),
       .pop(start[Q_FC]),
       .rd_count({lp_rd, fp_rd}),
+      .rd_step({start[Q_LP], start[Q_FP]}),
       .head_reached(fc_reached)
   );
 
@@ -234,6 +235,7 @@ module nk_egress_q
       .push_stamp(fp_wr_next),
       .pop(start[Q_LP]),
       .rd_count(fp_rd),
+      .rd_step(start[Q_FP]),
       .head_reached(lp_reached)
   );
 
@@ -270,6 +272,7 @@ module nk_egress_q
       .push_stamp({lp_wr_next, fp_wr_next}),
       .pop(start[Q_NP]),
       .rd_count({lp_rd, fp_rd}),
+      .rd_step({start[Q_LP], start[Q_FP]}),
       .head_reached(np_reached)
   );
 
@@ -328,6 +331,7 @@ module nk_egress_q
       .push_stamp({fc_wr_next, lp_wr_next, fp_wr_next}),
       .pop(start[Q_LC]),
       .rd_count({fc_rd, lp_rd, fp_rd}),
+      .rd_step({start[Q_FC], start[Q_LP], start[Q_FP]}),
       .head_reached(lc_reached)
   );
 

@@ -3,8 +3,9 @@
 // registered read count reaches it. Read counts move by at most one per cycle, so equality
 // compares find the moment, and a TLP that waits long behind credits never sees a counter
 // wrap. The head entry's stamps and flags are also held in registers of their own, loaded
-// with the entry that heads the table in the next cycle, so the head compares its stamps
-// without a read by index and is eligible in the cycle in which the read count reaches them.
+// with the entry that heads the table in the next cycle, and its eligibility is registered
+// from them and the next read counts, so it is eligible in the cycle in which the read count
+// reaches its stamps and the grant sees only a register.
 module nk_egress_stamps
   import nk_egress_pkg::*;
 #(
@@ -17,6 +18,7 @@ module nk_egress_stamps
     input count_t [SOURCES-1:0] push_stamp,
     input logic pop,
     input count_t [SOURCES-1:0] rd_count,
+    input logic [SOURCES-1:0] rd_step,
     output logic head_reached
 );
 
@@ -28,6 +30,7 @@ module nk_egress_stamps
   logic [IDX_W-1:0] rd_idx;
   count_t [SOURCES-1:0] head_stamp;
   logic [SOURCES-1:0] head_flag;
+  logic head_ready;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -71,12 +74,18 @@ module nk_egress_stamps
   end
 
   // Head copy. A pop moves it to the entry after the head, and a push into the entry that
-  // will be the head is taken straight from the input.
+  // will be the head is taken straight from the input. Each candidate is compared with the
+  // read count and with one more, so the grants of this cycle only select.
   logic [IDX_W-1:0] rd_after;
   logic push_here;
   logic push_after;
-  logic [SOURCES-1:0] push_at_count;
+  count_t [SOURCES-1:0] rd_count_step;
+  count_t [SOURCES-1:0] stay_stamp;
+  count_t [SOURCES-1:0] after_stamp;
+  logic [SOURCES-1:0] stay_flag;
   logic [SOURCES-1:0] after_flag;
+  logic [SOURCES-1:0] stay_ready;
+  logic [SOURCES-1:0] after_ready;
 
   assign rd_after = rd_idx + 1'b1;
   assign push_here = push && wr_idx == rd_idx;
@@ -84,8 +93,16 @@ module nk_egress_stamps
 
   always_comb begin
     for (int s = 0; s < SOURCES; s++) begin
-      push_at_count[s] = push_stamp[s] == rd_count[s];
-      after_flag[s] = reached[rd_after][s] || at_count[rd_after][s];
+      rd_count_step[s] = rd_count[s] + 1'b1;
+      stay_stamp[s] = push_here ? push_stamp[s] : head_stamp[s];
+      stay_flag[s] = push_here ? push_stamp[s] == rd_count[s] : head_flag[s] || head_at_count[s];
+      after_stamp[s] = push_after ? push_stamp[s] : stamp[rd_after][s];
+      after_flag[s] = push_after ? push_stamp[s] == rd_count[s] :
+          reached[rd_after][s] || at_count[rd_after][s];
+      stay_ready[s] = stay_flag[s] ||
+          (rd_step[s] ? stay_stamp[s] == rd_count_step[s] : stay_stamp[s] == rd_count[s]);
+      after_ready[s] = after_flag[s] ||
+          (rd_step[s] ? after_stamp[s] == rd_count_step[s] : after_stamp[s] == rd_count[s]);
     end
   end
 
@@ -93,17 +110,18 @@ module nk_egress_stamps
     if (!rst_n) begin
       head_stamp <= '0;
       head_flag  <= '0;
+      head_ready <= 1'b1;
     end else if (pop) begin
-      head_stamp <= push_after ? push_stamp : stamp[rd_after];
-      head_flag  <= push_after ? push_at_count : after_flag;
-    end else if (push_here) begin
-      head_stamp <= push_stamp;
-      head_flag  <= push_at_count;
+      head_stamp <= after_stamp;
+      head_flag  <= after_flag;
+      head_ready <= &after_ready;
     end else begin
-      head_flag <= head_flag | head_at_count;
+      head_stamp <= stay_stamp;
+      head_flag  <= stay_flag;
+      head_ready <= &stay_ready;
     end
   end
 
-  assign head_reached = &(head_flag | head_at_count);
+  assign head_reached = head_ready;
 
 endmodule

@@ -123,19 +123,24 @@ module nk_tx_frame
 
   // next credit counts, zero in reset and while the link is down
   logic [TYPES-1:0][HDR_CNT_W-1:0] hdr_next;
+  logic [TYPES-1:0][DATA_CNT_W-1:0] data_sum;
   logic [TYPES-1:0][DATA_CNT_W-1:0] data_next;
+  logic credit_clear;
+
+  assign credit_clear = !rst_n || !link_up;
 
   always_comb begin
     for (int t = 0; t < TYPES; t++) begin
       hdr_next[t] = hdr_count[t] + HDR_CNT_W'(hdr_grant[t]);
       if (charge[t] && !hdr_inf[t]) hdr_next[t] = hdr_next[t] - 1'b1;
       if (restore[t]) hdr_next[t] = hdr_next[t] + HDR_CNT_W'(restore_hdr);
-      data_next[t] = data_count[t] + data_in[t] -
+      data_sum[t] = data_count[t] + data_in[t] -
           (tx.data_inf[t] ? '0 : DATA_CNT_W'(tx.charge_data[t]));
       // an infinite type keeps no count, so grants sent with it cannot pile up
       if (hdr_inf[t]) hdr_next[t] = '0;
-      if (tx.data_inf[t]) data_next[t] = '0;
-      if (!rst_n || !link_up) begin
+      if (tx.data_inf[t]) data_sum[t] = '0;
+      data_next[t] = data_sum[t];
+      if (credit_clear) begin
         hdr_next[t]  = '0;
         data_next[t] = '0;
       end
@@ -162,14 +167,16 @@ module nk_tx_frame
   // Header credits left after the charge of the TLP starting on tx in this cycle. The counters
   // clear only at the end of the first cycle with the link down, so hdr_ok takes link_up
   // directly to keep a TLP from being granted in that cycle and lost before the pins. The data
-  // credits of the next cycle go to the arbiter, which subtracts its grant of this cycle.
+  // credits of the next cycle go to the arbiter, which subtracts its grant of this cycle and
+  // applies the clear itself.
   always_comb begin
     for (int t = 0; t < TYPES; t++) begin
       tx.hdr_ok[t] = link_up && (hdr_inf[t] || (charge[t] ? hdr_two[t] : hdr_one[t]));
     end
   end
 
-  assign tx.data_next = data_next;
+  assign tx.data_next  = data_sum;
+  assign tx.data_clear = credit_clear;
 
   // output register; a TLP cut off by link down is not resumed
   logic passing;

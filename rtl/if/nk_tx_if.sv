@@ -28,14 +28,19 @@ interface nk_tx_if;
   logic [2:0][CR_DATA_W:0] data_next;
   logic [2:0][CR_DATA_W:0] data_avail;
 
+  // In reset and while the link is down the counts clear. data_next does not show it, and the
+  // arbiter clears its register instead, because the link input arrives late and the
+  // subtraction after data_next would not fit behind it.
+  logic data_clear;
+
   modport queue(
       output valid, sop, eop, data, dw_count, nullify, cr_type, cr_data, charge, charge_data,
       output data_avail,
-      input hdr_ok, data_next, data_inf
+      input hdr_ok, data_next, data_inf, data_clear
   );
   modport frame(
       input valid, sop, eop, data, dw_count, nullify, cr_type, cr_data, charge, charge_data,
       input data_avail,
-      output hdr_ok, data_next, data_inf
+      output hdr_ok, data_next, data_inf, data_clear
   );
 endinterface
