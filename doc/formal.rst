@@ -493,8 +493,9 @@ Tags, credits, containment, the link and ``refuse.ready`` are otherwise free.
    * - ``stamps_consistent`` (order tasks)
      - Supporting invariant, see below.
      - as for the order tasks
-     - ``nk_egress_q_stamps_chk.a_stamps_within`` (the stamp bound); the rest relates the
-       harness's counts to the unit and has no twin
+     - ``nk_egress_q_stamps_chk.a_stamps_within`` (the stamp bound), and
+       ``nk_egress_stamps_chk.a_head_copy`` and ``a_head_ready`` (the head registers); the
+       rest relates the harness's counts to the unit and has no twin
    * - ``queues_consistent`` (queue, arbiter and order tasks)
      - Supporting invariant, see below.
      - as for the task
@@ -520,7 +521,8 @@ at depth 4 instead, with three supporting invariants proved in the same tasks:
   modulo 256, is the number of its TLPs not yet granted, and each stamp table holds one
   entry per such TLP of its queue. A stamp that is not reached lies no further ahead of its
   source's read count than the write count, and the watched TLP's stamp of an older watched
-  posted write lies beyond that write.
+  posted write lies beyond that write. Each table's registered head copy and head
+  eligibility equal those of its head entry.
 * ``queues_consistent`` (queue, arbiter and ordering tasks): the beats each queue
   holds, oldest first. A beat after an eop has sop, the first has sop unless its TLP holds
   the port, and the last has eop unless more of its TLP will be stored. The harness's beat
