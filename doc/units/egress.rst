@@ -239,7 +239,9 @@ header credit is free), so the register still ends up at zero.
 The arbiter registers each charge twice: as ``cr_type`` and ``cr_data``, and split by type
 in ``charge`` and ``charge_data``, which are zero for the other types. The counters subtract
 ``charge_data`` without decoding the type. The TX framing checker asserts that both forms
-agree.
+agree. Each queue's charge is formed from its own grant (or, while a TLP holds the port,
+from the current queue) and its head, not from the selected beat, because the beat select
+drives the whole 512-bit data path and is slow.
 
 When a TLP leaves with nullify, the controller returns no credits for it, so TX framing adds
 back the header and data credits it charged for the TLP, in the cycle of its last beat on

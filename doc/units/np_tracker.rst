@@ -244,7 +244,10 @@ pointer's group (one-hot) and the masks of the groups and tags after it are regi
 with the pick, so the search starts from them and not from a compare against the index.
 They are the positions above the picked bit, which are the positions with a due tag below
 them, so each group's search gives them directly. ``nk_npt_pick_chk.a_pointer_masks``
-checks that they match the index.
+checks that they match the index. Containment makes every live tag that is not busy due,
+and a ``TMO_LIMIT`` of zero every quarantined tag, so each of these reaches all 256
+requests. Each pick therefore searches two request words, one with the aged-out flags and
+one without, and containment (or the zero limit) only selects between the two results.
 Each tag's aged-out flag is a register loaded from the next age and the next ``TMO_LIMIT``,
 so it always equals the compare of the current ones, and neither the limit's fanout nor the
 compare lies on the way to the pick.

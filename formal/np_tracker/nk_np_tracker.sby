@@ -30,7 +30,7 @@ progress_tags: read_slang -U SYNTHESIS -f files.f --top nk_np_tracker_formal -G 
 prep -top nk_np_tracker_formal
 setundef -anyseq
 match: chformal -remove c:tag_one_place c:free_list_unique c:take_gets_free_tag c:free_list_pointers c:free_list_init c:tag_total
-ownership: cutpoint w:u_dut.commit_valid w:u_dut.release_valid w:u_dut.state_tag w:u_dut.expire_valid w:u_dut.unquar_valid w:u_dut.u_state.expire_req w:u_dut.u_state.unquar_req
+ownership: cutpoint w:u_dut.commit_valid w:u_dut.release_valid w:u_dut.state_tag w:u_dut.expire_valid w:u_dut.unquar_valid w:u_dut.u_state.expire_aged w:u_dut.u_state.expire_all w:u_dut.u_state.unquar_aged w:u_dut.u_state.unquar_all
 ownership: chformal -assert2assume c:release_of_live_tag c:expiry_of_live_tag c:unquarantine_of_quarantined_tag c:release_expiry_apart c:candidates_consistent
 ownership: chformal -remove c:busy_tags_live
 quiet: chformal -remove c:release_of_live_tag c:expiry_of_live_tag c:unquarantine_of_quarantined_tag c:release_expiry_apart c:busy_tags_live c:candidates_consistent c:live_tag_timeout_bound

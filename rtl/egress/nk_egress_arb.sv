@@ -152,11 +152,27 @@ module nk_egress_arb
     end
   end
 
+  // Charge of each queue, taken from the grant itself and not from send and the selected
+  // beat, whose select drives the whole data path. At most one queue starts, so a queue that
+  // starts is dropping exactly when its own drop_ok is set, and the same holds for the
+  // current queue with current_drop.
+  always_comb begin
+    for (int q = 0; q < NUM_QUEUES; q++) begin
+      charge_by[q] = head[q].sop && (busy ? current[q] && head_valid[q] && !current_drop :
+          start[q] && !drop_ok[q]);
+    end
+  end
+
   // The charge is also registered split by type, so that TX framing subtracts it from its
   // credit counts without decoding the type first.
+  logic [NUM_CR_TYPES-1:0][CR_DATA_W-1:0] charge_need;
+
   always_comb begin
-    for (int t = 0; t < NUM_CR_TYPES; t++) begin
-      out_charge[t] = send != '0 && !dropping && out_beat.sop && out_cr_type == 2'(t);
+    out_charge  = '0;
+    charge_need = '0;
+    for (int q = 0; q < NUM_QUEUES; q++) begin
+      out_charge[queue_cr_type(q)] |= charge_by[q];
+      charge_need[queue_cr_type(q)] |= charge_by[q] ? head[q].need : '0;
     end
   end
 
@@ -166,7 +182,6 @@ module nk_egress_arb
   // type, since at most one queue sends.
   always_comb begin
     for (int q = 0; q < NUM_QUEUES; q++) begin
-      charge_by[q] = send[q] && !dropping && head[q].sop;
       left_by[q] = tx.data_next[queue_cr_type(q)] - {1'b0, head[q].need};
     end
     for (int t = 0; t < NUM_CR_TYPES; t++) begin
@@ -215,9 +230,7 @@ module nk_egress_arb
       tx.cr_type <= out_cr_type;
       tx.cr_data <= out_beat.need;
       tx.charge <= out_charge;
-      for (int t = 0; t < NUM_CR_TYPES; t++) begin
-        tx.charge_data[t] <= out_charge[t] ? out_beat.need : '0;
-      end
+      tx.charge_data <= charge_need;
     end
   end
 

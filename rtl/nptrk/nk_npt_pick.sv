@@ -2,7 +2,9 @@
 // pick and wraps, so a tag that keeps requesting is picked before any other tag is picked twice.
 // The tags are split into groups that find their lowest request on their own, and the group
 // level only chooses among them, so no tag index is decoded on the way to the pick. A hold
-// keeps the pick and the pointer for another cycle.
+// keeps the pick and the pointer for another cycle. The pick is formed for two request words
+// and the late select only chooses between the results, so a select with a large fan-out
+// does not reach the search.
 module nk_npt_pick #(
     parameter  int unsigned TAGS    = 256,
     localparam int unsigned IDX_W   = $clog2(TAGS),
@@ -14,6 +16,8 @@ module nk_npt_pick #(
     input logic clk,
     input logic rst_n,
     input logic [TAGS-1:0] req,
+    input logic [TAGS-1:0] req_alt,
+    input logic use_alt,
     input logic hold,
     output logic valid,
     output logic [IDX_W-1:0] index,
@@ -56,71 +60,82 @@ module nk_npt_pick #(
   logic [GROUPS-1:0] groups_after;
   logic [ SLOTS-1:0] slots_after;
 
-  // each group on its own
-  logic [GROUPS-1:0][SLOTS-1:0] word;
-  logic [GROUPS-1:0][SLOTS-1:0] below;
-  logic [GROUPS-1:0][SLOTS-1:0] first;
-  logic [GROUPS-1:0][SLOT_W-1:0] first_slot;
-  logic [GROUPS-1:0] any;
+  // one search per request word
+  logic [1:0][TAGS-1:0] words;
+  logic [1:0] found;
+  logic [1:0] stay;
+  logic [1:0][SLOT_W-1:0] stay_slot;
+  logic [1:0][SLOTS-1:0] stay_after;
+  logic [1:0][GROUPS-1:0] other_group;
+  logic [1:0][GROUPS-1:0] other_after;
+  logic [1:0][SLOT_W-1:0] other_slot;
+  logic [1:0][SLOTS-1:0] other_slots_after;
+  logic [1:0][TAGS-1:0] next_onehot;
 
-  always_comb begin
-    for (int g = 0; g < GROUPS; g++) begin
-      word[g] = req[g*SLOTS+:SLOTS];
-      below[g] = slots_below(word[g]);
-      first[g] = word[g] & ~below[g];
-      first_slot[g] = slot_index(first[g]);
-      any[g] = |word[g];
+  assign words = {req_alt, req};
+
+  for (genvar v = 0; v < 2; v++) begin : g_search
+    // each group on its own
+    logic [GROUPS-1:0][SLOTS-1:0] word;
+    logic [GROUPS-1:0][SLOTS-1:0] below;
+    logic [GROUPS-1:0][SLOTS-1:0] first;
+    logic [GROUPS-1:0][SLOT_W-1:0] first_slot;
+    logic [GROUPS-1:0] any;
+
+    always_comb begin
+      for (int g = 0; g < GROUPS; g++) begin
+        word[g] = words[v][g*SLOTS+:SLOTS];
+        below[g] = slots_below(word[g]);
+        first[g] = word[g] & ~below[g];
+        first_slot[g] = slot_index(first[g]);
+        any[g] = |word[g];
+      end
     end
-  end
 
-  // the pointer's group after the pointer
-  logic [SLOTS-1:0] pointer_word;
-  logic [SLOTS-1:0] upper;
-  logic [SLOTS-1:0] upper_below;
-  logic [SLOTS-1:0] upper_first;
-  logic [SLOT_W-1:0] stay_slot;
+    // the pointer's group after the pointer
+    logic [SLOTS-1:0] pointer_word;
+    logic [SLOTS-1:0] upper;
+    logic [SLOTS-1:0] upper_first;
 
-  always_comb begin
-    pointer_word = '0;
-    for (int g = 0; g < GROUPS; g++) pointer_word |= pointer_group[g] ? word[g] : '0;
-  end
+    always_comb begin
+      pointer_word = '0;
+      for (int g = 0; g < GROUPS; g++) pointer_word |= pointer_group[g] ? word[g] : '0;
+    end
 
-  assign upper = pointer_word & slots_after;
-  assign upper_below = slots_below(upper);
-  assign upper_first = upper & ~upper_below;
-  assign stay_slot = slot_index(upper_first);
+    assign upper = pointer_word & slots_after;
+    assign stay_after[v] = slots_below(upper);
+    assign upper_first = upper & ~stay_after[v];
+    assign stay_slot[v] = slot_index(upper_first);
+    assign stay[v] = upper != '0;
+    assign found[v] = any != '0;
 
-  // Group level. A request after the pointer in its own group goes first, then the groups
-  // above, then from the lowest group up, which ends at the pointer itself.
-  logic stay;
-  logic [GROUPS-1:0] ahead;
-  logic [GROUPS-1:0] ahead_below;
-  logic [GROUPS-1:0] any_below;
-  logic [GROUPS-1:0] other_pick;
-  logic [GROUPS-1:0] other_after;
-  logic [GROUPS-1:0] gate;
+    // Group level. A request after the pointer in its own group goes first, then the groups
+    // above, then from the lowest group up, which ends at the pointer itself.
+    logic [GROUPS-1:0] ahead;
+    logic [GROUPS-1:0] ahead_below;
+    logic [GROUPS-1:0] any_below;
+    logic [GROUPS-1:0] other_pick;
+    logic [GROUPS-1:0] gate;
 
-  assign stay = upper != '0;
-  assign ahead = any & groups_after;
-  assign ahead_below = groups_below(ahead);
-  assign any_below = groups_below(any);
-  assign other_pick = (ahead != '0) ? ahead & ~ahead_below : any & ~any_below;
-  assign other_after = (ahead != '0) ? ahead_below : any_below;
-  assign gate = stay ? '0 : other_pick;
+    assign ahead = any & groups_after;
+    assign ahead_below = groups_below(ahead);
+    assign any_below = groups_below(any);
+    assign other_pick = (ahead != '0) ? ahead & ~ahead_below : any & ~any_below;
+    assign other_group[v] = other_pick;
+    assign other_after[v] = (ahead != '0) ? ahead_below : any_below;
+    assign gate = stay[v] ? '0 : other_pick;
 
-  // Only the pointer's group can have an upper request, so the two halves of the pick are
-  // simply joined, and stay selects only the index and the masks.
-  logic [GROUPS-1:0][SLOTS-1:0] next_onehot;
-  logic [SLOT_W-1:0] other_slot;
-  logic [SLOTS-1:0] other_slots_after;
-
-  always_comb begin
-    other_slot = '0;
-    other_slots_after = '0;
-    for (int g = 0; g < GROUPS; g++) begin
-      next_onehot[g] = (pointer_group[g] ? upper_first : '0) | (gate[g] ? first[g] : '0);
-      other_slot |= other_pick[g] ? first_slot[g] : '0;
-      other_slots_after |= other_pick[g] ? below[g] : '0;
+    // Only the pointer's group can have an upper request, so the two halves of the pick are
+    // simply joined, and stay selects only the index and the masks.
+    always_comb begin
+      other_slot[v] = '0;
+      other_slots_after[v] = '0;
+      for (int g = 0; g < GROUPS; g++) begin
+        next_onehot[v][g*SLOTS+:SLOTS] = (pointer_group[g] ? upper_first : '0) |
+            (gate[g] ? first[g] : '0);
+        other_slot[v] |= other_pick[g] ? first_slot[g] : '0;
+        other_slots_after[v] |= other_pick[g] ? below[g] : '0;
+      end
     end
   end
 
@@ -134,16 +149,16 @@ module nk_npt_pick #(
       groups_after <= '0;
       slots_after <= '0;
     end else if (!hold) begin
-      valid  <= any != '0;
-      onehot <= next_onehot;
-      if (stay) begin
-        index[SLOT_W-1:0] <= stay_slot;
-        slots_after <= upper_below;
-      end else if (any != '0) begin
-        index <= {group_index(other_pick), other_slot};
-        pointer_group <= other_pick;
-        groups_after <= other_after;
-        slots_after <= other_slots_after;
+      valid  <= found[use_alt];
+      onehot <= next_onehot[use_alt];
+      if (stay[use_alt]) begin
+        index[SLOT_W-1:0] <= stay_slot[use_alt];
+        slots_after <= stay_after[use_alt];
+      end else if (found[use_alt]) begin
+        index <= {group_index(other_group[use_alt]), other_slot[use_alt]};
+        pointer_group <= other_group[use_alt];
+        groups_after <= other_after[use_alt];
+        slots_after <= other_slots_after[use_alt];
       end
     end
   end

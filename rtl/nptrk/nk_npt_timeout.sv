@@ -59,8 +59,6 @@ module nk_npt_timeout
   logic tick;
   logic tick_q;
 
-  logic [TAGS-1:0] expire_req;
-  logic [TAGS-1:0] unquar_req;
   logic expire_hold;
   logic expire_cand_valid;
   logic [IDX_W-1:0] expire_cand;
@@ -138,16 +136,28 @@ module nk_npt_timeout
   // pick whether it acts or not, to keep its check off the pick's path. Each candidate is also
   // kept as a one-hot word, so that the mask, the check and the updates decode no index. An
   // expiry candidate held back for room stays the candidate, so it keeps its turn.
-  assign expire_req  = live & ~busy & expire_due & ~expire_cand_bit;
-  assign unquar_req  = quar & quar_done & ~unquar_cand_bit;
   assign expire_hold = expire_cand_valid && !(expire_room || quiet);
+
+  // Containment and a timeout of zero reach every tag, so each pick searches the word with
+  // and without them and they only choose the result.
+  logic [TAGS-1:0] expire_aged;
+  logic [TAGS-1:0] expire_all;
+  logic [TAGS-1:0] unquar_aged;
+  logic [TAGS-1:0] unquar_all;
+
+  assign expire_aged = live & ~busy & aged_out & ~expire_cand_bit;
+  assign expire_all  = live & ~busy & ~expire_cand_bit;
+  assign unquar_aged = quar & aged_out & ~unquar_cand_bit;
+  assign unquar_all  = quar & ~unquar_cand_bit;
 
   nk_npt_pick #(
       .TAGS(TAGS)
   ) u_expire_pick (
       .clk(clk),
       .rst_n(rst_n),
-      .req(expire_req),
+      .req(expire_aged),
+      .req_alt(expire_all),
+      .use_alt(force_expire),
       .hold(expire_hold),
       .valid(expire_cand_valid),
       .index(expire_cand),
@@ -159,7 +169,9 @@ module nk_npt_timeout
   ) u_unquar_pick (
       .clk(clk),
       .rst_n(rst_n),
-      .req(unquar_req),
+      .req(unquar_aged),
+      .req_alt(unquar_all),
+      .use_alt(limit == '0),
       .hold(1'b0),
       .valid(unquar_cand_valid),
       .index(unquar_cand),
