@@ -137,6 +137,7 @@ module nk_egress_q_formal
   assign tag.tag = tag_tag;
   assign tx.hdr_ok = hdr_ok;
   assign tx.data_next = data_avail;
+  assign tx.data_clear = 1'b0;
   assign tx.data_inf = data_inf;
   assign refuse.ready = refuse_ready;
 
@@ -748,6 +749,33 @@ module nk_egress_q_formal
     end
   end
 
+  // Each stamp table's head copy is its head entry, and its registered eligibility is that
+  // of the head entry.
+`define NK_MET(inst, s, q) \
+    (inst.reached[inst.rd_idx][s] || inst.stamp[inst.rd_idx][s] == granted[q])
+
+  logic heads_ok;
+
+  assign heads_ok =
+      u_dut.u_np_stamps.head_ready ==
+          (`NK_MET(u_dut.u_np_stamps, 0, Q_FP) && `NK_MET(u_dut.u_np_stamps, 1, Q_LP)) &&
+      u_dut.u_fc_stamps.head_ready ==
+          (`NK_MET(u_dut.u_fc_stamps, 0, Q_FP) && `NK_MET(u_dut.u_fc_stamps, 1, Q_LP)) &&
+      u_dut.u_lp_stamps.head_ready == `NK_MET(u_dut.u_lp_stamps, 0, Q_FP) &&
+      u_dut.u_lc_stamps.head_ready ==
+          (`NK_MET(u_dut.u_lc_stamps, 0, Q_FP) && `NK_MET(u_dut.u_lc_stamps, 1, Q_LP) &&
+           `NK_MET(u_dut.u_lc_stamps, 2, Q_FC)) &&
+      u_dut.u_np_stamps.head_stamp == u_dut.u_np_stamps.stamp[u_dut.u_np_stamps.rd_idx] &&
+      u_dut.u_np_stamps.head_flag == u_dut.u_np_stamps.reached[u_dut.u_np_stamps.rd_idx] &&
+      u_dut.u_fc_stamps.head_stamp == u_dut.u_fc_stamps.stamp[u_dut.u_fc_stamps.rd_idx] &&
+      u_dut.u_fc_stamps.head_flag == u_dut.u_fc_stamps.reached[u_dut.u_fc_stamps.rd_idx] &&
+      u_dut.u_lp_stamps.head_stamp == u_dut.u_lp_stamps.stamp[u_dut.u_lp_stamps.rd_idx] &&
+      u_dut.u_lp_stamps.head_flag == u_dut.u_lp_stamps.reached[u_dut.u_lp_stamps.rd_idx] &&
+      u_dut.u_lc_stamps.head_stamp == u_dut.u_lc_stamps.stamp[u_dut.u_lc_stamps.rd_idx] &&
+      u_dut.u_lc_stamps.head_flag == u_dut.u_lc_stamps.reached[u_dut.u_lc_stamps.rd_idx];
+
+`undef NK_MET
+
   // The beats held in each queue, oldest first: output buffer, RAM read in flight, RAM. Each
   // beat after an eop has sop, the first has sop unless its TLP holds the port, and the last
   // has eop unless more of its TLP will be stored. The buffer's ring stays within its three
@@ -980,7 +1008,8 @@ module nk_egress_q_formal
 
       // supporting invariants of the ordering proofs
       stamps_consistent :
-      assert (counts_ok && np_stamps_ok && fc_stamps_ok && lp_stamps_ok && lc_stamps_ok);
+      assert (counts_ok && heads_ok && np_stamps_ok && fc_stamps_ok && lp_stamps_ok &&
+          lc_stamps_ok);
       queues_consistent : assert (queues_ok && trims_ok);
       marks_consistent : assert ((marks_ok | ~WATCH) == '1 && sources_ok);
 
