@@ -985,9 +985,9 @@ only while valid).
    * - Item
      - Result
    * - Netlist
-     - 413,939 cells from ``make synth``
+     - 423,515 cells from ``make synth``
    * - top/smoke
-     - pass, 7 s of simulation, 12 s for the whole target
+     - pass, 36 s of simulation, 48 s for the whole target
    * - Control outputs after reset
      - 1,550 cycles checked on each side, none unknown
 
@@ -999,7 +999,7 @@ failed top/smoke with ``X check H: unknown after reset ... err_cor`` from the fi
 after reset. ``make gls`` runs top/smoke alone. ``GLS_TESTS`` can name more tests, and one
 run of ``make gls GLS_TESTS='top/smoke top/random_traffic top/errors top/np_random
 top/tracker_cut'`` passed all five with no unknown control output (77 s in all, 8 to 29 s
-of simulation each). The bound RTL checkers are not part of the run, because the netlist
+of simulation each), on the netlist before the last timing changes (413,939 cells). The bound RTL checkers are not part of the run, because the netlist
 holds none of the units that they bind to.
 
 Equivalence
@@ -1035,7 +1035,7 @@ the same parameters and proved once. The build without the tracker is not proved
      - ``SIDE=0``
      - 4,869
      - equivalent
-     - 3
+     - 4
      - must agree
    * - ``nk_rx_frame``
      - ``SIDE=1``
@@ -1045,57 +1045,57 @@ the same parameters and proved once. The build without the tracker is not proved
      - must agree
    * - ``nk_xlat``
      - ``SIDE=0 TRACK_EN=0``
-     - 45,339
+     - 46,226
      - equivalent
      - 29
      - must agree
    * - ``nk_xlat``
      - ``SIDE=1 TRACK_EN=1``
-     - 45,654
+     - 46,437
      - equivalent
-     - 27
+     - 28
      - must agree
    * - ``nk_np_tracker``
      - ``REQ_SIDE=0``
-     - 48,842
+     - 52,095
      - equivalent
      - 26
      - must agree
    * - ``nk_np_tracker``
      - ``REQ_SIDE=1``
-     - 48,846
+     - 51,888
      - equivalent
-     - 25
+     - 28
      - must agree
    * - ``nk_local_req``
      - (defaults)
      - 14,985
      - equivalent
-     - 7
+     - 10
      - any value
    * - ``nk_egress_q``
      - ``SIDE=0 LP_RAM=1``
-     - 35,413
+     - 36,372
      - equivalent
-     - 20
+     - 61
      - any value
    * - ``nk_egress_q``
      - ``SIDE=1 LP_RAM=0``
-     - 31,034
+     - 32,079
      - equivalent
-     - 18
+     - 53
      - any value
    * - ``nk_tx_frame``
      - (defaults)
-     - 1,713
+     - 1,750
      - equivalent
-     - 3
+     - 6
      - must agree
    * - ``nk_regs``
      - (defaults)
      - 6,514
      - equivalent
-     - 8
+     - 10
      - must agree
    * - ``nk_doorbell``
      - ``SIDE=0``
@@ -1107,44 +1107,44 @@ the same parameters and proved once. The build without the tracker is not proved
      - ``SIDE=1``
      - 2,084
      - equivalent
-     - 3
+     - 8
      - must agree
    * - ``nk_msix``
      - ``SIDE=0``
      - 17,145
      - equivalent
-     - 15
+     - 18
      - must agree
    * - ``nk_msix``
      - ``SIDE=1``
      - 17,163
      - equivalent
-     - 16
+     - 25
      - must agree
    * - ``nk_err``
      - (defaults)
      - 6,300
      - equivalent
-     - 9
+     - 13
      - must agree
    * - ``nk_tracker``
      - (defaults)
      - 77,102
      - equivalent
-     - 47
+     - 83
      - any value
    * - ``nk_ntb_top``
      - units as boxes
      - 459
      - equivalent
-     - 2
+     - 4
      - must agree
 
 The check times are those of the checker alone, with two threads on a shared machine (a
-load average near 10). The whole target took 6.6 minutes with synthesis. The 18
-netlists hold 427,069 cells with the two doubled units counted twice, against 413,939 in
-the flat netlist of ``make synth``, because flat synthesis also simplifies across the
-units' ports (constant inputs and unread outputs, for example).
+load average near 15). The whole target took 9.7 minutes with synthesis. The 18 netlists
+hold 437,112 cells with the two doubled units counted twice, against 423,515 in the flat
+netlist of ``make synth``, because flat synthesis also simplifies across the units' ports
+(constant inputs and unread outputs, for example).
 
 The flat netlist of the whole design can also be proved in one piece, with a longer budget:
 ``make equiv EQUIV_TOP=nk_ntb_top EQUIV_WALL=3600``. On the design before its latest timing
