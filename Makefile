@@ -16,7 +16,7 @@ MUTANT_TABLE ?= dv/mutants/table.tsv
 
 # shipped builds
 TOP = nk_ntb_top
-BUILDS = default notrk
+BUILDS = default notrk noseg
 default_LIST = rtl/nk_ntb.f
 default_PARAMS =
 default_CHECKERS = rtl/nk_ntb_chk.f rtl/nk_ntb_chk_trk.f formal/sim/formal_chk.f \
@@ -24,6 +24,9 @@ default_CHECKERS = rtl/nk_ntb_chk.f rtl/nk_ntb_chk_trk.f formal/sim/formal_chk.f
 notrk_LIST = rtl/nk_ntb_notrk.f
 notrk_PARAMS = TRACKER_EN=0
 notrk_CHECKERS = rtl/nk_ntb_chk.f formal/sim/formal_chk.f
+noseg_LIST = rtl/nk_ntb.f
+noseg_PARAMS = SEGMENT_EN=0
+noseg_CHECKERS = $(default_CHECKERS)
 
 RUN_TESTS = python3 dv/run_tests.py --jobs $(JOBS) --timeout $(TEST_TIMEOUT) \
   --check '$(SIM_CHECK)' --run '$(SIM_RUN)' --param '$(SIM_PARAM)' \

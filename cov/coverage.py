@@ -69,10 +69,11 @@ def read_suite(suite):
         words = raw.split("#", 1)[0].split()
         if not words:
             continue
-        fixed = 3 if is_top else 2
+        # a unit test may name a build after its seed, as in dv/run_tests.py
+        fixed = 3 if is_top or len(words) > 2 and not words[2].startswith("+") else 2
         if len(words) < fixed or not words[1].isdigit():
             fail(f"{path}:{number}: unparsed line")
-        tests[words[0]] = Test(suite, words[0], words[1], words[2] if is_top else "unit",
+        tests[words[0]] = Test(suite, words[0], words[1], words[2] if fixed == 3 else "unit",
                                words[fixed:])
     return tests
 
@@ -178,7 +179,8 @@ def build_and_run(args, tests, builds):
 
     def build(image):
         suite, build_name = image
-        lists, params = builds[build_name] if suite == "top" else ([], [])
+        lists, params = builds[build_name] if suite == "top" else \
+            ([], builds[build_name][1] if build_name in builds else [])
         tb_list = args.tb if suite == "top" else f"dv/unit/{suite}/tb.f"
         file_list = args.out / "lists" / f"{suite}_{build_name}.f"
         file_list.write_text("".join(f"-f {name}\n" for name in lists + [tb_list]))
@@ -444,7 +446,7 @@ def main():
     builds = {name: (lists.split(), params.split()) for name, lists, params in args.build}
     tests = read_selection(args.tests, args.all)
     for test in tests:
-        if test.suite == "top" and test.build not in builds:
+        if test.build != "unit" and test.build not in builds:
             fail(f"{test.ident}: unknown build {test.build}")
     rules = read_exclusions(args.exclusions)
     known = {}

@@ -50,13 +50,16 @@ def read_suite(entry, builds):
         words = raw.split("#", 1)[0].split()
         if not words:
             continue
-        fixed = 3 if is_top else 2
+        # A unit test may name a build after its seed, and then takes that build's parameter
+        # overrides (not its file lists).
+        unit_build = not is_top and len(words) > 2 and not words[2].startswith("+")
+        fixed = 3 if is_top or unit_build else 2
         where = f"{folder}/tests.txt:{number}"
         if len(words) < fixed or not words[1].isdigit():
             suite.problems.append(f"{where}: expected name, seed{', build' if is_top else ''}")
             continue
-        build = words[2] if is_top else "unit"
-        if is_top and build not in builds:
+        build = words[2] if fixed == 3 else "unit"
+        if build != "unit" and build not in builds:
             suite.problems.append(f"{where}: unknown build {build}")
             continue
         if any(test.name == words[0] for test in suite.tests):
@@ -171,7 +174,10 @@ def main():
     def sources(suite, build):
         out_dir = args.out / suite.name
         out_dir.mkdir(parents=True, exist_ok=True)
-        lists, params = builds[build] if suite.has_build else ([], [])
+        if suite.has_build:
+            lists, params = builds[build]
+        else:
+            lists, params = [], builds[build][1] if build in builds else []
         file_list = out_dir / f"{build}.f"
         file_list.write_text("".join(f"-f {name}\n" for name in lists + [f"{suite.folder}/tb.f"]))
         overrides = []

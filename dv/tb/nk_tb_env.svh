@@ -20,7 +20,7 @@ class nk_env;
   virtual nk_sys_if sys;
   virtual nk_port_if port[2];
   bit tracker_en;
-  bit segment_en = 1;
+  bit segment_en;
 
   nk_rx_driver driver[2];
   nk_tx_monitor monitor[2];
@@ -43,11 +43,12 @@ class nk_env;
   int unsigned pulses_seen[2][4];
 
   function new(virtual nk_sys_if sys, virtual nk_port_if h_port, virtual nk_port_if c_port,
-               bit tracker_en);
+               bit tracker_en, bit segment_en = 1);
     this.sys = sys;
     port[SIDE_H] = h_port;
     port[SIDE_C] = c_port;
     this.tracker_en = tracker_en;
+    this.segment_en = segment_en;
     mem[SIDE_H] = new("host memory", 8'h5A);
     mem[SIDE_C] = new("chassis memory", 8'hC3);
     for (int side = 0; side < 2; side++) begin

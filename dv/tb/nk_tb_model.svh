@@ -1523,7 +1523,12 @@ class nk_model;
         W_LIMIT_HI: return win.limit[63:32];
         W_XLAT_LO: return {win.xlat[31:12], 12'h000};
         W_XLAT_HI: return win.xlat[63:32];
-        W_CTRL: return windows[side][w].ctrl;
+        W_CTRL: begin
+          // The register reference does not say what the shift of window 0 reads without
+          // the segment table, so it is not compared there.
+          if (w == 0 && !segment_en) known = ~32'h0000_3F00;
+          return windows[side][w].ctrl;
+        end
         default: begin
           known = '0;
           return 0;
@@ -1532,6 +1537,8 @@ class nk_model;
     end
     if (offset < 16'h200) begin
       int index = (offset - 16'h100) / 8;
+      // nor what the segment table reads when it is not built
+      if (!segment_en) known = '0;
       if (offset[2] == 0) return {seg_lo[side][index][31:12], 11'h0, seg_lo[side][index][0]};
       return seg_hi[side][index];
     end

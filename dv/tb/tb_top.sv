@@ -3,7 +3,8 @@ module tb_top
   import nk_pkg::*;
   import nk_tb_pkg::*;
 #(
-    parameter bit TRACKER_EN = 1'b1
+    parameter bit TRACKER_EN = 1'b1,
+    parameter bit SEGMENT_EN = 1'b1
 );
 
   logic clk;
@@ -17,7 +18,8 @@ module tb_top
   initial sys.rst_n = 1'b0;
 
   nk_ntb_top #(
-      .TRACKER_EN(TRACKER_EN)
+      .TRACKER_EN(TRACKER_EN),
+      .SEGMENT_EN(SEGMENT_EN)
   ) dut (
       .clk(clk),
       .rst_n(sys.rst_n),
@@ -119,7 +121,7 @@ module tb_top
     nk_test test;
     string  name;
     if ($test$plusargs("VERBOSE")) nk_report::verbose = 1;
-    env = new(sys, h_port, c_port, TRACKER_EN);
+    env = new(sys, h_port, c_port, TRACKER_EN, SEGMENT_EN);
 
     // a missing or unknown name fails rather than running some other test
     if (!$value$plusargs("TEST=%s", name)) name = "";
@@ -129,7 +131,7 @@ module tb_top
       nk_report::finish();
       $finish;
     end
-    $display("test %s, %s build", name, TRACKER_EN ? "default" : "notrk");
+    $display("test %s, %s build", name, !TRACKER_EN ? "notrk" : !SEGMENT_EN ? "noseg" : "default");
     env.start();
     test.run();
     test.finish();

@@ -28,6 +28,7 @@ package nk_tests_pkg;
   `include "test_msix_mask.svh"
   `include "test_expiry_fair.svh"
   `include "test_cov_paths.svh"
+  `include "test_window0_flat.svh"
 
   function automatic nk_test create(string name, nk_env env);
     test_smoke smoke_test;
@@ -60,6 +61,7 @@ package nk_tests_pkg;
     test_msix_mask msix_mask_test;
     test_expiry_fair expiry_fair_test;
     test_cov_paths cov_paths_test;
+    test_window0_flat window0_flat_test;
     case (name)
       "smoke": begin
         smoke_test = new(name, env);
@@ -180,6 +182,10 @@ package nk_tests_pkg;
       "cov_paths": begin
         cov_paths_test = new(name, env);
         return cov_paths_test;
+      end
+      "window0_flat": begin
+        window0_flat_test = new(name, env);
+        return window0_flat_test;
       end
       default: return null;
     endcase

@@ -1,10 +1,12 @@
 // Directed and random unit tests of window translation and routing (chassis side)
 `timescale 1ns / 1ps
 
-module tb;
+module tb
   import nk_pkg::*;
+#(
+    parameter bit SEGMENT_EN = 1'b1
+);
 
-  localparam bit SEGMENT_EN = 1'b1;
   localparam bit TRACK_EN = 1'b1;
   localparam logic [15:0] BLOCK = RB_XLAT_C;
   localparam int LATENCY = 5;
