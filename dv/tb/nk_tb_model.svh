@@ -1021,11 +1021,14 @@ class nk_model;
     return 0;
   endfunction
 
-  // First cycle in which the quarantine of a tag retired in cycle expiry or later can end. The
-  // tick of the cycle before the expiry may already count toward the new age.
+  // First cycle in which the release of a tag retired in cycle expiry or later can be
+  // applied. The quarantine age counts the ticks from the expiry cycle on, that cycle
+  // included, and without a limit the release comes two cycles after the expiry.
+  localparam int ZERO_LIMIT_RELEASE = 2;
+
   function longint quarantine_end_bound(side_e egress, longint expiry);
-    if (npt_limit[egress][7:0] == 0) return expiry;
-    return limit_edge(egress, expiry - 1);
+    if (npt_limit[egress][7:0] == 0) return expiry + ZERO_LIMIT_RELEASE;
+    return limit_edge(egress, expiry);
   endfunction
 
   function void release_tag(side_e egress, int tag, bit quarantine);

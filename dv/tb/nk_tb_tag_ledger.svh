@@ -1,18 +1,19 @@
 // Tracker tags as the ports show them, for the reuse check on forwarded requests
 
 class nk_tag_ledger;
-  // A request's first beat is on TX two cycles after it took its tag when leaving NP.
-  localparam int TAKE_TO_TX = 2;
-  // A completion whose first beat is on RX in cycle t finds a tag taken in t + 2 or earlier
-  // live, so a release at a last beat on RX in cycle e is only ordered after the takes of
-  // cycle e + 2. The first take that may see the tag free is in e + 3.
-  localparam int RX_TO_TAKE = 2;
+  // Earliest reuse, as first beat of the new request on TX: e + 9 after a completion whose
+  // last beat is on RX in cycle e, and q + 3 after a quarantine release applied in cycle q.
+  localparam int RELEASE_TO_TX = 9;
+  localparam int QUARANTINE_TO_TX = 3;
 
   // the request that holds each tag, or null once released or retired
   nk_tlp holder[2][NUM_TAGS];
   // first TX cycle at which a request may carry the tag again, and why it was held
   longint reuse_edge[2][NUM_TAGS];
   string held_by[2][NUM_TAGS];
+
+  // cycles past the first allowed at each tag's last reuse, -1 for a first use
+  longint margin_of[2][NUM_TAGS];
 
   nk_coverage coverage;
   longint checked;
@@ -29,6 +30,7 @@ class nk_tag_ledger;
       holder[side][tag] = null;
       reuse_edge[side][tag] = -1;
       held_by[side][tag] = "";
+      margin_of[side][tag] = -1;
     end
   endfunction
 
@@ -36,6 +38,7 @@ class nk_tag_ledger;
   function void take(side_e egress, int tag, nk_tlp request, longint tx_edge);
     string where = {"tag ledger ", side_name(egress), " TX"};
     checked++;
+    margin_of[egress][tag] = -1;
     if (holder[egress][tag] != null) begin
       nk_report::error(where, $sformatf(
                        "tag %0d carried at %0d while still live for %s (first beat on TX at %0d)",
@@ -57,6 +60,7 @@ class nk_tag_ledger;
       else begin
         string way = held_by[egress][tag].substr(0, 9);
         reuses++;
+        margin_of[egress][tag] = margin;
         if (!closest.exists(way) || margin < closest[way]) closest[way] = margin;
         if (coverage != null) coverage.sample_reuse(way == "quarantine", margin);
       end
@@ -69,21 +73,21 @@ class nk_tag_ledger;
   // a completion that ends the read, last beat on RX in cycle last_edge and good
   function void release_at(side_e egress, int tag, longint last_edge);
     holder[egress][tag] = null;
-    reuse_edge[egress][tag] = last_edge + RX_TO_TAKE + 1 + TAKE_TO_TX;
+    reuse_edge[egress][tag] = last_edge + RELEASE_TO_TX;
     held_by[egress][tag] = $sformatf("completion, last beat on RX at %0d", last_edge);
   endfunction
 
   // Retired without its last byte: quarantined until free_edge, the earliest cycle in which
-  // the quarantine can end.
+  // the release can be applied.
   function void quarantine(side_e egress, int tag, longint free_edge, string why);
     holder[egress][tag] = null;
-    reuse_edge[egress][tag] = free_edge + TAKE_TO_TX;
+    reuse_edge[egress][tag] = free_edge + QUARANTINE_TO_TX;
     held_by[egress][tag] = $sformatf("quarantine, %s, ends at %0d at the earliest", why, free_edge);
   endfunction
 
   // A completion may have ended the read before a quarantine reached its tag.
   function void may_release(side_e egress, int tag, longint last_edge);
-    longint edge_if_released = last_edge + RX_TO_TAKE + 1 + TAKE_TO_TX;
+    longint edge_if_released = last_edge + RELEASE_TO_TX;
     if (holder[egress][tag] != null) return;
     if (reuse_edge[egress][tag] > edge_if_released) begin
       reuse_edge[egress][tag] = edge_if_released;
@@ -94,8 +98,9 @@ class nk_tag_ledger;
   // TMO_PRESCALE or TMO_LIMIT written: a quarantine may end from this cycle on.
   function void timeout_changed(side_e egress, longint at_edge);
     for (int tag = 0; tag < NUM_TAGS; tag++) begin
-      if (holder[egress][tag] != null || reuse_edge[egress][tag] <= at_edge + TAKE_TO_TX) continue;
-      reuse_edge[egress][tag] = at_edge + TAKE_TO_TX;
+      if (holder[egress][tag] != null || reuse_edge[egress][tag] <= at_edge + QUARANTINE_TO_TX)
+        continue;
+      reuse_edge[egress][tag] = at_edge + QUARANTINE_TO_TX;
       held_by[egress][tag] = {held_by[egress][tag], ", timeout rewritten"};
     end
   endfunction

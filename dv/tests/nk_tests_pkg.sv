@@ -29,6 +29,7 @@ package nk_tests_pkg;
   `include "test_expiry_fair.svh"
   `include "test_cov_paths.svh"
   `include "test_window0_flat.svh"
+  `include "test_tag_bound.svh"
 
   function automatic nk_test create(string name, nk_env env);
     test_smoke smoke_test;
@@ -62,6 +63,7 @@ package nk_tests_pkg;
     test_expiry_fair expiry_fair_test;
     test_cov_paths cov_paths_test;
     test_window0_flat window0_flat_test;
+    test_tag_bound tag_bound_test;
     case (name)
       "smoke": begin
         smoke_test = new(name, env);
@@ -186,6 +188,10 @@ package nk_tests_pkg;
       "window0_flat": begin
         window0_flat_test = new(name, env);
         return window0_flat_test;
+      end
+      "tag_bound": begin
+        tag_bound_test = new(name, env);
+        return tag_bound_test;
       end
       default: return null;
     endcase
