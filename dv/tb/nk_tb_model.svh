@@ -1746,6 +1746,12 @@ class nk_model;
         0: msix_addr_lo[side][index] = merge(msix_addr_lo[side][index], value, enables) & ~32'h3;
         4: msix_addr_hi[side][index] = merge(msix_addr_hi[side][index], value, enables);
         8: msix_data[side][index] = merge(msix_data[side][index], value, enables);
+        default: ;
+      endcase
+      case ((offset - R_MSIX_TABLE) % 16)
+        0, 4, 8:
+        sb.msix_entry_written(side, index, vector_addr(side, index), msix_data[side][index],
+                              edge_now);
         default: begin
           bit was = msix_vctrl[side][index][0];
           msix_vctrl[side][index] = merge(msix_vctrl[side][index], value, enables) & 32'h1;

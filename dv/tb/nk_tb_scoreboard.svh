@@ -11,6 +11,14 @@ class nk_msix_trigger;
   bit doorbell;
 endclass
 
+// An MSI-X table entry from the cycle after the write that made it. A struct, because a new
+// object would draw on the random state of the test's stimulus.
+typedef struct {
+  longint from_edge;
+  bit [63:0] addr;
+  bit [31:0] data;
+} nk_msix_entry;
+
 class nk_scoreboard;
   nk_model model;
   nk_mem host_mem;
@@ -36,6 +44,21 @@ class nk_scoreboard;
   // of the function mask or MSI-X enable from two cycles after it is on the pins.
   localparam int DOORBELL_TO_LP = 5;
   localparam int LP_TO_TX = 3;
+  // A message carries its entry as held in the cycle before it enters LP, and waits for LP
+  // only while LP has no room. The scoreboard knows the cycle only for a doorbell's message
+  // whose vector could send from the ring on and that found LP empty: no bridge-made write
+  // left the port from this many cycles before the ring's earliest LP cycle.
+  localparam int LP_EMPTY_SPAN = 64;
+  // Other interrupts have no stated delay from their cause, so their messages may have
+  // entered LP from this many cycles before the model's trigger.
+  localparam int TRIGGER_SLACK = 8;
+  localparam int MSIX_HISTORY = 64;
+  nk_msix_entry msix_history[2][NUM_VEC][$];
+  // messages whose entry was checked against the one cycle it could come from, and the
+  // last message of each vector
+  longint msix_exact_checks[2];
+  nk_msix_entry last_carried[2][NUM_VEC];
+  longint local_posted_tx[2][$];
   longint mask_from[2][NUM_VEC];
   longint unmask_from[2][NUM_VEC];
   bit function_blocked[2];
@@ -299,8 +322,10 @@ class nk_scoreboard;
     ledger.clear();
     finished.delete();
     read_known.delete();
+    foreach (local_posted_tx[side]) local_posted_tx[side].delete();
     foreach (triggers[side, vector]) begin
       triggers[side][vector].delete();
+      msix_history[side][vector].delete();
       messages[side][vector] = 0;
       mask_from[side][vector] = 0;
       unmask_from[side][vector] = -1;
@@ -413,6 +438,17 @@ class nk_scoreboard;
     entry.at_cycle = model.edge_now;
     entry.maybe_covered = 1;
     triggers[side][vector].push_back(entry);
+  endfunction
+
+  function void msix_entry_written(side_e side, int vector, bit [63:0] addr, bit [31:0] data,
+                                   longint applied_edge);
+    nk_msix_entry entry;
+    entry.from_edge = applied_edge + 1;
+    entry.addr = addr;
+    entry.data = data;
+    msix_history[side][vector].push_back(entry);
+    if (msix_history[side][vector].size() > MSIX_HISTORY)
+      void'(msix_history[side][vector].pop_front());
   endfunction
 
   function void msix_mask_changed(side_e side, int vector, bit masked, longint from_edge);
@@ -585,7 +621,7 @@ class nk_scoreboard;
     nk_expect head;
     string problem;
     int vector;
-    if (model.is_msix_addr(side, tlp.addr, vector)) begin
+    if (msix_vector_of(side, tlp, vector)) begin
       observe_msix(side, tlp, vector);
       return;
     end
@@ -829,20 +865,113 @@ class nk_scoreboard;
   // ---------------------------------------------------------------------------------------
   // MSI-X
 
+  // the entry of a vector as held in cycle c
+  function nk_msix_entry entry_held(side_e side, int vector, longint c);
+    nk_msix_entry held = '{from_edge: -1, addr: 0, data: 0};
+    for (int i = 0; i < msix_history[side][vector].size(); i++)
+    if (msix_history[side][vector][i].from_edge <= c) held = msix_history[side][vector][i];
+    return held;
+  endfunction
+
+  // no mask of the vector or its function changed from the cycle before the trigger on
+  function bit sendable_since(side_e side, int vector, longint first);
+    bit vector_open = unmask_from[side][vector] >= 0 && unmask_from[side][vector] < first &&
+        mask_from[side][vector] < unmask_from[side][vector];
+    bit function_open = !function_blocked[side] && block_from[side] < first &&
+        unblock_from[side] < first;
+    return vector_open && function_open;
+  endfunction
+
+  // LP of the port empty at lp_edge: no bridge-made write left the port since shortly before
+  function bit lp_empty(side_e side, longint lp_edge);
+    for (int i = 0; i < local_posted_tx[side].size(); i++)
+    if (local_posted_tx[side][i] >= lp_edge - LP_EMPTY_SPAN) return 0;
+    return flush_pending_edge[side] < 0 && !model.contained[side];
+  endfunction
+
+  // The entries that a message for the vector's oldest trigger, seen on TX in cycle tx_edge,
+  // may carry: those held in the cycle before each cycle in which it may have entered LP.
+  function void msix_candidates(side_e side, int vector, longint tx_edge,
+                                ref nk_msix_entry found[$], output bit exact);
+    nk_msix_trigger first = (triggers[side][vector].size() != 0) ? triggers[side][vector][0] : null;
+    longint lp_last = tx_edge - LP_TO_TX;
+    longint lp_first = lp_last;
+    nk_msix_entry history[$] = msix_history[side][vector];
+    exact = 0;
+    found.delete();
+    if (first != null && first.at_cycle < tx_edge) begin
+      if (first.doorbell && !first.maybe_covered) begin
+        lp_first = first.at_cycle + DOORBELL_TO_LP;
+        exact = sendable_since(side, vector, first.at_cycle) && lp_empty(side, lp_first);
+      end else lp_first = first.at_cycle - TRIGGER_SLACK;
+    end
+    if (exact || lp_first > lp_last) lp_last = lp_first;
+    found.push_back(entry_held(side, vector, lp_first - 1));
+    foreach (history[i])
+    if (history[i].from_edge > lp_first - 1 && history[i].from_edge <= lp_last - 1 &&
+        (i == history.size() - 1 || history[i+1].from_edge != history[i].from_edge))
+      found.push_back(history[i]);
+  endfunction
+
+  // A write is an MSI-X message when its address is a vector's entry now, or one that a
+  // message of a vector with a trigger waiting may carry.
+  function bit msix_vector_of(side_e side, nk_tlp tlp, output int vector);
+    if (model.is_msix_addr(side, tlp.addr, vector)) return 1;
+    for (int v = 0; v < NUM_VEC; v++) begin
+      nk_msix_entry found[$];
+      bit exact;
+      if (triggers[side][v].size() == 0) continue;
+      msix_candidates(side, v, tlp.tx_time, found, exact);
+      foreach (found[i])
+      if (found[i].addr != 0 && found[i].addr == tlp.addr) begin
+        vector = v;
+        return 1;
+      end
+    end
+    vector = -1;
+    return 0;
+  endfunction
+
   function void observe_msix(side_e side, nk_tlp tlp, int vector);
     nk_tlp expected = new();
     bit [31:0] values[$];
     string problem;
+    nk_msix_entry found[$];
+    int carried = -1;
+    bit exact;
+    string listed;
     local_posted_seen[side]++;
     nk_report::debug("MSI-X", $sformatf(
                      "message of vector %0d on %s TX at %0d", vector, side_name(side), tlp.tx_time
                      ));
-    expected.addr = tlp.addr;
-    expected.fmt_type = (tlp.addr[63:32] != 0) ? FT_MWR64 : FT_MWR32;
+    msix_candidates(side, vector, tlp.tx_time, found, exact);
+    local_posted_tx[side].push_back(tlp.tx_time);
+    if (local_posted_tx[side].size() > MSIX_HISTORY) void'(local_posted_tx[side].pop_front());
+    last_carried[side][vector].from_edge = tlp.tx_time;
+    last_carried[side][vector].addr = tlp.addr;
+    for (int b = 0; b < 4 && b < tlp.payload.size(); b++)
+      last_carried[side][vector].data[8*b+:8] = tlp.payload[b];
+    foreach (found[i]) begin
+      bit [31:0] data = last_carried[side][vector].data;
+      listed = {listed, $sformatf(" %h/%h", found[i].addr, found[i].data)};
+      if (found[i].addr == tlp.addr && found[i].data == data) carried = i;
+    end
+    if (carried < 0) begin
+      nk_report::error("MSI-X", $sformatf(
+                       "message for vector %0d carries an entry it may not (%s, address/data may be%s): %s",
+                       vector,
+                       exact ? "LP entered at the first cycle" : "LP entered in a range of cycles",
+                       listed,
+                       tlp.sprint()
+                       ));
+      carried = found.size() - 1;
+    end else if (exact) msix_exact_checks[side]++;
+    expected.addr = found[carried].addr;
+    expected.fmt_type = (found[carried].addr[63:32] != 0) ? FT_MWR64 : FT_MWR32;
     expected.req_id = model.cfg[side].bdf;
     expected.length = 1;
     expected.first_be = 4'hF;
-    for (int b = 0; b < 4; b++) expected.payload.push_back(model.msix_data[side][vector][8*b+:8]);
+    for (int b = 0; b < 4; b++) expected.payload.push_back(found[carried].data[8*b+:8]);
     problem = expected.compare(tlp);
     if (problem != "")
       nk_report::error("MSI-X", $sformatf(
@@ -919,6 +1048,8 @@ class nk_scoreboard;
     nk_trk_model trk = model.trk;
     nk_epoch_log log;
     local_posted_seen[SIDE_H]++;
+    local_posted_tx[SIDE_H].push_back(tlp.tx_time);
+    if (local_posted_tx[SIDE_H].size() > MSIX_HISTORY) void'(local_posted_tx[SIDE_H].pop_front());
     host_mem.write_tlp(tlp);
     if (tlp.req_id != model.cfg[SIDE_H].bdf)
       nk_report::error("tracker", {"log write with another requester ID: ", tlp.sprint()});

@@ -30,6 +30,7 @@ package nk_tests_pkg;
   `include "test_cov_paths.svh"
   `include "test_window0_flat.svh"
   `include "test_tag_bound.svh"
+  `include "test_msix_rewrite.svh"
 
   function automatic nk_test create(string name, nk_env env);
     test_smoke smoke_test;
@@ -64,6 +65,7 @@ package nk_tests_pkg;
     test_cov_paths cov_paths_test;
     test_window0_flat window0_flat_test;
     test_tag_bound tag_bound_test;
+    test_msix_rewrite msix_rewrite_test;
     case (name)
       "smoke": begin
         smoke_test = new(name, env);
@@ -192,6 +194,10 @@ package nk_tests_pkg;
       "tag_bound": begin
         tag_bound_test = new(name, env);
         return tag_bound_test;
+      end
+      "msix_rewrite": begin
+        msix_rewrite_test = new(name, env);
+        return msix_rewrite_test;
       end
       default: return null;
     endcase
