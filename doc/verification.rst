@@ -21,8 +21,9 @@ Environment
    * - Part
      - What it does
    * - ``tb_top``
-     - Clock, reset, one ``nk_port_if`` per port, the bridge (``TRACKER_EN`` passed down)
-       and a ``nk_port_checker`` per port. The test is chosen with ``+TEST=<name>``.
+     - Clock, reset, one ``nk_port_if`` per port, the bridge (``TRACKER_EN`` and
+       ``SEGMENT_EN`` passed down) and a ``nk_port_checker`` per port. The test is chosen
+       with ``+TEST=<name>``.
    * - RX driver
      - The controller's transmit side. It sends TLPs from per-type queues, one start per
        beat, beats back to back, with optional idle gaps, and only within the RX credits
@@ -104,19 +105,41 @@ expiries.
 Besides the model's tag state, the scoreboard keeps a ledger of the tracker tags as the
 ports show them and checks the tag of every forwarded read against it. A tag is held from
 the first beat of the read that carries it on TX until the good last beat of the completion
-that ends the read, or until the tag is retired. A completion whose last beat is on the RX
-pins in cycle ``e`` frees the tag for a read whose first beat is on TX in cycle ``e + 5``
-or later. A take in cycle ``e + 2`` is still ahead of that completion by the rule at the RX
-port, and a read reaches TX two cycles after its take. The interface specification leaves
-the cycles after that open (the Nikko-NTB non-posted tracker notes, section Tags, give
-``e + 9``), so the ledger allows the whole range. A retired tag stays quarantined until
-its age reaches TMO_LIMIT again, and the ledger takes the earliest cycle in which that can
-end: the expiry no earlier than a lone tag's or than the containment entry, a tick in the
-cycle before the expiry already counting, the end three cycles after the tick that
-completes the period, and the read on TX two cycles after its take. A write to
+that ends the read, or until the tag is retired. The ledger then allows the tag again from
+the earliest cycle that the interface specification (section Tag reuse) gives:
+
+* Freed by a completion whose last beat is on the RX pins in cycle ``e``, the tag may be
+  carried by a read whose first beat is on TX in cycle ``e + 9`` or later.
+* Freed by the end of a quarantine, whose release is applied in cycle ``q``, it may be on
+  TX from ``q + 3``. The ports do not show ``q``, so the ledger takes the earliest one: the
+  expiry no earlier than a lone tag's or than the containment entry, the quarantine age
+  counting the ticks from the expiry cycle on, that cycle included, and the release three
+  cycles after the tick that brings that age to TMO_LIMIT. With TMO_LIMIT at zero the
+  release comes two cycles after the expiry, so the tag may be on TX from the expiry
+  cycle + 5.
+
+For example, a completion whose last beat is on C RX in cycle 500 lets a read carry its tag
+on C TX from cycle 509, and a lone tag that expires in cycle 1003 with TMO_PRESCALE 100 and
+TMO_LIMIT 4 is released in cycle 1403 and may be on TX from 1406. The completion bound is
+exact. The quarantine bound is exact for a lone tag whose expiry was not held back, and
+early by the cycles of any hold or round-robin wait, which the ports do not show. A write to
 TMO_PRESCALE or TMO_LIMIT lets every quarantine of that tracker end at once, and a
 completion that may have been forwarded just after a containment frees its tag as if it
 had been.
+
+A message carries the address and data that its vector's table entry held in the cycle
+before it entered LP, so a table write applied in cycle ``W`` reaches the messages that
+enter LP in ``W + 2`` or later. The scoreboard keeps every entry of each vector with the
+cycle it took effect and checks each message against the entries it may carry. The ports do
+not show when a message entered LP, which is between its earliest cycle and three cycles
+before its first beat on TX. For a doorbell's message the scoreboard knows the cycle
+exactly when the vector and its function could send from before the ring on and LP was
+empty: then the message entered LP in ``N + 5`` for a ring applied in cycle ``N`` and must
+carry the entry of ``N + 4``. The scoreboard takes LP as empty when no bridge-made write has
+left the port since 64 cycles before ``N + 5`` and the side is not contained. Otherwise any
+entry held between the earliest cycle and the last one is accepted, and for interrupts
+other than doorbells the earliest cycle is taken as 8 cycles before the model's trigger,
+because their delay is not stated.
 
 The tracker part of the model keeps one log per epoch. A good, forwarded posted write with
 nonzero byte enables that arrives on the chassis port into a tracked window is entered in
@@ -183,7 +206,12 @@ Checks
        and a sideband change from two cycles after it is on the pins.
    * - tag reuse
      - The tracker tag of every forwarded read is neither held by an earlier read that has
-       not ended nor in a quarantine that cannot have ended yet (see the ledger above).
+       not ended nor carried before the earliest reuse cycle of the specification (see the
+       ledger above).
+   * - MSI-X entry
+     - Every message carries an entry its vector held in the cycle before it may have
+       entered LP, and exactly the entry of ``N + 4`` when the scoreboard knows it entered
+       in ``N + 5`` (see above).
    * - one answer
      - Every non-posted request ends with exactly one complete answer (all its bytes, or an
        error status) or a timeout completion, except the ones the bridge must drop.
@@ -227,6 +255,9 @@ finds the design otherwise reports it.
   ERR_CONTAINED_DROP on that side and counted as dropped.
 * ERR_CPL_TIMEOUT carries a header that the register reference does not give, so it is
   not compared.
+* The register reference does not say what the shift field of window 0's CTRL and the
+  segment table read in the build without the segment table, so neither is compared there.
+  The segmented bit is taken to read 0, as the bit exists only with the segment table.
 * TRK_CTRL may be read late in a write's path, so writes that arrive up to 12 cycles
   before tracking is switched may be recorded or not.
 * A TLP that is on the TX pins, or starts there, in the cycle its link goes down is lost.
@@ -276,8 +307,12 @@ finds the design otherwise reports it.
 Tests
 -----
 
-Tests are listed in ``dv/top/tests.txt`` with a fixed seed and a build. The same name may
-run in both builds. Plusargs choose a part of a test.
+Tests are listed in ``dv/top/tests.txt`` with a fixed seed and a build: ``default``,
+``notrk`` (``TRACKER_EN=0``) or ``noseg`` (``SEGMENT_EN=0``). The same test may run in
+several builds, and the Build column names them (``both`` is default and notrk). Plusargs choose a part
+of a test. A unit suite's ``tests.txt`` may name a build after the seed, whose parameter
+overrides are then passed to the unit bench. The translation unit bench runs ``regs``,
+``windows``, ``segment``, ``commit`` and ``random`` also in the ``noseg`` build.
 
 .. list-table::
    :header-rows: 1
@@ -287,7 +322,7 @@ run in both builds. Plusargs choose a part of a test.
      - Build
      - Covers
    * - ``smoke``
-     - both
+     - all three
      - One write and one read in each direction, ID from both BARs. Also from a random
        start state.
    * - ``latency``
@@ -295,9 +330,10 @@ run in both builds. Plusargs choose a part of a test.
      - Posted-write latency from C RX to H TX, untracked, tracked on a new region and on the
        same region again. Each must be 10 cycles; the worst is the target figure.
    * - ``random_traffic``
-     - both
+     - all three
      - Random reads and writes both ways through all eight windows per side, window 0 in
-       segment mode with two invalid segments and requests past the 32 segments,
+       segment mode (not in ``noseg``) with two invalid segments and requests past the 32
+       segments,
        3-DW and 4-DW forms both ways, requester-ID table off, on (with IDs not in it) and
        off again, random credit delays (finite) and infinite credits.
    * - ``errors``
@@ -458,6 +494,42 @@ run in both builds. Plusargs choose a part of a test.
        completions (and 8 already on their way) may reach H TX before its own. The bound of
        the specification counts held cycles, which the ports do not show, so the test
        counts the expiries that one sweep allows instead.
+   * - ``window0_flat``, ``window0_flat_default``
+     - noseg, default
+     - Window 0 of both sides with its segmented bit written, shifts 16, 12, 5 and 63, a
+       segment table with entries 5 and 17 invalid, and window 7 laid over window 0 from
+       segment 32 on. A write and a read into each of the first 40 segments and at each
+       shift's boundaries, then the same with the bit clear. Without the segment table
+       every request must be translated as by a plain window 0 and every read answered
+       with data. With it, the reads into invalid segments and past the 32 must get UR and
+       never reach window 7. BUILD, window 0's CTRL and two segment entries are read back.
+   * - ``cov_paths_noseg``
+     - noseg
+     - ``cov_paths`` without its segment window part.
+   * - ``tag_bound_completion``
+     - default
+     - All 256 tags toward the chassis live and one read waiting. In 24 rounds one read
+       ends with a completion (one or nine beats, every third with UR status), and the
+       waiting read must carry that tag at exactly ``e + 9``, because no other tag is free.
+   * - ``tag_bound_quarantine``
+     - default
+     - 256 host reads, one every other cycle, none answered, tick every 2 cycles and
+       TMO_LIMIT 255, so every tag expires and is released alone. Twelve reads sent once the
+       first release is due reach C TX 4 to 15 cycles after the first cycle their tags may
+       be reused, and must take the tags in the order they were freed.
+   * - ``msix_rewrite``
+     - default
+     - Posted credits of one TX port used up, a doorbell of that side rung by the peer, and
+       the vector's address (two dwords) rewritten 2, 3, 4, 5, 12 and 40 cycles after the
+       ring is applied, with its data one cycle later, on each side. The message waits in
+       LP and, once credit returns, must carry the entry of ``N + 4``: both new at 2, new
+       address with old data at 3, both old from 4 on. The scoreboard must have known the
+       LP cycle of every message.
+   * - ``msix_rewrite_lp_full``
+     - default
+     - Chassis posted credits used up, four chassis doorbells rung to fill its LP, then a
+       fifth. The fifth vector's entry is rewritten while its message waits for room, and
+       the message must carry the new entry.
    * - ``msix_mask_in_flight``
      - default
      - The host rings a chassis doorbell and the chassis masks its vector 0 to 4 cycles
@@ -611,7 +683,10 @@ Cover points
        down or not)
    * - tag reuse
      - tag freed by a completion or by a quarantine, by the cycles between the first cycle
-       the ledger allows and the reuse (0 to 3, 4 to 15, 16 or more)
+       the ledger allows and the reuse (0 to 3, 4 to 15, 16 or more). Every one of the six
+       bins can be reached under the specification's rule: ``tag_bound_completion`` reuses
+       at the bound, ``tag_bound_quarantine`` 4 to 15 cycles after it, and the other tag
+       tests reach the rest.
 
 Running
 -------
@@ -672,7 +747,9 @@ The tracked build carries 98.1% of the untracked build's throughput in this meas
 Known failing tests
 -------------------
 
-No test of the top-level suite is known to fail.
+``msix_rewrite_lp_full`` fails on the design of this branch and is listed in
+``dv/known_issues.txt``. With the chassis's LP full and no posted credit, the fifth message
+leaves with the entry of its ring, not with the rewrite made while it waited for room.
 
 Coverage
 --------
@@ -680,7 +757,7 @@ Coverage
 ``make coverage`` measures which lines and branches of the RTL the tests reach and checks
 that the cover points above are hit. The simulator counts neither, so the run uses
 Verilator 5.052: ``cov/coverage.py`` builds the top-level testbench once per shipped build
-(default, and ``TRACKER_EN=0``), and any unit bench that the list names, with
+(default, ``TRACKER_EN=0`` and ``SEGMENT_EN=0``), and any unit bench that the list names, with
 ``--coverage-line --coverage-user``, runs the tests listed in ``cov/tests.txt`` on
 ``COV_JOBS`` jobs (``JOBS`` unless set), merges their data with ``verilator_coverage`` and
 reports per unit folder. Every file under ``rtl/`` that a shipped build compiles is measured
@@ -710,7 +787,8 @@ Verilator. Thirteen randomized top-level tests are left out for now: Verilator's
 solver gets a malformed query from ``nk_request_desc`` (a constraint that indexes an unpacked
 array with a random variable), so ``randomize()`` fails in ``random_traffic`` (three lines),
 ``b2b``, ``window_commit``, ``link_flap_full``, the three ``reset_*`` lines, ``np_random``,
-``tracker_random`` (both builds) and ``tracker_remap``.
+``tracker_random`` (both builds), ``tracker_remap`` and ``random_traffic_noseg``.
+``msix_rewrite_lp_full`` is left out while it is a known issue.
 
 ``cov_paths`` (both builds) was added for the gaps the other tests left: a write and a read
 through every window of both sides, so each header form leaves toward each side; requests
@@ -780,9 +858,6 @@ can do.
        increment fields' maximum, so what is owed never exceeds the clamp.
    * - ``nk_rx_credit.sv``, the two ``if`` of the capped slack
      - ``hdr_capped`` and ``data_capped`` are tied to 0 for the same reason.
-   * - ``nk_xlat.sv``, ``SEGMENT_EN ? ... : '0``, and ``nk_xlat_regs.sv``, the ``else`` of
-       ``if (SEGMENT_EN)`` in the segment table read
-     - ``SEGMENT_EN`` is 1 in both shipped builds.
 
 Not reached
 ~~~~~~~~~~~
@@ -806,8 +881,6 @@ other 14 are real gaps:
   local request in ``nk_local_req``, and the refusal of a queued read with a 3-DW header;
 * the MSI-X pick with no free slot (``nk_msix.sv``, being changed).
 
-Two cover points of the tag reuse group stay known misses: no test reuses a tag freed by a
-completion within 3 cycles of the first cycle the ledger allows (976 reuses come 4 to 15
-cycles after it), and none reuses a tag freed by a quarantine 4 to 15 cycles after it (65
-come within 3 cycles). Whether the design can do either is for the tag reuse tests to
-settle.
+The two cover points of the tag reuse group that earlier runs missed are reached by
+``tag_bound_completion`` (a tag freed by a completion reused at the bound) and
+``tag_bound_quarantine`` (a tag freed by a quarantine reused 4 to 15 cycles after it).
