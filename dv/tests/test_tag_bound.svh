@@ -4,6 +4,8 @@
 class test_tag_bound extends nk_test;
   localparam bit [15:0] REQUESTER = 16'h00E0;
   localparam int unsigned WAIT_LIMIT = 20000;
+  // cycles from a read's first beat on H RX to its first beat on C TX on an idle bridge
+  localparam int unsigned READ_LATENCY = 10;
   nk_window_plan plan;
   int unsigned sent;
 
@@ -41,10 +43,12 @@ class test_tag_bound extends nk_test;
 
   // All 256 tags toward the chassis live and one read waiting. Each round ends one read with
   // a completion, and the waiting read must take that tag exactly when it is freed, because
-  // no other tag is free. A new read then waits for the next round.
+  // no other tag is free. A new read then waits for the next round, and two last rounds
+  // send the read some cycles after the tag is freed.
   task completions();
     nk_completer completer = env.completer[SIDE_C];
     int unsigned dwords[] = '{1, 16, 64, 128, 3, 40};
+    int unsigned late_margins[] = '{8, 30};
     completer.split = 0;
     for (int i = 0; i < NUM_TAGS; i++) void'(read_toward_c(dwords[i%dwords.size()], -1));
     void'(read_toward_c(1, -1));
@@ -80,10 +84,41 @@ class test_tag_bound extends nk_test;
       env.cycles(40);
     end
 
+    // No read waits now. The freed tag is the only free one, and a read sent later takes it
+    // 4 to 15 cycles, then 16 or more, after the first cycle allowed.
+    foreach (late_margins[k]) begin
+      nk_tlp held = completer.requests[(24+k)*7];
+      nk_tlp answers[$];
+      nk_tlp next;
+      longint margin;
+      completer.answer(held, answers);
+      foreach (answers[n]) env.driver[SIDE_C].send(answers[n]);
+      while (answers[$].eop_time < 0) @(posedge env.sys.clk);
+      while (env.now() + READ_LATENCY < answers[$].eop_time + nk_tag_ledger::RELEASE_TO_TX +
+             late_margins[k])
+        @(posedge env.sys.clk);
+      void'(read_toward_c(1, -1));
+      wait_requests(NUM_TAGS + 25 + k);
+      next = completer.requests[NUM_TAGS+24+k];
+      margin = margin_of(next);
+      if (next.tag[7:0] != held.tag[7:0] || margin < late_margins[k] - 2 ||
+          margin > late_margins[k] + 2)
+        nk_report::error(name, $sformatf(
+                         "late round %0d: read took tag %0d %0d cycles past the first allowed, expected tag %0d about %0d cycles past: %s",
+                         k,
+                         next.tag[7:0],
+                         margin,
+                         held.tag[7:0],
+                         late_margins[k],
+                         next.sprint()
+                         ));
+      env.cycles(40);
+    end
+
     // the rest, in one go
     for (int i = 0; i < completer.requests.size(); i++) begin
       nk_tlp answers[$];
-      if (i % 7 == 0 && i / 7 < 24) continue;
+      if (i % 7 == 0 && i / 7 < 24 + late_margins.size()) continue;
       completer.answer(completer.requests[i], answers);
       foreach (answers[k]) env.driver[SIDE_C].send(answers[k]);
     end
@@ -94,7 +129,6 @@ class test_tag_bound extends nk_test;
   // quarantine is about to end reach C TX some cycles after their tags may be reused, and
   // must take the tags in the order the quarantines freed them.
   localparam int unsigned LATE = 8;
-  localparam int unsigned READ_LATENCY = 10;
   localparam int unsigned LATE_READS = 12;
 
   task quarantines();
