@@ -511,6 +511,8 @@ overrides are then passed to the unit bench. The translation unit bench runs ``r
      - All 256 tags toward the chassis live and one read waiting. In 24 rounds one read
        ends with a completion (one or nine beats, every third with UR status), and the
        waiting read must carry that tag at exactly ``e + 9``, because no other tag is free.
+       Then two reads are sent once a tag is freed, so that they carry it about 8 and 30
+       cycles after ``e + 9``.
    * - ``tag_bound_quarantine``
      - default
      - 256 host reads, one every other cycle, none answered, tick every 2 cycles and
@@ -684,9 +686,10 @@ Cover points
    * - tag reuse
      - tag freed by a completion or by a quarantine, by the cycles between the first cycle
        the ledger allows and the reuse (0 to 3, 4 to 15, 16 or more). Every one of the six
-       bins can be reached under the specification's rule: ``tag_bound_completion`` reuses
-       at the bound, ``tag_bound_quarantine`` 4 to 15 cycles after it, and the other tag
-       tests reach the rest.
+       bins can be reached under the specification's rule: ``tag_bound_completion`` reaches the
+       three bins of a completion, ``tag_bound_quarantine`` a quarantine 4 to 15 cycles
+       after the bound, ``tag_reuse_timeout`` one at the bound and ``tag_reuse_contain``
+       one 16 or more cycles after it.
 
 Running
 -------

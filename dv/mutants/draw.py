@@ -20,7 +20,7 @@ CONTROL_NAMES = re.compile(r"valid|ready|state|stall|push|pop|grant|credit|busy|
                            r"enable|_en\b|count|ptr|req|ack|done|start|flush|squash|park|hit")
 DECLARATION = re.compile(r"(input|output|inout|logic|bit|int|integer|byte|localparam|parameter|"
                          r"typedef|var|wire|reg|genvar)\b|\w+_[te]\s+\w+(\[.*\])?\s*[;,=]")
-COLUMNS = ["id", "unit", "file", "line", "operator", "old", "new", "test", "waiver"]
+COLUMNS = ["id", "unit", "file", "line", "operator", "old", "new", "test", "waiver", "caught_by"]
 HEADER = """\
 # Deliberate test bugs. Each row is a one-line fault in the RTL, which make mutants applies to a
 # copy of rtl/ under build/mutants/<id>/ and runs against the row's test. The design itself never

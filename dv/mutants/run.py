@@ -2,7 +2,9 @@
 """Applies each mutant of the table to a copy of rtl/ and runs the row's test against it.
 
 A mutant is killed when its test fails, the cycle watchdog included. A build error or a
-wall-clock time-out is no kill, and neither is a test that already fails on the design.
+wall-clock time-out is no kill, and neither is a test that already fails on the design. A row
+that names the check that must catch it (last column) is killed only when the test's first
+failure line contains that text.
 """
 
 import argparse
@@ -29,8 +31,8 @@ def run_tests(runner, workdir, out, tests):
     results_file = out / "results.tsv"
     if results_file.exists():
         for line in results_file.read_text().splitlines():
-            ident, status, _ = line.split("\t", 2)
-            results[ident] = status
+            ident, status, reason = line.split("\t", 2)
+            results[ident] = (status, reason)
     return results
 
 
@@ -104,7 +106,7 @@ def main():
     def check_baseline(test):
         folder = out / "baseline" / test.replace("/", "_")
         folder.mkdir(parents=True)
-        return test, run_tests(args.runner, root, folder / "test", [test]).get(test)
+        return test, run_tests(args.runner, root, folder / "test", [test]).get(test, ("", ""))[0]
 
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         baseline = dict(pool.map(check_baseline, tests))
@@ -116,9 +118,15 @@ def main():
         problem = apply(row, root, folder)
         if problem:
             return row, problem, ""
-        status = run_tests(args.runner, folder, folder / "test", [row["test"]]).get(row["test"])
+        status, reason = run_tests(args.runner, folder, folder / "test",
+                                   [row["test"]]).get(row["test"], ("", ""))
         verdict = {"PASS": "survived", "FAIL": "killed", "TIMEOUT": "time-out",
                    "BUILD_ERROR": "build error"}.get(status, "no result")
+        caught_by = row.get("caught_by", "")
+        if verdict == "killed" and caught_by:
+            if caught_by not in reason:
+                return row, "caught elsewhere", reason
+            return row, verdict, f"caught by {caught_by}"
         return row, verdict, ""
 
     counts = {}
