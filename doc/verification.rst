@@ -311,8 +311,8 @@ Tests are listed in ``dv/top/tests.txt`` with a fixed seed and a build: ``defaul
 ``notrk`` (``TRACKER_EN=0``) or ``noseg`` (``SEGMENT_EN=0``). The same test may run in
 several builds, and the Build column names them (``both`` is default and notrk). Plusargs choose a part
 of a test. A unit suite's ``tests.txt`` may name a build after the seed, whose parameter
-overrides are then passed to the unit bench. The translation unit bench runs ``regs``,
-``windows``, ``segment``, ``commit`` and ``random`` also in the ``noseg`` build.
+overrides are then passed to the unit bench. The translation unit bench runs each of its
+tests also in the ``noseg`` build.
 
 .. list-table::
    :header-rows: 1
