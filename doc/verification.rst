@@ -516,9 +516,10 @@ tests also in the ``noseg`` build.
    * - ``tag_bound_quarantine``
      - default
      - 256 host reads, one every other cycle, none answered, tick every 2 cycles and
-       TMO_LIMIT 255, so every tag expires and is released alone. Twelve reads sent once the
-       first release is due reach C TX 4 to 15 cycles after the first cycle their tags may
-       be reused, and must take the tags in the order they were freed.
+       TMO_LIMIT 255, so every tag expires and is released alone. One read waits and must
+       carry the first tag at exactly ``q + 3``. Twelve reads sent once the second release
+       is due reach C TX 4 to 15 cycles after the first cycle their tags may be reused, and
+       must take the tags in the order they were freed.
    * - ``msix_rewrite``
      - default
      - Posted credits of one TX port used up, a doorbell of that side rung by the peer, and

@@ -125,9 +125,10 @@ class test_tag_bound extends nk_test;
     env.wait_idle();
   endtask
 
-  // All 256 tags time out, one lone expiry every other cycle. Reads sent once the first
-  // quarantine is about to end reach C TX some cycles after their tags may be reused, and
-  // must take the tags in the order the quarantines freed them.
+  // All 256 tags time out, one lone expiry every other cycle. A read waiting for a tag takes
+  // the first at its bound. Reads sent once the second quarantine is about to end reach C TX
+  // some cycles after their tags may be reused, and must take the tags in the order the
+  // quarantines freed them.
   localparam int unsigned LATE = 8;
   localparam int unsigned LATE_READS = 12;
 
@@ -144,16 +145,29 @@ class test_tag_bound extends nk_test;
     for (int i = 0; i < NUM_TAGS; i++) void'(read_toward_c(1, -1));
     wait_requests(NUM_TAGS);
 
-    // the ledger knows the first bound once the first tag has expired
-    while (env.sb.ledger.reuse_edge[SIDE_C][completer.requests[0].tag[7:0]] < 0) begin
+    // One read waits for the first tag, which expires and is released alone, so it must
+    // carry the tag at the bound itself.
+    void'(read_toward_c(1, 40));
+    wait_requests(NUM_TAGS + 1);
+    if (completer.requests[NUM_TAGS].tag[7:0] != completer.requests[0].tag[7:0] ||
+        margin_of(completer.requests[NUM_TAGS]) != 0)
+      nk_report::error(name, $sformatf(
+                       "waiting read took tag %0d %0d cycles past the first allowed, expected tag %0d at it",
+                       completer.requests[NUM_TAGS].tag[7:0],
+                       margin_of(completer.requests[NUM_TAGS]),
+                       completer.requests[0].tag[7:0]
+                       ));
+
+    // the ledger knows the next bound once the second tag has expired
+    while (env.sb.ledger.reuse_edge[SIDE_C][completer.requests[1].tag[7:0]] < 0) begin
       @(posedge env.sys.clk);
-      if (++waited > WAIT_LIMIT) nk_report::fatal(name, "first tag never expired");
+      if (++waited > WAIT_LIMIT) nk_report::fatal(name, "second tag never expired");
     end
-    first_free = env.sb.ledger.reuse_edge[SIDE_C][completer.requests[0].tag[7:0]];
+    first_free = env.sb.ledger.reuse_edge[SIDE_C][completer.requests[1].tag[7:0]];
     while (env.now() + READ_LATENCY < first_free + LATE) @(posedge env.sys.clk);
     for (int i = 0; i < LATE_READS; i++) late.push_back(read_toward_c(1, 40));
-    wait_requests(NUM_TAGS + LATE_READS);
-    for (int i = 0; i < LATE_READS; i++) begin
+    wait_requests(NUM_TAGS + 1 + LATE_READS);
+    for (int i = 1; i <= LATE_READS; i++) begin
       nk_tlp seen = completer.requests[NUM_TAGS+i];
       longint margin = margin_of(seen);
       if (seen.tag[7:0] != completer.requests[i].tag[7:0])
