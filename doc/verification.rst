@@ -309,10 +309,10 @@ Tests
 
 Tests are listed in ``dv/top/tests.txt`` with a fixed seed and a build: ``default``,
 ``notrk`` (``TRACKER_EN=0``) or ``noseg`` (``SEGMENT_EN=0``). The same test may run in
-several builds, and the Build column names them (``both`` is default and notrk). Plusargs choose a part
-of a test. A unit suite's ``tests.txt`` may name a build after the seed, whose parameter
-overrides are then passed to the unit bench. The translation unit bench runs each of its
-tests also in the ``noseg`` build.
+several builds, and the Build column names them (``both`` is default and notrk). Plusargs
+choose a part of a test. A unit suite's ``tests.txt`` may name a build after the seed, whose
+parameter overrides are then passed to the unit bench. The translation unit bench runs each
+of its tests also in the ``noseg`` build.
 
 .. list-table::
    :header-rows: 1
@@ -687,8 +687,8 @@ Cover points
    * - tag reuse
      - tag freed by a completion or by a quarantine, by the cycles between the first cycle
        the ledger allows and the reuse (0 to 3, 4 to 15, 16 or more). Every one of the six
-       bins can be reached under the specification's rule: ``tag_bound_completion`` reaches the
-       three bins of a completion, ``tag_bound_quarantine`` a quarantine 4 to 15 cycles
+       bins can be reached under the specification's rule: ``tag_bound_completion``
+       reaches the three bins of a completion, ``tag_bound_quarantine`` a quarantine 4 to 15 cycles
        after the bound, ``tag_reuse_timeout`` one at the bound and ``tag_reuse_contain``
        one 16 or more cycles after it.
 
@@ -751,8 +751,7 @@ The tracked build carries 98.1% of the untracked build's throughput in this meas
 Known failing tests
 -------------------
 
-``msix_rewrite_lp_full`` fails on the design of this branch and is listed in
-``dv/known_issues.txt``. With the chassis's LP full and no posted credit, the fifth message
+``msix_rewrite_lp_full`` fails and is listed in ``dv/known_issues.txt``. With the chassis's LP full and no posted credit, the fifth message
 leaves with the entry of its ring, not with the rewrite made while it waited for room.
 
 Coverage
