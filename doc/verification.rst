@@ -705,9 +705,10 @@ a window or table change use either state.
 Results
 -------
 
-All 58 lines of the top-level suite were run with the runner of ``make test`` on the
-design as it stood when this plan was last updated, with the simulation twins of the
-formal proofs bound. All 58 pass.
+All 69 lines of the top-level suite and the 21 of the translation unit bench were run with
+the runner of ``make test`` on the design as it stood when this plan was last updated, with
+the simulation twins of the formal proofs bound. All pass except ``msix_rewrite_lp_full``,
+which fails as listed (see Known failing tests).
 Verilator 5.052 reads the testbench with the design without error (``--lint-only
 --timing``, lint and style warnings off, and SYMRSVDWORD off for the argument named
 ``reference``). The tests that run under Verilator are those of ``make coverage``
