@@ -344,7 +344,7 @@ For example, if the tick in cycle 1000 brings tag 17's age to the limit, the exp
 applied in cycle 1003. A completion for tag 17 whose first beat is on the RX pins in cycle
 997 can still complete the read, and one in cycle 998 is late. The Nikko-NTB non-posted
 tracker notes, section Timeout, give the cases in which several tags expire together and
-an expiry is held back by one or two cycles.
+an expiry is held back for room in the timeout request queue.
 
 A tag that was retired without its last byte is quarantined for one more timeout period
 before it is reused, so a late completion is not taken as the answer to a newer request on
@@ -428,8 +428,8 @@ message of that vector that enters LP in cycle W + 2 or later. A message that en
 cycle W + 1 or earlier leaves with the entry as it was before the write, however long it
 then waits in LP, for example behind posted writes that lack credit. A message waits in
 the MSI-X unit, and keeps taking up rewrites of its entry, only while LP has no room for
-it. LP holds 32 TLPs on H TX, where a message also waits while a log record is being
-written into LP, and 4 messages on C TX. For example, if the chassis rings a host
+it. LP holds up to 32 TLPs and 128 beats on H TX, where a message also waits while a log
+write is being written into LP, and 4 messages on C TX. For example, if the chassis rings a host
 doorbell whose write is applied in cycle N, the host's message enters LP in cycle N + 5
 when LP has room, and carries the entry as it was in cycle N + 4, so a rewrite of the
 entry applied in cycle N + 3 or earlier is in the message and one applied in N + 4 is not.
@@ -726,18 +726,24 @@ containment polls CONTAIN.
 
 The exit mostly waits for the trackers. Let C be the cycle in which containment takes
 effect and n the larger of the two trackers' counts of tags that are live in C or were
-taken before it. Each tracker retires its tags one per cycle from cycle C + 1, so the last
-is retired in cycle R = C + n + h, where h counts the cycles in which an expiry of the
-tracker of reads toward the contained side was held back. The other tracker's retirements
-are quiet and never held back. An expiry is held back only in a cycle in which the
-requester's local request unit takes no timeout request, because its LC write goes to a
-queued request or because LC is full while the requester's TX port sends other TLPs, lacks
-completion credit or holds LC behind earlier posted writes. While that port sends nothing
-else and has completion credit and the local request queue is empty, h is zero. Once the
-rest of the flush is complete, a CONTAIN write of 0 applied in cycle W takes effect (the bit
-reads 0) in cycle max(W + 1, C + 16, R + 3) at the latest. For example, with all 256 tags
-toward the chassis live and an idle H TX port, a chassis exit written in cycle C + 20 takes
-effect by cycle C + 259.
+taken before it. No read takes a tag while a side is contained. Each tracker retires its
+tags one per cycle from cycle C + 1, so the last is retired in a cycle R no later than C +
+n + h + 2, where h counts the cycles in which an expiry of that tracker was held back or a
+completion to one of its live tags was between its first and last beat. The tracker of the
+contained side's own reads retires quietly and is never held back. The tracker of reads
+toward the contained side is held back only in a cycle in which the requester's local
+request unit takes no timeout request, because its LC write goes to a queued request or
+because LC is full while the requester's TX port sends other TLPs, drops reads of the
+contained side that wait in its NP queue (each drop takes an arbiter turn as a TLP would),
+lacks completion credit or holds LC behind earlier posted writes. While that port sends and
+drops nothing else, has completion credit and no request is queued, no expiry is held back.
+Once the rest of the flush is complete, a CONTAIN write of 0 applied in cycle W takes
+effect (the bit reads 0) in cycle max(W + 1, C + 16, R + 3) at the latest. For example,
+with all 256 tags toward the chassis live, an idle H TX port with completion credit, no
+chassis read waiting in it and no request queued on the host side, a chassis exit written
+in cycle C + 20 takes effect by cycle C + 261. If 240 chassis reads wait in H TX's NP queue
+instead, the drops and the timeout completions take turns, and the exit can take about
+twice as long.
 
 Details settled for verification
 --------------------------------

@@ -31,6 +31,10 @@ package nk_tests_pkg;
   `include "test_window0_flat.svh"
   `include "test_tag_bound.svh"
   `include "test_msix_rewrite.svh"
+  `include "test_err_flood.svh"
+  `include "test_contain_exit.svh"
+  `include "test_reset_sweep.svh"
+  `include "test_contain_drops.svh"
 
   function automatic nk_test create(string name, nk_env env);
     test_smoke smoke_test;
@@ -66,6 +70,10 @@ package nk_tests_pkg;
     test_window0_flat window0_flat_test;
     test_tag_bound tag_bound_test;
     test_msix_rewrite msix_rewrite_test;
+    test_err_flood err_flood_test;
+    test_contain_exit contain_exit_test;
+    test_reset_sweep reset_sweep_test;
+    test_contain_drops contain_drops_test;
     case (name)
       "smoke": begin
         smoke_test = new(name, env);
@@ -198,6 +206,22 @@ package nk_tests_pkg;
       "msix_rewrite": begin
         msix_rewrite_test = new(name, env);
         return msix_rewrite_test;
+      end
+      "err_flood": begin
+        err_flood_test = new(name, env);
+        return err_flood_test;
+      end
+      "contain_exit": begin
+        contain_exit_test = new(name, env);
+        return contain_exit_test;
+      end
+      "reset_sweep": begin
+        reset_sweep_test = new(name, env);
+        return reset_sweep_test;
+      end
+      "contain_drops": begin
+        contain_drops_test = new(name, env);
+        return contain_drops_test;
       end
       default: return null;
     endcase
