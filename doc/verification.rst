@@ -913,7 +913,7 @@ as written, and the register reference does not say which is right.
 Figures
 ~~~~~~~
 
-.. list-table:: Coverage by ``make coverage``, 49 tests, 4 jobs
+.. list-table:: Coverage by ``make coverage``, 57 tests, 2 jobs
    :header-rows: 1
    :widths: 20 40 40
 
@@ -924,30 +924,31 @@ Figures
      - 100.0% (13/13)
      - 95.8% (23/24)
    * - egress
-     - 92.2% (71/77)
-     - 99.2% (129/130)
+     - 93.1% (81/87)
+     - 99.3% (143/144)
    * - front
-     - 100.0% (142/142)
-     - 99.5% (203/204)
+     - 100.0% (144/144)
+     - 99.5% (213/214)
    * - nptrk
-     - 93.5% (100/107)
-     - 100.0% (154/154)
+     - 93.3% (97/104)
+     - 100.0% (152/152)
    * - regs
-     - 91.0% (132/145)
-     - 90.7% (234/258)
+     - 91.4% (139/152)
+     - 88.9% (249/280)
    * - top
-     - 100.0% (3/3)
-     - 100.0% (2/2)
+     - 100.0% (5/5)
+     - 100.0% (6/6)
    * - tracker
-     - 89.5% (153/171)
-     - 97.1% (264/272)
+     - 89.5% (154/172)
+     - 97.1% (266/274)
    * - total
-     - 93.3% (614/658)
-     - 96.6% (1009/1044)
+     - 93.5% (633/677)
+     - 96.2% (1052/1094)
 
-The run took 360 s of wall time on 4 jobs while other work kept the machine busy (load
-about 12), and 785 CPU seconds, 688 of them building the three images; each test takes
-seconds. 38 of the 40 cover points of the plan are hit.
+The run took 812 s of wall time on 2 jobs while other work kept the machine busy, and 1,131
+CPU seconds, 1,015 of them building the four images (three shipped builds and the
+non-posted tracker's unit bench); each test takes seconds. All 40 cover points of the plan
+are hit.
 
 Exclusions
 ~~~~~~~~~~
@@ -972,12 +973,13 @@ can do.
 Not reached
 ~~~~~~~~~~~
 
-Of the 44 lines and 35 branches missed, 41 lines and 24 branches are arms of an ``if`` or
+Of the 44 lines and 42 branches missed, 41 lines and 26 branches are arms of an ``if`` or
 ``case`` inside a function that end in ``return``: Verilator 5.052 places its counter after
 the last statement of an arm, so it never counts one that returns (``coverage.py`` lists
 them apart and leaves them in the figures). Most are the decodes of ``nk_regs``,
 ``nk_local_req``, ``nk_err``, ``nk_trk_regs``, ``nk_np_tracker`` and ``nk_egress_arb``. The
-other 14 are real gaps:
+other 19 are real gaps. The list below was drawn up at an earlier run with 14 of them, and
+the five points that the design's later changes added have not been sorted into it:
 
 * the tracker's bin map stash is never written (``nk_binmap_stash.sv`` two branches, and the
   stash forward from stage 4 in ``nk_binmap.sv``), nor does a parked lookup see its write
