@@ -944,7 +944,7 @@ as written, and the register reference does not say which is right.
 Figures
 ~~~~~~~
 
-.. list-table:: Coverage by ``make coverage``, all 208 tests, 8 jobs
+.. list-table:: Coverage by ``make coverage``, all 227 tests, 2 jobs
    :header-rows: 1
    :widths: 20 40 40
 
@@ -956,10 +956,10 @@ Figures
      - 100.0% (24/24)
    * - egress
      - 93.1% (81/87)
-     - 100.0% (144/144)
+     - 100.0% (142/142)
    * - front
      - 100.0% (144/144)
-     - 99.5% (211/212)
+     - 99.5% (213/214)
    * - nptrk
      - 93.3% (97/104)
      - 100.0% (152/152)
@@ -977,25 +977,24 @@ Figures
      - 97.4% (1068/1096)
    * - default build alone
      - 94.0% (637/678)
-     - 97.4% (1064/1092)
+     - 97.3% (1062/1092)
    * - ``TRACKER_EN=0`` build alone
      - 94.8% (477/503)
-     - 96.9% (787/812)
+     - 96.7% (785/812)
+   * - ``SEGMENT_EN=0`` build alone
+     - 94.0% (637/678)
+     - 97.1% (1060/1092)
 
 A build's own figure counts the points of its image, hit by its own top-level tests and by
-the unit benches, and is held to the same 90% as the total. The two builds share all but a
-few points, and the default build's tests hit every shared point that the other's do.
+the unit benches, and is held to the same 90% as the total. The builds share all but a few
+points.
 
-The run took 453 s of wall time on 8 jobs while other work kept the machine busy (load 17
-to 38, a run of ``make test`` on 2 jobs among it), and 1,487 CPU seconds, 1,106 of them
-building the nine images. The two top-level images took 273 and 293 s each on two jobs
-(about 280 CPU seconds each), and the seven unit benches 91 to 190 s each on one. An
-earlier run under a load of 25 to 42 took 627 s. 38 of the 40 cover points of the plan are
-hit. These figures were measured before the build without the segment table joined the
-run and before the tag bound and MSI-X rewrite tests were added. A run of the earlier
-selection of 57 tests with that build (three top-level images and the non-posted tracker's
-bench, 2 jobs) gave 93.5% of lines (633/677) and 96.2% of branches (1052/1094) and hit all
-40 cover points.
+The run took 952 s of wall time on 2 jobs while other work kept the machine busy (a run of
+``make test`` on 2 jobs among it), and 1,751 CPU seconds, 1,385 of them building the eleven
+images (three top-level builds, the translation bench twice and the six other unit
+benches). All 40 cover points of the plan are hit. An earlier run of 208 tests on 8 jobs,
+before the build without the segment table and the tag bound and MSI-X rewrite tests were
+added, took 453 s and hit 38 of them.
 
 Exclusions
 ~~~~~~~~~~
