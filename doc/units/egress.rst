@@ -165,7 +165,10 @@ stamp by half its range. ``nk_egress_stamps`` therefore keeps, next to each stam
 that is set once the registered read count equals it and stays set. Read counts move by at
 most one per cycle, so an equality compare finds that cycle. The head also compares its
 stamps with the read counts directly, so it is eligible in the first cycle in which they
-match, one cycle before its flag is set. The grant of the current cycle is not needed for
+match, one cycle before its flag is set. The head's stamps and flags are copied into
+registers of their own, loaded with the entry that heads the table in the next cycle (the
+next entry on a grant, the input on a write into that entry), so the head check reads no
+entry by index. ``nk_egress_stamps_chk.a_head_copy`` checks the copy against the entry. The grant of the current cycle is not needed for
 either compare, which keeps it off their timing path. The flags are kept per TLP in queue
 order (32 for NP, FC and LP, 4 for LC), indexed by the queue's own write and grant counts.
 The counters are 8 bits wide, and no queue holds more than 32 TLPs.
@@ -238,12 +241,18 @@ selects which one goes into its ``data_avail`` register. So the credit check com
 register with the head's need. The TX framing checker asserts that ``data_avail`` equals the
 count less ``charge_data`` in every cycle. Data credits granted or restored in a cycle are
 registered and join the count in the next one, to keep the grant inputs and the restore
-decode out of the path to ``data_avail``.
+decode out of the path to ``data_avail``. In reset and while the link is down the counts
+clear. ``data_next`` leaves that clear out and TX framing sends it separately as
+``data_clear``, which the arbiter applies to ``data_avail`` after its subtraction, because
+the link input arrives late in the cycle. Nothing is charged while the link is down (no
+header credit is free), so the register still ends up at zero.
 
 The arbiter registers each charge twice: as ``cr_type`` and ``cr_data``, and split by type
 in ``charge`` and ``charge_data``, which are zero for the other types. The counters subtract
 ``charge_data`` without decoding the type. The TX framing checker asserts that both forms
-agree.
+agree. Each queue's charge is formed from its own grant (or, while a TLP holds the port,
+from the current queue) and its head, not from the selected beat, because the beat select
+drives the whole 512-bit data path and is slow.
 
 When a TLP leaves with nullify, the controller returns no credits for it, so TX framing adds
 back the header and data credits it charged for the TLP, in the cycle of its last beat on
