@@ -1033,3 +1033,235 @@ and leaves them in the figures). They are the decodes of ``nk_regs``, ``nk_local
 The two cover points of the tag reuse group that earlier runs missed are reached by
 ``tag_bound_completion`` (a tag freed by a completion reused at the bound) and
 ``tag_bound_quarantine`` (a tag freed by a quarantine reused 4 to 15 cycles after it).
+
+Gate-level simulation
+---------------------
+
+The synthesized netlist of the full design (``make synth``) runs the top-level smoke test
+with ``make gls``. The simulator reads the ASAP7 cell models without their timing and the
+register-file models in ``syn/models/``, and every register starts unknown. No random start
+state is given. The testbench is the one of ``make test``, unchanged. ``dv/gls/nk_ntb_top.sv``
+stands in for the RTL top: it takes the testbench's parameters, refuses any build but the
+default one (the netlist is that build) and places the netlist, which the recipe renames to
+``nk_ntb_top_gates``. The run has no delays, so it checks function and reset, not timing.
+
+``dv/gls/nk_gls_xcheck.sv`` watches each side's control outputs: TX valid, sop, eop and
+nullify, the six RX credit returns and the three error pulses. From the first clock edge
+that sees ``rst_n`` high to the end of the run, every one of them must be 0 or 1 at every
+edge, whether or not TX is valid. An unknown bit is an error, which fails the test, and the
+checker prints the count of cycles checked, so a run in which reset was never released also
+fails. The RTL checker ``nk_port_checker`` keeps its own, looser rules (sop, eop and nullify
+only while valid).
+
+.. list-table:: Gate-level run, measured by ``make gls``
+   :header-rows: 1
+   :widths: 30 40
+
+   * - Item
+     - Result
+   * - Netlist
+     - 413,939 cells from ``make synth``
+   * - top/smoke
+     - pass, 7 s of simulation, 12 s for the whole target
+   * - Control outputs after reset
+     - 1,550 cycles checked on each side, none unknown
+
+Times were taken on a shared machine and vary by a factor of about three with its load.
+
+A planted fault was run once to see the check fail. In a copy of the netlist the inverter
+that drives ``h_err_cor`` was fed from an undriven net, and ``make gls GLS_NETLIST=<copy>``
+failed top/smoke with ``X check H: unknown after reset ... err_cor`` from the first edge
+after reset. ``make gls`` runs top/smoke alone. ``GLS_TESTS`` can name more tests, and one
+run of ``make gls GLS_TESTS='top/smoke top/random_traffic top/errors top/np_random
+top/tracker_cut'`` passed all five with no unknown control output (77 s in all, 8 to 29 s
+of simulation each). The bound RTL checkers are not part of the run, because the netlist
+holds none of the units that they bind to.
+
+Equivalence
+-----------
+
+The design is proved unit by unit, which takes minutes per unit, where the whole design in
+one piece takes close to half an hour and 10 GB (see below).
+``make equiv EQUIV_TOP=<module> EQUIV_PARAMS='<name>=<value> ..'`` synthesizes one unit
+with the same libraries and constraints as ``make synth`` and proves that netlist equal to
+the unit's RTL. With ``EQUIV_NETLIST=<file>`` it proves a given netlist instead,
+such as a routed one. The register-file macros are compared at their pins. Each run
+writes its verdict to ``result.txt`` in ``build/equiv/<module>/<origin>[-<overrides>]/``
+(``-boxes`` is added where units are kept as boxes). Only a proof counts as a pass: a
+difference, a refusal and a run that ends without an answer within ``EQUIV_WALL`` seconds
+(1,800 by default) all fail.
+
+``make equiv-units`` proves every unit that the top places, once for each set of
+parameters, and then the top itself with those units as boxes, so that the proofs together
+cover the whole default build. ``nk_local_req`` and ``nk_tx_frame`` are placed twice with
+the same parameters and proved once. The build without the tracker is not proved.
+
+.. list-table:: Equivalence of the synthesized units, measured by ``make equiv-units``
+   :header-rows: 1
+   :widths: 18 26 10 12 8 12
+
+   * - Unit
+     - Parameters
+     - Cells
+     - Result
+     - Check (s)
+     - Unknowns
+   * - ``nk_rx_frame``
+     - ``SIDE=0``
+     - 4,869
+     - equivalent
+     - 3
+     - must agree
+   * - ``nk_rx_frame``
+     - ``SIDE=1``
+     - 4,871
+     - equivalent
+     - 3
+     - must agree
+   * - ``nk_xlat``
+     - ``SIDE=0 TRACK_EN=0``
+     - 45,339
+     - equivalent
+     - 29
+     - must agree
+   * - ``nk_xlat``
+     - ``SIDE=1 TRACK_EN=1``
+     - 45,654
+     - equivalent
+     - 27
+     - must agree
+   * - ``nk_np_tracker``
+     - ``REQ_SIDE=0``
+     - 48,842
+     - equivalent
+     - 26
+     - must agree
+   * - ``nk_np_tracker``
+     - ``REQ_SIDE=1``
+     - 48,846
+     - equivalent
+     - 25
+     - must agree
+   * - ``nk_local_req``
+     - (defaults)
+     - 14,985
+     - equivalent
+     - 7
+     - any value
+   * - ``nk_egress_q``
+     - ``SIDE=0 LP_RAM=1``
+     - 35,413
+     - equivalent
+     - 20
+     - any value
+   * - ``nk_egress_q``
+     - ``SIDE=1 LP_RAM=0``
+     - 31,034
+     - equivalent
+     - 18
+     - any value
+   * - ``nk_tx_frame``
+     - (defaults)
+     - 1,713
+     - equivalent
+     - 3
+     - must agree
+   * - ``nk_regs``
+     - (defaults)
+     - 6,514
+     - equivalent
+     - 8
+     - must agree
+   * - ``nk_doorbell``
+     - ``SIDE=0``
+     - 2,038
+     - equivalent
+     - 3
+     - must agree
+   * - ``nk_doorbell``
+     - ``SIDE=1``
+     - 2,084
+     - equivalent
+     - 3
+     - must agree
+   * - ``nk_msix``
+     - ``SIDE=0``
+     - 17,145
+     - equivalent
+     - 15
+     - must agree
+   * - ``nk_msix``
+     - ``SIDE=1``
+     - 17,163
+     - equivalent
+     - 16
+     - must agree
+   * - ``nk_err``
+     - (defaults)
+     - 6,300
+     - equivalent
+     - 9
+     - must agree
+   * - ``nk_tracker``
+     - (defaults)
+     - 77,102
+     - equivalent
+     - 47
+     - any value
+   * - ``nk_ntb_top``
+     - units as boxes
+     - 459
+     - equivalent
+     - 2
+     - must agree
+
+The check times are those of the checker alone, with two threads on a shared machine (a
+load average near 10). The whole target took 6.6 minutes with synthesis. The 18
+netlists hold 427,069 cells with the two doubled units counted twice, against 413,939 in
+the flat netlist of ``make synth``, because flat synthesis also simplifies across the
+units' ports (constant inputs and unread outputs, for example).
+
+The flat netlist of the whole design can also be proved in one piece, with a longer budget:
+``make equiv EQUIV_TOP=nk_ntb_top EQUIV_WALL=3600``. On the design before its latest timing
+changes (412,011 cells) the check took 1,666 s of wall time and 650 s of processor time on
+two threads, and up to 10.2 GB of memory, and proved the netlist equal. It has not been run
+on the present design, and at the default budget of 1,800 s it would have little margin.
+
+"Unknowns" tells how an x of the RTL is treated. Where synthesis's reference writer reports
+an x, the job lets the netlist take any value there, and the proof then says less for those
+bits. In ``nk_local_req``, ``nk_egress_q`` and ``nk_tracker`` the reference writer puts an x
+on the arm of an ``if``/``else if`` chain that no condition selects, for registers that
+hold their value in that case (``timeout_turn`` and ``refuse_held`` in ``nk_local_req``, for
+example), and ``nk_tracker`` also reads ``rec_slots`` in the log writer at an index that
+synthesis warns can pass the end of the array.
+
+Routed netlists are proved with ``make equiv EQUIV_NETLIST=<routed netlist>``, which leaves
+out the pinless fill, tap and decap cells and gives their count. Two have been run, both
+against the RTL from which their layout was synthesized, which precedes the latest timing
+changes:
+
+.. list-table:: Equivalence of routed netlists, measured by ``make equiv``
+   :header-rows: 1
+   :widths: 30 20 14 12 24
+
+   * - Netlist
+     - Parameters
+     - Cells
+     - Result
+     - Check
+   * - full design, layout with every net routed and no router fault
+     - (defaults)
+     - 485,268
+     - equivalent
+     - 682 s, 10.4 GB, ``EQUIV_WALL=3600``
+   * - ``nk_egress_ram_q``, an early layout trial whose flow failed its own checks
+     - ``WIDTH=576``
+     - 13,924
+     - equivalent
+     - 11 s
+
+The full layout holds 99 ``fakeregfile_128x64`` and 8 ``fakeregfile_32x46`` macros, and its
+netlist names no fill, tap or decap cell. The ``nk_egress_ram_q`` netlist with a tap, a fill
+and a decap cell added by hand was also proved, with the three cells left out. The same
+full netlist also passes ``make gls GLS_NETLIST=<routed netlist>`` (top/smoke, no unknown
+control output), on the testbench of the same commit.
