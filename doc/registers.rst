@@ -136,11 +136,12 @@ applied after it.
    "+0x0C", "LIMIT_HI", "RW", "0", "limit bits 63:32"
    "+0x10", "XLAT_LO", "RW", "0", "[31:12] translated base bits 31:12, [11:0] read 0"
    "+0x14", "XLAT_HI", "RW", "0", "translated base bits 63:32"
-   "+0x18", "CTRL", "RW", "0", "bit0 enable; bit1 tracked (chassis windows only, reads 0 on the host side and in the build without the tracker); bit2 segmented (window 0 only, and only with the segment table built); [13:8] segment shift S, 12 to 40. A write commits the shadow set"
+   "+0x18", "CTRL", "RW", "0", "bit0 enable; bit1 tracked (chassis windows only, reads 0 on the host side and in the build without the tracker); bit2 segmented (window 0 only, and only with the segment table built); [13:8] segment shift S, 12 to 40 (window 0 only, and only with the segment table built, reads 0 otherwise). A write commits the shadow set"
    "+0x1C", "WSTATUS", "RO", "0", "bit0 commit in progress"
 
 In segment mode window 0 is split into 32 segments of 2^S bytes, and segment i is
-translated through entry i of the segment table. The requester-ID table holds 32 entries.
+translated through entry i of the segment table. In the build without the segment table the SEG_LO and SEG_HI
+registers read 0 and ignore writes. The requester-ID table holds 32 entries.
 
 .. csv-table::
    :header: "Offset", "Name", "Type", "Reset", "Fields"

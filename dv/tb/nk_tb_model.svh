@@ -1937,9 +1937,9 @@ class nk_model;
         W_XLAT_HI: win.xlat[63:32] = merge(win.xlat[63:32], value, enables);
         W_CTRL: begin
           bit [31:0] ctrl = merge(windows[side][w].ctrl, value, enables);
-          bit [31:0] keep = 32'h0000_3F01;
-          if (side == SIDE_C) keep |= CTRL_TRACKED;
-          if (w == 0 && segment_en) keep |= CTRL_SEGMENTED;
+          bit [31:0] keep = CTRL_ENABLE;
+          if (side == SIDE_C && tracker_en) keep |= CTRL_TRACKED;
+          if (w == 0 && segment_en) keep |= CTRL_SEGMENTED | 32'h0000_3F00;
           win.ctrl = ctrl & keep;
           save_prev(side, commit_band);
           windows[side][w] = win;
