@@ -21,8 +21,9 @@ Environment
    * - Part
      - What it does
    * - ``tb_top``
-     - Clock, reset, one ``nk_port_if`` per port, the bridge (``TRACKER_EN`` passed down)
-       and a ``nk_port_checker`` per port. The test is chosen with ``+TEST=<name>``.
+     - Clock, reset, one ``nk_port_if`` per port, the bridge (``TRACKER_EN`` and
+       ``SEGMENT_EN`` passed down) and a ``nk_port_checker`` per port. The test is chosen
+       with ``+TEST=<name>``.
    * - RX driver
      - The controller's transmit side. It sends TLPs from per-type queues, one start per
        beat, beats back to back, with optional idle gaps, and only within the RX credits
@@ -126,19 +127,41 @@ expiries.
 Besides the model's tag state, the scoreboard keeps a ledger of the tracker tags as the
 ports show them and checks the tag of every forwarded read against it. A tag is held from
 the first beat of the read that carries it on TX until the good last beat of the completion
-that ends the read, or until the tag is retired. A completion whose last beat is on the RX
-pins in cycle ``e`` frees the tag for a read whose first beat is on TX in cycle ``e + 5``
-or later. A take in cycle ``e + 2`` is still ahead of that completion by the rule at the RX
-port, and a read reaches TX two cycles after its take. The interface specification leaves
-the cycles after that open (the Nikko-NTB non-posted tracker notes, section Tags, give
-``e + 9``), so the ledger allows the whole range. A retired tag stays quarantined until
-its age reaches TMO_LIMIT again, and the ledger takes the earliest cycle in which that can
-end: the expiry no earlier than a lone tag's or than the containment entry, a tick in the
-cycle before the expiry already counting, the end three cycles after the tick that
-completes the period, and the read on TX two cycles after its take. A write to
+that ends the read, or until the tag is retired. The ledger then allows the tag again from
+the earliest cycle that the interface specification (section Tag reuse) gives:
+
+* Freed by a completion whose last beat is on the RX pins in cycle ``e``, the tag may be
+  carried by a read whose first beat is on TX in cycle ``e + 9`` or later.
+* Freed by the end of a quarantine, whose release is applied in cycle ``q``, it may be on
+  TX from ``q + 3``. The ports do not show ``q``, so the ledger takes the earliest one: the
+  expiry no earlier than a lone tag's or than the containment entry, the quarantine age
+  counting the ticks from the expiry cycle on, that cycle included, and the release three
+  cycles after the tick that brings that age to TMO_LIMIT. With TMO_LIMIT at zero the
+  release comes two cycles after the expiry, so the tag may be on TX from the expiry
+  cycle + 5.
+
+For example, a completion whose last beat is on C RX in cycle 500 lets a read carry its tag
+on C TX from cycle 509, and a lone tag that expires in cycle 1003 with TMO_PRESCALE 100 and
+TMO_LIMIT 4 is released in cycle 1403 and may be on TX from 1406. The completion bound is
+exact. The quarantine bound is exact for a lone tag whose expiry was not held back, and
+early by the cycles of any hold or round-robin wait, which the ports do not show. A write to
 TMO_PRESCALE or TMO_LIMIT lets every quarantine of that tracker end at once, and a
 completion that may have been forwarded just after a containment frees its tag as if it
 had been.
+
+A message carries the address and data that its vector's table entry held in the cycle
+before it entered LP, so a table write applied in cycle ``W`` reaches the messages that
+enter LP in ``W + 2`` or later. The scoreboard keeps every entry of each vector with the
+cycle it took effect and checks each message against the entries it may carry. The ports do
+not show when a message entered LP, which is between its earliest cycle and three cycles
+before its first beat on TX. For a doorbell's message the scoreboard knows the cycle
+exactly when the vector and its function could send from before the ring on and LP was
+empty: then the message entered LP in ``N + 5`` for a ring applied in cycle ``N`` and must
+carry the entry of ``N + 4``. The scoreboard takes LP as empty when no bridge-made write has
+left the port since 64 cycles before ``N + 5`` and the side is not contained. Otherwise any
+entry held between the earliest cycle and the last one is accepted, and for interrupts
+other than doorbells the earliest cycle is taken as 8 cycles before the model's trigger,
+because their delay is not stated.
 
 The tracker part of the model keeps one log per epoch. A good, forwarded posted write with
 nonzero byte enables that arrives on the chassis port into a tracked window is entered in
@@ -231,7 +254,12 @@ Checks
        and a sideband change from two cycles after it is on the pins.
    * - tag reuse
      - The tracker tag of every forwarded read is neither held by an earlier read that has
-       not ended nor in a quarantine that cannot have ended yet (see the ledger above).
+       not ended nor carried before the earliest reuse cycle of the specification (see the
+       ledger above).
+   * - MSI-X entry
+     - Every message carries an entry its vector held in the cycle before it may have
+       entered LP, and exactly the entry of ``N + 4`` when the scoreboard knows it entered
+       in ``N + 5`` (see above).
    * - one answer
      - Every non-posted request ends with exactly one complete answer (all its bytes, or an
        error status) or a timeout completion, except the ones the bridge must drop.
@@ -275,6 +303,9 @@ finds the design otherwise reports it.
   ERR_CONTAINED_DROP on that side and counted as dropped.
 * ERR_CPL_TIMEOUT carries a header that the register reference does not give, so it is
   not compared.
+* The register reference does not say what the shift field of window 0's CTRL and the
+  segment table read in the build without the segment table, so neither is compared there.
+  The segmented bit is taken to read 0, as the bit exists only with the segment table.
 * TRK_CTRL may be read late in a write's path, so writes that arrive up to 12 cycles
   before tracking is switched may be recorded or not.
 * A TLP that is on the TX pins, or starts there, in the cycle its link goes down is lost.
@@ -330,8 +361,12 @@ finds the design otherwise reports it.
 Tests
 -----
 
-Tests are listed in ``dv/top/tests.txt`` with a fixed seed and a build. The same name may
-run in both builds. Plusargs choose a part of a test.
+Tests are listed in ``dv/top/tests.txt`` with a fixed seed and a build: ``default``,
+``notrk`` (``TRACKER_EN=0``) or ``noseg`` (``SEGMENT_EN=0``). The same test may run in
+several builds, and the Build column names them (``both`` is default and notrk). Plusargs
+choose a part of a test. A unit suite's ``tests.txt`` may name a build after the seed, whose
+parameter overrides are then passed to the unit bench. The translation unit bench runs each
+of its tests also in the ``noseg`` build.
 
 .. list-table::
    :header-rows: 1
@@ -341,7 +376,7 @@ run in both builds. Plusargs choose a part of a test.
      - Build
      - Covers
    * - ``smoke``
-     - both
+     - all three
      - One write and one read in each direction, ID from both BARs. Also from a random
        start state.
    * - ``latency``
@@ -349,9 +384,10 @@ run in both builds. Plusargs choose a part of a test.
      - Posted-write latency from C RX to H TX, untracked, tracked on a new region and on the
        same region again. Each must be 10 cycles; the worst is the target figure.
    * - ``random_traffic``
-     - both
+     - all three
      - Random reads and writes both ways through all eight windows per side, window 0 in
-       segment mode with two invalid segments and requests past the 32 segments,
+       segment mode (not in ``noseg``) with two invalid segments and requests past the 32
+       segments,
        3-DW and 4-DW forms both ways, requester-ID table off, on (with IDs not in it) and
        off again, random credit delays (finite) and infinite credits.
    * - ``errors``
@@ -548,6 +584,45 @@ run in both builds. Plusargs choose a part of a test.
        completions (and 8 already on their way) may reach H TX before its own. The bound of
        the specification counts held cycles, which the ports do not show, so the test
        counts the expiries that one sweep allows instead.
+   * - ``window0_flat``, ``window0_flat_default``
+     - noseg, default
+     - Window 0 of both sides with its segmented bit written, shifts 16, 12, 5 and 63, a
+       segment table with entries 5 and 17 invalid, and window 7 laid over window 0 from
+       segment 32 on. A write and a read into each of the first 40 segments and at each
+       shift's boundaries, then the same with the bit clear. Without the segment table
+       every request must be translated as by a plain window 0 and every read answered
+       with data. With it, the reads into invalid segments and past the 32 must get UR and
+       never reach window 7. BUILD, window 0's CTRL and two segment entries are read back.
+   * - ``cov_paths_noseg``
+     - noseg
+     - ``cov_paths`` without its segment window part.
+   * - ``tag_bound_completion``
+     - default
+     - All 256 tags toward the chassis live and one read waiting. In 24 rounds one read
+       ends with a completion (one or nine beats, every third with UR status), and the
+       waiting read must carry that tag at exactly ``e + 9``, because no other tag is free.
+       Then two reads are sent once a tag is freed, so that they carry it about 8 and 30
+       cycles after ``e + 9``.
+   * - ``tag_bound_quarantine``
+     - default
+     - 256 host reads, one every other cycle, none answered, tick every 2 cycles and
+       TMO_LIMIT 255, so every tag expires and is released alone. One read waits and must
+       carry the first tag at exactly ``q + 3``. Twelve reads sent once the second release
+       is due reach C TX 4 to 15 cycles after the first cycle their tags may be reused, and
+       must take the tags in the order they were freed.
+   * - ``msix_rewrite``
+     - default
+     - Posted credits of one TX port used up, a doorbell of that side rung by the peer, and
+       the vector's address (two dwords) rewritten 2, 3, 4, 5, 12 and 40 cycles after the
+       ring is applied, with its data one cycle later, on each side. The message waits in
+       LP and, once credit returns, must carry the entry of ``N + 4``: both new at 2, new
+       address with old data at 3, both old from 4 on. The scoreboard must have known the
+       LP cycle of every message.
+   * - ``msix_rewrite_lp_full``
+     - default
+     - Chassis posted credits used up, four chassis doorbells rung to fill its LP, then a
+       fifth. The fifth vector's entry is rewritten while its message waits for room, and
+       the message must carry the new entry.
    * - ``err_flood``
      - both
      - The chassis sends a bad completion in every cycle for 1,200 cycles (six timeout
@@ -712,7 +787,11 @@ Cover points
        down or not)
    * - tag reuse
      - tag freed by a completion or by a quarantine, by the cycles between the first cycle
-       the ledger allows and the reuse (0 to 3, 4 to 15, 16 or more)
+       the ledger allows and the reuse (0 to 3, 4 to 15, 16 or more). Every one of the six
+       bins can be reached under the specification's rule: ``tag_bound_completion``
+       reaches the three bins of a completion, ``tag_bound_quarantine`` a quarantine 4 to 15 cycles
+       after the bound, ``tag_reuse_timeout`` one at the bound and ``tag_reuse_contain``
+       one 16 or more cycles after it.
 
 Running
 -------
@@ -727,13 +806,10 @@ a window or table change use either state.
 Results
 -------
 
-All 73 lines of the top-level suite were run with the runner of ``make test`` on the
-design as it stood when this plan was last updated, with the simulation twins of the
-formal proofs bound. All 73 pass. The unit suites were not rerun for this update. LP's
-completion count changed after that run, and 11 of the top-level tests (among them
-``drain_dense`` and ``drain_sparse``) were run again on the new design. The two drain
-figures below are from that rerun, a cycle more each than before, and the rest are from the
-full run.
+All 82 lines of the top-level suite and the 21 of the translation unit bench were run with
+the runner of ``make test`` on the design as it stood when this plan was last updated, with
+the simulation twins of the formal proofs bound. All pass. The other unit suites were not
+rerun for this update.
 Verilator 5.052 reads the testbench with the design without error (``--lint-only
 --timing``, lint and style warnings off, and SYMRSVDWORD off for the argument named
 ``reference``). Every test also runs under Verilator in ``make coverage`` (see Coverage).
@@ -820,13 +896,14 @@ Coverage
 ``make coverage`` measures which lines and branches of the RTL the tests reach and checks
 that the cover points above are hit. The simulator counts neither, so the run uses
 Verilator 5.052: ``cov/coverage.py`` builds the top-level testbench once per shipped build
-(default, and ``TRACKER_EN=0``) and each unit bench once, with ``--coverage-line
+(default, ``TRACKER_EN=0`` and ``SEGMENT_EN=0``) and each unit bench once (with the
+parameter overrides of any build its tests name), with ``--coverage-line
 --coverage-user``, runs every test of ``make test`` on ``COV_JOBS`` jobs (``JOBS`` unless
 set), merges their data with ``verilator_coverage`` and reports per unit folder and per
 build. The top-level images are built first, at ``-O1``, and the unit benches at ``-O0``
 (``cov/verilator_unit.f``), since their tests take about a second each. Every file under
 ``rtl/`` that a shipped build compiles is measured except the bound checkers. A point
-counts once per place in the source, hit when any instance of it in either build was hit.
+counts once per place in the source, hit when any instance of it in any build was hit.
 Unit benches may add hits to those points but bring none of their own. Line and branch
 figures are Verilator's: a line point is a block of statements, a branch point an arm of
 an ``if``, ``case`` or ``?:``.
@@ -867,7 +944,7 @@ as written, and the register reference does not say which is right.
 Figures
 ~~~~~~~
 
-.. list-table:: Coverage by ``make coverage``, all 208 tests, 8 jobs
+.. list-table:: Coverage by ``make coverage``, all 227 tests, 2 jobs
    :header-rows: 1
    :widths: 20 40 40
 
@@ -879,10 +956,10 @@ Figures
      - 100.0% (24/24)
    * - egress
      - 93.1% (81/87)
-     - 100.0% (144/144)
+     - 100.0% (142/142)
    * - front
      - 100.0% (144/144)
-     - 99.5% (211/212)
+     - 99.5% (213/214)
    * - nptrk
      - 93.3% (97/104)
      - 100.0% (152/152)
@@ -900,21 +977,24 @@ Figures
      - 97.4% (1068/1096)
    * - default build alone
      - 94.0% (637/678)
-     - 97.4% (1064/1092)
+     - 97.3% (1062/1092)
    * - ``TRACKER_EN=0`` build alone
      - 94.8% (477/503)
-     - 96.9% (787/812)
+     - 96.7% (785/812)
+   * - ``SEGMENT_EN=0`` build alone
+     - 94.0% (637/678)
+     - 97.1% (1060/1092)
 
 A build's own figure counts the points of its image, hit by its own top-level tests and by
-the unit benches, and is held to the same 90% as the total. The two builds share all but a
-few points, and the default build's tests hit every shared point that the other's do.
+the unit benches, and is held to the same 90% as the total. The builds share all but a few
+points.
 
-The run took 453 s of wall time on 8 jobs while other work kept the machine busy (load 17
-to 38, a run of ``make test`` on 2 jobs among it), and 1,487 CPU seconds, 1,106 of them
-building the nine images. The two top-level images took 273 and 293 s each on two jobs
-(about 280 CPU seconds each), and the seven unit benches 91 to 190 s each on one. An
-earlier run under a load of 25 to 42 took 627 s. 38 of the 40 cover points of the plan are
-hit.
+The run took 952 s of wall time on 2 jobs while other work kept the machine busy (a run of
+``make test`` on 2 jobs among it), and 1,751 CPU seconds, 1,385 of them building the eleven
+images (three top-level builds, the translation bench twice and the six other unit
+benches). All 40 cover points of the plan are hit. An earlier run of 208 tests on 8 jobs,
+before the build without the segment table and the tag bound and MSI-X rewrite tests were
+added, took 453 s and hit 38 of them.
 
 Exclusions
 ~~~~~~~~~~
@@ -935,9 +1015,6 @@ can do.
        increment fields' maximum, so what is owed never exceeds the clamp.
    * - ``nk_rx_credit.sv``, the two ``if`` of the capped slack
      - ``hdr_capped`` and ``data_capped`` are tied to 0 for the same reason.
-   * - ``nk_xlat.sv``, ``SEGMENT_EN ? ... : '0``, and ``nk_xlat_regs.sv``, the ``else`` of
-       ``if (SEGMENT_EN)`` in the segment table read
-     - ``SEGMENT_EN`` is 1 in both shipped builds.
 
 Not reached
 ~~~~~~~~~~~
@@ -953,11 +1030,9 @@ and leaves them in the figures). They are the decodes of ``nk_regs``, ``nk_local
   oversized malformed TLP reaches;
 * the bin map's stall counter saturating at 2^32 - 1 (``nk_binmap.sv``).
 
-Two cover points of the tag reuse group stay known misses: no test reuses a tag freed by a
-completion within 3 cycles of the first cycle the ledger allows (976 reuses come 4 to 15
-cycles after it), and none reuses a tag freed by a quarantine 4 to 15 cycles after it (65
-come within 3 cycles). Whether the design can do either is for the tag reuse tests to
-settle.
+The two cover points of the tag reuse group that earlier runs missed are reached by
+``tag_bound_completion`` (a tag freed by a completion reused at the bound) and
+``tag_bound_quarantine`` (a tag freed by a quarantine reused 4 to 15 cycles after it).
 
 Gate-level simulation
 ---------------------

@@ -1152,11 +1152,14 @@ class nk_model;
     return 0;
   endfunction
 
-  // First cycle in which the quarantine of a tag retired in cycle expiry or later can end. The
-  // tick of the cycle before the expiry may already count toward the new age.
+  // First cycle in which the release of a tag retired in cycle expiry or later can be
+  // applied. The quarantine age counts the ticks from the expiry cycle on, that cycle
+  // included, and without a limit the release comes two cycles after the expiry.
+  localparam int ZERO_LIMIT_RELEASE = 2;
+
   function longint quarantine_end_bound(side_e egress, longint expiry);
-    if (npt_limit[egress][7:0] == 0) return expiry;
-    return limit_edge(egress, expiry - 1);
+    if (npt_limit[egress][7:0] == 0) return expiry + ZERO_LIMIT_RELEASE;
+    return limit_edge(egress, expiry);
   endfunction
 
   function void release_tag(side_e egress, int tag, bit quarantine);
@@ -1667,7 +1670,12 @@ class nk_model;
         W_LIMIT_HI: return win.limit[63:32];
         W_XLAT_LO: return {win.xlat[31:12], 12'h000};
         W_XLAT_HI: return win.xlat[63:32];
-        W_CTRL: return windows[side][w].ctrl;
+        W_CTRL: begin
+          // The register reference does not say what the shift of window 0 reads without
+          // the segment table, so it is not compared there.
+          if (w == 0 && !segment_en) known = ~32'h0000_3F00;
+          return windows[side][w].ctrl;
+        end
         default: begin
           known = '0;
           return 0;
@@ -1676,6 +1684,8 @@ class nk_model;
     end
     if (offset < 16'h200) begin
       int index = (offset - 16'h100) / 8;
+      // nor what the segment table reads when it is not built
+      if (!segment_en) known = '0;
       if (offset[2] == 0) return {seg_lo[side][index][31:12], 11'h0, seg_lo[side][index][0]};
       return seg_hi[side][index];
     end
@@ -1887,6 +1897,12 @@ class nk_model;
         0: msix_addr_lo[side][index] = merge(msix_addr_lo[side][index], value, enables) & ~32'h3;
         4: msix_addr_hi[side][index] = merge(msix_addr_hi[side][index], value, enables);
         8: msix_data[side][index] = merge(msix_data[side][index], value, enables);
+        default: ;
+      endcase
+      case ((offset - R_MSIX_TABLE) % 16)
+        0, 4, 8:
+        sb.msix_entry_written(side, index, vector_addr(side, index), msix_data[side][index],
+                              edge_now);
         default: begin
           bit was = msix_vctrl[side][index][0];
           msix_vctrl[side][index] = merge(msix_vctrl[side][index], value, enables) & 32'h1;
@@ -1921,9 +1937,9 @@ class nk_model;
         W_XLAT_HI: win.xlat[63:32] = merge(win.xlat[63:32], value, enables);
         W_CTRL: begin
           bit [31:0] ctrl = merge(windows[side][w].ctrl, value, enables);
-          bit [31:0] keep = 32'h0000_3F01;
-          if (side == SIDE_C) keep |= CTRL_TRACKED;
-          if (w == 0 && segment_en) keep |= CTRL_SEGMENTED;
+          bit [31:0] keep = CTRL_ENABLE;
+          if (side == SIDE_C && tracker_en) keep |= CTRL_TRACKED;
+          if (w == 0 && segment_en) keep |= CTRL_SEGMENTED | 32'h0000_3F00;
           win.ctrl = ctrl & keep;
           save_prev(side, commit_band);
           windows[side][w] = win;

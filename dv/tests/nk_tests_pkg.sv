@@ -28,6 +28,9 @@ package nk_tests_pkg;
   `include "test_msix_mask.svh"
   `include "test_expiry_fair.svh"
   `include "test_cov_paths.svh"
+  `include "test_window0_flat.svh"
+  `include "test_tag_bound.svh"
+  `include "test_msix_rewrite.svh"
   `include "test_err_flood.svh"
   `include "test_contain_exit.svh"
   `include "test_reset_sweep.svh"
@@ -64,6 +67,9 @@ package nk_tests_pkg;
     test_msix_mask msix_mask_test;
     test_expiry_fair expiry_fair_test;
     test_cov_paths cov_paths_test;
+    test_window0_flat window0_flat_test;
+    test_tag_bound tag_bound_test;
+    test_msix_rewrite msix_rewrite_test;
     test_err_flood err_flood_test;
     test_contain_exit contain_exit_test;
     test_reset_sweep reset_sweep_test;
@@ -188,6 +194,18 @@ package nk_tests_pkg;
       "cov_paths": begin
         cov_paths_test = new(name, env);
         return cov_paths_test;
+      end
+      "window0_flat": begin
+        window0_flat_test = new(name, env);
+        return window0_flat_test;
+      end
+      "tag_bound": begin
+        tag_bound_test = new(name, env);
+        return tag_bound_test;
+      end
+      "msix_rewrite": begin
+        msix_rewrite_test = new(name, env);
+        return msix_rewrite_test;
       end
       "err_flood": begin
         err_flood_test = new(name, env);
