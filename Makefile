@@ -225,7 +225,7 @@ equiv-units:
 # Gate-level run of the synthesized netlist (make synth) with the top-level testbench, from
 # unknown register values. A shell named like the top holds the netlist and checks that
 # every control output is known from the end of reset on. The netlist is the default build,
-# and the build without the tracker is named only so that the test list reads.
+# and the other builds are named only so that the test list reads.
 GLS_TESTS ?= top/smoke
 GLS_TIMEOUT ?= 7200
 GLS_NETLIST ?= $(BUILD)/synth/$(TOP).v
@@ -242,8 +242,8 @@ gls:
 	python3 dv/run_tests.py --jobs 1 --timeout $(GLS_TIMEOUT) \
 	  --check '$(SIM_CHECK)' --run '$(SIM_RUN)' --param '$(SIM_PARAM)' \
 	  --random-state '$(SIM_RANDOM_STATE)' --known /dev/null \
-	  --build default '$(BUILD)/gls/gates.f dv/gls/gls.f' '' \
-	  --build notrk '$(BUILD)/gls/gates.f dv/gls/gls.f' 'TRACKER_EN=0' --out $(BUILD)/gls/test \
+	  $(foreach build,$(BUILDS),--build $(build) '$(BUILD)/gls/gates.f dv/gls/gls.f' \
+	    '$($(build)_PARAMS)') --out $(BUILD)/gls/test \
 	  --only $(GLS_TESTS)
 	@for test in $(GLS_TESTS); do \
 	  log=$(BUILD)/gls/test/$$test.log; \
