@@ -1094,7 +1094,8 @@ difference, a refusal and a run that ends without an answer within ``EQUIV_WALL`
 ``make equiv-units`` proves every unit that the top places, once for each set of
 parameters, and then the top itself with those units as boxes, so that the proofs together
 cover the whole default build. ``nk_local_req`` and ``nk_tx_frame`` are placed twice with
-the same parameters and proved once. The build without the tracker is not proved.
+the same parameters and proved once. The builds without the tracker and without the
+segment table are not proved.
 
 .. list-table:: Equivalence of the synthesized units, measured by ``make equiv-units``
    :header-rows: 1
