@@ -1233,8 +1233,7 @@ an x, the job lets the netlist take any value there, and the proof then says les
 bits. In ``nk_local_req``, ``nk_egress_q`` and ``nk_tracker`` the reference writer puts an x
 on the arm of an ``if``/``else if`` chain that no condition selects, for registers that
 hold their value in that case (``timeout_turn`` and ``refuse_held`` in ``nk_local_req``, for
-example), and ``nk_tracker`` also reads ``rec_slots`` in the log writer at an index that
-synthesis warns can pass the end of the array.
+example).
 
 Routed netlists are proved with ``make equiv EQUIV_NETLIST=<routed netlist>``, which leaves
 out the pinless fill, tap and decap cells and gives their count. Two have been run, both
