@@ -36,7 +36,7 @@ RUN_TESTS = python3 dv/run_tests.py --jobs $(JOBS) --timeout $(TEST_TIMEOUT) \
 include formal/formal.mk
 include cov/coverage.mk
 
-.PHONY: help check-tools lint test elab model synth equiv equiv-units gls pnr mutants mutants-ci clean
+.PHONY: help check-tools lint test elab model synth test-bugs equiv equiv-units gls pnr mutants mutants-ci clean
 
 help:
 	@echo "make lint | test | elab | coverage | formal | model | synth | equiv | equiv-units | gls | pnr | mutants | mutants-ci | clean"
@@ -165,6 +165,11 @@ pnr-%:
 mutants:
 	@python3 dv/mutants/run.py --runner "$(RUN_TESTS)" --jobs $(JOBS) --out $(BUILD)/mutants \
 	  --table $(MUTANT_TABLE)
+
+# deliberate test bugs, each of which a named checker must report
+test-bugs:
+	@python3 dv/mutants/run.py --runner "$(RUN_TESTS)" --jobs $(JOBS) --out $(BUILD)/test-bugs \
+	  --table dv/mutants/test_bugs.tsv
 
 mutants-ci:
 	@python3 dv/mutants/run.py --runner "$(RUN_TESTS)" --jobs $(JOBS) --out $(BUILD)/mutants \

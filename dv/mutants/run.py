@@ -53,15 +53,24 @@ def apply(row, root, folder):
     def code(line):
         return line.split("//", 1)[0].strip()
 
-    if not (0 < number <= len(lines) and code(lines[number - 1]) == row["old"]):
-        matches = [index + 1 for index, line in enumerate(lines) if code(line) == row["old"]]
+    # A deliberate test bug may span consecutive lines, written with a literal \n between them.
+    olds = row["old"].split("\\n")
+    news = row["new"].split("\\n")
+
+    def fits(start):
+        return start + len(olds) <= len(lines) and all(
+            code(lines[start + offset]) == text for offset, text in enumerate(olds))
+
+    if not (0 < number <= len(lines) and fits(number - 1)):
+        matches = [index + 1 for index in range(len(lines)) if fits(index)]
         if len(matches) != 1:
             return "line gone" if not matches else "line not unique"
         number = matches[0]
     line = lines[number - 1]
     indent = line[:len(line) - len(line.lstrip())]
     comment = line[len(line.split("//", 1)[0]):]
-    lines[number - 1] = indent + row["new"] + (" " + comment.lstrip() if comment else "")
+    first = indent + news[0] + (" " + comment.lstrip() if comment else "")
+    lines[number - 1:number - 1 + len(olds)] = [first] + [indent + text for text in news[1:]]
     path.write_text("\n".join(lines))
     return None
 
