@@ -149,6 +149,13 @@ TMO_PRESCALE or TMO_LIMIT lets every quarantine of that tracker end at once, and
 completion that may have been forwarded just after a containment frees its tag as if it
 had been.
 
+``make test-bugs`` shows that the ledger sees a release one cycle early. It applies a
+deliberate test bug (``dv/mutants/test_bugs.tsv``, row TB1) to a copy of the RTL: the
+non-posted tracker pushes a released tag into its free list in the cycle of the release
+instead of the next. ``top/tag_bound_completion`` then fails, and the first error is the
+ledger's (``tag 0 carried at 904, 1 cycles before it may be reused``), which is what the
+row requires. The target runs outside CI.
+
 A message carries the address and data that its vector's table entry held in the cycle
 before it entered LP, so a table write applied in cycle ``W`` reaches the messages that
 enter LP in ``W + 2`` or later. The scoreboard keeps every entry of each vector with the
