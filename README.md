@@ -75,6 +75,7 @@ The tools and the step each one runs are listed in [tools/README.rst](tools/READ
 | `make formal` | the formal proofs, one line per property |
 | `make formal-twins` | unit tests with the proofs' simulation twins bound in |
 | `make model` | the two protocol models (outside CI) |
+| `make test-bugs` | deliberate test bugs, each of which a named checker must report (outside CI) |
 | `make synth` | synthesis and timing of the full design at the slow corner (outside CI) |
 | `make pnr` | synthesis, layout, the layout check and routed-netlist equivalence of the full design, or of the blocks in `PNR_BLOCKS` (outside CI) |
 | `make equiv`, `make equiv-units` | equivalence of one unit's netlist, or of every unit of the default build, to the RTL (outside CI) |
@@ -96,13 +97,13 @@ the routed netlist were measured on an earlier RTL, as their rows say.
 | Cut to completion record and MSI-X at H TX, 256 dirty bins, host data at half load | at most 1,500 cycles | 822 (all dense), 662 (sparse mix) | `make test` (top/drain_dense, top/drain_sparse) |
 | 512-byte reads from the host, completer latency 800 cycles | at least 53.2 bytes of read data per cycle | 56.9 | `make test` (top/read_bw) |
 | Containment exit, 256 live tags, idle H TX | by C + 261, the specification's bound | C + 258 to C + 259 | `make test` (top/contain_exit_idle) |
-| Mutants, one-line faults drawn across the units | every one killed, at most two waived | @MUTANTS@ | `make mutants-ci` |
-| RTL line and branch coverage, three builds | at least 90% each, every exclusion with a reason, the test plan's cover points | @COVERAGE@ | `make coverage` |
-| Formal proofs | every property proved, or bounded at its stated depth | @FORMAL@ | `make formal` |
+| Mutants, one-line faults drawn across the units | every one killed, at most two waived | 28 of 30 killed; M014 and M032 waived with reasons, not shown equivalent (M036 replaced M026, whose line is gone) | `make mutants-ci` |
+| RTL line and branch coverage, three builds | at least 90% each, every exclusion with a reason, the test plan's cover points | 94.0% of lines and 97.5% of branches over all 227 tests of `make test`; each build alone at least 94.0% and 96.7%; 40 of 40 cover points hit | `make coverage` |
+| Formal proofs | every property proved, or bounded at its stated depth | 120 properties proved, 3 bounded at their stated depths (egress progress 21, LP through the RAM 12, timeout progress 52), 25 cover statements reached, none failed | `make formal` |
 | Clock, 533 MHz (1.876 ns), slow corner, synthesis estimate | no negative slack | missed: -106.4 ps worst slack, -767 ps in all over 14 endpoints, all in the non-posted tracker's round-robin picks (423,515 cells, 93,800 registers; see the known issues) | `make synth` |
 | Layout, full design, WC and BC at 1.876 ns | every net routed, no router DRC fault, no negative setup or hold slack, minimum and maximum delay on every port | met on the RTL before the latest timing and error-path changes: setup 55.8 ps (WC) and 781.0 ps (BC), hold 30.6 ps (WC) and 0.38 ps (BC), no fault, no unrouted net, both delays on all 2,523 ports; 485,268 cells, 99 `fakeregfile_128x64` and 8 `fakeregfile_32x46` | `make pnr` |
 | Routed netlist equal to its RTL | proved | the full design's routed netlist above, in one piece (682 s, 10.4 GB) | `make equiv` |
-| Synthesized units equal to their RTL | proved | all 18 units and the top with the units as boxes, on the present RTL | `make equiv-units` |
+| Synthesized units equal to their RTL | proved | all 18 unit netlists (437,112 cells) and the top with the units as boxes, on the present RTL | `make equiv-units` |
 | Gate-level run from unknown values | top/smoke passes, every control output known after reset | passes on the present synthesized netlist, 1,550 cycles a side checked, none unknown; also on the routed netlist above | `make gls` |
 
 The tests, their checks and cover points are described in the test plan
@@ -118,15 +119,24 @@ probe, with its reason. No test in `make test` fails, and `dv/known_issues.txt` 
 
 - Clock: `make synth` misses 533 MHz at the slow corner by 106.4 ps on 14 endpoints, all in
   the non-posted tracker's round-robin expiry and release picks (`nk_npt_pick`), a search
-  over 256 tags in one cycle. Four rounds of RTL fixes cleared every other failing path (the
-  TX credit check, the egress grant, the cut timer's compare sum, the translation's offset
-  subtract). The same pick logic gave -36.8 ps in the run before the last merge, which
+  over 256 tags in one cycle. RTL fixes cleared every other failing path (the TX credit
+  check, the egress grant and the tag take, the cut timer's compare sum, the translation's
+  offset subtract). The same pick logic gave -36.8 ps in the run before the last merge, which
   changed only the LP queue, so the figure moves by tens of picoseconds from run to run
   because synthesis times wires by fan-out alone. The next step is a two-level pick with
-  registered group summaries.
+  registered group summaries. Synthesis's own estimate with layout wires, the clock tree
+  and port buffers puts the same netlist within the clock with 10 ps to spare, and the layout of the
+  earlier RTL met it after repair, but `make synth` judges the ideal-clock figure.
+- Equivalence lets the netlist take any value where the RTL leaves an x, in `nk_local_req`,
+  `nk_egress_q` and `nk_tracker` (an unselected arm of an if/else-if chain for registers that
+  hold their value). The flat netlist in one piece was proved only on the earlier RTL
+  (1,666 s, 10.2 GB). The builds without the tracker or the segment table are neither proved
+  nor run at gate level, and the gate-level run has no delays.
 - Layout: `make pnr` was run on the RTL before the latest timing fixes and error-path
   changes, and not repeated, because the full design takes about 90 minutes in the flow.
-  That layout passed every item, but BC hold met by only 0.38 ps. The 128x64 register file
+  That layout passed every item but equivalence, which `make pnr` could not call yet; its
+  routed netlist was then proved with `make equiv` against the RTL it came from. BC hold
+  met by only 0.38 ps. The 128x64 register file
   routes only from a copy of its LEF with its M4 power straps moved off the pins, because
   the platform's straps sit 0.024 um from them, inside the end-of-line spacing. A unit laid
   out alone (the egress queue) misses hold at its inputs by 224 ps under the chip's port
@@ -138,13 +148,12 @@ probe, with its reason. No test in `make test` fails, and `dv/known_issues.txt` 
   property is bounded at 21 cycles. The timeout progress proof assumes that no request takes
   a tag once completions stop; with takes free, bmc reached 46 of 52 cycles and pdr stopped
   undecided at frame 21 after 30 minutes.
+- Coverage: Verilator does not count the arms of an `if` or `case` inside a function that
+  end in `return`, and those 67 points (41 lines, 26 branches) stay in the figures as
+  misses.
 - Mutants: M014 and M032 are the two waived survivors, with their reasons, and are not shown
   equivalent (eqy did not finish on the non-posted tracker in 15 minutes, and it cannot
   compare a changed reset value).
-- The deliberate test bug that releases a tag one cycle early has not been built. The tag
-  ledger checks the exact reuse cycles, and a one-cycle shift of its constants in a hand run
-  was flagged, but the release path needs a two-line change, which the mutant runner does
-  not apply.
 - The tracker pipeline model runs at two bins and two keys with a descriptor FIFO of depth
   two, with the log writer's record wait, and finds DR6b when the visit check is removed.
   With three keys it does not finish in five minutes. The ordering model covers one
