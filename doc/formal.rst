@@ -591,6 +591,12 @@ after it too (see Known failures). The egress tasks that involve LP (``queue_lp`
 ``sby``. They passed as before, and ``queue_lp_ram``, which had failed as listed, now
 passes. Its row gives the new result, and the other rows keep the times of the full run.
 
+A later full run of ``make formal`` on the merged design (the pick and stamp changes of the
+non-posted tracker and the egress queue included), on a quiet machine, gave 148 results
+and no failure: 120 properties proved, 3 bounded at their stated depths (egress progress at
+21 cycles, ``queue_lp_ram`` at 12 and the timeout progress at 52) and 25 covers reached, in
+2,115 seconds of CPU in all.
+
 .. list-table::
    :header-rows: 1
    :widths: 30 26 12 18 14
