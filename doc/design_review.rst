@@ -3,16 +3,19 @@ Design review
 
 The architecture plan was reviewed before any RTL was written, and a second review of the
 plan followed. Each review worked concrete cases through the plan and reported only faults
-that it could show with a failing case. The table keeps every finding, what was changed and
-which test or run covers it. Findings DR1 to DR13 come from the first review and DR14 to DR18
-from the second. DR6b is a second case of DR6 that a seed sweep of the bin map's unit tests
-found in the RTL, DR19 was found by reasoning about the RTL and DR20 by a formal proof of
-the egress queues. Tests are named as
-``suite/test`` and run under ``make test``.
+that it could show with a failing case. Findings DR1 to DR13 come from the first review and
+DR14 to DR18 from the second. Three more were found in the RTL: DR6b by a seed sweep of the
+bin map's unit tests, DR19 by reasoning about the non-posted tracker and DR20 by a formal
+proof of the egress queues.
+
+The table keeps every finding, what was changed and the test or run that covers it. Tests
+are named ``suite/test`` and run under ``make test`` (``make test TESTS='top/queued_read'``
+runs one). Formal tasks are named ``folder.task`` and run under ``make formal``. Where a test
+covers less than the case, the gap is stated in the row.
 
 .. list-table::
    :header-rows: 1
-   :widths: 6 34 8 30 22
+   :widths: 6 30 7 27 30
 
    * - Id
      - Failing case
@@ -25,42 +28,57 @@ the egress queues. Tests are named as
        never falls, so every later cut is refused.
      - high
      - RX framing closes the TLP with a bad last beat in the same cycle, so it leaves with
-       nullify and its descriptor is discarded.
-     - top/link_down_cut, rx_frame/link, egress_q/link_down
+       nullify and its descriptor is discarded. Containment by software takes effect on RX
+       at a TLP boundary.
+     - ``make test``: top/link_down_cut (link drop at each beat of a 17-beat write already
+       on H TX), rx_frame/link (drop before each beat of a six-beat write), xlat/track (a
+       tracked write with a bad last beat drops its pending count), egress_q/link_down.
+       Gap: the top-level test drops the link only inside a write to an untracked window,
+       and no test enters containment by software at each beat of an arriving TLP or drops
+       the link at each beat of a completion.
    * - DR2
      - Link down and up with host-bound FP entries queued. Credits are advertised in full
        again and the old entries return theirs as they leave, so FP and the descriptor
        queue overflow.
      - high
      - Link down keeps buffer occupancy. At link up only free space is advertised.
-     - top/link_flap_full, rx_frame/link
+     - ``make test``: top/link_flap_full (full queues, host credits withheld, then
+       saturating traffic), rx_frame/link (credit given at link up equals the free space)
    * - DR3
      - A tag expires and is reused at once. The first read's completion arrives one cycle
        after the timeout and is taken as the answer to the new read.
      - high
      - A tag retired without its last byte is quarantined for one more timeout period.
-     - np_tracker/tmo_boundary, np_tracker/quarantine, top/np_timeout
+     - ``make test``: top/np_timeout (every tag live, a read waiting, the completion one
+       cycle late), np_tracker/tmo_boundary, np_tracker/quarantine
    * - DR4
      - RAMs are not reset, so stale sub-table valid bits and bitmap words give false hits
        and report unwritten pages after power-up or a reset in mid-traffic.
      - high
      - The tracker writes every sub-table row invalid and every bitmap word zero after each
-       global reset, before its first descriptor.
-     - binmap/init_reset, top/tracker_reset
+       global reset, before its first descriptor. The sweep takes 256 cycles, one bin a
+       cycle, where the plan gave 128, and RX credits are withheld until it ends.
+     - ``make test``: top/tracker_reset (random start state, global reset in traffic,
+       tracked writes during the sweep), top/reset_sweep (random start state, a tracked
+       write in the first cycle the credits allow), binmap/init_reset,
+       binmap/random_init
    * - DR5
      - A completion with a short payload releases its tag at the header and is then
        nullified, so the requester gets neither data nor a timeout.
      - medium
      - The header only reads, checks and marks the tag busy. Advance and release are
        committed at a good last beat.
-     - np_tracker/short_long, top/np_faults
+     - ``make test``: top/np_faults (short and long payloads, single and split),
+       np_tracker/short_long
    * - DR6
      - A late write brings the drain back to a bin it already asked to free. Both requests
        find the flags clear and the bin is handed to two regions.
      - high
      - A free request carries bin, key and slot and frees only if the slot still maps the
        key to the bin and both flags are clear.
-     - binmap/double_visit, the tracker pipeline model under make model
+     - ``make test``: binmap/double_visit. ``make formal``: binmap.ownership
+       (``key_owns_one_bin``, ``bin_owned_once``, ``bin_freed_once``). ``make model``: the
+       tracker pipeline model.
    * - DR6b
      - A late write brings the drain back to a bin it has already sent a free request for.
        The stale request reaches T2 after the second read has cleared the flag but before
@@ -70,15 +88,17 @@ the egress queues. Tests are named as
      - The bitmap store keeps a visit bit per bin from a drain read until the clear of
        what it read is done, and a free request is also dropped while its bin has a visit
        open.
-     - binmap/stale_free_visit, binmap/small_soak_seed1006, the tracker pipeline model
-       under make model
+     - ``make test``: binmap/stale_free_visit, binmap/small_stale_free_visit,
+       binmap/small_soak_seed1006. ``make formal``: binmap.ownership
+       (``bin_freed_idle``). ``make model``: the tracker pipeline model, which finds the
+       case when the visit check is removed.
    * - DR7
      - A chassis data write followed by a doorbell ring. The doorbell is written before the
        data reaches FP, so a host read sees the doorbell before the data.
      - high
      - Register accesses are applied in the cycle a posted write from the same port enters
        FP.
-     - top/doorbell_order
+     - ``make test``: top/doorbell_order
    * - DR8
      - A parked lookup squashes younger lookups whose descriptors had already left the
        queue and returned their credits, so the queue needs more room than the credits
@@ -86,7 +106,9 @@ the egress queues. Tests are named as
      - medium
      - The descriptor queue's read pointer is speculative. A descriptor leaves, and its
        credit returns, only when it passes T2 unsquashed.
-     - binmap/pool_full, binmap/park_squash, top/tracker_pool
+     - ``make test``: top/tracker_pool (one-beat writes at full rate into a full pool),
+       binmap/pool_full, binmap/park_squash, with the descriptor queue's overflow
+       assertions bound
    * - DR9
      - Host max payload 256 and chassis 512. A legal 512-byte chassis write cannot be
        forwarded.
@@ -94,26 +116,28 @@ the egress queues. Tests are named as
      - No splitting, because that needs a payload shifter in both TX paths. Equal settings
        are required, a mismatch is reported as a configuration error, and oversize TLPs are
        dropped and logged.
-     - top/mps_mismatch
+     - ``make test``: top/mps_mismatch, top/mps_mismatch_notrk
    * - DR10
      - A 512-byte completion takes nine beats, so 90% of the 512-bit interface cannot be
        reached.
      - high
      - Port bandwidth is the x8 link rate, 59.1 bytes per cycle, and the target 53.2 bytes
        of read data per cycle.
-     - top/read_bw, np_tracker/throughput
+     - ``make test``: top/read_bw, np_tracker/throughput
    * - DR11
      - Records for 200 dense bins take about 316 host TX beats per cut. With cuts every
        2,000 cycles no design reaches 97% of the untracked build.
      - medium
      - The measurement condition is a cut every 16,384 cycles.
-     - top/tracked_tput, top/tracked_tput_notrk
+     - ``make test``: top/tracked_tput, top/tracked_tput_notrk
    * - DR12
      - Translation cycle 4 held a segment index select, a 32-way select and a 32-bit add,
        about 2.0 ns.
      - low
      - The segment lookup has its own stage.
-     - make synth, which times the full design (its result is in the README)
+     - ``make synth``, which times the full design at the slow corner. It shows no failing
+       path in translation. The design as a whole misses the clock in the non-posted
+       tracker's picks, a known issue.
    * - DR13
      - The host LP queue must hold whole record TLPs, and the tracker entry RAM is written by
        an allocation and a completion update in one cycle.
@@ -121,9 +145,11 @@ the egress queues. Tests are named as
      - LP data RAM on the host TX port. The tracker keeps split-read progress in RAMs of its
        own that only completion updates write, with a flag per tag that says whether the
        progress or the entry is current, so an allocation and an update never share a write
-       port. This replaced an allocation write buffer, which made reads wait for a tag while
-       updates came in every cycle.
-     - np_tracker/b2b, np_tracker/wbuf_hold, np_tracker/update_stream, egress_q/lp_merge
+       port. This replaced the plan's allocation write buffer, which made reads wait for a
+       tag while updates came in every cycle.
+     - ``make test``: np_tracker/b2b, np_tracker/wbuf_hold (named after the write buffer it
+       was first written for), np_tracker/update_stream, egress_q/lp_merge,
+       egress_q/lp_gap
    * - DR14
      - The ring fills while epoch N drains and sets the sticky overflow. A write of N+1 is
        then discarded at once, software clears the sticky status, and N+1's record shows no
@@ -131,35 +157,35 @@ the egress queues. Tests are named as
      - high
      - Overflow is also kept per epoch parity, reported in that epoch's completion record
        and cleared only by writing it.
-     - top/tracker_epoch_overflow, tracker/ring_overflow
+     - ``make test``: top/tracker_epoch_overflow, tracker/ring_overflow
    * - DR15
      - Link down contains a side and only software can leave containment, but everything
        from a contained side is dropped, its own register write included. With both links
        down the bridge is dead until a global reset.
      - high
      - A contained side's register BAR accesses are still served while its link is up.
-     - top/contain_release
+     - ``make test``: top/contain_release
    * - DR16
      - A nullified TLP's credits are never returned by the controller and never restored by
        the bridge, so the TX port runs out of credit for good.
      - high
      - The controller returns no credits for a nullified TLP and TX framing restores the
        ones it charged.
-     - egress_q/nullify, top/nullify_restore
+     - ``make test``: top/nullify_restore, top/order_nullified_credit, egress_q/nullify
    * - DR17
      - A read from the chassis waits for a tag when the chassis link drops. It stays queued,
        and after recovery its completion answers a new read that reused its tag.
      - high
      - Containment discards the contained side's requests waiting in the opposite NP queue
        and in its local request queue, and cannot be left before that is done.
-     - top/queued_read
+     - ``make test``: top/queued_read, top/contain_exit_queued
    * - DR18
      - Records name window offsets. A window remapped within an epoch makes one record
        cover pages of two translated bases.
      - high
      - The region and page come from the translated host address, and the window number
        stays in the key.
-     - top/tracker_remap, top/tracker_window
+     - ``make test``: top/tracker_remap, top/tracker_window
    * - DR19
      - A completer sends a bad or unexpected completion in every cycle while reads toward it
        are due. The tracker's one error output carries the drop reports, each expiry waits
@@ -169,7 +195,7 @@ the egress queues. Tests are named as
      - Timeouts report to the error block on an input of their own, apart from the
        completion checks, and an expiry waits only for room in the timeout request queue.
        No report is dropped, so the error counters see every one.
-     - np_tracker/err_flood, top/err_flood
+     - ``make test``: np_tracker/err_flood, top/err_flood, top/err_flood_notrk
    * - DR20
      - H TX with LP's output buffer full of earlier records, so both beats of a two-beat
        record go into LP's RAM. The TLP counted as complete in the cycle after its last beat
@@ -179,4 +205,11 @@ the egress queues. Tests are named as
      - LP counts a TLP complete a cycle later when its last beat went into the RAM, so it is
        granted only when every beat can follow in the next cycle. A last beat that goes
        straight into the buffer still counts at once.
-     - egress_q/lp_gap, formal egress.queue_lp_ram (``beats_whole``)
+     - ``make test``: egress_q/lp_gap. ``make formal``: egress.queue_lp_ram
+       (``beats_whole``, bounded at 12 cycles).
+
+Every test named above passed in one run of ``make test`` with those tests selected, on the
+revision that last changed this table. The formal tasks egress.queue_lp_ram and
+binmap.ownership were run on their own with SymbiYosys, as ``make formal`` runs them, and
+passed. The runs of ``make synth`` and ``make model`` that the table relies on are the ones
+reported in the README and in the tracker pipeline model notes.

@@ -382,21 +382,22 @@ of its tests also in the ``noseg`` build.
    * - Test
      - Build
      - Covers
-   * - ``smoke``
+   * - ``smoke``, ``smoke_random_state``
      - all three
      - One write and one read in each direction, ID from both BARs. Also from a random
-       start state.
+       start state (default build).
    * - ``latency``
      - both
      - Posted-write latency from C RX to H TX, untracked, tracked on a new region and on the
        same region again. Each must be 10 cycles; the worst is the target figure.
-   * - ``random_traffic``
+   * - ``random_traffic``, ``random_traffic_inf``
      - all three
      - Random reads and writes both ways through all eight windows per side, window 0 in
        segment mode (not in ``noseg``) with two invalid segments and requests past the 32
        segments,
        3-DW and 4-DW forms both ways, requester-ID table off, on (with IDs not in it) and
-       off again, random credit delays (finite) and infinite credits.
+       off again, random credit delays (finite), and in ``random_traffic_inf`` (default
+       build) infinite credits.
    * - ``errors``
      - default
      - Each error of the forwarding path from each side: window miss (posted, read),
@@ -421,7 +422,7 @@ of its tests also in the ``noseg`` build.
      - Design review case DR7: data then doorbell or scratchpad from one side, the other
        side polling, with credit backpressure.
    * - ``mps_mismatch``
-     - default
+     - both
      - Design review case DR9: max payload and max read request mismatches, the
        configuration error, an oversize write dropped, an oversize completion dropped and
        its read timed out, an oversize read refused. Then the mismatch on both sides, with
@@ -496,7 +497,7 @@ of its tests also in the ``noseg`` build.
        is granted and the host contains itself while the first write is on H TX. The first
        leaves whole and the second never starts.
    * - ``contain_exit_idle``, ``contain_exit_busy``, ``contain_exit_queued``
-     - default, and ``busy`` also without the tracker
+     - both
      - All 256 tags toward the chassis live when the host contains the chassis and writes 0
        to CONTAIN right after. The chassis polls CONTAIN every second cycle, and every poll
        applied from the specification's latest exit cycle max(W + 1, C + 16, R + 3) on must
@@ -600,9 +601,10 @@ of its tests also in the ``noseg`` build.
        every request must be translated as by a plain window 0 and every read answered
        with data. With it, the reads into invalid segments and past the 32 must get UR and
        never reach window 7. BUILD, window 0's CTRL and two segment entries are read back.
-   * - ``cov_paths_noseg``
-     - noseg
-     - ``cov_paths`` without its segment window part.
+   * - ``cov_paths``, ``cov_paths_noseg``
+     - all three
+     - Paths the other tests left unreached (see Coverage). In ``noseg`` without its segment
+       window part.
    * - ``tag_bound_completion``
      - default
      - All 256 tags toward the chassis live and one read waiting. In 24 rounds one read
@@ -731,6 +733,42 @@ top-level testbench) map to these tests, in the table's order: ``order_cpl_expir
 ``order_nullified_credit`` and ``order_tag_wait``. The first case names the chassis's
 completion credits, but the completions in question leave on H TX, so the test uses up the
 host's completion credits instead.
+
+Unit suites
+~~~~~~~~~~~
+
+The hardest units have benches of their own, listed in ``dv/suites.txt`` beside the
+top-level suite. Each bench checks its unit cycle by cycle against a reference written in
+the testbench, and each of its tests is described, a line each, in the unit notes:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 10 72
+
+   * - Suite
+     - Tests
+     - Described in
+   * - ``rx_frame``, ``xlat``
+     - 4, 21
+     - Ingress front end, section Unit tests
+   * - ``np_tracker``
+     - 27
+     - Nikko-NTB non-posted tracker notes, section Verification
+   * - ``egress_q``
+     - 26
+     - Nikko-NTB egress queues and TX framing, section Checks and tests
+   * - ``regs``
+     - 23
+     - Register block, errors, doorbells, MSI-X and local completions, section Checks
+   * - ``binmap``
+     - 28
+     - Nikko-NTB tracker core, section Verification
+   * - ``tracker``
+     - 16
+     - Nikko-NTB dirty-page tracker control, section Verification
+
+The tracker control bench runs with a behavioural stand-in for the tracker core, so the
+real core meets the control only in the top-level tests.
 
 Targets
 -------
@@ -929,7 +967,7 @@ report is in ``build/coverage/summary.txt`` and the annotated RTL in
 Tests
 ~~~~~
 
-All 208 tests of ``make test`` run, and ``cov/tests.txt`` leaves none out. Three unit benches
+All 227 tests of ``make test`` run, and ``cov/tests.txt`` leaves none out. Three unit benches
 needed small changes to build in Verilator 5.052, which refuses a cast of an assignment
 pattern to an unpacked struct type (bin map), a task called from a function (register
 block) and a declaration after a statement (tracker). The randomized top-level tests run

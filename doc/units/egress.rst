@@ -371,12 +371,7 @@ The unit testbench in ``dv/unit/egress_q`` drives one port (``+side=c`` selects 
 build, with LP in flops) and checks every TLP on the pins against its own record of what
 was written: beats, dword counts, nullify, queue order, order against older posted writes,
 the NP tag, the controller's credit count, and every credit release. Its tests are listed
-in ``tests.txt``: latency, cut-through with and without waiting for credit, stamps with
-blocked reads and completions, credit skipping, nullify and credit restore, back-to-back
-one-beat TLPs, LP merge, LP in flops, a log TLP granted as soon as it completes behind a
-full ring (``lp_gap``), tracked writes, link down, length mismatches,
-infinite credits, and random traffic, two of them from a random initial state. The
-containment tests are:
+in ``tests.txt``:
 
 .. list-table::
    :header-rows: 1
@@ -384,6 +379,44 @@ containment tests are:
 
    * - Test
      - What it checks
+   * - latency
+     - queue input to TX pins in exactly three cycles on an idle port with credit
+   * - cut_through
+     - TLPs leave while their later beats still arrive, and one that waited for credit
+       leaves from the RAM without gaps while its tail is still coming in
+   * - stamps
+     - reads and completions wait for older posted writes, younger posted writes pass them
+   * - credit_skip
+     - a head without enough credit is skipped and never holds the port
+   * - nullify
+     - bad entries leave with nullify on their last beat, and their credits come back
+   * - length_mismatch
+     - an overlong TLP closed and nullified at the last beat its Length allows, a short one
+       carried as it is
+   * - back_to_back
+     - one-beat TLPs, and one-beat writes interleaved with local completions, one per cycle
+   * - lp_merge
+     - log TLPs and messages merge at TLP boundaries in arrival order, behind older
+       forwarded posted writes
+   * - lp_flops
+     - C TX's LP in flops, a full queue pushing back
+   * - lp_gap
+     - a log TLP whose beats all went through LP's RAM, granted as soon as it counts as
+       complete, still leaves in consecutive cycles (DR20)
+   * - tracked
+     - a tracked write gives back its header through ``trk_fp_left``
+   * - link_down, link_down_c
+     - link down in the middle of a TLP on TX: the rest is dropped and the credits start
+       again from zero
+   * - link_down_grant, link_down_grant_c
+     - a header credit or infinite flag that arrives in the cycle the link goes down lets no
+       waiting read go
+   * - infinite
+     - infinite credits while the controller still sends increments
+   * - random_a, random_b, random_c
+     - random traffic on every queue with random credits, tags and pauses
+   * - random_init, random_init_c
+     - random from a random start state of ``nk_egress_q``
    * - containment, containment_c
      - full FP, LP, NP, FC and LC without credit or tags; all flushed, every RX credit back,
        one report per forwarded write and read, reads refused in order with their original

@@ -360,3 +360,49 @@ expected result of each TLP comes from the window set in force at its ingress cy
 ``counters`` test sends one read of every refusal kind, a forwarded read and a register read,
 and compares the counter events with totals counted by hand (7 ``drop_np``, 7 ``local_cpl``,
 1 ``fwd_np``).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Test
+     - What it does
+   * - rx_frame/decode
+     - 1,500 random TLPs of every kind with header errors, length mismatches, changing max
+       payload and read request settings, the side contained now and then, random credit
+       releases
+   * - rx_frame/decode_seed2
+     - decode from a random start state of ``nk_rx_frame``
+   * - rx_frame/link
+     - the link dropped before each beat of a six-beat write and right after it, the credit
+       given at link up, then traffic again
+   * - rx_frame/tracked
+     - a tracked write's posted header returned only once both its FP entry and its
+       descriptor have left
+   * - xlat/regs
+     - every window register written from one side and read from the other, with masks
+   * - xlat/windows
+     - windows below and above 4 GiB translating across it, 3-DW and 4-DW forms, limits
+   * - xlat/segment
+     - window 0 in segment mode at four shifts, random valid and invalid segments, shifts
+       outside 12 to 40
+   * - xlat/rid
+     - the requester-ID table with a duplicate source ID, switched on and off under traffic
+   * - xlat/routing
+     - register BAR accesses of every size and alignment, header errors, bad last beats,
+       a contained peer, bus master enable clear, zero byte enables
+   * - xlat/counters
+     - one read of every refusal kind, a forwarded read and a register read, against totals
+       counted by hand
+   * - xlat/commit
+     - 24 commits of window 1 while traffic runs into it at full rate
+   * - xlat/track
+     - tracked and untracked windows, bad last beats and zero byte enables, checking each
+       descriptor and pending count event
+   * - xlat/random
+     - 1,500 random requests with window changes, header errors, bad last beats and
+       containment
+   * - ``*_seed2``
+     - windows, commit and random from a random start state of ``nk_xlat``
+   * - ``*_noseg``
+     - every test but the seed variants, in the build without the segment table

@@ -227,8 +227,8 @@ and that records follow the epoch's data. At each completion record the records 
 expanded and compared as page sets with the model, along with the epoch number, cut time,
 producer index and the order of records, producer index, completion record and interrupt.
 
-``tb.f`` builds the bench with the stand-in. ``tb_core.f`` builds it with the real core from
-``rtl/tracker/tracker.f`` once that lands.
+``tb.f`` builds the bench with the stand-in only. The real core is tested by the bin map's
+unit bench and in the top-level tests.
 
 .. list-table::
    :header-rows: 1
@@ -254,9 +254,11 @@ producer index and the order of records, producer index, completion record and i
      - random cut sources and LP readiness, a 32-slot ring, 4 KiB max payload at 90% load
    * - random_init
      - the random test from a random initial state of every flop in ``nk_tracker``
+   * - short_epochs
+     - epochs of one to eight short records, so that an epoch's last record write is one
+       beat of every fill, with the producer index it leaves checked each time
 
-All fifteen pass with the stand-in core in ``make test``. The real core had not landed when
-they were run, so the bench has not yet run against it.
+All sixteen run with the stand-in core in ``make test``.
 
 Drain time from the cut to the completion record's first beat at the LP port, as the
 ``trk_cut_to_crec_lp_cycles`` target lines of ``make test`` (stand-in core, LP ready half
