@@ -99,9 +99,11 @@ Results
 
 One run of ``make pnr`` laid out the full design (block ``full``, top ``nk_ntb_top`` with
 the tracker) and passed every item of the layout check. The equivalence step could not run,
-because ``make equiv`` did not exist yet, so the block as a whole counts as failed. The run
-used the RTL from before the egress arbiter's credit register and the other timing fixes, so
-the current RTL has not been laid out whole.
+because ``make equiv`` did not exist yet, so the block as a whole counts as failed. Its
+routed netlist was proved equal to the RTL it came from afterwards, with ``make equiv`` on
+its own (682 s, 10.4 GB, see the top-level verification, section Equivalence). The run used
+the RTL from before the egress arbiter's credit register and the other timing fixes, so the
+current RTL has not been laid out whole.
 
 .. list-table::
    :header-rows: 1
@@ -192,7 +194,6 @@ Known limits
 - The layout of the full design was measured on the RTL before the timing fixes and has not
   been repeated since.
 - Units laid out alone fail hold at their inputs under the chip's port delays (see above).
-
 - The margins are thin in places: BC hold meets by 0.38 ps.
 - The 128x64 register file routes only from the LEF copy with its straps cut back.
 - The flow takes over 80 minutes for the full design on a shared machine, so CI does not run

@@ -61,7 +61,7 @@ Random requests
 
 The randomized tests draw their requests with ``nk_traffic``, one descriptor
 (``nk_request_desc``) per TLP. ``randomize()`` picks only the window, among those a test
-allows, the requester, TC and attributes. ``post_randomize`` then draws the rest by hand:
+allows, the requester, TC and attributes. ``post_randomize`` then draws the rest without the solver:
 read or write by the test's read percentage, the length in dwords (one dword, 2 to 16, or
 17 up to the test's maximum, weighted 3 to 4 to 3), a 4 KiB page inside the window's span
 and a dword offset that keeps the request within its page, the byte enables (any nonzero
@@ -1307,6 +1307,6 @@ changes:
 
 The full layout holds 99 ``fakeregfile_128x64`` and 8 ``fakeregfile_32x46`` macros, and its
 netlist names no fill, tap or decap cell. The ``nk_egress_ram_q`` netlist with a tap, a fill
-and a decap cell added by hand was also proved, with the three cells left out. The same
+and a decap cell added to a copy of it was also proved, with the three cells left out. The same
 full netlist also passes ``make gls GLS_NETLIST=<routed netlist>`` (top/smoke, no unknown
 control output), on the testbench of the same commit.

@@ -358,8 +358,8 @@ interface and checks every output beat and event of ``nk_xlat`` at its exact cyc
 reference translation in the testbench, including commits at full traffic rate, where the
 expected result of each TLP comes from the window set in force at its ingress cycle. Its
 ``counters`` test sends one read of every refusal kind, a forwarded read and a register read,
-and compares the counter events with totals counted by hand (7 ``drop_np``, 7 ``local_cpl``,
-1 ``fwd_np``).
+and compares the counter events with totals written into the test (7 ``drop_np``, 7
+``local_cpl``, 1 ``fwd_np``).
 
 .. list-table::
    :header-rows: 1
@@ -393,7 +393,7 @@ and compares the counter events with totals counted by hand (7 ``drop_np``, 7 ``
        a contained peer, bus master enable clear, zero byte enables
    * - xlat/counters
      - one read of every refusal kind, a forwarded read and a register read, against totals
-       counted by hand
+       written into the test
    * - xlat/commit
      - 24 commits of window 1 while traffic runs into it at full rate
    * - xlat/track

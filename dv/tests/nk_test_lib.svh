@@ -67,7 +67,7 @@ endclass
 // A random memory request through one window. The solver draws only the window and the
 // header fields, and post_randomize sizes and places the request and fills its payload. The
 // solver of Verilator 5.052 ignores dist weights, refuses a state array indexed by a random
-// variable and is slow on the size and 4 KiB rules, so those are drawn by hand in both
+// variable and is slow on the size and 4 KiB rules, so those are drawn without it in both
 // simulators.
 class nk_request_desc;
   rand bit [$clog2(NUM_WIN)-1:0] window;

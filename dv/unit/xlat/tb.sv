@@ -1076,7 +1076,7 @@ module tb
   endtask
 
   // DROP_NP counts every read refused, whether dropped or answered with UR or CA, and
-  // LOCAL_CPL every answer made here; the totals are counted by hand
+  // LOCAL_CPL every answer made here; the totals are written out below
   task automatic test_counters();
     tlp_t t;
     win_t w;
