@@ -787,10 +787,11 @@ with the same trim model, and the FP, LP and FC entries up to its own entry cycl
 checks each TLP that leaves against the oldest record of its queue. A second checker in the
 same file, ``nk_egress_q_stamps_chk``, checks the stamp bound and the head rule of the
 supporting invariants on every stamp table entry that waits. Both assertions fired in
-``egress_q/random`` when changed in a copy (the bound one short, the head rule inverted), so
-neither holds vacuously.
+the egress queue bench's random test (``+test=random``) when changed in a copy (the bound
+one short, the head rule inverted), so neither holds vacuously.
 
-``make formal-twins`` runs the unit tests ``np_tracker/expiry``, ``np_tracker/quarantine``,
+``make formal-twins`` runs these unit tests, under the names it prints, of which
+``np_tracker/random`` is ``random_a``'s seed: ``np_tracker/expiry``, ``np_tracker/quarantine``,
 ``np_tracker/random``, ``xlat/track``, ``xlat/random``, ``binmap/smoke``,
 ``binmap/same_region``, ``binmap/rate``, ``tracker/timer``, ``tracker/random``,
 ``egress_q/stamps``, ``egress_q/length_mismatch``, ``egress_q/containment``,
