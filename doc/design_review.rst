@@ -135,9 +135,10 @@ covers less than the case, the gap is stated in the row.
        about 2.0 ns.
      - low
      - The segment lookup has its own stage.
-     - ``make synth``, which times the full design at the slow corner. It shows no failing
-       path in translation. The design as a whole misses the clock in the non-posted
-       tracker's picks, a known issue.
+     - ``make synth``, which times the full design at the slow corner. The segment select
+       into the translation's add (``st3_seg_sel`` to ``st4_sum_lo``) has 109 ps of slack,
+       and no translation path fails. The design as a whole misses the clock by 106.4 ps in
+       the non-posted tracker's picks, a known issue.
    * - DR13
      - The host LP queue must hold whole record TLPs, and the tracker entry RAM is written by
        an allocation and a completion update in one cycle.
@@ -209,7 +210,7 @@ covers less than the case, the gap is stated in the row.
        (``beats_whole``, bounded at 12 cycles).
 
 Every test named above passed in one run of ``make test`` with those tests selected, on the
-revision that last changed this table. The formal tasks egress.queue_lp_ram and
-binmap.ownership were run on their own with SymbiYosys, as ``make formal`` runs them, and
-passed. The runs of ``make synth`` and ``make model`` that the table relies on are the ones
-reported in the README and in the tracker pipeline model notes.
+RTL of this revision. The formal tasks egress.queue_lp_ram and binmap.ownership were run
+alone with SymbiYosys, as ``make formal`` runs them, and passed, and ``make synth`` gave the
+figures of DR12. ``make model`` was not run again for this table, and its result is the one
+given in the tracker pipeline model notes.

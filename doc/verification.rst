@@ -1079,6 +1079,42 @@ The two cover points of the tag reuse group that earlier runs missed are reached
 ``tag_bound_completion`` (a tag freed by a completion reused at the bound) and
 ``tag_bound_quarantine`` (a tag freed by a quarantine reused 4 to 15 cycles after it).
 
+Mutants
+-------
+
+``dv/mutants/table.tsv`` holds 30 one-line faults in the RTL, the deliberate test bugs of the
+mutant run. ``dv/mutants/draw.py`` drew their lines with ``shuf`` across the units, half of
+them in control logic, and picked each fault from a fixed list of operators
+(``dv/mutants/operators.tsv``). Each row gives the old and the new text and the test that
+must catch it. ``make mutants`` applies every row to its own copy of ``rtl/`` and runs the
+row's test there, and ``make mutants-ci`` runs the rows of the units listed in
+``dv/mutants/ci_units.txt``, which now holds every unit. A mutant is killed when its test
+fails, the cycle watchdog included. A build error or a wall-clock time-out is no kill, and
+neither is a test that already fails on the design. Rows are only added, and a row leaves
+the table only when it does not build or its line is gone (M036 replaced M026 that way).
+
+.. list-table:: Mutants, measured by ``make mutants-ci``
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Result
+     - Rows
+   * - killed
+     - 28
+   * - survived, waived
+     - M014 and M032
+
+The two survivors are waived with reasons and are not shown equivalent:
+
+* M014 starts the age clear of the timeout unit at tag 1, so tag 0's age keeps its old value
+  through reset. Tag 0's age is cleared when the tag goes live, a free tag does not age, and
+  its aged-out flag is used only under the live and quarantine masks, so the reset value
+  should not reach an output. An eqy run on ``nk_npt_timeout`` at 256 tags was stopped after
+  15 minutes while still partitioning.
+* M032 resets the bitmap store's ``clr_pending`` to ones. It is read only while ``clr_busy``
+  is set, and every accepted clear loads it, so its reset value should not reach an output.
+  eqy was not run, because it matches the register by name and compares its reset value.
+
 Gate-level simulation
 ---------------------
 
