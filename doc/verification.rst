@@ -851,10 +851,10 @@ a window or table change use either state.
 Results
 -------
 
-All 82 lines of the top-level suite and the 21 of the translation unit bench were run with
-the runner of ``make test`` on the design as it stood when this plan was last updated, with
-the simulation twins of the formal proofs bound. All pass. The other unit suites were not
-rerun for this update.
+``make test`` ran all 227 tests of the eight suites (82 top-level and 145 unit tests) on two
+jobs, with the simulation twins of the formal proofs bound in the top-level builds, and every
+one passed. The figures below are from that run.
+
 Verilator 5.052 reads the testbench with the design without error (``--lint-only
 --timing``, lint and style warnings off, and SYMRSVDWORD off for the argument named
 ``reference``). Every test also runs under Verilator in ``make coverage`` (see Coverage).

@@ -272,10 +272,10 @@ of the cycles, 256-byte max payload, two epochs each):
      - Cycles
    * - 256 dense bins (dense256)
      - 1280
-     - 794 to 843
+     - 794 to 821
    * - 256 bins, sparse mix (mixed256)
      - 768
-     - 496 to 516
+     - 514 to 516
 
 The specification's figure of 1,500 cycles is measured at the host TX port in the top-level
 test. These unit figures leave out the egress queue and TX framing.
