@@ -930,10 +930,27 @@ The chassis polls CONTAIN every second cycle, so an exit lies between the cycle 
 last poll that read 1 and the first poll that read 0. The bound of the busy case counts
 every host read and every beat of another TLP as a held expiry, which is why it is loose.
 
-Known failing tests
--------------------
+Known failing tests and gaps
+----------------------------
 
-No test of the top-level suite is known to fail.
+No test of any suite is known to fail, and ``dv/known_issues.txt`` lists none. These cases
+are not tested, or are tested more loosely than the specification allows:
+
+* Link down is tested at each beat of a forwarded write (``link_down_cut``), but not at each
+  beat of a completion, and not inside a tracked write followed by a cut. Containment by
+  software is not entered at each beat of an arriving TLP (design review DR1).
+* The full-LP case of an MSI-X entry rewrite runs on C TX (four messages) only, not on H TX
+  (32 TLPs).
+* ``err_flood`` allows 8 cycles beyond the specification's expiry bound for the path from
+  the expiry to the TX pins, which the specification does not state.
+* The model accepts either outcome for a completion that arrives up to 5 cycles before its
+  side is contained, and the tag ledger's quarantine bound is early by the cycles of any
+  held expiry, as described under Reference model.
+* Without the tracker the design reads the tracked bit of a chassis window's CTRL as 0,
+  while the model keeps it as written, and the register reference does not say which is
+  right (found by ``cov_paths``, not compared).
+* The tracker control bench runs with a stand-in core, and the gate-level run covers the
+  default build only, without delays.
 
 Coverage
 --------
