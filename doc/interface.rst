@@ -47,7 +47,7 @@ side; the chassis side has the same ports.
    * - ``h_rx_dw_count``
      - in
      - 5
-     - Valid dwords of the last beat, counted from bit 0 (1 to 16).
+     - Valid dwords of the last beat, counted from bit 0 (1 to 16). Ignored on other beats.
    * - ``h_rx_cr_p_hdr``, ``h_rx_cr_np_hdr``, ``h_rx_cr_cpl_hdr``
      - out
      - 8
@@ -56,10 +56,18 @@ side; the chassis side has the same ports.
      - out
      - 12
      - Data credits (16 bytes each) returned to the controller in this cycle.
-   * - ``h_tx_valid``, ``h_tx_sop``, ``h_tx_eop``, ``h_tx_data``, ``h_tx_dw_count``
+   * - ``h_tx_valid``, ``h_tx_sop``, ``h_tx_eop``
      - out
-     -
+     - 1
+     - TX beat valid, first beat, last beat.
+   * - ``h_tx_data``
+     - out
+     - 512
      - TX beat, same format as RX.
+   * - ``h_tx_dw_count``
+     - out
+     - 5
+     - Valid dwords of the last TX beat (1 to 16).
    * - ``h_tx_nullify``
      - out
      - 1
@@ -72,22 +80,32 @@ side; the chassis side has the same ports.
      - in
      - 12
      - Data credits granted by the controller in this cycle.
-   * - ``h_tx_cr_*_hdr_inf``, ``h_tx_cr_*_data_inf``
+   * - ``h_tx_cr_p_hdr_inf``, ``h_tx_cr_np_hdr_inf``, ``h_tx_cr_cpl_hdr_inf``
      - in
      - 1
-     - Infinite credits for that type, header or data.
+     - Infinite header credits for that type.
+   * - ``h_tx_cr_p_data_inf``, ``h_tx_cr_np_data_inf``, ``h_tx_cr_cpl_data_inf``
+     - in
+     - 1
+     - Infinite data credits for that type.
    * - ``h_cfg_bdf``
      - in
      - 16
-     - The bridge's own bus, device and function number on this side.
+     - The bridge's own bus, device and function number on this side. It is the requester
+       ID of the bridge's own writes and the completer ID of its completions on this side.
    * - ``h_cfg_max_payload``, ``h_cfg_max_read_req``
      - in
      - 3
      - Max payload size and max read request size, PCIe encoding (0 is 128 bytes).
-   * - ``h_cfg_bus_master_en``, ``h_cfg_mem_space_en``
+   * - ``h_cfg_bus_master_en``
      - in
      - 1
-     - Command register bits of this side.
+     - Bus master enable of this side. While it is clear, requests toward this side are
+       refused (ERR_BME_DROP).
+   * - ``h_cfg_mem_space_en``
+     - in
+     - 1
+     - Memory space enable of this side. The register BAR is decoded only while it is set.
    * - ``h_cfg_reg_bar_base``
      - in
      - 64
@@ -101,13 +119,35 @@ side; the chassis side has the same ports.
      - 1
      - One-cycle error pulses for the controller's error reporting.
 
+Every port is synchronous to the rising edge of ``clk``. ``rst_n`` resets the whole bridge,
+and a side's ``link_up`` acts as the reset of that side's port. While ``link_up`` is low the
+side's RX inputs and TX credit inputs are ignored, its RX credit outputs are zero and its TX
+is idle. The configuration inputs and the error outputs of a side keep working while its
+link is down.
+
 The configuration sideband inputs, except ``link_up``, are registered once at the top level
 and act one cycle after they change. Software is expected to change them only while no
 traffic depends on them.
 
-The parameters are ``TRACKER_EN`` (default 1) and ``SEGMENT_EN`` (default 1). Without the
-tracker, tracked windows behave as untracked, the tracker registers read as zero and no
-log is written. Without the segment table, window 0 cannot be put in segment mode.
+.. list-table::
+   :header-rows: 1
+   :widths: 16 10 74
+
+   * - Parameter
+     - Default
+     - Effect when 0
+   * - ``TRACKER_EN``
+     - 1
+     - The dirty-page tracker (bin map, bitmap store, log writer and cut timer) is left out.
+       Tracked windows behave as untracked, the tracked bit of CTRL reads 0, the tracker
+       registers read 0 and ignore writes, BUILD bit 0 reads 0, no log is written and the
+       tracker interrupts never fire. Forwarding latency, credits and the reset sweep time
+       are the same as in the default build.
+   * - ``SEGMENT_EN``
+     - 1
+     - The segment tables are left out. The segmented bit and segment shift of window 0 read
+       0, the SEG_LO and SEG_HI registers read 0 and ignore writes, BUILD bit 1 reads 0, and
+       window 0 translates as a plain window.
 
 Beat format
 -----------
@@ -269,7 +309,8 @@ The bridge keeps these rules on each TX port.
 * No non-posted request and no completion passes a posted write, forwarded or bridge-made,
   that entered the port's queues before it.
 * No bridge-made posted write passes a forwarded posted write that entered before it.
-* A timeout completion never passes a forwarded completion of the same request.
+* A timeout completion never passes a forwarded completion of the same request, nor a
+  posted write that entered FP in or before the cycle in which its expiry was applied.
 * Forwarded posted writes may pass blocked reads and completions, so neither side can
   deadlock the other.
 * Non-posted requests and completions do not wait for each other.
@@ -360,8 +401,9 @@ matched before the expiry.
 Reads are forwarded unsplit, so both sides must run the same max payload size and the
 egress side's max read request size must cover the ingress side's. A mismatch is reported
 as a configuration error. A read larger than the egress side's max read request size gets a
-UR completion. A write or completion larger than the egress side's max payload size is
-dropped and logged, and the request then times out.
+UR completion. The read is judged by its Length field, not by its byte count. A write or
+completion larger than the egress side's max payload size is dropped and logged, and the
+request then times out.
 
 Tag reuse
 ~~~~~~~~~
@@ -390,9 +432,15 @@ free and a read waits at the head of NP with credit.
 Register accesses
 -----------------
 
-Software on either side reaches the register file through its register BAR. Accesses are
-one dword, or two dwords aligned to 8 bytes. Any other size or alignment is an error: a
-read gets a Completer Abort completion and a write is dropped and logged.
+Software on either side reaches the register file through its register BAR. A memory read
+or write is a register access when ``cfg_mem_space_en`` of its side is set and its address
+bits [63:16] equal those of ``cfg_reg_bar_base``. While ``cfg_mem_space_en`` is clear, such a
+request is translated like any other memory request. Accesses are one dword, or two dwords
+aligned to 8 bytes. Any other size or alignment is an error: a read gets a Completer Abort
+completion and a write is dropped and logged. A poisoned register write is dropped and
+logged as ERR_POISONED_P, and a register write found short or long at its last beat is
+dropped and logged as ERR_MALFORMED. Neither is applied. A register write that is applied
+is counted in none of the ingress counters, and a register read counts in LOCAL_CPL.
 
 A register access is applied in cycle 7, the cycle in which a posted write from the same
 port enters FP. So a register write takes effect no earlier than the data writes that came
@@ -450,8 +498,15 @@ cycle, the cut falls at exactly one TLP boundary. The cut time recorded for epoc
 timer value in the firing cycle. When CUT_PERIOD is nonzero the compare value advances by
 that many cycles after each timer cut.
 
+EPOCH reads 0 after reset and counts the cuts that were taken. A record carries bits [7:0]
+of its epoch number and the completion record the whole 32-bit number.
+
 A cut that fires while the previous epoch is still being drained is refused. It sets the
-sticky cut-overrun status and raises the cut-overrun interrupt, and the epoch goes on.
+sticky cut-overrun status and raises the cut-overrun interrupt, and the epoch goes on. The
+drain of an epoch lasts from its cut to the cycle after the one in which its completion
+record entered LP, and TRK_STATUS bit 1 reads 1 meanwhile. The record reaches the TX pins three
+cycles or more after it entered LP, so a cut that fires in or after the cycle in which the
+completion record is on H TX is taken, also when the epoch interrupt has not been sent yet.
 
 What is recorded
 ~~~~~~~~~~~~~~~~
@@ -519,9 +574,11 @@ dirty pages are the union of its records, and software must merge them.
 
 Records are packed into posted writes of up to the host side's max payload size, split at
 the ring end and at 4 KiB boundaries. When the epoch's records are written the tracker
-writes the producer index (one dword at PIDX_ADDR), then the completion record (32 bytes at
-CREC_ADDR), then raises the epoch interrupt. All of these enter H TX's LP queue behind
-every data write of the epoch.
+writes the producer index (one dword at PIDX_ADDR), then the completion record (one 32-byte
+write at CREC_ADDR), then raises the epoch interrupt. All of these enter H TX's LP queue
+behind every data write of the epoch, and carry ``h_cfg_bdf`` as requester ID. RING_PROD
+advances as each record write enters LP, so it can run ahead of the producer index in host
+memory, which is written once per epoch.
 
 .. list-table:: Completion record
    :header-rows: 1
@@ -531,7 +588,7 @@ every data write of the epoch.
    * - 0
      - epoch number
    * - 1
-     - flags, bit 0 overflow
+     - flags, bit 0 overflow, other bits zero
    * - 2, 3
      - cut time, low dword first
    * - 4
@@ -556,7 +613,8 @@ Overflow tells the hypervisor to treat every tracked window as wholly dirty for 
 It is declared when a record does not fit in the ring (the remaining records of that epoch
 are dropped and their bits still cleared), when a write is discarded at the stall limit,
 while the sticky overflow is set and a write finds no bin, and when the host side enters
-containment. Overflow is kept twice. The sticky status bit stays set until software clears
+containment (for the epoch being recorded when the containment begins). Overflow is kept
+twice. The sticky status bit stays set until software clears
 it. A per-parity bit records that the epoch lost something, is reported in that epoch's
 completion record and is cleared only by writing that record. So a write discarded after
 software cleared the sticky status is still declared in its own epoch's record.
