@@ -813,6 +813,13 @@ one outcome.
   and in two-dword requests aligned to 8 bytes.
 * A request that is malformed at its header is dropped without an answer, also when it is
   non-posted.
+* A TLP is reported under one error type. The checks made at the header come first, in this
+  order: the arriving side contained (not for a register access), malformed, poisoned posted
+  request, oversize toward the egress side (not for a register access). A request that
+  passes them is refused for the first that applies of: an I/O, configuration, locked or
+  atomic type, a register access of unsupported size or alignment, the egress side
+  contained, the egress side's bus master enable clear, a window miss, and a requester ID
+  missing from the enabled table.
 * A UR or CA answer counts in both DROP_NP and LOCAL_CPL of the requester's side. Timeout
   completions count in neither. A TLP that arrives from a contained side is counted as
   dropped and reported as ERR_CONTAINED_DROP on that side.
@@ -820,6 +827,9 @@ one outcome.
   timeout produces.
 * A tick of the completion timeout prescaler in the cycle in which a tag goes live counts
   toward its age.
+* A TMO_LIMIT write applies to the tags already live or quarantined, with the ages they
+  have. Written to zero, it stops every expiry and ends every quarantine, one tag per cycle
+  as above. A TMO_PRESCALE write restarts the prescaler and keeps the ages.
 * A TRK_CTRL write takes effect within 12 cycles of the cycle it is applied, so writes that
   arrive that close to it may be recorded or not.
 * A TIMER_LOAD_HI, CMP, TIMER_CTRL or CUT_PERIOD write applied in cycle N acts on the cut
@@ -861,15 +871,30 @@ Where requests meet
      - host's write first, chassis's second, so the chassis's bytes win
    * - one side reads a register in the cycle the other writes it
      - the read returns the value before the write
+   * - a register write, then a read of it from either side in a later cycle
+     - the read returns the written value
    * - a doorbell ring and a clear of the same bit in one cycle
      - the bit stays set
+   * - a doorbell ring and a read of that DB_STATUS in one cycle
+     - the read returns the value before the ring
+   * - a doorbell ring, then a read of DB_STATUS that sees the bit
+     - the read's completion reaches the owner after every posted write that arrived from
+       the ringing side before the ring
+   * - a segment or requester-ID table write while requests that use the entry are in
+       flight
+     - a request whose first beat is on the RX pins in the cycle the write is applied or
+       later uses the new entry, every earlier one the old
    * - a window commit while writes to that window are in flight
      - each TLP is translated wholly with the old or wholly with the new window, in
        arrival order at the first translation stage
    * - a shadow write to a window whose commit is in progress
      - held until the commit has passed, then applied
+   * - an MSI-X table write while a message of that vector is pending or in LP
+     - the message carries the entry held in the cycle before it entered LP
    * - a cut in the same cycle as a tracked write's decode
      - the write belongs to the closing epoch
+   * - a cut while writes of the closing epoch are still on their way to the bitmaps
+     - they are recorded in the closing epoch, and its drain waits for them
    * - a register cut and a timer cut in the same cycle
      - one cut
    * - a cut while the previous epoch drains
@@ -877,14 +902,27 @@ Where requests meet
    * - two completions to one tag in consecutive cycles
      - checked in arrival order, the second against the state left by the first
    * - a completion and the expiry of its tag near the same cycle
-     - decided at one pipeline stage, boundary in the non-posted tracker notes
+     - late if the expiry is applied in or before cycle t + 5, t being the cycle of the
+       completion's first beat on the RX pins (see Non-posted requests and completions)
+   * - two reads from one requester with the same tag outstanding at once
+     - a PCIe rule violation by the requester; each read still takes its own tracker tag and
+       ends with one answer, and the requester cannot tell the answers apart
    * - all 256 tags live
      - the next read waits at the head of NP, posted writes and completions keep flowing
    * - a CONTAIN write of 0 while the side's flush is in progress
      - the exit waits until the flush is complete
    * - containment while a TLP toward that side is on its TX port
      - the TLP is sent whole, and the rest of the queue is flushed
+   * - containment of a completer while its completion to a live tag is arriving
+     - the completion ends the read if it is matched before the tag is retired. Otherwise it
+       is late, dropped, or nullified if it had started on TX, and the read gets a CA
+       completion for the remaining bytes. Either way the read gets exactly one answer.
    * - the ring fills in the middle of an epoch's records
      - the rest of the epoch's records are dropped and overflow is declared for it
+   * - a RING_CONS write while an epoch drains
+     - records not yet placed may use the freed slots, but once a record of the epoch has
+       been dropped the rest of the epoch is dropped too
+   * - a host read of RING_PROD while records are written
+     - the read's completion reaches the host after every record below the index it returns
    * - the bin pool is full
      - tracked writes wait and the chassis is stalled by credits

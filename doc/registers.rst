@@ -165,12 +165,13 @@ requests leaving H TX (made by the chassis) and 0x0D00 for requests leaving C TX
 
    "+0x00", "TMO_PRESCALE", "RW", "53300", "[23:0] clock cycles per timeout tick; 0 means 1"
    "+0x04", "TMO_LIMIT", "RW", "100", "[7:0] age in ticks at which a tag expires; 0 disables the timeout"
-   "+0x08", "LIVE", "RO", "0", "tags live"
+   "+0x08", "LIVE", "RO", "0", "tags live, 0 to 256"
    "+0x0C", "LATE_CNT", "RC", "0", "late completions"
    "+0x10", "UNEXP_CNT", "RC", "0", "unexpected completions"
-   "+0x14", "TMO_CNT", "RC", "0", "completion timeouts"
+   "+0x14", "TMO_CNT", "RC", "0", "completion timeouts, counting the tags that containment retires with an answer"
 
-The reset values give a timeout of about 10 ms at 533 MHz.
+The reset values give a timeout of about 10 ms at 533 MHz. Unlike the other counters of the
+register file, the three counters of a tracker stop at 2^32 - 1 instead of wrapping.
 
 Errors and containment
 ----------------------
@@ -281,7 +282,8 @@ Dirty-page tracker
    "0x2068", "POOLFULL_CNT", "RC", "0", "times the bin pool became full"
    "0x206C", "DISCARD_CNT", "RC", "0", "tracked writes discarded"
 
-In the build without the tracker the whole block reads 0 and ignores writes.
+The four counters wrap at 2^32. In the build without the tracker the whole block reads 0
+and ignores writes.
 
 Doorbells and scratchpads
 -------------------------
