@@ -645,7 +645,7 @@ Errors
      - dropped, or nullified when found at the last beat
      - ERR_MALFORMED
      - fatal
-   * - poisoned posted request
+   * - poisoned posted request (memory write or message with data)
      - dropped, not tracked
      - ERR_POISONED_P
      - non-fatal
@@ -832,10 +832,10 @@ one outcome.
   as above. A TMO_PRESCALE write restarts the prescaler and keeps the ages.
 * A TRK_CTRL write takes effect within 12 cycles of the cycle it is applied, so writes that
   arrive that close to it may be recorded or not.
-* A TIMER_LOAD_HI, CMP, TIMER_CTRL or CUT_PERIOD write applied in cycle N acts on the cut
-  timer from cycle N + 2 on. The timer holds a loaded value in cycle N + 2, and a written
-  compare value can fire a cut in cycle N + 2 at the earliest. A CMP read returns the written
-  value from cycle N + 1. A RING_SIZE write applied in cycle N governs the log writer from
+* A TIMER_LOAD_HI, CMP_LO, CMP_HI, TIMER_CTRL or CUT_PERIOD write applied in cycle N acts on
+  the cut timer from cycle N + 2 on. The timer holds a loaded value in cycle N + 2, and a
+  written compare value can fire a cut in cycle N + 2 at the earliest. A read of CMP_LO or
+  CMP_HI returns the written value from cycle N + 1. A RING_SIZE write applied in cycle N governs the log writer from
   cycle N + 2.
 * TX credits granted on the credit inputs in cycle N can pay for a TLP whose first beat is on
   the TX pins in cycle N + 3 (header credits) and N + 4 (data credits) at the earliest. The
