@@ -344,6 +344,19 @@ with an error status, which is forwarded. A completion that fails a check is dro
 logged and the tag stays live. A completion that is nullified or found short or long at its
 last beat changes nothing in the tracker.
 
+A completion with L payload dwords and lower address a covers 4L - (a mod 4) bytes. A
+completion with Successful status continues its request when it carries data, its byte
+count (0 meaning 4096) equals the bytes still owed, its lower address equals bits [6:0] of
+the address of the next byte owed, and it covers fewer than four bytes beyond the last byte
+owed. Otherwise it is a mismatch (ERR_CPL_MISMATCH). A completion with an error status is
+checked on its tag and requester ID only. A completion with another requester ID, with tag
+bits [9:8] set, or of a locked type (CplLk, CplDLk, which the bridge never asks for) is
+unexpected whatever the state of its tag, also after an expiry. For example, a read of 3
+dwords at address 0x1004 with first byte enables 0b1100 and last byte enables 0b0011 owes
+8 bytes from 0x1006. A first completion with byte count 8, lower address 0x06 and one
+payload dword carries 2 bytes, and the next one must have byte count 6 and lower address
+0x08.
+
 The completion timeout is programmable per direction with a prescaler and a limit in
 ticks. A tag whose age reaches the limit expires, and the tracker sends a completion with
 Completer Abort status and the remaining byte count to the requester. A completion that
@@ -888,7 +901,12 @@ Where requests meet
      - each TLP is translated wholly with the old or wholly with the new window, in
        arrival order at the first translation stage
    * - a shadow write to a window whose commit is in progress
-     - held until the commit has passed, then applied
+     - held until the commit has passed, then applied. Until then a read of the register
+       returns the value before the held write
+   * - a CTRL write to a window whose commit is in progress, or from the chassis in the
+       cycle of a host CTRL write to the same window
+     - held, and committed after the first commit, so the two commits take effect in that
+       order
    * - an MSI-X table write while a message of that vector is pending or in LP
      - the message carries the entry held in the cycle before it entered LP
    * - a cut in the same cycle as a tracked write's decode
