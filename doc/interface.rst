@@ -617,7 +617,10 @@ two epoch parities. A bin is taken by the first write to a region and freed when
 its halves have been drained. When no bin is free, tracked writes wait in the descriptor
 queue, the chassis runs out of posted credits, and ingress stalls until the drain frees a
 bin. The pool-full interrupt is raised when this starts. If a stall limit is programmed
-and a write waits longer, overflow is declared and the write is discarded.
+and a write waits longer, overflow is declared and the write is discarded. While the sticky
+overflow is set, a write that finds no bin is discarded at once instead of waiting. A
+discarded write is forwarded as usual, but its page is not recorded, and it is counted in
+DISCARD_CNT.
 
 Overflow
 ~~~~~~~~
