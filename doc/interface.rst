@@ -827,6 +827,10 @@ one outcome.
 
 * Byte enables follow the PCIe rules. They must be contiguous, except in one-dword requests
   and in two-dword requests aligned to 8 bytes.
+* Length follows the PCIe rules for the types the bridge refuses, too. An I/O or
+  configuration request with a Length other than 1, a FetchAdd or Swap with a Length other
+  than 1 or 2, and a CAS with a Length other than 2, 4 or 8 are malformed and are dropped
+  without an answer.
 * A request that is malformed at its header is dropped without an answer, also when it is
   non-posted.
 * A TLP is reported under one error type. The checks made at the header come first, in this
