@@ -843,6 +843,9 @@ one outcome.
 * A UR or CA answer counts in both DROP_NP and LOCAL_CPL of the requester's side. Timeout
   completions count in neither. A TLP that arrives from a contained side is counted as
   dropped and reported as ERR_CONTAINED_DROP on that side.
+* The ingress counters count a TLP once, when the decision on it is taken at its first
+  beat. A write or completion that is later nullified for its length counts as forwarded,
+  and so does one that a containment flush drops later.
 * The header logged with ERR_CPL_TIMEOUT is the header of the CA completion that the
   timeout produces.
 * A tick of the completion timeout prescaler in the cycle in which a tag goes live counts
