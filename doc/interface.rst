@@ -517,9 +517,10 @@ of its epoch number and the completion record the whole 32-bit number.
 A cut that fires while the previous epoch is still being drained is refused. It sets the
 sticky cut-overrun status and raises the cut-overrun interrupt, and the epoch goes on. The
 drain of an epoch lasts from its cut to the cycle after the one in which its completion
-record entered LP, and TRK_STATUS bit 1 reads 1 meanwhile. The record reaches the TX pins three
-cycles or more after it entered LP, so a cut that fires in or after the cycle in which the
-completion record is on H TX is taken, also when the epoch interrupt has not been sent yet.
+record entered LP, and TRK_STATUS bit 1 reads 1 meanwhile. The record reaches the TX pins
+three cycles or more after it entered LP, so a cut that fires in or after the cycle in
+which the completion record is on H TX is taken, also when the epoch interrupt has not
+been sent yet.
 
 What is recorded
 ~~~~~~~~~~~~~~~~
@@ -630,10 +631,10 @@ It is declared when a record does not fit in the ring (the remaining records of 
 are dropped and their bits still cleared), when a write is discarded at the stall limit,
 while the sticky overflow is set and a write finds no bin, and when the host side enters
 containment (for the epoch being recorded when the containment begins). Overflow is kept
-twice. The sticky status bit stays set until software clears
-it. A per-parity bit records that the epoch lost something, is reported in that epoch's
-completion record and is cleared only by writing that record. So a write discarded after
-software cleared the sticky status is still declared in its own epoch's record.
+twice. The sticky status bit stays set until software clears it. A per-parity bit records
+that the epoch lost something, is reported in that epoch's completion record and is
+cleared only by writing that record. So a write discarded after software cleared the
+sticky status is still declared in its own epoch's record.
 
 Errors
 ------
@@ -851,15 +852,15 @@ one outcome.
 * A tick of the completion timeout prescaler in the cycle in which a tag goes live counts
   toward its age.
 * A TMO_LIMIT write applies to the tags already live or quarantined, with the ages they
-  have. Written to zero, it stops every expiry and ends every quarantine, one tag per cycle
-  as above. A TMO_PRESCALE write restarts the prescaler and keeps the ages.
+  have. Written to zero, it stops every timeout and ends every quarantine, one tag per
+  cycle as above. A TMO_PRESCALE write restarts the prescaler and keeps the ages.
 * A TRK_CTRL write takes effect within 12 cycles of the cycle it is applied, so writes that
   arrive that close to it may be recorded or not.
 * A TIMER_LOAD_HI, CMP_LO, CMP_HI, TIMER_CTRL or CUT_PERIOD write applied in cycle N acts on
   the cut timer from cycle N + 2 on. The timer holds a loaded value in cycle N + 2, and a
   written compare value can fire a cut in cycle N + 2 at the earliest. A read of CMP_LO or
-  CMP_HI returns the written value from cycle N + 1. A RING_SIZE write applied in cycle N governs the log writer from
-  cycle N + 2.
+  CMP_HI returns the written value from cycle N + 1. A RING_SIZE write applied in cycle N
+  governs the log writer from cycle N + 2.
 * TX credits granted on the credit inputs in cycle N can pay for a TLP whose first beat is on
   the TX pins in cycle N + 3 (header credits) and N + 4 (data credits) at the earliest. The
   credits restored for a nullified TLP can pay for a TLP whose first beat is on the TX pins
@@ -933,8 +934,8 @@ Where requests meet
      - late if the expiry is applied in or before cycle t + 5, t being the cycle of the
        completion's first beat on the RX pins (see Non-posted requests and completions)
    * - two reads from one requester with the same tag outstanding at once
-     - a PCIe rule violation by the requester; each read still takes its own tracker tag and
-       ends with one answer, and the requester cannot tell the answers apart
+     - not allowed to the requester by PCIe. Each read still takes its own tracker tag and
+       ends with one answer, but the requester cannot tell the answers apart
    * - all 256 tags live
      - the next read waits at the head of NP, posted writes and completions keep flowing
    * - a CONTAIN write of 0 while the side's flush is in progress
