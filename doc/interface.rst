@@ -515,7 +515,7 @@ EPOCH reads 0 after reset and counts the cuts that were taken. A record carries 
 of its epoch number and the completion record the whole 32-bit number.
 
 A cut that fires while the previous epoch is still being drained is refused. It sets the
-sticky cut-overrun status and raises the cut-overrun interrupt, and the epoch goes on. The
+sticky cut-overrun status (TRK_OVF bit 1) and raises the cut-overrun interrupt, and the epoch goes on. The
 drain of an epoch lasts from its cut to the cycle after the one in which its completion
 record entered LP, and TRK_STATUS bit 1 reads 1 meanwhile. The record reaches the TX pins
 three cycles or more after it entered LP, so a cut that fires in or after the cycle in
@@ -617,11 +617,11 @@ Dirty pages are kept in a pool of 256 bins, each holding the bitmaps of one regi
 two epoch parities. A bin is taken by the first write to a region and freed when both of
 its halves have been drained. When no bin is free, tracked writes wait in the descriptor
 queue, the chassis runs out of posted credits, and ingress stalls until the drain frees a
-bin. The pool-full interrupt is raised when this starts. If a stall limit is programmed
-and a write waits longer, overflow is declared and the write is discarded. While the sticky
-overflow is set, a write that finds no bin is discarded at once instead of waiting. A
-discarded write is forwarded as usual, but its page is not recorded, and it is counted in
-DISCARD_CNT.
+bin. The pool-full interrupt is raised when this starts, and TRK_STATUS bit 3 reads 1
+while a write waits for a bin. If STALL_LIMIT is nonzero and a write waits longer,
+overflow is declared and the write is discarded. While the sticky overflow is set, a write
+that finds no bin is discarded at once instead of waiting. A discarded write is forwarded
+as usual, but its page is not recorded, and it is counted in DISCARD_CNT.
 
 Overflow
 ~~~~~~~~
@@ -631,10 +631,11 @@ It is declared when a record does not fit in the ring (the remaining records of 
 are dropped and their bits still cleared), when a write is discarded at the stall limit,
 while the sticky overflow is set and a write finds no bin, and when the host side enters
 containment (for the epoch being recorded when the containment begins). Overflow is kept
-twice. The sticky status bit stays set until software clears it. A per-parity bit records
-that the epoch lost something, is reported in that epoch's completion record and is
-cleared only by writing that record. So a write discarded after software cleared the
-sticky status is still declared in its own epoch's record.
+twice. The sticky status bit (TRK_OVF bit 0) stays set until software clears it. A
+per-parity bit (TRK_OVF bit 2 or 3) records that the epoch lost something, is reported in
+that epoch's completion record and is cleared only by writing that record. So a write
+discarded after software cleared the sticky status is still declared in its own epoch's
+record.
 
 Errors
 ------
