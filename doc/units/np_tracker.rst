@@ -235,16 +235,17 @@ cycle n + 256 + h, where h is the number of cycles from n on in which the candid
 back. For a lone tag, the expiry is applied three cycles after the tick that brings its age
 to the limit.
 
-The pick works on 16 groups of 16 tags. Each group finds its lowest due tag, the pointer's
-own group also over its tags after the pointer, and the group level takes the pointer's
-group if it has a due tag after the pointer, else the first group above with a due tag,
-else the lowest group with one. The candidate is kept as a one-hot word and as an index,
-and the index is the pointer, so no 256-bit index is decoded on the way to the pick. The
-pointer's group (one-hot) and the masks of the groups and tags after it are registers loaded
-with the pick, so the search starts from them and not from a compare against the index.
-They are the positions above the picked bit, which are the positions with a due tag below
-them, so each group's search gives them directly. ``nk_npt_pick_chk.a_pointer_masks``
-checks that they match the index. Containment makes every live tag that is not busy due,
+The pointer is kept as a 256-bit mask of the tags after it, loaded with each pick. The
+pick searches the request word twice side by side, once under the mask and once whole, and
+takes the masked result if it found a tag, else the whole one. Each search works on 16
+groups of 16 tags: every group finds its lowest request while the group level finds the
+lowest group with one, and one AND per tag joins the two, so there is no pointer mux or
+index compare ahead of the search. The tags above the picked one are exactly the tags
+with a request below them, so the search's prefix terms give the next mask directly.
+``nk_npt_pick_chk`` checks that the mask and the one-hot candidate match the index. The
+pick's own bench (``dv/unit/pick``) compares every pick of 100,000 cycles with a plain loop
+over the cyclic order, for sparse, dense and wrapping request words with holds and the
+second word mixed in. Containment makes every live tag that is not busy due,
 and a ``TMO_LIMIT`` of zero every quarantined tag, so each of these reaches all 256
 requests. Each pick therefore searches two request words, one with the aged-out flags and
 one without, and containment (or the zero limit) only selects between the two results.

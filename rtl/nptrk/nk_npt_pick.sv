@@ -1,17 +1,12 @@
 // Registered round-robin pick of one tag from a request word. The search starts after the last
 // pick and wraps, so a tag that keeps requesting is picked before any other tag is picked twice.
-// The tags are split into groups that find their lowest request on their own, and the group
-// level only chooses among them, so no tag index is decoded on the way to the pick. A hold
-// keeps the pick and the pointer for another cycle. The pick is formed for two request words
-// and the late select only chooses between the results, so a select with a large fan-out
-// does not reach the search.
+// We keep the pointer as a mask of the tags after it and search the word twice, once under
+// the mask and once whole, and take the first search if it finds anything. Each search finds
+// the lowest request of every group and of the group level side by side, so no pointer mux
+// or index compare lies ahead of it. A hold keeps the pick and the pointer for another cycle.
 module nk_npt_pick #(
-    parameter  int unsigned TAGS    = 256,
-    localparam int unsigned IDX_W   = $clog2(TAGS),
-    localparam int unsigned SLOT_W  = IDX_W / 2,
-    localparam int unsigned GROUP_W = IDX_W - SLOT_W,
-    localparam int unsigned SLOTS   = 2 ** SLOT_W,
-    localparam int unsigned GROUPS  = 2 ** GROUP_W
+    parameter  int unsigned TAGS  = 256,
+    localparam int unsigned IDX_W = $clog2(TAGS)
 ) (
     input logic clk,
     input logic rst_n,
@@ -24,141 +19,62 @@ module nk_npt_pick #(
     output logic [TAGS-1:0] onehot
 );
 
-  // Bits below each position that are set, as one OR tree per position.
-  function automatic logic [SLOTS-1:0] slots_below(input logic [SLOTS-1:0] bits);
-    logic [SLOTS-1:0] seen;
-    for (int i = 0; i < SLOTS; i++) seen[i] = |(bits & ((SLOTS'(1) << i) - 1'b1));
-    return seen;
-  endfunction
+  // tags after the last pick
+  logic [TAGS-1:0] after;
 
-  function automatic logic [GROUPS-1:0] groups_below(input logic [GROUPS-1:0] bits);
-    logic [GROUPS-1:0] seen;
-    for (int i = 0; i < GROUPS; i++) seen[i] = |(bits & ((GROUPS'(1) << i) - 1'b1));
-    return seen;
-  endfunction
+  // Four searches: each request word under the pointer's mask and whole. The late select
+  // between the two words only chooses among finished results, so its fan-out stays off the
+  // searches.
+  logic [3:0][TAGS-1:0] words;
+  logic [3:0] found;
+  logic [3:0][TAGS-1:0] first;
+  logic [3:0][TAGS-1:0] above;
+  logic [3:0][IDX_W-1:0] first_index;
 
-  function automatic logic [SLOT_W-1:0] slot_index(input logic [SLOTS-1:0] onehot_slot);
-    logic [SLOT_W-1:0] result;
-    result = '0;
-    for (int i = 0; i < SLOTS; i++) result |= onehot_slot[i] ? SLOT_W'(i) : '0;
-    return result;
-  endfunction
+  assign words = {req_alt, req_alt & after, req, req & after};
 
-  function automatic logic [GROUP_W-1:0] group_index(input logic [GROUPS-1:0] onehot_group);
-    logic [GROUP_W-1:0] result;
-    result = '0;
-    for (int i = 0; i < GROUPS; i++) result |= onehot_group[i] ? GROUP_W'(i) : '0;
-    return result;
-  endfunction
-
-  // The index of the last pick is the pointer, and it stays when nothing is picked. Its group
-  // as a one-hot word and the masks of the groups and slots after it are registers of their
-  // own, loaded with the pick, so no compare against the index lies on the way to the next
-  // pick. Each mask is the set of positions above a one-hot pick, which is exactly the set
-  // of positions with a request below them, so it comes from the searches themselves.
-  logic [GROUPS-1:0] pointer_group;
-  logic [GROUPS-1:0] groups_after;
-  logic [ SLOTS-1:0] slots_after;
-
-  // one search per request word
-  logic [1:0][TAGS-1:0] words;
-  logic [1:0] found;
-  logic [1:0] stay;
-  logic [1:0][SLOT_W-1:0] stay_slot;
-  logic [1:0][SLOTS-1:0] stay_after;
-  logic [1:0][GROUPS-1:0] other_group;
-  logic [1:0][GROUPS-1:0] other_after;
-  logic [1:0][SLOT_W-1:0] other_slot;
-  logic [1:0][SLOTS-1:0] other_slots_after;
-  logic [1:0][TAGS-1:0] next_onehot;
-
-  assign words = {req_alt, req};
-
-  for (genvar v = 0; v < 2; v++) begin : g_search
-    // each group on its own
-    logic [GROUPS-1:0][SLOTS-1:0] word;
-    logic [GROUPS-1:0][SLOTS-1:0] below;
-    logic [GROUPS-1:0][SLOTS-1:0] first;
-    logic [GROUPS-1:0][SLOT_W-1:0] first_slot;
-    logic [GROUPS-1:0] any;
-
-    always_comb begin
-      for (int g = 0; g < GROUPS; g++) begin
-        word[g] = words[v][g*SLOTS+:SLOTS];
-        below[g] = slots_below(word[g]);
-        first[g] = word[g] & ~below[g];
-        first_slot[g] = slot_index(first[g]);
-        any[g] = |word[g];
-      end
-    end
-
-    // the pointer's group after the pointer
-    logic [SLOTS-1:0] pointer_word;
-    logic [SLOTS-1:0] upper;
-    logic [SLOTS-1:0] upper_first;
-
-    always_comb begin
-      pointer_word = '0;
-      for (int g = 0; g < GROUPS; g++) pointer_word |= pointer_group[g] ? word[g] : '0;
-    end
-
-    assign upper = pointer_word & slots_after;
-    assign stay_after[v] = slots_below(upper);
-    assign upper_first = upper & ~stay_after[v];
-    assign stay_slot[v] = slot_index(upper_first);
-    assign stay[v] = upper != '0;
-    assign found[v] = any != '0;
-
-    // Group level. A request after the pointer in its own group goes first, then the groups
-    // above, then from the lowest group up, which ends at the pointer itself.
-    logic [GROUPS-1:0] ahead;
-    logic [GROUPS-1:0] ahead_below;
-    logic [GROUPS-1:0] any_below;
-    logic [GROUPS-1:0] other_pick;
-    logic [GROUPS-1:0] gate;
-
-    assign ahead = any & groups_after;
-    assign ahead_below = groups_below(ahead);
-    assign any_below = groups_below(any);
-    assign other_pick = (ahead != '0) ? ahead & ~ahead_below : any & ~any_below;
-    assign other_group[v] = other_pick;
-    assign other_after[v] = (ahead != '0) ? ahead_below : any_below;
-    assign gate = stay[v] ? '0 : other_pick;
-
-    // Only the pointer's group can have an upper request, so the two halves of the pick are
-    // simply joined, and stay selects only the index and the masks.
-    always_comb begin
-      other_slot[v] = '0;
-      other_slots_after[v] = '0;
-      for (int g = 0; g < GROUPS; g++) begin
-        next_onehot[v][g*SLOTS+:SLOTS] = (pointer_group[g] ? upper_first : '0) |
-            (gate[g] ? first[g] : '0);
-        other_slot[v] |= other_pick[g] ? first_slot[g] : '0;
-        other_slots_after[v] |= other_pick[g] ? below[g] : '0;
-      end
-    end
+  for (genvar w = 0; w < 4; w++) begin : g_search
+    nk_npt_pick_first #(
+        .TAGS(TAGS)
+    ) u_first (
+        .word(words[w]),
+        .found(found[w]),
+        .first(first[w]),
+        .above(above[w]),
+        .index(first_index[w])
+    );
   end
 
-  // The pointer starts at the last tag, so the first search starts at tag 0.
+  // per request word: after the pointer if anything is there, else from tag 0
+  logic [1:0] pick_found;
+  logic [1:0][TAGS-1:0] pick_first;
+  logic [1:0][TAGS-1:0] pick_above;
+  logic [1:0][IDX_W-1:0] pick_index;
+
+  for (genvar v = 0; v < 2; v++) begin : g_word
+    logic upper;
+
+    assign upper = found[2*v];
+    assign pick_found[v] = found[2*v+1];
+    assign pick_first[v] = upper ? first[2*v] : first[2*v+1];
+    assign pick_above[v] = upper ? above[2*v] : above[2*v+1];
+    assign pick_index[v] = upper ? first_index[2*v] : first_index[2*v+1];
+  end
+
+  // The pointer starts at the last tag, so the first search starts at tag 0. With nothing
+  // found the pointer stays where it was.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       valid <= 1'b0;
       index <= '1;
       onehot <= '0;
-      pointer_group <= GROUPS'(1) << (GROUPS - 1);
-      groups_after <= '0;
-      slots_after <= '0;
+      after <= '0;
     end else if (!hold) begin
-      valid  <= found[use_alt];
-      onehot <= next_onehot[use_alt];
-      if (stay[use_alt]) begin
-        index[SLOT_W-1:0] <= stay_slot[use_alt];
-        slots_after <= stay_after[use_alt];
-      end else if (found[use_alt]) begin
-        index <= {group_index(other_group[use_alt]), other_slot[use_alt]};
-        pointer_group <= other_group[use_alt];
-        groups_after <= other_after[use_alt];
-        slots_after <= other_slots_after[use_alt];
+      valid  <= pick_found[use_alt];
+      onehot <= pick_first[use_alt];
+      if (pick_found[use_alt]) begin
+        index <= pick_index[use_alt];
+        after <= pick_above[use_alt];
       end
     end
   end
