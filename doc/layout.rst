@@ -44,6 +44,9 @@ Settings
    * - Reset timing
      - ``syn/time_reset.tcl``, run before clock tree synthesis, sets ``nk_time_reset`` and
        reads the SDC again, so ``rst_n`` is timed from there on
+   * - Hold margin
+     - ``HOLD_SLACK_MARGIN = 10``: hold is repaired to +10 ps, because an earlier layout met
+       hold at BC by 0.38 ps only
    * - Final figures
      - ``syn/final_checks.tcl``, run after the flow's final report, writes the worst setup and
        hold paths of each corner and the count of unrouted signal nets
