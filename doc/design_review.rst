@@ -136,9 +136,9 @@ covers less than the case, the gap is stated in the row.
      - low
      - The segment lookup has its own stage.
      - ``make synth``, which times the full design at the slow corner. The segment select
-       into the translation's add (``st3_seg_sel`` to ``st4_sum_lo``) has 109 ps of slack,
-       and no translation path fails. The design as a whole misses the clock by 106.4 ps in
-       the non-posted tracker's picks, a known issue.
+       into the translation's add (``st3_seg_sel`` to ``st4_sum_lo``) has 110 ps of slack,
+       and no translation path fails. The design as a whole misses the clock by 83.2 ps on
+       two endpoints of the tracker's record counter (``records_cnt``), a known issue.
    * - DR13
      - The host LP queue must hold whole record TLPs, and the tracker entry RAM is written by
        an allocation and a completion update in one cycle.
@@ -209,8 +209,8 @@ covers less than the case, the gap is stated in the row.
      - ``make test``: egress_q/lp_gap. ``make formal``: egress.queue_lp_ram
        (``beats_whole``, bounded at 12 cycles).
 
-Every test named above passed in one run of ``make test`` with those tests selected, on the
-RTL of this revision. The formal tasks egress.queue_lp_ram and binmap.ownership were run
-alone with SymbiYosys, as ``make formal`` runs them, and passed, and ``make synth`` gave the
-figures of DR12. ``make model`` was not run again for this table, and its result is the one
-given in the tracker pipeline model notes.
+Every test named above passed in a full run of ``make test`` on the RTL of this revision.
+The formal tasks egress.queue_lp_ram and binmap.ownership were run alone with SymbiYosys, as
+``make formal`` runs them, on the present RTL of those units, and passed. ``make synth`` gave
+the figures of DR12. ``make model`` was not run again for this table, and its result is the
+one given in the tracker pipeline model notes.

@@ -766,6 +766,11 @@ the testbench, and each of its tests is described, a line each, in the unit note
    * - ``tracker``
      - 16
      - Nikko-NTB dirty-page tracker control, section Verification
+   * - ``pick``
+     - 4
+     - Nikko-NTB non-posted tracker notes, section Timeout (sparse, dense and wrapping
+       request words and the second word mixed in, against a plain loop over the cyclic
+       order)
 
 The tracker control bench runs with a behavioural stand-in for the tracker core, so the
 real core meets the control only in the top-level tests.
@@ -851,7 +856,7 @@ a window or table change use either state.
 Results
 -------
 
-``make test`` ran all 227 tests of the eight suites (82 top-level and 145 unit tests) on two
+``make test`` ran all 231 tests of the nine suites (82 top-level and 149 unit tests) on two
 jobs, with the simulation twins of the formal proofs bound in the top-level builds, and every
 one passed. The figures below are from that run.
 
@@ -984,7 +989,9 @@ report is in ``build/coverage/summary.txt`` and the annotated RTL in
 Tests
 ~~~~~
 
-All 227 tests of ``make test`` run, and ``cov/tests.txt`` leaves none out. Three unit benches
+The run below took all 227 tests that ``make test`` had then, and ``cov/tests.txt`` leaves
+none out. The four tests of the round-robin pick's bench came later and have not run under
+coverage. Three unit benches
 needed small changes to build in Verilator 5.052, which refuses a cast of an assignment
 pattern to an unpacked struct type (bin map), a task called from a function (register
 block) and a declaration after a statement (tracker). The randomized top-level tests run
