@@ -597,6 +597,12 @@ and no failure: 120 properties proved, 3 bounded at their stated depths (egress 
 21 cycles, ``queue_lp_ram`` at 12 and the timeout progress at 52) and 25 covers reached, in
 2,115 seconds of CPU in all.
 
+The tag pick of the non-posted tracker was rewritten after that run (the pointer is now a
+mask of the tags after it). The five ``np_tracker`` tasks were run again on the new pick,
+each alone with ``sby`` as ``make formal`` runs it, and gave the same results as in the
+table: ``match``, ``ownership`` and ``quiet`` proved, ``progress`` bounded at 52 cycles and
+the covers of ``reach`` reached. The other tasks do not read the non-posted tracker.
+
 .. list-table::
    :header-rows: 1
    :widths: 30 26 12 18 14

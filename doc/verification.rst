@@ -1165,9 +1165,9 @@ only while valid).
    * - Item
      - Result
    * - Netlist
-     - 423,515 cells from ``make synth``
+     - 435,995 cells from ``make synth``, on the RTL with the mask-based tag pick
    * - top/smoke
-     - pass, 36 s of simulation, 48 s for the whole target
+     - pass, 23 s of simulation
    * - Control outputs after reset
      - 1,550 cycles checked on each side, none unknown
 
