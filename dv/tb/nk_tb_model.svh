@@ -619,8 +619,9 @@ class nk_model;
   // ---------------------------------------------------------------------------------------
   // translation
 
+  // With memory space disabled the register BAR decodes nothing and its range is translated.
   function bit bar_hit(side_e side, bit [63:0] addr);
-    return addr[63:16] == cfg[side].reg_bar_base[63:16];
+    return cfg[side].mem_space_en && addr[63:16] == cfg[side].reg_bar_base[63:16];
   endfunction
 
   function bit window_lookup(side_e side, bit [63:0] addr, output int window,
@@ -668,6 +669,14 @@ class nk_model;
     known = tlp.is_mem_rd() || tlp.is_mem_wr() || tlp.is_mem_rd_lock() || tlp.is_cpl() ||
         tlp.is_msg() || tlp.is_io() || tlp.is_cfg() || tlp.is_atomic();
     if (!known || tlp.raw_header && tlp.note == "unknown") return 1;
+
+    // Length of the refused types
+    if ((tlp.is_io() || tlp.is_cfg()) && tlp.length_dw_any() != 1) return 1;
+    if (tlp.fmt_type inside {FT_FETCHADD32, FT_FETCHADD64, FT_SWAP32, FT_SWAP64} &&
+        !(tlp.length_dw_any() inside {1, 2}))
+      return 1;
+    if (tlp.fmt_type inside {FT_CAS32, FT_CAS64} && !(tlp.length_dw_any() inside {2, 4, 8}))
+      return 1;
     if (tlp.is_mem_rd() || tlp.is_mem_wr() || tlp.is_mem_rd_lock()) begin
       int unsigned length_dw = (tlp.length == 0) ? 1024 : tlp.length;
       if (length_dw == 1 && tlp.last_be != 0) return 1;
@@ -736,26 +745,40 @@ class nk_model;
     sb.expect_local(entry);
   endfunction
 
+  // The header checks come first and in this order: the arriving side contained, malformed,
+  // poisoned posted, oversize toward the egress side. A TLP is reported under one type.
   function void decide(nk_tlp tlp);
     side_e side = tlp.rx_side;
     side_e peer = other_side(side);
+    bit register = (tlp.is_mem_rd() || tlp.is_mem_wr()) && bar_hit(side, tlp.addr);
 
     // a contained side keeps only its own register accesses
-    if (contained[side] && !((tlp.is_mem_rd() || tlp.is_mem_wr()) && bar_hit(side, tlp.addr))) begin
+    if (contained[side] && !register) begin
       error_for(tlp, ERR_CONTAINED_DROP);
-      count(side,
-            (tlp.cr_type() == CR_P) ? CNT_DROP_P :
-            (tlp.cr_type() == CR_CPL) ? CNT_DROP_CPL : CNT_DROP_NP);
-      sb.note_dropped(tlp);
+      drop_counted(tlp);
       return;
     end
 
     if (header_malformed(tlp)) begin
       error_for(tlp, ERR_MALFORMED);
-      count(side,
-            (tlp.cr_type() == CR_P) ? CNT_DROP_P :
-            (tlp.cr_type() == CR_CPL) ? CNT_DROP_CPL : CNT_DROP_NP);
-      sb.note_dropped(tlp);
+      drop_counted(tlp);
+      return;
+    end
+
+    if (tlp.ep && (tlp.is_mem_wr() || tlp.is_msg() && tlp.has_data())) begin
+      error_for(tlp, ERR_POISONED_P);
+      count(side, CNT_DROP_P);
+      if (register) tlp.note = "bad register access";
+      else sb.note_dropped(tlp);
+      return;
+    end
+
+    if (!register && oversize(tlp)) begin
+      if (tlp.is_mem_rd()) answer_locally(tlp, CPL_UR, ERR_OVERSIZE, 1);
+      else begin
+        error_for(tlp, ERR_OVERSIZE);
+        drop_counted(tlp);
+      end
       return;
     end
 
@@ -776,11 +799,28 @@ class nk_model;
     end
 
     // memory requests from here on
-    if (bar_hit(side, tlp.addr)) begin
+    if (register) begin
       register_decide(tlp);
       return;
     end
     forward_request(tlp);
+  endfunction
+
+  function void drop_counted(nk_tlp tlp);
+    count(tlp.rx_side,
+          (tlp.cr_type() == CR_P) ? CNT_DROP_P :
+          (tlp.cr_type() == CR_CPL) ? CNT_DROP_CPL : CNT_DROP_NP);
+    sb.note_dropped(tlp);
+  endfunction
+
+  // Over the egress side's max payload size, or for a read its max read request size. A read
+  // is judged by its Length field, not by its byte count.
+  function bit oversize(nk_tlp tlp);
+    side_e peer = other_side(tlp.rx_side);
+    if ((tlp.is_mem_wr() || tlp.is_cpl()) && tlp.has_data())
+      return 4 * tlp.length_dw() > size_code_bytes(cfg[peer].max_payload);
+    if (tlp.is_mem_rd()) return 4 * tlp.length_dw_any() > size_code_bytes(cfg[peer].max_read_req);
+    return 0;
   endfunction
 
   function void forward_request(nk_tlp tlp);
@@ -798,6 +838,17 @@ class nk_model;
     nk_tlp form;
 
     if (tlp.is_posted() && tlp.payload_length_bad() && !tlp.is_mem_wr()) return;
+
+    // egress side conditions come before the window lookup
+    if (contained[peer] || !cfg[peer].bus_master_en) begin
+      err_type_e etype = contained[peer] ? ERR_CONTAINED_DROP : ERR_BME_DROP;
+      if (tlp.is_posted()) begin
+        error_for(tlp, etype);
+        count(side, CNT_DROP_P);
+        sb.note_dropped(tlp);
+      end else answer_locally(tlp, CPL_UR, etype, 1);
+      return;
+    end
 
     hit = window_lookup(side, tlp.addr, window, translated);
     near_change = (edge_now - xlat_change_edge[side]) < change_band[side];
@@ -821,38 +872,6 @@ class nk_model;
         return;
       end
     end else new_rid = cfg[peer].bdf;
-
-    if (tlp.is_mem_wr() && tlp.ep) begin
-      error_for(tlp, ERR_POISONED_P);
-      count(side, CNT_DROP_P);
-      sb.note_dropped(tlp);
-      return;
-    end
-
-    // egress side conditions
-    if (contained[peer] || !cfg[peer].bus_master_en) begin
-      err_type_e etype = contained[peer] ? ERR_CONTAINED_DROP : ERR_BME_DROP;
-      if (tlp.is_posted()) begin
-        error_for(tlp, etype);
-        count(side, CNT_DROP_P);
-        sb.note_dropped(tlp);
-      end else answer_locally(tlp, CPL_UR, etype, 1);
-      return;
-    end
-    if (tlp.is_mem_wr() && 4 * tlp.length_dw() > size_code_bytes(cfg[peer].max_payload)) begin
-      error_for(tlp, ERR_OVERSIZE);
-      count(side, CNT_DROP_P);
-      sb.note_dropped(tlp);
-      return;
-    end
-    if (tlp.is_mem_rd() && nk_read_byte_count(
-            tlp.length_dw_any(), tlp.first_be, tlp.last_be
-        ) > size_code_bytes(
-            cfg[peer].max_read_req
-        )) begin
-      answer_locally(tlp, CPL_UR, ERR_OVERSIZE, 1);
-      return;
-    end
 
     form = tlp.copy();
     form.set_addr_form(translated);
@@ -947,7 +966,9 @@ class nk_model;
     int unsigned delivered;
     bit is_last;
 
-    if (cpl.tag >= NUM_TAGS) begin
+    // unexpected whatever the state of the tag, also after an expiry
+    if (cpl.tag >= NUM_TAGS || cpl.fmt_type inside {FT_CPLLK, FT_CPLDLK} ||
+        tags[side][cpl.tag].fwd_req_id != cpl.req_id) begin
       unexpected_completion(cpl, side);
       return;
     end
@@ -969,7 +990,7 @@ class nk_model;
       late_completion(cpl, side);
       return;
     end
-    if (!state.live || state.fwd_req_id != cpl.req_id) begin
+    if (!state.live) begin
       unexpected_completion(cpl, side);
       return;
     end
@@ -988,14 +1009,12 @@ class nk_model;
       return;
     end
 
-    if (cpl.byte_count != 12'(state.remaining) || cpl.lower_addr != state.next_lower) begin
+    // A successful completion carries data, continues the request in order and covers fewer
+    // than four bytes past the last byte owed.
+    if (!cpl.has_data() || cpl.byte_count != 12'(state.remaining) ||
+        cpl.lower_addr != state.next_lower ||
+        4 * cpl.length_dw() - (cpl.lower_addr % 4) >= state.remaining + 4) begin
       error_for(cpl, ERR_CPL_MISMATCH);
-      count(side, CNT_DROP_CPL);
-      sb.note_dropped(cpl);
-      return;
-    end
-    if (cpl.has_data() && 4 * cpl.length_dw() > size_code_bytes(cfg[requester].max_payload)) begin
-      error_for(cpl, ERR_OVERSIZE);
       count(side, CNT_DROP_CPL);
       sb.note_dropped(cpl);
       return;
@@ -1460,9 +1479,8 @@ class nk_model;
       tlp.note = "bad register access";
       return;
     end
-    if (tlp.is_mem_wr() && (tlp.ep || tlp.payload_length_bad())) begin
-      if (tlp.payload_length_bad()) error_for_at_eop(tlp);
-      else error_for(tlp, ERR_POISONED_P);
+    if (tlp.is_mem_wr() && tlp.payload_length_bad()) begin
+      error_for_at_eop(tlp);
       count(tlp.rx_side, CNT_DROP_P);
       tlp.note = "bad register access";
       return;

@@ -1105,6 +1105,8 @@ class nk_scoreboard;
     end
     log.crec_time = tlp.tx_time;
     log.seen_crec = 1;
+    // the drain is over once the record has entered LP, so a later cut is taken
+    log.completed = 1;
     log.writes_seen++;
     check_crec(log, tlp);
   endfunction
@@ -1253,15 +1255,19 @@ class nk_scoreboard;
     nk_epoch_log log;
     if (side != SIDE_H || !model.trk.built) return;
     if (vector != model.src_vec[SIDE_H][IRQ_EPOCH][4:0]) return;
-    log = draining_log("epoch interrupt", tlp);
-    if (log == null) return;
-    if (!log.seen_crec) begin
-      nk_report::error("tracker", $sformatf(
-                       "epoch %0d interrupt before its completion record", log.number));
+    // One message answers every epoch whose record went out before it, because the triggers
+    // of a masked vector leave one pending message.
+    foreach (model.trk.logs[number]) begin
+      nk_epoch_log owed = model.trk.logs[number];
+      if (!owed.seen_crec || owed.seen_msix || owed.crec_time >= tlp.tx_time) continue;
+      owed.msix_time = tlp.tx_time;
+      owed.seen_msix = 1;
+      if (log == null) log = owed;
     end
-    log.msix_time = tlp.tx_time;
-    log.seen_msix = 1;
-    log.completed = 1;
+    if (log == null) begin
+      nk_report::error("tracker", {"epoch interrupt before any completion record: ", tlp.sprint()});
+      return;
+    end
     model.trk.epochs_count++;
   endfunction
 
