@@ -35,6 +35,7 @@ package nk_tests_pkg;
   `include "test_contain_exit.svh"
   `include "test_reset_sweep.svh"
   `include "test_contain_drops.svh"
+  `include "test_err_ranking.svh"
 
   function automatic nk_test create(string name, nk_env env);
     test_smoke smoke_test;
@@ -74,6 +75,7 @@ package nk_tests_pkg;
     test_contain_exit contain_exit_test;
     test_reset_sweep reset_sweep_test;
     test_contain_drops contain_drops_test;
+    test_err_ranking err_ranking_test;
     case (name)
       "smoke": begin
         smoke_test = new(name, env);
@@ -222,6 +224,10 @@ package nk_tests_pkg;
       "contain_drops": begin
         contain_drops_test = new(name, env);
         return contain_drops_test;
+      end
+      "err_ranking": begin
+        err_ranking_test = new(name, env);
+        return err_ranking_test;
       end
       default: return null;
     endcase
