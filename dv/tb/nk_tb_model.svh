@@ -90,6 +90,16 @@ class nk_model;
   int unsigned commit_band;
   int unsigned change_band[2];
 
+  // A shadow write that lands while its window's commit is in progress is held, and reads
+  // return the value before it until the commit has passed. The specification does not give
+  // how long a commit lasts, so for this many cycles after a CTRL write a read of a written
+  // shadow register is compared only on the bits that the old and new values share. The
+  // window_commit test checks the exact value against WSTATUS.
+  localparam int COMMIT_HOLD_BAND = 64;
+  longint commit_edge[2][NUM_WIN];
+  bit [31:0] held_before[2][bit [15:0]];
+  longint held_until[2][bit [15:0]];
+
   // counters and trackers
   bit [31:0] counters[2][NUM_CNT];
   bit [31:0] npt_prescale[2];
@@ -194,7 +204,10 @@ class nk_model;
       for (int w = 0; w < NUM_WIN; w++) begin
         windows[side][w] = zero_window;
         shadow[side][w]  = zero_window;
+        commit_edge[side][w] = -COMMIT_HOLD_BAND - 1;
       end
+      held_before[side].delete();
+      held_until[side].delete();
       for (int i = 0; i < NUM_SEG; i++) begin
         seg_lo[side][i] = 0;
         seg_hi[side][i] = 0;
@@ -1677,6 +1690,15 @@ class nk_model;
   endfunction
 
   function bit [31:0] xlat_read(side_e side, bit [15:0] offset, output bit [31:0] known);
+    bit [31:0] value = xlat_value(side, offset, known);
+    if (held_until[side].exists(offset) && edge_now <= held_until[side][offset]) begin
+      known &= ~(held_before[side][offset] ^ value);
+      return held_before[side][offset];
+    end
+    return value;
+  endfunction
+
+  function bit [31:0] xlat_value(side_e side, bit [15:0] offset, output bit [31:0] known);
     known = '1;
     if (offset < 16'h100) begin
       int w = offset / 32;
@@ -1946,6 +1968,14 @@ class nk_model;
     if (offset < 16'h100) begin
       int w = offset / 32;
       nk_window_t win = shadow[side][w];
+      // possibly held behind a commit
+      if (offset % 32 != W_CTRL && edge_now <= commit_edge[side][w] + COMMIT_HOLD_BAND) begin
+        bit [31:0] ignored;
+        if (!held_until[side].exists(offset) || edge_now > held_until[side][offset])
+          held_before[side][offset] = xlat_value(side, offset, ignored);
+        held_until[side][offset] = commit_edge[side][w] + COMMIT_HOLD_BAND;
+      end
+      if (offset % 32 == W_CTRL) commit_edge[side][w] = edge_now;
       case (offset % 32)
         W_BASE_LO: win.base[31:0] = merge(win.base[31:0], value, enables) & 32'hFFFF_F000;
         W_BASE_HI: win.base[63:32] = merge(win.base[63:32], value, enables);
