@@ -103,6 +103,32 @@ report, counter events and interrupt triggers that go with it. A forwarded TLP w
 payload does not match its Length must leave nullified. A TLP cut short by link down may
 leave nullified or not at all, but never whole.
 
+A TLP that fails more than one check is reported under the first that applies, in the
+specification's order. The header checks come first: the arriving side contained (not for
+a register access), malformed, poisoned posted request (a memory write or a message with
+data), and oversize toward the egress side (not for a register access). A read is judged
+oversize by its Length, not by its byte count. Then come the refused type, the register
+access of bad size or alignment, the egress side contained, its bus master enable clear,
+the window miss and the requester ID missing from the table. For example, a poisoned write
+that misses every window is ERR_POISONED_P, and a read that misses toward a contained side
+is ERR_CONTAINED_DROP with a UR answer. An I/O or configuration request whose Length is not
+1, and an atomic request whose Length is not one its type allows, is malformed and gets no
+answer. While ``cfg_mem_space_en`` of a side is clear, the model decodes no register access
+there and translates the BAR range like any other address.
+
+A completion with tag bits [9:8] set, of a locked type or with a requester ID other than
+the one its tag's request carried is unexpected whatever the state of the tag, also when
+the tag is quarantined. A successful completion continues its read only when it carries
+data, its byte count and lower address are the ones owed, and it covers fewer than four
+bytes past the last byte owed. Otherwise it is a mismatch and the tag stays live.
+
+A shadow write to a window whose commit is in progress is held, and a read of that
+register returns the value before it until the commit has passed. The specification does
+not say how long a commit lasts, so for 64 cycles after a CTRL write the model compares a
+read of a shadow register written in that time only on the bits that the old and new
+values share. ``window_commit`` checks the exact value against WSTATUS read between the
+two reads of the register.
+
 Non-posted requests are tracked from the moment the scoreboard sees the forwarded request
 on TX, which gives its tracker tag. The model takes the tag as live in the cycle of that
 first beat, two cycles after the request left NP, counts prescaler ticks from the last write to
@@ -174,7 +200,12 @@ The tracker part of the model keeps one log per epoch. A good, forwarded posted 
 nonzero byte enables that arrives on the chassis port into a tracked window is entered in
 the log of its epoch, and its page is taken from the translated address that the
 scoreboard actually saw on H TX. A cut is refused while the completion record of the
-previous epoch has not yet been seen. The model counts the regions of the current epoch,
+previous epoch has not yet been seen on H TX, and the epoch interrupt may come later. While
+the epoch vector is masked, the one message sent at the unmask answers every epoch whose
+completion record went out before it. The bridge ends a drain in the cycle after the
+record entered LP, three or more cycles before the model sees it on TX, so a cut that fires
+in between is taken by the bridge and refused by the model. The tests keep their cuts
+away from that band. The model counts the regions of the current epoch,
 and when no drain runs, the sticky overflow is set and all 256 bins are held, a write to a
 new region is discarded and its epoch must declare overflow. The sticky status is taken
 as set once a completion record declares overflow, because the model cannot time a full
@@ -411,7 +442,42 @@ of its tests also in the ``noseg`` build.
    * - ``window_commit``
      - default
      - A tracked chassis window retranslated 24 times while writes and reads to it stream
-       in.
+       in. Then eight times a CTRL write followed at once by a write of XLAT_LO and reads of
+       XLAT_LO, WSTATUS and XLAT_LO. When WSTATUS reads 1, the first read must return the
+       value before the held write, and once WSTATUS reads 0 the register must hold the new
+       value. At least one trial must see the commit in progress.
+   * - ``err_ranking``
+     - default
+     - TLPs that fail two checks, from each side: a poisoned write that misses, a read and a
+       write that miss toward a side without bus master enable, a read that misses toward a
+       contained side, a poisoned register write of three dwords, a poisoned message with
+       data (DROP_P counts 1 and MSG 0), I/O and configuration reads of two dwords, a
+       FetchAdd of four dwords and a CAS of three (malformed, no answer) and a CAS of eight
+       (UR). Then with the host at 128-byte payloads, a 256-byte chassis write that misses
+       and a 256-byte completion to a tag that is not live, both ERR_OVERSIZE. Each case
+       checks the first-error log against the type it expects.
+   * - ``np_odd_completions``
+     - default
+     - A host read owed 5 bytes answered first by a completion of three dwords
+       (ERR_CPL_MISMATCH), a read answered first by a CplDLk and a CplLk
+       (ERR_CPL_UNEXPECTED), each then completed by its good completion. A read left to
+       expire, then a completion with a wrong requester ID in its quarantine
+       (ERR_CPL_UNEXPECTED) and one with the right ID (ERR_CPL_LATE). A read of 33 dwords
+       with byte enables 0b1000 and 0b0001 (126 bytes) against a 128-byte max read request
+       on both sides gets UR and ERR_OVERSIZE.
+   * - ``mem_space_off``
+     - default
+     - ``cfg_mem_space_en`` cleared on one side at a time. On the host, whose BAR range lies
+       in host window 6, a write to a scratchpad address and a read of ID are forwarded to
+       the chassis (FWD_P counts 1, the read gets the chassis's data). On the chassis, whose
+       BAR range is in no window, the write is ERR_UR_WIN_MISS and the read gets UR. With the
+       bit set again, the scratchpad holds its old value.
+   * - ``epoch_vector_masked``
+     - default
+     - The host's epoch vector masked, then three times a tracked write and a cut once the
+       previous epoch's completion record was seen on H TX. EPOCH must grow by 3, the cut
+       overrun bit of TRK_OVF stay 0 and the vector be pending in the PBA. The unmask sends
+       the owed message.
    * - ``reg_collision``
      - default
      - Writes from both sides to one register in one cycle, a read meeting a write, a
