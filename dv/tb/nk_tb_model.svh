@@ -325,14 +325,12 @@ class nk_model;
     irq_trigger(side, IRQ_CONTAIN, edge_now, cause);
     if (side == SIDE_H) trk_declare_overflow();
 
+    plan_retirement(side);
     for (int tag = 0; tag < NUM_TAGS; tag++) begin
       if (tags[side][tag].live) begin
         retire(side, tag, edge_now);
         sb.coverage.sample_contain(nk_coverage::CONTAIN_TAG_RETIRED, side, by_link);
         retired++;
-      end else if (!tags[side][tag].quarantined && tags[side][tag].request != null &&
-                   tags[side][tag].release_edge >= edge_now - LATE_WINDOW) begin
-        retire_may_catch(side, tag);
       end
       if (tags[peer][tag].live && tags[peer][tag].request.src.rx_side == side) begin
         quarantine_quietly(peer, tag);
@@ -344,29 +342,163 @@ class nk_model;
     if (retired != 0) timeout_settle = edge_now + retired + SETTLE_MARGIN;
   endfunction
 
+  // Containment takes effect in C, the cycle after the entry, and the tags toward the side
+  // are due from C. The last completion of a tag that arrived in cycle t before the entry
+  // keeps the tag live up to t + 5, so it is late when the retirement reaches the tag in or
+  // before t + 5. We step the round-robin pick through C + 1 to C + 3 with nothing held back:
+  // a race whose tag is picked in time is late, every other one is forwarded. A hold only
+  // makes a retirement later, so the late ones are decided in C + 3, once the queued answers
+  // of the requester that could have held it are known.
+  typedef struct {
+    side_e egress;
+    int tag;
+    longint arrival;
+    longint effect;
+    longint retire_at;
+  } nk_race_t;
+  nk_race_t races[$];
+  // a beat on the requester's TX port this close before C may leave LC without room
+  localparam int RACE_QUIET = 8;
+
+  function void plan_retirement(side_e side);
+    longint effect = edge_now + 1;
+    longint arrival[NUM_TAGS];
+    bit due_set[NUM_TAGS];
+    int candidate = -1;
+    int pointer = expiry_pointer[side];
+    int last = -1;
+    for (int tag = 0; tag < NUM_TAGS; tag++) begin
+      nk_tag_state state = tags[side][tag];
+      arrival[tag] = -1;
+      due_set[tag] = state.live;
+      if (!state.live && !state.quarantined && state.request != null &&
+          state.release_edge >= edge_now - LATE_WINDOW) begin
+        nk_expect last_cpl = last_forwarded_cpl(side, tag);
+        if (last_cpl == null) continue;
+        if (last_cpl.src.eop_time != last_cpl.src.rx_time) begin
+          // a multi-beat completion keeps its tag from being due until its last beat
+          retire_may_catch(side, tag, edge_now);
+          continue;
+        end
+        arrival[tag] = state.release_edge;
+        due_set[tag] = state.release_edge + LATE_WINDOW >= effect;
+      end
+    end
+
+    // the pick made in cycle c - 1 expires in c if the tag is still due in c
+    for (longint c = effect + 1; c <= effect + NUM_TAGS + 1; c++) begin
+      int pick = -1;
+      for (int step = 1; step <= NUM_TAGS; step++) begin
+        int tag = (pointer + step) % NUM_TAGS;
+        if (tag == candidate || !due_set[tag]) continue;
+        if (arrival[tag] >= 0 && arrival[tag] + LATE_WINDOW < c - 1) continue;
+        pick = tag;
+        break;
+      end
+      if (pick < 0) break;
+      pointer = pick;
+      candidate = pick;
+      last = pick;
+      if (arrival[pick] >= 0 && arrival[pick] + LATE_WINDOW >= c) begin
+        nk_race_t race;
+        race.egress = side;
+        race.tag = pick;
+        race.arrival = arrival[pick];
+        race.effect = effect;
+        race.retire_at = c;
+        races.push_back(race);
+      end
+      due_set[pick] = 0;
+    end
+    if (last >= 0) expiry_pointer[side] = last;
+    foreach (arrival[tag])
+    if (arrival[tag] >= 0)
+      nk_report::debug("model", $sformatf(
+                       "completion for tag %0d of %s TX from %0d races the containment: %s",
+                       tag, side_name(side), arrival[tag],
+                       (races.size() != 0 && races[$].tag == tag && races[$].egress == side) ?
+                       "late" : "forwarded"));
+  endfunction
+
+  function nk_expect last_forwarded_cpl(side_e egress, int tag);
+    nk_tlp request = tags[egress][tag].request.src;
+    nk_expect last;
+    foreach (sb.forwarded[request.rx_side][2][i])
+    if (sb.forwarded[request.rx_side][2][i].exp.req_id == request.req_id &&
+        sb.forwarded[request.rx_side][2][i].exp.tag == request.tag)
+      last = sb.forwarded[request.rx_side][2][i];
+    return last;
+  endfunction
+
+  // Races found late at the entry, decided in the retirement's cycle: late unless a queued
+  // answer of the requester or a recent beat on its TX port could have held the retirement
+  // back, and then either.
+  function void decide_races(longint at_cycle);
+    for (int i = races.size() - 1; i >= 0; i--) begin
+      nk_race_t race = races[i];
+      side_e requester;
+      nk_tx_monitor port;
+      if (at_cycle < race.retire_at) continue;
+      races.delete(i);
+      if (tags[race.egress][race.tag].request == null) continue;
+      requester = tags[race.egress][race.tag].request.src.rx_side;
+      port = sb.monitor[requester];
+      if (sb.local_request_waiting(requester, race.retire_at) ||
+          port != null && port.beat_edge >= race.effect - RACE_QUIET && !port.beat_of_abort)
+        retire_may_catch(race.egress, race.tag, race.retire_at);
+      else
+        retire_late(race.egress, race.tag, race.retire_at);
+    end
+  endfunction
+
+  // The completion of a race lost to the retirement is late: it is dropped, and the read is
+  // answered with CA for the bytes it carried. The reports and counts it moves are left open.
+  function void retire_late(side_e egress, int tag, longint retire_at);
+    nk_tlp request = tags[egress][tag].request.src;
+    nk_outstanding open = sb.find_outstanding(request);
+    nk_expect last = last_forwarded_cpl(egress, tag);
+    nk_tlp answer;
+    if (open == null || last == null) return;
+    foreach (sb.forwarded[request.rx_side][2][i])
+    if (sb.forwarded[request.rx_side][2][i] == last) begin
+      sb.forwarded[request.rx_side][2].delete(i);
+      break;
+    end
+    answer = make_local_cpl(request, CPL_CA, 0);
+    answer.byte_count = last.exp.byte_count;
+    answer.lower_addr = last.exp.lower_addr;
+    open.local_answer = new(EXP_LOCAL_CPL, request.rx_side, request, answer);
+    open.local_answer.expiry_edge = retire_at;
+    open.timeout_allowed = 1;
+    request.model_expiry = retire_at;
+    tags[egress][tag].quarantined = npt_limit[egress][7:0] != 0;
+    tags[egress][tag].expire_edge = limit_edge(egress, retire_at);
+    note_deadline(egress, tags[egress][tag].expire_edge);
+    open_race_reports(egress);
+  endfunction
+
   // The retirement of a tag whose last completion arrived just before the containment may
   // find that completion late. The read is then answered with CA for the bytes the completion
   // carried, and the completion is dropped, or nullified if it had started on TX. Both
   // outcomes are taken, with the reports and counts they move left open.
-  function void retire_may_catch(side_e egress, int tag);
+  function void retire_may_catch(side_e egress, int tag, longint retire_at);
     nk_tlp request = tags[egress][tag].request.src;
     side_e requester = request.rx_side;
     nk_outstanding open = sb.find_outstanding(request);
-    nk_expect last;
+    nk_expect last = last_forwarded_cpl(egress, tag);
     nk_tlp answer;
-    if (open == null) return;
-    foreach (sb.forwarded[requester][2][i])
-    if (sb.forwarded[requester][2][i].exp.req_id == request.req_id &&
-        sb.forwarded[requester][2][i].exp.tag == request.tag)
-      last = sb.forwarded[requester][2][i];
-    if (last == null) return;
+    if (open == null || last == null) return;
     last.may_vanish = 1;
     answer = make_local_cpl(request, CPL_CA, 0);
     answer.byte_count = last.exp.byte_count;
     answer.lower_addr = last.exp.lower_addr;
     open.local_answer = new(EXP_LOCAL_CPL, requester, request, answer);
-    open.local_answer.expiry_edge = edge_now;
+    open.local_answer.expiry_edge = retire_at;
     open.timeout_allowed = 1;
+    open_race_reports(egress);
+  endfunction
+
+  function void open_race_reports(side_e egress);
     late_uncertain[egress] = 1;
     timeouts_uncertain[egress] = 1;
     err_uncertain[ERR_CPL_LATE] = 1;
@@ -603,6 +735,7 @@ class nk_model;
     pace_timeout_writes(at_cycle);
     hold_for_full_lc(at_cycle);
     contain_exits(at_cycle);
+    decide_races(at_cycle);
   endfunction
 
   function bit fire_cut(longint at_cycle);
@@ -1255,6 +1388,7 @@ class nk_model;
                          $sformatf("retired at %0d", at_cycle));
     nk_report::debug("model", $sformatf(
                      "tag %0d of %s TX expires at %0d", tag, side_name(egress), at_cycle));
+    request.model_expiry = at_cycle;
     npt_timeouts[egress]++;
     log_error(ERR_CPL_TIMEOUT, request.rx_side, none, 0, at_cycle);
     release_tag(egress, tag, 1);

@@ -62,6 +62,8 @@ class nk_tlp;
   longint not_before = -1;
   bit answered;
   nk_tlp answer;
+  // cycle in which the reference model expires the read's tag, with no expiry held back
+  longint model_expiry = -1;
   nk_tlp forwarded_as;
 
   function new();

@@ -35,6 +35,7 @@ package nk_tests_pkg;
   `include "test_contain_exit.svh"
   `include "test_reset_sweep.svh"
   `include "test_contain_drops.svh"
+  `include "test_contain_race.svh"
 
   function automatic nk_test create(string name, nk_env env);
     test_smoke smoke_test;
@@ -57,6 +58,7 @@ package nk_tests_pkg;
     test_tracked_tput tracked_tput_test;
     test_drain_time drain_time_test;
     test_contain_release contain_release_test;
+    test_contain_race contain_race_test;
     test_queued_read queued_read_test;
     test_order order_test;
     test_contain_flush contain_flush_test;
@@ -150,6 +152,10 @@ package nk_tests_pkg;
       "drain_time": begin
         drain_time_test = new(name, env);
         return drain_time_test;
+      end
+      "contain_race": begin
+        contain_race_test = new(name, env);
+        return contain_race_test;
       end
       "contain_release": begin
         contain_release_test = new(name, env);

@@ -11,12 +11,11 @@ class test_err_flood extends nk_test;
   localparam int unsigned MALFORMED_EVERY = 50;
   localparam bit [15:0] REQUESTER = 16'h00F0;
   localparam bit [15:0] FLOOD_RID = 16'h0BAD;
-  // A tag due in every cycle expires within one sweep of the tracker tags when nothing holds
-  // it back. The sweep is counted here from the earliest expiry, three cycles after the tag
-  // is due, and the allowance for LC, the arbiter and TX framing, which the specification
-  // leaves open, is taken generously.
-  localparam int unsigned EXPIRY_SWEEP = NUM_TAGS;
-  localparam int unsigned EXPIRY_TO_TX = 8;
+  // With nothing held back, the model's expiry cycle is the bridge's, and the timeout
+  // completion is on the H TX pins exactly EXPIRY_TO_TX cycles later (the interface
+  // specification, section Non-posted requests and completions).
+  localparam int unsigned EXPIRY_SWEEP = NUM_TAGS - 1;
+  localparam int unsigned EXPIRY_TO_TX = 6;
 
   nk_window_plan plan;
   nk_tlp reads[$];
@@ -210,16 +209,26 @@ class test_err_flood extends nk_test;
     if (reads[$].rx_time < 0 || reads[$].rx_time + PERIOD + WAVE_GAP > flood_end)
       nk_report::error(name, "the last reads were not live under the flood");
 
-    // every read ends in a timeout completion within one sweep of the tracker tags
+    // Every read ends in a timeout completion on the pins exactly EXPIRY_TO_TX cycles after
+    // the model's expiry, which lies within one sweep of the tracker tags of the earliest.
     foreach (reads[i]) begin
       longint due;
       longint late_by;
       if (reads[i].forwarded_as == null || reads[i].answer == null ||
-          reads[i].answer.status != CPL_CA) begin
+          reads[i].answer.status != CPL_CA || reads[i].model_expiry < 0) begin
         nk_report::error(name, {"read not ended by a timeout completion: ", reads[i].sprint()});
         continue;
       end
       due = env.model.limit_edge(SIDE_C, reads[i].forwarded_as.tx_time);
+      if (reads[i].model_expiry > due + EXPIRY_SWEEP)
+        nk_report::error(name, $sformatf(
+                         "the model expired %s in cycle %0d, after the sweep from %0d",
+                         reads[i].sprint(), reads[i].model_expiry, due));
+      if (reads[i].answer.tx_time != reads[i].model_expiry + EXPIRY_TO_TX)
+        nk_report::error(name, $sformatf(
+                         "timeout completion of %s on the pins in cycle %0d, expected %0d (expiry in %0d)",
+                         reads[i].sprint(), reads[i].answer.tx_time,
+                         reads[i].model_expiry + EXPIRY_TO_TX, reads[i].model_expiry));
       late_by = reads[i].answer.tx_time - due;
       if (worst_index < 0 || late_by > worst) begin
         worst = late_by;
@@ -229,10 +238,6 @@ class test_err_flood extends nk_test;
     nk_report::info(name, $sformatf(
                     "%0d reads, %0d bad completions and %0d malformed TLPs in %0d cycles; latest timeout completion %0d cycles after its earliest expiry",
                     reads.size(), sent_match + 1, sent_malformed, flood_end - flood_start, worst));
-    if (worst_index >= 0 && worst > EXPIRY_SWEEP + EXPIRY_TO_TX)
-      nk_report::error(name, $sformatf(
-                       "timeout completion of %s left %0d cycles after its earliest expiry, bound %0d",
-                       reads[worst_index].sprint(), worst, EXPIRY_SWEEP + EXPIRY_TO_TX));
 
     // every bad completion counted, by the tracker and by the error block
     env.reg_read(SIDE_H, R_ERR_CNT + 16'(4 * ERR_CPL_UNEXPECTED), unexpected);

@@ -6,6 +6,8 @@ class test_msix_rewrite extends nk_test;
   localparam int unsigned HOLD = 80;
   localparam int unsigned C_LP_MESSAGES = 4;
   localparam bit [15:0] WRITER[2] = '{16'h0078, 16'h0278};
+  localparam int LP_WAITER = 20;
+  localparam int unsigned DRAIN_WAIT = 1600;
   localparam bit [63:0] NEW_BASE = 64'h0000_0001_FEF0_0000;
   nk_window_plan plan;
 
@@ -131,47 +133,75 @@ class test_msix_rewrite extends nk_test;
     env.sync(side);
   endtask
 
-  // Chassis LP full of four messages: the fifth waits in the MSI-X unit and takes up a
+  // LP of side full, so that the next message waits in the MSI-X unit and takes up a
   // rewrite of its entry until LP has room.
-  task rewrite_while_lp_full(int unsigned round);
-    int vector = env.model.db_vec[SIDE_C][20][4:0];
+  task rewrite_while_lp_full(side_e side, int unsigned round);
+    side_e peer = other_side(side);
+    int vector = env.model.db_vec[side][LP_WAITER][4:0];
     bit [15:0] entry = R_MSIX_TABLE + 16'(16 * vector);
     bit [63:0] addr = new_addr(vector, round);
     bit [31:0] data = new_data(vector, round);
+    bit [31:0] fill_bits;
     bit [31:0] values[$];
     int unsigned earlier;
 
-    env.phase = "chassis LP full, rewrite of the waiting vector";
+    env.phase = $sformatf("%s LP full, rewrite of the waiting vector", side_name(side));
     env.wait_idle();
-    starve(SIDE_C);
-    earlier = env.sb.messages[SIDE_C][vector];
-    env.send(SIDE_H, reg_write_tlp(SIDE_H, R_DB_RING, '{32'h000F_0000}));
-    env.cycles(20);
-    env.send(SIDE_H, reg_write_tlp(SIDE_H, R_DB_RING, '{32'h0010_0000}));
+    if (side == SIDE_H) begin
+      if (!env.tracker_en) begin
+        nk_report::error(name, "the host's LP is filled with log writes, which need the tracker");
+        return;
+      end
+      values.push_back(32'h7AC0_0001);
+      env.send(SIDE_C, env.make_write(SIDE_C, plan.address(SIDE_C, 1, 64'h40), values,
+                                      WRITER[SIDE_C]));
+      env.wait_idle();
+    end
+    starve(side);
+    earlier = env.sb.messages[side][vector];
+
+    // Host: the epoch's record write, producer index, completion record and epoch interrupt
+    // once the drain is done, then 29 doorbell messages, one TLP more than LP holds. The
+    // doorbell that shares the epoch interrupt's vector is left out, so that no vector is
+    // triggered twice.
+    if (side == SIDE_H) begin
+      env.reg_write(SIDE_H, R_CUT, 1);
+      env.cycles(DRAIN_WAIT);
+      fill_bits = ~((32'h1 << env.model.src_vec[SIDE_H][IRQ_EPOCH][4:0]) | (32'h1 << LP_WAITER));
+    end else begin
+      fill_bits = 32'h000F_0000;
+    end
+    env.send(peer, reg_write_tlp(peer, R_DB_RING, '{fill_bits}));
     env.cycles(HOLD);
-    env.send(SIDE_C, reg_write_tlp(SIDE_C, entry, '{addr[31:0], addr[63:32]}));
-    env.send(SIDE_C, reg_write_tlp(SIDE_C, entry + 16'h8, '{data, 32'h0}));
+    if (env.sb.messages[side][vector] != earlier)
+      nk_report::error(name, $sformatf("vector %0d sent before its ring", vector));
+    env.send(peer, reg_write_tlp(peer, R_DB_RING, '{32'h1 << LP_WAITER}));
     env.cycles(HOLD);
-    env.monitor[SIDE_C].withhold = 0;
+    env.send(side, reg_write_tlp(side, entry, '{addr[31:0], addr[63:32]}));
+    env.send(side, reg_write_tlp(side, entry + 16'h8, '{data, 32'h0}));
+    env.cycles(HOLD);
+    env.monitor[side].withhold = 0;
     env.wait_idle();
-    if (env.sb.messages[SIDE_C][vector] != earlier + 1)
+    if (env.sb.messages[side][vector] != earlier + 1)
       nk_report::error(name, $sformatf(
-                       "vector %0d sent %0d messages, expected 1",
+                       "%s vector %0d sent %0d messages, expected 1",
+                       side_name(side),
                        vector,
-                       env.sb.messages[SIDE_C][vector] - earlier
+                       env.sb.messages[side][vector] - earlier
                        ));
-    else if (env.sb.last_carried[SIDE_C][vector].addr != addr ||
-             env.sb.last_carried[SIDE_C][vector].data != data)
+    else if (env.sb.last_carried[side][vector].addr != addr ||
+             env.sb.last_carried[side][vector].data != data)
       nk_report::error(name, $sformatf(
-                       "vector %0d waited for room in LP and carried %h/%h, expected the rewrite %h/%h",
+                       "%s vector %0d waited for room in LP and carried %h/%h, expected the rewrite %h/%h",
+                       side_name(side),
                        vector,
-                       env.sb.last_carried[SIDE_C][vector].addr,
-                       env.sb.last_carried[SIDE_C][vector].data,
+                       env.sb.last_carried[side][vector].addr,
+                       env.sb.last_carried[side][vector].data,
                        addr,
                        data
                        ));
-    env.reg_write(SIDE_C, R_DB_STATUS, 32'h001F_0000);
-    env.sync(SIDE_C);
+    env.reg_write(side, R_DB_STATUS, fill_bits | (32'h1 << LP_WAITER));
+    env.sync(side);
   endtask
 
   virtual task run();
@@ -180,12 +210,18 @@ class test_msix_rewrite extends nk_test;
     env.monitor[SIDE_H].init_hdr[CR_P] = 4;
     env.monitor[SIDE_C].init_hdr[CR_P] = 4;
     plan = new();
-    bring_up(0);
+    // the host's LP is filled with the log writer's writes
+    bring_up($test$plusargs("LP_FULL_H"));
     plan.apply(env);
     env.sync(SIDE_H);
     env.sync(SIDE_C);
+    // +LP_FULL_H before +LP_FULL, whose name is its prefix
+    if ($test$plusargs("LP_FULL_H")) begin
+      rewrite_while_lp_full(SIDE_H, round);
+      return;
+    end
     if ($test$plusargs("LP_FULL")) begin
-      rewrite_while_lp_full(round);
+      rewrite_while_lp_full(SIDE_C, round);
       return;
     end
     for (int side = 0; side < 2; side++)
