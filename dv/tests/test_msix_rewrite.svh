@@ -161,13 +161,14 @@ class test_msix_rewrite extends nk_test;
     earlier = env.sb.messages[side][vector];
 
     // Host: the epoch's record write, producer index, completion record and epoch interrupt
-    // once the drain is done, then 29 doorbell messages, one TLP more than LP holds. The
-    // doorbell that shares the epoch interrupt's vector is left out, so that no vector is
-    // triggered twice.
+    // once the drain is done, then 28 doorbell messages, so that LP holds exactly its 32
+    // TLPs. The doorbell that shares the epoch interrupt's vector is left out, so that no
+    // vector is triggered twice, and so are doorbells 0 and 1.
     if (side == SIDE_H) begin
       env.reg_write(SIDE_H, R_CUT, 1);
       env.cycles(DRAIN_WAIT);
-      fill_bits = ~((32'h1 << env.model.src_vec[SIDE_H][IRQ_EPOCH][4:0]) | (32'h1 << LP_WAITER));
+      fill_bits = ~((32'h1 << env.model.src_vec[SIDE_H][IRQ_EPOCH][4:0]) | (32'h1 << LP_WAITER) |
+                    32'h3);
     end else begin
       fill_bits = 32'h000F_0000;
     end
