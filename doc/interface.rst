@@ -324,7 +324,10 @@ That unit writes LC at most once a cycle, only while LC has room, and gives time
 requests and the requests waiting in its own queue (register reads, UR and CA answers) the
 write in turns. So while the requester's local request queue holds requests, a timeout
 completion is written at most every second cycle, and while the requester's TX port sends
-other TLPs, LC fills and the candidate is held back until LC drains.
+other TLPs, LC fills and the candidate is held back until LC drains. A timeout completion is
+written into LC three cycles after its expiry is applied, so for an expiry applied in cycle
+X it is on the requester's TX pins in cycle X + 6 when LC is empty and the port sends it at
+once.
 
 Error reporting never holds an expiry back. Each tracker reports its timeouts to the error
 block on an input of their own, apart from the reports of its completion checks, so a
@@ -690,7 +693,10 @@ returns RX credits only for the space that is free. Entries accepted before the 
 down return theirs as they leave.
 
 Link down also puts that side in containment. Software can enter and leave containment
-through the CONTAIN register, and a fatal error of a side enters it when enabled. While a
+through the CONTAIN register, and a fatal error of a side enters it when enabled. A CONTAIN
+write of 1 applied in cycle W puts the side in containment in cycle W + 1, and every TLP
+whose first beat is on its RX pins in cycle W or later is handled as arriving from a
+contained side. While a
 side is contained, its own register BAR accesses are still served, with their completions,
 as long as its link is up. Everything else that arrives from it is dropped with its
 credits returned. Requests toward it are dropped if posted and answered with UR if
@@ -710,6 +716,12 @@ Every live tag of a read toward the contained side is retired without waiting fo
 timeout, by the expiry rule above (one per cycle, held back while the requester's local
 request unit gives its write to a queued request or LC has no room), with a Completer Abort completion
 for the remaining byte count to the requester, and is quarantined as for a timeout (it is reported and counted as one).
+These tags are due from the cycle in which containment takes effect, so the first
+retirement is applied in the cycle after it unless held back, and a completion that arrived
+just before decides by the late boundary above. For example, with one read live toward
+the chassis and nothing held back, a CONTAIN write applied in cycle W retires its tag in
+W + 2. Its one-beat completion is forwarded if it is on C RX in cycle W - 4 or earlier, is
+late (the read gets a CA) in W - 3 to W - 1, and arrives from a contained side from W on.
 Every live tag of a read that the contained side made is quarantined without an answer.
 Reads that the contained side made and that wait, in the other port's NP queue or in its
 own local request queue when containment begins, are dropped with their credits returned

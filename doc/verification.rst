@@ -191,7 +191,16 @@ read that the contained side made and that still waits toward the peer is droppe
 reported on the contained side, and completions toward it are dropped silently. The live
 tags of reads toward the side are retired in the entry cycle, each with its CA expected on
 the requester's TX and counted as a timeout, and the live tags of the side's own reads are
-quarantined without an answer. An open request of the contained side may be answered only
+quarantined without an answer. A completion for a read toward the side that arrived in the
+five cycles before the entry keeps its tag live at the bridge until its arrival cycle plus 5,
+so the model steps the round-robin retirement from C + 1 with nothing held back, over the
+tags live at the entry and the tags of these completions. A completion whose tag is reached
+in or before its arrival cycle plus 5 is late: it must not leave, and the read must get a CA
+for the bytes it carried. Every other one must be forwarded. When an answer of the
+requester waits in its local request queue, or its TX port sent a beat of a TLP other than
+a CA completion from 8 cycles before C on, a late one may have been held back, and either
+outcome is accepted. The reports and counters that a late completion moves are left open,
+and so is the outcome of a multi-beat completion. An open request of the contained side may be answered only
 if the answer starts within the band.
 
 A CONTAIN write of 0 sets a waiting exit. The model knows the earliest cycle at which the
@@ -341,12 +350,14 @@ finds the design otherwise reports it.
   compared for 288 cycles (256 tags and 32) and one per held expiry after an entry, nor
   the containment-drop count and status bit until 288 cycles plus one per flushed beat
   after the flush.
-* A completion that arrives from a side up to 5 cycles before that side is contained, and
-  ends its read, may be found late by the retirement of its tag, because the retirement
-  order is open. The read is then answered with CA for the completion's byte count and
-  the completion is dropped, or nullified if it had started on TX. Both outcomes pass, and
-  the late and timeout counts, the error pulses of both sides and the first-error log are
-  then no longer compared.
+* A one-beat completion that arrives from a side up to 5 cycles before that side is
+  contained, and ends its read, is decided by the retirement cycle of its tag, as above.
+  Both outcomes pass only when an answer waiting in the requester's local request queue or
+  a recent beat on its TX port could have held the retirement back, and for a multi-beat
+  completion. The read is then answered with CA for the completion's byte count and the
+  completion is dropped, or nullified if it had started on TX. In every late case the late
+  and timeout counts, the error pulses of both sides and the first-error log are no longer
+  compared.
 * The quiet quarantine of the contained side's tags has no stated rate. A completion for
   such a tag that arrives within 288 cycles of the entry may be late, or forwarded and then
   flushed, and its counters are left open. Later ones must be late while the quarantine
@@ -630,15 +641,27 @@ of its tests also in the ``noseg`` build.
      - Chassis posted credits used up, four chassis doorbells rung to fill its LP, then a
        fifth. The fifth vector's entry is rewritten while its message waits for room, and
        the message must carry the new entry.
+   * - ``msix_rewrite_lp_full_h``
+     - default
+     - The same on H TX: host posted credits used up, a cut whose record write, producer
+       index, completion record and epoch interrupt enter LP, then 28 host doorbells, so
+       that LP holds exactly 32 TLPs. Doorbell 20 is rung next, its entry is rewritten while
+       the message waits, and the message must carry the new entry.
+   * - ``contain_race``
+     - default
+     - One host read live toward the chassis, whose one-beat completion is on C RX from 6
+       cycles before to 1 cycle after the cycle W in which the host's CONTAIN write for the
+       chassis is applied. The read must get the forwarded completion up to W - 4 and a CA
+       from W - 3 on, as the interface specification's example gives it.
    * - ``err_flood``
      - both
      - The chassis sends a bad completion in every cycle for 1,200 cycles (six timeout
        periods of 200 cycles): byte counts that do not continue a live read, requester IDs
        that no read carries, tags with no read, and a TLP of an unknown type every 50th.
-       Meanwhile 160 host reads toward the chassis go live in waves and time out. Each
-       read's CA must leave H TX within one sweep of the tracker tags (256 cycles and 8 for
-       LC and TX) of its earliest expiry, with the host's error vector masked so that
-       nothing holds an expiry back. ERR_CNT of the unexpected, late and mismatch types adds
+       Meanwhile 160 host reads toward the chassis go live in waves and time out. The
+       host's error vector is masked so that nothing holds an expiry back, so each read's
+       CA must be on the H TX pins exactly 6 cycles after the model's expiry, which lies
+       within one sweep of the tracker tags of its earliest expiry. ERR_CNT of the unexpected, late and mismatch types adds
        up to the completions sent, UNEXP_CNT, LATE_CNT, TMO_CNT and the malformed count
        match, and the first-error log keeps the lone completion sent before the flood.
    * - ``msix_mask_in_flight``
@@ -722,7 +745,7 @@ Each corner case of the requirements has a directed test.
        first cycle the returned credits allow), ``tracker_reset``, ``reset_sweep``
    * - containment flush, held exit, and a TLP on TX at the entry
      - ``contain_flush``, ``contain_retire``, ``contain_quarantine``, ``queued_read``,
-       ``contain_long_write``, ``contain_exit_*``, ``contain_drops``
+       ``contain_long_write``, ``contain_exit_*``, ``contain_drops``, ``contain_race``
 
 The cases of the ordering model's table (Nikko-NTB ordering model, section Tests for the
 top-level testbench) map to these tests, in the table's order: ``order_cpl_expiry``,
@@ -885,8 +908,8 @@ interface specification's, and C is the cycle after the CONTAIN write is applied
      - cycle 443
    * - Latest timeout completion under the error flood, after its earliest expiry
        (``err_flood``)
-     - 6 cycles
-     - 264 cycles
+     - 6 cycles, each exactly 6 after the model's expiry
+     - 261 cycles (255 and 6)
 
 The chassis polls CONTAIN every second cycle, so an exit lies between the cycle after the
 last poll that read 1 and the first poll that read 0. The bound of the busy case counts
