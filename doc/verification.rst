@@ -194,9 +194,10 @@ the requester's TX and counted as a timeout, and the live tags of the side's own
 quarantined without an answer. A completion for a read toward the side that arrived in the
 five cycles before the entry keeps its tag live at the bridge until its arrival cycle plus 5,
 so the model steps the round-robin retirement from C + 1 with nothing held back, over the
-tags live at the entry and the tags of these completions. A completion whose tag is reached
-in or before its arrival cycle plus 5 is late: it must not leave, and the read must get a CA
-for the bytes it carried. Every other one must be forwarded. When an answer of the
+tags live at the entry and the tags of these completions. A one-beat completion whose tag is
+reached in or before its arrival cycle plus 5 is late: it must not leave, and the read must
+get a CA for the bytes it carried, or for all the bytes still owed when it was the first part
+of a split read. Every other one must be forwarded. When an answer of the
 requester waits in its local request queue, or its TX port sent a beat of a TLP other than
 a CA completion from 8 cycles before C on, a late one may have been held back, and either
 outcome is accepted. The reports and counters that a late completion moves are left open,
@@ -652,7 +653,9 @@ of its tests also in the ``noseg`` build.
      - One host read live toward the chassis, whose one-beat completion is on C RX from 6
        cycles before to 1 cycle after the cycle W in which the host's CONTAIN write for the
        chassis is applied. The read must get the forwarded completion up to W - 4 and a CA
-       from W - 3 on, as the interface specification's example gives it.
+       from W - 3 on, as the interface specification's example gives it. Then the same with
+       two-dword reads whose completion carries the first dword: the read must end with a
+       CA for 4 bytes up to W - 4 and for 8 bytes from W - 3 on.
    * - ``err_flood``
      - both
      - The chassis sends a bad completion in every cycle for 1,200 cycles (six timeout

@@ -34,6 +34,11 @@ class nk_tag_state;
   bit [6:0] next_lower;
   // quarantined without an answer because its requester entered containment
   longint quiet_edge = -1;
+  // the last one-beat completion that left the tag live, and the state before it
+  longint partial_edge = -1;
+  int unsigned partial_remaining;
+  bit [6:0] partial_lower;
+  nk_expect partial_entry;
 endclass
 
 // A completion's effect on its tag, kept until its last beat has arrived, because link
@@ -399,6 +404,9 @@ class nk_model;
       pointer = pick;
       candidate = pick;
       last = pick;
+      if (arrival[pick] < 0 && tags[side][pick].partial_edge >= 0 &&
+          tags[side][pick].partial_edge + LATE_WINDOW >= c)
+        partial_late(side, pick);
       if (arrival[pick] >= 0 && arrival[pick] + LATE_WINDOW >= c) begin
         nk_race_t race;
         race.egress = side;
@@ -418,6 +426,30 @@ class nk_model;
                        tag, side_name(side), arrival[tag],
                        (races.size() != 0 && races[$].tag == tag && races[$].egress == side) ?
                        "late" : "forwarded"));
+  endfunction
+
+  // A part of a split read that arrived just before the entry and is reached by the
+  // retirement in time is late: it must not leave, and the CA covers its bytes too. Where a
+  // hold may have let it through, the model keeps it forwarded and leaves the rest open.
+  function void partial_late(side_e egress, int tag);
+    nk_tag_state state = tags[egress][tag];
+    side_e requester = state.request.src.rx_side;
+    nk_tx_monitor port = sb.monitor[requester];
+    if (sb.local_request_waiting(requester, edge_now) ||
+        port != null && port.beat_edge >= edge_now + 1 - RACE_QUIET && !port.beat_of_abort) begin
+      nk_report::debug("model", $sformatf("part of the read on tag %0d may be late", tag));
+      return;
+    end
+    foreach (sb.forwarded[requester][2][i])
+    if (sb.forwarded[requester][2][i] == state.partial_entry) begin
+      sb.forwarded[requester][2].delete(i);
+      break;
+    end
+    nk_report::debug("model", $sformatf("part of the read on tag %0d is late", tag));
+    state.remaining = state.partial_remaining;
+    state.next_lower = state.partial_lower;
+    state.partial_edge = -1;
+    open_race_reports(egress);
   endfunction
 
   function nk_expect last_forwarded_cpl(side_e egress, int tag);
@@ -1149,6 +1181,13 @@ class nk_model;
     entry.delivered_bytes = delivered;
     is_last = (delivered >= state.remaining);
     remember(cpl, side, state, is_last);
+    state.partial_edge = -1;
+    if (!is_last && cpl.beats() == 1) begin
+      state.partial_edge = cpl.rx_time;
+      state.partial_remaining = state.remaining;
+      state.partial_lower = state.next_lower;
+      state.partial_entry = entry;
+    end
     state.remaining -= delivered;
     state.next_lower = 7'(cpl.lower_addr + delivered);
     if (is_last) release_tag(side, cpl.tag, 0);
@@ -1233,6 +1272,7 @@ class nk_model;
     state.release_edge = -1;
     state.expire_edge = limit_edge(egress, state.alloc_edge);
     state.quiet_edge = -1;
+    state.partial_edge = -1;
     note_deadline(egress, state.expire_edge);
     // started on TX just as containment began
     if (contained[egress] && tx_edge > contain_edge[egress]) begin

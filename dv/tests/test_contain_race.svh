@@ -1,5 +1,5 @@
 // The completion of the one live read toward the chassis arrives a few cycles before or
-// after the host contains the chassis
+// after the host contains the chassis, as the read's whole answer or as the first half of it
 
 class test_contain_race extends nk_test;
   localparam int unsigned LEAD = 30;
@@ -23,14 +23,17 @@ class test_contain_race extends nk_test;
     cpl.status = CPL_SC;
     cpl.length = 1;
     cpl.byte_count = 12'(state.remaining);
+    // the first part of a split read when the read asked for two dwords
     cpl.lower_addr = state.next_lower;
     for (int b = 0; b < 4; b++) cpl.payload.push_back(8'hC0 + 8'(b));
     return cpl;
   endfunction
 
   // offset: the completion's first beat on C RX, counted from W, the cycle in which the
-  // CONTAIN write is applied
-  task race(int offset, int unsigned round);
+  // CONTAIN write is applied. With split, the read asks for two dwords and the completion
+  // carries the first, so the read ends with a CA for 4 bytes when the part is forwarded
+  // and for 8 otherwise.
+  task race(int offset, int unsigned round, bit split);
     nk_tlp read;
     nk_tlp cpl;
     nk_tlp contain_write;
@@ -41,11 +44,11 @@ class test_contain_race extends nk_test;
     int tag;
     bit want_forward = offset <= FORWARDED_UP_TO;
 
-    env.phase = $sformatf("completion at W %s %0d", (offset < 0) ? "-" : "+",
-                          (offset < 0) ? -offset : offset);
+    env.phase = $sformatf("%s at W %s %0d", split ? "first half of a read" : "completion",
+                          (offset < 0) ? "-" : "+", (offset < 0) ? -offset : offset);
     env.wait_idle();
-    read = env.make_read(SIDE_H, plan.address(SIDE_H, 2, 64'(round % 64) * 64'h40), 1,
-                         REQUESTER);
+    read = env.make_read(SIDE_H, plan.address(SIDE_H, 2, 64'(round % 64) * 64'h40),
+                         split ? 2 : 1, REQUESTER);
     env.completer[SIDE_C].fixed_delays.push_back(-1);
     env.send(SIDE_H, read);
     env.cycles(LEAD);
@@ -79,8 +82,12 @@ class test_contain_race extends nk_test;
     env.wait_idle();
     if (read.answer == null)
       nk_report::error(name, {"read not answered: ", read.sprint()});
-    else if (want_forward && (read.answer.status != CPL_SC || !read.answer.has_data()) ||
-             !want_forward && (read.answer.status != CPL_CA || read.answer.has_data()))
+    else if (split && (read.answer.status != CPL_CA || read.answer.byte_count != (want_forward ? 4 : 8)))
+      nk_report::error(name, $sformatf(
+                       "first half at W %0d: the read ended with %s, expected a CA for %0d bytes",
+                       offset, read.answer.sprint(), want_forward ? 4 : 8));
+    else if (!split && (want_forward && (read.answer.status != CPL_SC || !read.answer.has_data()) ||
+                        !want_forward && (read.answer.status != CPL_CA || read.answer.has_data())))
       nk_report::error(name, $sformatf(
                        "completion at W %0d: the read got %s, expected %s",
                        offset, read.answer.sprint(),
@@ -96,6 +103,7 @@ class test_contain_race extends nk_test;
     plan.apply(env);
     env.sync(SIDE_H);
     env.sync(SIDE_C);
-    foreach (offsets[i]) race(offsets[i], i);
+    foreach (offsets[i]) race(offsets[i], i, 0);
+    foreach (offsets[i]) race(offsets[i], offsets.size() + i, 1);
   endtask
 endclass
