@@ -47,7 +47,7 @@ side; the chassis side has the same ports.
    * - ``h_rx_dw_count``
      - in
      - 5
-     - Valid dwords of the last beat, counted from bit 0 (1 to 16).
+     - Valid dwords of the last beat, counted from bit 0 (1 to 16). Ignored on other beats.
    * - ``h_rx_cr_p_hdr``, ``h_rx_cr_np_hdr``, ``h_rx_cr_cpl_hdr``
      - out
      - 8
@@ -56,10 +56,18 @@ side; the chassis side has the same ports.
      - out
      - 12
      - Data credits (16 bytes each) returned to the controller in this cycle.
-   * - ``h_tx_valid``, ``h_tx_sop``, ``h_tx_eop``, ``h_tx_data``, ``h_tx_dw_count``
+   * - ``h_tx_valid``, ``h_tx_sop``, ``h_tx_eop``
      - out
-     -
+     - 1
+     - TX beat valid, first beat, last beat.
+   * - ``h_tx_data``
+     - out
+     - 512
      - TX beat, same format as RX.
+   * - ``h_tx_dw_count``
+     - out
+     - 5
+     - Valid dwords of the last TX beat (1 to 16).
    * - ``h_tx_nullify``
      - out
      - 1
@@ -72,22 +80,32 @@ side; the chassis side has the same ports.
      - in
      - 12
      - Data credits granted by the controller in this cycle.
-   * - ``h_tx_cr_*_hdr_inf``, ``h_tx_cr_*_data_inf``
+   * - ``h_tx_cr_p_hdr_inf``, ``h_tx_cr_np_hdr_inf``, ``h_tx_cr_cpl_hdr_inf``
      - in
      - 1
-     - Infinite credits for that type, header or data.
+     - Infinite header credits for that type.
+   * - ``h_tx_cr_p_data_inf``, ``h_tx_cr_np_data_inf``, ``h_tx_cr_cpl_data_inf``
+     - in
+     - 1
+     - Infinite data credits for that type.
    * - ``h_cfg_bdf``
      - in
      - 16
-     - The bridge's own bus, device and function number on this side.
+     - The bridge's own bus, device and function number on this side. It is the requester
+       ID of the bridge's own writes and the completer ID of its completions on this side.
    * - ``h_cfg_max_payload``, ``h_cfg_max_read_req``
      - in
      - 3
      - Max payload size and max read request size, PCIe encoding (0 is 128 bytes).
-   * - ``h_cfg_bus_master_en``, ``h_cfg_mem_space_en``
+   * - ``h_cfg_bus_master_en``
      - in
      - 1
-     - Command register bits of this side.
+     - Bus master enable of this side. While it is clear, requests toward this side are
+       refused (ERR_BME_DROP).
+   * - ``h_cfg_mem_space_en``
+     - in
+     - 1
+     - Memory space enable of this side. The register BAR is decoded only while it is set.
    * - ``h_cfg_reg_bar_base``
      - in
      - 64
@@ -101,13 +119,35 @@ side; the chassis side has the same ports.
      - 1
      - One-cycle error pulses for the controller's error reporting.
 
+Every port is synchronous to the rising edge of ``clk``. ``rst_n`` resets the whole bridge,
+and a side's ``link_up`` acts as the reset of that side's port. While ``link_up`` is low the
+side's RX inputs and TX credit inputs are ignored, its RX credit outputs are zero and its TX
+is idle. The configuration inputs and the error outputs of a side keep working while its
+link is down.
+
 The configuration sideband inputs, except ``link_up``, are registered once at the top level
 and act one cycle after they change. Software is expected to change them only while no
 traffic depends on them.
 
-The parameters are ``TRACKER_EN`` (default 1) and ``SEGMENT_EN`` (default 1). Without the
-tracker, tracked windows behave as untracked, the tracker registers read as zero and no
-log is written. Without the segment table, window 0 cannot be put in segment mode.
+.. list-table::
+   :header-rows: 1
+   :widths: 16 10 74
+
+   * - Parameter
+     - Default
+     - Effect when 0
+   * - ``TRACKER_EN``
+     - 1
+     - The dirty-page tracker (bin map, bitmap store, log writer and cut timer) is left out.
+       Tracked windows behave as untracked, the tracked bit of CTRL reads 0, the tracker
+       registers read 0 and ignore writes, BUILD bit 0 reads 0, no log is written and the
+       tracker interrupts never fire. Forwarding latency, credits and the reset sweep time
+       are the same as in the default build.
+   * - ``SEGMENT_EN``
+     - 1
+     - The segment tables are left out. The segmented bit and segment shift of window 0 read
+       0, the SEG_LO and SEG_HI registers read 0 and ignore writes, BUILD bit 1 reads 0, and
+       window 0 translates as a plain window.
 
 Beat format
 -----------
@@ -269,7 +309,8 @@ The bridge keeps these rules on each TX port.
 * No non-posted request and no completion passes a posted write, forwarded or bridge-made,
   that entered the port's queues before it.
 * No bridge-made posted write passes a forwarded posted write that entered before it.
-* A timeout completion never passes a forwarded completion of the same request.
+* A timeout completion never passes a forwarded completion of the same request, nor a
+  posted write that entered FP in or before the cycle in which its expiry was applied.
 * Forwarded posted writes may pass blocked reads and completions, so neither side can
   deadlock the other.
 * Non-posted requests and completions do not wait for each other.
@@ -302,6 +343,19 @@ The tag is released by the completion that carries the last byte, or by any comp
 with an error status, which is forwarded. A completion that fails a check is dropped and
 logged and the tag stays live. A completion that is nullified or found short or long at its
 last beat changes nothing in the tracker.
+
+A completion with L payload dwords and lower address a covers 4L - (a mod 4) bytes. A
+completion with Successful status continues its request when it carries data, its byte
+count (0 meaning 4096) equals the bytes still owed, its lower address equals bits [6:0] of
+the address of the next byte owed, and it covers fewer than four bytes beyond the last byte
+owed. Otherwise it is a mismatch (ERR_CPL_MISMATCH). A completion with an error status is
+checked on its tag and requester ID only. A completion with another requester ID, with tag
+bits [9:8] set, or of a locked type (CplLk, CplDLk, which the bridge never asks for) is
+unexpected whatever the state of its tag, also after an expiry. For example, a read of 3
+dwords at address 0x1004 with first byte enables 0b1100 and last byte enables 0b0011 owes
+8 bytes from 0x1006. A first completion with byte count 8, lower address 0x06 and one
+payload dword carries 2 bytes, and the next one must have byte count 6 and lower address
+0x08.
 
 The completion timeout is programmable per direction with a prescaler and a limit in
 ticks. A tag whose age reaches the limit expires, and the tracker sends a completion with
@@ -363,8 +417,9 @@ matched before the expiry.
 Reads are forwarded unsplit, so both sides must run the same max payload size and the
 egress side's max read request size must cover the ingress side's. A mismatch is reported
 as a configuration error. A read larger than the egress side's max read request size gets a
-UR completion. A write or completion larger than the egress side's max payload size is
-dropped and logged, and the request then times out.
+UR completion. The read is judged by its Length field, not by its byte count. A write or
+completion larger than the egress side's max payload size is dropped and logged, and the
+request then times out.
 
 Tag reuse
 ~~~~~~~~~
@@ -393,9 +448,15 @@ free and a read waits at the head of NP with credit.
 Register accesses
 -----------------
 
-Software on either side reaches the register file through its register BAR. Accesses are
-one dword, or two dwords aligned to 8 bytes. Any other size or alignment is an error: a
-read gets a Completer Abort completion and a write is dropped and logged.
+Software on either side reaches the register file through its register BAR. A memory read
+or write is a register access when ``cfg_mem_space_en`` of its side is set and its address
+bits [63:16] equal those of ``cfg_reg_bar_base``. While ``cfg_mem_space_en`` is clear, such a
+request is translated like any other memory request. Accesses are one dword, or two dwords
+aligned to 8 bytes. Any other size or alignment is an error: a read gets a Completer Abort
+completion and a write is dropped and logged. A poisoned register write is dropped and
+logged as ERR_POISONED_P, and a register write found short or long at its last beat is
+dropped and logged as ERR_MALFORMED. Neither is applied. A register write that is applied
+is counted in none of the ingress counters, and a register read counts in LOCAL_CPL.
 
 A register access is applied in cycle 7, the cycle in which a posted write from the same
 port enters FP. So a register write takes effect no earlier than the data writes that came
@@ -453,8 +514,16 @@ cycle, the cut falls at exactly one TLP boundary. The cut time recorded for epoc
 timer value in the firing cycle. When CUT_PERIOD is nonzero the compare value advances by
 that many cycles after each timer cut.
 
+EPOCH reads 0 after reset and counts the cuts that were taken. A record carries bits [7:0]
+of its epoch number and the completion record the whole 32-bit number.
+
 A cut that fires while the previous epoch is still being drained is refused. It sets the
-sticky cut-overrun status and raises the cut-overrun interrupt, and the epoch goes on.
+sticky cut-overrun status (TRK_OVF bit 1) and raises the cut-overrun interrupt, and the epoch goes on. The
+drain of an epoch lasts from its cut to the cycle after the one in which its completion
+record entered LP, and TRK_STATUS bit 1 reads 1 meanwhile. The record reaches the TX pins
+three cycles or more after it entered LP, so a cut that fires in or after the cycle in
+which the completion record is on H TX is taken, also when the epoch interrupt has not
+been sent yet.
 
 What is recorded
 ~~~~~~~~~~~~~~~~
@@ -522,9 +591,11 @@ dirty pages are the union of its records, and software must merge them.
 
 Records are packed into posted writes of up to the host side's max payload size, split at
 the ring end and at 4 KiB boundaries. When the epoch's records are written the tracker
-writes the producer index (one dword at PIDX_ADDR), then the completion record (32 bytes at
-CREC_ADDR), then raises the epoch interrupt. All of these enter H TX's LP queue behind
-every data write of the epoch.
+writes the producer index (one dword at PIDX_ADDR), then the completion record (one 32-byte
+write at CREC_ADDR), then raises the epoch interrupt. All of these enter H TX's LP queue
+behind every data write of the epoch, and carry ``h_cfg_bdf`` as requester ID. RING_PROD
+advances as each record write enters LP, so it can run ahead of the producer index in host
+memory, which is written once per epoch.
 
 .. list-table:: Completion record
    :header-rows: 1
@@ -534,7 +605,7 @@ every data write of the epoch.
    * - 0
      - epoch number
    * - 1
-     - flags, bit 0 overflow
+     - flags, bit 0 overflow, other bits zero
    * - 2, 3
      - cut time, low dword first
    * - 4
@@ -549,8 +620,11 @@ Dirty pages are kept in a pool of 256 bins, each holding the bitmaps of one regi
 two epoch parities. A bin is taken by the first write to a region and freed when both of
 its halves have been drained. When no bin is free, tracked writes wait in the descriptor
 queue, the chassis runs out of posted credits, and ingress stalls until the drain frees a
-bin. The pool-full interrupt is raised when this starts. If a stall limit is programmed
-and a write waits longer, overflow is declared and the write is discarded.
+bin. The pool-full interrupt is raised when this starts, and TRK_STATUS bit 3 reads 1
+while a write waits for a bin. If STALL_LIMIT is nonzero and a write waits longer,
+overflow is declared and the write is discarded. While the sticky overflow is set, a write
+that finds no bin is discarded at once instead of waiting. A discarded write is forwarded
+as usual, but its page is not recorded, and it is counted in DISCARD_CNT.
 
 Overflow
 ~~~~~~~~
@@ -559,10 +633,12 @@ Overflow tells the hypervisor to treat every tracked window as wholly dirty for 
 It is declared when a record does not fit in the ring (the remaining records of that epoch
 are dropped and their bits still cleared), when a write is discarded at the stall limit,
 while the sticky overflow is set and a write finds no bin, and when the host side enters
-containment. Overflow is kept twice. The sticky status bit stays set until software clears
-it. A per-parity bit records that the epoch lost something, is reported in that epoch's
-completion record and is cleared only by writing that record. So a write discarded after
-software cleared the sticky status is still declared in its own epoch's record.
+containment (for the epoch being recorded when the containment begins). Overflow is kept
+twice. The sticky status bit (TRK_OVF bit 0) stays set until software clears it. A
+per-parity bit (TRK_OVF bit 2 or 3) records that the epoch lost something, is reported in
+that epoch's completion record and is cleared only by writing that record. So a write
+discarded after software cleared the sticky status is still declared in its own epoch's
+record.
 
 Errors
 ------
@@ -590,7 +666,7 @@ Errors
      - dropped, or nullified when found at the last beat
      - ERR_MALFORMED
      - fatal
-   * - poisoned posted request
+   * - poisoned posted request (memory write or message with data)
      - dropped, not tracked
      - ERR_POISONED_P
      - non-fatal
@@ -765,22 +841,39 @@ one outcome.
 
 * Byte enables follow the PCIe rules. They must be contiguous, except in one-dword requests
   and in two-dword requests aligned to 8 bytes.
+* Length follows the PCIe rules for the types the bridge refuses, too. An I/O or
+  configuration request with a Length other than 1, a FetchAdd or Swap with a Length other
+  than 1 or 2, and a CAS with a Length other than 2, 4 or 8 are malformed and are dropped
+  without an answer.
 * A request that is malformed at its header is dropped without an answer, also when it is
   non-posted.
+* A TLP is reported under one error type. The checks made at the header come first, in this
+  order: the arriving side contained (not for a register access), malformed, poisoned posted
+  request, oversize toward the egress side (not for a register access). A request that
+  passes them is refused for the first that applies of: an I/O, configuration, locked or
+  atomic type, a register access of unsupported size or alignment, the egress side
+  contained, the egress side's bus master enable clear, a window miss, and a requester ID
+  missing from the enabled table.
 * A UR or CA answer counts in both DROP_NP and LOCAL_CPL of the requester's side. Timeout
   completions count in neither. A TLP that arrives from a contained side is counted as
   dropped and reported as ERR_CONTAINED_DROP on that side.
+* The ingress counters count a TLP once, when the decision on it is taken at its first
+  beat. A write or completion that is later nullified for its length counts as forwarded,
+  and so does one that a containment flush drops later.
 * The header logged with ERR_CPL_TIMEOUT is the header of the CA completion that the
   timeout produces.
 * A tick of the completion timeout prescaler in the cycle in which a tag goes live counts
   toward its age.
+* A TMO_LIMIT write applies to the tags already live or quarantined, with the ages they
+  have. Written to zero, it stops every timeout and ends every quarantine, one tag per
+  cycle as above. A TMO_PRESCALE write restarts the prescaler and keeps the ages.
 * A TRK_CTRL write takes effect within 12 cycles of the cycle it is applied, so writes that
   arrive that close to it may be recorded or not.
-* A TIMER_LOAD_HI, CMP, TIMER_CTRL or CUT_PERIOD write applied in cycle N acts on the cut
-  timer from cycle N + 2 on. The timer holds a loaded value in cycle N + 2, and a written
-  compare value can fire a cut in cycle N + 2 at the earliest. A CMP read returns the written
-  value from cycle N + 1. A RING_SIZE write applied in cycle N governs the log writer from
-  cycle N + 2.
+* A TIMER_LOAD_HI, CMP_LO, CMP_HI, TIMER_CTRL or CUT_PERIOD write applied in cycle N acts on
+  the cut timer from cycle N + 2 on. The timer holds a loaded value in cycle N + 2, and a
+  written compare value can fire a cut in cycle N + 2 at the earliest. A read of CMP_LO or
+  CMP_HI returns the written value from cycle N + 1. A RING_SIZE write applied in cycle N
+  governs the log writer from cycle N + 2.
 * TX credits granted on the credit inputs in cycle N can pay for a TLP whose first beat is on
   the TX pins in cycle N + 3 (header credits) and N + 4 (data credits) at the earliest. The
   credits restored for a nullified TLP can pay for a TLP whose first beat is on the TX pins
@@ -815,15 +908,35 @@ Where requests meet
      - host's write first, chassis's second, so the chassis's bytes win
    * - one side reads a register in the cycle the other writes it
      - the read returns the value before the write
+   * - a register write, then a read of it from either side in a later cycle
+     - the read returns the written value
    * - a doorbell ring and a clear of the same bit in one cycle
      - the bit stays set
+   * - a doorbell ring and a read of that DB_STATUS in one cycle
+     - the read returns the value before the ring
+   * - a doorbell ring, then a read of DB_STATUS that sees the bit
+     - the read's completion reaches the owner after every posted write that arrived from
+       the ringing side before the ring
+   * - a segment or requester-ID table write while requests that use the entry are in
+       flight
+     - a request whose first beat is on the RX pins in the cycle the write is applied or
+       later uses the new entry, every earlier one the old
    * - a window commit while writes to that window are in flight
      - each TLP is translated wholly with the old or wholly with the new window, in
        arrival order at the first translation stage
    * - a shadow write to a window whose commit is in progress
-     - held until the commit has passed, then applied
+     - held until the commit has passed, then applied. Until then a read of the register
+       returns the value before the held write
+   * - a CTRL write to a window whose commit is in progress, or from the chassis in the
+       cycle of a host CTRL write to the same window
+     - held, and committed after the first commit, so the two commits take effect in that
+       order
+   * - an MSI-X table write while a message of that vector is pending or in LP
+     - the message carries the entry held in the cycle before it entered LP
    * - a cut in the same cycle as a tracked write's decode
      - the write belongs to the closing epoch
+   * - a cut while writes of the closing epoch are still on their way to the bitmaps
+     - they are recorded in the closing epoch, and its drain waits for them
    * - a register cut and a timer cut in the same cycle
      - one cut
    * - a cut while the previous epoch drains
@@ -831,14 +944,27 @@ Where requests meet
    * - two completions to one tag in consecutive cycles
      - checked in arrival order, the second against the state left by the first
    * - a completion and the expiry of its tag near the same cycle
-     - decided at one pipeline stage, boundary in the non-posted tracker notes
+     - late if the expiry is applied in or before cycle t + 5, t being the cycle of the
+       completion's first beat on the RX pins (see Non-posted requests and completions)
+   * - two reads from one requester with the same tag outstanding at once
+     - not allowed to the requester by PCIe. Each read still takes its own tracker tag and
+       ends with one answer, but the requester cannot tell the answers apart
    * - all 256 tags live
      - the next read waits at the head of NP, posted writes and completions keep flowing
    * - a CONTAIN write of 0 while the side's flush is in progress
      - the exit waits until the flush is complete
    * - containment while a TLP toward that side is on its TX port
      - the TLP is sent whole, and the rest of the queue is flushed
+   * - containment of a completer while its completion to a live tag is arriving
+     - the completion ends the read if it is matched before the tag is retired. Otherwise it
+       is late, dropped, or nullified if it had started on TX, and the read gets a CA
+       completion for the remaining bytes. Either way the read gets exactly one answer.
    * - the ring fills in the middle of an epoch's records
      - the rest of the epoch's records are dropped and overflow is declared for it
+   * - a RING_CONS write while an epoch drains
+     - records not yet placed may use the freed slots, but once a record of the epoch has
+       been dropped the rest of the epoch is dropped too
+   * - a host read of RING_PROD while records are written
+     - the read's completion reaches the host after every record below the index it returns
    * - the bin pool is full
      - tracked writes wait and the chassis is stalled by credits
