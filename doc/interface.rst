@@ -772,9 +772,8 @@ Link down also puts that side in containment. Software can enter and leave conta
 through the CONTAIN register, and a fatal error of a side enters it when enabled. A CONTAIN
 write of 1 applied in cycle W puts the side in containment in cycle W + 1, and every TLP
 whose first beat is on its RX pins in cycle W or later is handled as arriving from a
-contained side. While a
-side is contained, its own register BAR accesses are still served, with their completions,
-as long as its link is up. Everything else that arrives from it is dropped with its
+contained side. While a side is contained, its own register BAR accesses are still
+served, with their completions, as long as its link is up. Everything else that arrives from it is dropped with its
 credits returned. Requests toward it are dropped if posted and answered with UR if
 non-posted. Containment of the host side also declares tracker overflow.
 
