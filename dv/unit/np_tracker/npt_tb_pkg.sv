@@ -72,6 +72,18 @@ package npt_tb_pkg;
     outcome_e outcome;
   } outcome_t;
 
+  typedef struct {
+    int unsigned cycle;
+    int unsigned tag;
+    bit [15:0] orig_rid;
+    bit [PCIE_TAG_W-1:0] orig_tag;
+  } take_log_t;
+
+  typedef struct {
+    int unsigned cycle;
+    logic [HDR_W-1:0] hdr;
+  } tmo_err_log_t;
+
   function automatic logic [DATA_W-1:0] random_data();
     logic [DATA_W-1:0] data;
     for (int i = 0; i < DATA_W / 32; i++) data[i*32+:32] = $urandom;
@@ -864,6 +876,11 @@ package npt_tb_pkg;
     int unsigned take_gap;
     int unsigned last_take_cycle;
     bit [1:0] contained;
+    bit ready_low[int unsigned];
+
+    // what the ports showed, for the pick tests
+    take_log_t take_log[$];
+    tmo_err_log_t tmo_err_log[$];
 
     // requester view, by tracker tag
     npt_read issued[TAGS];
@@ -1008,6 +1025,7 @@ package npt_tb_pkg;
         error($sformatf("tmo_err.valid %b, model %b", tmo_err.valid, exp_tmo_err.valid));
       end else if (exp_tmo_err.valid) begin
         tmo_err_seen++;
+        tmo_err_log.push_back('{cycle: cycle, hdr: tmo_err.hdr});
         if (tmo_err !== exp_tmo_err)
           error($sformatf(
                 "tmo_err %s side %0d hdr %h, model %s side %0d hdr %h",
@@ -1093,6 +1111,7 @@ package npt_tb_pkg;
           remaining[t] = r.byte_count();
           next_la[t] = r.lower_addr();
           issue_cycle[t] = cycle;
+          take_log.push_back('{cycle: cycle, tag: t, orig_rid: r.orig_rid, orig_tag: r.orig_tag});
           last_take_cycle = cycle;
           takes++;
         end else begin
@@ -1106,6 +1125,7 @@ package npt_tb_pkg;
       tag_port.orig_tag = tk.orig_tag;
 
       ready = $urandom_range(99) < ready_percent;
+      if (ready_low.exists(cycle)) ready = 1'b0;
       tmo.ready = ready;
       if (ready && model.tmo_valid()) tmo_seen++;
 

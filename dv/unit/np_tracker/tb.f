@@ -5,4 +5,5 @@ rtl/pkg/nk_pkg.sv
 -f rtl/nptrk/nptrk_chk.f
 +incdir+dv/tb
 dv/unit/np_tracker/npt_tb_pkg.sv
+dv/unit/np_tracker/npt_pick_ref.sv
 dv/unit/np_tracker/tb.sv

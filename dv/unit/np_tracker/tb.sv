@@ -2,6 +2,7 @@
 module tb;
   import nk_pkg::*;
   import npt_tb_pkg::*;
+  import npt_pick_pkg::*;
 
   localparam int unsigned WATCHDOG_CYCLES = 400000;
   localparam int unsigned RESET_CYCLES = 10;
@@ -957,6 +958,465 @@ module tb;
              (env.latency_min == 5 && env.latency_max == 5) ? "PASS" : "MISS");
   endtask
 
+  // pick tests: reads with unique original IDs, so every timeout event names its tag
+  int unsigned serial;
+  int unsigned start_cycle;
+
+  task automatic issue_unique(int unsigned n, int unsigned max_dw, int unsigned min_dw = 1);
+    repeat (n) begin
+      npt_read r = new_read(max_dw);
+      while (r.dwords() < min_dw) r = new_read(max_dw);
+      r.orig_rid = 16'h8000 | 16'(serial >> PCIE_TAG_W);
+      r.orig_tag = PCIE_TAG_W'(serial);
+      serial++;
+      env.np_q.push_back(r);
+    end
+  endtask
+
+  // next tick of the prescaler, from the model's count
+  function automatic longint next_tick();
+    int unsigned period = (env.model.prescale == 0) ? 1 : env.model.prescale;
+    return longint'(env.model.cycle) + period - 1 - env.model.prescale_count;
+  endfunction
+
+  function automatic int tag_of(logic [15:0] rid, logic [PCIE_TAG_W-1:0] orig_tag);
+    for (int i = env.take_log.size() - 1; i >= 0; i--)
+    if (env.take_log[i].orig_rid == rid && env.take_log[i].orig_tag == orig_tag)
+      return env.take_log[i].tag;
+    return -1;
+  endfunction
+
+  // match stage cycle of the forwarded completion to tag after cycle from
+  function automatic longint match_cycle(int unsigned tag, longint from);
+    foreach (env.model.outcomes[i])
+    if (env.model.outcomes[i].tag == tag && env.model.outcomes[i].outcome == OUT_FWD &&
+        env.model.outcomes[i].cycle > from)
+      return env.model.outcomes[i].cycle;
+    nk_report::fatal("tb", $sformatf("no completion of tag %0d after cycle %0d", tag, from));
+    return 0;
+  endfunction
+
+  // Every take since the reset is a life of its tag. ended gives, by take index, the reads
+  // that a completion ends.
+  function automatic void add_takes(npt_pick_ref pick, bit ended[int unsigned]);
+    foreach (env.take_log[i]) begin
+      longint at = env.take_log[i].cycle;
+      if (at < start_cycle) continue;
+      if (ended.exists(i)) pick.add_take(env.take_log[i].tag, at,
+                                         match_cycle(env.take_log[i].tag, at) + 1);
+      else pick.add_take(env.take_log[i].tag, at);
+    end
+    foreach (env.ready_low[c]) pick.ready_low[c] = 1'b1;
+  endfunction
+
+  // expiries from the timeout events, which leave two cycles after the expiry
+  function automatic void seen_expiries(ref pick_event_t seen[$], input longint from,
+                                        input longint stop);
+    seen.delete();
+    foreach (env.tmo_err_log[i]) begin
+      logic [HDR_W-1:0] h = env.tmo_err_log[i].hdr;
+      longint at = longint'(env.tmo_err_log[i].cycle) - 2;
+      if (at >= from && at < stop)
+        seen.push_back('{cycle: at, tag: tag_of(h[95:80], {h[23], h[19], h[79:72]})});
+    end
+  endfunction
+
+  // Releases from the takes of waiting reads. With no tag free and a read waiting, a tag
+  // released in cycle x is taken in x + 1.
+  function automatic void seen_takes(ref pick_event_t seen[$], input longint from,
+                                     input longint stop);
+    seen.delete();
+    foreach (env.take_log[i]) begin
+      longint at = longint'(env.take_log[i].cycle) - 1;
+      if (at >= from && at < stop) seen.push_back('{cycle: at, tag: env.take_log[i].tag});
+    end
+  endfunction
+
+  function automatic void compare_picks(string what, pick_event_t want[$], pick_event_t seen[$],
+                                        longint from, longint stop);
+    pick_event_t window[$];
+    int unsigned differ = 0;
+    int unsigned n;
+    foreach (want[i]) if (want[i].cycle >= from && want[i].cycle < stop) window.push_back(want[i]);
+    n = (window.size() > seen.size()) ? window.size() : seen.size();
+    for (int unsigned i = 0; i < n; i++) begin
+      if (i < window.size() && i < seen.size() && window[i].cycle == seen[i].cycle &&
+          window[i].tag == seen[i].tag)
+        continue;
+      if (differ < 6)
+        nk_report::error("tb", $sformatf(
+                         "%s %0d: predicted %s, seen %s",
+                         what,
+                         i,
+                         (i < window.size()) ? $sformatf(
+                             "tag %0d in cycle %0d", window[i].tag, window[i].cycle) : "none",
+                         (i < seen.size()) ? $sformatf(
+                             "tag %0d in cycle %0d", seen[i].tag, seen[i].cycle) : "none"
+                         ));
+      differ++;
+    end
+    nk_report::info("tb", $sformatf(
+                    "%s in cycles %0d to %0d: %0d predicted, %0d seen, %0d differ",
+                    what,
+                    from,
+                    stop - 1,
+                    window.size(),
+                    seen.size(),
+                    differ
+                    ));
+    if (window.size() == 0) nk_report::error("tb", {what, ": none predicted"});
+  endfunction
+
+  function automatic void check_reference(npt_pick_ref pick);
+    foreach (pick.problems[i]) nk_report::error("tb", {"pick reference: ", pick.problems[i]});
+  endfunction
+
+  // reset in the middle of a test, as at the start
+  task automatic reset_again();
+    @(negedge clk);
+    env.active = 1'b0;
+    rst_n = 1'b0;
+    env.idle();
+    env.np_q.delete();
+    env.cpl_q.delete();
+    env.sending.delete();
+    env.csr_q.delete();
+    env.ready_low.delete();
+    env.contained = 2'b00;
+    for (int t = 0; t < TAGS; t++) env.outstanding[t] = 1'b0;
+    repeat (RESET_CYCLES) @(negedge clk);
+    rst_n = 1'b1;
+    env.start(cycle);
+    start_cycle = cycle;
+    @(posedge clk);
+  endtask
+
+  // 256 reads after a reset, tags taken in order 0 to 255 before the first tick
+  task automatic take_all_before_tick(longint tick, int unsigned max_dw[TAGS]);
+    int unsigned first = env.take_log.size();
+    for (int unsigned k = 0; k < TAGS; k++) issue_unique(1, max_dw[k]);
+    while (env.take_log.size() < first + TAGS) @(posedge clk);
+    for (int unsigned k = 0; k < TAGS; k++)
+    if (env.take_log[first+k].tag != k) nk_report::fatal("tb", "tags not taken in order");
+    if (env.take_log[first+TAGS-1].cycle + 4 >= tick)
+      nk_report::fatal("tb", "the takes ran into the tick");
+  endtask
+
+  // After a reset, 192 scattered tags (0 and 255 among them) come due on one tick and the 64
+  // tags 1, 5, 9, ... one tick later, because they finish their first read before the first
+  // tick and take a new one after it. Timeout backpressure holds the first sweep past the
+  // second tick, so late tags just ahead of the pointer go next and those behind it wait for
+  // the wrap. A completion makes one candidate busy in its own cycle, and the releases of the
+  // first expiries interleave with the last expiries. Every expiry and release is compared
+  // by cycle and tag with the pick reference.
+  task automatic test_pick_order();
+    localparam longint PERIOD = 400;
+    npt_pick_ref pick;
+    longint tick0;
+    longint stop;
+    longint limit_cycle;
+    longint busy_cycle = -1;
+    int unsigned busy_tag;
+    int unsigned max_dw[TAGS];
+    bit ended[int unsigned];
+    pick_event_t seen[$];
+    npt_cpl busy_cpl;
+
+    while (!env.model.avail()) @(posedge clk);
+    set_timeout(PERIOD, 1);
+    limit_cycle = env.cycle;
+    tick0 = next_tick();
+    for (int unsigned k = 0; k < TAGS; k++) max_dw[k] = (k % 4 == 1) ? 8 : 64;
+    take_all_before_tick(tick0, max_dw);
+    for (int unsigned t = 1; t < TAGS; t += 4) begin
+      ended[t] = 1'b1;
+      env.send(env.next_cpl(t, 1'b0));
+    end
+    wait_quiet();
+    if (env.cycle + 2 >= tick0) nk_report::fatal("tb", "completions ran into the first tick");
+    while (env.cycle <= tick0) @(posedge clk);
+    issue_unique(64 + 200, 8);
+    for (longint c = tick0 + 40; c < tick0 + 340; c++) env.ready_low[c] = 1'b1;
+    for (longint c = tick0 + 430; c < tick0 + 445; c++) env.ready_low[c] = 1'b1;
+    wait_cycles(80);
+    if (env.np_q.size() != 200) nk_report::fatal("tb", "late tags not taken again");
+
+    // a three-beat completion, nullified, whose header is in the match stage in the cycle
+    // before its tag's expiry
+    stop = tick0 + 2 * PERIOD;
+    pick = new(start_cycle);
+    pick.set_ticks(tick0, PERIOD);
+    pick.set_limit(limit_cycle, 1);
+    add_takes(pick, ended);
+    pick.run(stop);
+    foreach (pick.expiries[i]) begin
+      pick_event_t e = pick.expiries[i];
+      if (busy_cycle < 0 && e.cycle >= tick0 + 350 && e.tag % 4 != 1 &&
+          env.issued[e.tag].dwords() > 40) begin
+        busy_cycle = e.cycle;
+        busy_tag = e.tag;
+      end
+    end
+    if (busy_cycle < 0) nk_report::fatal("tb", "no candidate for the busy completion");
+    busy_cpl = env.next_cpl(busy_tag, 1'b0, 1024, 1'b0);
+    busy_cpl.bad = 1'b1;
+    env.send(busy_cpl, busy_cycle - 1 - CPL_TO_STAGE3);
+    pick.add_busy(busy_tag, busy_cycle, busy_cycle + busy_cpl.beats() - 2);
+
+    while (env.cycle < stop + 4) @(posedge clk);
+    pick = new(start_cycle);
+    pick.set_ticks(tick0, PERIOD);
+    pick.set_limit(limit_cycle, 1);
+    add_takes(pick, ended);
+    pick.add_busy(busy_tag, busy_cycle, busy_cycle + busy_cpl.beats() - 2);
+    pick.run(stop);
+    check_reference(pick);
+
+    // the aims of the stimulus, in the predicted picks
+    begin
+      longint second = tick0 + PERIOD + 2;
+      int unsigned pointer = 0;
+      bit ahead = 1'b0;
+      bit behind = 1'b0;
+      bit together = 1'b0;
+      int busy_again;
+      foreach (pick.expiries[i]) if (pick.expiries[i].cycle < second) pointer = pick.expiries[i].tag;
+      foreach (pick.expiries[i]) begin
+        pick_event_t late = pick.expiries[i];
+        if (late.tag % 4 != 1 || late.cycle < second) continue;
+        foreach (pick.expiries[j]) begin
+          pick_event_t early = pick.expiries[j];
+          if (early.tag % 4 == 1 || early.cycle < second) continue;
+          if (late.tag > pointer && early.tag > late.tag && late.cycle < early.cycle) ahead = 1'b1;
+          if (late.tag < pointer && early.tag > pointer && late.cycle > early.cycle) behind = 1'b1;
+        end
+      end
+      foreach (pick.expiries[i])
+      foreach (pick.releases[j]) if (pick.expiries[i].cycle == pick.releases[j].cycle) together = 1'b1;
+      busy_again = pick.find(pick.expiries, busy_tag, busy_cycle);
+      nk_report::info("tb", $sformatf(
+                      "pointer at %0d when the late tags come due, %0d holds, tag %0d busy in %0d expires in %0d",
+                      pointer,
+                      pick.holds,
+                      busy_tag,
+                      busy_cycle,
+                      (busy_again < 0) ? -1 : pick.expiries[busy_again].cycle
+                      ));
+      if (!ahead || !behind || !together || pick.holds < 100 || busy_again < 0)
+        nk_report::error("tb", $sformatf(
+                         "stimulus missed its aim: ahead %b behind %b together %b holds %0d",
+                         ahead,
+                         behind,
+                         together,
+                         pick.holds
+                         ));
+      if (pick.expiries.size() == 0 || pick.expiries[0].tag != 0 ||
+          pick.expiries[0].cycle != tick0 + 3)
+        nk_report::error("tb", "the reference does not start with tag 0 three cycles after the tick");
+    end
+
+    seen_expiries(seen, start_cycle, stop);
+    compare_picks("expiries", pick.expiries, seen, start_cycle, stop);
+    seen_takes(seen, tick0 + 100, stop);
+    compare_picks("releases", pick.releases, seen, tick0 + 100, stop);
+
+    env.np_q.delete();
+    env.ready_low.delete();
+    wait_cycles(3 * PERIOD + 300);
+    read_all_registers();
+  endtask
+
+  // A reset in the middle of a sweep. Afterwards the search starts at tag 0 again, so six
+  // scattered tags due together expire in tag order, and leave quarantine in tag order.
+  task automatic test_pick_reset();
+    localparam longint PERIOD = 800;
+    int unsigned kept[6] = '{0, 77, 131, 140, 200, 255};
+    int unsigned max_dw[TAGS];
+    npt_pick_ref pick;
+    longint tick0;
+    longint stop;
+    longint limit_cycle;
+    bit ended[int unsigned];
+    pick_event_t seen[$];
+    pick_event_t model_releases[$];
+    int unsigned expired_before;
+
+    foreach (max_dw[k]) max_dw[k] = 8;
+    while (!env.model.avail()) @(posedge clk);
+    set_timeout(PERIOD, 1);
+    tick0 = next_tick();
+    take_all_before_tick(tick0, max_dw);
+    while (env.cycle < tick0 + 130) @(posedge clk);
+    expired_before = env.model.expiries.size();
+    nk_report::info("tb", $sformatf("reset after %0d expiries, the last of tag %0d", expired_before,
+                                    env.model.expiries[expired_before-1]));
+    if (env.model.expiries[expired_before-1] < 100) nk_report::fatal("tb", "the sweep is not far enough");
+    reset_again();
+
+    while (!env.model.avail()) @(posedge clk);
+    set_timeout(PERIOD, 1);
+    limit_cycle = env.cycle;
+    tick0 = next_tick();
+    take_all_before_tick(tick0, max_dw);
+    begin
+      int unsigned first = env.take_log.size() - TAGS;
+      for (int unsigned t = 0; t < TAGS; t++) begin
+        if (t inside {kept}) continue;
+        ended[first+t] = 1'b1;
+        env.send(env.next_cpl(t, 1'b0));
+      end
+    end
+    wait_quiet();
+    if (env.cycle + 2 >= tick0) nk_report::fatal("tb", "completions ran into the first tick");
+    stop = tick0 + PERIOD + 20;
+    while (env.cycle < stop + 4) @(posedge clk);
+
+    pick = new(start_cycle);
+    pick.set_ticks(tick0, PERIOD);
+    pick.set_limit(limit_cycle, 1);
+    add_takes(pick, ended);
+    pick.run(stop);
+    check_reference(pick);
+    foreach (kept[i])
+    if (pick.expiries.size() != 6 || pick.expiries[i].tag != kept[i] ||
+        pick.expiries[i].cycle != tick0 + 3 + i || pick.releases.size() != 6 ||
+        pick.releases[i].tag != kept[i] || pick.releases[i].cycle != tick0 + PERIOD + 3 + i)
+      nk_report::error("tb", $sformatf("the reference does not give tag %0d its turn", kept[i]));
+    seen_expiries(seen, start_cycle, stop);
+    compare_picks("expiries", pick.expiries, seen, start_cycle, stop);
+    foreach (env.model.unquar_tags[i])
+    if (env.model.unquar_cycles[i] >= start_cycle)
+      model_releases.push_back('{cycle: env.model.unquar_cycles[i], tag: env.model.unquar_tags[i]});
+    compare_picks("releases in the unit model", pick.releases, model_releases, start_cycle, stop);
+    // drain the free list, so the release order is compared at the tag offers
+    issue_unique(TAGS, 8);
+    wait_taken();
+    env.reg_write(0, 'h04, 0);
+    wait_cycles(10);
+    complete_all(1'b0);
+    read_all_registers();
+  endtask
+
+  // Containment of the completer's side with every tag live and the pointers left at tag
+  // 101 by three earlier expiries and releases. All 256 tags expire from the cycle after the
+  // containment, in the order 102 to 255, 0 to 101, and with the timeout off each is
+  // released two cycles after its expiry and taken again by a waiting read, so it expires a
+  // second time in the next sweep. A nullified completion makes one candidate busy in its
+  // own cycle, so it waits for the wrap.
+  task automatic test_pick_contain();
+    localparam longint PERIOD = 800;
+    int unsigned max_dw[TAGS];
+    npt_pick_ref pick;
+    longint tick0;
+    longint stop;
+    longint limit_cycle;
+    longint off_cycle;
+    longint contain_cycle;
+    longint busy_cycle = -1;
+    longint last_take;
+    int unsigned busy_tag;
+    bit ended[int unsigned];
+    pick_event_t seen[$];
+    npt_cpl busy_cpl;
+    side_e cpl_side;
+
+    cpl_side = side_e'(dut == 0 ? SIDE_C : SIDE_H);
+    foreach (max_dw[k]) max_dw[k] = 8;
+    while (!env.model.avail()) @(posedge clk);
+    set_timeout(PERIOD, 1);
+    limit_cycle = env.cycle;
+    tick0 = next_tick();
+    take_all_before_tick(tick0, max_dw);
+    for (int unsigned t = 0; t < TAGS; t++) begin
+      if (t inside {10, 100, 101}) continue;
+      ended[t] = 1'b1;
+      env.send(env.next_cpl(t, 1'b0));
+    end
+    wait_quiet();
+    if (env.cycle + 2 >= tick0) nk_report::fatal("tb", "completions ran into the first tick");
+    while (env.cycle < tick0 + PERIOD + 20) @(posedge clk);
+    env.reg_write(0, 'h04, 0);
+    wait_cycles(6);
+    off_cycle = env.cycle;
+    issue_unique(TAGS, 64, 40);
+    while (env.np_q.size() > 0) @(posedge clk);
+    wait_cycles(10);
+    contain_cycle = env.cycle + 60;
+
+    pick = new(start_cycle);
+    pick.set_ticks(tick0, PERIOD);
+    pick.set_limit(limit_cycle, 1);
+    pick.set_limit(off_cycle, 0);
+    pick.contained_from = contain_cycle;
+    add_takes(pick, ended);
+    pick.run(contain_cycle + 200);
+    foreach (pick.expiries[i])
+    if (busy_cycle < 0 && pick.expiries[i].cycle > contain_cycle + 40) begin
+      busy_cycle = pick.expiries[i].cycle;
+      busy_tag = pick.expiries[i].tag;
+    end
+    busy_cpl = env.next_cpl(busy_tag, 1'b0, 1024, 1'b0);
+    busy_cpl.bad = 1'b1;
+    if (busy_cpl.beats() < 3) nk_report::fatal("tb", "busy completion too short");
+    env.send(busy_cpl, busy_cycle - 1 - CPL_TO_STAGE3);
+
+    while (env.cycle < contain_cycle) @(posedge clk);
+    env.contained[cpl_side] = 1'b1;
+    issue_unique(TAGS, 8);
+    stop = contain_cycle + 560;
+    while (env.cycle < stop + 4) @(posedge clk);
+    last_take = env.take_log[env.take_log.size()-1].cycle;
+
+    pick = new(start_cycle);
+    pick.set_ticks(tick0, PERIOD);
+    pick.set_limit(limit_cycle, 1);
+    pick.set_limit(off_cycle, 0);
+    pick.contained_from = contain_cycle;
+    add_takes(pick, ended);
+    pick.add_busy(busy_tag, busy_cycle, busy_cycle + busy_cpl.beats() - 2);
+    pick.run(stop);
+    check_reference(pick);
+
+    // the first sweep from tag 102, and each release two cycles after its expiry
+    begin
+      int unsigned want[$];
+      int unsigned got[$];
+      bit same;
+      for (int unsigned k = 0; k < TAGS; k++)
+      if ((102 + k) % TAGS != busy_tag) want.push_back((102 + k) % TAGS);
+      foreach (pick.expiries[i]) begin
+        pick_event_t e = pick.expiries[i];
+        int r = pick.find(pick.releases, e.tag, e.cycle);
+        if (e.cycle <= contain_cycle) continue;
+        if (got.size() < TAGS - 1) got.push_back(e.tag);
+        if (e.cycle + 2 < stop && (r < 0 || pick.releases[r].cycle != e.cycle + 2))
+          nk_report::error("tb", $sformatf(
+                           "reference: tag %0d expired in %0d is not released two cycles later",
+                           e.tag,
+                           e.cycle
+                           ));
+      end
+      same = got.size() == want.size();
+      foreach (want[i]) if (same && got[i] != want[i]) same = 1'b0;
+      if (!same) nk_report::error("tb", "the reference's first sweep is not 102 to 255, 0 to 101");
+      if (pick.expiries.size() < 3 + TAGS || pick.expiries[3].tag != 102 ||
+          pick.expiries[3].cycle != contain_cycle + 1)
+        nk_report::error("tb", "the reference does not start the sweep at tag 102");
+      if (pick.find(pick.expiries, busy_tag, busy_cycle) < 0)
+        nk_report::error("tb", "the busy tag does not expire after its completion");
+    end
+
+    seen_expiries(seen, start_cycle, stop);
+    compare_picks("expiries", pick.expiries, seen, start_cycle, stop);
+    seen_takes(seen, contain_cycle, last_take);
+    compare_picks("releases", pick.releases, seen, contain_cycle, last_take);
+
+    env.contained[cpl_side] = 1'b0;
+    for (int t = 0; t < TAGS; t++) env.outstanding[t] = 1'b0;
+    wait_cycles(300);
+    read_all_registers();
+  endtask
+
   // end of test: nothing left that the model expects
   task automatic final_checks();
     wait_quiet();
@@ -1026,6 +1486,7 @@ module tb;
     repeat (RESET_CYCLES) @(negedge clk);
     rst_n = 1'b1;
     env.start(cycle);
+    start_cycle = cycle;
     @(posedge clk);
 
     case (test_name)
@@ -1049,6 +1510,9 @@ module tb;
       "regs": test_regs();
       "throughput": test_throughput();
       "latency": test_latency();
+      "pick_order": test_pick_order();
+      "pick_reset": test_pick_reset();
+      "pick_contain": test_pick_contain();
       default: nk_report::fatal("tb", {"unknown test ", test_name});
     endcase
     final_checks();
