@@ -18,12 +18,14 @@ package npt_pick_pkg;
     longint period = 1;
     longint limit_from[$];
     int unsigned limit_value[$];
-    longint contained_from = NEVER;
+    longint contained_from[$];
+    longint contained_to[$];
     bit ready_low[longint];
 
     // lives of each tag: first live cycle, and the first cycle after a completion ended it
     longint live_from[PICK_TAGS][$];
     longint live_to[PICK_TAGS][$];
+    longint age_from[PICK_TAGS][$];
     longint busy_from[PICK_TAGS][$];
     longint busy_to[PICK_TAGS][$];
 
@@ -49,9 +51,23 @@ package npt_pick_pkg;
       limit_value.push_back(value);
     endfunction
 
+    // The age counts ticks from two cycles after the take, and the tag is due from the cycle
+    // after that at the earliest.
     function void add_take(int unsigned tag, longint take_cycle, longint freed = NEVER);
       live_from[tag].push_back(take_cycle + 3);
+      age_from[tag].push_back(take_cycle + 2);
       live_to[tag].push_back(freed);
+    endfunction
+
+    // a side contained in cycles from to to, to not included
+    function void add_containment(longint from, longint to = NEVER);
+      contained_from.push_back(from);
+      contained_to.push_back(to);
+    endfunction
+
+    function bit contained_in(longint c);
+      foreach (contained_from[i]) if (contained_from[i] <= c && c < contained_to[i]) return 1'b1;
+      return 1'b0;
     endfunction
 
     // not due in cycles from to to, both included
@@ -124,15 +140,15 @@ package npt_pick_pkg;
             life[t]++;
             live[t] = 1'b1;
             quarantined[t] = 1'b0;
-            since[t] = c;
+            since[t] = age_from[t][life[t]];
           end
         end
 
-        // A tick counts toward an age from the end of the cycle after it. Live ages count
-        // from the cycle the tag goes live, quarantine ages from the expiry cycle.
+        // A tick counts toward an age from the end of the cycle after it. Quarantine ages
+        // count from the expiry cycle.
         for (int unsigned t = 0; t < PICK_TAGS; t++) begin
           due[t] = live[t] && !busy_in(t, c) &&
-              (c >= contained_from || (limit != 0 && ticks_in(since[t], c - 2) >= limit));
+              (contained_in(c) || (limit != 0 && ticks_in(since[t], c - 2) >= limit));
           freeable[t] = quarantined[t] && (limit == 0 || ticks_in(since[t], c - 2) >= limit);
         end
 

@@ -1037,7 +1037,10 @@ module tb;
     pick_event_t window[$];
     int unsigned differ = 0;
     int unsigned n;
+    pick_event_t shown[$];
     foreach (want[i]) if (want[i].cycle >= from && want[i].cycle < stop) window.push_back(want[i]);
+    foreach (seen[i]) if (seen[i].cycle >= from && seen[i].cycle < stop) shown.push_back(seen[i]);
+    seen = shown;
     n = (window.size() > seen.size()) ? window.size() : seen.size();
     for (int unsigned i = 0; i < n; i++) begin
       if (i < window.size() && i < seen.size() && window[i].cycle == seen[i].cycle &&
@@ -1347,7 +1350,7 @@ module tb;
     pick.set_ticks(tick0, PERIOD);
     pick.set_limit(limit_cycle, 1);
     pick.set_limit(off_cycle, 0);
-    pick.contained_from = contain_cycle;
+    pick.add_containment(contain_cycle);
     add_takes(pick, ended);
     pick.run(contain_cycle + 200);
     foreach (pick.expiries[i])
@@ -1371,7 +1374,7 @@ module tb;
     pick.set_ticks(tick0, PERIOD);
     pick.set_limit(limit_cycle, 1);
     pick.set_limit(off_cycle, 0);
-    pick.contained_from = contain_cycle;
+    pick.add_containment(contain_cycle);
     add_takes(pick, ended);
     pick.add_busy(busy_tag, busy_cycle, busy_cycle + busy_cpl.beats() - 2);
     pick.run(stop);
@@ -1417,6 +1420,151 @@ module tb;
     read_all_registers();
   endtask
 
+  // Random reads, one-beat completions, nullified completions of three beats or more,
+  // timeout backpressure in bursts and one containment of the completer's side, with a
+  // timeout of a few dozen cycles. Every expiry is compared by cycle and tag with the pick
+  // reference, and every release with the unit model's record, whose order the tag offers
+  // show.
+  task automatic test_pick_random(int unsigned cycles);
+    npt_pick_ref pick;
+    longint limit_cycle;
+    longint tick0;
+    longint stop;
+    longint contain_from;
+    longint contain_to;
+    int unsigned prescale;
+    int unsigned limit;
+    int unsigned first_outcome;
+    int unsigned busy_count = 0;
+    int unsigned ended_count = 0;
+    bit sent_release[$];
+    int unsigned sent_beats[$];
+    pick_event_t seen[$];
+    pick_event_t model_releases[$];
+    side_e cpl_side;
+
+    cpl_side = side_e'(dut == 0 ? SIDE_C : SIDE_H);
+    prescale = $urandom_range(2, 6);
+    limit = $urandom_range(3, 12);
+    while (!env.model.avail()) @(posedge clk);
+    set_timeout(prescale, limit);
+    limit_cycle = env.cycle;
+    tick0 = next_tick();
+    first_outcome = env.model.outcomes.size();
+    env.take_percent = $urandom_range(40, 100);
+    stop = env.cycle + cycles;
+    contain_from = env.cycle + cycles / 2;
+    contain_to = contain_from + $urandom_range(100, 400);
+    for (longint c = env.cycle; c < stop; c++) begin
+      if ($urandom_range(99) < 2) begin
+        int unsigned length = $urandom_range(1, 30);
+        for (int unsigned k = 0; k < length; k++) env.ready_low[c+k] = 1'b1;
+      end
+    end
+    nk_report::info("tb", $sformatf(
+                    "prescale %0d, limit %0d, takes %0d%%, contained in cycles %0d to %0d",
+                    prescale,
+                    limit,
+                    env.take_percent,
+                    contain_from,
+                    contain_to - 1
+                    ));
+
+    while (env.cycle < stop) begin
+      int unsigned tags[$];
+      @(posedge clk);
+      if (env.cycle == contain_from) env.contained[cpl_side] = 1'b1;
+      if (env.cycle == contain_to) env.contained[cpl_side] = 1'b0;
+      if (env.np_q.size() < 3) issue_unique($urandom_range(1, 3), $urandom_range(1) ? 8 : 64);
+      if (env.cpl_q.size() > 1 || $urandom_range(99) >= 35) continue;
+      foreach (env.outstanding[t])
+      if (env.outstanding[t] && env.cycle > env.issue_cycle[t] + $urandom_range(prescale * limit * 2))
+        tags.push_back(t);
+      if (tags.size() == 0) continue;
+      begin
+        int unsigned t = tags[$urandom_range(tags.size()-1)];
+        npt_cpl c = env.next_cpl(t, 1'b0, 1024, 1'b0);
+        if (c.beats() == 1) begin
+          env.consume(c);
+          sent_release.push_back(1'b1);
+        end else if (c.beats() >= 3) begin
+          c.bad = 1'b1;
+          sent_release.push_back(1'b0);
+        end else begin
+          continue;
+        end
+        sent_beats.push_back(c.beats());
+        env.send(c);
+      end
+    end
+    env.np_q.delete();
+    wait_cycles(40);
+    if (env.model.outcomes.size() - first_outcome != sent_release.size())
+      nk_report::fatal("tb", "completions and outcomes do not pair up");
+
+    // lives from the takes, ended by a forwarded one-beat completion, and busy cycles of
+    // the forwarded nullified ones
+    pick = new(start_cycle);
+    pick.set_ticks(tick0, prescale);
+    pick.set_limit(limit_cycle, limit);
+    pick.add_containment(contain_from, contain_to);
+    foreach (env.ready_low[c]) pick.ready_low[c] = 1'b1;
+    foreach (env.take_log[i]) begin
+      longint at = env.take_log[i].cycle;
+      longint next = NEVER;
+      longint freed = NEVER;
+      int unsigned t = env.take_log[i].tag;
+      if (at < start_cycle) continue;
+      for (int j = i + 1; j < env.take_log.size(); j++)
+      if (env.take_log[j].tag == t) begin
+        next = env.take_log[j].cycle;
+        break;
+      end
+      for (int j = first_outcome; j < env.model.outcomes.size(); j++) begin
+        outcome_t o = env.model.outcomes[j];
+        if (o.tag != t || o.outcome != OUT_FWD || o.cycle <= at || o.cycle >= next) continue;
+        if (sent_release[j-first_outcome]) begin
+          if (freed == NEVER) freed = o.cycle + 1;
+        end else begin
+          pick.add_busy(t, o.cycle + 1, o.cycle + sent_beats[j-first_outcome] - 1);
+          busy_count++;
+        end
+      end
+      if (freed != NEVER) ended_count++;
+      pick.add_take(t, at, freed);
+    end
+    pick.run(stop);
+    check_reference(pick);
+    nk_report::info("tb", $sformatf(
+                    "%0d takes, %0d ended by a completion, %0d busy spans, %0d holds, %0d expiries and %0d releases predicted",
+                    env.take_log.size(),
+                    ended_count,
+                    busy_count,
+                    pick.holds,
+                    pick.expiries.size(),
+                    pick.releases.size()
+                    ));
+    if (pick.holds == 0 || busy_count == 0 || ended_count == 0)
+      nk_report::error("tb", "stimulus missed its aim");
+
+    seen_expiries(seen, start_cycle, stop - 4);
+    compare_picks("expiries", pick.expiries, seen, start_cycle, stop - 4);
+    foreach (env.model.unquar_tags[i])
+    if (env.model.unquar_cycles[i] >= start_cycle)
+      model_releases.push_back('{cycle: env.model.unquar_cycles[i], tag: env.model.unquar_tags[i]});
+    compare_picks("releases in the unit model", pick.releases, model_releases, start_cycle, stop);
+
+    env.ready_low.delete();
+    env.reg_write(0, 'h04, 0);
+    wait_cycles(10);
+    complete_all(1'b0);
+    // let the free list drain through takes, so the release order shows at the offers
+    issue_unique(TAGS, 8);
+    wait_taken();
+    complete_all(1'b0);
+    read_all_registers();
+  endtask
+
   // end of test: nothing left that the model expects
   task automatic final_checks();
     wait_quiet();
@@ -1448,9 +1596,11 @@ module tb;
   initial begin
     string side;
     int unsigned completions;
+    int unsigned cycles;
     if (!$value$plusargs("test=%s", test_name)) test_name = "random";
     if (!$value$plusargs("side=%s", side)) side = "h";
     if (!$value$plusargs("completions=%d", completions)) completions = 3000;
+    if (!$value$plusargs("cycles=%d", cycles)) cycles = 6000;
     dut = (side == "c") ? 1 : 0;
     model = new((dut == 1) ? SIDE_C : SIDE_H, (dut == 1) ? BDF_C : BDF_H);
     env = new(model);
@@ -1513,6 +1663,7 @@ module tb;
       "pick_order": test_pick_order();
       "pick_reset": test_pick_reset();
       "pick_contain": test_pick_contain();
+      "pick_random": test_pick_random(cycles);
       default: nk_report::fatal("tb", {"unknown test ", test_name});
     endcase
     final_checks();
