@@ -247,6 +247,8 @@ class nk_env;
     sys.rst_n <= 1'b1;
     release_edge = now() + 1;
     model.reset(release_edge);
+    // the model counts error reports from the reset on
+    foreach (pulses_seen[side, level]) pulses_seen[side][level] = 0;
     for (int side = 0; side < 2; side++) model.set_cfg(side_e'(side), cfg[side], release_edge);
     in_reset = 0;
     @(posedge sys.clk);
