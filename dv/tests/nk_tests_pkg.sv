@@ -26,7 +26,9 @@ package nk_tests_pkg;
   `include "test_contain_flush.svh"
   `include "test_tag_reuse.svh"
   `include "test_msix_mask.svh"
+  `include "nk_pick_ref.svh"
   `include "test_expiry_fair.svh"
+  `include "test_expiry_order.svh"
   `include "test_cov_paths.svh"
   `include "test_window0_flat.svh"
   `include "test_tag_bound.svh"
@@ -66,6 +68,7 @@ package nk_tests_pkg;
     test_tag_reuse tag_reuse_test;
     test_msix_mask msix_mask_test;
     test_expiry_fair expiry_fair_test;
+    test_expiry_order expiry_order_test;
     test_cov_paths cov_paths_test;
     test_window0_flat window0_flat_test;
     test_tag_bound tag_bound_test;
@@ -190,6 +193,10 @@ package nk_tests_pkg;
       "expiry_fair": begin
         expiry_fair_test = new(name, env);
         return expiry_fair_test;
+      end
+      "expiry_order": begin
+        expiry_order_test = new(name, env);
+        return expiry_order_test;
       end
       "cov_paths": begin
         cov_paths_test = new(name, env);

@@ -998,7 +998,7 @@ module tb;
 
   // Every take since the reset is a life of its tag. ended gives, by take index, the reads
   // that a completion ends.
-  function automatic void add_takes(npt_pick_ref pick, bit ended[int unsigned]);
+  function automatic void add_takes(nk_pick_ref pick, bit ended[int unsigned]);
     foreach (env.take_log[i]) begin
       longint at = env.take_log[i].cycle;
       if (at < start_cycle) continue;
@@ -1010,7 +1010,7 @@ module tb;
   endfunction
 
   // expiries from the timeout events, which leave two cycles after the expiry
-  function automatic void seen_expiries(ref pick_event_t seen[$], input longint from,
+  function automatic void seen_expiries(ref nk_pick_event_t seen[$], input longint from,
                                         input longint stop);
     seen.delete();
     foreach (env.tmo_err_log[i]) begin
@@ -1023,7 +1023,7 @@ module tb;
 
   // Releases from the takes of waiting reads. With no tag free and a read waiting, a tag
   // released in cycle x is taken in x + 1.
-  function automatic void seen_takes(ref pick_event_t seen[$], input longint from,
+  function automatic void seen_takes(ref nk_pick_event_t seen[$], input longint from,
                                      input longint stop);
     seen.delete();
     foreach (env.take_log[i]) begin
@@ -1032,12 +1032,12 @@ module tb;
     end
   endfunction
 
-  function automatic void compare_picks(string what, pick_event_t want[$], pick_event_t seen[$],
+  function automatic void compare_picks(string what, nk_pick_event_t want[$], nk_pick_event_t seen[$],
                                         longint from, longint stop);
-    pick_event_t window[$];
+    nk_pick_event_t window[$];
     int unsigned differ = 0;
     int unsigned n;
-    pick_event_t shown[$];
+    nk_pick_event_t shown[$];
     foreach (want[i]) if (want[i].cycle >= from && want[i].cycle < stop) window.push_back(want[i]);
     foreach (seen[i]) if (seen[i].cycle >= from && seen[i].cycle < stop) shown.push_back(seen[i]);
     seen = shown;
@@ -1070,7 +1070,7 @@ module tb;
     if (window.size() == 0) nk_report::error("tb", {what, ": none predicted"});
   endfunction
 
-  function automatic void check_reference(npt_pick_ref pick);
+  function automatic void check_reference(nk_pick_ref pick);
     foreach (pick.problems[i]) nk_report::error("tb", {"pick reference: ", pick.problems[i]});
   endfunction
 
@@ -1114,7 +1114,7 @@ module tb;
   // by cycle and tag with the pick reference.
   task automatic test_pick_order();
     localparam longint PERIOD = 400;
-    npt_pick_ref pick;
+    nk_pick_ref pick;
     longint tick0;
     longint stop;
     longint limit_cycle;
@@ -1122,7 +1122,7 @@ module tb;
     int unsigned busy_tag;
     int unsigned max_dw[TAGS];
     bit ended[int unsigned];
-    pick_event_t seen[$];
+    nk_pick_event_t seen[$];
     npt_cpl busy_cpl;
 
     while (!env.model.avail()) @(posedge clk);
@@ -1153,7 +1153,7 @@ module tb;
     add_takes(pick, ended);
     pick.run(stop);
     foreach (pick.expiries[i]) begin
-      pick_event_t e = pick.expiries[i];
+      nk_pick_event_t e = pick.expiries[i];
       if (busy_cycle < 0 && e.cycle >= tick0 + 350 && e.tag % 4 != 1 &&
           env.issued[e.tag].dwords() > 40) begin
         busy_cycle = e.cycle;
@@ -1185,10 +1185,10 @@ module tb;
       int busy_again;
       foreach (pick.expiries[i]) if (pick.expiries[i].cycle < second) pointer = pick.expiries[i].tag;
       foreach (pick.expiries[i]) begin
-        pick_event_t late = pick.expiries[i];
+        nk_pick_event_t late = pick.expiries[i];
         if (late.tag % 4 != 1 || late.cycle < second) continue;
         foreach (pick.expiries[j]) begin
-          pick_event_t early = pick.expiries[j];
+          nk_pick_event_t early = pick.expiries[j];
           if (early.tag % 4 == 1 || early.cycle < second) continue;
           if (late.tag > pointer && early.tag > late.tag && late.cycle < early.cycle) ahead = 1'b1;
           if (late.tag < pointer && early.tag > pointer && late.cycle > early.cycle) behind = 1'b1;
@@ -1235,13 +1235,13 @@ module tb;
     localparam longint PERIOD = 800;
     int unsigned kept[6] = '{0, 77, 131, 140, 200, 255};
     int unsigned max_dw[TAGS];
-    npt_pick_ref pick;
+    nk_pick_ref pick;
     longint tick0;
     longint stop;
     longint limit_cycle;
     bit ended[int unsigned];
-    pick_event_t seen[$];
-    pick_event_t model_releases[$];
+    nk_pick_event_t seen[$];
+    nk_pick_event_t model_releases[$];
     int unsigned expired_before;
 
     foreach (max_dw[k]) max_dw[k] = 8;
@@ -1309,7 +1309,7 @@ module tb;
   task automatic test_pick_contain();
     localparam longint PERIOD = 800;
     int unsigned max_dw[TAGS];
-    npt_pick_ref pick;
+    nk_pick_ref pick;
     longint tick0;
     longint stop;
     longint limit_cycle;
@@ -1319,7 +1319,7 @@ module tb;
     longint last_take;
     int unsigned busy_tag;
     bit ended[int unsigned];
-    pick_event_t seen[$];
+    nk_pick_event_t seen[$];
     npt_cpl busy_cpl;
     side_e cpl_side;
 
@@ -1388,7 +1388,7 @@ module tb;
       for (int unsigned k = 0; k < TAGS; k++)
       if ((102 + k) % TAGS != busy_tag) want.push_back((102 + k) % TAGS);
       foreach (pick.expiries[i]) begin
-        pick_event_t e = pick.expiries[i];
+        nk_pick_event_t e = pick.expiries[i];
         int r = pick.find(pick.releases, e.tag, e.cycle);
         if (e.cycle <= contain_cycle) continue;
         if (got.size() < TAGS - 1) got.push_back(e.tag);
@@ -1426,7 +1426,7 @@ module tb;
   // reference, and every release with the unit model's record, whose order the tag offers
   // show.
   task automatic test_pick_random(int unsigned cycles);
-    npt_pick_ref pick;
+    nk_pick_ref pick;
     longint limit_cycle;
     longint tick0;
     longint stop;
@@ -1439,8 +1439,8 @@ module tb;
     int unsigned ended_count = 0;
     bit sent_release[$];
     int unsigned sent_beats[$];
-    pick_event_t seen[$];
-    pick_event_t model_releases[$];
+    nk_pick_event_t seen[$];
+    nk_pick_event_t model_releases[$];
     side_e cpl_side;
 
     cpl_side = side_e'(dut == 0 ? SIDE_C : SIDE_H);
@@ -1511,8 +1511,8 @@ module tb;
     foreach (env.ready_low[c]) pick.ready_low[c] = 1'b1;
     foreach (env.take_log[i]) begin
       longint at = env.take_log[i].cycle;
-      longint next = NEVER;
-      longint freed = NEVER;
+      longint next = PICK_NEVER;
+      longint freed = PICK_NEVER;
       int unsigned t = env.take_log[i].tag;
       if (at < start_cycle) continue;
       for (int j = i + 1; j < env.take_log.size(); j++)
@@ -1524,13 +1524,13 @@ module tb;
         outcome_t o = env.model.outcomes[j];
         if (o.tag != t || o.outcome != OUT_FWD || o.cycle <= at || o.cycle >= next) continue;
         if (sent_release[j-first_outcome]) begin
-          if (freed == NEVER) freed = o.cycle + 1;
+          if (freed == PICK_NEVER) freed = o.cycle + 1;
         end else begin
           pick.add_busy(t, o.cycle + 1, o.cycle + sent_beats[j-first_outcome] - 1);
           busy_count++;
         end
       end
-      if (freed != NEVER) ended_count++;
+      if (freed != PICK_NEVER) ended_count++;
       pick.add_take(t, at, freed);
     end
     pick.run(stop);
