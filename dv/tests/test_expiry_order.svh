@@ -260,6 +260,57 @@ class test_expiry_order extends nk_test;
     env.wait_idle();
   endtask
 
+  // Completions at the late boundary of two tags in the middle of the scattered sweep, by
+  // their predicted expiry cycles e: one with its first beat on C RX in e - 6, which must
+  // complete the read, and one in e - 5, which is late.
+  task probe();
+    localparam int LATE_WINDOW = 5;
+    nk_completer completer = env.completer[SIDE_C];
+    nk_tlp target[2];
+    nk_tlp answers[2][$];
+    longint expires[2];
+    int picks[2] = '{100, 120};
+    set_timeout(1);
+    take_all();
+    answer_quarter();
+    build_reference();
+    pick.run(tick0 + PRESCALE);
+    foreach (picks[k]) begin
+      nk_pick_event_t e = pick.expiries[picks[k]];
+      expires[k] = e.cycle;
+      foreach (reads[i])
+      if (reads[i].forwarded_as != null && reads[i].forwarded_as.tag[7:0] == e.tag && !ended.exists(reads[i]))
+        target[k] = reads[i];
+      foreach (completer.requests[i])
+      if (completer.requests[i].tag[7:0] == e.tag) completer.answer(completer.requests[i], answers[k]);
+      answers[k][0].not_before = expires[k] - LATE_WINDOW - 1 + k;
+      env.driver[SIDE_C].send(answers[k][0]);
+    end
+    ended[target[0]] = expires[0];
+    while (env.now() < tick0 + PRESCALE) @(posedge env.sys.clk);
+    foreach (picks[k]) begin
+      nk_report::info(name, $sformatf(
+                      "tag %0d predicted to expire in %0d, completion on C RX at %0d, answered with status %0d",
+                      target[k].forwarded_as.tag[7:0],
+                      expires[k],
+                      answers[k][0].rx_time,
+                      (target[k].answer == null) ? -1 : target[k].answer.status
+                      ));
+      if (answers[k][0].rx_time != answers[k][0].not_before)
+        nk_report::error(name, "the completion did not reach the bridge in its chosen cycle");
+    end
+    if (target[0].answer == null || target[0].answer.status != CPL_SC)
+      nk_report::error(name, "the completion six cycles before the expiry did not complete the read");
+    if (target[1].answer == null || target[1].answer.status != CPL_CA)
+      nk_report::error(name, "the completion five cycles before the expiry was not late");
+    // the forwarded completion shares H TX with the timeout completions, so only their order
+    // is compared
+    build_reference();
+    pick.run(tick0 + PRESCALE);
+    check_expiries(start_cycle, tick0 + PRESCALE, 0);
+    env.wait_idle();
+  endtask
+
   // A global reset in the middle of a sweep, then the scattered sweep again. After the
   // reset the picks start at tag 0 once more.
   task reset_in_sweep();
@@ -299,6 +350,10 @@ class test_expiry_order extends nk_test;
       "contain": begin
         env.phase = "containment in the middle of a sweep";
         contain();
+      end
+      "probe": begin
+        env.phase = "completions at the late boundary within a sweep";
+        probe();
       end
       "reset": begin
         env.phase = "a reset in the middle of a sweep";
