@@ -122,7 +122,24 @@ refusal) until it is seen on TX, because the ports do not show its LC write. Out
 containment the model allows no held cycles for a full LC. Expired tags are quarantined
 for one more period. The model does not hold an expiry back while a completion to the tag is
 between its first and last beat, so the tests keep multi-beat completions away from
-expiries.
+expiries. The model also takes a completion to a live tag as late as soon as the tag's own
+earliest expiry is near enough, although a tag that waits for its turn in a sweep stays
+live until its expiry is applied. The bridge then forwards a completion that the model
+drops, which ``expiry_order_probe`` shows (a known issue).
+
+The exact order is checked apart from the model, by the pick reference in
+``dv/tb/nk_pick_ref.svh``, which the ``expiry_order`` tests and the non-posted tracker's
+unit bench share. It is written from the pick rules alone. A test gives it the cycle and tag
+of every take, the ticks, the limit, any containment and the cycles in which a tag is busy
+or ended by a completion, and it steps cycle by cycle from the reset and lists the cycle and
+tag of every expiry and quarantine release. At the top level the ports show an expiry only
+through its timeout completion on the requester's TX port. When that port carries nothing
+else, every timeout completion leaves the same number of cycles after its expiry (6 cycles
+in ``make test TESTS=top/expiry_order_sweep``), so a test compares both the order and that
+constant delay. Where the port
+is shared or the sweep is held back, only the order is compared. A quarantine release shows
+when a waiting read takes the tag, in the release order, and the first such read carries it
+at exactly ``q + 3``.
 
 Besides the model's tag state, the scoreboard keeps a ledger of the tracker tags as the
 ports show them and checks the tag of every forwarded read against it. A tag is held from
@@ -591,6 +608,36 @@ of its tests also in the ``noseg`` build.
        completions (and 8 already on their way) may reach H TX before its own. The bound of
        the specification counts held cycles, which the ports do not show, so the test
        counts the expiries that one sweep allows instead.
+   * - ``expiry_order_sweep``
+     - default
+     - Tick every 1,200 cycles and TMO_LIMIT 1. 256 host reads go live before the first
+       tick, and the reads on tags 1, 5, 9 and so on are answered, so 192 scattered tags
+       (0 and 255 among them) come due on one tick. 124 reads sent after the tick take the
+       answered tags and come due one tick later, as the first quarantines end, and the
+       last 60 take released tags. The host's error vector is masked so that H TX carries
+       only the timeout completions. Every timeout completion must leave in the pick
+       reference's order, each the same number of cycles after its predicted expiry, and
+       the released tags must be taken in the predicted release order.
+   * - ``expiry_order_contain``
+     - default
+     - As ``expiry_order_sweep`` with 32 reads after the tick, and the chassis contained
+       near the middle of the sweep. The 32 tags become due at once, so those ahead of the
+       pointer expire in their turn and the others after the wrap, at the predicted cycles.
+   * - ``expiry_order_hold``
+     - default
+     - All 256 tags due on one tick while the host withholds its credits for the first 120
+       cycles of the sweep and the chassis then sends 40 writes toward the host, with the
+       host's error messages left on. The sweep must take 100 cycles or more beyond 256,
+       and the timeout completions must still leave in tag order.
+   * - ``expiry_order_reset``
+     - default
+     - A global reset 100 cycles into a sweep of all 256 tags, then the scattered sweep of
+       ``expiry_order_sweep``, which must start at tag 0 again.
+   * - ``expiry_order_probe``
+     - default
+     - The scattered sweep with completions on C RX for two tags in its middle, at their
+       predicted expiry cycle minus 6 (the read must complete) and minus 5 (late). A known
+       issue of the model (see Reference model).
    * - ``window0_flat``, ``window0_flat_default``
      - noseg, default
      - Window 0 of both sides with its segmented bit written, shifts 16, 12, 5 and 63, a

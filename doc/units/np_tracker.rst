@@ -444,6 +444,14 @@ count matches the flags, and that no queue overflows. At the end of every test t
 own record is checked against the bounds of the round-robin picks: no tag waited more than
 256 cycles for its expiry, not counting held cycles, or for its quarantine release.
 
+The pick tests also compare the picks with a second reference, ``dv/tb/nk_pick_ref.svh``,
+which knows only the pick rules. It is given the takes, ticks, limit, containment,
+``tmo.ready`` and the busy cycles of each tag, and lists every expiry and release by cycle
+and tag. A test reads the expiries off ``tmo_err``, two cycles after each. Where no tag is
+free and a read waits, a release shows as the take of its tag one cycle later, and
+otherwise the test compares the reference with the unit model's record of the releases,
+whose order the tag offers show.
+
 .. list-table::
    :header-rows: 1
    :widths: 20 80
@@ -500,6 +508,21 @@ own record is checked against the bounds of the round-robin picks: no tag waited
        without a request, then both sides contained
    * - regs, regs_c
      - register widths, strobes, both channels in one cycle, counters; both instances
+   * - pick_order, pick_order_c
+     - 192 scattered tags (0 and 255 among them) due on one tick and the other 64 on the
+       next, with ``tmo.ready`` held low long enough that the second tick falls inside the
+       first sweep; a nullified three-beat completion makes a candidate busy in its own
+       cycle, and releases of the first expiries meet the last expiries
+   * - pick_reset
+     - a reset 127 expiries into a sweep, then six scattered tags (0 and 255 among them)
+       due together, which must expire and leave quarantine in tag order from tag 0
+   * - pick_contain, pick_contain_c
+     - with the timeout off, the completer's side contained with all 256 tags live and both
+       pointers at tag 101; the sweep runs 102 to 255, 0 to 101, each tag is released two
+       cycles after its expiry and taken again, and a busy candidate waits for the wrap
+   * - pick_random_a, pick_random_b, pick_random_c, pick_random_long
+     - random reads, one-beat completions, nullified completions of three or more beats,
+       ``tmo.ready`` low in bursts and one containment, with a timeout of a few dozen cycles
    * - random_a, random_b, random_c
      - random reads, completions, wrong completions, expiries, register accesses
    * - random_init
