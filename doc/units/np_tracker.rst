@@ -283,8 +283,9 @@ quarantined tag is freed when its age reaches ``TMO_LIMIT`` again, that is after
 timeout period counted in ticks. A second pick, which works like the first but is never held
 back, frees one such tag per cycle, three cycles after that tick for a lone tag, and within
 256 cycles of the cycle from which the tag qualifies. Completions to it before
-then are late. While ``TMO_LIMIT`` is zero quarantined tags stay quarantined, because the
-period that protects them is not defined.
+then are late. While ``TMO_LIMIT`` is zero every quarantined tag counts as due for release,
+so the second pick frees them one per cycle, as after a containment (pick_random writes a
+zero limit while tags are quarantined).
 
 Errors and credits
 ------------------
@@ -522,7 +523,8 @@ whose order the tag offers show.
        cycles after its expiry and taken again, and a busy candidate waits for the wrap
    * - pick_random_a, pick_random_b, pick_random_c, pick_random_long
      - random reads, one-beat completions, nullified completions of three or more beats,
-       ``tmo.ready`` low in bursts and one containment, with a timeout of a few dozen cycles
+       ``tmo.ready`` low in bursts, one containment and ``TMO_LIMIT`` rewritten now and then
+       (to zero at times), with a timeout of a few dozen cycles
    * - random_a, random_b, random_c
      - random reads, completions, wrong completions, expiries, register accesses
    * - random_init

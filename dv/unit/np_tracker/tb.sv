@@ -1421,8 +1421,8 @@ module tb;
   endtask
 
   // Random reads, one-beat completions, nullified completions of three beats or more,
-  // timeout backpressure in bursts and one containment of the completer's side, with a
-  // timeout of a few dozen cycles. Every expiry is compared by cycle and tag with the pick
+  // timeout backpressure in bursts, one containment of the completer's side and TMO_LIMIT
+  // rewrites, with a timeout of a few dozen cycles. Every expiry is compared by cycle and tag with the pick
   // reference, and every release with the unit model's record, whose order the tag offers
   // show.
   task automatic test_pick_random(int unsigned cycles);
@@ -1437,6 +1437,8 @@ module tb;
     int unsigned first_outcome;
     int unsigned busy_count = 0;
     int unsigned ended_count = 0;
+    longint limit_cycles[$];
+    int unsigned limit_values[$];
     bit sent_release[$];
     int unsigned sent_beats[$];
     nk_pick_event_t seen[$];
@@ -1475,6 +1477,14 @@ module tb;
       @(posedge clk);
       if (env.cycle == contain_from) env.contained[cpl_side] = 1'b1;
       if (env.cycle == contain_to) env.contained[cpl_side] = 1'b0;
+      // TMO_LIMIT rewritten now and then, to zero at times; a write applied in cycle w
+      // counts from w + 1
+      if (env.csr_q.size() == 0 && $urandom_range(999) < 3) begin
+        int unsigned value = ($urandom_range(99) < 15) ? 0 : $urandom_range(2, 12);
+        env.reg_write(0, 'h04, value);
+        limit_cycles.push_back(env.cycle + 1);
+        limit_values.push_back(value);
+      end
       if (env.np_q.size() < 3) issue_unique($urandom_range(1, 3), $urandom_range(1) ? 8 : 64);
       if (env.cpl_q.size() > 1 || $urandom_range(99) >= 35) continue;
       foreach (env.outstanding[t])
@@ -1507,6 +1517,7 @@ module tb;
     pick = new(start_cycle);
     pick.set_ticks(tick0, prescale);
     pick.set_limit(limit_cycle, limit);
+    foreach (limit_cycles[i]) pick.set_limit(limit_cycles[i], limit_values[i]);
     pick.add_containment(contain_from, contain_to);
     foreach (env.ready_low[c]) pick.ready_low[c] = 1'b1;
     foreach (env.take_log[i]) begin
@@ -1536,7 +1547,8 @@ module tb;
     pick.run(stop);
     check_reference(pick);
     nk_report::info("tb", $sformatf(
-                    "%0d takes, %0d ended by a completion, %0d busy spans, %0d holds, %0d expiries and %0d releases predicted",
+                    "%0d limit writes, %0d takes, %0d ended by a completion, %0d busy spans, %0d holds, %0d expiries and %0d releases predicted",
+                    limit_cycles.size(),
                     env.take_log.size(),
                     ended_count,
                     busy_count,
@@ -1546,6 +1558,13 @@ module tb;
                     ));
     if (pick.holds == 0 || busy_count == 0 || ended_count == 0)
       nk_report::error("tb", "stimulus missed its aim");
+    begin
+      int unsigned freed_off = 0;
+      foreach (pick.releases[i])
+      if (pick.limit_at(pick.releases[i].cycle) == 0 && !pick.contained_in(pick.releases[i].cycle))
+        freed_off++;
+      nk_report::info("tb", $sformatf("%0d releases predicted while the timeout was off", freed_off));
+    end
 
     seen_expiries(seen, start_cycle, stop - 4);
     compare_picks("expiries", pick.expiries, seen, start_cycle, stop - 4);
