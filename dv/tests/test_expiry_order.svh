@@ -218,8 +218,23 @@ class test_expiry_order extends nk_test;
     pick.add_containment(contain_at);
     pick.run(stop);
     foreach (pick.expiries[i]) if (pick.expiries[i].cycle <= contain_at) pointer = pick.expiries[i].tag;
-    nk_report::info(name, $sformatf("contained at %0d with the pointer at tag %0d", contain_at,
-                                    pointer));
+    begin
+      int unsigned ahead = 0;
+      int unsigned behind = 0;
+      for (int i = NUM_TAGS; i < reads.size(); i++)
+      if (reads[i].forwarded_as != null) begin
+        if (reads[i].forwarded_as.tag[7:0] > pointer) ahead++;
+        else behind++;
+      end
+      nk_report::info(name, $sformatf(
+                      "contained at %0d with the pointer at tag %0d, %0d later reads on tags ahead of it and %0d behind",
+                      contain_at,
+                      pointer,
+                      ahead,
+                      behind
+                      ));
+      if (ahead == 0 || behind == 0) nk_report::error(name, "the containment missed its aim");
+    end
     check_expiries(start_cycle, stop, 1);
     env.leave_containment(SIDE_H, SIDE_C);
     env.wait_idle();
