@@ -1357,116 +1357,116 @@ segment table are not proved.
      - Unknowns
    * - ``nk_rx_frame``
      - ``SIDE=0``
-     - 4,869
+     - 4,867
      - equivalent
      - 4
      - must agree
    * - ``nk_rx_frame``
      - ``SIDE=1``
-     - 4,871
+     - 4,872
      - equivalent
-     - 3
+     - 4
      - must agree
    * - ``nk_xlat``
      - ``SIDE=0 TRACK_EN=0``
-     - 46,226
+     - 45,898
      - equivalent
-     - 29
+     - 28
      - must agree
    * - ``nk_xlat``
      - ``SIDE=1 TRACK_EN=1``
-     - 46,437
+     - 47,237
      - equivalent
-     - 28
+     - 64
      - must agree
    * - ``nk_np_tracker``
      - ``REQ_SIDE=0``
-     - 52,095
+     - 57,741
      - equivalent
-     - 26
+     - 63
      - must agree
    * - ``nk_np_tracker``
      - ``REQ_SIDE=1``
-     - 51,888
+     - 57,825
      - equivalent
-     - 28
+     - 49
      - must agree
    * - ``nk_local_req``
      - (defaults)
-     - 14,985
+     - 14,988
      - equivalent
-     - 10
+     - 7
      - any value
    * - ``nk_egress_q``
      - ``SIDE=0 LP_RAM=1``
-     - 36,372
+     - 36,346
      - equivalent
-     - 61
+     - 22
      - any value
    * - ``nk_egress_q``
      - ``SIDE=1 LP_RAM=0``
-     - 32,079
+     - 32,110
      - equivalent
-     - 53
+     - 19
      - any value
    * - ``nk_tx_frame``
      - (defaults)
-     - 1,750
+     - 1,772
      - equivalent
-     - 6
+     - 3
      - must agree
    * - ``nk_regs``
      - (defaults)
-     - 6,514
+     - 6,592
      - equivalent
-     - 10
+     - 8
      - must agree
    * - ``nk_doorbell``
      - ``SIDE=0``
      - 2,038
      - equivalent
-     - 3
+     - 5
      - must agree
    * - ``nk_doorbell``
      - ``SIDE=1``
      - 2,084
      - equivalent
-     - 8
+     - 6
      - must agree
    * - ``nk_msix``
      - ``SIDE=0``
-     - 17,145
+     - 17,178
      - equivalent
      - 18
      - must agree
    * - ``nk_msix``
      - ``SIDE=1``
-     - 17,163
+     - 17,185
      - equivalent
-     - 25
+     - 22
      - must agree
    * - ``nk_err``
      - (defaults)
-     - 6,300
+     - 6,327
      - equivalent
-     - 13
+     - 12
      - must agree
    * - ``nk_tracker``
      - (defaults)
-     - 77,102
+     - 77,091
      - equivalent
-     - 83
+     - 69
      - any value
    * - ``nk_ntb_top``
      - units as boxes
      - 459
      - equivalent
-     - 4
+     - 5
      - must agree
 
 The check times are those of the checker alone, with two threads on a shared machine (a
-load average near 15). The whole target took 9.7 minutes with synthesis. The 18 netlists
-hold 437,112 cells with the two doubled units counted twice, against 423,515 in the flat
+load average between 15 and 25), on the RTL with the mask-based tag pick. The 18 netlists
+hold 449,370 cells with the two doubled units counted twice, against 435,995 in the flat
 netlist of ``make synth``, because flat synthesis also simplifies across the units' ports
 (constant inputs and unread outputs, for example).
 
