@@ -273,30 +273,39 @@ module nk_trk_regs
   // Counters. A write clears, and an event of the same cycle counts after the clear. The
   // clear comes late from the CSR decode, so it selects after the increment, not before it.
   //
-  // The record count comes late from the log writer, so its sum is built in two parts: the
-  // low three bits add the count, and their carry picks the upper bits or the upper bits plus
-  // one, which are ready from the register.
+  // The record count comes late from the log writer, so only the low three bits add it in its
+  // cycle. Their carry is registered and joins the upper bits one cycle later, and a read adds
+  // a carry still on its way, so the count reads exactly as a plain sum would. Synthesis folds
+  // a carry that selects the upper bits or the upper bits plus one back into one slow
+  // incrementer, which is why the carry waits in a register.
   localparam int unsigned REC_LO_W = 3;
 
+  logic [REC_LO_W-1:0] records_lo;
+  logic [31:REC_LO_W] records_hi;
+  logic records_carry;
   logic [REC_LO_W:0] records_lo_sum;
-  logic [31:REC_LO_W] records_hi_inc;
-  logic [31:0] records_sum;
 
-  assign records_lo_sum = {1'b0, records_cnt[REC_LO_W-1:0]} + (REC_LO_W + 1)'(records_written);
-  assign records_hi_inc = records_cnt[31:REC_LO_W] + 1'b1;
-  assign records_sum = {
-    records_lo_sum[REC_LO_W] ? records_hi_inc : records_cnt[31:REC_LO_W],
-    records_lo_sum[REC_LO_W-1:0]
-  };
+  assign records_lo_sum = {1'b0, records_lo} + (REC_LO_W + 1)'(records_written);
+  assign records_cnt = {records_hi + (32 - REC_LO_W)'(records_carry), records_lo};
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      records_cnt  <= '0;
+      records_lo   <= '0;
+      records_hi   <= '0;
+      records_carry <= 1'b0;
       epochs_cnt   <= '0;
       poolfull_cnt <= '0;
       discard_cnt  <= '0;
     end else begin
-      records_cnt  <= cnt_clear[0] ? 32'(records_written) : records_sum;
+      if (cnt_clear[0]) begin
+        records_lo <= records_written;
+        records_hi <= '0;
+        records_carry <= 1'b0;
+      end else begin
+        records_lo <= records_lo_sum[REC_LO_W-1:0];
+        records_hi <= records_hi + (32 - REC_LO_W)'(records_carry);
+        records_carry <= records_lo_sum[REC_LO_W];
+      end
       epochs_cnt   <= cnt_clear[1] ? 32'(epoch_done) : epochs_cnt + 32'(epoch_done);
       poolfull_cnt <= cnt_clear[2] ? 32'(park_start) : poolfull_cnt + 32'(park_start);
       discard_cnt  <= cnt_clear[3] ? 32'(discard) : discard_cnt + 32'(discard);
