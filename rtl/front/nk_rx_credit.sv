@@ -111,42 +111,29 @@ module nk_rx_credit #(
   assign hdr_below_cap  = !hdr_owes_none && !hdr_capped;
   assign data_below_cap = !data_owes_none && !data_capped;
 
-  // each sum less the spend
+  // header sums less the spend
   logic [ HDR_CNT_W-1:0] hdr_left_none;
   logic [ HDR_CNT_W-1:0] hdr_left_cap;
   logic [ HDR_CNT_W-1:0] hdr_left_room;
-  logic [DATA_CNT_W-1:0] data_left_none;
-  logic [DATA_CNT_W-1:0] data_left_cap;
-  logic [DATA_CNT_W-1:0] data_left_room;
 
-  assign hdr_left_none  = hdr_left(ctrl_hdr, take_hdr);
-  assign hdr_left_cap   = hdr_left(ctrl_hdr + HDR_INC_MAX, take_hdr);
-  assign hdr_left_room  = hdr_left(room_hdr, take_hdr);
-  assign data_left_none = data_left(ctrl_data, take_data);
-  assign data_left_cap  = data_left(ctrl_data + DATA_INC_MAX, take_data);
-  assign data_left_room = data_left(room_data, take_data);
+  assign hdr_left_none = hdr_left(ctrl_hdr, take_hdr);
+  assign hdr_left_cap  = hdr_left(ctrl_hdr + HDR_INC_MAX, take_hdr);
+  assign hdr_left_room = hdr_left(room_hdr, take_hdr);
 
   // The results are merged by AND-OR, not by a mux. Synthesis folds a mux of subtractions
   // with a common operand into one subtractor behind the select, which would put the used
   // adder back in front of it.
-  logic [ HDR_CNT_W-1:0] ctrl_hdr_next;
-  logic [DATA_CNT_W-1:0] ctrl_data_next;
+  logic [HDR_CNT_W-1:0] ctrl_hdr_next;
 
   assign ctrl_hdr_next = ({HDR_CNT_W{hdr_owes_none}} & hdr_left_none) |
       ({HDR_CNT_W{hdr_capped}} & hdr_left_cap) | ({HDR_CNT_W{hdr_below_cap}} & hdr_left_room);
-  assign ctrl_data_next = ({DATA_CNT_W{data_owes_none}} & data_left_none) |
-      ({DATA_CNT_W{data_capped}} & data_left_cap) |
-      ({DATA_CNT_W{data_below_cap}} & data_left_room);
 
   // Slack after this cycle, by the same three cases as the credit. Where the spend takes all
   // of a sum, the credit floors at zero and slack is the new room.
-  logic [ HDR_CNT_W-1:0] room_hdr_next;
-  logic [DATA_CNT_W-1:0] room_data_next;
-  logic [ HDR_CNT_W-1:0] slack_hdr_next;
-  logic [DATA_CNT_W-1:0] slack_data_next;
+  logic [HDR_CNT_W-1:0] room_hdr_next;
+  logic [HDR_CNT_W-1:0] slack_hdr_next;
 
-  assign room_hdr_next  = room_hdr - take_hdr + HDR_CNT_W'(release_hdr);
-  assign room_data_next = room_data - take_data + DATA_CNT_W'(release_data);
+  assign room_hdr_next = room_hdr - take_hdr + HDR_CNT_W'(release_hdr);
 
   always_comb begin
     slack_hdr_next = room_hdr_next;
@@ -157,16 +144,57 @@ module nk_rx_credit #(
       slack_hdr_next = slack_hdr - HDR_INC_MAX + HDR_CNT_W'(release_hdr);
     end
     if (hdr_below_cap && room_hdr > take_hdr) slack_hdr_next = HDR_CNT_W'(release_hdr);
-
-    slack_data_next = room_data_next;
-    if (data_owes_none && ctrl_data > take_data) begin
-      slack_data_next = slack_data + DATA_CNT_W'(release_data);
-    end
-    if (data_capped && ctrl_data + DATA_INC_MAX > take_data) begin
-      slack_data_next = slack_data - DATA_INC_MAX + DATA_CNT_W'(release_data);
-    end
-    if (data_below_cap && room_data > take_data) slack_data_next = DATA_CNT_W'(release_data);
   end
+
+  // Data state after this cycle, once with the TLP's data taken and once without. The
+  // consume strobe waits on the class decode and arrives well after the length, so it
+  // only picks between the two at the end instead of gating the operand of every adder.
+  logic [1:0][DATA_CNT_W-1:0] data_spend;
+  logic [1:0][DATA_CNT_W-1:0] ctrl_data_case;
+  logic [1:0][DATA_CNT_W-1:0] room_data_case;
+  logic [1:0][DATA_CNT_W-1:0] slack_data_case;
+
+  assign data_spend[0] = '0;
+  assign data_spend[1] = consume_data;
+
+  for (genvar spend = 0; spend < 2; spend++) begin : g_data_spend
+    logic [DATA_CNT_W-1:0] left_none;
+    logic [DATA_CNT_W-1:0] left_cap;
+    logic [DATA_CNT_W-1:0] left_room;
+
+    assign left_none = data_left(ctrl_data, data_spend[spend]);
+    assign left_cap  = data_left(ctrl_data + DATA_INC_MAX, data_spend[spend]);
+    assign left_room = data_left(room_data, data_spend[spend]);
+
+    assign ctrl_data_case[spend] = ({DATA_CNT_W{data_owes_none}} & left_none) |
+        ({DATA_CNT_W{data_capped}} & left_cap) | ({DATA_CNT_W{data_below_cap}} & left_room);
+    assign room_data_case[spend] = room_data - data_spend[spend] + DATA_CNT_W'(release_data);
+
+    always_comb begin
+      slack_data_case[spend] = room_data_case[spend];
+      if (data_owes_none && ctrl_data > data_spend[spend]) begin
+        slack_data_case[spend] = slack_data + DATA_CNT_W'(release_data);
+      end
+      if (data_capped && ctrl_data + DATA_INC_MAX > data_spend[spend]) begin
+        slack_data_case[spend] = slack_data - DATA_INC_MAX + DATA_CNT_W'(release_data);
+      end
+      if (data_below_cap && room_data > data_spend[spend]) begin
+        slack_data_case[spend] = DATA_CNT_W'(release_data);
+      end
+    end
+  end
+
+  // AND-OR again, so the two cases are not folded back into one adder
+  logic [DATA_CNT_W-1:0] ctrl_data_next;
+  logic [DATA_CNT_W-1:0] room_data_next;
+  logic [DATA_CNT_W-1:0] slack_data_next;
+
+  assign ctrl_data_next = ({DATA_CNT_W{consume}} & ctrl_data_case[1]) |
+      ({DATA_CNT_W{!consume}} & ctrl_data_case[0]);
+  assign room_data_next = ({DATA_CNT_W{consume}} & room_data_case[1]) |
+      ({DATA_CNT_W{!consume}} & room_data_case[0]);
+  assign slack_data_next = ({DATA_CNT_W{consume}} & slack_data_case[1]) |
+      ({DATA_CNT_W{!consume}} & slack_data_case[0]);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
