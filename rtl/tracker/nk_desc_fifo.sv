@@ -41,8 +41,22 @@ module nk_desc_fifo #(
   assign count_up = accept ? count + 1'b1 : count;
   assign count_down = accept ? count : count - 1'b1;
 
+  // in-flight count up and down, floored at zero
+  logic spec_idle;
+  logic [FLIGHT_W-1:0] spec_up;
+  logic [FLIGHT_W-1:0] spec_down;
+  logic [FLIGHT_W-1:0] spec_count_next;
+
+  assign spec_idle = (spec_count == '0);
+  assign spec_up = spec_count + 1'b1;
+  assign spec_down = spec_idle ? '0 : spec_count - 1'b1;
+
   // Commit, issue and rewind come late from T2, so they only select among pointers and
-  // counts computed from the registers.
+  // counts computed from the registers. The in-flight count is merged by AND-OR and loads
+  // every cycle, which keeps the strobes out of an enable and a reset term of the register.
+  assign spec_count_next = {FLIGHT_W{!rewind}} & (({FLIGHT_W{issue && !commit}} & spec_up) |
+      ({FLIGHT_W{commit && !issue}} & spec_down) | ({FLIGHT_W{issue == commit}} & spec_count));
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       wr_ptr <= '0;
@@ -55,17 +69,11 @@ module nk_desc_fifo #(
       if (commit) rd_ptr <= next_ptr(rd_ptr);
       count <= commit ? count_down : count_up;
 
+      spec_count <= spec_count_next;
+
       // an entry committed without being in flight (discarded while parked) moves both
-      if (rewind) begin
-        spec_ptr   <= rd_ptr;
-        spec_count <= '0;
-      end else if (commit && spec_count == '0) begin
-        spec_ptr <= next_ptr(spec_ptr);
-      end else begin
-        if (issue) spec_ptr <= next_ptr(spec_ptr);
-        if (issue && !commit) spec_count <= spec_count + 1'b1;
-        else if (commit && !issue) spec_count <= spec_count - 1'b1;
-      end
+      if (rewind) spec_ptr <= rd_ptr;
+      else if ((commit && spec_idle) || issue) spec_ptr <= next_ptr(spec_ptr);
     end
   end
 
