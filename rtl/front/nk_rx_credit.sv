@@ -111,44 +111,62 @@ module nk_rx_credit #(
   assign hdr_below_cap  = !hdr_owes_none && !hdr_capped;
   assign data_below_cap = !data_owes_none && !data_capped;
 
-  // header sums less the spend
-  logic [ HDR_CNT_W-1:0] hdr_left_none;
-  logic [ HDR_CNT_W-1:0] hdr_left_cap;
-  logic [ HDR_CNT_W-1:0] hdr_left_room;
+  // Header state after this cycle, once with a header taken and once without. The consume
+  // strobe waits on the class decode and arrives late, so it only picks between the two at
+  // the end instead of gating the operand of every adder.
+  logic [1:0][HDR_CNT_W-1:0] hdr_spend;
+  logic [1:0][HDR_CNT_W-1:0] ctrl_hdr_case;
+  logic [1:0][HDR_CNT_W-1:0] room_hdr_case;
+  logic [1:0][HDR_CNT_W-1:0] slack_hdr_case;
 
-  assign hdr_left_none = hdr_left(ctrl_hdr, take_hdr);
-  assign hdr_left_cap  = hdr_left(ctrl_hdr + HDR_INC_MAX, take_hdr);
-  assign hdr_left_room = hdr_left(room_hdr, take_hdr);
+  assign hdr_spend[0] = '0;
+  assign hdr_spend[1] = HDR_CNT_W'(1);
 
-  // The results are merged by AND-OR, not by a mux. Synthesis folds a mux of subtractions
-  // with a common operand into one subtractor behind the select, which would put the used
-  // adder back in front of it.
+  for (genvar spend = 0; spend < 2; spend++) begin : g_hdr_spend
+    logic [HDR_CNT_W-1:0] left_none;
+    logic [HDR_CNT_W-1:0] left_cap;
+    logic [HDR_CNT_W-1:0] left_room;
+
+    assign left_none = hdr_left(ctrl_hdr, hdr_spend[spend]);
+    assign left_cap  = hdr_left(ctrl_hdr + HDR_INC_MAX, hdr_spend[spend]);
+    assign left_room = hdr_left(room_hdr, hdr_spend[spend]);
+
+    // The results are merged by AND-OR, not by a mux. Synthesis folds a mux of subtractions
+    // with a common operand into one subtractor behind the select, which would put the used
+    // adder back in front of it.
+    assign ctrl_hdr_case[spend] = ({HDR_CNT_W{hdr_owes_none}} & left_none) |
+        ({HDR_CNT_W{hdr_capped}} & left_cap) | ({HDR_CNT_W{hdr_below_cap}} & left_room);
+    assign room_hdr_case[spend] = room_hdr - hdr_spend[spend] + HDR_CNT_W'(release_hdr);
+
+    // Slack by the same three cases as the credit. Where the spend takes all of a sum, the
+    // credit floors at zero and slack is the new room.
+    always_comb begin
+      slack_hdr_case[spend] = room_hdr_case[spend];
+      if (hdr_owes_none && ctrl_hdr > hdr_spend[spend]) begin
+        slack_hdr_case[spend] = slack_hdr + HDR_CNT_W'(release_hdr);
+      end
+      if (hdr_capped && ctrl_hdr + HDR_INC_MAX > hdr_spend[spend]) begin
+        slack_hdr_case[spend] = slack_hdr - HDR_INC_MAX + HDR_CNT_W'(release_hdr);
+      end
+      if (hdr_below_cap && room_hdr > hdr_spend[spend]) begin
+        slack_hdr_case[spend] = HDR_CNT_W'(release_hdr);
+      end
+    end
+  end
+
+  // AND-OR again, so that the two cases are not folded back into one adder
   logic [HDR_CNT_W-1:0] ctrl_hdr_next;
-
-  assign ctrl_hdr_next = ({HDR_CNT_W{hdr_owes_none}} & hdr_left_none) |
-      ({HDR_CNT_W{hdr_capped}} & hdr_left_cap) | ({HDR_CNT_W{hdr_below_cap}} & hdr_left_room);
-
-  // Slack after this cycle, by the same three cases as the credit. Where the spend takes all
-  // of a sum, the credit floors at zero and slack is the new room.
   logic [HDR_CNT_W-1:0] room_hdr_next;
   logic [HDR_CNT_W-1:0] slack_hdr_next;
 
-  assign room_hdr_next = room_hdr - take_hdr + HDR_CNT_W'(release_hdr);
+  assign ctrl_hdr_next = ({HDR_CNT_W{consume}} & ctrl_hdr_case[1]) |
+      ({HDR_CNT_W{!consume}} & ctrl_hdr_case[0]);
+  assign room_hdr_next = ({HDR_CNT_W{consume}} & room_hdr_case[1]) |
+      ({HDR_CNT_W{!consume}} & room_hdr_case[0]);
+  assign slack_hdr_next = ({HDR_CNT_W{consume}} & slack_hdr_case[1]) |
+      ({HDR_CNT_W{!consume}} & slack_hdr_case[0]);
 
-  always_comb begin
-    slack_hdr_next = room_hdr_next;
-    if (hdr_owes_none && ctrl_hdr > take_hdr) begin
-      slack_hdr_next = slack_hdr + HDR_CNT_W'(release_hdr);
-    end
-    if (hdr_capped && ctrl_hdr + HDR_INC_MAX > take_hdr) begin
-      slack_hdr_next = slack_hdr - HDR_INC_MAX + HDR_CNT_W'(release_hdr);
-    end
-    if (hdr_below_cap && room_hdr > take_hdr) slack_hdr_next = HDR_CNT_W'(release_hdr);
-  end
-
-  // Data state after this cycle, once with the TLP's data taken and once without. The
-  // consume strobe waits on the class decode and arrives well after the length, so it
-  // only picks between the two at the end instead of gating the operand of every adder.
+  // data state after this cycle, with and without the TLP's data
   logic [1:0][DATA_CNT_W-1:0] data_spend;
   logic [1:0][DATA_CNT_W-1:0] ctrl_data_case;
   logic [1:0][DATA_CNT_W-1:0] room_data_case;
@@ -184,7 +202,6 @@ module nk_rx_credit #(
     end
   end
 
-  // AND-OR again, so the two cases are not folded back into one adder
   logic [DATA_CNT_W-1:0] ctrl_data_next;
   logic [DATA_CNT_W-1:0] room_data_next;
   logic [DATA_CNT_W-1:0] slack_data_next;
