@@ -119,6 +119,11 @@ third register (``slack``) and follows the same three cases as the credit. The a
 advertise and the choice among the cases then start from a register, not from a sum of
 occupancy and credit. The checker asserts that ``slack`` equals ``room`` less the credit.
 
+The consume strobe depends on the class decode of the header and comes late in the cycle,
+much later than the TLP's data credits. We therefore work out the next room, credit and slack
+of each credit type twice, once with the TLP's header and data taken and once without, and let
+the strobe pick one at the end. This adds no cycle, so credit return at the pins is as before.
+
 Releases from translation, the egress queue, the local-request unit and the non-posted
 tracker are added per type. A tracked write returns its P header through two pulses instead:
 ``trk_fp_left`` when its FP entry leaves and ``desc_left`` when its descriptor leaves the
