@@ -71,7 +71,7 @@ Global
    :header: "Offset", "Name", "Type", "Reset", "Fields"
    :widths: 9, 14, 7, 12, 58
 
-   "0x000", "ID", "RO", "0x4E4B0001", "identity and version"
+   "0x000", "ID", "RO", "0x4E4B0100", "identity and version: bits 31:16 ""NK"" (0x4E4B), bits 15:8 major version (1), bits 7:0 minor version (0)"
    "0x004", "BUILD", "RO", "build", "bit0 tracker built (TRACKER_EN), bit1 segment table built (SEGMENT_EN)"
    "0x008", "STATUS", "RO", "links", "bit0 H link up, bit1 C link up, bit2 max payload mismatch, bit3 max read request mismatch, bit4 H contained, bit5 C contained"
 
@@ -124,7 +124,9 @@ Each side has a block at B = 0x0400 (host) or 0x0800 (chassis). Window w (0 to 7
 B + 0x20 * w. The base, limit and translated base are shadow registers at 4 KiB
 granularity, and a write to CTRL commits the whole shadow set of the window. While a
 commit is in progress (WSTATUS bit0) further shadow writes of that window are held and
-applied after it.
+applied after it. A held write is not seen by reads until it has been applied, so a read
+returns the shadow as it was before the held writes while WSTATUS bit0 reads 1. A CTRL
+write that is held starts its own commit once it is applied.
 
 .. csv-table::
    :header: "Offset", "Name", "Type", "Reset", "Fields"
@@ -165,12 +167,13 @@ requests leaving H TX (made by the chassis) and 0x0D00 for requests leaving C TX
 
    "+0x00", "TMO_PRESCALE", "RW", "53300", "[23:0] clock cycles per timeout tick; 0 means 1"
    "+0x04", "TMO_LIMIT", "RW", "100", "[7:0] age in ticks at which a tag expires; 0 disables the timeout"
-   "+0x08", "LIVE", "RO", "0", "tags live"
+   "+0x08", "LIVE", "RO", "0", "tags live, 0 to 256"
    "+0x0C", "LATE_CNT", "RC", "0", "late completions"
    "+0x10", "UNEXP_CNT", "RC", "0", "unexpected completions"
-   "+0x14", "TMO_CNT", "RC", "0", "completion timeouts"
+   "+0x14", "TMO_CNT", "RC", "0", "completion timeouts, counting the tags that containment retires with an answer"
 
-The reset values give a timeout of about 10 ms at 533 MHz.
+The reset values give a timeout of about 10 ms at 533 MHz. Unlike the other counters of the
+register file, the three counters of a tracker stop at 2^32 - 1 instead of wrapping.
 
 Errors and containment
 ----------------------
@@ -257,7 +260,7 @@ Dirty-page tracker
    "0x2004", "TRK_STATUS", "RO", "0", "bit0 initialization done, bit1 draining, bit2 current parity, bit3 pool full"
    "0x2008", "RING_BASE_LO", "RW", "0", "log ring base bits 31:4; [3:0] read 0"
    "0x200C", "RING_BASE_HI", "RW", "0", "log ring base bits 63:32"
-   "0x2010", "RING_SIZE", "RW", "16", "ring size in 16-byte slots; software writes a power of two from 16 to 2^20"
+   "0x2010", "RING_SIZE", "RW", "16", "ring size in 16-byte slots; software writes a power of two from 16 to 2^20, and the log ring is not defined for other values"
    "0x2014", "RING_CONS", "RW", "0", "consumer slot index, written by software"
    "0x2018", "RING_PROD", "RO", "0", "producer slot index"
    "0x2020", "CREC_ADDR_LO", "RW", "0", "completion record address bits 31:5; [4:0] read 0"
@@ -281,7 +284,8 @@ Dirty-page tracker
    "0x2068", "POOLFULL_CNT", "RC", "0", "times the bin pool became full"
    "0x206C", "DISCARD_CNT", "RC", "0", "tracked writes discarded"
 
-In the build without the tracker the whole block reads 0 and ignores writes.
+The four counters wrap at 2^32. In the build without the tracker the whole block reads 0
+and ignores writes.
 
 Doorbells and scratchpads
 -------------------------
