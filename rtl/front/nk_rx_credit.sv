@@ -115,9 +115,9 @@ module nk_rx_credit #(
   // strobe waits on the class decode and arrives late, so it only picks between the two at
   // the end instead of gating the operand of every adder.
   logic [1:0][HDR_CNT_W-1:0] hdr_spend;
-  logic [1:0][HDR_CNT_W-1:0] ctrl_hdr_case;
-  logic [1:0][HDR_CNT_W-1:0] room_hdr_case;
-  logic [1:0][HDR_CNT_W-1:0] slack_hdr_case;
+  (* keep *) logic [1:0][HDR_CNT_W-1:0] ctrl_hdr_case;
+  (* keep *) logic [1:0][HDR_CNT_W-1:0] room_hdr_case;
+  (* keep *) logic [1:0][HDR_CNT_W-1:0] slack_hdr_case;
 
   assign hdr_spend[0] = '0;
   assign hdr_spend[1] = HDR_CNT_W'(1);
@@ -154,7 +154,8 @@ module nk_rx_credit #(
     end
   end
 
-  // AND-OR again, so that the two cases are not folded back into one adder
+  // The cases are kept nets and merged by AND-OR. Synthesis otherwise sees the pick as a mux
+  // and can fold the strobe back into the operand of the adders.
   logic [HDR_CNT_W-1:0] ctrl_hdr_next;
   logic [HDR_CNT_W-1:0] room_hdr_next;
   logic [HDR_CNT_W-1:0] slack_hdr_next;
@@ -168,9 +169,9 @@ module nk_rx_credit #(
 
   // data state after this cycle, with and without the TLP's data
   logic [1:0][DATA_CNT_W-1:0] data_spend;
-  logic [1:0][DATA_CNT_W-1:0] ctrl_data_case;
-  logic [1:0][DATA_CNT_W-1:0] room_data_case;
-  logic [1:0][DATA_CNT_W-1:0] slack_data_case;
+  (* keep *) logic [1:0][DATA_CNT_W-1:0] ctrl_data_case;
+  (* keep *) logic [1:0][DATA_CNT_W-1:0] room_data_case;
+  (* keep *) logic [1:0][DATA_CNT_W-1:0] slack_data_case;
 
   assign data_spend[0] = '0;
   assign data_spend[1] = consume_data;
