@@ -34,6 +34,11 @@ class nk_tag_state;
   bit [6:0] next_lower;
   // quarantined without an answer because its requester entered containment
   longint quiet_edge = -1;
+  // the last one-beat completion that left the tag live, and the state before it
+  longint partial_edge = -1;
+  int unsigned partial_remaining;
+  bit [6:0] partial_lower;
+  nk_expect partial_entry;
 endclass
 
 // A completion's effect on its tag, kept until its last beat has arrived, because link
@@ -89,6 +94,16 @@ class nk_model;
   int unsigned translate_band;
   int unsigned commit_band;
   int unsigned change_band[2];
+
+  // A shadow write that lands while its window's commit is in progress is held, and reads
+  // return the value before it until the commit has passed. The specification does not give
+  // how long a commit lasts, so for this many cycles after a CTRL write a read of a written
+  // shadow register is compared only on the bits that the old and new values share. The
+  // window_commit test checks the exact value against WSTATUS.
+  localparam int COMMIT_HOLD_BAND = 64;
+  longint commit_edge[2][NUM_WIN];
+  bit [31:0] held_before[2][bit [15:0]];
+  longint held_until[2][bit [15:0]];
 
   // counters and trackers
   bit [31:0] counters[2][NUM_CNT];
@@ -194,7 +209,10 @@ class nk_model;
       for (int w = 0; w < NUM_WIN; w++) begin
         windows[side][w] = zero_window;
         shadow[side][w]  = zero_window;
+        commit_edge[side][w] = -COMMIT_HOLD_BAND - 1;
       end
+      held_before[side].delete();
+      held_until[side].delete();
       for (int i = 0; i < NUM_SEG; i++) begin
         seg_lo[side][i] = 0;
         seg_hi[side][i] = 0;
@@ -325,14 +343,12 @@ class nk_model;
     irq_trigger(side, IRQ_CONTAIN, edge_now, cause);
     if (side == SIDE_H) trk_declare_overflow();
 
+    plan_retirement(side);
     for (int tag = 0; tag < NUM_TAGS; tag++) begin
       if (tags[side][tag].live) begin
         retire(side, tag, edge_now);
         sb.coverage.sample_contain(nk_coverage::CONTAIN_TAG_RETIRED, side, by_link);
         retired++;
-      end else if (!tags[side][tag].quarantined && tags[side][tag].request != null &&
-                   tags[side][tag].release_edge >= edge_now - LATE_WINDOW) begin
-        retire_may_catch(side, tag);
       end
       if (tags[peer][tag].live && tags[peer][tag].request.src.rx_side == side) begin
         quarantine_quietly(peer, tag);
@@ -344,29 +360,190 @@ class nk_model;
     if (retired != 0) timeout_settle = edge_now + retired + SETTLE_MARGIN;
   endfunction
 
+  // Containment takes effect in C, the cycle after the entry, and the tags toward the side
+  // are due from C. The last completion of a tag that arrived in cycle t before the entry
+  // keeps the tag live up to t + 5, so it is late when the retirement reaches the tag in or
+  // before t + 5. We step the round-robin pick through C + 1 to C + 3 with nothing held back:
+  // a race whose tag is picked in time is late, every other one is forwarded. A hold only
+  // makes a retirement later, so the late ones are decided in C + 3, once the queued answers
+  // of the requester that could have held it are known.
+  typedef struct {
+    side_e egress;
+    int tag;
+    longint arrival;
+    longint effect;
+    longint retire_at;
+  } nk_race_t;
+  nk_race_t races[$];
+  // a beat on the requester's TX port this close before C may leave LC without room
+  localparam int RACE_QUIET = 8;
+
+  function void plan_retirement(side_e side);
+    longint effect = edge_now + 1;
+    longint arrival[NUM_TAGS];
+    bit due_set[NUM_TAGS];
+    int candidate = -1;
+    int pointer = expiry_pointer[side];
+    int last = -1;
+    for (int tag = 0; tag < NUM_TAGS; tag++) begin
+      nk_tag_state state = tags[side][tag];
+      arrival[tag] = -1;
+      due_set[tag] = state.live;
+      if (!state.live && !state.quarantined && state.request != null &&
+          state.release_edge >= edge_now - LATE_WINDOW) begin
+        nk_expect last_cpl = last_forwarded_cpl(side, tag);
+        if (last_cpl == null) continue;
+        if (last_cpl.src.eop_time != last_cpl.src.rx_time) begin
+          // a multi-beat completion keeps its tag from being due until its last beat
+          retire_may_catch(side, tag, edge_now);
+          continue;
+        end
+        arrival[tag] = state.release_edge;
+        due_set[tag] = state.release_edge + LATE_WINDOW >= effect;
+      end
+    end
+
+    // the pick made in cycle c - 1 expires in c if the tag is still due in c
+    for (longint c = effect + 1; c <= effect + NUM_TAGS + 1; c++) begin
+      int pick = -1;
+      for (int step = 1; step <= NUM_TAGS; step++) begin
+        int tag = (pointer + step) % NUM_TAGS;
+        if (tag == candidate || !due_set[tag]) continue;
+        if (arrival[tag] >= 0 && arrival[tag] + LATE_WINDOW < c - 1) continue;
+        pick = tag;
+        break;
+      end
+      if (pick < 0) break;
+      pointer = pick;
+      candidate = pick;
+      last = pick;
+      if (arrival[pick] < 0 && tags[side][pick].partial_edge >= 0 &&
+          tags[side][pick].partial_edge + LATE_WINDOW >= c)
+        partial_late(side, pick);
+      if (arrival[pick] >= 0 && arrival[pick] + LATE_WINDOW >= c) begin
+        nk_race_t race;
+        race.egress = side;
+        race.tag = pick;
+        race.arrival = arrival[pick];
+        race.effect = effect;
+        race.retire_at = c;
+        races.push_back(race);
+      end
+      due_set[pick] = 0;
+    end
+    if (last >= 0) expiry_pointer[side] = last;
+    foreach (arrival[tag])
+    if (arrival[tag] >= 0)
+      nk_report::debug("model", $sformatf(
+                       "completion for tag %0d of %s TX from %0d races the containment: %s",
+                       tag, side_name(side), arrival[tag],
+                       (races.size() != 0 && races[$].tag == tag && races[$].egress == side) ?
+                       "late" : "forwarded"));
+  endfunction
+
+  // A part of a split read that arrived just before the entry and is reached by the
+  // retirement in time is late: it must not leave, and the CA covers its bytes too. Where a
+  // hold may have let it through, the model keeps it forwarded and leaves the rest open.
+  function void partial_late(side_e egress, int tag);
+    nk_tag_state state = tags[egress][tag];
+    side_e requester = state.request.src.rx_side;
+    nk_tx_monitor port = sb.monitor[requester];
+    if (sb.local_request_waiting(requester, edge_now) ||
+        port != null && port.beat_edge >= edge_now + 1 - RACE_QUIET && !port.beat_of_abort) begin
+      nk_report::debug("model", $sformatf("part of the read on tag %0d may be late", tag));
+      return;
+    end
+    foreach (sb.forwarded[requester][2][i])
+    if (sb.forwarded[requester][2][i] == state.partial_entry) begin
+      sb.forwarded[requester][2].delete(i);
+      break;
+    end
+    nk_report::debug("model", $sformatf("part of the read on tag %0d is late", tag));
+    state.remaining = state.partial_remaining;
+    state.next_lower = state.partial_lower;
+    state.partial_edge = -1;
+    open_race_reports(egress);
+  endfunction
+
+  function nk_expect last_forwarded_cpl(side_e egress, int tag);
+    nk_tlp request = tags[egress][tag].request.src;
+    nk_expect last;
+    foreach (sb.forwarded[request.rx_side][2][i])
+    if (sb.forwarded[request.rx_side][2][i].exp.req_id == request.req_id &&
+        sb.forwarded[request.rx_side][2][i].exp.tag == request.tag)
+      last = sb.forwarded[request.rx_side][2][i];
+    return last;
+  endfunction
+
+  // Races found late at the entry, decided in the retirement's cycle: late unless a queued
+  // answer of the requester or a recent beat on its TX port could have held the retirement
+  // back, and then either.
+  function void decide_races(longint at_cycle);
+    for (int i = races.size() - 1; i >= 0; i--) begin
+      nk_race_t race = races[i];
+      side_e requester;
+      nk_tx_monitor port;
+      if (at_cycle < race.retire_at) continue;
+      races.delete(i);
+      if (tags[race.egress][race.tag].request == null) continue;
+      requester = tags[race.egress][race.tag].request.src.rx_side;
+      port = sb.monitor[requester];
+      if (sb.local_request_waiting(requester, race.retire_at) ||
+          port != null && port.beat_edge >= race.effect - RACE_QUIET && !port.beat_of_abort)
+        retire_may_catch(race.egress, race.tag, race.retire_at);
+      else
+        retire_late(race.egress, race.tag, race.retire_at);
+    end
+  endfunction
+
+  // The completion of a race lost to the retirement is late: it is dropped, and the read is
+  // answered with CA for the bytes it carried. The reports and counts it moves are left open.
+  function void retire_late(side_e egress, int tag, longint retire_at);
+    nk_tlp request = tags[egress][tag].request.src;
+    nk_outstanding open = sb.find_outstanding(request);
+    nk_expect last = last_forwarded_cpl(egress, tag);
+    nk_tlp answer;
+    if (open == null || last == null) return;
+    foreach (sb.forwarded[request.rx_side][2][i])
+    if (sb.forwarded[request.rx_side][2][i] == last) begin
+      sb.forwarded[request.rx_side][2].delete(i);
+      break;
+    end
+    answer = make_local_cpl(request, CPL_CA, 0);
+    answer.byte_count = last.exp.byte_count;
+    answer.lower_addr = last.exp.lower_addr;
+    open.local_answer = new(EXP_LOCAL_CPL, request.rx_side, request, answer);
+    open.local_answer.expiry_edge = retire_at;
+    open.timeout_allowed = 1;
+    request.model_expiry = retire_at;
+    tags[egress][tag].quarantined = npt_limit[egress][7:0] != 0;
+    tags[egress][tag].expire_edge = limit_edge(egress, retire_at);
+    note_deadline(egress, tags[egress][tag].expire_edge);
+    open_race_reports(egress);
+  endfunction
+
   // The retirement of a tag whose last completion arrived just before the containment may
   // find that completion late. The read is then answered with CA for the bytes the completion
   // carried, and the completion is dropped, or nullified if it had started on TX. Both
   // outcomes are taken, with the reports and counts they move left open.
-  function void retire_may_catch(side_e egress, int tag);
+  function void retire_may_catch(side_e egress, int tag, longint retire_at);
     nk_tlp request = tags[egress][tag].request.src;
     side_e requester = request.rx_side;
     nk_outstanding open = sb.find_outstanding(request);
-    nk_expect last;
+    nk_expect last = last_forwarded_cpl(egress, tag);
     nk_tlp answer;
-    if (open == null) return;
-    foreach (sb.forwarded[requester][2][i])
-    if (sb.forwarded[requester][2][i].exp.req_id == request.req_id &&
-        sb.forwarded[requester][2][i].exp.tag == request.tag)
-      last = sb.forwarded[requester][2][i];
-    if (last == null) return;
+    if (open == null || last == null) return;
     last.may_vanish = 1;
     answer = make_local_cpl(request, CPL_CA, 0);
     answer.byte_count = last.exp.byte_count;
     answer.lower_addr = last.exp.lower_addr;
     open.local_answer = new(EXP_LOCAL_CPL, requester, request, answer);
-    open.local_answer.expiry_edge = edge_now;
+    open.local_answer.expiry_edge = retire_at;
     open.timeout_allowed = 1;
+    open_race_reports(egress);
+  endfunction
+
+  function void open_race_reports(side_e egress);
     late_uncertain[egress] = 1;
     timeouts_uncertain[egress] = 1;
     err_uncertain[ERR_CPL_LATE] = 1;
@@ -603,6 +780,7 @@ class nk_model;
     pace_timeout_writes(at_cycle);
     hold_for_full_lc(at_cycle);
     contain_exits(at_cycle);
+    decide_races(at_cycle);
   endfunction
 
   function bit fire_cut(longint at_cycle);
@@ -619,8 +797,9 @@ class nk_model;
   // ---------------------------------------------------------------------------------------
   // translation
 
+  // With memory space disabled the register BAR decodes nothing and its range is translated.
   function bit bar_hit(side_e side, bit [63:0] addr);
-    return addr[63:16] == cfg[side].reg_bar_base[63:16];
+    return cfg[side].mem_space_en && addr[63:16] == cfg[side].reg_bar_base[63:16];
   endfunction
 
   function bit window_lookup(side_e side, bit [63:0] addr, output int window,
@@ -668,6 +847,14 @@ class nk_model;
     known = tlp.is_mem_rd() || tlp.is_mem_wr() || tlp.is_mem_rd_lock() || tlp.is_cpl() ||
         tlp.is_msg() || tlp.is_io() || tlp.is_cfg() || tlp.is_atomic();
     if (!known || tlp.raw_header && tlp.note == "unknown") return 1;
+
+    // Length of the refused types
+    if ((tlp.is_io() || tlp.is_cfg()) && tlp.length_dw_any() != 1) return 1;
+    if (tlp.fmt_type inside {FT_FETCHADD32, FT_FETCHADD64, FT_SWAP32, FT_SWAP64} &&
+        !(tlp.length_dw_any() inside {1, 2}))
+      return 1;
+    if (tlp.fmt_type inside {FT_CAS32, FT_CAS64} && !(tlp.length_dw_any() inside {2, 4, 8}))
+      return 1;
     if (tlp.is_mem_rd() || tlp.is_mem_wr() || tlp.is_mem_rd_lock()) begin
       int unsigned length_dw = (tlp.length == 0) ? 1024 : tlp.length;
       if (length_dw == 1 && tlp.last_be != 0) return 1;
@@ -736,26 +923,40 @@ class nk_model;
     sb.expect_local(entry);
   endfunction
 
+  // The header checks come first and in this order: the arriving side contained, malformed,
+  // poisoned posted, oversize toward the egress side. A TLP is reported under one type.
   function void decide(nk_tlp tlp);
     side_e side = tlp.rx_side;
     side_e peer = other_side(side);
+    bit register = (tlp.is_mem_rd() || tlp.is_mem_wr()) && bar_hit(side, tlp.addr);
 
     // a contained side keeps only its own register accesses
-    if (contained[side] && !((tlp.is_mem_rd() || tlp.is_mem_wr()) && bar_hit(side, tlp.addr))) begin
+    if (contained[side] && !register) begin
       error_for(tlp, ERR_CONTAINED_DROP);
-      count(side,
-            (tlp.cr_type() == CR_P) ? CNT_DROP_P :
-            (tlp.cr_type() == CR_CPL) ? CNT_DROP_CPL : CNT_DROP_NP);
-      sb.note_dropped(tlp);
+      drop_counted(tlp);
       return;
     end
 
     if (header_malformed(tlp)) begin
       error_for(tlp, ERR_MALFORMED);
-      count(side,
-            (tlp.cr_type() == CR_P) ? CNT_DROP_P :
-            (tlp.cr_type() == CR_CPL) ? CNT_DROP_CPL : CNT_DROP_NP);
-      sb.note_dropped(tlp);
+      drop_counted(tlp);
+      return;
+    end
+
+    if (tlp.ep && (tlp.is_mem_wr() || tlp.is_msg() && tlp.has_data())) begin
+      error_for(tlp, ERR_POISONED_P);
+      count(side, CNT_DROP_P);
+      if (register) tlp.note = "bad register access";
+      else sb.note_dropped(tlp);
+      return;
+    end
+
+    if (!register && oversize(tlp)) begin
+      if (tlp.is_mem_rd()) answer_locally(tlp, CPL_UR, ERR_OVERSIZE, 1);
+      else begin
+        error_for(tlp, ERR_OVERSIZE);
+        drop_counted(tlp);
+      end
       return;
     end
 
@@ -776,11 +977,28 @@ class nk_model;
     end
 
     // memory requests from here on
-    if (bar_hit(side, tlp.addr)) begin
+    if (register) begin
       register_decide(tlp);
       return;
     end
     forward_request(tlp);
+  endfunction
+
+  function void drop_counted(nk_tlp tlp);
+    count(tlp.rx_side,
+          (tlp.cr_type() == CR_P) ? CNT_DROP_P :
+          (tlp.cr_type() == CR_CPL) ? CNT_DROP_CPL : CNT_DROP_NP);
+    sb.note_dropped(tlp);
+  endfunction
+
+  // Over the egress side's max payload size, or for a read its max read request size. A read
+  // is judged by its Length field, not by its byte count.
+  function bit oversize(nk_tlp tlp);
+    side_e peer = other_side(tlp.rx_side);
+    if ((tlp.is_mem_wr() || tlp.is_cpl()) && tlp.has_data())
+      return 4 * tlp.length_dw() > size_code_bytes(cfg[peer].max_payload);
+    if (tlp.is_mem_rd()) return 4 * tlp.length_dw_any() > size_code_bytes(cfg[peer].max_read_req);
+    return 0;
   endfunction
 
   function void forward_request(nk_tlp tlp);
@@ -798,6 +1016,17 @@ class nk_model;
     nk_tlp form;
 
     if (tlp.is_posted() && tlp.payload_length_bad() && !tlp.is_mem_wr()) return;
+
+    // egress side conditions come before the window lookup
+    if (contained[peer] || !cfg[peer].bus_master_en) begin
+      err_type_e etype = contained[peer] ? ERR_CONTAINED_DROP : ERR_BME_DROP;
+      if (tlp.is_posted()) begin
+        error_for(tlp, etype);
+        count(side, CNT_DROP_P);
+        sb.note_dropped(tlp);
+      end else answer_locally(tlp, CPL_UR, etype, 1);
+      return;
+    end
 
     hit = window_lookup(side, tlp.addr, window, translated);
     near_change = (edge_now - xlat_change_edge[side]) < change_band[side];
@@ -821,38 +1050,6 @@ class nk_model;
         return;
       end
     end else new_rid = cfg[peer].bdf;
-
-    if (tlp.is_mem_wr() && tlp.ep) begin
-      error_for(tlp, ERR_POISONED_P);
-      count(side, CNT_DROP_P);
-      sb.note_dropped(tlp);
-      return;
-    end
-
-    // egress side conditions
-    if (contained[peer] || !cfg[peer].bus_master_en) begin
-      err_type_e etype = contained[peer] ? ERR_CONTAINED_DROP : ERR_BME_DROP;
-      if (tlp.is_posted()) begin
-        error_for(tlp, etype);
-        count(side, CNT_DROP_P);
-        sb.note_dropped(tlp);
-      end else answer_locally(tlp, CPL_UR, etype, 1);
-      return;
-    end
-    if (tlp.is_mem_wr() && 4 * tlp.length_dw() > size_code_bytes(cfg[peer].max_payload)) begin
-      error_for(tlp, ERR_OVERSIZE);
-      count(side, CNT_DROP_P);
-      sb.note_dropped(tlp);
-      return;
-    end
-    if (tlp.is_mem_rd() && nk_read_byte_count(
-            tlp.length_dw_any(), tlp.first_be, tlp.last_be
-        ) > size_code_bytes(
-            cfg[peer].max_read_req
-        )) begin
-      answer_locally(tlp, CPL_UR, ERR_OVERSIZE, 1);
-      return;
-    end
 
     form = tlp.copy();
     form.set_addr_form(translated);
@@ -947,7 +1144,9 @@ class nk_model;
     int unsigned delivered;
     bit is_last;
 
-    if (cpl.tag >= NUM_TAGS) begin
+    // unexpected whatever the state of the tag, also after an expiry
+    if (cpl.tag >= NUM_TAGS || cpl.fmt_type inside {FT_CPLLK, FT_CPLDLK} ||
+        tags[side][cpl.tag].fwd_req_id != cpl.req_id) begin
       unexpected_completion(cpl, side);
       return;
     end
@@ -969,7 +1168,7 @@ class nk_model;
       late_completion(cpl, side);
       return;
     end
-    if (!state.live || state.fwd_req_id != cpl.req_id) begin
+    if (!state.live) begin
       unexpected_completion(cpl, side);
       return;
     end
@@ -988,14 +1187,12 @@ class nk_model;
       return;
     end
 
-    if (cpl.byte_count != 12'(state.remaining) || cpl.lower_addr != state.next_lower) begin
+    // A successful completion carries data, continues the request in order and covers fewer
+    // than four bytes past the last byte owed.
+    if (!cpl.has_data() || cpl.byte_count != 12'(state.remaining) ||
+        cpl.lower_addr != state.next_lower ||
+        4 * cpl.length_dw() - (cpl.lower_addr % 4) >= state.remaining + 4) begin
       error_for(cpl, ERR_CPL_MISMATCH);
-      count(side, CNT_DROP_CPL);
-      sb.note_dropped(cpl);
-      return;
-    end
-    if (cpl.has_data() && 4 * cpl.length_dw() > size_code_bytes(cfg[requester].max_payload)) begin
-      error_for(cpl, ERR_OVERSIZE);
       count(side, CNT_DROP_CPL);
       sb.note_dropped(cpl);
       return;
@@ -1016,6 +1213,13 @@ class nk_model;
     entry.delivered_bytes = delivered;
     is_last = (delivered >= state.remaining);
     remember(cpl, side, state, is_last);
+    state.partial_edge = -1;
+    if (!is_last && cpl.beats() == 1) begin
+      state.partial_edge = cpl.rx_time;
+      state.partial_remaining = state.remaining;
+      state.partial_lower = state.next_lower;
+      state.partial_entry = entry;
+    end
     state.remaining -= delivered;
     state.next_lower = 7'(cpl.lower_addr + delivered);
     if (is_last) release_tag(side, cpl.tag, 0);
@@ -1100,6 +1304,7 @@ class nk_model;
     state.release_edge = -1;
     state.expire_edge = limit_edge(egress, state.alloc_edge);
     state.quiet_edge = -1;
+    state.partial_edge = -1;
     note_deadline(egress, state.expire_edge);
     // started on TX just as containment began
     if (contained[egress] && tx_edge > contain_edge[egress]) begin
@@ -1255,6 +1460,7 @@ class nk_model;
                          $sformatf("retired at %0d", at_cycle));
     nk_report::debug("model", $sformatf(
                      "tag %0d of %s TX expires at %0d", tag, side_name(egress), at_cycle));
+    request.model_expiry = at_cycle;
     npt_timeouts[egress]++;
     log_error(ERR_CPL_TIMEOUT, request.rx_side, none, 0, at_cycle);
     release_tag(egress, tag, 1);
@@ -1460,9 +1666,8 @@ class nk_model;
       tlp.note = "bad register access";
       return;
     end
-    if (tlp.is_mem_wr() && (tlp.ep || tlp.payload_length_bad())) begin
-      if (tlp.payload_length_bad()) error_for_at_eop(tlp);
-      else error_for(tlp, ERR_POISONED_P);
+    if (tlp.is_mem_wr() && tlp.payload_length_bad()) begin
+      error_for_at_eop(tlp);
       count(tlp.rx_side, CNT_DROP_P);
       tlp.note = "bad register access";
       return;
@@ -1659,6 +1864,15 @@ class nk_model;
   endfunction
 
   function bit [31:0] xlat_read(side_e side, bit [15:0] offset, output bit [31:0] known);
+    bit [31:0] value = xlat_value(side, offset, known);
+    if (held_until[side].exists(offset) && edge_now <= held_until[side][offset]) begin
+      known &= ~(held_before[side][offset] ^ value);
+      return held_before[side][offset];
+    end
+    return value;
+  endfunction
+
+  function bit [31:0] xlat_value(side_e side, bit [15:0] offset, output bit [31:0] known);
     known = '1;
     if (offset < 16'h100) begin
       int w = offset / 32;
@@ -1928,6 +2142,14 @@ class nk_model;
     if (offset < 16'h100) begin
       int w = offset / 32;
       nk_window_t win = shadow[side][w];
+      // possibly held behind a commit
+      if (offset % 32 != W_CTRL && edge_now <= commit_edge[side][w] + COMMIT_HOLD_BAND) begin
+        bit [31:0] ignored;
+        if (!held_until[side].exists(offset) || edge_now > held_until[side][offset])
+          held_before[side][offset] = xlat_value(side, offset, ignored);
+        held_until[side][offset] = commit_edge[side][w] + COMMIT_HOLD_BAND;
+      end
+      if (offset % 32 == W_CTRL) commit_edge[side][w] = edge_now;
       case (offset % 32)
         W_BASE_LO: win.base[31:0] = merge(win.base[31:0], value, enables) & 32'hFFFF_F000;
         W_BASE_HI: win.base[63:32] = merge(win.base[63:32], value, enables);

@@ -35,6 +35,8 @@ package nk_tests_pkg;
   `include "test_contain_exit.svh"
   `include "test_reset_sweep.svh"
   `include "test_contain_drops.svh"
+  `include "test_err_ranking.svh"
+  `include "test_contain_race.svh"
 
   function automatic nk_test create(string name, nk_env env);
     test_smoke smoke_test;
@@ -57,6 +59,7 @@ package nk_tests_pkg;
     test_tracked_tput tracked_tput_test;
     test_drain_time drain_time_test;
     test_contain_release contain_release_test;
+    test_contain_race contain_race_test;
     test_queued_read queued_read_test;
     test_order order_test;
     test_contain_flush contain_flush_test;
@@ -74,6 +77,7 @@ package nk_tests_pkg;
     test_contain_exit contain_exit_test;
     test_reset_sweep reset_sweep_test;
     test_contain_drops contain_drops_test;
+    test_err_ranking err_ranking_test;
     case (name)
       "smoke": begin
         smoke_test = new(name, env);
@@ -151,6 +155,10 @@ package nk_tests_pkg;
         drain_time_test = new(name, env);
         return drain_time_test;
       end
+      "contain_race": begin
+        contain_race_test = new(name, env);
+        return contain_race_test;
+      end
       "contain_release": begin
         contain_release_test = new(name, env);
         return contain_release_test;
@@ -222,6 +230,10 @@ package nk_tests_pkg;
       "contain_drops": begin
         contain_drops_test = new(name, env);
         return contain_drops_test;
+      end
+      "err_ranking": begin
+        err_ranking_test = new(name, env);
+        return err_ranking_test;
       end
       default: return null;
     endcase
