@@ -136,9 +136,8 @@ covers less than the case, the gap is stated in the row.
      - low
      - The segment lookup has its own stage.
      - ``make synth``, which times the full design at the slow corner. The segment select
-       into the translation's add (``st3_seg_sel`` to ``st4_sum_lo``) has 110 ps of slack,
-       and no translation path fails. The design as a whole misses the clock by 83.2 ps on
-       two endpoints of the tracker's record counter (``records_cnt``), a known issue.
+       into the translation's add (``st3_seg_sel`` to ``st4_sum_lo``) has 160 ps of slack,
+       and the whole design meets the clock with 42.3 ps to spare.
    * - DR13
      - The host LP queue must hold whole record TLPs, and the tracker entry RAM is written by
        an allocation and a completion update in one cycle.

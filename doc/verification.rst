@@ -996,8 +996,9 @@ Results
 -------
 
 ``make test`` ran all 251 tests of the nine suites (93 top-level and 158 unit tests) on two
-jobs, with the simulation twins of the formal proofs bound in the top-level builds, and every
-one passed. The figures below are from that run.
+jobs, with the simulation twins of the formal proofs bound in the top-level builds. 250
+passed, and ``expiry_order_probe`` failed as listed (see Known failing tests and gaps). The
+figures below are from that run.
 
 Verilator 5.052 reads the testbench with the design without error (``--lint-only
 --timing``, lint and style warnings off, and SYMRSVDWORD off for the argument named
@@ -1308,7 +1309,7 @@ only while valid).
    * - Item
      - Result
    * - Netlist
-     - 435,995 cells from ``make synth``, on the RTL with the mask-based tag pick
+     - 436,262 cells from ``make synth``
    * - top/smoke
      - pass, 23 s of simulation
    * - Control outputs after reset
