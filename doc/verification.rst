@@ -1311,7 +1311,7 @@ only while valid).
    * - Netlist
      - 436,262 cells from ``make synth``
    * - top/smoke
-     - pass, 23 s of simulation
+     - pass, 13 s of simulation
    * - Control outputs after reset
      - 1,550 cycles checked on each side, none unknown
 
@@ -1358,15 +1358,15 @@ segment table are not proved.
      - Unknowns
    * - ``nk_rx_frame``
      - ``SIDE=0``
-     - 4,867
+     - 5,313
      - equivalent
      - 4
      - must agree
    * - ``nk_rx_frame``
      - ``SIDE=1``
-     - 4,872
+     - 5,304
      - equivalent
-     - 4
+     - 7
      - must agree
    * - ``nk_xlat``
      - ``SIDE=0 TRACK_EN=0``
@@ -1454,9 +1454,9 @@ segment table are not proved.
      - must agree
    * - ``nk_tracker``
      - (defaults)
-     - 77,091
+     - 76,845
      - equivalent
-     - 69
+     - 80
      - any value
    * - ``nk_ntb_top``
      - units as boxes
@@ -1466,10 +1466,11 @@ segment table are not proved.
      - must agree
 
 The check times are those of the checker alone, with two threads on a shared machine (a
-load average between 15 and 25), on the RTL with the mask-based tag pick. The 18 netlists
-hold 449,370 cells with the two doubled units counted twice, against 435,995 in the flat
-netlist of ``make synth``, because flat synthesis also simplifies across the units' ports
-(constant inputs and unread outputs, for example).
+load average between 15 and 25). ``nk_rx_frame`` and ``nk_tracker`` were proved again alone
+with ``make equiv`` after their last RTL change, and the rows give those runs. The 18
+netlists hold 450,002 cells with the two doubled units counted twice, against 436,262 in the
+flat netlist of ``make synth``, because flat synthesis also simplifies across the units'
+ports (constant inputs and unread outputs, for example).
 
 The flat netlist of the whole design can also be proved in one piece, with a longer budget:
 ``make equiv EQUIV_TOP=nk_ntb_top EQUIV_WALL=3600``. On the design before its latest timing
