@@ -132,12 +132,25 @@ two reads of the register.
 Non-posted requests are tracked from the moment the scoreboard sees the forwarded request
 on TX, which gives its tracker tag. The model takes the tag as live in the cycle of that
 first beat, two cycles after the request left NP, counts prescaler ticks from the last write to
-``TMO_PRESCALE`` or the end of reset, counts the ticks from the cycle the tag went live,
-applies an expiry three cycles after the tick that brings the age to ``TMO_LIMIT``, and takes
-a completion as late when the expiry is applied in or before its arrival cycle plus 5.
-Expiries and quarantine releases go one per cycle each, round-robin from the tag picked
-last, as the specification gives them. The model cannot see when the bridge holds an expiry
-back, so its expiry cycles are the earliest possible ones, and the ordering check of a
+``TMO_PRESCALE`` or the end of reset, and counts the ticks from the cycle the tag went live.
+A tag is due from the cycle before its lone expiry cycle, which is three cycles after the
+tick that brings its age to ``TMO_LIMIT``. Expiries then follow the specification's pick, one
+per cycle per tracker: the model steps each tracker's pick with the same class
+(``nk_pick_rr``) that the pick reference below uses, and records the cycle in which each read
+expires. Quarantine releases go one per cycle as well, to the first due tag after the one
+freed last.
+
+A completion to a live tag is late when the pick expires the tag in or before the
+completion's arrival cycle plus 5. When the completion arrives, the model steps a copy of
+the tracker's pick through those cycles to find out. A completion that is checked leaves its
+tag due up to its arrival cycle plus 5, because the bridge decides it no earlier. A tag that
+the pick chooses in that last cycle is then not expired in the next one, and that cycle
+passes without an expiry. For example, in ``expiry_order_probe`` tag 134 would be expired by
+the pick in cycle 1840, a completion to it arrives in cycle 1834 and is forwarded, and the
+next expiry of the sweep comes in cycle 1841.
+
+The model cannot see when the bridge holds an expiry back, so its pick runs with nothing
+held back and its expiry cycles are the earliest possible ones. The ordering check of a
 timeout completion uses the tag's own earliest expiry. For the latest ones, the model
 writes the timeout completions of each tracker as slowly as the requester's local request
 unit may. Right after a timeout write, a cycle in which a register read, UR or CA answer of
@@ -148,14 +161,29 @@ refusal) until it is seen on TX, because the ports do not show its LC write. Out
 containment the model allows no held cycles for a full LC. Expired tags are quarantined
 for one more period. The model does not hold an expiry back while a completion to the tag is
 between its first and last beat, so the tests keep multi-beat completions away from
-expiries. The model also takes a completion to a live tag as late as soon as the tag's own
-earliest expiry is near enough, although a tag that waits for its turn in a sweep stays
-live until its expiry is applied. The bridge then forwards a completion that the model
-drops, which ``expiry_order_probe`` shows (a known issue).
+expiries.
 
-The exact order is checked apart from the model, by the pick reference in
+A hold delays every later pick of the sweep, so a completion that the model's pick finds
+late may still be forwarded by the bridge. The model knows of no hold exactly, only of what
+may cause one since the tracker last had nothing due: a timeout write that gave its turn to
+a queued local answer, a local answer of the requester waiting now, or a beat of any TLP
+other than a timeout completion on the requester's TX port, which may fill LC (the
+specification gives no LC depth). A beat in the 8 cycles before the arrival counts as well.
+After any of these, a successful completion that the pick finds late and that would end its
+read is taken both ways: it may be forwarded or dropped, the read may be answered with CA
+for the completion's bytes, and the late, timeout and error counts and reports it moves are
+left open. The test then checks the outcome itself where it needs one. A partial,
+mismatched, nullified or unsuccessful completion is still taken as late in that case, so the
+tests keep those away from sweeps that may be held back. In ``expiry_order_probe`` the
+completion of cycle 1834 is judged exactly, and the one of cycle 1855 comes after the first
+one was forwarded on H TX and is taken both ways by the model, and checked as late by the
+test.
+
+The exact order is checked apart from the scoreboard, by the pick reference in
 ``dv/tb/nk_pick_ref.svh``, which the ``expiry_order`` tests and the non-posted tracker's
-unit bench share. It is written from the pick rules alone. A test gives it the cycle and tag
+unit bench share. It is written from the pick rules alone. Its round-robin step is the one
+the model uses, so the ``expiry_order`` tests, which compare the reference's order with the
+bridge's, also check the model's pick. A test gives it the cycle and tag
 of every take, the ticks, the limit, any containment and the cycles in which a tag is busy
 or ended by a completion, and it steps cycle by cycle from the reset and lists the cycle and
 tag of every expiry and quarantine release. At the top level the ports show an expiry only

@@ -11,6 +11,43 @@ typedef struct {
   int unsigned tag;
 } nk_pick_event_t;
 
+// Round-robin pick of one tracker. The candidate chosen in a cycle goes in the next cycle if
+// it is still due and has room, and a candidate held back for room keeps its turn.
+class nk_pick_rr;
+  bit cand_valid;
+  int unsigned cand;
+  int unsigned pointer = PICK_TAGS - 1;
+
+  function nk_pick_rr copy();
+    nk_pick_rr twin = new();
+    twin.cand_valid = cand_valid;
+    twin.cand = cand;
+    twin.pointer = pointer;
+    return twin;
+  endfunction
+
+  // one cycle, given the tags due in it: the tag that goes, or -1
+  function int step(bit due[PICK_TAGS], bit room, output bit hold);
+    int picked = -1;
+    if (cand_valid && due[cand] && room) picked = cand;
+    hold = cand_valid && !room;
+    if (!hold) begin
+      bit last_valid = cand_valid;
+      int unsigned last = cand;
+      cand_valid = 1'b0;
+      for (int unsigned k = 1; k <= PICK_TAGS && !cand_valid; k++) begin
+        int unsigned t = (pointer + k) % PICK_TAGS;
+        if (due[t] && !(last_valid && t == last)) begin
+          cand_valid = 1'b1;
+          cand = t;
+        end
+      end
+      if (cand_valid) pointer = cand;
+    end
+    return picked;
+  endfunction
+endclass
+
 class nk_pick_ref;
   longint reset_cycle;
   longint tick0 = -1;
@@ -102,12 +139,8 @@ class nk_pick_ref;
     bit quarantined[PICK_TAGS];
     longint since[PICK_TAGS];
     int life[PICK_TAGS];
-    bit cand_valid = 1'b0;
-    int unsigned cand = 0;
-    int unsigned pointer = PICK_TAGS - 1;
-    bit release_valid = 1'b0;
-    int unsigned release_cand = 0;
-    int unsigned release_pointer = PICK_TAGS - 1;
+    nk_pick_rr expiry_pick = new();
+    nk_pick_rr release_pick = new();
     int unsigned queued = 0;
     bit expired_prev = 1'b0;
 
@@ -127,6 +160,7 @@ class nk_pick_ref;
       int unsigned limit = limit_at(c);
       bit room;
       bit hold;
+      bit released_hold;
       int expired = -1;
       int freed = -1;
 
@@ -152,38 +186,9 @@ class nk_pick_ref;
       end
 
       room = queued + expired_prev < PICK_SLOTS;
-      if (cand_valid && due[cand] && room) expired = cand;
-      if (release_valid && freeable[release_cand]) freed = release_cand;
-
-      // next candidates, the first after the pointer other than the current one
-      hold = cand_valid && !room;
+      expired = expiry_pick.step(due, room, hold);
       if (hold) holds++;
-      if (!hold) begin
-        bit last_valid = cand_valid;
-        int unsigned last = cand;
-        cand_valid = 1'b0;
-        for (int unsigned k = 1; k <= PICK_TAGS && !cand_valid; k++) begin
-          int unsigned t = (pointer + k) % PICK_TAGS;
-          if (due[t] && !(last_valid && t == last)) begin
-            cand_valid = 1'b1;
-            cand = t;
-          end
-        end
-        if (cand_valid) pointer = cand;
-      end
-      begin
-        bit last_valid = release_valid;
-        int unsigned last = release_cand;
-        release_valid = 1'b0;
-        for (int unsigned k = 1; k <= PICK_TAGS && !release_valid; k++) begin
-          int unsigned t = (release_pointer + k) % PICK_TAGS;
-          if (freeable[t] && !(last_valid && t == last)) begin
-            release_valid = 1'b1;
-            release_cand = t;
-          end
-        end
-        if (release_valid) release_pointer = release_cand;
-      end
+      freed = release_pick.step(freeable, 1'b1, released_hold);
 
       if (expired >= 0) begin
         live[expired] = 1'b0;

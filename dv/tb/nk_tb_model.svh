@@ -39,6 +39,8 @@ class nk_tag_state;
   int unsigned partial_remaining;
   bit [6:0] partial_lower;
   nk_expect partial_entry;
+  // a completion that ended the tag leaves it due up to this cycle
+  longint due_until = -1;
 endclass
 
 // A completion's effect on its tag, kept until its last beat has arrived, because link
@@ -231,7 +233,8 @@ class nk_model;
       npt_timeouts[side] = 0;
       for (int tag = 0; tag < NUM_TAGS; tag++) tags[side][tag] = new();
       earliest[side] = -1;
-      expiry_pointer[side] = NUM_TAGS - 1;
+      expiry_pick[side] = new();
+      picks_may_lag[side] = 0;
       release_pointer[side] = NUM_TAGS - 1;
       contained[side] = 0;
       contain_on_fatal[side] = 0;
@@ -383,7 +386,7 @@ class nk_model;
     longint arrival[NUM_TAGS];
     bit due_set[NUM_TAGS];
     int candidate = -1;
-    int pointer = expiry_pointer[side];
+    int pointer = expiry_pick[side].pointer;
     int last = -1;
     for (int tag = 0; tag < NUM_TAGS; tag++) begin
       nk_tag_state state = tags[side][tag];
@@ -431,7 +434,8 @@ class nk_model;
       end
       due_set[pick] = 0;
     end
-    if (last >= 0) expiry_pointer[side] = last;
+    if (last >= 0) expiry_pick[side].pointer = last;
+    expiry_pick[side].cand_valid = 0;
     foreach (arrival[tag])
     if (arrival[tag] >= 0)
       nk_report::debug("model", $sformatf(
@@ -1143,6 +1147,8 @@ class nk_model;
     nk_expect entry;
     int unsigned delivered;
     bit is_last;
+    longint expiry;
+    bit catch_open;
 
     // unexpected whatever the state of the tag, also after an expiry
     if (cpl.tag >= NUM_TAGS || cpl.fmt_type inside {FT_CPLLK, FT_CPLDLK} ||
@@ -1164,9 +1170,24 @@ class nk_model;
       sb.ledger.may_release(side, cpl.tag, cpl.rx_time);
       return;
     end
-    if (completion_late(state, cpl.rx_time)) begin
+    if (state.quarantined && quarantine_late(state, cpl.rx_time)) begin
       late_completion(cpl, side);
       return;
+    end
+
+    // A live tag that the pick reaches by rx_time + 5 makes the completion late. Where an
+    // expiry may have been held back since the sweep began, a successful completion that
+    // would end the read may also be forwarded, and both outcomes are taken.
+    expiry = state.live ? pick_expiry(side, cpl.tag, cpl.rx_time) : -1;
+    if (expiry >= 0) begin
+      if (!picks_may_lag_at(side, cpl.rx_time) || !completion_ends(cpl, state)) begin
+        late_completion(cpl, side);
+        return;
+      end
+      catch_open = 1;
+      nk_report::debug("model", $sformatf(
+                       "completion for tag %0d of %s TX at %0d may be late, pick in %0d", cpl.tag,
+                       side_name(side), cpl.rx_time, expiry));
     end
     if (!state.live) begin
       unexpected_completion(cpl, side);
@@ -1189,9 +1210,7 @@ class nk_model;
 
     // A successful completion carries data, continues the request in order and covers fewer
     // than four bytes past the last byte owed.
-    if (!cpl.has_data() || cpl.byte_count != 12'(state.remaining) ||
-        cpl.lower_addr != state.next_lower ||
-        4 * cpl.length_dw() - (cpl.lower_addr % 4) >= state.remaining + 4) begin
+    if (!completion_fits(cpl, state)) begin
       error_for(cpl, ERR_CPL_MISMATCH);
       count(side, CNT_DROP_CPL);
       sb.note_dropped(cpl);
@@ -1224,6 +1243,20 @@ class nk_model;
     state.next_lower = 7'(cpl.lower_addr + delivered);
     if (is_last) release_tag(side, cpl.tag, 0);
     sb.expect_forward(entry);
+    if (catch_open) retire_may_catch(side, cpl.tag, expiry);
+  endfunction
+
+  function bit completion_fits(nk_tlp cpl, nk_tag_state state);
+    return cpl.has_data() && cpl.byte_count == 12'(state.remaining) &&
+        cpl.lower_addr == state.next_lower &&
+        !(4 * cpl.length_dw() - (cpl.lower_addr % 4) >= state.remaining + 4);
+  endfunction
+
+  // a successful completion that delivers the last bytes of its read
+  function bit completion_ends(nk_tlp cpl, nk_tag_state state);
+    if (cpl.payload_length_bad() || cpl.status != CPL_SC) return 0;
+    return completion_fits(cpl, state) &&
+        4 * cpl.length_dw() - (cpl.lower_addr % 4) >= state.remaining;
   endfunction
 
   nk_cpl_commit uncommitted[$];
@@ -1305,6 +1338,7 @@ class nk_model;
     state.expire_edge = limit_edge(egress, state.alloc_edge);
     state.quiet_edge = -1;
     state.partial_edge = -1;
+    state.due_until = -1;
     note_deadline(egress, state.expire_edge);
     // started on TX just as containment began
     if (contained[egress] && tx_edge > contain_edge[egress]) begin
@@ -1347,14 +1381,43 @@ class nk_model;
   endfunction
 
   // A completion whose first beat ends its cycle at rx_edge is late when the expiry of its
-  // tag is applied at or before rx_edge + 5.
+  // tag is applied at or before rx_edge + 5, so the tag stays due up to that cycle.
   localparam int LATE_WINDOW = 5;
 
-  function bit completion_late(nk_tag_state state, longint rx_edge);
-    if (state.live) return state.expire_edge >= 0 && state.expire_edge <= rx_edge + LATE_WINDOW;
-    if (state.quarantined)
-      return state.expire_edge < 0 || state.expire_edge > rx_edge + LATE_WINDOW;
-    return 0;
+  // a completion to an expired tag whose quarantine does not end by rx_edge + 5
+  function bit quarantine_late(nk_tag_state state, longint rx_edge);
+    return state.expire_edge < 0 || state.expire_edge > rx_edge + LATE_WINDOW;
+  endfunction
+
+  // Cycle in which the pick expires the tag if that is rx_edge + 5 or earlier, else -1. A
+  // copy of the tracker's pick is stepped from rx_edge, the cycle the model steps next,
+  // with nothing held back. The tag is not due before its lone expiry cycle less one.
+  function longint pick_expiry(side_e egress, int tag, longint rx_edge);
+    nk_pick_rr pick;
+    bit gone[NUM_TAGS];
+    longint lone = tags[egress][tag].expire_edge;
+    if (contained[egress] || lone < 0 || lone > rx_edge + LATE_WINDOW) return -1;
+    pick = expiry_pick[egress].copy();
+    for (longint c = rx_edge; c <= rx_edge + LATE_WINDOW; c++) begin
+      bit due[NUM_TAGS];
+      bit hold;
+      int picked;
+      foreach (due[t]) due[t] = !gone[t] && expiry_due(egress, t, c);
+      picked = pick.step(due, 1'b1, hold);
+      if (picked == tag) return c;
+      if (picked >= 0) gone[picked] = 1;
+    end
+    return -1;
+  endfunction
+
+  // An expiry held back since the tracker's sweep began delays every later pick. The model
+  // sees only what may hold one: a queued local answer of the requester, or a TLP other than
+  // a timeout completion on its TX port, which may fill LC.
+  function bit picks_may_lag_at(side_e egress, longint at_cycle);
+    side_e requester = other_side(egress);
+    nk_tx_monitor port = sb.monitor[requester];
+    return picks_may_lag[egress] || sb.local_request_waiting(requester, at_cycle) ||
+        port != null && port.beat_edge >= at_cycle - RACE_QUIET && !port.beat_of_abort;
   endfunction
 
   // First cycle in which the release of a tag retired in cycle expiry or later can be
@@ -1371,6 +1434,7 @@ class nk_model;
     nk_tag_state state = tags[egress][tag];
     state.live = 0;
     state.release_edge = edge_now;
+    state.due_until = quarantine ? -1 : edge_now + LATE_WINDOW;
     if (quarantine && npt_limit[egress][7:0] != 0) begin
       state.quarantined = 1;
       state.expire_edge = limit_edge(egress, edge_now);
@@ -1392,33 +1456,51 @@ class nk_model;
       earliest[egress] = deadline;
   endfunction
 
-  // One expiry and one end of quarantine per tracker and cycle, each round-robin: the first
-  // due tag after the last one picked. The model does not know when the bridge holds an
-  // expiry back, so its expiry cycles are the earliest ones, and pace_timeout_writes gives
-  // the latest.
-  int expiry_pointer[2];
+  // One expiry and one end of quarantine per tracker and cycle, each round-robin. Expiries
+  // follow the pick of the pick reference, ends of quarantine the first due tag after the
+  // last one freed. The model does not know when the bridge holds an expiry back, so its
+  // expiry cycles are the earliest ones, and pace_timeout_writes gives the latest.
+  nk_pick_rr expiry_pick[2];
+  bit picks_may_lag[2];
   int release_pointer[2];
+
+  // due in the cycle before its lone expiry cycle, while live or a completion keeps it so
+  function bit expiry_due(side_e egress, int tag, longint at_cycle);
+    nk_tag_state state = tags[egress][tag];
+    return state.expire_edge >= 0 && state.expire_edge <= at_cycle + 1 &&
+        (state.live || !state.quarantined && state.due_until >= at_cycle);
+  endfunction
 
   function void expire_tags(longint at_cycle);
     edge_now = at_cycle;
     for (int side = 0; side < 2; side++) begin
+      nk_pick_rr pick = expiry_pick[side];
+      nk_tx_monitor requester_tx = sb.monitor[other_side(side_e'(side))];
+      bit due[NUM_TAGS];
+      bit hold;
       int tag;
-      if (earliest[side] < 0 || at_cycle < earliest[side]) continue;
+      if (!pick.cand_valid && (earliest[side] < 0 || at_cycle + 1 < earliest[side])) begin
+        if (writes_due[side] == 0) picks_may_lag[side] = 0;
+        continue;
+      end
       earliest[side] = -1;
-      for (int tag = 0; tag < NUM_TAGS; tag++)
-      if (tags[side][tag].live || tags[side][tag].quarantined)
-        note_deadline(side_e'(side), tags[side][tag].expire_edge);
+      for (int t = 0; t < NUM_TAGS; t++)
+      if (tags[side][t].live || tags[side][t].quarantined || tags[side][t].due_until > at_cycle)
+        note_deadline(side_e'(side), tags[side][t].expire_edge);
       tag = next_due(side_e'(side), release_pointer[side], 1, at_cycle);
       if (tag >= 0) begin
         release_pointer[side] = tag;
         tags[side][tag].quarantined = 0;
         tags[side][tag].request = null;
       end
-      tag = next_due(side_e'(side), expiry_pointer[side], 0, at_cycle);
-      if (tag >= 0) begin
-        expiry_pointer[side] = tag;
-        retire(side_e'(side), tag, at_cycle);
-      end
+
+      // the retirement of a contained side is stepped at its entry
+      if (contained[side]) continue;
+      if (requester_tx != null && requester_tx.beat_edge == at_cycle && !requester_tx.beat_of_abort)
+        picks_may_lag[side] = 1;
+      foreach (due[t]) due[t] = expiry_due(side_e'(side), t, at_cycle);
+      tag = pick.step(due, 1'b1, hold);
+      if (tag >= 0 && tags[side][tag].live) retire(side_e'(side), tag, at_cycle);
     end
   endfunction
 
@@ -1505,6 +1587,7 @@ class nk_model;
 
   // the tracker's registers, the timeout report and a waiting exit settle a cycle later
   function void expiry_held(side_e egress, longint at_cycle);
+    picks_may_lag[egress] = 1;
     if (tags_settle[egress] >= at_cycle) tags_settle[egress]++;
     if (timeout_settle >= at_cycle) timeout_settle++;
     for (int side = 0; side < 2; side++) if (contained[side]) contain_held[side]++;

@@ -15,6 +15,7 @@ package nk_tb_pkg;
   `include "nk_tb_completer.svh"
   `include "nk_tb_tag_ledger.svh"
   `include "nk_tb_trk_model.svh"
+  `include "nk_pick_ref.svh"
   `include "nk_tb_model.svh"
   `include "nk_tb_scoreboard.svh"
   `include "nk_tb_env.svh"

@@ -26,7 +26,6 @@ package nk_tests_pkg;
   `include "test_contain_flush.svh"
   `include "test_tag_reuse.svh"
   `include "test_msix_mask.svh"
-  `include "nk_pick_ref.svh"
   `include "test_expiry_fair.svh"
   `include "test_expiry_order.svh"
   `include "test_cov_paths.svh"
