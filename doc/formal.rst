@@ -602,6 +602,9 @@ mask of the tags after it). The five ``np_tracker`` tasks were run again on the 
 each alone with ``sby`` as ``make formal`` runs it, and gave the same results as in the
 table: ``match``, ``ownership`` and ``quiet`` proved, ``progress`` bounded at 52 cycles and
 the covers of ``reach`` reached. The other tasks do not read the non-posted tracker.
+The descriptor FIFO changed after that as well, and the four ``binmap`` tasks, whose
+harness holds it, were run again the same way with the same results: ``ownership`` proved
+and the covers of ``reach``, ``reach_open`` and ``reach_pool`` reached.
 
 .. list-table::
    :header-rows: 1
