@@ -37,7 +37,7 @@ free input (``setundef -anyseq``).
 Three engines are used. ``abc pdr`` gives a full proof where it converges, ``smtbmc
 bitwuzla`` with k-induction gives a full proof where the properties are made inductive by
 supporting invariants, and ``abc bmc3`` gives bounded proofs of the two progress
-properties and of the LP queue at four beats.
+properties.
 Cover statements run on ``smtbmc`` with bitwuzla or yices.
 Where a proof needs a fact about another part of the unit, that fact is proved on its own
 in another task and then assumed (``chformal -assert2assume``), and the part it covers is
@@ -385,12 +385,13 @@ The room assumptions below let each RAM queue hold two beats (the harness parame
 every beat goes straight into the buffer and the RAM behind it is never written. The
 ``queue_fp_ram``, ``queue_fc_ram`` and ``queue_lp_ram`` tasks raise the room to four beats,
 so that the fourth beat passes through the RAM and its read ahead, and ``reach_ram`` covers
-a grant while a beat is read back. FP and FC are proved there as well. For LP,
-``queue_lp_ram`` checks ``beats_whole`` alone, bounded at 12 cycles, and the full proof of
-the LP queue holds at two beats only. That bound reaches the gap on TX that ``abc bmc3``
-found at step 11 before LP's completion count was fixed (see Known failures). A one-off run at four beats (k = 6), on the design before the arbiter kept its
-free data credits in a register, also proved ``order_np``, ``order_lc``, ``arbiter`` and
-``c_queue_lp``. ``make formal`` leaves those at two beats, which keeps its time down.
+a grant while a beat is read back. All three queues are proved there in full, by
+k-induction at depth 6, with the same properties and supporting invariants as at two beats.
+The LP proof covers the gap on TX that ``abc bmc3`` found at step 11 before LP's
+completion count was fixed (see Known failures). A one-off run at four beats (k = 6), on
+the design before the arbiter kept its free data credits in a register, also proved
+``order_np``, ``order_lc``, ``arbiter`` and ``c_queue_lp``. ``make formal`` leaves those at
+two beats, which keeps its time down.
 
 Each queue has one watched TLP at a time, picked freely by the solver as it enters. Header
 bit 1 marks the watched TLP on every beat and header bit 0 tells the bridge's own TLPs (LP,
@@ -527,8 +528,9 @@ at depth 4 instead, with three supporting invariants proved in the same tasks:
 * ``queues_consistent`` (queue, arbiter and ordering tasks): the beats each queue
   holds, oldest first. A beat after an eop has sop, the first has sop unless its TLP holds
   the port, and the last has eop unless more of its TLP will be stored. The harness's beat
-  and TLP counts match the queue, room was taken for the beats still to come, and the
-  trims and LP's own counts agree with the harness.
+  and TLP counts match the queue, room was taken for the beats still to come, the first
+  beat of a TLP still being written is the last beat held, and the trims and LP's own
+  counts agree with the harness.
 * ``marks_consistent`` (queue and arbiter tasks): a beat held is marked exactly when it
   belongs to the watched TLP, every beat carries its queue's source bit, and the watched
   TLP's beats stored equal those sent plus those still held.
@@ -697,10 +699,10 @@ and no failure: 120 properties proved, 3 bounded at their stated depths (egress 
      - 5 proved each
      - 97 to 104 each
    * - ``egress.queue_lp_ram``
-     - abc bmc3
-     - 12 cycles
-     - 1 bounded
-     - 30
+     - smtbmc bitwuzla, k-induction
+     - full (k = 6)
+     - 5 proved
+     - 65
    * - ``egress.arbiter``
      - smtbmc bitwuzla, k-induction
      - full (k = 4)
@@ -829,7 +831,7 @@ that beat is at the head of the buffer only two cycles later when it went throug
 A gap also lengthens the TLP on the port by a cycle, which the bound of ``request_served``
 does not allow for. LP now counts such a TLP a cycle later (``stored_done``), so in this
 case it is granted in cycle 10 and its beats leave in cycles 10 and 11. With that,
-``queue_lp_ram`` holds to its bound of 12 cycles. The unit test ``egress_q/lp_gap``
+``queue_lp_ram`` proves the LP queue in full at four beats. The unit test ``egress_q/lp_gap``
 replays the case in simulation at full size, and the checker ``a_lp_beats_in_time`` asserts
 there that a granted LP TLP has its next beat at the head in every cycle.
 
@@ -847,9 +849,9 @@ Open points, each found while writing the proofs and not yet closed:
   descriptor is set or discarded exactly once, one of each per cycle at most) is an
   assumption. In simulation, ``nk_trk_core_chk`` checks that a descriptor leaves the core
   with exactly one page set or discard.
-- The egress ordering tasks, the arbiter tasks and the LP queue run at a room of two
-  beats, so the RAM behind each output buffer is never written there. Only the FP and FC
-  queues are proved at four beats, through the RAM (see Egress ordering).
+- The egress ordering tasks and the arbiter tasks run at a room of two beats, so the RAM
+  behind each output buffer is never written there. Only the FP, FC and LP queues are
+  proved at four beats, through the RAM (see Egress ordering).
 - The egress progress bound is bounded at 21 cycles (see Egress ordering).
 - The harness follows two header bits of each TLP. Payloads, dword counts, nullify and the
   tag a read carries are checked by the unit testbench, not by the proofs.

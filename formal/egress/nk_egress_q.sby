@@ -8,7 +8,7 @@ queue_fc queues one_queue watch_fc induct
 queue_lc queues one_queue watch_lc induct
 queue_fp_ram queues one_queue room_fp induct_ram
 queue_fc_ram queues one_queue room_fc induct_ram
-queue_lp_ram queues one_queue room_lp bounded_ram
+queue_lp_ram queues one_queue room_lp induct_ram
 order_lp order watch_fp_lp induct
 order_np order watch_fp_lp_np induct
 order_fc order watch_fp_lp_fc induct
@@ -32,8 +32,6 @@ induct_long: mode prove
 induct_long: depth 14
 induct_ram: mode prove
 induct_ram: depth 6
-bounded_ram: mode bmc
-bounded_ram: depth 12
 reach: mode cover
 reach: depth 16
 reach_ram: mode cover
@@ -47,7 +45,6 @@ full: abc pdr
 induct: smtbmc bitwuzla
 induct_long: smtbmc bitwuzla
 induct_ram: smtbmc bitwuzla
-bounded_ram: abc bmc3
 reach: smtbmc bitwuzla
 reach_ram: smtbmc bitwuzla
 progress: abc bmc3
@@ -94,7 +91,6 @@ c_order_np: chformal -remove c:completion_after_posted c:local_completion_after_
 c_order_fc: chformal -remove c:read_after_posted c:local_completion_after_older c:local_write_after_forwarded
 c_order_lc: chformal -remove c:read_after_posted c:completion_after_posted c:local_write_after_forwarded
 full: chformal -remove c:queues_consistent c:marks_consistent
-bounded_ram: chformal -remove c:queues_consistent c:marks_consistent c:queue_order c:leaves_once
 reach: chformal -remove c:stamps_consistent c:queues_consistent c:marks_consistent c:cover_ram_path
 reach_ram: chformal -remove c:stamps_consistent c:queues_consistent c:marks_consistent c:cover_read_behind_write c:cover_completion_behind_local_write c:cover_write_passes_read c:cover_trimmed_write c:cover_watched_dropped
 progress: chformal -remove c:cover_ram_path c:read_after_posted c:completion_after_posted c:local_completion_after_older c:local_write_after_forwarded c:queue_order c:leaves_once c:beats_whole c:tx_names_grant c:request_served c:stamps_consistent c:queues_consistent c:marks_consistent

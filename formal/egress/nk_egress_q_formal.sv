@@ -919,8 +919,11 @@ module nk_egress_q_formal
     for (int q = 0; q < NUM_QUEUES; q++) begin
       queues_ok &= seq_count[q] != '0 || (!holds_port[q] && !writing[q]);
     end
-    // a TLP being written has one beat in, and only FP, FC and the log writer's records
-    // have more than one
+    // a TLP being written has one beat in, which is the last beat held, and only FP, FC and
+    // the log writer's records have more than one
+    for (int q = 0; q < NUM_QUEUES; q++) begin
+      queues_ok &= !writing[q] || (seq_count[q] != '0 && seq_sop[q][seq_count[q]-1]);
+    end
     for (int q = 0; q < NUM_QUEUES; q++) begin
       queues_ok &= !in_open[q] || (in_beats[q] == 3'd1 && in_allowed[q] inside {3'd1, 3'd2} &&
           (q == Q_FP || q == Q_FC || (q == Q_LP && LP_RAM)));
