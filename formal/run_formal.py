@@ -127,9 +127,33 @@ def prove(args):
         for done in concurrent.futures.as_completed([pool.submit(run, job) for job in jobs]):
             results.append(done.result())
 
+    # A task named <task>_step runs the induction step alone, for a bmc task <task> of the
+    # same model that serves as its base case. Together they prove what the bmc task bounds,
+    # if the base case is at least as deep as the step.
+    steps = {}
+    for name, mode, depth, code, seconds, cpu, verdict, final, log in results:
+        if name.endswith("_step"):
+            work = args.out / name.split(".", 1)[0] / name.split(".", 1)[1]
+            text = (work / "logfile.txt").read_text() if (work / "logfile.txt").exists() else ""
+            steps[name[:-len("_step")]] = (depth, code is not None and
+                                           "returned pass for induction" in text)
+
     passed = failed = 0
     seen = set()
     for name, mode, depth, code, seconds, cpu, verdict, final, log in sorted(results):
+        if name.endswith("_step"):
+            base = name[:-len("_step")]
+            if base not in {result[0] for result in results}:
+                print(f"{name}: induction step without a base case task {base}")
+                failed += 1
+            elif not steps[base][1]:
+                print(f"{name}: induction step at depth {depth} not proved ({seconds:.0f} s, "
+                      f"{cpu:.0f} s CPU), see {log}")
+                failed += 1
+            else:
+                print(f"{name}: induction step at depth {depth} proved ({seconds:.0f} s, "
+                      f"{cpu:.0f} s CPU)")
+            continue
         if not final:
             print(f"{name}: {verdict.lower() or 'no result'}, no property status, see {log}")
             failed += 1
@@ -143,6 +167,10 @@ def prove(args):
                 text = f"reached at step {row['depth']}" if good else "not reached"
             elif status == "PASS" and mode == "prove":
                 good, text = True, "proved"
+            elif status == "PASS" and mode == "bmc" and name in steps and steps[name][1] and \
+                    int(depth) >= int(steps[name][0]):
+                good = True
+                text = f"proved (base case at depth {depth}, induction step at {steps[name][0]})"
             elif status == "PASS" and mode == "bmc":
                 good, text = True, f"bounded at depth {depth}"
             elif status == "FAIL":

@@ -15,7 +15,8 @@ order_fc order watch_fp_lp_fc induct
 order_lc order watch_fp_lp_fc_lc induct
 reach
 reach_ram
-progress
+progress progress_model
+progress_step progress_model
 c_arbiter queues c_watch_none induct
 c_arbiter_wait queues c_watch_none induct_long
 c_queue_lp queues one_queue c_watch_lp induct
@@ -38,6 +39,8 @@ reach_ram: mode cover
 reach_ram: depth 12
 progress: mode bmc
 progress: depth 21
+progress_step: mode prove
+progress_step: depth 18
 timeout 600
 
 [engines]
@@ -48,6 +51,7 @@ induct_ram: smtbmc bitwuzla
 reach: smtbmc bitwuzla
 reach_ram: smtbmc bitwuzla
 progress: abc bmc3
+progress_step: smtbmc --induction bitwuzla
 
 [script]
 watch_none: read_slang -U SYNTHESIS -f files.f --top nk_egress_q_formal -G WATCH=5'b00000
@@ -71,7 +75,7 @@ c_watch_fp_lp_fc: read_slang -U SYNTHESIS -D LP_FLOPS -f files.f --top nk_egress
 c_watch_fp_lp_fc_lc: read_slang -U SYNTHESIS -D LP_FLOPS -f files.f --top nk_egress_q_formal -G WATCH=5'b11011
 reach: read_slang -U SYNTHESIS -f files.f --top nk_egress_q_formal
 reach_ram: read_slang -U SYNTHESIS -f files.f --top nk_egress_q_formal -G ROOM_BEATS=4
-progress: read_slang -U SYNTHESIS -f files.f --top nk_egress_q_formal -G PROGRESS=1 -G WAIT_BOUND=16
+progress_model: read_slang -U SYNTHESIS -f files.f --top nk_egress_q_formal -G PROGRESS=1 -G WAIT_BOUND=16 -G WATCH=5'b00000
 prep -top nk_egress_q_formal
 setundef -anyseq
 queues: cutpoint w:u_dut.fc_reached w:u_dut.np_reached w:u_dut.lp_reached w:u_dut.lc_reached
@@ -93,7 +97,8 @@ c_order_lc: chformal -remove c:read_after_posted c:completion_after_posted c:loc
 full: chformal -remove c:queues_consistent c:marks_consistent
 reach: chformal -remove c:stamps_consistent c:queues_consistent c:marks_consistent c:cover_ram_path
 reach_ram: chformal -remove c:stamps_consistent c:queues_consistent c:marks_consistent c:cover_read_behind_write c:cover_completion_behind_local_write c:cover_write_passes_read c:cover_trimmed_write c:cover_watched_dropped
-progress: chformal -remove c:cover_ram_path c:read_after_posted c:completion_after_posted c:local_completion_after_older c:local_write_after_forwarded c:queue_order c:leaves_once c:beats_whole c:tx_names_grant c:request_served c:stamps_consistent c:queues_consistent c:marks_consistent
+progress_model: cutpoint w:u_dut.fc_reached w:u_dut.np_reached w:u_dut.lp_reached w:u_dut.lc_reached
+progress_model: chformal -remove c:cover_* c:stamps_consistent c:read_after_posted c:completion_after_posted c:local_completion_after_older c:local_write_after_forwarded c:queue_order c:leaves_once c:beats_whole c:request_served
 
 [files]
 rtl rtl

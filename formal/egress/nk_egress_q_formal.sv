@@ -503,11 +503,9 @@ module nk_egress_q_formal
   end
 
   // one watched TLP per queue at a time, in the queues this task follows
-  if (!PROGRESS) begin : g_watch_assume
-    always_comb begin
-      if (rst_n) begin
-        assume_one_watched : assume ((watch_enter & (watch_wait | watch_send | ~WATCH)) == '0);
-      end
+  always_comb begin
+    if (rst_n) begin
+      assume_one_watched : assume ((watch_enter & (watch_wait | watch_send | ~WATCH)) == '0);
     end
   end
 
@@ -1029,6 +1027,35 @@ module nk_egress_q_formal
     end
   end
 
+  // data credits of every beat held in FP, FC and LP
+  localparam int unsigned NEED_LSB = DATA_W + DW_CNT_W;
+  localparam logic [CR_DATA_W-1:0] NEED_MAX = data_credits(11'd1024);
+
+`define NK_RAM_Q_NEEDS(inst, ok) \
+    for (int i = 0; i < 3; i++) begin \
+      if (2'(i) < inst.slot_count) \
+        ok &= inst.slot[(inst.slot_rd + i) % 3][NEED_LSB+:CR_DATA_W] <= NEED_MAX; \
+    end \
+    if (inst.in_flight) ok &= inst.u_ram.rd_data[NEED_LSB+:CR_DATA_W] <= NEED_MAX; \
+    for (int i = 0; i < RAM_BEATS; i++) begin \
+      if (RAM_COUNT_W'(i) < inst.ram_count) \
+        ok &= inst.u_ram.mem[$clog2(RAM_BEATS)'(inst.fetch_ptr + i)][NEED_LSB+:CR_DATA_W] <= \
+            NEED_MAX; \
+    end
+
+  logic needs_ok;
+
+  always_comb begin
+    needs_ok = 1'b1;
+    `NK_RAM_Q_NEEDS(u_dut.u_fp, needs_ok)
+    `NK_RAM_Q_NEEDS(u_dut.u_fc, needs_ok)
+`ifndef LP_FLOPS
+    `NK_RAM_Q_NEEDS(u_dut.u_lp.g_ram.u_queue, needs_ok)
+`endif
+  end
+
+`undef NK_RAM_Q_NEEDS
+
   if (PROGRESS) begin : g_progress
     always_comb begin
       if (rst_n) begin
@@ -1036,6 +1063,11 @@ module nk_egress_q_formal
         assert (wait_count[0] <= 6'(WAIT_BOUND) && wait_count[1] <= 6'(WAIT_BOUND) &&
             wait_count[2] <= 6'(WAIT_BOUND) && wait_count[3] <= 6'(WAIT_BOUND) &&
             wait_count[4] <= 6'(WAIT_BOUND));
+        // supporting invariants: the class mask holds the classes above the last grant, and
+        // no beat held needs more data credits than a Length of 1,024 dwords
+        class_mask_consistent :
+        assert (u_dut.u_arb.class_mask inside {3'b111, 3'b110, 3'b100, 3'b000});
+        needs_legal : assert (needs_ok);
       end
     end
   end
