@@ -103,6 +103,32 @@ report, counter events and interrupt triggers that go with it. A forwarded TLP w
 payload does not match its Length must leave nullified. A TLP cut short by link down may
 leave nullified or not at all, but never whole.
 
+A TLP that fails more than one check is reported under the first that applies, in the
+specification's order. The header checks come first: the arriving side contained (not for
+a register access), malformed, poisoned posted request (a memory write or a message with
+data), and oversize toward the egress side (not for a register access). A read is judged
+oversize by its Length, not by its byte count. Then come the refused type, the register
+access of bad size or alignment, the egress side contained, its bus master enable clear,
+the window miss and the requester ID missing from the table. For example, a poisoned write
+that misses every window is ERR_POISONED_P, and a read that misses toward a contained side
+is ERR_CONTAINED_DROP with a UR answer. An I/O or configuration request whose Length is not
+1, and an atomic request whose Length is not one its type allows, is malformed and gets no
+answer. While ``cfg_mem_space_en`` of a side is clear, the model decodes no register access
+there and translates the BAR range like any other address.
+
+A completion with tag bits [9:8] set, of a locked type or with a requester ID other than
+the one its tag's request carried is unexpected whatever the state of the tag, also when
+the tag is quarantined. A successful completion continues its read only when it carries
+data, its byte count and lower address are the ones owed, and it covers fewer than four
+bytes past the last byte owed. Otherwise it is a mismatch and the tag stays live.
+
+A shadow write to a window whose commit is in progress is held, and a read of that
+register returns the value before it until the commit has passed. The specification does
+not say how long a commit lasts, so for 64 cycles after a CTRL write the model compares a
+read of a shadow register written in that time only on the bits that the old and new
+values share. ``window_commit`` checks the exact value against WSTATUS read between the
+two reads of the register.
+
 Non-posted requests are tracked from the moment the scoreboard sees the forwarded request
 on TX, which gives its tracker tag. The model takes the tag as live in the cycle of that
 first beat, two cycles after the request left NP, counts prescaler ticks from the last write to
@@ -122,7 +148,24 @@ refusal) until it is seen on TX, because the ports do not show its LC write. Out
 containment the model allows no held cycles for a full LC. Expired tags are quarantined
 for one more period. The model does not hold an expiry back while a completion to the tag is
 between its first and last beat, so the tests keep multi-beat completions away from
-expiries.
+expiries. The model also takes a completion to a live tag as late as soon as the tag's own
+earliest expiry is near enough, although a tag that waits for its turn in a sweep stays
+live until its expiry is applied. The bridge then forwards a completion that the model
+drops, which ``expiry_order_probe`` shows (a known issue).
+
+The exact order is checked apart from the model, by the pick reference in
+``dv/tb/nk_pick_ref.svh``, which the ``expiry_order`` tests and the non-posted tracker's
+unit bench share. It is written from the pick rules alone. A test gives it the cycle and tag
+of every take, the ticks, the limit, any containment and the cycles in which a tag is busy
+or ended by a completion, and it steps cycle by cycle from the reset and lists the cycle and
+tag of every expiry and quarantine release. At the top level the ports show an expiry only
+through its timeout completion on the requester's TX port. When that port carries nothing
+else, every timeout completion leaves the same number of cycles after its expiry (6 cycles
+in ``make test TESTS=top/expiry_order_sweep``), so a test compares both the order and that
+constant delay. Where the port
+is shared or the sweep is held back, only the order is compared. A quarantine release shows
+when a waiting read takes the tag, in the release order, and the first such read carries it
+at exactly ``q + 3``.
 
 Besides the model's tag state, the scoreboard keeps a ledger of the tracker tags as the
 ports show them and checks the tag of every forwarded read against it. A tag is held from
@@ -174,7 +217,12 @@ The tracker part of the model keeps one log per epoch. A good, forwarded posted 
 nonzero byte enables that arrives on the chassis port into a tracked window is entered in
 the log of its epoch, and its page is taken from the translated address that the
 scoreboard actually saw on H TX. A cut is refused while the completion record of the
-previous epoch has not yet been seen. The model counts the regions of the current epoch,
+previous epoch has not yet been seen on H TX, and the epoch interrupt may come later. While
+the epoch vector is masked, the one message sent at the unmask answers every epoch whose
+completion record went out before it. The bridge ends a drain in the cycle after the
+record entered LP, three or more cycles before the model sees it on TX, so a cut that fires
+in between is taken by the bridge and refused by the model. The tests keep their cuts
+away from that band. The model counts the regions of the current epoch,
 and when no drain runs, the sticky overflow is set and all 256 bins are held, a write to a
 new region is discarded and its epoch must declare overflow. The sticky status is taken
 as set once a completion record declares overflow, because the model cannot time a full
@@ -191,7 +239,17 @@ read that the contained side made and that still waits toward the peer is droppe
 reported on the contained side, and completions toward it are dropped silently. The live
 tags of reads toward the side are retired in the entry cycle, each with its CA expected on
 the requester's TX and counted as a timeout, and the live tags of the side's own reads are
-quarantined without an answer. An open request of the contained side may be answered only
+quarantined without an answer. A completion for a read toward the side that arrived in the
+five cycles before the entry keeps its tag live at the bridge until its arrival cycle plus 5,
+so the model steps the round-robin retirement from C + 1 with nothing held back, over the
+tags live at the entry and the tags of these completions. A one-beat completion whose tag is
+reached in or before its arrival cycle plus 5 is late: it must not leave, and the read must
+get a CA for the bytes it carried, or for all the bytes still owed when it was the first part
+of a split read. Every other one must be forwarded. When an answer of the
+requester waits in its local request queue, or its TX port sent a beat of a TLP other than
+a CA completion from 8 cycles before C on, a late one may have been held back, and either
+outcome is accepted. The reports and counters that a late completion moves are left open,
+and so is the outcome of a multi-beat completion. An open request of the contained side may be answered only
 if the answer starts within the band.
 
 A CONTAIN write of 0 sets a waiting exit. The model knows the earliest cycle at which the
@@ -341,12 +399,14 @@ finds the design otherwise reports it.
   compared for 288 cycles (256 tags and 32) and one per held expiry after an entry, nor
   the containment-drop count and status bit until 288 cycles plus one per flushed beat
   after the flush.
-* A completion that arrives from a side up to 5 cycles before that side is contained, and
-  ends its read, may be found late by the retirement of its tag, because the retirement
-  order is open. The read is then answered with CA for the completion's byte count and
-  the completion is dropped, or nullified if it had started on TX. Both outcomes pass, and
-  the late and timeout counts, the error pulses of both sides and the first-error log are
-  then no longer compared.
+* A one-beat completion that arrives from a side up to 5 cycles before that side is
+  contained, and ends its read, is decided by the retirement cycle of its tag, as above.
+  Both outcomes pass only when an answer waiting in the requester's local request queue or
+  a recent beat on its TX port could have held the retirement back, and for a multi-beat
+  completion. The read is then answered with CA for the completion's byte count and the
+  completion is dropped, or nullified if it had started on TX. In every late case the late
+  and timeout counts, the error pulses of both sides and the first-error log are no longer
+  compared.
 * The quiet quarantine of the contained side's tags has no stated rate. A completion for
   such a tag that arrives within 288 cycles of the entry may be late, or forwarded and then
   flushed, and its counters are left open. Later ones must be late while the quarantine
@@ -411,7 +471,42 @@ of its tests also in the ``noseg`` build.
    * - ``window_commit``
      - default
      - A tracked chassis window retranslated 24 times while writes and reads to it stream
-       in.
+       in. Then eight times a CTRL write followed at once by a write of XLAT_LO and reads of
+       XLAT_LO, WSTATUS and XLAT_LO. When WSTATUS reads 1, the first read must return the
+       value before the held write, and once WSTATUS reads 0 the register must hold the new
+       value. At least one trial must see the commit in progress.
+   * - ``err_ranking``
+     - default
+     - TLPs that fail two checks, from each side: a poisoned write that misses, a read and a
+       write that miss toward a side without bus master enable, a read that misses toward a
+       contained side, a poisoned register write of three dwords, a poisoned message with
+       data (DROP_P counts 1 and MSG 0), I/O and configuration reads of two dwords, a
+       FetchAdd of four dwords and a CAS of three (malformed, no answer) and a CAS of eight
+       (UR). Then with the host at 128-byte payloads, a 256-byte chassis write that misses
+       and a 256-byte completion to a tag that is not live, both ERR_OVERSIZE. Each case
+       checks the first-error log against the type it expects.
+   * - ``np_odd_completions``
+     - default
+     - A host read owed 5 bytes answered first by a completion of three dwords
+       (ERR_CPL_MISMATCH), a read answered first by a CplDLk and a CplLk
+       (ERR_CPL_UNEXPECTED), each then completed by its good completion. A read left to
+       expire, then a completion with a wrong requester ID in its quarantine
+       (ERR_CPL_UNEXPECTED) and one with the right ID (ERR_CPL_LATE). A read of 33 dwords
+       with byte enables 0b1000 and 0b0001 (126 bytes) against a 128-byte max read request
+       on both sides gets UR and ERR_OVERSIZE.
+   * - ``mem_space_off``
+     - default
+     - ``cfg_mem_space_en`` cleared on one side at a time. On the host, whose BAR range lies
+       in host window 6, a write to a scratchpad address and a read of ID are forwarded to
+       the chassis (FWD_P counts 1, the read gets the chassis's data). On the chassis, whose
+       BAR range is in no window, the write is ERR_UR_WIN_MISS and the read gets UR. With the
+       bit set again, the scratchpad holds its old value.
+   * - ``epoch_vector_masked``
+     - default
+     - The host's epoch vector masked, then three times a tracked write and a cut once the
+       previous epoch's completion record was seen on H TX. EPOCH must grow by 3, the cut
+       overrun bit of TRK_OVF stay 0 and the vector be pending in the PBA. The unmask sends
+       the owed message.
    * - ``reg_collision``
      - default
      - Writes from both sides to one register in one cycle, a read meeting a write, a
@@ -591,6 +686,36 @@ of its tests also in the ``noseg`` build.
        completions (and 8 already on their way) may reach H TX before its own. The bound of
        the specification counts held cycles, which the ports do not show, so the test
        counts the expiries that one sweep allows instead.
+   * - ``expiry_order_sweep``
+     - default
+     - Tick every 1,200 cycles and TMO_LIMIT 1. 256 host reads go live before the first
+       tick, and the reads on tags 1, 5, 9 and so on are answered, so 192 scattered tags
+       (0 and 255 among them) come due on one tick. 124 reads sent after the tick take the
+       answered tags and come due one tick later, as the first quarantines end, and the
+       last 60 take released tags. The host's error vector is masked so that H TX carries
+       only the timeout completions. Every timeout completion must leave in the pick
+       reference's order, each the same number of cycles after its predicted expiry, and
+       the released tags must be taken in the predicted release order.
+   * - ``expiry_order_contain``
+     - default
+     - As ``expiry_order_sweep`` with 32 reads after the tick, and the chassis contained
+       near the middle of the sweep. The 32 tags become due at once, so those ahead of the
+       pointer expire in their turn and the others after the wrap, at the predicted cycles.
+   * - ``expiry_order_hold``
+     - default
+     - All 256 tags due on one tick while the host withholds its credits for the first 120
+       cycles of the sweep and the chassis then sends 40 writes toward the host, with the
+       host's error messages left on. The sweep must take 100 cycles or more beyond 256,
+       and the timeout completions must still leave in tag order.
+   * - ``expiry_order_reset``
+     - default
+     - A global reset 100 cycles into a sweep of all 256 tags, then the scattered sweep of
+       ``expiry_order_sweep``, which must start at tag 0 again.
+   * - ``expiry_order_probe``
+     - default
+     - The scattered sweep with completions on C RX for two tags in its middle, at their
+       predicted expiry cycle minus 6 (the read must complete) and minus 5 (late). A known
+       issue of the model (see Reference model).
    * - ``window0_flat``, ``window0_flat_default``
      - noseg, default
      - Window 0 of both sides with its segmented bit written, shifts 16, 12, 5 and 63, a
@@ -630,15 +755,29 @@ of its tests also in the ``noseg`` build.
      - Chassis posted credits used up, four chassis doorbells rung to fill its LP, then a
        fifth. The fifth vector's entry is rewritten while its message waits for room, and
        the message must carry the new entry.
+   * - ``msix_rewrite_lp_full_h``
+     - default
+     - The same on H TX: host posted credits used up, a cut whose record write, producer
+       index, completion record and epoch interrupt enter LP, then 28 host doorbells, so
+       that LP holds exactly 32 TLPs. Doorbell 20 is rung next, its entry is rewritten while
+       the message waits, and the message must carry the new entry.
+   * - ``contain_race``
+     - default
+     - One host read live toward the chassis, whose one-beat completion is on C RX from 6
+       cycles before to 1 cycle after the cycle W in which the host's CONTAIN write for the
+       chassis is applied. The read must get the forwarded completion up to W - 4 and a CA
+       from W - 3 on, as the interface specification's example gives it. Then the same with
+       two-dword reads whose completion carries the first dword: the read must end with a
+       CA for 4 bytes up to W - 4 and for 8 bytes from W - 3 on.
    * - ``err_flood``
      - both
      - The chassis sends a bad completion in every cycle for 1,200 cycles (six timeout
        periods of 200 cycles): byte counts that do not continue a live read, requester IDs
        that no read carries, tags with no read, and a TLP of an unknown type every 50th.
-       Meanwhile 160 host reads toward the chassis go live in waves and time out. Each
-       read's CA must leave H TX within one sweep of the tracker tags (256 cycles and 8 for
-       LC and TX) of its earliest expiry, with the host's error vector masked so that
-       nothing holds an expiry back. ERR_CNT of the unexpected, late and mismatch types adds
+       Meanwhile 160 host reads toward the chassis go live in waves and time out. The
+       host's error vector is masked so that nothing holds an expiry back, so each read's
+       CA must be on the H TX pins exactly 6 cycles after the model's expiry, which lies
+       within one sweep of the tracker tags of its earliest expiry. ERR_CNT of the unexpected, late and mismatch types adds
        up to the completions sent, UNEXP_CNT, LATE_CNT, TMO_CNT and the malformed count
        match, and the first-error log keeps the lone completion sent before the flood.
    * - ``msix_mask_in_flight``
@@ -722,7 +861,7 @@ Each corner case of the requirements has a directed test.
        first cycle the returned credits allow), ``tracker_reset``, ``reset_sweep``
    * - containment flush, held exit, and a TLP on TX at the entry
      - ``contain_flush``, ``contain_retire``, ``contain_quarantine``, ``queued_read``,
-       ``contain_long_write``, ``contain_exit_*``, ``contain_drops``
+       ``contain_long_write``, ``contain_exit_*``, ``contain_drops``, ``contain_race``
 
 The cases of the ordering model's table (Nikko-NTB ordering model, section Tests for the
 top-level testbench) map to these tests, in the table's order: ``order_cpl_expiry``,
@@ -885,8 +1024,8 @@ interface specification's, and C is the cycle after the CONTAIN write is applied
      - cycle 443
    * - Latest timeout completion under the error flood, after its earliest expiry
        (``err_flood``)
-     - 6 cycles
-     - 264 cycles
+     - 6 cycles, each exactly 6 after the model's expiry
+     - 261 cycles (255 and 6)
 
 The chassis polls CONTAIN every second cycle, so an exit lies between the cycle after the
 last poll that read 1 and the first poll that read 0. The bound of the busy case counts

@@ -26,7 +26,9 @@ package nk_tests_pkg;
   `include "test_contain_flush.svh"
   `include "test_tag_reuse.svh"
   `include "test_msix_mask.svh"
+  `include "nk_pick_ref.svh"
   `include "test_expiry_fair.svh"
+  `include "test_expiry_order.svh"
   `include "test_cov_paths.svh"
   `include "test_window0_flat.svh"
   `include "test_tag_bound.svh"
@@ -35,6 +37,8 @@ package nk_tests_pkg;
   `include "test_contain_exit.svh"
   `include "test_reset_sweep.svh"
   `include "test_contain_drops.svh"
+  `include "test_err_ranking.svh"
+  `include "test_contain_race.svh"
 
   function automatic nk_test create(string name, nk_env env);
     test_smoke smoke_test;
@@ -57,6 +61,7 @@ package nk_tests_pkg;
     test_tracked_tput tracked_tput_test;
     test_drain_time drain_time_test;
     test_contain_release contain_release_test;
+    test_contain_race contain_race_test;
     test_queued_read queued_read_test;
     test_order order_test;
     test_contain_flush contain_flush_test;
@@ -66,6 +71,7 @@ package nk_tests_pkg;
     test_tag_reuse tag_reuse_test;
     test_msix_mask msix_mask_test;
     test_expiry_fair expiry_fair_test;
+    test_expiry_order expiry_order_test;
     test_cov_paths cov_paths_test;
     test_window0_flat window0_flat_test;
     test_tag_bound tag_bound_test;
@@ -74,6 +80,7 @@ package nk_tests_pkg;
     test_contain_exit contain_exit_test;
     test_reset_sweep reset_sweep_test;
     test_contain_drops contain_drops_test;
+    test_err_ranking err_ranking_test;
     case (name)
       "smoke": begin
         smoke_test = new(name, env);
@@ -151,6 +158,10 @@ package nk_tests_pkg;
         drain_time_test = new(name, env);
         return drain_time_test;
       end
+      "contain_race": begin
+        contain_race_test = new(name, env);
+        return contain_race_test;
+      end
       "contain_release": begin
         contain_release_test = new(name, env);
         return contain_release_test;
@@ -191,6 +202,10 @@ package nk_tests_pkg;
         expiry_fair_test = new(name, env);
         return expiry_fair_test;
       end
+      "expiry_order": begin
+        expiry_order_test = new(name, env);
+        return expiry_order_test;
+      end
       "cov_paths": begin
         cov_paths_test = new(name, env);
         return cov_paths_test;
@@ -222,6 +237,10 @@ package nk_tests_pkg;
       "contain_drops": begin
         contain_drops_test = new(name, env);
         return contain_drops_test;
+      end
+      "err_ranking": begin
+        err_ranking_test = new(name, env);
+        return err_ranking_test;
       end
       default: return null;
     endcase
