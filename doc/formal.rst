@@ -28,6 +28,18 @@ on a task that reports no property at all. A property listed in
 fail the target; a listed property that passes does. ``make formal-twins`` runs a few unit
 tests of each unit with the twins of the proofs bound in (see Simulation twins).
 
+A task whose name ends in ``_step`` runs only the induction step of a k-induction, and the
+``bmc`` task of the same name without the suffix, on the same model, is its base case. The
+base task's properties are printed as proved when both pass and the base case is at least
+as deep as the step, for example::
+
+   egress.progress.g_progress.head_leaves_in_time: proved (base case at depth 21, induction step at 18) (103 s, 98 s CPU)
+   egress.progress_step: induction step at depth 18 proved (91 s, 87 s CPU)
+
+A step that fails or does not finish fails the target, and its base task's properties are
+then printed as bounded. We split the two because ``abc bmc3`` reaches depth 21 in seconds,
+where the base case on ``smtbmc`` did not finish in ten minutes.
+
 Each harness resets the unit in its first cycle and never again. RAM contents and every
 register without a reset start at arbitrary values, so a reset at cycle 0 covers a reset
 at any later cycle. RAM wrappers are read in their simulation form, in which a read of the
@@ -36,8 +48,8 @@ free input (``setundef -anyseq``).
 
 Three engines are used. ``abc pdr`` gives a full proof where it converges, ``smtbmc
 bitwuzla`` with k-induction gives a full proof where the properties are made inductive by
-supporting invariants, and ``abc bmc3`` gives bounded proofs of the two progress
-properties.
+supporting invariants, and ``abc bmc3`` gives the bounded proof of the tracker's timeout
+progress and the base case of the egress progress proof.
 Cover statements run on ``smtbmc`` with bitwuzla or yices.
 Where a proof needs a fact about another part of the unit, that fact is proved on its own
 in another task and then assumed (``chformal -assert2assume``), and the part it covers is
@@ -423,7 +435,8 @@ on ``nk_tx_if`` in the next cycle.
        only with room for all the beats its Length allows. The LP assumptions apply to H TX
        only, since the flops of C TX refuse a message when full.
    * - ``assume_one_watched``
-     - A harness rule: a queue's next watched TLP enters after the last one has left.
+     - A harness rule: a queue's next watched TLP enters after the last one has left. The
+       progress tasks follow no queue, so there no TLP is marked at all.
    * - (progress only) ``assume_no_containment``
      - Neither side is contained and the link stays up.
    * - (progress only) ``assume_credit_returns``, ``assume_credit_kept``
@@ -490,7 +503,7 @@ Tags, credits, containment, the link and ``refuse.ready`` are otherwise free.
    * - ``head_leaves_in_time`` (progress)
      - With credits and tags back within four cycles, a head whose stamps are reached (and,
        for LP, whose last beat is in) starts within 16 cycles.
-     - abc bmc3, depth 21
+     - abc bmc3 to depth 21 (base case), smtbmc bitwuzla (induction step, k = 18)
      - none
    * - ``stamps_consistent`` (order tasks)
      - Supporting invariant, see below.
@@ -554,8 +567,29 @@ because which TLP leaves a queue does not depend on when its head becomes eligib
 The progress bound counts from the cycle in which nothing older holds the head back. A read
 behind k older posted writes therefore waits for those writes in turn, each within the same
 bound. A bound of 10 is too short: ``abc bmc3`` finds a completion of the bridge that
-waits 11 cycles while forwarded completions that need no data credit pass it. Depth 21
-covers every wait that begins by cycle 3.
+waits 11 cycles while forwarded completions that need no data credit pass it.
+
+The progress proof is full. Each queue's wait count reaches 17 only after 17 cycles of
+waiting, so at k = 18 the induction window holds the whole wait, and what the induction
+needs is that the window starts in a state the queues can be in. The ``progress`` and
+``progress_step`` tasks therefore keep ``queues_consistent``, ``marks_consistent`` and
+``tx_names_grant`` as supporting invariants, and add two of their own:
+
+* ``class_mask_consistent``: the arbiter's class mask holds the classes above the last
+  grant (all three after reset, then 110, 100 or 000).
+* ``needs_legal``: no beat held in FP, FC or LP needs more than the 256 data credits of a
+  1,024-dword TLP.
+
+Neither has a twin. The second came from the first counterexample to induction. It
+started with an LP head that needed more data credits than the port ever returns, so
+forwarded writes, which need fewer, took every grant of the posted class and LP waited 17
+cycles. Both tasks cut the
+stamp tables' outputs, as the queue tasks do. Every head may then become eligible, or stop
+being eligible, in any cycle, which includes every order the stamps allow, so the bound
+holds for the unit as built. ``abc pdr`` on the earlier bounded task, with the stamps in,
+ran for five minutes without a result. The base case on ``smtbmc`` reached step 11 of 18
+in eight minutes with bitwuzla, and step 12 with yices and step 11 with boolector in six,
+which is why it runs on ``abc bmc3`` in a task of its own.
 
 The twin of ``request_served`` takes the full-size TLP of 65 beats. It checks the
 round robin alone, because a simulation does not bound when credits come back, and
@@ -579,25 +613,14 @@ a full FP and a grant while a beat is read back from the RAM (steps 5 and 6).
 Results
 -------
 
-The table gives the result and the CPU time of each task in one run of ``make formal``
-with four jobs (``FORMAL_JOBS``, the default). The run took 19 minutes of wall time and
-2,147 seconds of CPU in all, on a machine that other jobs kept at a load of about 40. It
-proved 120 properties, bounded 2 at their stated depths and reached 25 cover statements.
-One property failed as listed in ``formal/known_failures.txt`` at the time, and nothing
-else failed. Before the egress proofs were made full, the run took eight minutes and 1,429
-seconds of CPU on a lighter load. The cut timer changed after this run, and its two tasks
-were run again on the new version with the same results. LP's completion count changed
-after it too (see Known failures). The egress tasks that involve LP (``queue_lp``,
-``queue_lp_ram``, ``order_lp``, ``arbiter``, ``arbiter_wait``, ``reach_ram``, ``progress``,
-``c_queue_lp`` and ``c_order_lp``) were run again on the new version, each on its own with
-``sby``. They passed as before, and ``queue_lp_ram``, which had failed as listed, now
-passes. Its row gives the new result, and the other rows keep the times of the full run.
-
-A later full run of ``make formal`` on the merged design (the pick and stamp changes of the
-non-posted tracker and the egress queue included), on a quiet machine, gave 148 results
-and no failure: 120 properties proved, 3 bounded at their stated depths (egress progress at
-21 cycles, ``queue_lp_ram`` at 12 and the timeout progress at 52) and 25 covers reached, in
-2,115 seconds of CPU in all.
+The table gives the result and the CPU time of each task in the last full run of ``make
+formal``, on the merged design with two jobs (``FORMAL_JOBS=2``), on a machine that other
+jobs kept at a load of about 20. It gave 157 results and no failure: 131 properties
+proved, 1 bounded at its stated depth (the timeout progress at 52 cycles) and 25 cover
+statements reached. The run took 17 minutes of wall time and 1,996 seconds of CPU in all,
+which leaves room within the half hour that CI aims at. The earlier run with four jobs,
+before ``queue_lp_ram`` and the egress progress bound were made full, took 19 minutes on a
+load of about 40 and 2,147 seconds of CPU.
 
 .. list-table::
    :header-rows: 1
@@ -612,147 +635,147 @@ and no failure: 120 properties proved, 3 bounded at their stated depths (egress 
      - abc pdr
      - full
      - 6 proved
-     - 17
+     - 14
    * - ``np_tracker.ownership``
      - smtbmc bitwuzla, k-induction
      - full (k = 2)
      - 6 proved
-     - 326
+     - 235
    * - ``np_tracker.quiet``
      - abc pdr
      - full
      - 1 proved
-     - 23
+     - 31
    * - ``np_tracker.progress``
      - abc bmc3
      - 52 cycles
      - 1 bounded
-     - 132
+     - 110
    * - ``np_tracker.reach``
      - smtbmc bitwuzla
      - 34 cycles
      - 3 reached
-     - 108
+     - 103
    * - ``binmap.ownership``
      - smtbmc bitwuzla, k-induction
      - full (k = 2)
      - 15 proved
-     - 116
+     - 100
    * - ``binmap.reach``
      - smtbmc bitwuzla
      - 24 cycles
      - 5 reached
-     - 113
+     - 92
    * - ``binmap.reach_open``
      - smtbmc bitwuzla
      - 24 cycles
      - 1 reached
-     - 37
+     - 28
    * - ``binmap.reach_pool``
      - smtbmc bitwuzla
      - 24 cycles
      - 1 reached
-     - 183
+     - 128
    * - ``epoch.accounting``
      - abc pdr
      - full
      - 5 proved
-     - 3
+     - 2
    * - ``epoch.reach``
      - smtbmc yices
      - 24 cycles
      - 3 reached
-     - 2
+     - 1
    * - ``xlat.attribution``
      - smtbmc bitwuzla, k-induction
      - full (k = 3)
      - 9 proved
-     - 13
+     - 10
    * - ``xlat.reach``
      - smtbmc bitwuzla
      - 12 cycles
      - 2 reached
-     - 39
+     - 36
    * - ``cut_timer.exact``
      - smtbmc bitwuzla, k-induction
      - full (k = 2)
      - 4 proved
-     - 2
+     - 1
    * - ``cut_timer.reach``
      - smtbmc yices
      - 8 cycles
      - 2 reached
-     - 1
+     - under 1
    * - ``egress.queue_np``
      - abc pdr
      - full
      - 3 proved
-     - 25
+     - 23
    * - ``egress.queue_fp``, ``queue_lp``, ``queue_fc``, ``queue_lc``
      - smtbmc bitwuzla, k-induction
      - full (k = 4)
      - 5 proved each
-     - 20 to 32 each
-   * - ``egress.queue_fp_ram``, ``queue_fc_ram``
+     - 19 each
+   * - ``egress.queue_fp_ram``, ``queue_fc_ram``, ``queue_lp_ram``
      - smtbmc bitwuzla, k-induction
      - full (k = 6)
      - 5 proved each
-     - 97 to 104 each
-   * - ``egress.queue_lp_ram``
-     - smtbmc bitwuzla, k-induction
-     - full (k = 6)
-     - 5 proved
-     - 65
+     - 48 to 88 each
    * - ``egress.arbiter``
      - smtbmc bitwuzla, k-induction
      - full (k = 4)
      - 3 proved
-     - 23
+     - 14
    * - ``egress.arbiter_wait``
      - smtbmc bitwuzla, k-induction
      - full (k = 14)
      - 3 proved
-     - 117
+     - 123
    * - ``egress.order_lp``, ``order_np``, ``order_fc``, ``order_lc``
      - smtbmc bitwuzla, k-induction
      - full (k = 4)
      - 3 proved each
-     - 27 to 31 each
+     - 24 to 26 each
    * - ``egress.c_queue_lp``
      - smtbmc bitwuzla, k-induction
      - full (k = 4)
      - 5 proved
-     - 20
+     - 14
    * - ``egress.c_arbiter``
      - smtbmc bitwuzla, k-induction
      - full (k = 4)
      - 3 proved
-     - 18
+     - 15
    * - ``egress.c_arbiter_wait``
      - smtbmc bitwuzla, k-induction
      - full (k = 14)
      - 3 proved
-     - 176
+     - 162
    * - ``egress.c_order_lp``, ``c_order_np``, ``c_order_fc``, ``c_order_lc``
      - smtbmc bitwuzla, k-induction
      - full (k = 4)
      - 3 proved each
-     - 22 to 23 each
+     - 23 to 27 each
    * - ``egress.reach``
      - smtbmc bitwuzla
      - 16 cycles
      - 6 reached
-     - 25
+     - 27
    * - ``egress.reach_ram``
      - smtbmc bitwuzla
      - 12 cycles
      - 2 reached
-     - 34
+     - 36
    * - ``egress.progress``
-     - abc bmc3
+     - abc bmc3 (base case)
      - 21 cycles
-     - 1 bounded
-     - 56
+     - 6 proved with the step
+     - 97
+   * - ``egress.progress_step``
+     - smtbmc bitwuzla, induction step only
+     - k = 18
+     - step proved
+     - 86
 
 The bin map, tracker and egress tasks have a limit of 600 seconds in their ``.sby`` files,
 the others 120 or 300, and ``FORMAL_TIMEOUT`` (900 seconds) bounds each run from outside.
@@ -852,7 +875,9 @@ Open points, each found while writing the proofs and not yet closed:
 - The egress ordering tasks and the arbiter tasks run at a room of two beats, so the RAM
   behind each output buffer is never written there. Only the FP, FC and LP queues are
   proved at four beats, through the RAM (see Egress ordering).
-- The egress progress bound is bounded at 21 cycles (see Egress ordering).
+- The egress progress proof runs at a room of two beats per RAM queue, with the stamp
+  tables cut out, and assumes that credits and tags come back within four cycles and that
+  nothing is contained (see Egress ordering).
 - The harness follows two header bits of each TLP. Payloads, dword counts, nullify and the
   tag a read carries are checked by the unit testbench, not by the proofs.
 - The twin ``nk_np_tracker_formal_chk.a_live_tag_timeout_bound`` leaves out the cycles in
