@@ -36,8 +36,8 @@ as deep as the step, for example::
    egress.progress.g_progress.head_leaves_in_time: proved (base case at depth 21, induction step at 18) (103 s, 98 s CPU)
    egress.progress_step: induction step at depth 18 proved (91 s, 87 s CPU)
 
-A step that fails or does not finish fails the target, and its base task's properties are
-then printed as bounded. We split the two because ``abc bmc3`` reaches depth 21 in seconds,
+A step that fails or does not finish, or whose base case is shallower, fails the target,
+and its base task's properties are then printed as bounded. We split the two because ``abc bmc3`` reaches depth 21 in seconds,
 where the base case on ``smtbmc`` did not finish in ten minutes.
 
 Each harness resets the unit in its first cycle and never again. RAM contents and every

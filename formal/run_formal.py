@@ -143,8 +143,12 @@ def prove(args):
     for name, mode, depth, code, seconds, cpu, verdict, final, log in sorted(results):
         if name.endswith("_step"):
             base = name[:-len("_step")]
-            if base not in {result[0] for result in results}:
+            depths = {result[0]: result[2] for result in results}
+            if base not in depths:
                 print(f"{name}: induction step without a base case task {base}")
+                failed += 1
+            elif not depths[base] or int(depths[base]) < int(depth):
+                print(f"{name}: base case {base} is shallower than the step at depth {depth}")
                 failed += 1
             elif not steps[base][1]:
                 print(f"{name}: induction step at depth {depth} not proved ({seconds:.0f} s, "
