@@ -206,7 +206,7 @@ covers less than the case, the gap is stated in the row.
        granted only when every beat can follow in the next cycle. A last beat that goes
        straight into the buffer still counts at once.
      - ``make test``: egress_q/lp_gap. ``make formal``: egress.queue_lp_ram
-       (``beats_whole``, bounded at 12 cycles).
+       (``beats_whole``, proved by k-induction with four beats of room).
 
 Every test named above passed in a full run of ``make test`` on the RTL of this revision.
 The formal tasks egress.queue_lp_ram and binmap.ownership were run alone with SymbiYosys, as

@@ -622,15 +622,6 @@ which leaves room within the half hour that CI aims at. The earlier run with fou
 before ``queue_lp_ram`` and the egress progress bound were made full, took 19 minutes on a
 load of about 40 and 2,147 seconds of CPU.
 
-The tag pick of the non-posted tracker was rewritten after that run (the pointer is now a
-mask of the tags after it). The five ``np_tracker`` tasks were run again on the new pick,
-each alone with ``sby`` as ``make formal`` runs it, and gave the same results as in the
-table: ``match``, ``ownership`` and ``quiet`` proved, ``progress`` bounded at 52 cycles and
-the covers of ``reach`` reached. The other tasks do not read the non-posted tracker.
-The descriptor FIFO changed after that as well, and the four ``binmap`` tasks, whose
-harness holds it, were run again the same way with the same results: ``ownership`` proved
-and the covers of ``reach``, ``reach_open`` and ``reach_pool`` reached.
-
 .. list-table::
    :header-rows: 1
    :widths: 30 26 12 18 14
