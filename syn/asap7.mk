@@ -1,7 +1,10 @@
 # ASAP7 libraries for synthesis, at the slow corner (SS, 0.63 V, 100 C) with regular-Vt cells.
 # The register-file macros come last because their Liberty files count time in ns and the
 # cell libraries in ps, and the first library read sets the units.
-FLOW_HOME ?= /opt/orfs/flow
+# The flow's folder, which holds the ASAP7 platform, comes from the environment.
+ifndef FLOW_HOME
+FLOW_HOME = $(error FLOW_HOME is not set: it names the OpenROAD-flow-scripts folder with the ASAP7 platform)
+endif
 ASAP7_DIR ?= $(FLOW_HOME)/platforms/asap7
 ASAP7_LIB_DIR = $(ASAP7_DIR)/lib/NLDM
 
