@@ -1157,10 +1157,8 @@ report is in ``build/coverage/summary.txt`` and the annotated RTL in
 Tests
 ~~~~~
 
-The run below took all 227 tests that ``make test`` had then, and ``cov/tests.txt`` leaves
-none out. The 24 tests added since (the pick bench, the pick tests of the non-posted
-tracker's bench, and the expiry order, error ranking, containment race and H TX full-LP
-tests) have not run under coverage. Three unit benches
+The run below took all 251 tests of ``make test``, and ``cov/tests.txt`` leaves none out.
+Three unit benches
 needed small changes to build in Verilator 5.052, which refuses a cast of an assignment
 pattern to an unpacked struct type (bin map), a task called from a function (register
 block) and a declaration after a statement (tracker). The randomized top-level tests run
@@ -1182,7 +1180,7 @@ as written, and the register reference does not say which is right.
 Figures
 ~~~~~~~
 
-.. list-table:: Coverage by ``make coverage``, all 227 tests, 2 jobs
+.. list-table:: Coverage by ``make coverage``, all 251 tests, 3 jobs
    :header-rows: 1
    :widths: 20 40 40
 
@@ -1193,14 +1191,14 @@ Figures
      - 100.0% (13/13)
      - 100.0% (24/24)
    * - egress
-     - 93.1% (81/87)
-     - 100.0% (142/142)
+     - 93.6% (88/94)
+     - 100.0% (148/148)
    * - front
-     - 100.0% (144/144)
+     - 100.0% (145/145)
      - 99.5% (213/214)
    * - nptrk
-     - 93.3% (97/104)
-     - 100.0% (152/152)
+     - 93.0% (93/100)
+     - 100.0% (150/150)
    * - regs
      - 91.4% (139/152)
      - 91.8% (257/280)
@@ -1208,31 +1206,29 @@ Figures
      - 100.0% (5/5)
      - 100.0% (6/6)
    * - tracker
-     - 91.4% (160/175)
+     - 91.3% (157/172)
      - 98.6% (274/278)
    * - total
-     - 94.0% (639/680)
-     - 97.4% (1068/1096)
+     - 94.0% (640/681)
+     - 97.5% (1072/1100)
    * - default build alone
-     - 94.0% (637/678)
-     - 97.3% (1062/1092)
+     - 94.0% (638/679)
+     - 97.3% (1066/1096)
    * - ``TRACKER_EN=0`` build alone
-     - 94.8% (477/503)
-     - 96.7% (785/812)
+     - 94.9% (481/507)
+     - 96.7% (789/816)
    * - ``SEGMENT_EN=0`` build alone
-     - 94.0% (637/678)
-     - 97.1% (1060/1092)
+     - 94.0% (638/679)
+     - 97.1% (1064/1096)
 
 A build's own figure counts the points of its image, hit by its own top-level tests and by
 the unit benches, and is held to the same 90% as the total. The builds share all but a few
 points.
 
-The run took 952 s of wall time on 2 jobs while other work kept the machine busy (a run of
-``make test`` on 2 jobs among it), and 1,751 CPU seconds, 1,385 of them building the eleven
-images (three top-level builds, the translation bench twice and the six other unit
-benches). All 40 cover points of the plan are hit. An earlier run of 208 tests on 8 jobs,
-before the build without the segment table and the tag bound and MSI-X rewrite tests were
-added, took 453 s and hit 38 of them.
+The release run on a clean clone took 962 s of wall time on 3 jobs while the layout ran
+beside it, and 2,693 CPU seconds, 1,836 of them building the images (three top-level builds,
+the translation bench twice and the seven other unit benches). All 40 cover points of the
+plan are hit.
 
 Exclusions
 ~~~~~~~~~~
