@@ -100,13 +100,10 @@ failure.
 Results
 -------
 
-One run of ``make pnr`` laid out the full design (block ``full``, top ``nk_ntb_top`` with
-the tracker) and passed every item of the layout check. The equivalence step could not run,
-because ``make equiv`` did not exist yet, so the block as a whole counts as failed. Its
-routed netlist was proved equal to the RTL it came from afterwards, with ``make equiv`` on
-its own (682 s, 10.4 GB, see the top-level verification, section Equivalence). The run used
-the RTL from before the egress arbiter's credit register and the other timing fixes, so the
-current RTL has not been laid out whole.
+One run of ``make pnr`` on a clean clone laid out the full design of release 1.0 (block
+``full``, top ``nk_ntb_top`` with the tracker) and passed every item of the check, the
+equivalence of the routed netlist to its RTL included. The builds without the tracker or
+the segment table were not laid out.
 
 .. list-table::
    :header-rows: 1
@@ -116,11 +113,11 @@ current RTL has not been laid out whole.
      - WC (SS)
      - BC (FF)
    * - Worst setup slack at 1.876 ns
-     - 55.81 ps (``rst_n`` to ``u_txf_h.data_count``)
-     - 781.00 ps
+     - 111.75 ps (input ``c_tx_cr_cpl_data[0]`` to ``u_txf_c.data_in``)
+     - 793.55 ps
    * - Worst hold slack
-     - 30.55 ps
-     - 0.38 ps (``u_npt_h.u_alloc`` into its retire RAM)
+     - 21.63 ps
+     - 0.48 ps (``u_xlat_c.u_regs.pending`` to ``shadow``)
    * - Faults left by detailed routing
      - 0
      -
@@ -131,28 +128,34 @@ current RTL has not been laid out whole.
      - 1,355 inputs but ``clk``, 1,168 outputs, all of them, no false path
      -
    * - Cells after synthesis, after layout
-     - 412,011 (92,857 registers), 485,268 without taps and fillers
+     - 436,262 (94,641 registers), 510,482 without taps and fillers
      -
    * - Macros
      - 99 ``fakeregfile_128x64``, 8 ``fakeregfile_32x46``
      -
-   * - Die, utilization
-     - 470.4 um square, 43% of the core
+   * - Core, utilization
+     - 223,844 um\ :sup:`2` (473 um square), 40% at the floorplan
      -
    * - Run time, peak memory
-     - 82 min 40 s for the flow after 6 min of synthesis, 6.2 GB
+     - 36 min 16 s for the flow after synthesis, 6.6 GB
+     -
+   * - Routed netlist equal to its RTL
+     - proved in one piece, 251 s (``make pnr`` calls ``make equiv``)
      -
 
-The run time was measured on an 8-core machine that other jobs kept at a load average of 35 to
-40, with the flow given 4 threads. Clock tree synthesis took 26 minutes of it, mostly its timing
-repair, which built the reset tree once ``rst_n`` was timed and added 25,839 hold buffers.
-Global placement took 14 minutes and detailed routing 10.
+The flow ran with 4 threads on an 8-core machine shared with other jobs. Clock tree
+synthesis took 12 minutes of it, global placement 7 and detailed routing 5.
+
+The hold margin of 10 ps (``HOLD_SLACK_MARGIN``) did not carry through to the routed BC
+corner, where the worst hold path, between two of ``u_xlat_c``'s window registers, meets
+by 0.48 ps. An earlier layout, of the RTL before the last timing fixes,
+met BC hold by 0.38 ps on another path.
 
 The final timing uses extracted parasitics. At BC the platform's fast library has no
 A-to-Y timing group for ``XNOR2x1``, ``XNOR2x2``, ``XOR2x1`` and ``XOR2x2``, and the timer
 passes those arcs by, so BC paths through those cell inputs are not timed.
 
-A second run, on the RTL with those fixes, laid out the host-side egress queue alone
+An earlier run, on the RTL of the previous layout, laid out the host-side egress queue alone
 (``make pnr PNR_BLOCKS=nk_egress_q``, default parameters). It routed with no fault and no
 unrouted net and met setup, but missed hold at its ports.
 
@@ -194,10 +197,8 @@ buffers). In the full design these nets are internal and are timed register to r
 Known limits
 ------------
 
-- The layout of the full design was measured on the RTL before the timing fixes and has not
-  been repeated since.
 - Units laid out alone fail hold at their inputs under the chip's port delays (see above).
-- The margins are thin in places: BC hold meets by 0.38 ps.
+- BC hold meets by 0.48 ps after routing, although hold was repaired to a 10 ps margin.
 - The 128x64 register file routes only from the LEF copy with its straps cut back.
-- The flow takes over 80 minutes for the full design on a shared machine, so CI does not run
-  ``make pnr``.
+- The flow takes 40 to 90 minutes for the full design on a shared machine, so CI does not
+  run ``make pnr``.

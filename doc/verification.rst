@@ -1507,11 +1507,11 @@ hold their value in that case (``timeout_turn`` and ``refuse_held`` in ``nk_loca
 example).
 
 Routed netlists are proved with ``make equiv EQUIV_NETLIST=<routed netlist>``, which leaves
-out the pinless fill, tap and decap cells and gives their count. Two have been run, both
-against the RTL from which their layout was synthesized, which precedes the latest timing
-changes:
+out the pinless fill, tap and decap cells and gives their count. ``make pnr`` calls it on the
+netlist of each block it lays out. The release's full layout was proved against the RTL it
+was synthesized from, and an early trial of one queue before it:
 
-.. list-table:: Equivalence of routed netlists, measured by ``make equiv``
+.. list-table:: Equivalence of routed netlists, measured by ``make pnr`` and ``make equiv``
    :header-rows: 1
    :widths: 30 20 14 12 24
 
@@ -1520,19 +1520,19 @@ changes:
      - Cells
      - Result
      - Check
-   * - full design, layout with every net routed and no router fault
+   * - full design of the release, every net routed and no router fault
      - (defaults)
-     - 485,268
+     - 510,482
      - equivalent
-     - 682 s, 10.4 GB, ``EQUIV_WALL=3600``
+     - 251 s, ``EQUIV_WALL=3600`` (``make pnr``)
    * - ``nk_egress_ram_q``, an early layout trial whose flow failed its own checks
      - ``WIDTH=576``
      - 13,924
      - equivalent
-     - 11 s
+     - 11 s (``make equiv``)
 
 The full layout holds 99 ``fakeregfile_128x64`` and 8 ``fakeregfile_32x46`` macros, and its
 netlist names no fill, tap or decap cell. The ``nk_egress_ram_q`` netlist with a tap, a fill
-and a decap cell added to a copy of it was also proved, with the three cells left out. The same
-full netlist also passes ``make gls GLS_NETLIST=<routed netlist>`` (top/smoke, no unknown
-control output), on the testbench of the same commit.
+and a decap cell added to a copy of it was also proved, with the three cells left out. The
+release's routed netlist also passes ``make gls GLS_NETLIST=<routed netlist>`` (top/smoke,
+1,550 cycles a side with no unknown control output).
