@@ -39,12 +39,12 @@ whole block described below: both ports, translation, the egress queues with the
 TX and RX framing, local requests, the registers, error reporting and containment, MSI-X on
 both sides, the two 256-tag non-posted trackers and the dirty-page tracker. It comes in
 three builds: the default, the build without the tracker (`TRACKER_EN=0`) and the build
-without the segment table (`SEGMENT_EN=0`). No known issue below is a data corruption or a hang in the design. The
-specification's own limits stay, such as the rule that a completer must answer within two
-timeout periods of its request.
+without the segment table (`SEGMENT_EN=0`). No known issue below is a data corruption or a
+hang in the design. The specification's own limits stay, such as the rule that a completer
+must answer within two timeout periods of its request.
 
-Every make target was run once on a clean clone of this RTL for the release, and the table
-under Measured results gives each figure from that run. The full default build was laid
+Every make target was run once for the release on a clean clone, with the RTL as released,
+and the table under Measured results gives each figure from those runs. The full default build was laid
 out in one piece (`make pnr`, block `full`) and its routed netlist proved equal to the RTL.
 The builds without the tracker and without the segment table were linted, elaborated and
 tested, but not laid out.
