@@ -783,7 +783,7 @@ the others 120 or 300, and ``FORMAL_TIMEOUT`` (900 seconds) bounds each run from
 Simulation twins
 ----------------
 
-Twins that the designers' checkers do not already hold are in ``formal/sim``, each bound
+Twins that the RTL's bound checkers do not already hold are in ``formal/sim``, each bound
 to its unit:
 
 .. list-table::
