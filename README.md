@@ -142,8 +142,9 @@ Each line is a weakness of the checks or a step left open, with its reason. No t
 - Synthesis: the worst slack of `make synth` moves by up to about 170 ps between runs of
   nearly the same RTL, because synthesis trades all spare time for area and times wires by
   fan-out alone before any repair. Runs on this RTL and the revisions just before it ranged
-  from -128 ps to +54 ps, on paths that the layout then met. The synthesis script therefore builds against a layout
-  estimate 5% slower than the constraints; the layout at the slow corner is the sign-off.
+  from -128 ps to +54 ps, and the release layout met every one of those paths. The synthesis
+  script therefore builds against a layout estimate 5% slower than the constraints, and the
+  layout at the slow corner is the sign-off.
 - Layout: BC hold meets by 0.48 ps, although hold was repaired to a 10 ps margin. The
   128x64 register file routes only from a copy of its LEF with its M4 power straps moved off
   the pins, because the platform's straps sit 0.024 um from them, inside the end-of-line
