@@ -13,7 +13,7 @@
 
 /* Global */
 #define NK_ID 0x0000u
-#define NK_ID_VALUE 0x4E4B0100u
+#define NK_ID_VALUE 0x4E4B0101u
 #define NK_ID_NAME_MASK 0xFFFF0000u
 #define NK_ID_NAME_SHIFT 16
 #define NK_ID_MAJOR_MASK 0x0000FF00u

@@ -34,7 +34,7 @@ module nk_regs
     output err_event_t err
 );
 
-  localparam logic [31:0] ID_VALUE = 32'h4E4B_0100;
+  localparam logic [31:0] ID_VALUE = 32'h4E4B_0101;
   localparam int unsigned NUM_CNT = 8;
 
   // quadword addresses of our own registers

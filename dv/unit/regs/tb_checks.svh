@@ -4,7 +4,7 @@
 // map offsets, typed in from the register map
 task automatic test_header();
   check(nk_hdr("NK_ID") == 32'h0000, "ID offset");
-  check(nk_hdr("NK_ID_VALUE") == 32'h4E4B_0100, "ID value");
+  check(nk_hdr("NK_ID_VALUE") == 32'h4E4B_0101, "ID value");
   check(nk_hdr("NK_ID_MAJOR_MASK") == 32'h0000_FF00 && nk_hdr("NK_ID_MAJOR_SHIFT") == 8,
         "ID major version field");
   check(nk_hdr("NK_ID_MINOR_MASK") == 32'h0000_00FF && nk_hdr("NK_ID_MINOR_SHIFT") == 0,
@@ -98,7 +98,7 @@ logic [15:0] unmapped_offsets[] = '{
 
 // reset values from the map, on both sides
 task automatic check_reset_values(input int side);
-  expect32(side, nk_hdr("NK_ID"), 32'h4E4B_0100, "ID");
+  expect32(side, nk_hdr("NK_ID"), 32'h4E4B_0101, "ID");
   expect32(side, nk_hdr("NK_BUILD"), 32'h3, "BUILD");
   expect32(side, nk_hdr("NK_STATUS"), 32'h3, "STATUS");
   for (int k = 0; k < 8; k++) begin
@@ -280,7 +280,7 @@ task automatic test_access();
     a = dword_access(1'b0, 16'(nk_hdr("NK_ID")), 0);
     a.strb = 8'hFF;
     apply(no_access(), a, rd_h, rd_c);
-    check(rd_c == 64'h0000_0003_4E4B_0100, "two-dword ID and BUILD read");
+    check(rd_c == 64'h0000_0003_4E4B_0101, "two-dword ID and BUILD read");
   end
 endtask
 
@@ -1334,7 +1334,7 @@ task automatic test_lreq();
              64'h3333_4444_1111_2222, 2, "two-dword read");
   expect_cpl(expected_cpl(1, CPL_SC, 16'h0A0C, 10'h011, 3'd0, 3'b000, 4, 7'h2C, 1), 64'h3333_4444,
              1, "one-dword read, upper half");
-  expect_cpl(expected_cpl(1, CPL_SC, 16'h0A0D, 10'h012, 3'd0, 3'b010, 2, 7'h01, 1), 64'h4E4B_0100,
+  expect_cpl(expected_cpl(1, CPL_SC, 16'h0A0D, 10'h012, 3'd0, 3'b010, 2, 7'h01, 1), 64'h4E4B_0101,
              1, "one-dword read with partial enables");
 
   // UR and CA answers follow the memory read rules
