@@ -20,8 +20,10 @@ SYN_MACRO_LIBS = $(foreach macro,$(SYN_MACRO_NAMES),$(ASAP7_LIB_DIR)/$(macro).li
 SYN_MACRO_MODELS = $(foreach macro,$(SYN_MACRO_NAMES),syn/models/$(macro).sv)
 
 # The platform's own list: the smallest drive strengths congest the router, and scan and
-# clock-gate cells are not used.
-SYN_DONT_USE = *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
+# clock-gate cells are not used. XOR2 and XNOR2 are left out too, because the fast library's
+# A-to-Y and B-to-Y groups of those cells do not match the slow library's, so the timer skips
+# them at BC and a hold failure through them would go unseen.
+SYN_DONT_USE = *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG* XOR2x*_ASAP7* XNOR2x*_ASAP7*
 
 SYN_SDC = syn/nk_ntb_top.sdc
 

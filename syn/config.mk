@@ -21,6 +21,11 @@ export ADDITIONAL_LEFS = $(MACRO_LEF_DIR)/fakeregfile_128x64.lef \
 export ADDITIONAL_LIBS = $(foreach macro,$(REGFILES),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
 export GDS_ALLOW_EMPTY = fake.*
 
+# The platform's list of cells not to use, with XOR2 and XNOR2 added, because at BC their
+# timing groups do not match the WC library's and would go untimed. The platform sets the
+# list with '=' after this file is read, so the override keeps ours.
+override export DONT_USE_CELLS = *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG* XOR2x*_ASAP7* XNOR2x*_ASAP7*
+
 # Macros keep a 5 um channel on each side for their pin column, and are then moved onto the
 # M4 and M5 tracks.
 export MACRO_PLACE_HALO ?= 5 2
