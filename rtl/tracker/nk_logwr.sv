@@ -290,6 +290,17 @@ module nk_logwr
   logic [8:0] to_page;
   logic [8:0] to_mps;
   logic [RING_IDX_W:0] limit;
+  logic [MAX_GUESTS-1:0][32:4] guest_lo;
+  logic [MAX_GUESTS-1:0][RING_IDX_W:0] guest_to_end;
+
+  // Every guest's sums are formed before the head guest is selected, because the head guest
+  // comes late from the run table and the adders would otherwise follow its wide select.
+  always_comb begin
+    for (int g = 0; g < MAX_GUESTS; g++) begin
+      guest_lo[g] = {1'b0, ring_base[g][31:4]} + 29'(emit_idx[g]);
+      guest_to_end[g] = {1'b0, ring_mask[g] - emit_idx[g]} + 1'b1;
+    end
+  end
 
   always_comb begin
     to_page = 9'(SLOTS_PER_PAGE) - 9'(plan_lo[11:SLOT_BYTES_SHIFT]);
@@ -311,8 +322,8 @@ module nk_logwr
       plan_age <= '0;
     end else begin
       plan_guest_early <= head_guest;
-      plan_lo <= {1'b0, ring_base[head_guest][31:4]} + 29'(emit_idx[head_guest]);
-      plan_to_end <= {1'b0, ring_mask[head_guest] - emit_idx[head_guest]} + 1'b1;
+      plan_lo <= guest_lo[head_guest];
+      plan_to_end <= guest_to_end[head_guest];
       plan_guest <= plan_guest_early;
       plan_addr <= {ring_base[plan_guest_early][63:32] + 32'(plan_lo[32]), plan_lo[31:4], 2'b00};
       plan_limit <= LIM_W'(limit);
