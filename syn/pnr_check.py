@@ -9,6 +9,8 @@ from pathlib import Path
 
 MACROS = ("fakeregfile_128x64", "fakeregfile_64x64", "fakeregfile_32x46")
 PHYSICAL = ("TAPCELL", "FILLER", "DECAP")
+# cells whose fast-corner timing groups do not match the slow corner's, so BC skips them
+BC_UNTIMED = ("XOR2x*_ASAP7*", "XNOR2x*_ASAP7*")
 
 
 def fail(text):
@@ -154,6 +156,10 @@ def main():
                     if not cell.startswith(PHYSICAL))
         macros = ", ".join(f"{cells[macro]} {macro}" for macro in MACROS if cells[macro])
         print(f"pnr {block} size: {logic} cells, macros: {macros or 'none'}")
+        untimed_cells = sum(count for cell, count in cells.items()
+                            if any(fnmatch.fnmatchcase(cell, pattern) for pattern in BC_UNTIMED))
+        check("BC timed cells", untimed_cells == 0,
+              f"{untimed_cells} XOR2 or XNOR2 cells, which BC would not time")
     except SystemExit as error:
         check("port delays", False, str(error))
 
