@@ -222,9 +222,11 @@ module nk_logwr
   logic run_open;
   logic run_close;
   logic [RUNS-1:0][CNT_W-1:0] run_len_next;
+  logic [RUN_PTR_W-1:0] run_rd_step;
+  logic [GUEST_W-1:0] head_stay;
+  logic [GUEST_W-1:0] head_move;
 
   assign run_tail   = run_wr - 1'b1;
-  assign head_guest = run_guest[run_rd];
   assign head_run   = (run_count != '0) ? run_len[run_rd] : '0;
   assign run_extend = (accept != '0) && (run_count != '0) && (run_guest[run_tail] == rec_guest);
   assign run_open   = (accept != '0) && !run_extend;
@@ -257,6 +259,18 @@ module nk_logwr
       if (run_close) run_rd <= run_rd + 1'b1;
       run_count <= run_count + RUN_CNT_W'(run_open) - RUN_CNT_W'(run_close);
     end
+  end
+
+  // The head run's guest has a register of its own that always equals run_guest[run_rd],
+  // loaded from the table's next state. Its select fans out to the plan's adders and the pop,
+  // and taking it through the run table's read mux missed the clock.
+  assign run_rd_step = run_rd + 1'b1;
+  assign head_stay = (run_open && run_wr == run_rd) ? rec_guest : run_guest[run_rd];
+  assign head_move = (run_open && run_wr == run_rd_step) ? rec_guest : run_guest[run_rd_step];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) head_guest <= '0;
+    else head_guest <= run_close ? head_move : head_stay;
   end
 
   // slots of each guest in the buffer

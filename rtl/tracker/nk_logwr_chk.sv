@@ -20,6 +20,8 @@ module nk_logwr_chk
     input logic [5:0] tlp_slots,
     input logic [5:0] head_run,
     input logic [GUEST_W-1:0] head_guest,
+    input logic [7:0][GUEST_W-1:0] run_guest,
+    input logic [2:0] run_rd,
     input logic [GUEST_W-1:0] close_next,
     input logic [2:0] max_payload,
     input logic [MAX_GUESTS-1:0] pipe_clear,
@@ -44,6 +46,9 @@ module nk_logwr_chk
     slots_total = '0;
     for (int g = 0; g < MAX_GUESTS; g++) slots_total += guest_slots[g];
   end
+
+  a_head_guest :
+  assert property (@(posedge clk) disable iff (!rst_n) head_guest == run_guest[run_rd]);
 
   a_lp_held :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -163,6 +168,8 @@ bind nk_logwr nk_logwr_chk #(
     .tlp_slots(tlp_slots),
     .head_run(head_run),
     .head_guest(head_guest),
+    .run_guest(run_guest),
+    .run_rd(run_rd),
     .close_next(close_next),
     .max_payload(max_payload),
     .pipe_clear(pipe_clear),
