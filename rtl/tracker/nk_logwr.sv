@@ -225,9 +225,13 @@ module nk_logwr
   logic [RUN_PTR_W-1:0] run_rd_step;
   logic [GUEST_W-1:0] head_stay;
   logic [GUEST_W-1:0] head_move;
+  logic [CNT_W-1:0] head_len;
+  logic [CNT_W-1:0] head_len_next;
+  logic [CNT_W-1:0] len_stay;
+  logic [CNT_W-1:0] len_move;
 
   assign run_tail   = run_wr - 1'b1;
-  assign head_run   = (run_count != '0) ? run_len[run_rd] : '0;
+  assign head_run   = (run_count != '0) ? head_len : '0;
   assign run_extend = (accept != '0) && (run_count != '0) && (run_guest[run_tail] == rec_guest);
   assign run_open   = (accept != '0) && !run_extend;
   assign run_room   = (run_count < RUN_CNT_W'(RUNS));
@@ -240,7 +244,14 @@ module nk_logwr
     end
   end
 
-  assign run_close = (run_count != '0) && (run_len_next[run_rd] == '0);
+  // the head run's entry of run_len_next, from its own register
+  always_comb begin
+    head_len_next = head_len;
+    if (run_count != '0) head_len_next -= CNT_W'(pop);
+    if (run_tail == run_rd && run_extend) head_len_next += CNT_W'(accept);
+  end
+
+  assign run_close = (run_count != '0) && (head_len_next == '0);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -261,16 +272,25 @@ module nk_logwr
     end
   end
 
-  // The head run's guest has a register of its own that always equals run_guest[run_rd],
-  // loaded from the table's next state. Its select fans out to the plan's adders and the pop,
-  // and taking it through the run table's read mux missed the clock.
+  // The head run's guest and length have registers of their own that always equal
+  // run_guest[run_rd] and run_len[run_rd], loaded from the table's next state. The guest fans
+  // out to the plan's adders and the pop, and both missed the clock through the table's read
+  // mux.
   assign run_rd_step = run_rd + 1'b1;
   assign head_stay = (run_open && run_wr == run_rd) ? rec_guest : run_guest[run_rd];
   assign head_move = (run_open && run_wr == run_rd_step) ? rec_guest : run_guest[run_rd_step];
+  assign len_stay = (run_open && run_wr == run_rd) ? CNT_W'(accept) : head_len_next;
+  assign len_move = (run_open && run_wr == run_rd_step) ? CNT_W'(accept)
+      : run_len_next[run_rd_step];
 
   always_ff @(posedge clk) begin
-    if (!rst_n) head_guest <= '0;
-    else head_guest <= run_close ? head_move : head_stay;
+    if (!rst_n) begin
+      head_guest <= '0;
+      head_len <= '0;
+    end else begin
+      head_guest <= run_close ? head_move : head_stay;
+      head_len <= run_close ? len_move : len_stay;
+    end
   end
 
   // slots of each guest in the buffer

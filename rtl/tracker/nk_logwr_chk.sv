@@ -22,6 +22,8 @@ module nk_logwr_chk
     input logic [GUEST_W-1:0] head_guest,
     input logic [7:0][GUEST_W-1:0] run_guest,
     input logic [2:0] run_rd,
+    input logic [7:0][5:0] run_len,
+    input logic [5:0] head_len,
     input logic [GUEST_W-1:0] close_next,
     input logic [2:0] max_payload,
     input logic [MAX_GUESTS-1:0] pipe_clear,
@@ -49,6 +51,9 @@ module nk_logwr_chk
 
   a_head_guest :
   assert property (@(posedge clk) disable iff (!rst_n) head_guest == run_guest[run_rd]);
+
+  a_head_len :
+  assert property (@(posedge clk) disable iff (!rst_n) head_len == run_len[run_rd]);
 
   a_lp_held :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -170,6 +175,8 @@ bind nk_logwr nk_logwr_chk #(
     .head_guest(head_guest),
     .run_guest(run_guest),
     .run_rd(run_rd),
+    .run_len(run_len),
+    .head_len(head_len),
     .close_next(close_next),
     .max_payload(max_payload),
     .pipe_clear(pipe_clear),
