@@ -274,8 +274,10 @@ covers less than the case, the gap is stated in the row.
      - minor
      - Those two kinds of change to a 1.0 test are allowed, and each is listed in the test
        plan.
-     - The test plan's list of changed 1.0 tests (none so far: the ID register still reads
-       minor version 0, and no 1.0 test reads an offset that 1.1 maps).
+     - The test plan's list of changed 1.0 tests: the ID register now reads minor version 1,
+       so the expected ID in the register unit tests (regs/header, regs/reset and its random
+       start variants, regs/access and regs/lreq) and in the top-level register map changed
+       from 0x4E4B0100 to 0x4E4B0101. No 1.0 test reads an offset that 1.1 maps.
    * - DR27
      - With 22 bits of prefix state per queued TLP, an untagged write and a write tagged
        with PASID 0 look the same, so one of them leaves with the wrong prefix.
