@@ -4,7 +4,8 @@
 Half of the drawn lines are control logic (conditions, handshakes and state updates in
 always_ff, always_comb and assign), the rest other logic lines. Lines are picked with shuf
 from a fixed random source, so a draw is repeatable, and lines already in the table are
-passed over. random_source holds the first 256 KiB of
+passed over. With --since REV only the lines that `git diff REV HEAD -- rtl/` adds or changes
+are drawn. random_source holds the first 256 KiB of
 `openssl enc -aes-256-ctr -pass pass:nikko-ntb-mutants -nosalt -pbkdf2 < /dev/zero`.
 """
 
@@ -127,6 +128,30 @@ def mutate(code, operator):
     return new if new != code else None
 
 
+def changed_lines(revision):
+    """Returns the (file, line number) pairs that HEAD adds or changes in rtl/ since revision."""
+    # The numbers are those of HEAD, so the RTL in the worktree must not differ from it.
+    if subprocess.run(["git", "diff", "--quiet", "HEAD", "--", "rtl/"]).returncode != 0:
+        raise SystemExit("draw.py: rtl/ differs from HEAD, so --since cannot place its lines")
+    diff = subprocess.run(["git", "diff", "--no-ext-diff", "--no-color", "--unified=0",
+                           "--src-prefix=a/", "--dst-prefix=b/",
+                           revision, "HEAD", "--", "rtl/"],
+                          capture_output=True, text=True, check=True).stdout
+    lines = set()
+    source = None
+    for line in diff.splitlines():
+        if line.startswith("+++ "):
+            source = line[6:] if line.startswith("+++ b/") else None
+            continue
+        hunk = re.match(r"@@ -\S+ \+(\d+)(?:,(\d+))? @@", line)
+        if hunk and source:
+            start, length = int(hunk.group(1)), int(hunk.group(2) or 1)
+            lines.update((source, number) for number in range(start, start + length))
+    if not lines:
+        raise SystemExit(f"draw.py: no RTL line changed since {revision}")
+    return lines
+
+
 def shuffled(items):
     with tempfile.NamedTemporaryFile("w", suffix=".txt") as listing:
         listing.write("".join(f"{index}\n" for index in range(len(items))))
@@ -145,12 +170,15 @@ def main():
                         help="test that should catch faults in a unit, or in one file "
                         "(rtl/front/nk_xlat.sv=xlat/random)")
     parser.add_argument("--default-test", default="top/smoke")
+    parser.add_argument("--since", metavar="REV",
+                        help="draw only from lines added or changed since this revision")
     args = parser.parse_args()
 
     tests = dict(item.split("=", 1) for item in args.test)
     operators = read_operators()
     rows = read_table(args.table)
     taken = {(row["file"], row["old"]) for row in rows}
+    changed = changed_lines(args.since) if args.since else None
 
     units = args.units or sorted(path.name for path in Path("rtl").iterdir()
                                  if (path / f"{path.name}.f").exists()
@@ -162,6 +190,8 @@ def main():
             texts = [line.split("//", 1)[0].strip() for line in Path(source).read_text().splitlines()]
             for number, code in logic_lines(source):
                 if texts.count(code.strip()) > 1:
+                    continue
+                if changed is not None and (source, number) not in changed:
                     continue
                 kind = "control" if is_control(code) else "other"
                 for operator in operators:
