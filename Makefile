@@ -13,6 +13,7 @@ TEST_TIMEOUT ?= 900
 MODEL_TIMEOUT ?= 300
 TESTS ?=
 MUTANT_TABLE ?= dv/mutants/table.tsv
+MUTANTS ?=
 
 # shipped builds
 TOP = nk_ntb_top
@@ -162,9 +163,10 @@ pnr-%:
 	  | tee -a $(PNR_WORK)/result.txt; \
 	[ $$verdict = pass ]
 
+# MUTANTS='M012 M041' runs those rows alone
 mutants:
 	@python3 dv/mutants/run.py --runner "$(RUN_TESTS)" --jobs $(JOBS) --out $(BUILD)/mutants \
-	  --table $(MUTANT_TABLE)
+	  --table $(MUTANT_TABLE) $(if $(MUTANTS),--only $(MUTANTS))
 
 # deliberate test bugs, each of which a named checker must report
 test-bugs:

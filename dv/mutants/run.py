@@ -99,6 +99,10 @@ def main():
                 return 1
         rows = [row for row in rows if row["unit"] in units]
     if args.only:
+        unknown = sorted(set(args.only) - {row["id"] for row in rows})
+        if unknown:
+            print(f"FAIL  no row {', '.join(unknown)} in {args.table}")
+            return 1
         rows = [row for row in rows if row["id"] in args.only]
     if not rows:
         print(f"FAIL  no mutant to run in {args.table}")
