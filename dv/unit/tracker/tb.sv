@@ -903,6 +903,37 @@ module tb;
     if (value != 32'(timer_guests)) fail("TIMER_GUESTS differs from the model");
   endtask
 
+  // Every bank right after reset, before setup writes anything. The values are those of the
+  // register reference, so a register that only setup would mend is caught here.
+  task automatic check_reset_values();
+    int unsigned expected[int unsigned];
+    int unsigned shared[$] = '{R_CTRL, R_LOAD_LO, R_LOAD_HI, R_CMP_LO, R_CMP_HI, R_TCTRL,
+                               R_PERIOD, R_STALL, R_POOLFULL};
+    int unsigned own[$] = '{R_BASE_LO, R_BASE_HI, R_CONS, R_PROD, R_CREC_LO, R_CREC_HI,
+                            R_PIDX_LO, R_PIDX_HI, R_EPOCH, R_OVF, R_RECORDS, R_EPOCHS,
+                            R_DISCARD};
+    bit [31:0] value;
+
+    // own and shared registers reset to 0 in every bank
+    for (int g = 0; g < GUESTS; g++) begin
+      foreach (own[i]) expected[bank(g, own[i])] = 0;
+      foreach (shared[i]) expected[bank(g, shared[i])] = 0;
+      expected[bank(g, R_SIZE)] = 16;
+    end
+    expected[R_GUEST_EN] = 'h01;
+    expected[R_TIMER_GUESTS] = 'h01;
+    expected[R_GUEST_OVF] = 0;
+    expected[R_GUEST_OVERRUN] = 0;
+    expected[R_GUEST_DRAINING] = 0;
+
+    foreach (expected[offset]) begin
+      csr_read(offset[11] ? SIDE_C : SIDE_H, offset, value);
+      if (value != expected[offset])
+        fail($sformatf("offset %03h reads %h after reset, expected %h", offset, value,
+                       expected[offset]));
+    end
+  endtask
+
   // ---------------------------------------------------------------------------------------
   // tests of guest 0 alone, as in release 1.0
   task automatic test_basic();
@@ -1326,11 +1357,12 @@ module tb;
     repeat (6) @(posedge clk);
     rst_n <= 1'b1;
     @(posedge clk);
+    if (test_name == "reset_values") check_reset_values();
     setup(ring);
     if ($test$plusargs("GUESTS_ALL")) use_guests('{0, 1, 2, 3, 4, 5, 6, 7});
 
     case (test_name)
-      "basic": test_basic();
+      "basic", "reset_values": test_basic();
       "exact": test_exact();
       "short_epochs": test_short_epochs();
       "dense256": test_drain_time(6, "trk_cut_to_crec_lp_cycles");
