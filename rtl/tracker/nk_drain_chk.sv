@@ -4,9 +4,11 @@ module nk_drain_chk
 #(
     parameter int unsigned RESULT_DEPTH = 4,
     parameter int unsigned CLEAR_DEPTH = 8,
+    parameter int unsigned FREE_DEPTH = 4,
     localparam int unsigned BIN_W = $clog2(NUM_BINS),
     localparam int unsigned RESULT_CNT_W = $clog2(RESULT_DEPTH + 1),
-    localparam int unsigned CLEAR_CNT_W = $clog2(CLEAR_DEPTH + 2)
+    localparam int unsigned CLEAR_CNT_W = $clog2(CLEAR_DEPTH + 2),
+    localparam int unsigned FREE_CNT_W = $clog2(FREE_DEPTH + CLEAR_DEPTH + 2)
 ) (
     input logic clk,
     input logic rst_n,
@@ -32,6 +34,9 @@ module nk_drain_chk
     input logic free_valid,
     input logic free_ready,
     input logic [BIN_W-1:0] free_bin,
+    input logic free_fire,
+    input logic free_done,
+    input logic [FREE_CNT_W-1:0] frees_open,
     input logic rec_push,
     input logic rec_ready,
     input logic [2:0] rec_count,
@@ -107,6 +112,16 @@ module nk_drain_chk
   a_clear_room :
   assert property (@(posedge clk) disable iff (!rst_n) clear_count <= CLEAR_CNT_W'(CLEAR_DEPTH));
 
+  // Open frees never pass the depth that the count is sized for, and no free is done while
+  // none is open. A count that wraps either way breaks one of the two at once.
+  a_frees_depth :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      frees_open <= FREE_CNT_W'(FREE_DEPTH + CLEAR_DEPTH + 1));
+
+  a_frees_no_underflow :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      free_done && !free_fire |-> frees_open != '0);
+
   a_push_ready :
   assert property (@(posedge clk) disable iff (!rst_n) rec_push |-> rec_ready);
 
@@ -121,5 +136,6 @@ endmodule
 
 bind nk_drain nk_drain_chk #(
     .RESULT_DEPTH(RESULT_DEPTH),
-    .CLEAR_DEPTH (CLEAR_DEPTH)
+    .CLEAR_DEPTH (CLEAR_DEPTH),
+    .FREE_DEPTH  (FREE_DEPTH)
 ) u_chk (.*);
