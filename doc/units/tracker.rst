@@ -192,7 +192,10 @@ is done and the other half of the bin (``nonempty[!parity][bin]``, with the pari
 the pick) is empty, the bin, key and slot go to a four-entry free queue that drives
 ``free_*``. The core checks the request again (design review DR6), so a stale request is
 harmless, also one that meets a later visit to the same bin (DR6b). The drain counts
-``free_done`` and is idle only when every free request has been answered.
+``free_done`` and is idle only when every free request has been answered. Its checker
+asserts that this count never passes 13 (the free and clear queue depths plus one, which
+its width is sized for) and that no ``free_done`` comes while no free is open, so a count
+that wraps either way fails at once.
 
 The drain work of each guest is counted (design review DR22). The count of guest ``g`` goes
 up at each read of one of its bins and down at the ``clr_done`` of its clear, and
@@ -387,8 +390,12 @@ tested by the bin map's unit bench and in the top-level tests.
    * - guests_small_ring, guests_random_init
      - the random guest test with a 32-slot ring and 96 bins, and from a random initial
        state of every flop in ``nk_tracker``
+   * - reset_values
+     - every register of the eight banks and the guest registers read right after reset,
+       before the setup writes, against the register reference's reset values, then the
+       basic test with all guests
 
-All twenty-six run with the stand-in core and the product's drain in ``make test``.
+All twenty-seven run with the stand-in core and the product's drain in ``make test``.
 
 Drain time from the cut to the completion record's first beat at the LP port, as the
 ``trk_cut_to_crec_lp_cycles`` target lines of ``make test``, and to the last guest's
