@@ -1298,7 +1298,8 @@ Results
 
 ``make test`` ran all 322 tests of the nine suites on eight jobs, with the simulation twins
 of the formal proofs bound in the top-level builds, and every one passed. The figures
-below are from that run.
+below are from that run. ``tracker/reset_values`` was added after it and passes when run
+alone with ``make test TESTS=tracker/reset_values``.
 
 Verilator 5.052 reads the testbench with the design without error (``--lint-only
 --timing``, lint and style warnings off, and SYMRSVDWORD off for the argument named
@@ -1584,35 +1585,295 @@ The two cover points of the tag reuse group that earlier runs missed are reached
 Mutants
 -------
 
-``dv/mutants/table.tsv`` holds 30 one-line faults in the RTL, the deliberate test bugs of the
-mutant run. ``dv/mutants/draw.py`` drew their lines with ``shuf`` across the units, half of
-them in control logic, and picked each fault from a fixed list of operators
-(``dv/mutants/operators.tsv``). Each row gives the old and the new text and the test that
-must catch it. ``make mutants`` applies every row to its own copy of ``rtl/`` and runs the
-row's test there, and ``make mutants-ci`` runs the rows of the units listed in
-``dv/mutants/ci_units.txt``, which now holds every unit. A mutant is killed when its test
-fails, the cycle watchdog included. A build error or a wall-clock time-out is no kill, and
-neither is a test that already fails on the design. Rows are only added, and a row leaves
-the table only when it does not build or its line is gone (M036 replaced M026 that way).
-The RTL of per-guest tracking and of the PASID tables removed the lines of M010, M012, M021
-and M023, so those rows left the table and M037 to M040 were drawn in the same units (two
-in the front end, two in the tracker). Two rows got a new test: M022, whose drain count of
-free requests now matters only to the hold discard of a draining guest, is killed by
-``top/guest_late_park_freed``, and M038, a reset value of the window commit, by
-``xlat/reset``, an access in the first cycles after reset.
+``dv/mutants/table.tsv`` holds the deliberate test bugs of the mutant run, one-line faults in
+the RTL. Each row gives the old and the new text of its line and the test that must catch
+it. ``dv/mutants/draw.py`` draws the lines with ``shuf`` from a fixed random source, half of
+them in control logic, and picks each fault from a fixed list of operators
+(``dv/mutants/operators.tsv``), so the same call draws the same rows again. ``make mutants``
+applies every row to its own copy of ``rtl/`` and runs the row's test there, and
+``make mutants MUTANTS='M012 M041'`` runs the named rows alone. ``make mutants-ci`` runs the
+rows of the units listed in ``dv/mutants/ci_units.txt``, which holds every unit (front,
+egress, nptrk, regs and tracker). A mutant is killed when its test fails, the cycle
+watchdog and the bound checkers included. A build error or a wall-clock time-out is no
+kill, and neither is a test that already fails on the design.
 
-.. list-table:: Mutants, measured by ``make mutants-ci``
+Rows are only added, and the table is committed before its new rows are run. A row leaves
+the table only when it does not build or its line is gone, as M026 did when the cut timer
+lost its line (M036 was drawn in its place). The table now has 43 rows from three draws:
+
+* 30 rows across the units, drawn for release 1.0.
+* M037 to M040, drawn in the front end and the tracker when per-guest tracking came in.
+* M041 to M050, drawn over the RTL lines that release 1.1 added or changed, with
+  ``python3 dv/mutants/draw.py --count 10 --since 54decd6``. With ``--since`` the draw
+  takes only the lines that ``git diff 54decd6 HEAD -- rtl/`` adds or changes (54decd6 is
+  the release 1.0 commit) in the units' file lists, so the bound checkers and the shared
+  package, interface and top files are left out. It had 602 control and 123 other
+  candidates and drew five of each.
+
+M012, M021 and M023 left the table with M010 as rows whose lines were gone, but only M010's
+line was rewritten: the RID enable is now taken from the table write. The other three lines
+were extended. M012's check of memory requests gained the prefix term after it, and the
+plan of M021 and the reset of M023 now carry a guest index. These three rows are back at
+their present lines, each with its old operator applied to the present text, and M037 to
+M040 stay.
+
+M022 swaps the sign of the count of open free requests in the drain (``frees_open``). The
+4-bit count then steps down by one at every free and every ``free_done``, so after a
+multiple of eight frees it is back at zero. Until now only ``top/guest_late_park_freed``
+caught it, because that test frees five bins before its case, and after eight frees the
+fault would have passed. The drain's checker now bounds the count. ``a_frees_depth`` asserts
+that it never passes 13, the free and clear queue depths plus one that its width is sized
+for, and ``a_frees_no_underflow`` that no free is done while none is open. The faulty count
+goes from 0 to 15 at the first free after every return to zero, so ``a_frees_depth`` fails
+at the first free of any test whatever came before. M022's row now names
+``tracker/basic``, which fails there, and ``tracker/pool``, ``tracker/guests_basic``, ``tracker/random``,
+``top/tracker_random`` and ``top/guest_late_park_freed`` fail on the same assertion when
+M022 is run against them. ``top/smoke`` frees no bin and passes with it.
+
+M050 resets the consumer index of every ring to all ones. Every test wrote RING_CONS in its
+setup, so none saw it. ``tracker/reset_values`` reads every bank of the tracker right after
+reset, before its setup writes, and compares each register with the reset value of the
+register reference.
+
+.. list-table:: Mutant results, measured by ``make mutants-ci``
    :header-rows: 1
    :widths: 30 70
 
    * - Result
      - Rows
    * - killed
-     - 28
+     - 39
    * - survived, waived
      - M014 and M032
+   * - survived, open
+     - M047 and M048
 
-The two survivors are waived with reasons and are not shown equivalent:
+.. list-table:: Mutant rows, measured by ``make mutants-ci``
+   :header-rows: 1
+   :widths: 8 26 16 30 20
+
+   * - Row
+     - File
+     - Operator
+     - Test
+     - Result
+   * - M002
+     - ``nk_tx_frame.sv``
+     - invert_if
+     - egress_q/credit_skip
+     - killed
+   * - M003
+     - ``nk_egress_ram_q.sv``
+     - force_ones
+     - egress_q/random_a
+     - killed
+   * - M004
+     - ``nk_local_req.sv``
+     - eq_to_ne
+     - regs/lreq
+     - killed
+   * - M005
+     - ``nk_binmap.sv``
+     - and_to_or
+     - binmap/soak300
+     - killed
+   * - M006
+     - ``nk_xlat_route.sv``
+     - drop_and_term
+     - xlat/routing
+     - killed
+   * - M008
+     - ``nk_rx_decode.sv``
+     - swap_ternary
+     - rx_frame/decode
+     - killed
+   * - M011
+     - ``nk_xlat_route.sv``
+     - drop_and_term
+     - xlat/routing
+     - killed
+   * - M012
+     - ``nk_rx_decode.sv``
+     - and_to_or
+     - rx_frame/decode
+     - killed
+   * - M013
+     - ``nk_local_req.sv``
+     - plus_to_minus
+     - regs/lreq
+     - killed
+   * - M014
+     - ``nk_npt_timeout.sv``
+     - const_inc
+     - np_tracker/random_long
+     - survived, waived
+   * - M015
+     - ``nk_local_req.sv``
+     - zero_to_one
+     - top/smoke
+     - killed
+   * - M016
+     - ``nk_egress_q.sv``
+     - one_to_zero
+     - egress_q/random_a
+     - killed
+   * - M017
+     - ``nk_egress_q.sv``
+     - one_to_zero
+     - egress_q/random_a
+     - killed
+   * - M018
+     - ``nk_xlat.sv``
+     - one_to_zero
+     - xlat/random
+     - killed
+   * - M020
+     - ``nk_rx_frame.sv``
+     - plus_to_minus
+     - rx_frame/decode
+     - killed
+   * - M021
+     - ``nk_logwr.sv``
+     - plus_to_minus
+     - tracker/random_small_ring
+     - killed
+   * - M022
+     - ``nk_drain.sv``
+     - plus_to_minus
+     - tracker/basic
+     - killed
+   * - M023
+     - ``nk_epoch.sv``
+     - zero_to_one
+     - tracker/random
+     - killed
+   * - M024
+     - ``nk_err.sv``
+     - one_to_zero
+     - regs/errors
+     - killed
+   * - M025
+     - ``nk_rx_frame.sv``
+     - force_ones
+     - rx_frame/decode
+     - killed
+   * - M027
+     - ``nk_msix.sv``
+     - force_ones
+     - regs/msix
+     - killed
+   * - M028
+     - ``nk_egress_pkg.sv``
+     - one_to_zero
+     - egress_q/random_a
+     - killed
+   * - M029
+     - ``nk_xlat_route.sv``
+     - force_ones
+     - xlat/routing
+     - killed
+   * - M030
+     - ``nk_egress_q.sv``
+     - plus_to_minus
+     - egress_q/random_a
+     - killed
+   * - M032
+     - ``nk_bitmap.sv``
+     - force_ones
+     - binmap/soak300
+     - survived, waived
+   * - M033
+     - ``nk_regs.sv``
+     - plus_to_minus
+     - regs/route
+     - killed
+   * - M034
+     - ``nk_logwr.sv``
+     - const_dec
+     - tracker/short_epochs
+     - killed
+   * - M035
+     - ``nk_np_tracker.sv``
+     - force_ones
+     - np_tracker/random_long
+     - killed
+   * - M036
+     - ``nk_bitmap.sv``
+     - eq_to_ne
+     - top/tracker_random
+     - killed
+   * - M037
+     - ``nk_xlat_route.sv``
+     - and_to_or
+     - xlat/random
+     - killed
+   * - M038
+     - ``nk_xlat_regs.sv``
+     - force_ones
+     - xlat/reset
+     - killed
+   * - M039
+     - ``nk_cut_timer.sv``
+     - eq_to_ne
+     - top/guest_random
+     - killed
+   * - M040
+     - ``nk_epoch.sv``
+     - plus_to_minus
+     - top/guest_random
+     - killed
+   * - M041
+     - ``nk_drain.sv``
+     - plus_to_minus
+     - tracker/guests_basic
+     - killed
+   * - M042
+     - ``nk_trk_regs.sv``
+     - ne_to_eq
+     - tracker/timer
+     - killed
+   * - M043
+     - ``nk_trk_regs.sv``
+     - invert_if
+     - tracker/guests_basic
+     - killed
+   * - M044
+     - ``nk_xlat.sv``
+     - const_inc
+     - top/guest_random
+     - killed
+   * - M045
+     - ``nk_tracker.sv``
+     - const_inc
+     - top/guest_cut_all
+     - killed
+   * - M046
+     - ``nk_err.sv``
+     - force_ones
+     - regs/reset
+     - killed
+   * - M047
+     - ``nk_epoch.sv``
+     - force_ones
+     - tracker/guests_basic
+     - survived
+   * - M048
+     - ``nk_epoch.sv``
+     - force_ones
+     - tracker/guests_basic
+     - survived
+   * - M049
+     - ``nk_trk_regs.sv``
+     - zero_to_one
+     - tracker/ring_overflow
+     - killed
+   * - M050
+     - ``nk_trk_regs.sv``
+     - force_ones
+     - tracker/reset_values
+     - killed
+
+Four rows survive. M014 and M032 are waived with reasons and are not shown equivalent:
 
 * M014 starts the age clear of the timeout unit at tag 1, so tag 0's age keeps its old value
   through reset. Tag 0's age is cleared when the tag goes live, a free tag does not age, and
@@ -1622,6 +1883,15 @@ The two survivors are waived with reasons and are not shown equivalent:
 * M032 resets the bitmap store's ``clr_pending`` to ones. It is read only while ``clr_busy``
   is set, and every accepted clear loads it, so its reset value should not reach an output.
   eqy was not run, because it matches the register by name and compares its reset value.
+
+M047 and M048 are open. They reset a guest's ``cut_time`` and ``closing_epoch`` in the
+epoch unit to all ones. Both registers are loaded at every cut of their guest, and by
+reading the RTL they are used only for that guest's records and completion record, which
+come after a cut. So the reset value should not reach an output, and no test can catch
+it. Neither is proved equivalent: eqy compares the reset value of a register matched by
+name, and the proof would have to follow the guest from its cut through the drain to the
+log writer. The table allows two waivers, and M014 and M032 hold them, so ``make
+mutants-ci`` fails on these two rows until they are proved equivalent.
 
 Gate-level simulation
 ---------------------
