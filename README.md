@@ -45,9 +45,10 @@ timeout periods of its request.
 
 Release 1.1 adds PASID-tagged tracking per guest. Both of its features, the PASID prefix
 through the bridge and tracking per guest, are built, and they pass lint, synthesis lint,
-`make test`, `make formal`, `make mutants-ci`, `make coverage` and `make synth` in the runs
-given below, with both 1.1 targets met. The closure of release 1.1 is not done: mutants
-drawn over the new RTL, the layout of the present RTL and the proof of its routed netlist.
+`make test`, `make formal`, `make coverage` and `make synth` in the runs given below, with
+both 1.1 targets met. Ten mutants were drawn over the new RTL, and `make mutants-ci` fails
+on two of them that survive, M047 and M048. The closure of release 1.1 is not done: those
+two mutants, the layout of the present RTL and the proof of its routed netlist.
 So the ID register still reads minor version 0, and the layout, equivalence and gate-level
 figures below are those of release 1.0's RTL. No known issue below is a data corruption or
 a hang in the design.
@@ -100,7 +101,7 @@ The tools and the step each one runs are listed in [tools/README.rst](tools/READ
 | `make test` | every unit and top-level test on fixed seeds with assertions on, and the targets |
 | `make test TESTS='top/smoke np_tracker/b2b'` | chosen tests |
 | `make elab` | synthesis lint of the three builds: no latch, loop, undriven or multiply driven net |
-| `make mutants`, `make mutants-ci` | the mutant table, all rows or the rows of units in CI (every unit's rows are in CI) |
+| `make mutants`, `make mutants-ci` | the mutant table, all rows or the rows of units in CI (every unit's rows are in CI); `MUTANTS='M012 M041'` runs chosen rows |
 | `make coverage` | line and branch coverage of the RTL under Verilator over every test, with the test plan's cover points |
 | `make formal` | the formal proofs, one line per property |
 | `make formal-twins` | unit tests with the proofs' simulation twins bound in |
@@ -125,7 +126,7 @@ a run on the present RTL. The limits are the requirements' figures.
 |---|---|---|---|
 | Lint, three builds | clean | clean | `make lint` |
 | Synthesis lint, three builds | no latch, loop, undriven or multiply driven net | clean | `make elab` |
-| Tests, unit and top level, three builds | all pass | 322 of 322 pass, none listed as known failures | `make test` |
+| Tests, unit and top level, three builds | all pass | 322 of 322 pass, none listed as known failures; tracker/reset_values, added after that run, passes when run alone | `make test` |
 | Posted-write latency, C RX pins to H TX pins, idle bridge with credit | at most 12 cycles, equal in both builds, for tracker hit and allocate | 10 cycles in both builds, untracked, tracked new region, tracked same region, and with a PASID prefix (table off and hit) | `make test` (top/latency, top/latency_notrk, top/latency_pasid, top/latency_pasid_notrk) |
 | Inbound 256-byte writes over 200 regions, cut every 16,384 cycles | at least 97% of the build without the tracker | 50.21 against 51.20 bytes per cycle, 98.1% | `make test` (top/tracked_tput, top/tracked_tput_notrk) |
 | Cut to completion record and MSI-X at H TX, 256 dirty bins, host data at half load | at most 1,500 cycles | 828 (all dense), 668 (sparse mix) | `make test` (top/drain_dense, top/drain_sparse) |
@@ -134,7 +135,7 @@ a run on the present RTL. The limits are the requirements' figures.
 | 512-byte reads from the host, completer latency 800 cycles | at least 53.2 bytes of read data per cycle | 56.9 | `make test` (top/read_bw) |
 | Containment exit, 256 live tags, idle H TX | by C + 261, the specification's bound | C + 258 to C + 259 | `make test` (top/contain_exit_idle) |
 | Expiry and release order of the non-posted trackers | every expiry and release at the cycle and tag of the pick rule | exact by cycle in 13 unit tests; at the top level the order is exact and each timeout completion is on H TX exactly 6 cycles after its expiry | `make test` (np_tracker/pick_*, top/expiry_order_*, top/err_flood) |
-| Mutants, one-line faults drawn across the units | every one killed, at most two waived | 28 of 30 killed; M014 and M032 waived with reasons, not shown equivalent (M036 replaced M026, and M037 to M040 replaced M010, M012, M021 and M023, whose lines are gone) | `make mutants-ci` |
+| Mutants, one-line faults drawn across the units | every one killed, at most two waived | not met: 39 of 43 killed, M014 and M032 waived with reasons and not shown equivalent, M047 and M048 survive and are open. M036 replaced M026, whose line is gone. Of M010, M012, M021 and M023 only M010's line was rewritten, so M012, M021 and M023 are back at their extended lines beside M037 to M040, and M041 to M050 are drawn over the 1.1 lines | `make mutants-ci` |
 | RTL line and branch coverage, three builds | at least 90% each, every exclusion with a reason, the test plan's cover points | 94.2% of lines and 97.0% of branches over all 322 tests of `make test`; each build alone at least 94.1% and 96.7%; 47 of 47 cover points hit | `make coverage` |
 | Formal proofs | every property proved, or bounded at its stated depth | 139 properties proved, 1 bounded at its stated depth (timeout progress, 52 cycles), 29 cover statements reached, none failed; the bin map and epoch proofs run at two guests | `make formal` |
 | Protocol models | no error | ordering model 1,842,038 states, tracker pipeline model 506,720 states, two-guest tracker pipeline model 395,472 states, no error found | `make model` |
@@ -163,8 +164,8 @@ Each line is a weakness of the checks or a step left open, with its reason. No t
   layout at the slow corner is the sign-off.
 - Release 1.1 is not closed: the present RTL (PASID prefix and tracking per guest) is not
   laid out, its routed netlist is not proved, `make equiv-units` and `make gls` were not run
-  on it, and no mutant rows were drawn over the lines that 1.1 added (the four drawn rows
-  only replace rows whose lines are gone). The ID register reads minor version 0 until then.
+  on it, and two of the mutant rows drawn over the lines that 1.1 added survive (M047 and
+  M048, below). The ID register reads minor version 0 until then.
 - Layout: BC hold meets by 0.48 ps, although hold was repaired to a 10 ps margin. The
   128x64 register file routes only from a copy of its LEF with its M4 power straps moved off
   the pins, because the platform's straps sit 0.024 um from them, inside the end-of-line
@@ -191,9 +192,13 @@ Each line is a weakness of the checks or a step left open, with its reason. No t
   misses.
 - Mutants: M014 and M032 are the two waived survivors, with their reasons, and are not shown
   equivalent (eqy did not finish on the non-posted tracker in 15 minutes, and it cannot
-  compare a changed reset value). M022 (the drain's count of free requests) is killed by
-  top/guest_late_park_freed only because that test frees five bins before its case; after a
-  multiple of eight frees the count wraps back to zero and the fault would pass unseen.
+  compare a changed reset value). M047 and M048 survive without a waiver, so
+  `make mutants-ci` fails. They set the reset value of a guest's cut time and closing epoch
+  in the epoch unit to all ones. Both are loaded at every cut, and by reading the RTL they
+  reach only records written after a cut, so no test can see them. They are not proved
+  equivalent, for the same reason as M032. Of the five rows drawn outside control logic
+  over the 1.1 lines, four change a reset value, because 60 of the 123 candidates there
+  load a register with a constant of all zeros or all ones.
 - The tracker pipeline model runs at two bins and two keys with a descriptor FIFO of depth
   two, with the log writer's record wait, and finds DR6b when the visit check is removed.
   With three keys it does not finish in five minutes. The two-guest model runs at one bin,
