@@ -1888,10 +1888,10 @@ M047 and M048 are open. They reset a guest's ``cut_time`` and ``closing_epoch`` 
 epoch unit to all ones. Both registers are loaded at every cut of their guest, and by
 reading the RTL they are used only for that guest's records and completion record, which
 come after a cut. So the reset value should not reach an output, and no test can catch
-it. Neither is proved equivalent: eqy compares the reset value of a register matched by
-name, and the proof would have to follow the guest from its cut through the drain to the
-log writer. The table allows two waivers, and M014 and M032 hold them, so ``make
-mutants-ci`` fails on these two rows until they are proved equivalent.
+it. Neither is proved equivalent, and eqy was not run, because it compares the reset value
+of a register matched by name and the proof would have to follow the guest from its cut
+through the drain to the log writer. The table allows two waivers, and M014 and M032 hold
+them, so ``make mutants-ci`` fails on these two rows until they are proved equivalent.
 
 Gate-level simulation
 ---------------------
