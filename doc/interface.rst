@@ -366,15 +366,33 @@ The forwarded header uses the 3-DW form when the translated address is below 4 G
 the 4-DW form otherwise. Fmt follows. Every other field is kept, except the requester ID,
 and the tag of a non-posted request (see below).
 
-Window registers are shadowed. Software writes the shadow set. A write to the window's
-control register commits the set. The commit takes effect between two TLPs, so every TLP
-is translated wholly with the old or wholly with the new window. While a commit is in
-progress its window's status bit is set and shadow writes to that window are held, then
-applied once the commit has passed. A commit applied in cycle 7 of its register write (the
-cycle ``W``) governs every TLP whose first beat reaches the RX pins of either port in
-cycle ``W`` or later, that is 7 or more cycles after the committing write itself. The
-segment, requester-ID and PASID tables and their enables are written directly and take
-effect in the same way.
+Window registers are shadowed. Software writes the shadow set, and a write to the window's
+control register (CTRL) commits the set. The commit takes effect between two TLPs, so every
+TLP is translated wholly with the old or wholly with the new window.
+
+A commit starts in a cycle ``S`` and governs every TLP whose first beat reaches the RX pins
+in cycle ``S`` or later. Every earlier TLP is translated with the old window. A CTRL write
+applied in cycle ``W`` starts its commit in ``S = W`` when no commit of that window is in
+progress in ``W``, which is 7 cycles after the first beat of the CTRL write is on the RX
+pins. A commit is in progress from the cycle after its CTRL write is applied to cycle
+``S + 4``, and WSTATUS bit 0 reads 1 meanwhile. While it is in progress, every write to the
+window is held, and a held CTRL write starts its own commit in cycle ``S + 5``, when the
+commit before it has passed. A held write reaches the shadow in that cycle ``S + 5``.
+
+A read of a window register returns the shadow as it was at the start of the cycle in which
+the read is applied. So it returns a write applied directly from the next cycle on, and a
+held write from cycle ``S + 6`` on, ``S`` being the start of the commit that held it. For
+example, a host CTRL write whose first beat is on H RX in cycle 100 is applied and starts
+its commit in cycle 107. A read of that window from either side whose first beat is on its
+RX pins in cycle 101 or later returns the new CTRL, and one in cycle 100 returns the old.
+WSTATUS bit 0 reads 1 for reads whose first beat arrives in cycles 101 to 104 and 0 from
+cycle 105 on. Every TLP whose first beat is on the RX pins in cycle 107 or later is
+translated with the new window. A second CTRL write to that window applied in cycle 109 is
+held and starts its commit in cycle 112.
+
+The segment, requester-ID and PASID tables and their enables are written directly. A write
+applied in cycle ``W`` governs every TLP whose first beat reaches the RX pins in cycle ``W``
+or later, and a read applied in a later cycle returns it.
 
 When window 0 is in segment mode and the segment is out of range or invalid, the request
 is a window miss. Higher windows are not tried. A segment shift below 12 acts as 12 and one
@@ -627,6 +645,30 @@ guest's writes tracked from the next TLP boundary on, in the epoch that the clea
 opened, and is not a cut. A clear and a cut of the same guest in one cycle are one cut.
 Clearing the master enable causes no cut and is never refused.
 
+When both sides write GUEST_EN in the same cycle, the chassis's value is the one written.
+The host's value has no effect of its own, so it neither sets a bit nor cuts a guest. A bit
+that the chassis's value clears cuts its guest, or is refused while the guest drains, as a
+clear from one side would. The register then reads the chassis's value, with every bit
+whose clear was refused still set. For example, with GUEST_EN at 0x09, a host write of
+0x01 and a chassis write of 0x09 in one cycle leave 0x09 and cut no guest, while a host
+write of 0x09 and a chassis write of 0x01 cut guest 3 and leave 0x01, or leave 0x09 and
+set guest 3's cut overrun if guest 3 drains.
+
+A cut does not depend on the own enable. A guest whose own enable is clear is cut like any
+other, by its CUT register, by GUEST_CUT or by the timer, and its cut is refused only while
+it drains. Its closing epoch holds no tracked write, because the clear was itself a cut and
+closed the last epoch that could hold one. So the drain writes no record, but it still
+writes the producer index (RING_PROD, unchanged), then the completion record and then
+raises the guest's epoch interrupt, as for any epoch. The completion record carries the
+overflow flag only when overflow was declared for that epoch, which for a guest without
+writes happens only by a host containment. EPOCH and EPOCHS_CNT count the epoch.
+
+The log ring base, PIDX_ADDR and CREC_ADDR that an epoch's log writes use are the values of
+the guest's registers in the cycle of its cut. A write to them applied in that cycle or
+later, during the drain included, is read back from the next cycle on but is used first by
+the epoch that the guest's next cut closes. So every record, the producer index and the
+completion record of one epoch go to the addresses that were set when it was cut.
+
 Guests drain at the same time and complete in any order. A guest completes when its old
 epoch's writes have all reached the bitmaps or been discarded, every bin it owns has been
 drained for that epoch, no drain work of that guest is in flight, and every TLP decoded at
@@ -651,13 +693,34 @@ that many cycles after each timer cut.
 EPOCH reads 0 after reset and counts the cuts that were taken. A record carries bits [7:0]
 of its epoch number and the completion record the whole 32-bit number.
 
-A cut that fires while the previous epoch is still being drained is refused. It sets the
-sticky cut-overrun status (TRK_OVF bit 1) and raises the cut-overrun interrupt, and the epoch goes on. The
-drain of an epoch lasts from its cut to the cycle after the one in which its completion
-record entered LP, and TRK_STATUS bit 1 reads 1 meanwhile. The record reaches the TX pins
-three cycles or more after it entered LP, so a cut that fires in or after the cycle in
-which the completion record is on H TX is taken, also when the epoch interrupt has not
-been sent yet.
+A register cut fires in the cycle in which its CUT, GUEST_CUT or GUEST_EN write is
+applied, 7 cycles after the write's first beat is on the RX pins of either port. So for a
+cut write whose first beat is on the RX pins in cycle ``R``, a TLP whose first beat is on
+C RX in cycle ``R + 6`` or earlier belongs to the closing epoch, and one in ``R + 7`` or
+later to the new epoch. A read of EPOCH whose first beat is on the RX pins in cycle
+``R + 1`` or later returns the new number.
+
+A cut that fires while the previous epoch of its guest is still being drained is refused.
+It sets the sticky cut-overrun status (TRK_OVF bit 1) and raises the cut-overrun interrupt,
+and the epoch goes on. Let ``E`` be the cycle in which the guest's completion record
+enters LP. The drain lasts from the cycle after the cut to cycle ``E + 1``, and TRK_STATUS
+bit 1 and the guest's bit of GUEST_DRAINING read 1 meanwhile. So a cut of that guest that
+fires in cycle ``E + 1`` or earlier is refused, and one that fires in ``E + 2`` or later is
+taken. EPOCHS_CNT counts the epoch at the same point, so a read applied in cycle ``E + 2``
+or later sees the drain over and the epoch counted, and one applied in ``E + 1`` sees
+neither. The epoch interrupt is raised after that, so its message leaves H TX after the
+completion record.
+
+The completion record is one beat, and it is on the H TX pins in cycle ``T = E + 3`` when
+it waits for nothing in LP, as when H TX has had posted credit and has carried only the
+guest's own log writes since its cut. Otherwise ``T`` is later. So a cut that fires in
+cycle ``T - 1`` or later is always taken, and when the record waits for nothing, one that
+fires in ``T - 2`` or earlier is refused. For a register cut this means that a write whose
+first beat is on the RX pins in cycle ``T - 8`` or later is taken and one in ``T - 9`` or
+earlier is refused. For example, if guest 7's completion record is on H TX in cycle 5000
+after a drain with no other host traffic, a host GUEST_CUT write of 0x80 whose first beat
+is on H RX in cycle 4992 cuts guest 7 in cycle 4999, and the same write in cycle 4991 is
+refused and sets guest 7's cut overrun. The rule is the same for every guest.
 
 What is recorded
 ~~~~~~~~~~~~~~~~
@@ -784,12 +847,38 @@ declares it for the epoch being recorded of every guest and, for every guest who
 is draining when the containment begins, for that epoch too. The flush drops the record
 writes that wait in LP, but the producer index written after it still counts their slots,
 which hold stale data. So the completion record of the draining epoch carries the overflow
-flag, and software reads none of that epoch's records. Overflow is kept
-twice. The sticky status bit (TRK_OVF bit 0) stays set until software clears it. A
-per-parity bit (TRK_OVF bit 2 or 3) records that the epoch lost something, is reported in
-that epoch's completion record and is cleared only by writing that record. So a write
-discarded after software cleared the sticky status is still declared in its own epoch's
-record.
+flag, and software reads none of that epoch's records. Every slot that a kept record write
+of that epoch fills holds that epoch's record data, so whatever lands names only pages
+written in that epoch. But the slots of the dropped writes keep what they held before
+(records of an earlier epoch, for example), and a kept write can begin inside a full
+record whose first slots were dropped, so the slots under that producer index cannot be
+parsed as records. Overflow is kept twice. The sticky status bit (TRK_OVF bit 0) stays set
+until software clears it. A per-parity bit (TRK_OVF bit 2 or 3) records that the epoch
+lost something, is reported in that epoch's completion record and is cleared only by
+writing that record. So a write discarded after software cleared the sticky status is
+still declared in its own epoch's record.
+
+Counters
+~~~~~~~~
+
+Each guest counts in its own bank. RECORDS_CNT counts one for each short or full record
+when the log writer takes it into the ring, that is when its slots are reserved. A record
+dropped because the ring is full is not counted, and one that a host containment's flush
+drops later is. EPOCHS_CNT counts one for each epoch whose completion record enters LP,
+also when the flush drops that record later, and so it counts epochs, not interrupts.
+DISCARD_CNT counts one for each tracked write of the guest that is discarded, at the stall
+limit, for finding no bin while the guest's sticky overflow is set, or because a draining
+guest's drain would otherwise wait for it (see Bins and stalls). A write dropped while the
+master enable is clear is not counted.
+
+A read applied in cycle ``N`` sees every count made in cycle ``N - 1`` or earlier, and a
+write that clears a counter in the cycle of a count leaves the count of that cycle. The
+records and discards of an epoch's writes are all counted before its completion record
+enters LP, and the epoch itself in cycle ``E + 1`` (see Epochs and cuts). So a read
+applied in or after the cycle in which a guest's completion record is on H TX counts every
+record and discard of that epoch and of the earlier ones, and that epoch itself. Records
+of one epoch are taken over its drain, and a record is counted at least 5 cycles before
+the first beat of the TLP that carries it is on H TX.
 
 Errors
 ------
@@ -1095,9 +1184,15 @@ Where requests meet
    * - a window commit while writes to that window are in flight
      - each TLP is translated wholly with the old or wholly with the new window, in
        arrival order at the first translation stage
-   * - a shadow write to a window whose commit is in progress
-     - held until the commit has passed, then applied. Until then a read of the register
-       returns the value before the held write
+   * - a shadow write to a window whose commit is in progress, or from the chassis in the
+       cycle of a host CTRL write to the same window
+     - held until the commit has passed, then applied in cycle S + 5 of the commit that
+       started in S. A read of the register returns the held value from cycle S + 6 on
+       and the value before it until then
+   * - a read of a window register in the cycles after a CTRL write to it
+     - a read applied in a later cycle returns the new shadow, and WSTATUS bit 0 reads 1
+       up to cycle S + 4 of the commit. The translation uses the new window for every TLP
+       whose first beat is on the RX pins in cycle S or later
    * - a CTRL write to a window whose commit is in progress, or from the chassis in the
        cycle of a host CTRL write to the same window
      - held, and committed after the first commit, so the two commits take effect in that
@@ -1112,6 +1207,24 @@ Where requests meet
      - one cut
    * - a cut while the previous epoch drains
      - refused, sticky cut overrun
+   * - a cut near the end of a drain whose completion record enters LP in cycle E
+     - refused if it fires in cycle E + 1 or earlier, taken from cycle E + 2 on, which is
+       the cycle before the record is on H TX when it waits for nothing in LP
+   * - a cut of a guest whose own enable is clear
+     - taken as any cut. The empty epoch drains without records, writes the unchanged
+       producer index and the completion record, raises the epoch interrupt and counts in
+       EPOCH and EPOCHS_CNT
+   * - GUEST_EN written by both sides in one cycle with different values
+     - the chassis's value is written and the host's has no effect. A bit that the
+       chassis's value clears cuts its guest, or is refused and stays set while the guest
+       drains
+   * - RING_BASE, PIDX_ADDR or CREC_ADDR of a guest written while the guest drains
+     - read back at once. The draining epoch keeps the values of its cut, and the new
+       values apply from the epoch that the next cut closes
+   * - several epochs of a guest answered by one epoch interrupt message
+     - EPOCHS_CNT counts every epoch
+   * - a write that clears a tracker counter in the cycle of a count
+     - the counter keeps the count of that cycle
    * - a cut of several guests, one of which is draining
      - the draining guest's cut is refused and sets its cut overrun, the others cut
    * - a cut of one guest in the same cycle as another guest's write that allocates a bin
@@ -1140,7 +1253,8 @@ Where requests meet
        completion for the remaining bytes. Either way the read gets exactly one answer.
    * - host containment while an epoch drains
      - its record writes that wait in LP are dropped, and overflow is declared for it and
-       for the epoch being recorded
+       for the epoch being recorded. The record slots that land hold only that epoch's
+       records, but the ring under its producer index cannot be parsed
    * - the ring fills in the middle of an epoch's records
      - the rest of the epoch's records are dropped and overflow is declared for it
    * - a RING_CONS write while an epoch drains

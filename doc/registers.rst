@@ -129,7 +129,9 @@ granularity, and a write to CTRL commits the whole shadow set of the window. Whi
 commit is in progress (WSTATUS bit0) further shadow writes of that window are held and
 applied after it. A held write is not seen by reads until it has been applied, so a read
 returns the shadow as it was before the held writes while WSTATUS bit0 reads 1. A CTRL
-write that is held starts its own commit once it is applied.
+write that is held starts its own commit once it is applied. A commit that starts in cycle
+S keeps WSTATUS bit0 at 1 up to cycle S + 4 and applies the writes it held in cycle S + 5,
+as the interface specification, section Translation, describes.
 
 .. csv-table::
    :header: "Offset", "Name", "Type", "Reset", "Fields"
@@ -299,13 +301,17 @@ Dirty-page tracker
    "0x2054", "CUT_PERIOD", "RW", "0", "if nonzero, the compare value advances by this many cycles after each timer cut"
    "0x2058", "STALL_LIMIT", "RW", "0", "cycles a lookup may stay parked before overflow is declared; 0 means no limit"
    "0x205C", "TRK_OVF", "see fields", "0", "bit0 sticky overflow (RW1C), bit1 sticky cut overrun (RW1C), bit2 and bit3 overflow pending for parity 0 and 1 (RO, cleared only when that epoch's completion record is written)"
-   "0x2060", "RECORDS_CNT", "RC", "0", "records written"
-   "0x2064", "EPOCHS_CNT", "RC", "0", "epochs completed"
+   "0x2060", "RECORDS_CNT", "RC", "0", "records taken into the ring, one per short or full record"
+   "0x2064", "EPOCHS_CNT", "RC", "0", "epochs completed, one per completion record, however many interrupts were sent"
    "0x2068", "POOLFULL_CNT", "RC", "0", "times the bin pool became full"
    "0x206C", "DISCARD_CNT", "RC", "0", "tracked writes discarded"
 
-The four counters wrap at 2^32. In the build without the tracker the whole block reads 0
-and ignores writes.
+The four counters wrap at 2^32. The interface specification, section Counters, gives when
+they count. In the build without the tracker the whole block reads 0 and ignores writes.
+
+RING_BASE, CREC_ADDR and PIDX_ADDR read back a write from the next cycle on, but the log
+writer takes them at each cut of the guest, so a write during a drain applies from the
+epoch that the next cut closes.
 
 The table above is the bank of guest 0. Guest ``g`` (1 to 7) has a bank of the same layout
 at 0x2000 + 0x100 * ``g``, in which the registers act on guest ``g``: TRK_STATUS bits 1
@@ -320,7 +326,7 @@ and 3 are shared and read the same in every bank. A bank of a guest at or above
    :header: "Offset", "Name", "Type", "Reset", "Fields"
    :widths: 9, 16, 7, 7, 61
 
-   "0x2800", "GUEST_EN", "RW", "0x01", "bit g: own enable of guest g. Clearing a set bit cuts guest g, and is refused while it drains"
+   "0x2800", "GUEST_EN", "RW", "0x01", "bit g: own enable of guest g. Clearing a set bit cuts guest g, and is refused while it drains, so the bit stays set"
    "0x2804", "GUEST_CUT", "WO", "0", "bit g: writing 1 cuts guest g; all guests written in one write cut in the same cycle"
    "0x2808", "TIMER_GUESTS", "RW", "0x01", "bit g: a timer cut cuts guest g"
    "0x280C", "GUEST_OVF", "RO", "0", "bit g: sticky overflow of guest g (TRK_OVF bit0 of its bank)"
@@ -332,7 +338,10 @@ has no effect, and such bits read 0. These three registers take byte 0 of a writ
 
 A GUEST_EN write applied in cycle N is seen by the parity and enable snapshot of a TLP
 decoded in cycle N + 1 or later, and a bit that it clears cuts its guest at the end of
-cycle N, as a CUT write in that cycle would. A TIMER_GUESTS write applied in cycle N governs
+cycle N, as a CUT write in that cycle would. GUEST_EN is the exception to the order of two
+writes in one cycle. When both sides write it, the chassis's value is written as if it were
+the only write, so a bit that the host clears and the chassis sets stays set and its guest
+is not cut. A TIMER_GUESTS write applied in cycle N governs
 the timer cuts from cycle N + 1 on. Host containment sets the sticky overflow of every guest
 below ``GUESTS``, so GUEST_OVF then reads all of them set.
 
