@@ -655,13 +655,14 @@ write of 0x09 and a chassis write of 0x01 cut guest 3 and leave 0x01, or leave 0
 set guest 3's cut overrun if guest 3 drains.
 
 A cut does not depend on the own enable. A guest whose own enable is clear is cut like any
-other, by its CUT register, by GUEST_CUT or by the timer, and its cut is refused only while
-it drains. Its closing epoch holds no tracked write, because the clear was itself a cut and
-closed the last epoch that could hold one. So the drain writes no record, but it still
-writes the producer index (RING_PROD, unchanged), then the completion record and then
-raises the guest's epoch interrupt, as for any epoch. The completion record carries the
-overflow flag only when overflow was declared for that epoch, which for a guest without
-writes happens only by a host containment. EPOCH and EPOCHS_CNT count the epoch.
+other, by its CUT register, by GUEST_CUT or by the timer, and its cut is refused only
+while it drains. Its closing epoch holds no tracked write, because the guest was disabled
+from reset or the clear was itself a cut and closed the last epoch that could hold one. So
+the drain writes no record, but it still writes the producer index (RING_PROD, unchanged),
+then the completion record and then raises the guest's epoch interrupt, as for any epoch.
+The completion record carries the overflow flag only when overflow was declared for that
+epoch, which for a guest without writes happens only by a host containment. EPOCH and
+EPOCHS_CNT count the epoch.
 
 The log ring base, PIDX_ADDR and CREC_ADDR that an epoch's log writes use are the values of
 the guest's registers in the cycle of its cut. A write to them applied in that cycle or
