@@ -19,14 +19,36 @@ module nk_epoch_chk
     input logic [MAX_GUESTS-1:0] old_clear,
     input logic [MAX_GUESTS-1:0] work_idle,
     input logic [MAX_GUESTS-1:0] rec_busy,
+    input logic [TIME_W-1:0] timer,
     input logic [MAX_GUESTS-1:0][EPOCH_W-1:0] epoch,
+    input logic [MAX_GUESTS-1:0][EPOCH_W-1:0] closing_epoch,
+    input logic [MAX_GUESTS-1:0][TIME_W-1:0] cut_time,
     input logic [MAX_GUESTS-1:0][1:0][PEND_W-1:0] pending
 );
 
   for (genvar g = 0; g < GUESTS; g++) begin : g_guest
     logic old_pending_zero;
+    logic cut_seen;
 
     assign old_pending_zero = pending[g][old_parity[g]] == '0;
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) cut_seen <= 1'b0;
+      else if (cut[g]) cut_seen <= 1'b1;
+    end
+
+    // the closing epoch and cut time of the last cut, and zero before the first
+    a_closing_epoch :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        closing_epoch[g] == (cut_seen ? epoch[g] - 1'b1 : '0));
+
+    a_cut_time_taken :
+    assert property (@(posedge clk) disable iff (!rst_n) rst_n && cut[g] |=> cut_time[g] == $past(
+        timer
+    ));
+
+    a_cut_time_before_cut :
+    assert property (@(posedge clk) disable iff (!rst_n) !cut_seen |-> cut_time[g] == '0);
 
     a_parity_follows_epoch :
     assert property (@(posedge clk) disable iff (!rst_n) parity[g] == epoch[g][0]);

@@ -202,6 +202,29 @@ module nk_tracker
       .old_pending(old_pending)
   );
 
+  // Log addresses of each guest's closing epoch. They follow the registers while the guest
+  // is not draining and hold from its cut to the end of its drain, so a register write
+  // during a drain never reaches the epoch's records, producer index or completion record.
+  logic [MAX_GUESTS-1:0][ADDR_W-1:4] drain_ring_base;
+  logic [MAX_GUESTS-1:0][ADDR_W-1:2] drain_crec_addr;
+  logic [MAX_GUESTS-1:0][ADDR_W-1:2] drain_pidx_addr;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      drain_ring_base <= '0;
+      drain_crec_addr <= '0;
+      drain_pidx_addr <= '0;
+    end else begin
+      for (int g = 0; g < MAX_GUESTS; g++) begin
+        if (!draining[g]) begin
+          drain_ring_base[g] <= ring_base[g];
+          drain_crec_addr[g] <= crec_addr[g];
+          drain_pidx_addr[g] <= pidx_addr[g];
+        end
+      end
+    end
+  end
+
   // epoch number bits [7:0] that the closing epochs' records carry
   logic [MAX_GUESTS-1:0][7:0] epoch_tag;
 
@@ -280,11 +303,11 @@ module nk_tracker
       .parity(parity),
       .closing_epoch(closing_epoch),
       .cut_time(cut_time),
-      .ring_base(ring_base),
+      .ring_base(drain_ring_base),
       .ring_mask(ring_mask),
       .ring_cons(ring_cons),
-      .crec_addr(crec_addr),
-      .pidx_addr(pidx_addr),
+      .crec_addr(drain_crec_addr),
+      .pidx_addr(drain_pidx_addr),
       .requester_id(cfg_h.bdf),
       .max_payload(cfg_h.max_payload),
       .discard(discard_counted),
