@@ -34,6 +34,9 @@ class nk_expect;
   bit tracked;
   // tracked or not, because tracking was switched on or off as it arrived
   bit maybe_tracked;
+  // parked, and its guest cut while another guest drained: its page must be reported in its
+  // epoch unless that epoch declares overflow
+  bit page_or_overflow;
   int unsigned window;
   int unsigned alt_window;
   // guest of a chassis write, from its PASID entry or its window

@@ -617,6 +617,7 @@ class nk_model;
                            "log writes of guest %0d epoch %0d dropped by the flush", g, log.number));
           log.lost_in_flush = 1;
           log.completed = 1;
+          own.records_open = 1;
           own.producer = (own.producer + slots) & (own.ring_size - 1);
           own.overflow_pending[log.number%2] = 0;
         end
@@ -1239,6 +1240,7 @@ class nk_model;
         bit [45:0] region = {3'(window), translated[63:21]};
         entry.tracked = 1;
         entry.epoch   = tlp.guest_epoch[guest];
+        trk.last_tracked_edge = edge_now;
         log.writes.push_back(entry);
         sample_bin_handover(own, log, region);
         if (own.discards_at_once(log, region)) trk_discard(log);
@@ -2314,6 +2316,15 @@ class nk_model;
         };
       end
       R_EPOCHS_CNT: return own.epochs_count;
+      // counted when the records leave, so known only once the guest's drains are over
+      R_RECORDS_CNT: begin
+        if (own.records_open || own.draining()) known = 0;
+        return own.records_count;
+      end
+      R_DISCARD_CNT: begin
+        if (own.discards_open || !trk.discards_settled(edge_now)) known = 0;
+        return own.discards;
+      end
       default: begin
         known = 0;
         return 0;
@@ -2605,7 +2616,11 @@ class nk_model;
       R_CMP_HI: trk.compare[63:32] = merge(trk.compare[63:32], value, enables);
       R_TIMER_CTRL: trk.compare_cut = merge({31'h0, trk.compare_cut}, value, enables) & 1;
       R_CUT_PERIOD: trk.cut_period = merge(trk.cut_period, value, enables);
-      R_STALL_LIMIT: trk.stall_limit = merge(trk.stall_limit, value, enables);
+      R_STALL_LIMIT: begin
+        trk.stall_limit = merge(trk.stall_limit, value, enables);
+        // discards at the stall limit are not predicted
+        if (trk.stall_limit != 0) foreach (trk.guests[i]) trk.guests[i].discards_open = 1;
+      end
       R_TRK_OVF: begin
         bit [31:0] clear = value & {{8{enables[3]}}, {8{enables[2]}}, {8{enables[1]}}, {8{enables[0]}}};
         if (clear[0]) begin
@@ -2615,6 +2630,15 @@ class nk_model;
         if (clear[1]) own.cut_overrun = 0;
       end
       R_EPOCHS_CNT: own.epochs_count = 0;
+      // A clear that may fall between two counts leaves the counter open until the next one.
+      R_RECORDS_CNT: begin
+        own.records_count = 0;
+        own.records_open  = own.draining();
+      end
+      R_DISCARD_CNT: begin
+        own.discards = 0;
+        own.discards_open = !trk.discards_settled(edge_now);
+      end
       default: ;
     endcase
   endfunction

@@ -82,6 +82,11 @@ class nk_scoreboard;
   bit consume_due[MAX_GUESTS];
   bit [31:0] consume_value[MAX_GUESTS];
   nk_epoch_log completed_logs[$];
+  // outcomes of parked writes whose guest was cut while another guest drained
+  int unsigned parked_reported;
+  int unsigned parked_discarded;
+  // runs of landed slots read in epochs drained through a host containment
+  int unsigned landed_runs;
 
   function new(nk_mem host_mem);
     this.host_mem = host_mem;
@@ -1091,6 +1096,8 @@ class nk_scoreboard;
       end
       log.seen_record = 1;
       log.writes_seen++;
+      for (int i = 0; i < tlp.payload.size() / SLOT_BYTES; i++)
+        log.landed[ring_slot(trk, 32'((tlp.addr - trk.ring_base) / SLOT_BYTES), i)] = 1;
       if (log.seen_pidx)
         nk_report::error("tracker", $sformatf("log record of guest %0d after its producer index",
                                               guest));
@@ -1146,11 +1153,10 @@ class nk_scoreboard;
       return;
     end
     // The flush may have dropped record writes whose slots the index still counts. Those
-    // slots hold stale data, and a kept write may start inside a full record, so no slot of
-    // the epoch is read as a record.
+    // slots hold stale data, so only the slots that a kept write reached are read.
     if (drained_through_containment(log, tx_time)) begin
-      nk_report::debug("tracker", $sformatf(
-                       "records of epoch %0d up to slot %0d not read", log.number, new_producer));
+      check_landed_records(trk, log, new_producer);
+      trk.records_open = 1;
       trk.producer = new_producer;
       return;
     end
@@ -1169,6 +1175,7 @@ class nk_scoreboard;
         if (!log.reported.exists(key)) log.reported[key] = '0;
         log.reported[key][64*word+:64] |= data[127:64];
         log.record_slots++;
+        trk.records_count++;
         coverage.sample_record(1, 0);
         slot = (slot + 1) & (trk.ring_size - 1);
       end else if (kind == 2) begin
@@ -1186,6 +1193,7 @@ class nk_scoreboard;
           log.reported[key][128*(i-1)+:128] |= words;
         end
         log.record_slots += FULL_RECORD_SLOTS;
+        trk.records_count++;
         coverage.sample_record(2, 0);
         if (slot != new_producer) slot = (slot + 1) & (trk.ring_size - 1);
       end else begin
@@ -1201,12 +1209,142 @@ class nk_scoreboard;
     return {host_mem.read_qword(addr + 8), host_mem.read_qword(addr)};
   endfunction
 
+  static function bit [31:0] ring_slot(nk_trk_model trk, bit [31:0] first, int unsigned offset);
+    return (first + offset) & (trk.ring_size - 1);
+  endfunction
+
+  // Pages a record of the epoch may name: those of its tracked writes, in the form seen on
+  // TX, or in either form for a write that a flush dropped after it was counted as forwarded.
+  function void writable_pages(nk_epoch_log log, output bit [511:0] pages[bit [45:0]]);
+    pages.delete();
+    foreach (log.writes[i]) begin
+      nk_expect write = log.writes[i];
+      if (write.src.aborted || write.must_nullify) continue;
+      for (int form = 0; form < 2; form++) begin
+        nk_tlp tlp = (form == 0) ? write.exp : write.alt;
+        bit [45:0] key;
+        if (tlp == null || (write.chosen >= 0 && write.chosen != form)) continue;
+        key = {3'((form == 0) ? write.window : write.alt_window), tlp.addr[63:21]};
+        if (!pages.exists(key)) pages[key] = '0;
+        pages[key][tlp.addr[20:12]] = 1'b1;
+      end
+    end
+  endfunction
+
+  // Records of an epoch drained through a host containment, read from the slots that its
+  // kept log writes reached. These form runs between the slots of dropped writes. The first
+  // run, when it starts at the epoch's first slot, is read like a whole log. A later run may
+  // start inside a full record whose header was dropped, so it is read from each of its
+  // first five slots in turn, and one of these readings must give well-formed records of the
+  // epoch that name only its written pages. Bitmap slots whose header was dropped name no
+  // region and are not checked.
+  function void check_landed_records(nk_trk_model trk, nk_epoch_log log, bit [31:0] new_producer);
+    bit [511:0] written[bit [45:0]];
+    bit [511:0] pages[bit [45:0]];
+    int unsigned total = (new_producer - trk.producer) & (trk.ring_size - 1);
+    int unsigned position;
+    int unsigned runs;
+    writable_pages(log, written);
+    while (position < total) begin
+      int unsigned first;
+      bit passed = 0;
+      if (!log.landed.exists(ring_slot(trk, trk.producer, position))) begin
+        position++;
+        continue;
+      end
+      first = position;
+      while (position < total && log.landed.exists(ring_slot(trk, trk.producer, position)))
+        position++;
+      runs++;
+      nk_report::debug("tracker", $sformatf("epoch %0d of guest %0d: landed slots %0d to %0d",
+                                            log.number, trk.guest,
+                                            ring_slot(trk, trk.producer, first),
+                                            ring_slot(trk, trk.producer, position - 1)));
+      if (first == 0) begin
+        passed = read_landed_run(trk, log, written, first, position, total, 0, 1, pages);
+      end else begin
+        for (int skip = 0; skip < FULL_RECORD_SLOTS && !passed; skip++)
+          passed = read_landed_run(trk, log, written, first, position, total, skip, 0, pages);
+        if (!passed)
+          nk_report::error("tracker", $sformatf(
+                           {"epoch %0d of guest %0d, drained through a host containment: the ",
+                            "landed slots %0d to %0d read as no well-formed records of the ",
+                            "epoch's written pages"},
+                           log.number, trk.guest, ring_slot(trk, trk.producer, first),
+                           ring_slot(trk, trk.producer, position - 1)));
+      end
+      if (!passed) continue;
+      foreach (pages[key]) begin
+        if (!log.reported.exists(key)) log.reported[key] = '0;
+        log.reported[key] |= pages[key];
+      end
+    end
+    landed_runs += runs;
+    nk_report::debug("tracker", $sformatf(
+                     "epoch %0d of guest %0d: %0d runs of landed slots under producer index %0d",
+                     log.number, trk.guest, runs, new_producer));
+  endfunction
+
+  // One run of landed slots, positions first to stop - 1 counted from the epoch's first slot,
+  // read from first + skip on. The records of the last run end at the producer index.
+  function bit read_landed_run(nk_trk_model trk, nk_epoch_log log,
+                               bit [511:0] written[bit [45:0]], int unsigned first,
+                               int unsigned stop, int unsigned total, int unsigned skip,
+                               bit report, output bit [511:0] pages[bit [45:0]]);
+    int unsigned position = first + skip;
+    bit passed = 1;
+    pages.delete();
+    while (position < stop) begin
+      bit [31:0] slot = ring_slot(trk, trk.producer, position);
+      bit [127:0] data = read_slot(trk, slot);
+      bit [45:0] key = {data[7:5], data[58:16]};
+      string problem = "";
+      if (data[15:8] != log.number[7:0]) problem = $sformatf("names epoch %0d", data[15:8]);
+      else if (data[1:0] == 1 && (data[63:59] != 0 || data[127:64] == 0))
+        problem = "is a short record with reserved bits set or an empty word";
+      else if (data[1:0] == 2 && (data[4:2] != 0 || data[127:59] != 0))
+        problem = "is a full record header with reserved bits set";
+      else if (data[1:0] != 1 && data[1:0] != 2) problem = $sformatf("is of type %0d", data[1:0]);
+      else if (data[1:0] == 2 && stop == total && position + FULL_RECORD_SLOTS > stop)
+        problem = "is a full record cut short by the producer index";
+      if (problem != "") begin
+        if (report)
+          nk_report::error("tracker", $sformatf(
+                           "landed record at slot %0d of epoch %0d, drained through a host containment, %s",
+                           slot, log.number, problem));
+        return 0;
+      end
+      if (!pages.exists(key)) pages[key] = '0;
+      if (data[1:0] == 1) begin
+        pages[key][64*data[4:2]+:64] |= data[127:64];
+        position++;
+        continue;
+      end
+      for (int i = 1; i < FULL_RECORD_SLOTS; i++)
+      if (position + i < stop)
+        pages[key][128*(i-1)+:128] |= read_slot(trk, ring_slot(trk, trk.producer, position + i));
+      position += FULL_RECORD_SLOTS;
+    end
+    foreach (pages[key]) begin
+      bit [511:0] extra = written.exists(key) ? (pages[key] & ~written[key]) : pages[key];
+      if (extra == 0) continue;
+      if (report)
+        nk_report::error("tracker", $sformatf(
+                         {"epoch %0d, drained through a host containment, has a landed record ",
+                          "of unwritten pages in window %0d region %h: %h"},
+                         log.number, key[45:43], key[42:0], extra));
+      passed = 0;
+    end
+    return passed;
+  endfunction
+
   function void check_crec(nk_trk_model trk, nk_epoch_log log, nk_tlp tlp);
     bit [31:0] dw[8];
     bit [511:0] expected[bit [45:0]];
     bit [511:0] possible[bit [45:0]];
     int unsigned lost;
     bit overflow;
+    bit discarded;
     for (int i = 0; i < 8; i++)
     dw[i] = {tlp.payload[4*i+3], tlp.payload[4*i+2], tlp.payload[4*i+1], tlp.payload[4*i]};
     if (dw[0] != log.number)
@@ -1235,6 +1373,9 @@ class nk_scoreboard;
     trk.expected_pages(log, expected, possible, lost);
     ring_fit(trk, log, expected);
     if (drained_through_containment(log, tlp.tx_time)) log.overflow_certain = 1;
+    discarded = check_parked_writes(trk, log, expected, overflow, tlp.tx_time);
+    // an overflow that the model cannot explain may come with a discard it did not predict
+    if (overflow && !log.overflow_certain && !discarded) trk.discards_open = 1;
     if (!overflow && log.overflow_certain)
       nk_report::error("tracker", $sformatf(
                        "epoch %0d lost records but declares no overflow", log.number));
@@ -1278,6 +1419,61 @@ class nk_scoreboard;
       consume_due[trk.guest] = 1;
       consume_value[trk.guest] = trk.producer;
     end
+  endfunction
+
+  // A parked write whose guest was cut while another guest drained either took a bin and is
+  // reported in its epoch, or was discarded with overflow for that epoch. Which of the two it
+  // was also gives the guest's DISCARD_CNT, when no other write of the epoch names its page
+  // and the ring surely had room for the records. Returns 1 when one was found discarded.
+  function bit check_parked_writes(nk_trk_model trk, nk_epoch_log log,
+                                   bit [511:0] expected[bit [45:0]], bit overflow,
+                                   longint tx_time);
+    bit discarded;
+    bit room = ring_has_room(trk, log, expected) && !drained_through_containment(log, tx_time);
+    foreach (log.writes[i]) begin
+      nk_expect write = log.writes[i];
+      nk_tlp form;
+      bit [45:0] key;
+      bit reported = 0;
+      bit shared_page = 0;
+      if (!write.page_or_overflow || write.src.aborted || write.must_nullify || write.chosen < 0)
+        continue;
+      form = write.seen_form();
+      key = {3'(write.seen_window()), form.addr[63:21]};
+      reported = log.reported.exists(key) && log.reported[key][form.addr[20:12]];
+      if (!reported && !overflow) begin
+        nk_report::error("tracker", $sformatf(
+                         {"parked write of guest %0d, cut while another guest drained, is ",
+                          "neither reported in epoch %0d nor covered by its overflow: %s"},
+                         trk.guest, log.number, write.src.sprint()));
+        continue;
+      end
+      foreach (log.writes[j]) begin
+        nk_expect other = log.writes[j];
+        nk_tlp other_form;
+        if (j == i || other.src.aborted || other.must_nullify || other.chosen < 0) continue;
+        other_form = other.seen_form();
+        if (other.seen_window() == write.seen_window() &&
+            other_form.addr[63:12] == form.addr[63:12])
+          shared_page = 1;
+      end
+      if (reported) parked_reported++;
+      else parked_discarded++;
+      if (reported && !shared_page) continue;
+      if (!reported && room) begin
+        trk.discards++;
+        discarded = 1;
+      end else trk.discards_open = 1;
+    end
+    return discarded;
+  endfunction
+
+  // the records surely fit the room left at the cut, by the margin of ring_fit
+  function bit ring_has_room(nk_trk_model trk, nk_epoch_log log, bit [511:0] expected[bit [45:0]]);
+    int unsigned fewest;
+    int unsigned room = (log.consumer_at_cut - log.producer_at_cut - 1) & (trk.ring_size - 1);
+    foreach (expected[key]) fewest += nk_trk_model::slots_of(expected[key]);
+    return fewest + 64 <= room;
   endfunction
 
   // Would the epoch's records fit the ring? They surely do not when even the fewest slots

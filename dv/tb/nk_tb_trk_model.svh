@@ -32,6 +32,8 @@ class nk_epoch_log;
   // entry edge of a host containment that began while the epoch drained
   longint host_contained = -1;
   int unsigned writes_seen;
+  // ring slots that a log write of this epoch reached
+  bit landed[bit [31:0]];
 
   function new(int unsigned number, int unsigned guest = 0);
     this.number = number;
@@ -40,6 +42,8 @@ class nk_epoch_log;
 endclass
 
 class nk_trk_model;
+  localparam int DISCARD_SETTLE = 64;
+
   bit built;
   int unsigned guest;
   // Guest 0's object holds the shared registers and every guest's object, itself included.
@@ -62,6 +66,10 @@ class nk_trk_model;
   // writes that found the pool full with no drain running, and wait for a bin
   nk_expect parked[$];
   bit [45:0] parked_region[$];
+  // parked writes whose guest was cut while a draining guest held bins
+  int unsigned parked_cut_draining;
+  // arrival edge of the last tracked write, for the quiet band of DISCARD_CNT
+  longint last_tracked_edge = -1;
 
   // registers of the guest's own bank
   bit own_enable;
@@ -76,6 +84,10 @@ class nk_trk_model;
   longint ovf_clear_edge = -1;
   bit [31:0] epochs_count;
   bit [31:0] discards;
+  bit [31:0] records_count;
+  // counts the model cannot give until software clears the counter
+  bit records_open;
+  bit discards_open;
 
   int unsigned epoch;
   nk_epoch_log logs[int unsigned];
@@ -115,6 +127,9 @@ class nk_trk_model;
     ovf_clear_edge = -1;
     epochs_count = 0;
     discards = 0;
+    records_count = 0;
+    records_open = 0;
+    discards_open = 0;
     epoch = 0;
     logs.delete();
     refused_cuts = 0;
@@ -132,6 +147,8 @@ class nk_trk_model;
     timer_value = 0;
     parked.delete();
     parked_region.delete();
+    parked_cut_draining = 0;
+    last_tracked_edge = -1;
     if (guest != 0) begin
       std::process self = std::process::self();
       string state = self.get_randstate();
@@ -233,8 +250,10 @@ class nk_trk_model;
   // Parked writes after the cuts of one cycle. A parked write of a guest just cut is of the
   // closing epoch. When no draining guest holds a bin, the drain has nothing to read or free,
   // so the write is discarded with overflow for its epoch. When some draining guest holds
-  // bins, a freed bin may reach the write or the drain may run dry first, so either outcome
-  // is allowed. A cut of a guest that holds bins frees bins for the other parked writes.
+  // bins, a freed bin may reach the write or the drain may run dry first. The write then
+  // stays among the epoch's pages, and the scoreboard takes a missing page only together
+  // with the epoch's overflow. A cut of a guest that holds bins frees bins for the other
+  // parked writes.
   function void settle_parked(bit [MAX_GUESTS-1:0] cut_now, output int unsigned discarded);
     bit bins_draining;
     bit frees;
@@ -257,14 +276,24 @@ class nk_trk_model;
           owner.discard(log);
           discarded++;
         end else begin
-          write.maybe_tracked = 1;
+          write.page_or_overflow = 1;
           log.overflow_possible = 1;
+          shared.parked_cut_draining++;
         end
       end else if (!frees) continue;
       else log.regions[parked_region[i]] = 1;
       parked.delete(i);
       parked_region.delete(i);
     end
+  endfunction
+
+  // DISCARD_CNT is compared only when no write can be on its way to a discard: no drain, no
+  // parked write and no tracked write in the last DISCARD_SETTLE cycles. The specification
+  // does not say how long after its arrival a write reaches the bin lookup.
+  function bit discards_settled(longint at_cycle);
+    if (shared != this) return shared.discards_settled(at_cycle);
+    if (any_draining() || parked.size() != 0 || stall_limit != 0) return 0;
+    return last_tracked_edge < 0 || at_cycle - last_tracked_edge > DISCARD_SETTLE;
   endfunction
 
   // compare cut in this cycle?
