@@ -41,12 +41,14 @@ package nk_tests_pkg;
   `include "test_contain_drain_ovf.svh"
   `include "test_prefix.svh"
   `include "test_guests.svh"
+  `include "test_guest_park.svh"
   `include "test_guest_targets.svh"
   `include "test_table_boundary.svh"
 
   function automatic nk_test create(string name, nk_env env);
     test_guests guests_test;
     test_guest_contain guest_contain_test;
+    test_guest_park guest_park_test;
     test_guest_tput guest_tput_test;
     test_guest_drain guest_drain_test;
     test_smoke smoke_test;
@@ -268,6 +270,10 @@ package nk_tests_pkg;
       "guest_contain": begin
         guest_contain_test = new(name, env);
         return guest_contain_test;
+      end
+      "guest_park": begin
+        guest_park_test = new(name, env);
+        return guest_park_test;
       end
       "guest_tput": begin
         guest_tput_test = new(name, env);

@@ -63,6 +63,14 @@ class test_contain_drain_ovf extends nk_contain_test;
     return count;
   endfunction
 
+  // The scoreboard reads the records that landed from a drain through the containment.
+  function void check_landed_read(nk_epoch_log log);
+    nk_report::info(name, $sformatf("%0d runs of landed slots read, naming %0d regions",
+                                    env.sb.landed_runs, log.reported.num()));
+    if (env.sb.landed_runs == 0 || log.reported.num() == 0)
+      nk_report::error(name, "no landed record of the draining epoch was read");
+  endfunction
+
   task drain_through_containment(bit by_link);
     nk_epoch_log log;
     bit [31:0] producer;
@@ -112,6 +120,7 @@ class test_contain_drain_ovf extends nk_contain_test;
     // made after the flush, for which the model requires the flag.
     stale = unwritten_slots(log);
     if (stale == 0) nk_report::error(name, "no record write of the epoch was dropped");
+    check_landed_read(log);
     if (!log.overflow_certain)
       nk_report::error(name, "the model does not require overflow of the draining epoch");
     if (log.declared_overflow != log.overflow_certain)

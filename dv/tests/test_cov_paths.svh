@@ -134,14 +134,8 @@ class test_cov_paths extends nk_test;
       side_e from = side_e'(reader);
       for (int side = 0; side < 2; side++) begin
         for (int w = 0; w < NUM_WIN; w++) begin
-          for (int r = 0; r < 8; r++) begin
-            // Without the tracker the design reads the tracked bit of a chassis window as 0
-            // and the model as written; the register reference does not say which, so those
-            // CTRL reads are left out of that build.
-            if (env.tracker_en || side == SIDE_H || 16'(4 * r) != W_CTRL) begin
-              env.reg_read(from, window_reg(side_e'(side), w, 16'(4 * r)), value);
-            end
-          end
+          for (int r = 0; r < 8; r++)
+            env.reg_read(from, window_reg(side_e'(side), w, 16'(4 * r)), value);
         end
         for (int i = 0; i < NUM_SEG; i++) begin
           env.reg_read(from, seg_reg(side_e'(side), i), value);

@@ -10,6 +10,8 @@ class nk_guest_test extends nk_test;
   localparam int unsigned DRAIN_WAIT = 60000;
 
   nk_window_plan plan;
+  // reads of RECORDS_CNT and DISCARD_CNT that the model could compare
+  int unsigned counter_reads[2];
 
   function new(string name, nk_env env);
     super.new(name, env);
@@ -18,6 +20,17 @@ class nk_guest_test extends nk_test;
   function nk_trk_model guest(int unsigned g);
     return env.model.trk.guests[g];
   endfunction
+
+  // RECORDS_CNT and DISCARD_CNT of a guest, which the scoreboard compares with the model's
+  // counts where the model can give them
+  task read_counters(int unsigned g);
+    bit [31:0] value;
+    env.cycles(nk_trk_model::DISCARD_SETTLE + 1);
+    if (!guest(g).records_open && !guest(g).draining()) counter_reads[0]++;
+    env.reg_read(SIDE_H, trk_reg(g, R_RECORDS_CNT), value);
+    if (!guest(g).discards_open && env.model.trk.discards_settled(env.now())) counter_reads[1]++;
+    env.reg_read(SIDE_H, trk_reg(g, R_DISCARD_CNT), value);
+  endtask
 
   // Guest g's ring, producer index and completion record, apart from every other guest's
   task program_guest(int unsigned g, int unsigned ring_slots = 4096);
@@ -577,6 +590,15 @@ class test_guests extends nk_guest_test;
                          plan.xlat[SIDE_C][w],
                          CTRL_ENABLE | CTRL_TRACKED | (32'($urandom_range(0, 7)) << CTRL_GUEST_SHIFT));
     env.sync(SIDE_H);
+    // without the tracker the tracked bit and the guest read 0
+    for (int w = 1; w < NUM_WIN; w += 2) begin
+      bit [31:0] ctrl;
+      env.wait_commit(SIDE_C, w);
+      env.reg_read(SIDE_H, window_reg(SIDE_C, w, W_CTRL), ctrl);
+      if (!env.tracker_en && (ctrl & (CTRL_TRACKED | CTRL_GUEST)) != 0)
+        nk_report::error(name, $sformatf("chassis window %0d CTRL reads %08h without the tracker",
+                                         w, ctrl));
+    end
     for (int round = 0; round < rounds; round++) begin
       env.phase = $sformatf("random guests, round %0d", round);
       fork
@@ -619,10 +641,17 @@ class test_guests extends nk_guest_test;
         end
       join
       env.wait_idle();
+      wait_drained('1);
+      for (int g = 0; g < TRK_GUESTS; g++) read_counters(g);
     end
-    wait_drained('1);
     env.reg_write(SIDE_H, R_GUEST_EN, '1);
     cut_guests('1);
+    env.wait_idle();
+    for (int g = 0; g < TRK_GUESTS; g++) read_counters(g);
+    nk_report::info(name, $sformatf("counter reads compared: %0d RECORDS_CNT, %0d DISCARD_CNT",
+                                    counter_reads[0], counter_reads[1]));
+    if (counter_reads[0] == 0 || counter_reads[1] == 0)
+      nk_report::error(name, "no RECORDS_CNT or DISCARD_CNT read was compared");
   endtask
 
   virtual task run();
@@ -743,6 +772,7 @@ class test_guest_contain extends test_contain_drain_ovf;
     env.wait_idle();
     if (!log.declared_overflow)
       nk_report::error(name, "guest 1's draining epoch declares no overflow after the containment");
+    check_landed_read(log);
 
     env.phase = "guest 0 cut after the containment";
     number = recorder.epoch;
