@@ -303,9 +303,13 @@ discarded at once when its guest's sticky overflow is set, and otherwise parks. 
 write of a guest that is then cut belongs to the closing epoch. When no draining guest
 holds a bin, the drain has nothing to read or free, so the write is discarded with
 overflow for that epoch. When a draining guest holds bins, the write may get a freed bin or
-be discarded, and both are accepted. A cut of a guest that holds bins frees bins for the
-parked writes of other guests. Host containment declares overflow for the current epoch of
-every guest and for the epoch of every guest that drains. A cut is refused while the completion record of the
+be discarded, and the scoreboard accepts exactly these two outcomes: the write's page is
+reported in its epoch, or that epoch's completion record declares overflow. If neither
+holds, it reports ``parked write of guest g, cut while another guest drained, is neither
+reported in epoch N nor covered by its overflow``, with the write. A cut of a guest that
+holds bins frees bins for the parked writes of other guests. Host containment declares
+overflow for the current epoch of every guest and for the epoch of every guest that
+drains. A cut is refused while the completion record of the
 previous epoch has not yet been seen on H TX, and the epoch interrupt may come later. While
 the epoch vector is masked, the one message sent at the unmask answers every epoch whose
 completion record went out before it. The bridge ends a drain in the cycle after the
@@ -375,9 +379,47 @@ recorded, whose completion record must carry the flag. It also opens the flag of
 that still drains by the model's reckoning, which ends only when the completion record is
 seen on H TX. When that epoch's producer index or completion record starts on H TX after
 the start band of the entry, it was made after the flush, so the epoch was draining when
-the containment began. The completion record must then carry the flag, and no slot under
-that producer index is read as a record, because slots of dropped record writes hold stale
-data and a kept write can start inside a full record.
+the containment began. The completion record must then carry the flag, and only the ring
+slots that a kept log write of the epoch reached are read, because the slots of dropped
+record writes hold stale data. These slots form runs between the dropped ones. A run that
+starts at the epoch's first slot is read like a whole log. Any other run may start inside a
+full record whose header was dropped, so it is read from each of its first five slots in
+turn, and one of these readings must give well-formed records of the epoch that name only
+pages written in it. A write that the flush dropped after it was counted as forwarded may
+name its page in either translated form. Bitmap slots whose header was dropped name no
+region and are not checked, and no page is required, since the overflow is certain. For
+example, in ``contain_drain_ovf`` the flush drops the writes of slots 0 to 399, and the 16
+full records in slots 400 to 479 are read from slot 400 on.
+
+The tracker counters RECORDS_CNT and DISCARD_CNT of each guest are predicted as follows.
+The specification does not say in which cycle either counts, so the model compares a read
+only at a quiet point, and a write to the counter clears the model's count as well.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 30 27 27
+
+   * - Counter
+     - Model's count
+     - Compared when
+     - Open until the next clear when
+   * - RECORDS_CNT
+     - Every record (short or full, one each) that the scoreboard reads from the guest's
+       ring. A record dropped for a full ring is not written and not counted.
+     - The guest has no drain open, that is every cut epoch's completion record has been
+       seen on H TX.
+     - An epoch of the guest drained through a host containment or had its log writes
+       dropped by the flush, or the counter was cleared during a drain.
+   * - DISCARD_CNT
+     - Writes the model discards: a write to a new region of a full pool with the guest's
+       sticky overflow set, a parked write whose guest is cut while no draining guest holds
+       a bin, and a parked write of the two-outcome case above whose page is missing from
+       its epoch's records.
+     - No guest drains, no write parks, STALL_LIMIT is 0 and no tracked write arrived in
+       the last 64 cycles.
+     - STALL_LIMIT was nonzero, a completion record declared an overflow that the model
+       cannot account for, or a two-outcome write's page is also named by another write of
+       its epoch or its epoch may have run out of ring room.
 
 The configuration mismatch is one report: the model counts it once and logs it with the
 host side, and expects a correctable pulse and an IRQ_ERROR trigger on both sides, each
@@ -439,7 +481,12 @@ Checks
        equal. The overflow flag is set when the records surely do not fit, and clear when
        they surely do. Epoch numbers, cut time, producer index and zero fields of the
        completion record. Records, producer index, completion record and interrupt in that
-       order.
+       order. A parked write whose guest was cut while another guest drained is reported in
+       its epoch or covered by that epoch's overflow. For an epoch drained through a host
+       containment, the records that landed name only pages written in it.
+   * - tracker counters
+     - RECORDS_CNT and DISCARD_CNT of every guest against the model, at the quiet points
+       given under Reference model.
    * - containment
      - Nothing toward a contained side starts on its TX after the band. Refusals carry the
        original requester ID and tag. Retired tags end with one CA each for the remaining
@@ -466,6 +513,9 @@ finds the design otherwise reports it.
 * The register reference does not say what the shift field of window 0's CTRL and the
   segment table read in the build without the segment table, so neither is compared there.
   The segmented bit is taken to read 0, as the bit exists only with the segment table.
+* In the build without the tracker the tracked bit and the guest field of a chassis
+  window's CTRL read 0, as the interface specification gives for ``TRACKER_EN`` (section
+  Clock and ports), and the model keeps neither.
 * TRK_CTRL may be read late in a write's path, so writes that arrive up to 12 cycles
   before tracking is switched may be recorded or not.
 * A message with a prefix that is not a PASID prefix is dropped and counted in DROP_P, not
@@ -731,9 +781,10 @@ of its tests also in the ``noseg`` build.
        running, the chassis contains the host by CONTAIN, or the host link goes down and
        up. The host is released and the rest of the drain leaves. The producer index counts
        slots that the flush dropped, and the epoch's completion record must carry the
-       overflow flag. The test also fails if no record write was dropped or the model does
-       not require the flag. Both failed on the RTL before the fix of DR25 with
-       ``tracker: epoch 0 lost records but declares no overflow``.
+       overflow flag. The records that landed must name only pages of the epoch, and the
+       test fails if none were read. The test also fails if no record write was dropped or
+       the model does not require the flag. Both failed on the RTL before the fix of DR25
+       with ``tracker: epoch 0 lost records but declares no overflow``.
    * - ``prefix_table``, ``prefix_table_notrk``, ``prefix_table_noseg``
      - all three
      - Each row of the prefix table of the interface specification, from each side: a
@@ -1082,13 +1133,35 @@ of its tests also in the ``noseg`` build.
      - DR25 with two guests. Guest 1's dense epoch is cut while H TX has no posted credit,
        the host is contained while its records wait in LP, and guest 0 has six pages in its
        current epoch. Guest 1's completion record and guest 0's next one must both declare
-       overflow.
+       overflow. As in ``contain_drain_ovf``, the records of guest 1 that landed must be
+       read and name only its written pages.
    * - ``guest_random``, ``guest_random_2``, ``guest_random_notrk``
      - both
      - Six rounds of random traffic and tagged and untagged tracked writes of all eight
        guests (window guests drawn at random), with bank cuts, GUEST_CUT writes, own-enable
        toggles and timer cuts of a random TIMER_GUESTS set between them. Only guests that
-       do not drain are cut, so that no cut meets the end of a drain.
+       do not drain are cut, so that no cut meets the end of a drain. After each round the
+       drains are waited out and RECORDS_CNT and DISCARD_CNT of every guest are read, and at
+       the start CTRL of the tracked windows is read back (without the tracker the tracked
+       bit and guest must read 0). The test fails if no counter read was compared.
+   * - ``random_guest_park``, ``random_guest_park_2``
+     - default
+     - A random filler guest holds 160 to 224 bins for the whole run. In each of eight
+       cases two other guests, a drainer and a parker, take the rest of the pool (the
+       parker up to 8 bins), so the pool is full with no drain. One to three writes of the
+       parker to new regions then park (TRK_STATUS bit 3 must read 1), with a few writes of
+       the filler to its own regions behind them, and the drainer and the parker are cut in
+       one cycle, by GUEST_CUT, by clearing both own enables or by a timer cut. Each parked
+       write must be reported in the parker's closing epoch or be covered by its overflow.
+       After the drains the parker's sticky overflow is cleared and the counters of both
+       guests are read, and at random cleared. The test prints how many parked writes met
+       the case and fails if none did or no counter read was compared. Every chassis write
+       before the parked ones must arrive within 4,000 cycles. If the chassis stalls
+       instead, with fewer than 256 bins held, the test reports it, cuts every guest twice
+       and then writes 256 new regions of one guest, which tells a lost bin from a refused
+       one. ``+CASES=n`` sets the number of cases and ``+CUT_BY=n`` the kind of cut (0
+       GUEST_CUT, 1 own enables, 2 timer). It has no ``notrk`` variant, which has no
+       tracker, and no ``noseg`` one, because it does not use window 0.
    * - ``guest_tput``, ``guest_tput_notrk``
      - both
      - Tracked throughput target with eight guests.
@@ -1135,7 +1208,7 @@ Each corner case of the requirements has a directed test.
        first guest's old parity
      - ``guest_handover``
    * - a parked lookup of one guest while another drains
-     - ``guest_parked``
+     - ``guest_parked``, ``random_guest_park``
    * - a guest stopped while its writes are in flight
      - ``guest_stop``
    * - a PASID entry rewritten with writes through it in flight
@@ -1298,7 +1371,12 @@ Results
 
 ``make test`` ran all 322 tests of the nine suites on eight jobs, with the simulation twins
 of the formal proofs bound in the top-level builds, and every one passed. The figures
-below are from that run.
+below are from that run. ``random_guest_park`` and the checks of parked writes, landed
+records and tracker counters came later. With them, 73 top-level tests were run: those of
+the tracker, the guests, containment, resets, link down, the window commit, ``smoke``,
+``cov_paths``, latency and throughput, in the builds that ``dv/top/tests.txt`` gives. All
+passed but ``random_guest_park_2`` (see Known failing tests and gaps), and the targets
+they measure were unchanged.
 
 Verilator 5.052 reads the testbench with the design without error (``--lint-only
 --timing``, lint and style warnings off, and SYMRSVDWORD off for the argument named
@@ -1393,7 +1471,17 @@ every host read and every beat of another TLP as a held expiry, which is why it 
 Known failing tests and gaps
 ----------------------------
 
-No test is listed in ``dv/known_issues.txt``. ``guest_enables`` found that a tracked write
+``random_guest_park_2`` (seed 3) is listed in ``dv/known_issues.txt``. Guest 0 fills 217
+bins of window 1. In case 2, guest 2 writes 32 new regions of window 3 and guest 4 seven, so
+the pool would be full at 256. The chassis stops taking writes instead, when the model
+counts 247 bins held, with 18 writes unsent, and nothing moves for 4,000 cycles. No drain
+runs, so the waiting write would wait until the next cut. After every guest has been cut
+and has drained, 256 new regions of one guest all take bins, so no bin was lost. A write to
+a new region was refused a bin while at least nine were free, where the interface
+specification (section Bins and stalls) lets a write wait only when no bin is free. The
+same seed with ``+CUT_BY=0`` stalls in case 5 at 250 bins. Seeds 4 (12 cases) and 158 pass.
+
+``guest_enables`` found that a tracked write
 that arrives while TRK_CTRL bit 0 is clear declared overflow for its epoch, as in release
 1.0, because the bin map reported it as a discard. Such a write now leaves only the pending
 count, and declares no overflow and no discard.
@@ -1432,9 +1520,13 @@ These cases are not tested, or are tested more loosely than the specification al
 * A completion that the model's pick finds late after something that may have held the
   sweep back is taken both ways, forwarded or late, and the tests keep partial, mismatched,
   nullified and unsuccessful completions away from such sweeps (see Reference model).
-* Without the tracker the design reads the tracked bit of a chassis window's CTRL as 0,
-  while the model keeps it as written, and the register reference does not say which is
-  right (found by ``cov_paths``, not compared).
+* For an epoch drained through a host containment, bitmap slots whose full record header
+  was dropped are not checked, and a run of landed slots passes when any of its five
+  readings does, so a wrong reading that happens to look well formed could hide a bad
+  record.
+* DISCARD_CNT is compared only 64 cycles or more after the last tracked write, a margin
+  the testbench chose because the specification gives no time from a write's arrival to
+  its discard. Both counters are left open after the events listed under Reference model.
 * The tracker control bench runs with a stand-in core, and the gate-level run covers the
   default build only, without delays.
 
@@ -1486,9 +1578,8 @@ through the requester-ID table and the segment window; window sets written again
 their commit runs; reads of every translation register and table; clears of the ingress,
 error, tracker and non-posted tracker counters; the MSI-X table read back and the doorbell
 vectors written; a tracker register written from the chassis; the log ring below 4 GiB; and
-the cut timer loaded just below its carry. It found one open point: without the tracker
-the design reads the tracked bit of a chassis window's CTRL as 0, while the model keeps it
-as written, and the register reference does not say which is right.
+the cut timer loaded just below its carry. Without the tracker the tracked bit of each
+chassis window's CTRL must read 0, as the interface specification gives for that build.
 
 Figures
 ~~~~~~~
