@@ -10,6 +10,7 @@ class test_guest_park extends nk_guest_test;
   int unsigned filler;
   int unsigned filler_bins;
   int unsigned next_region;
+  string cut_names[3] = '{"GUEST_CUT", "GUEST_EN", "the timer"};
 
   function new(string name, nk_env env);
     super.new(name, env);
@@ -106,13 +107,13 @@ class test_guest_park extends nk_guest_test;
     bit [31:0] status;
 
     void'($value$plusargs("CUT_BY=%d", how));
+    how %= 3;
     taken[drainer] = 1;
     parker = other_guest(taken);
     pair = (TRK_GUESTS'(1) << drainer) | (TRK_GUESTS'(1) << parker);
     env.phase = $sformatf("case %0d: guest %0d drains %0d bins, guest %0d holds %0d and parks %0d",
                           number, drainer, drainer_bins, parker, parker_bins, parked);
-    nk_report::info(name, $sformatf("%s, cut by %s", env.phase,
-                                    (how == 0) ? "GUEST_CUT" : (how == 1) ? "GUEST_EN" : "the timer"));
+    nk_report::info(name, $sformatf("%s, cut by %s", env.phase, cut_names[how]));
 
     for (int i = 0; i < drainer_bins; i++) begin
       int unsigned region = fresh_region();
