@@ -1480,6 +1480,7 @@ and has drained, 256 new regions of one guest all take bins, so no bin was lost.
 a new region was refused a bin while at least nine were free, where the interface
 specification (section Bins and stalls) lets a write wait only when no bin is free. The
 same seed with ``+CUT_BY=0`` stalls in case 5 at 250 bins. Seeds 4 (12 cases) and 158 pass.
+Under Verilator, as ``make coverage`` runs it, seed 3 draws other cases and passes.
 
 ``guest_enables`` found that a tracked write
 that arrives while TRK_CTRL bit 0 is clear declared overflow for its epoch, as in release
