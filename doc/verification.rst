@@ -1372,11 +1372,12 @@ Results
 ``make test`` ran all 322 tests of the nine suites on eight jobs, with the simulation twins
 of the formal proofs bound in the top-level builds, and every one passed. The figures
 below are from that run. ``random_guest_park`` and the checks of parked writes, landed
-records and tracker counters came later. With them, 73 top-level tests were run: those of
-the tracker, the guests, containment, resets, link down, the window commit, ``smoke``,
-``cov_paths``, latency and throughput, in the builds that ``dv/top/tests.txt`` gives. All
-passed but ``random_guest_park_2`` (see Known failing tests and gaps), and the targets
-they measure were unchanged.
+records and tracker counters came later. With them, 107 top-level tests were run: those of
+the tracker, the guests, containment, resets, link down, the window commit, ordering,
+prefixes, random traffic, MSI-X rewrites, error ranking, ``smoke``, ``cov_paths``, latency
+and throughput, in the builds that ``dv/top/tests.txt`` gives. All passed but
+``random_guest_park_2`` (see Known failing tests and gaps), and the targets they measure
+were unchanged. The unit suites and the other top-level tests were not run again.
 
 Verilator 5.052 reads the testbench with the design without error (``--lint-only
 --timing``, lint and style warnings off, and SYMRSVDWORD off for the argument named
