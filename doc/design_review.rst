@@ -310,6 +310,17 @@ covers less than the case, the gap is stated in the row.
        their builds without the segment table. The three top-level requester-ID and segment
        tests have so far passed when run alone with ``make test TESTS=...``, not in a full
        run.
+   * - DR30
+     - Found while specifying the log registers, not by the review. RING_BASE is written
+       during a drain of its guest. The log writer read the ring base, the completion record
+       address and the producer index address live, and took the two halves of the ring base
+       one cycle apart, so a record went to an address in neither ring (0x81_0000_0200 after
+       a change from 0x80_0000_0000 to 0x81_0010_0000).
+     - data corruption
+     - The three addresses of a guest are held from its cut to the end of its drain, so the
+       epoch's records, producer index and completion record use the values of its cut, and
+       a new value applies to the epoch that the next cut closes.
+     - ``make test``: tracker/ring_base_in_drain, top/log_addr_in_drain.
 
 Every test named above passed in a full run of ``make test`` on the RTL of this revision.
 The formal tasks egress.queue_lp_ram and binmap.ownership were run alone with SymbiYosys, as
