@@ -826,6 +826,66 @@ instead of waiting. A discarded write is forwarded as usual, but its page is not
 and it is counted in its guest's DISCARD_CNT. Pool full is one status for the shared pool,
 in bank 0 only.
 
+A write to a region without a bin can also wait while bins are free. The bin map keeps
+each region's key in one of four rows, one per sub-table, that the key hashes to, or else in
+one of eight stash entries. When all four rows and the stash hold other keys, the write
+waits as for a full pool (TRK_STATUS bit 3, the pool-full interrupt, STALL_LIMIT and the
+sticky overflow apply alike) until a bin of one of those keys is freed. With 200 regions
+this is rare, and it grows likely as the pool nears 256 bins.
+
+The key of a write is 49 bits: the guest in bits [48:46], the window in bits [45:43] and
+the translated address bits [63:21] in bits [42:0]. Bit b of the row in sub-table t is the
+parity of the key bits that bit b of the value in the table below selects (bit 0 of the
+key is bit 0 of the value). An allocation takes the first empty row in sub-table order 0
+to 3, else the lowest empty stash entry, and a freed bin empties its key's row or stash
+entry. So a model that replays allocations and frees in order knows exactly which keys
+fill a given key's rows.
+
+.. list-table:: Row hashes of the bin map (hexadecimal, 49 bits)
+   :header-rows: 1
+   :widths: 8 23 23 23 23
+
+   * - Row bit
+     - Sub-table 0
+     - Sub-table 1
+     - Sub-table 2
+     - Sub-table 3
+   * - 0
+     - ``1_6A5B_3C91_D7E4``
+     - ``0_DA7F_C2E5_3B90``
+     - ``1_A5D8_41F3_6A9C``
+     - ``1_FD3C_8F61_4A27``
+   * - 1
+     - ``0_DF08_6B2D_94C3``
+     - ``1_B359_0E8C_D74A``
+     - ``0_5B2E_976A_C035``
+     - ``1_4A86_D3B9_72E4``
+   * - 2
+     - ``1_BC7E_A015_6F29``
+     - ``1_4CE6_9B41_A58F``
+     - ``0_FA60_C5D9_1EB7``
+     - ``0_AE5A_0B7C_E819``
+   * - 3
+     - ``0_4B93_F4C6_2E75``
+     - ``1_EF1B_D673_08C4``
+     - ``1_4E9D_3A27_F458``
+     - ``1_9395_E64F_03BA``
+   * - 4
+     - ``1_ED61_58B7_A3F0``
+     - ``0_5690_2AFD_E53B``
+     - ``0_B1F5_6C08_B2AD``
+     - ``1_34E1_7A28_D6C5``
+   * - 5
+     - ``0_95CA_E932_0D8B``
+     - ``1_38A4_E15C_97D2``
+     - ``1_DC4B_F093_5D6E``
+     - ``0_CF70_29D5_B84E``
+   * - 6
+     - ``1_3E24_7D9F_C156``
+     - ``0_8753_B8A6_4CE1``
+     - ``1_2687_1E4A_C9F3``
+     - ``0_6B0F_C4E3_6571``
+
 A bin belongs to one guest while it is allocated, and a region written by two guests uses
 two bins. The pool can be full of another guest's bins of the epoch being recorded, which
 no drain frees until that guest is cut. So when a draining guest still has a write of its
