@@ -806,6 +806,40 @@ module tb;
     flush();
   endtask
 
+  // every key written once, then drained and freed
+  task automatic write_once(input key_t keys[$]);
+    foreach (keys[i]) plan_desc(env.cycle, keys[i], i % 512, env.cur_parity[guest_of(keys[i])]);
+    wait_idle();
+    flush();
+  endtask
+
+  // Runs of consecutive regions, as a guest's memory gives them, must each find a slot while
+  // bins are free. The first round has the keys of a top-level case: guest 0 holds regions 0
+  // to 216 of window 1 and guest 2 takes 39 consecutive regions of window 3. Then eight guests
+  // take runs of 32 regions each at random windows and bases.
+  task automatic test_region_runs();
+    key_t keys[$];
+    env.guests = MAX_GUESTS;
+    env.cut_guests = '1;
+    env.expect_no_park = 1;
+    for (int r = 0; r < 217; r++) keys.push_back({3'd0, 3'd1, 43'h1_8000 + 43'(r)});
+    for (int r = 0; r < 39; r++) keys.push_back({3'd2, 3'd3, 43'h1_8850 + 43'(r)});
+    write_once(keys);
+
+    for (int round = 0; round < 4; round++) begin
+      keys.delete();
+      for (int g = 0; g < MAX_GUESTS; g++) begin
+        logic [2:0] window = 3'($urandom_range(0, 7));
+        logic [42:0] base = {$urandom(), $urandom()};
+        for (int r = 0; r < binmap_size::bin_count / MAX_GUESTS; r++)
+          keys.push_back({3'(g), window, base + 43'(r)});
+      end
+      keys.shuffle();
+      write_once(keys);
+    end
+    if (env.stat_parks != 0) env.error($sformatf("%0d lookups parked", env.stat_parks));
+  endtask
+
   // -------------------------------------------------------------------------------------------
 
   initial begin
@@ -854,6 +888,7 @@ module tb;
       "small_guest_soak": test_guest_soak(2, 6, 4000);
       "clear_bubble": test_clear_bubble();
       "hold_discard": test_hold_discard();
+      "region_runs": test_region_runs();
       default: env.error($sformatf("unknown test %s", test_name));
     endcase
     env.report(test_name);
