@@ -5,10 +5,10 @@ The architecture plan was reviewed before any RTL was written, and a second revi
 plan followed. The plan for tracking per guest was reviewed in the same way before its RTL.
 Each review worked concrete cases through the plan and reported only faults that it could
 show with a failing case. Findings DR1 to DR13 come from the first review, DR14 to DR18
-from the second and DR21 to DR28 from the review of the per-guest plan. Four more were found
+from the second and DR21 to DR28 from the review of the per-guest plan. Five more were found
 in the RTL: DR6b by a seed sweep of the bin map's unit tests, DR19 by reasoning about the
-non-posted tracker, DR20 by a formal proof of the egress queues and DR29 by a test of the
-PASID table.
+non-posted tracker, DR20 by a formal proof of the egress queues, DR29 by a test of the
+PASID table and DR30 by a top-level test of parked writes.
 
 The table keeps every finding, what was changed and the test or run that covers it. Tests
 are named ``suite/test`` and run under ``make test`` (``make test TESTS='top/queued_read'``
@@ -310,8 +310,25 @@ covers less than the case, the gap is stated in the row.
        their builds without the segment table. The three top-level requester-ID and segment
        tests have so far passed when run alone with ``make test TESTS=...``, not in a full
        run.
+   * - DR30
+     - Found by a top-level test, not by the review. Guest 0 holds regions 0 to 216 of window
+       1 and guest 2 writes a run of new regions in window 3. The hash rows reached only 64
+       rows of sub-tables 0 and 1 for a run of regions, so guest 2's regions found all four
+       rows taken, eight of them filled the stash and the next one parked with 15 bins free.
+       Chassis posted traffic then waited until a cut freed a slot on its rows.
+     - hang
+     - One bit of one hash row is flipped in each of sub-tables 0, 1 and 2, so every
+       sub-table has full rank over the low seven region bits. A key whose four rows and the
+       stash are all taken still parks with bins free, which the specification does not
+       describe and which is listed among the known issues.
+     - ``make test``: binmap/region_runs (the failing case's keys, then runs of 32 regions
+       of eight guests, with no park allowed) and top/random_guest_park_2, both of which
+       failed on the RTL before the fix.
 
-Every test named above passed in a full run of ``make test`` on the RTL of this revision.
+Every test named above passed in a full run of ``make test`` on the RTL before the DR30
+fix. After it, the binmap and tracker suites and the top-level tracker and guest tests were
+run alone with ``make test TESTS=...`` and passed, and no full run was made. The fix leaves
+the proofs' small bin map as it was, since two rows of four use only row bits 0 and 1.
 The formal tasks egress.queue_lp_ram and binmap.ownership were run alone with SymbiYosys, as
 ``make formal`` runs them, on the present RTL of those units, and passed. ``make synth`` gave
 the figures of DR12. ``make model`` was not run again for this table, and its result is the

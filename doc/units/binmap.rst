@@ -88,13 +88,20 @@ at the head of the free list. A freed bin goes to the tail. With the sweep done 
 yet, bins are handed out as 0, 1, 2 and so on.
 
 Row bit b of sub-table t is the XOR of the key bits selected by row b of the matrix below
-(bit 0 of the key is bit 0 of each value). Bits [45:0] are the rows of release 1.0, so a key
-of guest 0 hashes as it did there. The guest bits [48:46] were picked by hand so that the
-eight guests of one window and region land on eight different rows in every sub-table: in
+(bit 0 of the key is bit 0 of each value). The guest bits [48:46] were picked by hand so that
+the eight guests of one window and region land on eight different rows in every sub-table: in
 each sub-table the three guest columns are linearly independent. Each sub-table's seven rows
-are linearly independent, and so are all 28, also when the guest bits are left out. The unit
-testbench checks both claims by Gaussian elimination before every test and fails if either
-does not hold. Keys of one guest that share their rows in every sub-table differ by a vector
+are linearly independent, and so are all 28, also when the guest bits are left out. Each
+sub-table also has full rank over the low seven region bits, so 128 aligned regions of one
+window take 128 different rows in every sub-table. The unit testbench checks these claims by
+Gaussian elimination before every test and fails if one does not hold.
+
+Release 1.0's rows had rank six over those bits in sub-tables 0 to 2, so a run of
+consecutive regions reached only 64 rows there. With one guest holding 217 consecutive
+regions, another guest's run of new regions found all four rows taken, filled the stash and
+parked with 15 bins free (design review DR30). One bit in one row of each of those three
+sub-tables was flipped (row bit 3 of sub-table 0, row bit 4 of sub-table 1 and row bit 2 of
+sub-table 2), which keeps every other claim and the XOR depth of every row. Keys of one guest that share their rows in every sub-table differ by a vector
 of the 18-dimensional null space over the window and region bits (the testbench makes such
 keys this way).
 
@@ -120,16 +127,16 @@ keys this way).
    * - 2
      - ``1_BC7E_A015_6F29``
      - ``1_4CE6_9B41_A58F``
-     - ``0_FA60_C5D9_1EB7``
+     - ``0_FA60_C5D9_1EA7``
      - ``0_AE5A_0B7C_E819``
    * - 3
-     - ``0_4B93_F4C6_2E75``
+     - ``0_4B93_F4C6_2E35``
      - ``1_EF1B_D673_08C4``
      - ``1_4E9D_3A27_F458``
      - ``1_9395_E64F_03BA``
    * - 4
      - ``1_ED61_58B7_A3F0``
-     - ``0_5690_2AFD_E53B``
+     - ``0_5690_2AFD_E57B``
      - ``0_B1F5_6C08_B2AD``
      - ``1_34E1_7A28_D6C5``
    * - 5
@@ -572,11 +579,16 @@ The scoreboard checks, in every cycle:
      - guest 1 holds every bin; a new region of guest 0 parks and guest 0 is cut, then a
        lookup of guest 1 parks in front of a write of guest 0 that is cut: every parked
        lookup is discarded, one and then two (DR23)
+   * - ``region_runs``
+     - guest 0 holds regions 0 to 216 of window 1 while guest 2 takes 39 consecutive
+       regions of window 3, then eight guests take runs of 32 regions at random windows and
+       bases; no lookup may park (DR30)
 
-``make test`` ran all 35 tests of the suite with no failure, and ``rate`` measured one
-lookup per cycle (``binmap_lookup_rate`` 1.000). In ``guest_soak`` the longest clear took
-seven cycles from being taken to ``clr_done``, the bound, and bins passed between the
-guests 979 times with equal parities and 1,029 times with different ones.
+All 36 tests of the suite passed when the suite was run alone with ``make test TESTS=...``
+after the DR30 hash change, and ``rate`` measured one lookup per cycle
+(``binmap_lookup_rate`` 1.000). In ``guest_soak`` the longest clear took seven cycles from
+being taken to ``clr_done``, the bound, and bins passed between the guests 926 times with
+equal parities and 1,061 times with different ones.
 
 The proof harness in ``formal/binmap`` builds the core at two guests, eight bins, two
 sub-tables of four rows and a two-entry stash, with any descriptor of either guest and any

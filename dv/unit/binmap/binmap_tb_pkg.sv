@@ -69,7 +69,7 @@ package binmap_tb_pkg;
             49'h16A5B3C91D7E4,
             49'h0DF086B2D94C3,
             49'h1BC7EA0156F29,
-            49'h04B93F4C62E75,
+            49'h04B93F4C62E35,
             49'h1ED6158B7A3F0,
             49'h095CAE9320D8B,
             49'h13E247D9FC156
@@ -79,14 +79,14 @@ package binmap_tb_pkg;
             49'h1B3590E8CD74A,
             49'h14CE69B41A58F,
             49'h1EF1BD67308C4,
-            49'h056902AFDE53B,
+            49'h056902AFDE57B,
             49'h138A4E15C97D2,
             49'h08753B8A64CE1
         },
         '{
             49'h1A5D841F36A9C,
             49'h05B2E976AC035,
-            49'h0FA60C5D91EB7,
+            49'h0FA60C5D91EA7,
             49'h14E9D3A27F458,
             49'h0B1F56C08B2AD,
             49'h1DC4BF0935D6E,
@@ -135,7 +135,8 @@ package binmap_tb_pkg;
     endfunction
 
     // Each sub-table's seven rows and all 28 must be linearly independent, also over the
-    // window and region bits alone, as the hash table's notes claim. Returns the faults.
+    // window and region bits alone, and each sub-table's rows over the low seven region bits,
+    // as the hash table's notes claim. Returns the faults.
     static function string check_matrix();
       key_t all_rows[$];
       key_t low_rows[$];
@@ -143,12 +144,16 @@ package binmap_tb_pkg;
       for (int t = 0; t < 4; t++) begin
         key_t rows[$];
         key_t low[$];
+        key_t region_run[$];
         for (int b = 0; b < 7; b++) begin
           rows.push_back(matrix[t][b]);
           low.push_back(matrix[t][b] & key_t'({KEY_W{1'b1}}));
+          region_run.push_back(matrix[t][b] & key_t'(7'h7f));
         end
         if (rank(rows, TRK_KEY_W) != 7) faults = {faults, $sformatf(" sub-table %0d", t)};
         if (rank(low, KEY_W) != 7) faults = {faults, $sformatf(" sub-table %0d low bits", t)};
+        if (rank(region_run, 7) != 7)
+          faults = {faults, $sformatf(" sub-table %0d region bits [6:0]", t)};
         all_rows = {all_rows, rows};
         low_rows = {low_rows, low};
       end

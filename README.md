@@ -126,7 +126,7 @@ a run on the present RTL. The limits are the requirements' figures.
 |---|---|---|---|
 | Lint, three builds | clean | clean | `make lint` |
 | Synthesis lint, three builds | no latch, loop, undriven or multiply driven net | clean | `make elab` |
-| Tests, unit and top level, three builds | all pass | 322 of 322 pass, none listed as known failures; tracker/reset_values, added after that run, passes when run alone | `make test` |
+| Tests, unit and top level, three builds | all pass | 322 of 322 pass, none listed as known failures; tracker/reset_values, added after that run, passes when run alone. After the bin map's hash change (design review DR30) the binmap and tracker suites and the top-level tracker and guest tests passed when run alone, binmap/region_runs among them, and no full run was made | `make test` |
 | Posted-write latency, C RX pins to H TX pins, idle bridge with credit | at most 12 cycles, equal in both builds, for tracker hit and allocate | 10 cycles in both builds, untracked, tracked new region, tracked same region, and with a PASID prefix (table off and hit) | `make test` (top/latency, top/latency_notrk, top/latency_pasid, top/latency_pasid_notrk) |
 | Inbound 256-byte writes over 200 regions, cut every 16,384 cycles | at least 97% of the build without the tracker | 50.21 against 51.20 bytes per cycle, 98.1% | `make test` (top/tracked_tput, top/tracked_tput_notrk) |
 | Cut to completion record and MSI-X at H TX, 256 dirty bins, host data at half load | at most 1,500 cycles | 828 (all dense), 668 (sparse mix) | `make test` (top/drain_dense, top/drain_sparse) |
@@ -225,6 +225,11 @@ Each line is a weakness of the checks or a step left open, with its reason. No t
 - Tests: link down is tested at each beat of a forwarded write only, not of a completion or
   inside a tracked write followed by a cut, and containment by software is not entered at
   each beat of an arriving TLP (design review DR1).
+- A tracked write to a new region still waits while bins are free when its four hashed rows
+  and all eight stash entries hold other keys, and it waits until a free empties one of them.
+  The specification names only the wait for a bin. Since the hash change of design review
+  DR30 every sub-table spreads 128 aligned regions of one window over all its rows, but keys
+  that share their rows can still do it (binmap/slot_full makes thirteen such keys).
 - The specification does not say whether a cut of a guest whose own enable is clear writes
   a completion record (the design and the model do), or what GUEST_EN does when both sides
   write it in one cycle with different values for one guest.
