@@ -863,16 +863,16 @@ fill a given key's rows.
    * - 2
      - ``1_BC7E_A015_6F29``
      - ``1_4CE6_9B41_A58F``
-     - ``0_FA60_C5D9_1EB7``
+     - ``0_FA60_C5D9_1EA7``
      - ``0_AE5A_0B7C_E819``
    * - 3
-     - ``0_4B93_F4C6_2E75``
+     - ``0_4B93_F4C6_2E35``
      - ``1_EF1B_D673_08C4``
      - ``1_4E9D_3A27_F458``
      - ``1_9395_E64F_03BA``
    * - 4
      - ``1_ED61_58B7_A3F0``
-     - ``0_5690_2AFD_E53B``
+     - ``0_5690_2AFD_E57B``
      - ``0_B1F5_6C08_B2AD``
      - ``1_34E1_7A28_D6C5``
    * - 5
