@@ -416,10 +416,10 @@ product drain, LP ready half of the cycles, 256-byte max payload, two epochs eac
      - 503 to 518
    * - 256 dense bins among eight guests, one cut (guests_dense256)
      - 1280
-     - 867 to 871
+     - 879 to 889
    * - 256 bins among eight guests, sparse mix, one cut (guests_mixed256)
      - 768
-     - 517 to 546
+     - 529 to 565
 
 The specification's figure of 1,500 cycles is measured at the host TX port in the top-level
 test. These unit figures leave out the egress queue and TX framing.

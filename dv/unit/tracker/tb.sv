@@ -257,9 +257,11 @@ module tb;
           ) < load_pct))) begin
         tlp_t t;
         bit [GUEST_W-1:0] guest;
+        bit [PAGE_IDX_W-1:0] page;
         t.decode = cycle;
         if (forced_pages.size() > 0) begin
-          {guest, t.key, t.page} = {forced_pages.pop_front(), 23'd0} >> 23;
+          {guest, t.key, page} = forced_pages.pop_front();
+          t.page = page;
           t.beats = 1;
           t.bad = 0;
         end else begin
