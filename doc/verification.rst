@@ -1181,7 +1181,7 @@ the testbench, and each of its tests is described, a line each, in the unit note
      - 28
      - Nikko-NTB tracker core, section Verification
    * - ``tracker``
-     - 16
+     - 28
      - Nikko-NTB dirty-page tracker control, section Verification
    * - ``pick``
      - 4
@@ -1191,6 +1191,18 @@ the testbench, and each of its tests is described, a line each, in the unit note
 
 The tracker control bench runs with a behavioural stand-in for the tracker core, so the
 real core meets the control only in the top-level tests.
+
+``tracker/ring_base_in_drain`` checks the rule for RING_BASE, CREC_ADDR and PIDX_ADDR
+written during a drain (see Where requests meet in the interface specification). Guests 7
+and 2 each drain 32 short records. Guest 7's RING_BASE is written in the cycle of its cut,
+and both guests get new 64-bit values of all three registers before the first record TLP
+enters LP, between record TLPs, before the producer index and before the completion
+record. Guest 2 is also written while only guest 7 drains. The bench's model takes the three addresses at every cut, so each epoch's
+records must land at its own cut's ring base plus 16 bytes times the slot, with its
+producer index and completion record at its own cut's addresses, and the epoch after it at
+the new values. The test fails unless every point was reached for both guests. It passes
+on the present RTL and fails on the log writer that read the registers during the drain
+(the RTL before the addresses were held), at the first record write after a new ring base.
 
 Targets
 -------
@@ -1298,8 +1310,10 @@ Results
 
 ``make test`` ran all 322 tests of the nine suites on eight jobs, with the simulation twins
 of the formal proofs bound in the top-level builds, and every one passed. The figures
-below are from that run. ``tracker/reset_values`` was added after it and passes when run
-alone with ``make test TESTS=tracker/reset_values``.
+below are from that run. ``tracker/reset_values`` and ``tracker/ring_base_in_drain`` were
+added after it. All 28 tests of the tracker suite, these two among them, were run again
+with ``make test`` and ``TESTS`` naming each of them, and all passed. No other suite was run
+again.
 
 Verilator 5.052 reads the testbench with the design without error (``--lint-only
 --timing``, lint and style warnings off, and SYMRSVDWORD off for the argument named

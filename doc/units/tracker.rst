@@ -336,9 +336,13 @@ credits, and samples ``epoch_parity`` and ``track_enable`` in each TLP's decode 
 core is a behavioural stand-in (``trk_core_standin.sv``, testbench only) with adjustable
 read latency, bin count and ready rates, in which bins have owners. The drain is the
 product's ``nk_drain``, which takes the lowest draining guest first and reports
-``old_clear`` and ``work_idle`` per guest. The host memory takes every
+``old_clear`` and ``work_idle`` per guest. The model also keeps every guest's RING_BASE,
+CREC_ADDR and PIDX_ADDR as software wrote them, and takes a copy of the three at each cut
+of the guest, before the writes of that cycle. The host memory takes every
 LP write, checks the header fields, the 4 KiB, max payload and ring end limits, that each
-write lands in one guest's ring and that records follow that guest's epoch data. At each
+write lands in one guest's ring and that records follow that guest's epoch data. A record
+must land at the ring base of its epoch's cut plus 16 bytes times its slot, and the
+producer index and completion record at that cut's PIDX_ADDR and CREC_ADDR. At each
 completion record the guest's records are expanded and compared as page sets with the
 model, along with the epoch number, guest number, cut time, producer index and the order of
 records, producer index, completion record and that guest's interrupt.
@@ -394,8 +398,48 @@ tested by the bin map's unit bench and in the top-level tests.
      - every register of the eight banks and the guest registers read right after reset,
        before the setup writes, against the register reference's reset values, then the
        basic test with all guests
+   * - ring_base_in_drain
+     - RING_BASE (both halves), CREC_ADDR and PIDX_ADDR of guests 7 and 2 written while
+       they drain 32 short records each, at every point of the drain listed below, and
+       guest 2's written while only guest 7 drains
 
-All twenty-seven run with the stand-in core and the product's drain in ``make test``.
+All twenty-eight run with the stand-in core and the product's drain in ``make test``.
+
+ring_base_in_drain writes each address as one 64-bit write, so both halves change in one
+cycle, and every new set moves all three addresses (guest 7's ring base goes from
+0x80_0000_0000 to 0x81_0010_0000, for example). The points are found at the LP port. After
+the first record TLP of the epoch, after its last one (the slot count comes from the
+compaction rule applied to the model's pages) and after the producer index, the bench
+queues a new set and holds LP ready low until all of it is applied, so the next log write
+comes after it. The other writes go in the cycle of the cut and the cycles just after it,
+and in a second drain while LP is held with the first record TLP waiting at the port. A
+guest 7 register read during the first drain must already return the new value.
+
+At each completion record the bench sorts every address write of that guest by where it
+fell, and the test fails unless each point below got all three registers (only RING_BASE
+in the cut cycle) for both guests:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Point
+     - Address write applied
+   * - ``POINT_CUT``
+     - in the cycle of the guest's cut (guest 7 only)
+   * - ``POINT_BEFORE_RECORDS``
+     - after the cut and before the first record TLP of the epoch enters LP
+   * - ``POINT_BETWEEN_RECORDS``
+     - after one record TLP of the epoch and before the next
+   * - ``POINT_BEFORE_PIDX``
+     - after the last record TLP and before the producer index
+   * - ``POINT_BEFORE_CREC``
+     - after the producer index and before the completion record
+
+The records, producer index and completion record of each of these epochs must use the
+addresses of its cut, and those of the next epoch the last set written. With the log
+writer reading the registers directly, as before the addresses were held from the cut,
+the test fails at the first record write after a new ring base.
 
 Drain time from the cut to the completion record's first beat at the LP port, as the
 ``trk_cut_to_crec_lp_cycles`` target lines of ``make test``, and to the last guest's

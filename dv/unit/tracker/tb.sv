@@ -113,7 +113,7 @@ module tb;
   int unsigned words_per_region;  // 0 for any word
   int unsigned test_guests[$];
 
-  // ring and record addresses per guest, chosen per test
+  // ring and record addresses that setup writes, while the checks take them from the model
   longint unsigned ring_base[MAX_GUESTS];
   int unsigned ring_size[MAX_GUESTS];
   longint unsigned crec_addr[MAX_GUESTS];
@@ -124,7 +124,8 @@ module tb;
   typedef struct {
     bit write;
     int unsigned offset;
-    bit [31:0] data;
+    bit [63:0] data;
+    bit wide;  // both dwords of the quadword
     bit timed;
     longint unsigned at_timer;
   } csr_op_t;
@@ -155,8 +156,13 @@ module tb;
         csr.req[side] <= 1'b1;
         csr.write[side] <= op.write;
         csr.addr[side] <= CSR_QW_ADDR_W'((RB_TRACKER + op.offset) >> 3);
-        csr.strb[side] <= op.offset[2] ? 8'hF0 : 8'h0F;
-        csr.wdata[side] <= op.offset[2] ? {op.data, 32'h0} : {32'h0, op.data};
+        if (op.wide) begin
+          csr.strb[side]  <= 8'hFF;
+          csr.wdata[side] <= op.data;
+        end else begin
+          csr.strb[side]  <= op.offset[2] ? 8'hF0 : 8'h0F;
+          csr.wdata[side] <= op.offset[2] ? {op.data[31:0], 32'h0} : {32'h0, op.data[31:0]};
+        end
         read_issued[side] <= !op.write;
         read_hi[side] <= op.offset[2];
       end
@@ -168,6 +174,7 @@ module tb;
     op.write  = 1;
     op.offset = offset;
     op.data   = data;
+    op.wide   = 0;
     op.timed  = 0;
     csr_queue[side].push_back(op);
     while (csr_queue[side].size() != 0) @(posedge clk);
@@ -181,6 +188,7 @@ module tb;
     op.write = 1;
     op.offset = offset;
     op.data = data;
+    op.wide = 0;
     op.timed = 1;
     op.at_timer = at_timer;
     csr_queue[side].push_back(op);
@@ -188,11 +196,24 @@ module tb;
     repeat (2) @(posedge clk);
   endtask
 
+  // a write queued without waiting, of one dword or of the whole quadword
+  function automatic void csr_post(int side, int unsigned offset, bit [63:0] data, bit wide);
+    csr_op_t op;
+    if (wide && offset[2]) fail("64-bit write to an odd dword");
+    op.write  = 1;
+    op.offset = offset;
+    op.data   = data;
+    op.wide   = wide;
+    op.timed  = 0;
+    csr_queue[side].push_back(op);
+  endfunction
+
   task automatic csr_read(int side, int unsigned offset, output bit [31:0] data);
     csr_op_t op;
     op.write  = 0;
     op.offset = offset;
     op.data   = 0;
+    op.wide   = 0;
     op.timed  = 0;
     read_result[side].delete();
     csr_queue[side].push_back(op);
@@ -346,6 +367,32 @@ module tb;
   int unsigned overrun_seen;
   int unsigned guest_overruns[MAX_GUESTS];
 
+  // RING_BASE, CREC_ADDR and PIDX_ADDR writes, per cycle and per guest
+  typedef struct {
+    int unsigned guest;
+    log_address_e which;
+    bit high;
+    bit [31:0] data;
+  } address_write_t;
+
+  typedef struct {
+    int unsigned cycle;
+    log_address_e which;
+  } address_event_t;
+
+  address_write_t address_writes[$];
+  address_event_t address_log[MAX_GUESTS][$];
+
+  function automatic bit address_register(int unsigned offset, output log_address_e which);
+    case (offset & ~32'h4)
+      R_BASE_LO: which = LOG_RING_BASE;
+      R_CREC_LO: which = LOG_CREC_ADDR;
+      R_PIDX_LO: which = LOG_PIDX_ADDR;
+      default: return 0;
+    endcase
+    return 1;
+  endfunction
+
   function automatic int unsigned total_cuts();
     int unsigned n;
     n = 0;
@@ -410,13 +457,16 @@ module tb;
       cmp_value = cmp_write_late ? cmp_value_late : model.cmp;
       enables_written = enables;
       timer_guests_next = timer_guests;
+      address_writes.delete();
       for (int side = 0; side < 2; side++) begin
-        if (csr.req[side] && csr.write[side]) begin
+        for (int half = 0; half < 2; half++) begin
           int unsigned offset;
           int unsigned g;
           bit [31:0] data;
-          offset = (int'(csr.addr[side]) << 3) - RB_TRACKER + (csr.strb[side][4] ? 4 : 0);
-          data = csr.strb[side][4] ? csr.wdata[side][63:32] : csr.wdata[side][31:0];
+          log_address_e which;
+          if (!csr.req[side] || !csr.write[side] || !csr.strb[side][4*half]) continue;
+          offset = (int'(csr.addr[side]) << 3) - RB_TRACKER + 4 * half;
+          data = csr.wdata[side][32*half+:32];
           g = offset / BANK_STRIDE;
           if (offset >= R_GUEST_EN) begin
             case (offset)
@@ -427,6 +477,8 @@ module tb;
             endcase
           end else if (offset % BANK_STRIDE == R_CUT) begin
             if (data[0]) cut_write[g] = 1;
+          end else if (address_register(offset % BANK_STRIDE, which)) begin
+            address_writes.push_back('{guest: g, which: which, high: offset[2], data: data});
           end else if (g == 0) begin
             case (offset)
               R_LOAD_LO: load_lo_shadow = data;
@@ -453,6 +505,16 @@ module tb;
       cut_write |= enable_clear;
       model.step(cut_write, timer_guests, load_late, load_value_late, cmp_write_late,
                  cmp_value_late, cmp_enable_late, period_late, cycle, result);
+
+      // address writes of this cycle count from the guest's next cut on
+      foreach (address_writes[i]) begin
+        address_write_t w;
+        w = address_writes[i];
+        model.guests[w.guest].write_address(w.which, w.high, w.data);
+        if (address_log[w.guest].size() == 0 || address_log[w.guest][$].cycle != cycle
+            || address_log[w.guest][$].which != w.which)
+          address_log[w.guest].push_back('{cycle: cycle, which: w.which});
+      end
       enables = enables_written | (enable_clear & draining_before);
       timer_guests = timer_guests_next;
       load_late = load;
@@ -490,6 +552,36 @@ module tb;
   int unsigned max_drain_cycles;
   int unsigned last_crec_cycle;
 
+  // log writes of each guest's closing epoch, for placing the address writes
+  typedef struct {
+    int unsigned first;
+    int unsigned last;
+  } span_t;
+
+  span_t record_spans[MAX_GUESTS][$];
+  int unsigned pidx_cycle[MAX_GUESTS];
+
+  // address writes at points of a drain: after the first record write of the epoch with
+  // more to come, after its last record write, and after its producer index
+  bit [MAX_GUESTS-1:0] arm_between;
+  bit [MAX_GUESTS-1:0] arm_close;
+  bit [MAX_GUESTS-1:0] arm_crec;
+  int unsigned address_sets[MAX_GUESTS];
+  int unsigned lp_hold_until;
+
+  typedef enum {
+    POINT_IDLE,
+    POINT_CUT,
+    POINT_BEFORE_RECORDS,
+    POINT_IN_RECORD,
+    POINT_BETWEEN_RECORDS,
+    POINT_BEFORE_PIDX,
+    POINT_BEFORE_CREC,
+    POINT_WITH_CLOSE
+  } drain_point_e;
+
+  bit [2:0] points_hit[MAX_GUESTS][POINT_WITH_CLOSE+1];
+
   bit in_tlp;
   bit [HDR_W-1:0] tlp_header;
   int unsigned tlp_payload_dw;
@@ -502,14 +594,17 @@ module tb;
       lp.ready <= 1'b0;
       in_tlp = 0;
     end else begin
-      lp.ready <= ($urandom_range(99) < lp_ready_pct);
+      bit ready;
+      ready = ($urandom_range(99) < lp_ready_pct);
       if (lp.valid && lp.ready) receive_beat();
+      lp.ready <= ready && cycle >= lp_hold_until;
       for (int g = 0; g < GUESTS; g++) begin
         if (irq[epoch_source(g)]) begin
           if (close_state[g] != WAIT_IRQ)
             fail($sformatf("epoch interrupt of guest %0d before its completion record", g));
           close_state[g] = WAIT_RECORDS;
           ring_epoch_start[g] = ring_wp[g];
+          record_spans[g].delete();
         end
       end
     end
@@ -546,9 +641,12 @@ module tb;
     end
   endtask
 
+  // the guest whose ring, as its closing epoch took it at the cut, holds the address
   function automatic int ring_guest(longint unsigned addr);
     for (int g = 0; g < GUESTS; g++) begin
-      if (addr >= ring_base[g] && addr < ring_base[g] + ring_size[g] * SLOT_BYTES) return g;
+      longint unsigned base;
+      base = model.guests[g].log_ring_base();
+      if (addr >= base && addr < base + ring_size[g] * SLOT_BYTES) return g;
     end
     return -1;
   endfunction
@@ -582,13 +680,19 @@ module tb;
     mem.write(addr, payload);
 
     for (g = 0; g < GUESTS; g++) begin
-      if (addr == pidx_addr[g] || addr == crec_addr[g]) break;
+      if (addr == model.guests[g].log_pidx_addr() || addr == model.guests[g].log_crec_addr())
+        break;
     end
-    if (g < GUESTS && addr == pidx_addr[g]) begin
+    if (g < GUESTS && addr == model.guests[g].log_pidx_addr()) begin
       if (close_state[g] != WAIT_RECORDS || length != 1)
         fail($sformatf("producer index of guest %0d out of order", g));
       pidx_seen[g]   = mem.dword(addr);
       close_state[g] = WAIT_CREC;
+      pidx_cycle[g]  = cycle;
+      if (arm_crec[g]) begin
+        arm_crec[g] = 0;
+        post_addresses(g, SIDE_C, 0);
+      end
     end else if (g < GUESTS) begin
       if (close_state[g] != WAIT_CREC || length != 8)
         fail($sformatf("completion record of guest %0d out of order", g));
@@ -603,7 +707,7 @@ module tb;
         return;
       end
       slots  = bytes / 16;
-      offset = addr - ring_base[g];
+      offset = addr - model.guests[g].log_ring_base();
       if (close_state[g] != WAIT_RECORDS) fail("record write after the producer index");
       if (model.guests[g].next_to_close >= model.guests[g].epoch)
         fail($sformatf("record write of guest %0d with no epoch closing", g));
@@ -616,8 +720,102 @@ module tb;
         fail($sformatf("record write at slot %0d, expected %0d", offset / 16, ring_wp[g]));
       if (ring_wp[g] + slots > ring_size[g]) fail("record write past the ring end");
       ring_wp[g] = (ring_wp[g] + slots) % ring_size[g];
+      record_spans[g].push_back('{first: tlp_sop_cycle, last: cycle});
+      if (arm_between[g] || arm_close[g]) write_after_record(g);
     end
   endtask
+
+  // The n-th address set of a guest. Each step changes both halves of all three addresses,
+  // and no two sets of any guests overlap up to n = 15. Guest 7 starts at the ring base
+  // 0x80_0000_0000 and moves to 0x81_0010_0000.
+  function automatic void next_addresses(int unsigned g, output bit [63:0] base,
+                                         output bit [63:0] crec, output bit [63:0] pidx);
+    bit [63:0] n;
+    n = address_sets[g]++;
+    if (n > 15) fail($sformatf("guest %0d ran out of address sets", g));
+    base = 64'h80_0000_0000 + n * 64'h1_0010_0000 + (7 - g) * 64'h100_0000;
+    crec = 64'h40_0000_0000 + n * 64'h1_0000_1000 + g * 64'h100;
+    pidx = 64'h50_0000_0000 + n * 64'h1_0000_0800 + g * 64'h40;
+  endfunction
+
+  // A new address set of a guest: RING_BASE and PIDX_ADDR on one side, PIDX_ADDR first if
+  // asked, and CREC_ADDR on the other. LP is held until all three are applied, so the next
+  // log write of the drain comes after them.
+  function automatic void post_addresses(int unsigned g, int side, bit pidx_first);
+    bit [63:0] base;
+    bit [63:0] crec;
+    bit [63:0] pidx;
+    int unsigned queued;
+    next_addresses(g, base, crec, pidx);
+    if (pidx_first) csr_post(side, bank(g, R_PIDX_LO), pidx, 1);
+    csr_post(side, bank(g, R_BASE_LO), base, 1);
+    if (!pidx_first) csr_post(side, bank(g, R_PIDX_LO), pidx, 1);
+    csr_post(1 - side, bank(g, R_CREC_LO), crec, 1);
+    queued = csr_queue[SIDE_H].size();
+    if (csr_queue[SIDE_C].size() > queued) queued = csr_queue[SIDE_C].size();
+    if (cycle + queued + 1 > lp_hold_until) lp_hold_until = cycle + queued + 1;
+  endfunction
+
+  function automatic void write_after_record(int unsigned g);
+    int unsigned written;
+    int unsigned all;
+    guest_model gm;
+    gm = model.guests[g];
+    written = (ring_wp[g] + ring_size[g] - ring_epoch_start[g]) % ring_size[g];
+    all = epoch_slots(gm.open_epochs[gm.next_to_close]);
+    if (arm_between[g] && written < all) begin
+      arm_between[g] = 0;
+      post_addresses(g, SIDE_H, 0);
+    end else if (arm_close[g] && written == all) begin
+      arm_close[g] = 0;
+      post_addresses(g, SIDE_H, 1);
+    end
+  endfunction
+
+  // where an address write of cycle w fell in the drain that ends now
+  function automatic drain_point_e drain_point(int unsigned g, int unsigned w,
+                                               int unsigned cut_cycle);
+    if (w < cut_cycle) return POINT_IDLE;
+    if (w == cut_cycle) return POINT_CUT;
+    foreach (record_spans[g, i]) begin
+      if (w >= record_spans[g][i].first && w <= record_spans[g][i].last) return POINT_IN_RECORD;
+    end
+    if (record_spans[g].size() > 0 && w < record_spans[g][0].first) return POINT_BEFORE_RECORDS;
+    if (record_spans[g].size() > 0 && w < record_spans[g][$].first) return POINT_BETWEEN_RECORDS;
+    if (w < pidx_cycle[g]) return POINT_BEFORE_PIDX;
+    if (w > pidx_cycle[g] && w < cycle) return POINT_BEFORE_CREC;
+    return POINT_WITH_CLOSE;
+  endfunction
+
+  // At a completion record: the address writes of the drain so far, each with its point
+  function automatic void sort_address_writes(int unsigned g, int unsigned ep,
+                                              int unsigned cut_cycle);
+    while (address_log[g].size() > 0 && address_log[g][0].cycle < cycle) begin
+      address_event_t w;
+      drain_point_e point;
+      w = address_log[g].pop_front();
+      point = drain_point(g, w.cycle, cut_cycle);
+      points_hit[g][point] |= 3'(1 << w.which);
+      if (point != POINT_IDLE)
+        $display("%0d: guest %0d epoch %0d: %s written in cycle %0d, %s", cycle, g, ep,
+                 w.which.name(), w.cycle, point.name());
+    end
+  endfunction
+
+  // slots of an epoch's records by the compaction rule
+  function automatic int unsigned epoch_slots(epoch_rec e);
+    bit [511:0] region_bits[bit [KEY_W-1:0]];
+    int unsigned slots;
+    slots = 0;
+    foreach (e.pages[p]) region_bits[p[KEY_W+PAGE_IDX_W-1:PAGE_IDX_W]][p[8:0]] = 1;
+    foreach (region_bits[k]) begin
+      int unsigned nonzero;
+      nonzero = 0;
+      for (int w = 0; w < 8; w++) nonzero += (region_bits[k][64*w+:64] != 0);
+      slots += (nonzero < 5) ? nonzero : 5;
+    end
+    return slots;
+  endfunction
 
   // expand the epoch's records and compare its pages with the model
   task automatic check_epoch(int unsigned g);
@@ -632,13 +830,17 @@ module tb;
     int unsigned slots_needed;
     int unsigned missing;
     int unsigned extra;
+    longint unsigned crec;
+    longint unsigned base;
     guest_model gm;
 
     gm = model.guests[g];
-    ep = mem.dword(crec_addr[g]);
-    flags = mem.dword(crec_addr[g] + 4);
-    cut_time = {mem.dword(crec_addr[g] + 12), mem.dword(crec_addr[g] + 8)};
-    prod = mem.dword(crec_addr[g] + 16);
+    crec = gm.log_crec_addr();
+    base = gm.log_ring_base();
+    ep = mem.dword(crec);
+    flags = mem.dword(crec + 4);
+    cut_time = {mem.dword(crec + 12), mem.dword(crec + 8)};
+    prod = mem.dword(crec + 16);
     crecs_seen[g]++;
     if (ep != gm.next_to_close)
       fail($sformatf(
@@ -656,13 +858,7 @@ module tb;
     if (prod != pidx_seen[g]) fail("producer index differs between its write and the record");
     if (prod != ring_wp[g])
       fail($sformatf("producer index %0d, ring written to %0d", prod, ring_wp[g]));
-    if (mem.dword(
-            crec_addr[g] + 20
-        ) != 0 || mem.dword(
-            crec_addr[g] + 24
-        ) != 0 || mem.dword(
-            crec_addr[g] + 28
-        ) != 0)
+    if (mem.dword(crec + 20) != 0 || mem.dword(crec + 24) != 0 || mem.dword(crec + 28) != 0)
       fail("completion record dwords 5 to 7 not zero");
     if (flags[10:8] != g)
       fail($sformatf("completion record of guest %0d names guest %0d", g, flags[10:8]));
@@ -672,7 +868,7 @@ module tb;
     slots_used = 0;
     while (index != prod) begin
       bit [127:0] s;
-      s = mem.slot(ring_base[g] + index * SLOT_BYTES);
+      s = mem.slot(base + index * SLOT_BYTES);
       if (s[15:8] != ep[7:0]) fail("record carries the wrong epoch bits");
       if (s[63:59] != 0) fail("record bits [63:59] not zero");
       if (s[1:0] == 2'd1) begin
@@ -690,7 +886,7 @@ module tb;
         key = {s[7:5], s[58:16]};
         if (s[4:2] != 0 || s[127:64] != 0) fail("full record header has stray bits");
         for (int i = 1; i <= 4; i++) begin
-          bits[128*(i-1)+:128] = mem.slot(ring_base[g] + ((index + i) % ring_size[g]) * SLOT_BYTES);
+          bits[128*(i-1)+:128] = mem.slot(base + ((index + i) % ring_size[g]) * SLOT_BYTES);
         end
         nonzero = 0;
         for (int w = 0; w < 8; w++) nonzero += (bits[64*w+:64] != 0);
@@ -721,15 +917,7 @@ module tb;
     end
 
     if (exact && !flags[0]) begin
-      bit [511:0] region_bits[bit [KEY_W-1:0]];
-      slots_needed = 0;
-      foreach (expected.pages[p]) region_bits[p[KEY_W+PAGE_IDX_W-1:PAGE_IDX_W]][p[8:0]] = 1;
-      foreach (region_bits[k]) begin
-        int unsigned nonzero;
-        nonzero = 0;
-        for (int w = 0; w < 8; w++) nonzero += (region_bits[k][64*w+:64] != 0);
-        slots_needed += (nonzero < 5) ? nonzero : 5;
-      end
+      slots_needed = epoch_slots(expected);
       if (slots_needed != slots_used)
         fail($sformatf(
              "guest %0d epoch %0d used %0d slots, expected %0d", g, ep, slots_used, slots_needed));
@@ -737,10 +925,11 @@ module tb;
     $display(
         "%0d: guest %0d epoch %0d closed: %0d pages, %0d slots, overflow %0d, cut to record %0d cycles",
         cycle, g, ep, got.size(), slots_used, flags[0], last_drain_cycles);
+    sort_address_writes(g, ep, expected.cut_cycle);
     gm.next_to_close++;
     if (consume)
-      csr_queue[SIDE_C].push_back('{write: 1, offset: bank(g, R_CONS), data: prod, timed: 0,
-                                  at_timer: 0});
+      csr_queue[SIDE_C].push_back('{write: 1, offset: bank(g, R_CONS), data: prod, wide: 0,
+                                  timed: 0, at_timer: 0});
   endtask
 
   // ---------------------------------------------------------------------------------------
@@ -1326,6 +1515,104 @@ module tb;
   endtask
 
   // ---------------------------------------------------------------------------------------
+  // RING_BASE, CREC_ADDR and PIDX_ADDR written while guests 7 and 2 drain
+
+  task automatic wait_posted();
+    while (csr_queue[SIDE_H].size() != 0 || csr_queue[SIDE_C].size() != 0) @(posedge clk);
+    wait_cycles(2);
+  endtask
+
+  task automatic fill_guests(int unsigned guests[$]);
+    test_guests = guests;
+    make_regions(16 * guests.size());
+    write_regions(2);
+    quiesce();
+  endtask
+
+  task automatic arm_points(bit [MAX_GUESTS-1:0] set);
+    arm_between = set;
+    arm_close = set;
+    arm_crec = set;
+  endtask
+
+  task automatic test_ring_base_in_drain();
+    bit [31:0] low;
+    bit [31:0] high;
+    exact = 1;
+    consume = 0;
+
+    // own address sets for every guest, so that no ring of setup's lies among them
+    for (int g = 0; g < GUESTS; g++) post_addresses(g, g % 2, 0);
+    wait_posted();
+
+    // Both drain. Guest 7's RING_BASE is written in the cycle of the cut, the rest just after
+    // it, and both get new sets again between record writes and before the producer index
+    // and the completion record.
+    fill_guests('{7, 2});
+    csr_post(SIDE_H, R_GUEST_CUT, 'h84, 0);
+    post_addresses(7, SIDE_C, 0);
+    post_addresses(2, SIDE_H, 0);
+    arm_points(8'h84);
+    wait_posted();
+    csr_read(SIDE_H, bank(7, R_BASE_LO), low);
+    csr_read(SIDE_C, bank(7, R_BASE_HI), high);
+    if (!model.guests[7].draining) fail("guest 7 ended its drain before the read-back");
+    if ({high, low} != model.guests[7].ring_base)
+      fail($sformatf("guest 7 RING_BASE reads %h during the drain, expected %h", {high, low},
+                     model.guests[7].ring_base));
+    wait_closed();
+    arm_points('0);
+
+    // Guest 7 drains alone, and LP is held until its first record write waits at the port.
+    // Both guests get new sets then, guest 2 without a drain.
+    fill_guests('{7});
+    lp_hold_until = '1;
+    csr_post(SIDE_C, bank(7, R_CUT), 1, 0);
+    while (!lp.valid) @(posedge clk);
+    post_addresses(7, SIDE_H, 0);
+    post_addresses(2, SIDE_C, 1);
+    wait_posted();
+    if (!model.guests[7].draining || model.guests[2].draining)
+      fail("guest 2 was not written while guest 7 alone drained");
+    lp_hold_until = cycle;
+    arm_points(8'h80);
+    wait_closed();
+    arm_points('0);
+
+    // both use the sets of the last drain, and get new ones at every point again
+    fill_guests('{7, 2});
+    csr_post(SIDE_C, R_GUEST_CUT, 'h84, 0);
+    arm_points(8'h84);
+    wait_posted();
+    wait_closed();
+    arm_points('0);
+
+    // and one more epoch each with the sets of that drain
+    fill_guests('{2, 7});
+    csr_post(SIDE_H, R_GUEST_CUT, 'h84, 0);
+    wait_posted();
+    wait_closed();
+
+    check_points(7, '{POINT_CUT: 3'b001, POINT_BEFORE_RECORDS: 3'b111,
+                     POINT_BETWEEN_RECORDS: 3'b111, POINT_BEFORE_PIDX: 3'b111,
+                     POINT_BEFORE_CREC: 3'b111, default: 3'b000});
+    check_points(2, '{POINT_BEFORE_RECORDS: 3'b111,
+                     POINT_BETWEEN_RECORDS: 3'b111, POINT_BEFORE_PIDX: 3'b111,
+                     POINT_BEFORE_CREC: 3'b111, default: 3'b000});
+  endtask
+
+  // every register in each point asked for was written there at least once
+  task automatic check_points(int unsigned g, bit [2:0] wanted[POINT_WITH_CLOSE+1]);
+    foreach (wanted[p]) begin
+      drain_point_e point;
+      point = drain_point_e'(p);
+      if ((points_hit[g][p] & wanted[p]) != wanted[p])
+        fail($sformatf("guest %0d: address registers %b not all written at %s, only %b", g,
+                       wanted[p], point.name(), points_hit[g][p]));
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------------------
   initial begin
     int unsigned value;
     int unsigned ring;
@@ -1382,6 +1669,7 @@ module tb;
       "guests_enable": test_guests_enable();
       "guests_timer": test_guests_timer();
       "guests_random": test_guests_random();
+      "ring_base_in_drain": test_ring_base_in_drain();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
 

@@ -9,6 +9,12 @@ package tb_trk_model_pkg;
     return {key, PAGE_IDX_W'(page)};
   endfunction
 
+  typedef enum {
+    LOG_RING_BASE,
+    LOG_CREC_ADDR,
+    LOG_PIDX_ADDR
+  } log_address_e;
+
   // one closed epoch
   class epoch_rec;
     int unsigned number;
@@ -16,6 +22,10 @@ package tb_trk_model_pkg;
     int unsigned cut_cycle;
     bit pages[page_id_t];
     bit lost;  // a write of this epoch was discarded or the host was contained
+    // log addresses taken at the cut
+    bit [63:0] ring_base;
+    bit [63:0] crec_addr;
+    bit [63:0] pidx_addr;
   endclass
 
   // epochs of one guest
@@ -26,6 +36,10 @@ package tb_trk_model_pkg;
     int unsigned cuts;
     epoch_rec open_epochs[int unsigned];
     int unsigned next_to_close;
+    // RING_BASE, CREC_ADDR and PIDX_ADDR as they read back
+    bit [63:0] ring_base;
+    bit [63:0] crec_addr;
+    bit [63:0] pidx_addr;
 
     function new();
       reset();
@@ -37,6 +51,9 @@ package tb_trk_model_pkg;
       overruns = 0;
       cuts = 0;
       next_to_close = 0;
+      ring_base = 0;
+      crec_addr = 0;
+      pidx_addr = 0;
       open_epochs.delete();
       open_epochs[0] = new();
       open_epochs[0].number = 0;
@@ -72,12 +89,49 @@ package tb_trk_model_pkg;
       end
       open_epochs[epoch].cut_time  = timer;
       open_epochs[epoch].cut_cycle = cycle;
+      open_epochs[epoch].ring_base = ring_base;
+      open_epochs[epoch].crec_addr = crec_addr;
+      open_epochs[epoch].pidx_addr = pidx_addr;
       epoch++;
       open_epochs[epoch] = new();
       open_epochs[epoch].number = epoch;
       draining = 1;
       cuts++;
       return 1;
+    endfunction
+
+    // One dword of an address register, applied after the cut of the same cycle. The low
+    // bits that read 0 are dropped here.
+    function void write_address(log_address_e which, bit high, bit [31:0] data);
+      case (which)
+        LOG_RING_BASE:
+        if (high) ring_base[63:32] = data;
+        else ring_base[31:0] = data & 32'hFFFF_FFF0;
+        LOG_CREC_ADDR:
+        if (high) crec_addr[63:32] = data;
+        else crec_addr[31:0] = data & 32'hFFFF_FFE0;
+        default:
+        if (high) pidx_addr[63:32] = data;
+        else pidx_addr[31:0] = data & 32'hFFFF_FFFC;
+      endcase
+    endfunction
+
+    // The epoch whose log the guest writes now, which keeps the addresses of its cut. While
+    // no epoch is closing, the registers stand in.
+    function bit log_epoch_open();
+      return next_to_close < epoch;
+    endfunction
+
+    function bit [63:0] log_ring_base();
+      return log_epoch_open() ? open_epochs[next_to_close].ring_base : ring_base;
+    endfunction
+
+    function bit [63:0] log_crec_addr();
+      return log_epoch_open() ? open_epochs[next_to_close].crec_addr : crec_addr;
+    endfunction
+
+    function bit [63:0] log_pidx_addr();
+      return log_epoch_open() ? open_epochs[next_to_close].pidx_addr : pidx_addr;
     endfunction
 
     function void epoch_irq();

@@ -126,7 +126,7 @@ a run on the present RTL. The limits are the requirements' figures.
 |---|---|---|---|
 | Lint, three builds | clean | clean | `make lint` |
 | Synthesis lint, three builds | no latch, loop, undriven or multiply driven net | clean | `make elab` |
-| Tests, unit and top level, three builds | all pass | 322 of 322 pass, none listed as known failures; tracker/reset_values, added after that run, passes when run alone | `make test` |
+| Tests, unit and top level, three builds | all pass | 322 of 322 pass, none listed as known failures; tracker/reset_values and tracker/ring_base_in_drain, added after that run, pass with the other 26 tracker tests | `make test` |
 | Posted-write latency, C RX pins to H TX pins, idle bridge with credit | at most 12 cycles, equal in both builds, for tracker hit and allocate | 10 cycles in both builds, untracked, tracked new region, tracked same region, and with a PASID prefix (table off and hit) | `make test` (top/latency, top/latency_notrk, top/latency_pasid, top/latency_pasid_notrk) |
 | Inbound 256-byte writes over 200 regions, cut every 16,384 cycles | at least 97% of the build without the tracker | 50.21 against 51.20 bytes per cycle, 98.1% | `make test` (top/tracked_tput, top/tracked_tput_notrk) |
 | Cut to completion record and MSI-X at H TX, 256 dirty bins, host data at half load | at most 1,500 cycles | 828 (all dense), 668 (sparse mix) | `make test` (top/drain_dense, top/drain_sparse) |
