@@ -1254,7 +1254,7 @@ the testbench, and each of its tests is described, a line each, in the unit note
      - 28
      - Nikko-NTB tracker core, section Verification
    * - ``tracker``
-     - 16
+     - 28
      - Nikko-NTB dirty-page tracker control, section Verification
    * - ``pick``
      - 4
@@ -1264,6 +1264,18 @@ the testbench, and each of its tests is described, a line each, in the unit note
 
 The tracker control bench runs with a behavioural stand-in for the tracker core, so the
 real core meets the control only in the top-level tests.
+
+``tracker/ring_base_in_drain`` checks the rule for RING_BASE, CREC_ADDR and PIDX_ADDR
+written during a drain (see Where requests meet in the interface specification). Guests 7
+and 2 each drain 32 short records. Guest 7's RING_BASE is written in the cycle of its cut,
+and both guests get new 64-bit values of all three registers before the first record TLP
+enters LP, between record TLPs, before the producer index and before the completion
+record. Guest 2 is also written while only guest 7 drains. The bench's model takes the three addresses at every cut, so each epoch's
+records must land at its own cut's ring base plus 16 bytes times the slot, with its
+producer index and completion record at its own cut's addresses, and the epoch after it at
+the new values. The test fails unless every point was reached for both guests. It passes
+on the present RTL and fails on the log writer that read the registers during the drain
+(the RTL before the addresses were held), at the first record write after a new ring base.
 
 Targets
 -------
