@@ -448,6 +448,37 @@ module nk_binmap_formal
   assign dropped_free = u_dut.u_binmap.t2_valid && u_dut.u_binmap.t2_free &&
       !u_dut.u_binmap.free_take;
 
+  // full pool: every bin in a slot, and each guest owns at least one
+  logic [BINS-1:0] guest1_bins;
+  logic pool_full_two_guests;
+
+  always_comb begin
+    for (int b = 0; b < BINS; b++) guest1_bins[b] = owner[b] == GUEST_W'(1);
+  end
+
+  assign pool_full_two_guests = fl_count == '0 && !t3_alloc && (owned & guest1_bins) != '0 &&
+      (owned & ~guest1_bins) != '0;
+
+  // Guest 0 drains with a bin of its old parity still flagged, while a write of guest 1's
+  // current epoch waits parked for a bin. Every write of a guest that is not draining is of
+  // its current epoch, and a draining guest's current parity is the one that is not old.
+  logic guest0_drain_work;
+  logic guest1_new_write_waits;
+
+  always_comb begin
+    guest0_drain_work = 1'b0;
+    for (int b = 0; b < BINS; b++) begin
+      if (owned[b] && !guest1_bins[b] && u_dut.nonempty[old_parity[0]][b]) begin
+        guest0_drain_work = 1'b1;
+      end
+    end
+  end
+
+  // Yosys cannot read an enum constant by hierarchical name, so PARK_WAIT is given as 1.
+  assign guest1_new_write_waits = 2'(u_dut.u_binmap.park_state) == 2'd1 &&
+      u_dut.u_binmap.park_guest == GUEST_W'(1) &&
+      (!draining[1] || u_dut.u_binmap.park_parity != old_parity[1]);
+
   always_comb begin
     if (rst_n && init_done) begin
       cover_stash_alloc : cover (t3_alloc && t3_slot[3]);
@@ -464,6 +495,9 @@ module nk_binmap_formal
       cover_two_guests :
       cover (t3_alloc && u_dut.u_binmap.t3_key[KEY_TOP-:GUEST_W] == 1 && owned != '0 &&
              owner[slot_bin[0]] == 0 && slot_valid[0]);
+      cover_pool_full_two_guests : cover (pool_full_two_guests);
+      cover_pool_full_drain_wait :
+      cover (pool_full_two_guests && draining[0] && guest0_drain_work && guest1_new_write_waits);
     end
   end
 

@@ -3,6 +3,7 @@ module nk_binmap_formal_chk #(
     parameter  int unsigned NUM_BINS = 256,
     localparam int unsigned BIN_W    = (NUM_BINS > 1) ? $clog2(NUM_BINS) : 1,
     localparam int unsigned GUEST_W  = nk_pkg::GUEST_W,
+    localparam int unsigned GUESTS   = nk_pkg::MAX_GUESTS,
     localparam int unsigned KEY_W    = nk_pkg::TRK_KEY_W
 ) (
     input logic clk,
@@ -21,7 +22,13 @@ module nk_binmap_formal_chk #(
     input logic t3_take,
     input logic [BIN_W-1:0] t3_bin,
     input logic [KEY_W-1:0] t3_key,
-    input logic [NUM_BINS-1:0][GUEST_W-1:0] owner
+    input logic [NUM_BINS-1:0][GUEST_W-1:0] owner,
+    input logic [1:0][NUM_BINS-1:0] nonempty,
+    input logic [GUESTS-1:0] draining,
+    input logic [GUESTS-1:0] old_parity,
+    input logic park_wait,
+    input logic [GUEST_W-1:0] park_guest,
+    input logic park_parity
 );
 
   // keys that own a bin, and the key of each owned bin, from the map writes at T3
@@ -96,6 +103,31 @@ module nk_binmap_formal_chk #(
   assert property (@(posedge clk) disable iff (!rst_n)
       !init_done || 32'(fl_count) + owned_slots + 32'(t3_alloc) == NUM_BINS);
 
+  // Full pool with bins of two guests, and that pool while one guest drains a flagged bin of
+  // its old parity and a write of another guest's current epoch waits parked for a bin
+  logic pool_full;
+  logic two_guests;
+  logic [GUESTS-1:0] drain_work;
+
+  assign pool_full = init_done && fl_count == '0 && !t3_alloc;
+
+  always_comb begin
+    two_guests = 1'b0;
+    drain_work = '0;
+    for (int b = 0; b < NUM_BINS; b++) begin
+      if (owner[b] != owner[0]) two_guests = 1'b1;
+      if (draining[owner[b]] && nonempty[old_parity[owner[b]]][b]) drain_work[owner[b]] = 1'b1;
+    end
+  end
+
+  c_pool_full_two_guests : cover property (@(posedge clk) disable iff (!rst_n)
+      pool_full && two_guests);
+
+  c_pool_full_drain_wait : cover property (@(posedge clk) disable iff (!rst_n)
+      pool_full && two_guests && park_wait &&
+      (!draining[park_guest] || park_parity != old_parity[park_guest]) &&
+      (drain_work & ~(GUESTS'(1) << park_guest)) != '0);
+
 endmodule
 
 bind nk_trk_core nk_binmap_formal_chk #(
@@ -117,5 +149,11 @@ bind nk_trk_core nk_binmap_formal_chk #(
     .t3_take(u_binmap.t3_take),
     .t3_bin(u_binmap.t3_bin),
     .t3_key(u_binmap.t3_key),
-    .owner(owner)
+    .owner(owner),
+    .nonempty(nonempty),
+    .draining(draining),
+    .old_parity(old_parity),
+    .park_wait(u_binmap.park_state == u_binmap.PARK_WAIT),
+    .park_guest(u_binmap.park_guest),
+    .park_parity(u_binmap.park_parity)
 );
