@@ -44,7 +44,7 @@ module nk_epoch_formal
 
   // Ingress pipeline. A beat taken at RX framing cycle 1 is in the translation input in the
   // next cycle and reaches the FP write STAGES cycles after it was taken. The first beat
-  // carries its guest and the parity of that guest read in its cycle, later beats inherit
+  // carries its guest and the parity of every guest read in its cycle, later beats inherit
   // both. A tracked write raises its guest's pending count at the FP write of its first beat
   // and leaves a descriptor, or a drop if it turned bad, at the FP write of its last beat.
   typedef struct packed {
@@ -55,7 +55,7 @@ module nk_epoch_formal
     logic tracked;
     logic bad;
     logic guest;
-    logic parity;
+    logic [GUESTS-1:0] parity;
   } beat_t;
 
   logic [MAX_GUESTS-1:0] parity;
@@ -75,7 +75,7 @@ module nk_epoch_formal
           tracked: start_mwr && start_tracked,
           bad: start_mwr && start_tracked && start_bad && start_beats == 2'd1,
           guest: start_guest,
-          parity: parity[start_guest]
+          parity: parity[GUESTS-1:0]
       };
     end else if (beats_left != '0) begin
       beat_in = current;
@@ -108,26 +108,38 @@ module nk_epoch_formal
     end
   end
 
-  // posted writes of each guest and parity between RX framing and the FP write
+  // Posted writes between RX framing and the FP write, as translation reports them: a write
+  // of any guest marks every guest at that guest's parity in the write's snapshot.
+  // own_in_flight keeps each guest's own writes apart for the cover statements.
   logic [MAX_GUESTS-1:0][1:0] pipe_busy;
   logic [GUESTS-1:0][1:0] in_flight;
+  logic [GUESTS-1:0][1:0] own_in_flight;
 
   always_comb begin
     pipe_busy = '0;
+    own_in_flight = '0;
     for (int k = 1; k <= STAGES; k++) begin
-      if (stage[k].valid && stage[k].mwr) pipe_busy[stage[k].guest][stage[k].parity] = 1'b1;
+      if (stage[k].valid && stage[k].mwr) begin
+        for (int g = 0; g < GUESTS; g++) pipe_busy[g][stage[k].parity[g]] = 1'b1;
+        own_in_flight[stage[k].guest][stage[k].parity[stage[k].guest]] = 1'b1;
+      end
     end
     for (int g = 0; g < GUESTS; g++) in_flight[g] = pipe_busy[g];
-    if (beat_in.valid && beat_in.mwr) in_flight[beat_in.guest][beat_in.parity] = 1'b1;
+    if (beat_in.valid && beat_in.mwr) begin
+      for (int g = 0; g < GUESTS; g++) in_flight[g][beat_in.parity[g]] = 1'b1;
+      own_in_flight[beat_in.guest][beat_in.parity[beat_in.guest]] = 1'b1;
+    end
   end
 
-  // pending events at the FP write
+  // pending events at the FP write, at the write's own guest and parity
   beat_t fp;
+  logic  fp_parity;
   logic  pend_inc;
   logic  pend_drop;
   logic  desc_valid;
 
   assign fp = stage[STAGES];
+  assign fp_parity = fp.parity[fp.guest];
   assign pend_inc = fp.valid && fp.sop && fp.tracked;
   assign pend_drop = fp.valid && fp.eop && fp.tracked && fp.bad;
   assign desc_valid = fp.valid && fp.eop && fp.tracked && !fp.bad;
@@ -143,7 +155,7 @@ module nk_epoch_formal
       for (int g = 0; g < GUESTS; g++) begin
         for (int p = 0; p < 2; p++) begin
           in_core[g][p] <= in_core[g][p]
-              + CORE_W'(desc_valid && fp.guest == 1'(g) && fp.parity == 1'(p))
+              + CORE_W'(desc_valid && fp.guest == 1'(g) && fp_parity == 1'(p))
               - CORE_W'(core_set && core_set_guest == 1'(g) && core_set_parity == 1'(p))
               - CORE_W'(core_discard && core_discard_guest == 1'(g)
                         && core_discard_parity == 1'(p));
@@ -193,10 +205,10 @@ module nk_epoch_formal
       .timer(timer),
       .pend_inc(pend_inc),
       .pend_inc_guest(GUEST_W'(fp.guest)),
-      .pend_inc_parity(fp.parity),
+      .pend_inc_parity(fp_parity),
       .pend_drop(pend_drop),
       .pend_drop_guest(GUEST_W'(fp.guest)),
-      .pend_drop_parity(fp.parity),
+      .pend_drop_parity(fp_parity),
       .bit_set(core_set),
       .bit_set_guest(GUEST_W'(core_set_guest)),
       .bit_set_parity(core_set_parity),
@@ -228,7 +240,7 @@ module nk_epoch_formal
     if (!rst_n) begin
       arriving <= '0;
     end else if (fp.valid && fp.tracked) begin
-      arriving[fp.guest][fp.parity] <= !fp.eop;
+      arriving[fp.guest][fp_parity] <= !fp.eop;
     end
   end
 
@@ -254,7 +266,8 @@ module nk_epoch_formal
   // Properties, per guest. Together they say that every write lands in exactly one epoch of
   // its own guest: it is counted in its own guest's pending count of the parity it took at
   // decode, that parity changes only with its own guest's cut, and that guest's drain of the
-  // parity ends only after the write has left the pipeline and the core.
+  // parity ends only after the write has left the pipeline and the core, and after every
+  // posted write of any guest decoded before the cut has left the pipeline.
 
   logic [GUESTS-1:0][1:0] pending_up;
   logic [GUESTS-1:0][1:0][1:0] pending_down;
@@ -262,8 +275,8 @@ module nk_epoch_formal
   always_comb begin
     for (int g = 0; g < GUESTS; g++) begin
       for (int p = 0; p < 2; p++) begin
-        pending_up[g][p] = pend_inc && fp.guest == 1'(g) && fp.parity == 1'(p);
-        pending_down[g][p] = 2'(pend_drop && fp.guest == 1'(g) && fp.parity == 1'(p)) +
+        pending_up[g][p] = pend_inc && fp.guest == 1'(g) && fp_parity == 1'(p);
+        pending_down[g][p] = 2'(pend_drop && fp.guest == 1'(g) && fp_parity == 1'(p)) +
             2'(core_set && core_set_guest == 1'(g) && core_set_parity == 1'(p)) +
             2'(core_discard && core_discard_guest == 1'(g) && core_discard_parity == 1'(p));
       end
@@ -303,6 +316,10 @@ module nk_epoch_formal
 
   // Reachability of the cases above
 
+  logic old_parity0;
+
+  assign old_parity0 = u_dut.old_parity[0];
+
   always_comb begin
     if (rst_n) begin
       cover_cut_with_write_in_flight : cover (u_dut.cut[0] && in_flight[0][parity[0]]);
@@ -310,8 +327,11 @@ module nk_epoch_formal
       cover_overrun : cover (u_dut.overrun[0]);
       cover_guests_drain_together : cover (u_dut.drain_done[0] && u_dut.drain_done[1]);
       cover_one_guest_cut_other_busy :
-      cover (u_dut.cut[1] && !u_dut.cut[0] && in_flight[0][parity[0]]);
+      cover (u_dut.cut[1] && !u_dut.cut[0] && own_in_flight[0][parity[0]]);
       cover_guest1_done : cover (u_dut.drain_done[1] && !u_dut.draining[0]);
+      cover_drain_held_by_other_guest :
+      cover (u_dut.draining[0] && u_dut.settle[0] == 2'd3 && outstanding[0][old_parity0] == '0 &&
+             pipe_busy[0][old_parity0] && !own_in_flight[0][old_parity0]);
     end
   end
 

@@ -3,7 +3,9 @@ module nk_epoch_formal_chk
   import nk_pkg::*;
 #(
     parameter int unsigned GUESTS = MAX_GUESTS,
-    parameter int unsigned PEND_W = 8
+    parameter int unsigned PEND_W = 8,
+    parameter int unsigned SETTLE_CYCLES = 3,
+    localparam int unsigned SETTLE_W = $clog2(SETTLE_CYCLES + 1)
 ) (
     input logic clk,
     input logic rst_n,
@@ -12,6 +14,7 @@ module nk_epoch_formal_chk
     input logic [MAX_GUESTS-1:0] draining,
     input logic [MAX_GUESTS-1:0] old_parity,
     input logic [MAX_GUESTS-1:0] drain_done,
+    input logic [MAX_GUESTS-1:0][SETTLE_W-1:0] settle,
     input logic [MAX_GUESTS-1:0][1:0][PEND_W-1:0] pending,
     input logic [MAX_GUESTS-1:0][1:0] pipe_busy,
     input logic pend_inc,
@@ -63,13 +66,20 @@ module nk_epoch_formal_chk
     assert property (@(posedge clk) disable iff (!rst_n) rst_n && !cut[g] |=> parity[g] == $past(
         parity[g]
     ));
+
+    // Only the ingress barrier holds the drain. The checker cannot tell whose TLP sets it,
+    // which the proof's cover does.
+    c_drain_held_by_barrier : cover property (@(posedge clk) disable iff (!rst_n)
+        draining[g] && settle[g] == SETTLE_W'(SETTLE_CYCLES) && pending[g][old_parity[g]] == '0
+        && pipe_busy[g][old_parity[g]]);
   end
 
 endmodule
 
 bind nk_epoch nk_epoch_formal_chk #(
     .GUESTS(GUESTS),
-    .PEND_W(PEND_W)
+    .PEND_W(PEND_W),
+    .SETTLE_CYCLES(SETTLE_CYCLES)
 ) u_formal_chk (
     .clk(clk),
     .rst_n(rst_n),
@@ -78,6 +88,7 @@ bind nk_epoch nk_epoch_formal_chk #(
     .draining(draining),
     .old_parity(old_parity),
     .drain_done(drain_done),
+    .settle(settle),
     .pending(pending),
     .pipe_busy(pipe_busy),
     .pend_inc(pend_inc),
