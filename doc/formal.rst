@@ -332,26 +332,65 @@ owned bin's owner against the guest bits of the key that allocated it.
        bins are left free, and the cover does not ask for both guests to own one.
      - as above
      - none
+   * - ``cover_pool_full_two_guests`` (reach_full)
+     - A full pool of both guests: the free list is empty, no bin is between pop and slot
+       write, and each guest owns at least one of the eight bins, at step 22.
+     - as above
+     - ``nk_binmap_formal_chk.c_pool_full_two_guests``
+   * - ``cover_pool_full_drain_wait`` (reach_wait)
+     - The same full pool while guest 0 drains with a bin of its old parity still flagged,
+       and a lookup of guest 1's current epoch waits parked for a bin, at step 23. While
+       guest 1 drains too, its current epoch is the parity that is not its old parity.
+     - as above
+     - ``nk_binmap_formal_chk.c_pool_full_drain_wait``
 
 A visit bit also closes on a read that returns no set bit, so the bitmap's read data is in
 the cone of every free decision since the fix of DR6b, and the cover statements are slow
-to reach together. They are therefore split over three tasks: ``reach_pool`` holds
-``cover_pool_empty``, ``reach_open`` holds ``cover_free_dropped_open``, and ``reach`` the
+to reach together. They are therefore split over five tasks: ``reach_pool``,
+``reach_full``, ``reach_wait`` and ``reach_open`` hold one cover each, and ``reach`` the
 rest. Alone, each is reached within its task's limit (see Results), where the single task
-had not reached ``cover_pool_empty`` after 300 s. The ownership task proves all its
-properties, ``bin_freed_idle`` and ``bin_one_owner`` included.
+had not reached ``cover_pool_empty`` after 300 s. ``reach_full`` and ``reach_wait`` allow
+28 and 32 steps, the other three 24. The ownership task proves all its properties,
+``bin_freed_idle`` and ``bin_one_owner`` included.
+
+The two pool covers show what the ownership proof is about at two guests. In the trace of
+``cover_pool_full_drain_wait`` the sweep ends at step 9, lookups of both guests take the
+eight bins at T3 between steps 13 and 22, and at step 23 every bin is in a slot. Guest 1
+owns bin 0 and guest 0 the other seven. Guest 0 is draining with flagged bins of its old
+parity, and the next lookup of guest 1 has found no bin and waits parked. The tracker
+enable, a free input, is low in that cycle, so the lookup would be discarded in the next
+one. The cover asks for the state only, not for the wait to go on. Because the ownership
+properties are proved by k-induction, they hold in this state and in every state after it,
+not only up to a depth. The covers add that the harness does reach the full pool with both
+guests' bins, so the proof is not vacuous there.
+
+The twins of the two covers are bound to the tracker core at its full size. They take a
+full pool as an empty free list with no bin at T3, both guests as two bins with different
+owners, and the drain as any draining guest with a flagged bin of its old parity, other
+than the guest of the parked lookup.
+
+The simulator does not report cover statements, so a copy of the twins with hit counters,
+kept outside the project, was run on 15 top-level tests: every ``guest_*`` test of the
+default build except ``guest_pasid_rewrite`` and ``guest_tput``, and ``tracker_pool``.
+``c_pool_full_two_guests`` was hit in ``guest_drain`` (240 cycles) and ``guest_cut_all`` (32
+cycles). ``c_pool_full_drain_wait`` was hit in none of them. ``guest_parked`` and
+``guest_handover`` fill the pool with one guest's bins before the other guest's write waits,
+so in simulation the wait is only seen in a pool of one guest. Of the runs here, only the
+proof's cover reaches the wait in a pool of both guests.
 
 Epoch control
 -------------
 
 The harness ``formal/epoch/nk_epoch_formal.sv`` instantiates ``nk_epoch`` at two guests and
 replaces what surrounds it with a model of its timing. A TLP starts at RX framing cycle 1,
-where it takes its guest, which is free, and reads that guest's epoch parity. Its beats,
-one to three, follow back to back, one TLP at a time. Each beat is in the translation input
-one cycle later and reaches the FP write six cycles after it was taken. ``pipe_busy`` of a
-guest and parity is set while a posted write of that guest and parity is anywhere in those
-six stages. A tracked write raises its guest's pending count at the FP write of its first
-beat and leaves a descriptor, or a drop if it turned bad, at the FP write of its last beat.
+where it takes its guest, which is free, and reads the epoch parity of both guests (the
+snapshot). Its beats, one to three, follow back to back, one TLP at a time. Each beat is in
+the translation input one cycle later and reaches the FP write six cycles after it was
+taken. As in translation, a posted write of either guest sets ``pipe_busy`` of every guest,
+each at that guest's parity in the write's snapshot, while it is anywhere in those six
+stages. A tracked write raises its own guest's pending count, at its own guest's parity, at
+the FP write of its first beat and leaves a descriptor, or a drop if it turned bad, at the
+FP write of its last beat.
 The core later sets the page bit of each descriptor or discards it, one of each per cycle at
 most, in any order and after any delay, and reports the descriptor's own guest and parity.
 At most two descriptors of each guest and parity wait in the core (``assume_core_room``).
@@ -383,7 +422,9 @@ prints it twice (``epoch.accounting.g_guest[1].pending_exact``, for example). In
      - ``nk_epoch_formal_chk.a_pending_no_underflow``
    * - ``drain_done_when_clear`` (accounting)
      - The guest's drain is reported done only when no write of the guest's old parity is
-       outstanding and none is between RX framing and the FP write.
+       outstanding, and no posted write of either guest decoded before the guest's cut
+       (its snapshot holds the guest's old parity) is between RX framing and the FP
+       write.
      - abc pdr
      - ``nk_epoch_formal_chk.a_drain_done_when_clear``
    * - ``new_writes_new_parity`` (accounting)
@@ -392,8 +433,9 @@ prints it twice (``epoch.accounting.g_guest[1].pending_exact``, for example). In
      - abc pdr
      - ``nk_epoch_formal_chk.a_new_writes_new_parity``
    * - ``parity_free_at_cut`` (accounting)
-     - A cut of the guest hands its writes a parity that holds none of its writes, pending
-       or in the pipeline, so no two epochs of one guest share a parity's pages.
+     - A cut of the guest hands its writes a parity that holds none of its writes pending,
+       and no posted write of either guest in the pipeline with that parity in its
+       snapshot, so no two epochs of one guest share a parity's pages.
      - abc pdr
      - ``nk_epoch_formal_chk.a_parity_free_at_cut``
    * - ``parity_moves_only_with_own_cut`` (accounting)
@@ -409,7 +451,28 @@ Together with the attribution proof below, these say that every write lands in e
 one epoch of its own guest. It is counted in its own guest's pending count of the parity it
 took at decode, that parity changes only with a cut of the same guest, the guest's drain of
 the parity cannot finish before the write has reached the bitmap or been discarded, and the
-parity is not reused until that drain has finished.
+parity is not reused until that drain has finished. A guest's drain also waits for every
+posted write of the other guest that was decoded before the cut, as the specification asks
+(Nikko-NTB interface specification, Dirty-page tracker, Guests).
+
+An earlier version of the harness set ``pipe_busy`` of a guest only for that guest's own
+writes, so the proofs did not show that wait. To check that the proof now relies on the
+wider barrier, the accounting task was run once on a copy of the harness that hands
+``nk_epoch`` the own-guest ``pipe_busy`` while the properties keep the wider view.
+``g_guest[1].drain_done_when_clear`` then failed at step 7: the drain of guest 1 was
+reported done while a write of guest 0 decoded before the cut was still in the stages. The
+copy is not part of ``make formal``.
+
+The cover ``cover_drain_held_by_other_guest`` (reach) shows the case in the harness as it
+stands. Guest 0 drains, its settle count has run out, nothing of its old parity is
+outstanding and none of its own writes is in the stages, but ``pipe_busy`` of its old
+parity is still set by a write of guest 1. It is reached at step 5. Its twin,
+``nk_epoch_formal_chk.c_drain_held_by_barrier``, cannot tell whose TLP sets
+``pipe_busy`` and covers a drain held by the barrier alone, with its old-parity pending
+count at zero. In the probe runs described under Bin map it was hit for every guest in
+``guest_drain``, ``guest_random`` and ``guest_random_2``, and for one guest in
+``guest_cut_alloc``, ``guest_word_rate``, ``guest_late_park`` and
+``guest_late_park_freed``.
 
 Epoch attribution
 -----------------
@@ -462,6 +525,54 @@ input, one stage later than the proof, because the parity read at RX framing is 
 framing passes on with the first beat. A descriptor and each pending event must then carry
 the bit of their own guest (``desc.guest``, ``pend_inc_guest``, ``pend_drop_guest``), and
 ``pipe_busy`` is checked for every guest, each at its own parity.
+
+Tracking per guest
+------------------
+
+Release 1.1 shares the bin pool among the guests and gives each guest its own epochs. Three
+tasks prove what that adds, all at two guests, and each of their properties is proved in
+full, so none rests on a bound and no depth has to be argued. The cover statements of the
+same harnesses show that the proofs reach the states they are about, above all a full pool
+that holds bins of both guests. The times are from the run given under Results.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 30 16 12 18 8
+
+   * - Task
+     - What it proves for the guests
+     - Engine
+     - Result
+     - Covers of the two-guest case, with the step reached
+     - Wall, CPU (s)
+   * - ``binmap.ownership``
+     - One owner per bin, the guest of its key (``bin_one_owner``), and no key owning two
+       bins (``key_owns_one_bin``), where the key carries the guest
+     - smtbmc bitwuzla, k-induction (k = 2)
+     - 16 proved
+     - ``cover_two_guests`` (14), ``cover_pool_full_two_guests`` (22),
+       ``cover_pool_full_drain_wait`` (23)
+     - 82, 53
+   * - ``epoch.accounting``
+     - Each guest's pending counts, parity and drain, and that a guest's drain waits for
+       every posted write of either guest decoded before its cut
+     - abc pdr
+     - 12 proved
+     - ``cover_one_guest_cut_other_busy`` (1), ``cover_drain_held_by_other_guest`` (5),
+       ``cover_guests_drain_together`` (7)
+     - 6, 5
+   * - ``xlat.attribution``
+     - A write's parity taken from the snapshot at decode, and ``pipe_busy`` of guest 0 set
+       by a posted write of any guest
+     - smtbmc bitwuzla, k-induction (k = 3)
+     - 9 proved
+     - ``cover_descriptor_after_flip`` (8)
+     - 18, 13
+
+At eight bins the bin map reaches a full pool once the sweep has ended (step 9) and eight
+lookups have taken a bin each, which ``cover_pool_full_two_guests`` does at step 22 and
+``cover_pool_full_drain_wait``, with a parked write of guest 1, at step 23. Their tasks
+allow 28 and 32 steps. The epoch harness has no bins, so it has no pool cover.
 
 Cut timer
 ---------
@@ -721,10 +832,13 @@ assumptions leave the interesting cases possible:
 * Bin map: an allocation into the stash, a free taken, a free dropped with its bin still
   flagged, one dropped with only a visit open (``reach_open``), one dropped because its bin
   was freed one cycle earlier, a parked lookup, an allocation for guest 1 beside a bin of
-  guest 0, and an empty pool (``reach_pool``).
+  guest 0, an empty pool (``reach_pool``), a full pool with bins of both guests
+  (``reach_full``), and that pool while guest 0 drains and a write of guest 1 waits for a
+  bin (``reach_wait``).
 * Epochs: a cut with a write in flight, a completed drain, a refused cut, both guests'
   drains done in one cycle, a cut of guest 1 alone while a write of guest 0 is in flight,
-  and guest 1 done while guest 0 is not draining.
+  guest 1 done while guest 0 is not draining, and a drain of guest 0 held only by a write
+  of guest 1 decoded before the cut.
 * Cut timer: a periodic fire and a fire right after a load.
 * Attribution: a descriptor, and a descriptor whose parity differs from the current one.
 * Egress queues: a read and a forwarded completion sent behind older posted writes, a
@@ -738,170 +852,214 @@ The steps at which each task's covers were reached are in Results.
 Results
 -------
 
-The table gives the result and the CPU time of each task in the last full run of ``make
-formal`` on the present design, with four jobs (``FORMAL_JOBS=4``). It gave 169 results and
-no failure. 139 properties were proved, 1 was bounded at its stated depth (the timeout
-progress at 52 cycles) and 29 cover statements were reached. The tasks took 2,349 seconds
-of CPU in all. The runner prints the wall time of each task but not of the whole run, so
-none is given here. The counts sum the properties that each task reported, supporting
-invariants included. ``egress.progress_step`` reports the induction step, which is not
-counted as a result of its own. For a cover task the depth column gives the steps at which
-its covers were reached, and in parentheses the depth its ``.sby`` file allows.
+The table gives the result, the wall time and the CPU time of each task in the last full
+run of ``make formal`` on the present design, with two jobs (``FORMAL_JOBS=2``) on a
+machine shared with other work. It gave 172 results and no failure. 139 properties were
+proved, 1 was bounded at its stated depth (the timeout progress at 52 cycles) and 32 cover
+statements were reached. The tasks took 1,733 seconds of CPU in all, and the whole run took
+19 minutes 51 seconds, timed around ``make`` because the runner prints the wall time of
+each task only. A task's wall time is above its CPU time where it waited for a core. The
+counts sum the properties that each task reported, supporting invariants included.
+``egress.progress_step`` reports the induction step, which is not counted as a result of
+its own. For a cover task the depth column gives the steps at which its covers were
+reached, and in parentheses the depth its ``.sby`` file allows.
 
 .. list-table::
    :header-rows: 1
-   :widths: 30 26 12 18 14
+   :widths: 28 24 14 16 9 9
 
    * - Task
      - Engine
      - Depth
      - Result
+     - Wall (s)
      - CPU (s)
    * - ``np_tracker.match``
      - abc pdr
      - full
      - 6 proved
      - 16
+     - 13
    * - ``np_tracker.ownership``
      - smtbmc bitwuzla, k-induction
      - full (k = 2)
      - 6 proved
-     - 296
+     - 234
+     - 164
    * - ``np_tracker.quiet``
      - abc pdr
      - full
      - 1 proved
-     - 32
+     - 59
+     - 33
    * - ``np_tracker.progress``
      - abc bmc3
      - 52 cycles
      - 1 bounded
-     - 147
+     - 119
+     - 87
    * - ``np_tracker.reach``
      - smtbmc bitwuzla
      - steps 20 to 33 (of 34)
      - 3 reached
-     - 124
+     - 99
+     - 69
    * - ``binmap.ownership``
      - smtbmc bitwuzla, k-induction
      - full (k = 2)
      - 16 proved
-     - 89
+     - 82
+     - 53
    * - ``binmap.reach``
      - smtbmc bitwuzla
      - steps 13 to 17 (of 24)
      - 6 reached
-     - 152
+     - 144
+     - 105
    * - ``binmap.reach_open``
      - smtbmc bitwuzla
      - step 15 (of 24)
      - 1 reached
-     - 37
+     - 30
+     - 25
    * - ``binmap.reach_pool``
      - smtbmc bitwuzla
      - step 21 (of 24)
      - 1 reached
-     - 202
+     - 174
+     - 118
+   * - ``binmap.reach_full``
+     - smtbmc bitwuzla
+     - step 22 (of 28)
+     - 1 reached
+     - 173
+     - 116
+   * - ``binmap.reach_wait``
+     - smtbmc bitwuzla
+     - step 23 (of 32)
+     - 1 reached
+     - 264
+     - 203
    * - ``epoch.accounting``
      - abc pdr
      - full
      - 12 proved (6 per guest)
      - 6
+     - 5
    * - ``epoch.reach``
      - smtbmc yices
      - steps 1 to 15 (of 24)
-     - 6 reached
+     - 7 reached
      - 3
+     - 2
    * - ``xlat.attribution``
      - smtbmc bitwuzla, k-induction
      - full (k = 3)
      - 9 proved
-     - 23
+     - 18
+     - 13
    * - ``xlat.reach``
      - smtbmc bitwuzla
      - step 8 (of 12)
      - 2 reached
-     - 61
+     - 49
+     - 35
    * - ``cut_timer.exact``
      - smtbmc bitwuzla, k-induction
      - full (k = 2)
      - 4 proved
      - 2
+     - 1
    * - ``cut_timer.reach``
      - smtbmc yices
      - step 2 (of 8)
      - 2 reached
      - 1
+     - 1
    * - ``egress.queue_np``
      - abc pdr
      - full
      - 3 proved
-     - 27
+     - 26
+     - 17
    * - ``egress.queue_fp``, ``queue_lp``, ``queue_fc``, ``queue_lc``
      - smtbmc bitwuzla, k-induction
      - full (k = 4)
      - 5 proved each
-     - 21 to 26 each
+     - 14 to 27 each
+     - 11 to 16 each
    * - ``egress.queue_fp_ram``, ``queue_fc_ram``, ``queue_lp_ram``
      - smtbmc bitwuzla, k-induction
      - full (k = 6)
      - 5 proved each
-     - 60 to 62 each
+     - 30 to 63 each
+     - 33 to 42 each
    * - ``egress.arbiter``
      - smtbmc bitwuzla, k-induction
      - full (k = 4)
      - 3 proved
-     - 18
+     - 10
+     - 8
    * - ``egress.arbiter_wait``
      - smtbmc bitwuzla, k-induction
      - full (k = 14)
      - 3 proved
-     - 144
+     - 102
+     - 82
    * - ``egress.order_lp``, ``order_np``, ``order_fc``, ``order_lc``
      - smtbmc bitwuzla, k-induction
      - full (k = 4)
      - 3 proved each
-     - 25 to 28 each
+     - 21 to 28 each
+     - 16 to 18 each
    * - ``egress.c_queue_lp``
      - smtbmc bitwuzla, k-induction
      - full (k = 4)
      - 5 proved
-     - 20
+     - 13
+     - 11
    * - ``egress.c_arbiter``
      - smtbmc bitwuzla, k-induction
      - full (k = 4)
      - 3 proved
-     - 16
+     - 14
+     - 11
    * - ``egress.c_arbiter_wait``
      - smtbmc bitwuzla, k-induction
      - full (k = 14)
      - 3 proved
-     - 178
+     - 123
+     - 116
    * - ``egress.c_order_lp``, ``c_order_np``, ``c_order_fc``, ``c_order_lc``
      - smtbmc bitwuzla, k-induction
      - full (k = 4)
      - 3 proved each
-     - 26 to 29 each
+     - 18 to 27 each
+     - 15 to 17 each
    * - ``egress.reach``
      - smtbmc bitwuzla
      - steps 3 and 4 (of 16)
      - 6 reached
-     - 31
+     - 23
+     - 16
    * - ``egress.reach_ram``
      - smtbmc bitwuzla
      - steps 5 and 6 (of 12)
      - 2 reached
-     - 40
+     - 29
+     - 19
    * - ``egress.progress``
      - abc bmc3 (base case)
      - 21 cycles
      - 6 proved with the step
-     - 101
+     - 81
+     - 65
    * - ``egress.progress_step``
      - smtbmc bitwuzla, induction step only
      - k = 18
      - step proved
-     - 89
+     - 56
+     - 48
 
 The bin map, tracker and egress tasks have a limit of 600 seconds in their ``.sby`` files,
 the others 120 or 300, and ``FORMAL_TIMEOUT`` (900 seconds) bounds each run from outside.
@@ -924,6 +1082,11 @@ to its unit, and the bin map's to the tracker core:
    * - ``formal/sim/formal_chk_trk.f``
      - ``nk_binmap_formal_chk.sv``, ``nk_epoch_formal_chk.sv`` and
        ``nk_cut_timer_formal_chk.sv``, for builds with the tracker
+
+The bin map and epoch checkers also hold cover statements (``c_pool_full_two_guests``,
+``c_pool_full_drain_wait`` and ``c_drain_held_by_barrier``), the twins of the two-guest
+covers. The simulator does not report cover statements, so a run shows only that they
+compile and that the assertions beside them hold.
 
 The twin of the timeout bound counts, for each live tag, the cycles without a completion
 beat, a take or a write to the tracker's registers, and fails when the count passes the
@@ -1000,16 +1163,23 @@ Open points, each found while writing the proofs and not yet closed:
   assumption. In simulation, ``nk_trk_core_chk`` checks that a descriptor leaves the core
   with exactly one page set or discard.
 - The bin map and epoch proofs run at two guests, where the shipped builds have eight.
+  Their properties are proved in full at that size, and the bin map's covers reach a full
+  pool of both guests (see Bin map). Nothing is proved about a third guest.
+- The epoch harness has no bins, so it has no cover of a full pool. The bin map harness
+  has the pool, but its guest state (draining, old parity, old pending) is free rather
+  than driven by epoch control.
+- No top-level test of those run with the probe copy of the twins (see Bin map) has a
+  write of one guest waiting in a full pool that holds bins of both guests while the other
+  guest drains. ``guest_parked`` and ``guest_handover`` reach the wait only in a pool of
+  one guest's bins, so the twin ``c_pool_full_drain_wait`` was not hit in those runs.
+- ``cover_pool_full_drain_wait`` reaches the waiting write in a full pool of both guests,
+  but no cover follows it on to a bin that guest 0's drain frees, and in its trace the
+  tracker enable is low in the cover's cycle (see Bin map).
 - The attribution proof gives every guest the one parity, so it cannot show that a write
-  takes its own guest's bit of the snapshot. Only the twins in ``nk_xlat_formal_chk`` check
-  that, in simulation.
-- The epoch harness sets a guest's ``pipe_busy`` only for that guest's own writes, while
-  translation sets it for a posted write of any guest, at each guest's bit of the write's
-  snapshot, and the attribution proof checks guest 0's pair only. The proofs therefore do
-  not show that a guest's drain waits for other guests' TLPs decoded before its cut (see
-  Nikko-NTB interface specification, Dirty-page tracker, Guests). A wider ``pipe_busy``
-  can only hold a drain back longer, which we expect leaves the epoch properties intact,
-  but that has not been proved.
+  takes its own guest's bit of the snapshot, and it checks ``pipe_busy`` of guest 0 only.
+  The epoch harness now sets ``pipe_busy`` of every guest for every posted write, as
+  translation does, but that translation does so for guests other than 0, each at its own
+  bit, is checked only by the twins in ``nk_xlat_formal_chk``, in simulation.
 - The egress ordering tasks and the arbiter tasks run at a room of two beats, so the RAM
   behind each output buffer is never written there. Only the FP, FC and LP queues are
   proved at four beats, through the RAM (see Egress ordering).
