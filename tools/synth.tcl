@@ -55,8 +55,9 @@ read_sdc $::env(SYN_SDC)
 
 # gatesyn keeps no margin of its own and trades all spare time for area, so paths that just
 # meet its layout estimate show up late in the timing before repair. We build against an
-# estimate 5% slower than the constraints; the reports still time against the SDC alone.
-set_layout_estimate -figures {derate 0.05}
+# estimate 10% slower than the constraints; the reports still time against the SDC alone.
+# At 5% the worst slack before repair wandered between -208 ps and -18 ps over near-equal RTL.
+set_layout_estimate -figures {derate 0.10}
 if {[info exists ::env(SYN_STAGES)] && $::env(SYN_STAGES) ne ""} {
   synthesize -stages $::env(SYN_STAGES)
 } else {
