@@ -1251,10 +1251,10 @@ the testbench, and each of its tests is described, a line each, in the unit note
      - 23
      - Register block, errors, doorbells, MSI-X and local completions, section Checks
    * - ``binmap``
-     - 28
+     - 36
      - Nikko-NTB tracker core, section Verification
    * - ``tracker``
-     - 16
+     - 27
      - Nikko-NTB dirty-page tracker control, section Verification
    * - ``pick``
      - 4
@@ -1377,7 +1377,9 @@ records and tracker counters came later. With them, 73 top-level tests were run:
 the tracker, the guests, containment, resets, link down, the window commit, ``smoke``,
 ``cov_paths``, latency and throughput, in the builds that ``dv/top/tests.txt`` gives. All
 passed but ``random_guest_park_2`` (see Known failing tests and gaps), and the targets
-they measure were unchanged.
+they measure were unchanged. After the hash change of design review DR30, 27 top-level
+tests of the tracker, the guests, the drain and throughput were run again alone, ``random_guest_park_2``
+among them, and all passed with the same target figures.
 
 Verilator 5.052 reads the testbench with the design without error (``--lint-only
 --timing``, lint and style warnings off, and SYMRSVDWORD off for the argument named
@@ -1472,15 +1474,18 @@ every host read and every beat of another TLP as a held expiry, which is why it 
 Known failing tests and gaps
 ----------------------------
 
-``random_guest_park_2`` (seed 3) is listed in ``dv/known_issues.txt``. Guest 0 fills 217
-bins of window 1. In case 2, guest 2 writes 32 new regions of window 3 and guest 4 seven, so
-the pool would be full at 256. The chassis stops taking writes instead, when the model
-counts 247 bins held, with 18 writes unsent, and nothing moves for 4,000 cycles. No drain
-runs, so the waiting write would wait until the next cut. After every guest has been cut
-and has drained, 256 new regions of one guest all take bins, so no bin was lost. A write to
-a new region was refused a bin while at least nine were free, where the interface
-specification (section Bins and stalls) lets a write wait only when no bin is free. The
-same seed with ``+CUT_BY=0`` stalls in case 5 at 250 bins. Seeds 4 (12 cases) and 158 pass.
+``random_guest_park_2`` (seed 3) found a fault of the bin map's hash (design review DR30).
+Guest 0 fills 217 bins with regions 0 to 216 of window 1. In case 2, guest 2 writes 32 new
+regions of window 3 and guest 4 seven, so the pool would be full at 256. The chassis stopped
+taking writes instead, when the model counted 247 bins held, with 18 writes unsent, and
+nothing moved for 4,000 cycles. Debug prints in the bin map showed the bridge holding 241
+bins with 15 free when guest 2's write to region 0x18869 of window 3 parked. No guest
+drained. All four of its hashed rows and all eight stash entries held live keys (guest 2's
+regions 0x18860 to 0x18867 filled the stash), so the write waited for a slot until the
+test cut every guest about 3,900 cycles later. The hash reached only 64 rows of sub-tables
+0 and 1 for a run of regions, and the interface specification (section Bins and stalls)
+lets a write wait only when no bin is free. After the hash change the test passes, and so
+does ``binmap/region_runs``, which failed on the old hash with the same keys.
 
 ``guest_enables`` found that a tracked write
 that arrives while TRK_CTRL bit 0 is clear declared overflow for its epoch, as in release
