@@ -1989,6 +1989,53 @@ of a register matched by name and the proof would have to follow the guest from 
 through the drain to the log writer. The table allows two waivers, and M014 and M032 hold
 them, so ``make mutants-ci`` fails on these two rows until they are proved equivalent.
 
+Deliberate test bugs
+~~~~~~~~~~~~~~~~~~~~
+
+``dv/mutants/test_bugs.tsv`` holds deliberate test bugs, faults planted in a copy of the RTL
+to show that one named check of the testbench works. They are not mutants and do not count
+in the mutant figures. A row has the columns of the mutant table, may replace several
+consecutive lines (written with a literal ``\n`` between them) and ends with the text that
+the first failure of its test must contain. ``make test-bugs`` applies each row to its own
+copy under ``build/test-bugs/`` and counts it only when that check reports first. A failure
+that another check reports first, a build error or a time-out does not count. The target
+runs outside CI.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 40 22 30
+
+   * - Row
+     - Fault
+     - Test
+     - First report must contain
+   * - TB1
+     - the non-posted tracker frees a released tag one cycle early
+     - ``top/tag_bound_completion``
+     - ``before it may be reused`` (tag ledger)
+   * - TB2
+     - the page of a parked write that replays after a freed bin woke it is not written into
+       the bitmap, while its ``bit_set`` still lowers the pending count
+     - ``top/random_guest_park``
+     - ``nor covered by its overflow`` (parked-write rule)
+
+TB1 is described with the tag ledger above. TB2 loses exactly the writes that the
+parked-write rule is there for. In ``random_guest_park`` every case parks writes of one
+guest in a full pool and then cuts that guest together with a guest that holds bins, whose
+drain frees a bin and wakes the parked lookup. The replay takes the bin, sets its flag and
+reports ``bit_set``, so the guest's drain completes on time. Its page never reaches the
+bitmap, so the drain reads an empty bin, writes no record for it and declares no overflow.
+The row detects the replay in the copy from the bin map's state, in the cycle after the
+lookup left the park (park state idle while its stall count is still nonzero), and gates the
+bitmap's page write with it.
+
+With seed 158, ``make test-bugs`` killed TB2. The first error is the scoreboard's ``parked
+write of guest 4, cut while another guest drained, is neither reported in epoch 0 nor
+covered by its overflow``, at the completion record of case 0, and the page-set comparison
+of the same epoch (``epoch 0 misses written pages``) follows it. No assertion fired. Eight
+of the 16 parked writes of the run, one in each case, lost their page, and the other eight
+were reported.
+
 Gate-level simulation
 ---------------------
 
