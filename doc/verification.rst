@@ -1251,7 +1251,7 @@ the testbench, and each of its tests is described, a line each, in the unit note
      - 23
      - Register block, errors, doorbells, MSI-X and local completions, section Checks
    * - ``binmap``
-     - 28
+     - 36
      - Nikko-NTB tracker core, section Verification
    * - ``tracker``
      - 28
@@ -1383,13 +1383,15 @@ Results
 
 ``make test`` ran all 322 tests of the nine suites on eight jobs, with the simulation twins
 of the formal proofs bound in the top-level builds, and every one passed. The figures
-below are from that run. ``random_guest_park`` and the checks of parked writes, landed
-records and tracker counters came later. With them, 107 top-level tests were run: those of
-the tracker, the guests, containment, resets, link down, the window commit, ordering,
-prefixes, random traffic, MSI-X rewrites, error ranking, ``smoke``, ``cov_paths``, latency
-and throughput, in the builds that ``dv/top/tests.txt`` gives. All passed but
-``random_guest_park_2`` (see Known failing tests and gaps), and the targets they measure
-were unchanged. The unit suites and the other top-level tests were not run again.
+below are from that run. ``tracker/reset_values`` was added after it and passes when run
+alone with ``make test TESTS=tracker/reset_values``. ``random_guest_park`` and the checks of parked writes, landed
+records and tracker counters came later. With them, 73 top-level tests were run: those of
+the tracker, the guests, containment, resets, link down, the window commit, ``smoke``,
+``cov_paths``, latency and throughput, in the builds that ``dv/top/tests.txt`` gives. All
+passed but ``random_guest_park_2`` (see Known failing tests and gaps), and the targets
+they measure were unchanged. After the hash change of design review DR30, 27 top-level
+tests of the tracker, the guests, the drain and throughput were run again alone, ``random_guest_park_2``
+among them, and all passed with the same target figures.
 
 Verilator 5.052 reads the testbench with the design without error (``--lint-only
 --timing``, lint and style warnings off, and SYMRSVDWORD off for the argument named
@@ -1484,16 +1486,18 @@ every host read and every beat of another TLP as a held expiry, which is why it 
 Known failing tests and gaps
 ----------------------------
 
-``random_guest_park_2`` (seed 3) is listed in ``dv/known_issues.txt``. Guest 0 fills 217
-bins of window 1. In case 2, guest 2 writes 32 new regions of window 3 and guest 4 seven, so
-the pool would be full at 256. The chassis stops taking writes instead, when the model
-counts 247 bins held, with 18 writes unsent, and nothing moves for 4,000 cycles. No drain
-runs, so the waiting write would wait until the next cut. After every guest has been cut
-and has drained, 256 new regions of one guest all take bins, so no bin was lost. A write to
-a new region was refused a bin while at least nine were free, where the interface
-specification (section Bins and stalls) lets a write wait only when no bin is free. The
-same seed with ``+CUT_BY=0`` stalls in case 5 at 250 bins. Seeds 4 (12 cases) and 158 pass.
-Under Verilator, as ``make coverage`` runs it, seed 3 draws other cases and passes.
+``random_guest_park_2`` (seed 3) found a fault of the bin map's hash (design review DR30).
+Guest 0 fills 217 bins with regions 0 to 216 of window 1. In case 2, guest 2 writes 32 new
+regions of window 3 and guest 4 seven, so the pool would be full at 256. The chassis stopped
+taking writes instead, when the model counted 247 bins held, with 18 writes unsent, and
+nothing moved for 4,000 cycles. Debug prints in the bin map showed the bridge holding 241
+bins with 15 free when guest 2's write to region 0x18869 of window 3 parked. No guest
+drained. All four of its hashed rows and all eight stash entries held live keys (guest 2's
+regions 0x18860 to 0x18867 filled the stash), so the write waited for a slot until the
+test cut every guest about 3,900 cycles later. The hash reached only 64 rows of sub-tables
+0 and 1 for a run of regions, and the interface specification (section Bins and stalls)
+lets a write wait only when no bin is free. After the hash change the test passes, and so
+does ``binmap/region_runs``, which failed on the old hash with the same keys.
 
 ``guest_enables`` found that a tracked write
 that arrives while TRK_CTRL bit 0 is clear declared overflow for its epoch, as in release
@@ -1996,6 +2000,53 @@ it. Neither is proved equivalent, and eqy was not run, because it compares the r
 of a register matched by name and the proof would have to follow the guest from its cut
 through the drain to the log writer. The table allows two waivers, and M014 and M032 hold
 them, so ``make mutants-ci`` fails on these two rows until they are proved equivalent.
+
+Deliberate test bugs
+~~~~~~~~~~~~~~~~~~~~
+
+``dv/mutants/test_bugs.tsv`` holds deliberate test bugs, faults planted in a copy of the RTL
+to show that one named check of the testbench works. They are not mutants and do not count
+in the mutant figures. A row has the columns of the mutant table, may replace several
+consecutive lines (written with a literal ``\n`` between them) and ends with the text that
+the first failure of its test must contain. ``make test-bugs`` applies each row to its own
+copy under ``build/test-bugs/`` and counts it only when that check reports first. A failure
+that another check reports first, a build error or a time-out does not count. The target
+runs outside CI.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 40 22 30
+
+   * - Row
+     - Fault
+     - Test
+     - First report must contain
+   * - TB1
+     - the non-posted tracker frees a released tag one cycle early
+     - ``top/tag_bound_completion``
+     - ``before it may be reused`` (tag ledger)
+   * - TB2
+     - the page of a parked write that replays after a freed bin woke it is not written into
+       the bitmap, while its ``bit_set`` still lowers the pending count
+     - ``top/random_guest_park``
+     - ``nor covered by its overflow`` (parked-write rule)
+
+TB1 is described with the tag ledger above. TB2 loses exactly the writes that the
+parked-write rule is there for. In ``random_guest_park`` every case parks writes of one
+guest in a full pool and then cuts that guest together with a guest that holds bins, whose
+drain frees a bin and wakes the parked lookup. The replay takes the bin, sets its flag and
+reports ``bit_set``, so the guest's drain completes on time. Its page never reaches the
+bitmap, so the drain reads an empty bin, writes no record for it and declares no overflow.
+The row detects the replay in the copy from the bin map's state, in the cycle after the
+lookup left the park (park state idle while its stall count is still nonzero), and gates the
+bitmap's page write with it.
+
+With seed 158, ``make test-bugs`` killed TB2. The first error is the scoreboard's ``parked
+write of guest 4, cut while another guest drained, is neither reported in epoch 0 nor
+covered by its overflow``, at the completion record of case 0, and the page-set comparison
+of the same epoch (``epoch 0 misses written pages``) follows it. No assertion fired. Eight
+of the 16 parked writes of the run, one in each case, lost their page, and the other eight
+were reported.
 
 Gate-level simulation
 ---------------------
