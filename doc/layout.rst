@@ -89,6 +89,9 @@ failure.
    * - unrouted
      - every signal net with two or more pins has wire
      - ``6_unrouted.rpt``
+   * - BC timed cells
+     - no ``XOR2x*`` or ``XNOR2x*`` cell, whose arcs BC would not time
+     - the cells of ``6_final.v``
    * - port delays
      - every input but ``clk`` and every output has a minimum and a maximum delay, and no
        port has a false path
@@ -151,9 +154,13 @@ corner, where the worst hold path, between two of ``u_xlat_c``'s window register
 by 0.48 ps. An earlier layout, of the RTL before the last timing fixes,
 met BC hold by 0.38 ps on another path.
 
-The final timing uses extracted parasitics. At BC the platform's fast library has no
-A-to-Y timing group for ``XNOR2x1``, ``XNOR2x2``, ``XOR2x1`` and ``XOR2x2``, and the timer
-passes those arcs by, so BC paths through those cell inputs are not timed.
+The final timing uses extracted parasitics. The platform's fast library times
+``XOR2`` and ``XNOR2`` under other groups than the slow library, so with both corners read
+the timer passes those cells' input-to-output arcs by at BC, and a hold failure through them
+would go unseen. Synthesis and the flow therefore leave out every ``XOR2x*`` and ``XNOR2x*``
+cell (``SYN_DONT_USE`` in ``syn/asap7.mk`` and ``DONT_USE_CELLS`` in ``syn/config.mk``, which
+overrides the platform's list), and the check fails on any such cell in the routed netlist,
+so every path is timed at both corners.
 
 An earlier run, on the RTL of the previous layout, laid out the host-side egress queue alone
 (``make pnr PNR_BLOCKS=nk_egress_q``, default parameters). It routed with no fault and no
