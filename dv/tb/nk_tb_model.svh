@@ -829,6 +829,7 @@ class nk_model;
     end
     if (refused) irq_trigger(SIDE_H, IRQ_CUT_OVERRUN, at_cycle, null);
     if (taken == 0 || trk.parked.size() == 0) return;
+    trk.map.now = at_cycle;
     trk.settle_parked(taken, discarded);
     if (discarded != 0) sb.coverage.sample_guest_event(nk_coverage::GUEST_PARKED_DISCARD);
   endfunction
@@ -1243,11 +1244,20 @@ class nk_model;
         trk.last_tracked_edge = edge_now;
         log.writes.push_back(entry);
         sample_bin_handover(own, log, region);
+        trk.map.now = edge_now;
         if (own.discards_at_once(log, region)) trk_discard(log);
         else if (own.parks(log, region)) begin
           trk.parked.push_back(entry);
           trk.parked_region.push_back(region);
-        end else log.regions[region] = 1;
+        end else begin
+          log.regions[region] = 1;
+          // Where the bin map cannot tell whether the write waited, its guest may be cut
+          // while it waits, and the write may then be discarded with overflow.
+          if (!trk.map.write(trk, guest, region, entry.alt == null && trk.parked.size() == 0)) begin
+            entry.page_or_overflow = 1;
+            log.overflow_possible = 1;
+          end
+        end
       end
     end else begin
       count(side, CNT_FWD_NP);

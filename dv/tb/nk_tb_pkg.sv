@@ -14,6 +14,7 @@ package nk_tb_pkg;
   `include "nk_tb_tx_monitor.svh"
   `include "nk_tb_completer.svh"
   `include "nk_tb_tag_ledger.svh"
+  `include "nk_tb_bin_map.svh"
   `include "nk_tb_trk_model.svh"
   `include "nk_pick_ref.svh"
   `include "nk_tb_model.svh"

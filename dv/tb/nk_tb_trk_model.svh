@@ -68,6 +68,8 @@ class nk_trk_model;
   bit [45:0] parked_region[$];
   // parked writes whose guest was cut while a draining guest held bins
   int unsigned parked_cut_draining;
+  // bin map slots, in guest 0's object only
+  nk_bin_map map;
   // arrival edge of the last tracked write, for the quiet band of DISCARD_CNT
   longint last_tracked_edge = -1;
 
@@ -107,6 +109,7 @@ class nk_trk_model;
       std::process self = std::process::self();
       string state = self.get_randstate();
       guests[0] = this;
+      map = new();
       for (int g = 1; g < MAX_GUESTS; g++) guests[g] = new(built, g, this);
       self.set_randstate(state);
     end
@@ -149,6 +152,7 @@ class nk_trk_model;
     parked_region.delete();
     parked_cut_draining = 0;
     last_tracked_edge = -1;
+    if (map != null) map.clear();
     if (guest != 0) begin
       std::process self = std::process::self();
       string state = self.get_randstate();
@@ -184,8 +188,12 @@ class nk_trk_model;
   // region written in the closing and the current epoch stays, and counts in the current.
   function int unsigned bins_held();
     int unsigned held;
+    bit waiting[bit [48:0]];
     foreach (shared.guests[g]) held += shared.guests[g].log_of(shared.guests[g].epoch).regions.num();
-    return held + shared.parked.size();
+    // several parked writes can name one region
+    foreach (shared.parked[i])
+      waiting[nk_bin_map::key_of(shared.parked[i].guest, shared.parked_region[i])] = 1;
+    return held + waiting.num();
   endfunction
 
   // A write to a region without a bin finds none when every bin is held. Only the case with
@@ -194,7 +202,24 @@ class nk_trk_model;
   // and without it the write parks until a drain frees a bin.
   function bit pool_full_for(nk_epoch_log log, bit [45:0] region);
     if (log.number != epoch || any_draining()) return 0;
-    return !log.regions.exists(region) && bins_held() >= NUM_BINS;
+    if (log.regions.exists(region)) return 0;
+    return bins_held() >= NUM_BINS || slot_taken(region);
+  endfunction
+
+  // Also without a drain, a write to a region without a bin waits when its four rows and the
+  // stash surely hold other keys.
+  function bit slot_taken(bit [45:0] region);
+    if (!shared.map.waits(shared, guest, region)) return 0;
+    shared.map.predicted_waits++;
+    return 1;
+  endfunction
+
+  // The descriptor queue is in order, so a write to a new region behind a parked one parks
+  // too, whatever its own slots.
+  function bit behind_parked(nk_epoch_log log, bit [45:0] region);
+    if (shared.parked.size() == 0 || log.number != epoch || any_draining()) return 0;
+    return !log.regions.exists(region) &&
+        !shared.map.place.exists(nk_bin_map::key_of(guest, region));
   endfunction
 
   function bit discards_at_once(nk_epoch_log log, bit [45:0] region);
@@ -202,7 +227,7 @@ class nk_trk_model;
   endfunction
 
   function bit parks(nk_epoch_log log, bit [45:0] region);
-    return !overflow_sticky && pool_full_for(log, region);
+    return !overflow_sticky && (behind_parked(log, region) || pool_full_for(log, region));
   endfunction
 
   // A tracked write was discarded: its epoch must declare overflow, whatever software does
@@ -257,6 +282,7 @@ class nk_trk_model;
   function void settle_parked(bit [MAX_GUESTS-1:0] cut_now, output int unsigned discarded);
     bit bins_draining;
     bit frees;
+    bit proceeds[$];
     discarded = 0;
     foreach (shared.guests[g]) begin
       nk_trk_model other = shared.guests[g];
@@ -267,6 +293,7 @@ class nk_trk_model;
           other.logs[other.epoch-1].regions.num() != 0)
         frees = 1;
     end
+    map.settle(this, parked, parked_region, cut_now, frees, proceeds);
     for (int i = parked.size() - 1; i >= 0; i--) begin
       nk_expect write = parked[i];
       nk_trk_model owner = guests[write.guest];
@@ -279,8 +306,9 @@ class nk_trk_model;
           write.page_or_overflow = 1;
           log.overflow_possible = 1;
           shared.parked_cut_draining++;
+          map.maybe_take(this, write.guest, parked_region[i], log.number);
         end
-      end else if (!frees) continue;
+      end else if (!frees || !proceeds[i]) continue;
       else log.regions[parked_region[i]] = 1;
       parked.delete(i);
       parked_region.delete(i);
