@@ -6,10 +6,14 @@ class test_guest_park extends nk_guest_test;
   localparam int unsigned CASES = 8;
   localparam int unsigned ARRIVAL_WAIT = 2000;
   localparam int unsigned FLOW_WAIT = 4000;
+  localparam int unsigned RELEASE_ROUNDS = 6;
 
   int unsigned filler;
   int unsigned filler_bins;
   int unsigned next_region;
+  // writes that waited for a slot, and those released with their guest's epoch kept
+  int unsigned slot_waits;
+  int unsigned kept_epoch;
   string cut_names[3] = '{"GUEST_CUT", "GUEST_EN", "the timer"};
 
   function new(string name, nk_env env);
@@ -57,6 +61,61 @@ class test_guest_park extends nk_guest_test;
     end
   endtask
 
+  // Writes one page in every region that the guest's closing epoch held, so that its bins
+  // are taken again in the new epoch.
+  function void rewrite_regions(int unsigned g, int unsigned number);
+    nk_epoch_log log = log_of(g, number);
+    if (log == null) return;
+    foreach (log.regions[key]) begin
+      int window = key[45:43];
+      bit [42:0] first = 43'(plan.xlat[SIDE_C][window] >> 21);
+      send_guest(g, window, int'(key[42:0] - first), $urandom_range(0, 511));
+    end
+  endfunction
+
+  // The head parked write waits for a slot of the bin map. The guests whose keys fill its
+  // slots are cut, other than its own where it can be, and their regions are written again
+  // once they have drained, so the pool is as full as before.
+  task release_wait();
+    nk_trk_model trk = env.model.trk;
+    nk_expect head = trk.parked[0];
+    bit [48:0] key = nk_bin_map::key_of(head.guest, trk.parked_region[0]);
+    bit [TRK_GUESTS-1:0] holders = TRK_GUESTS'(trk.map.holders(key));
+    bit [TRK_GUESTS-1:0] cut = holders & ~(TRK_GUESTS'(1) << head.guest);
+    int unsigned closing[TRK_GUESTS];
+    bit [31:0] status;
+    slot_waits++;
+    nk_report::info(name, $sformatf("a write of guest %0d epoch %0d waits for a slot with %0d bins held, %s",
+                                    head.guest, head.epoch, trk.bins_held(), trk.map.describe(key)));
+    env.reg_read(SIDE_H, R_TRK_STATUS, status);
+    if (!status[3])
+      nk_report::error(name, $sformatf("TRK_STATUS %08h: no write waits for a bin", status));
+    if (cut == 0) cut = holders;
+    for (int g = 0; g < TRK_GUESTS; g++) closing[g] = guest(g).epoch;
+    env.phase = $sformatf("%s, guests %02h cut for a write waiting for a slot", env.phase, cut);
+    cut_guests(cut);
+    env.wait_idle();
+    wait_drained(cut);
+    if (!cut[head.guest]) kept_epoch++;
+    for (int g = 0; g < TRK_GUESTS; g++) begin
+      if (!cut[g]) continue;
+      env.reg_write(SIDE_H, trk_reg(g, R_TRK_OVF), 1);
+      rewrite_regions(g, closing[g]);
+    end
+    env.sync(SIDE_H);
+  endtask
+
+  // Waits for the chassis writes like flowing, and releases each write that the model says
+  // waits for a slot. Returns 0 when the chassis stays stalled.
+  task flow_releasing(output bit done);
+    for (int round = 0; round < RELEASE_ROUNDS; round++) begin
+      flowing(done);
+      if (done || env.model.trk.parked.size() == 0) return;
+      release_wait();
+    end
+    flowing(done);
+  endtask
+
   // The chassis stalled with the model holding fewer than 256 bins. Every guest is cut twice,
   // so the stuck writes get bins and the pool empties, and then 256 new regions of one guest
   // are written, which fit only if no bin was lost.
@@ -84,6 +143,23 @@ class test_guest_park extends nk_guest_test;
     env.wait_idle();
   endtask
 
+  // A stall that the model does not predict is an error, unless a write met slots whose
+  // keys the model could not place.
+  task stalled(int unsigned open_before);
+    if (env.model.trk.map.open_verdicts != open_before)
+      nk_report::info(name, $sformatf(
+                      {"the chassis stalled with the model holding %0d bins, after %0d writes ",
+                       "whose wait the bin map model could not tell, %0d writes unsent"},
+                      env.model.trk.bins_held(), env.model.trk.map.open_verdicts - open_before,
+                      env.driver[SIDE_C].pending()));
+    else
+      nk_report::error(name, $sformatf(
+                       {"the chassis stalled where the model predicts no wait: it holds %0d ",
+                        "bins, %0d writes unsent"},
+                       env.model.trk.bins_held(), env.driver[SIDE_C].pending()));
+    stall_probe();
+  endtask
+
   // the counters of a guest read once its drains are over, and at random cleared
   task read_and_clear(int unsigned g);
     read_counters(g);
@@ -102,6 +178,7 @@ class test_guest_park extends nk_guest_test;
     int unsigned drainer_bins = NUM_BINS - filler_bins - parker_bins;
     int unsigned parked = $urandom_range(1, 3);
     int unsigned earlier_cases = env.model.trk.parked_cut_draining;
+    int unsigned open_before = env.model.trk.map.open_verdicts;
     int unsigned how = $urandom_range(0, 2);
     bit [TRK_GUESTS-1:0] pair;
     bit [31:0] status;
@@ -122,13 +199,9 @@ class test_guest_park extends nk_guest_test;
       if ($urandom_range(0, 15) == 0) filler_hit();
     end
     for (int i = 0; i < parker_bins; i++) send_guest(parker, 3, fresh_region(), $urandom_range(0, 511));
-    flowing(done);
+    flow_releasing(done);
     if (!done) begin
-      nk_report::error(name, $sformatf(
-                       {"the chassis stalled before the pool was full: the model holds %0d ",
-                        "bins, %0d writes unsent"},
-                       env.model.trk.bins_held(), env.driver[SIDE_C].pending()));
-      stall_probe();
+      stalled(open_before);
       return;
     end
     env.wait_idle(10);
@@ -192,6 +265,14 @@ class test_guest_park extends nk_guest_test;
     env.driver[SIDE_C].gap_max = 0;
     for (int region = 0; region < filler_bins; region++)
       send_guest(filler, 1, region, $urandom_range(0, 511));
+    begin
+      bit done;
+      flow_releasing(done);
+      if (!done) begin
+        stalled(0);
+        return;
+      end
+    end
     env.wait_idle(10);
 
     for (int number = 0; number < cases; number++) begin
@@ -212,6 +293,10 @@ class test_guest_park extends nk_guest_test;
                      "missing under overflow); counter reads compared: %0d RECORDS_CNT, %0d DISCARD_CNT"},
                     env.model.trk.parked_cut_draining, env.sb.parked_reported,
                     env.sb.parked_discarded, counter_reads[0], counter_reads[1]));
+    nk_report::info(name, $sformatf(
+                    {"writes that waited for a slot: %0d predicted, %0d released with their ",
+                     "epoch kept; bin map writes the model could not judge: %0d"},
+                    slot_waits, kept_epoch, env.model.trk.map.open_verdicts));
     if (env.model.trk.parked_cut_draining == 0)
       nk_report::error(name, "no parked write was cut while another guest drained");
     if (counter_reads[0] == 0 || counter_reads[1] == 0)
