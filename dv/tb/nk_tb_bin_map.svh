@@ -125,6 +125,19 @@ class nk_bin_map;
     foreach (gone[i]) free(gone[i]);
   endfunction
 
+  // Whether a key still holds its slot. Frees are applied lazily, so every key that has lost
+  // its bin is let go before a new one is placed.
+  function bit placed(nk_trk_model trk, bit [48:0] key);
+    if (place.exists(key)) begin
+      bit held;
+      bit leaving;
+      holding(trk, key, held, leaving);
+      if (held) return 1;
+    end
+    sync(trk);
+    return 0;
+  endfunction
+
   function slot_state_e state_of(nk_trk_model trk, int slot);
     if (used[slot]) begin
       bit held;
@@ -175,7 +188,7 @@ class nk_bin_map;
   function bit write(nk_trk_model trk, int unsigned guest, bit [45:0] region, bit sure);
     bit [48:0] key = key_of(guest, region);
     verdict_e result;
-    if (place.exists(key)) begin
+    if (placed(trk, key)) begin
       bit held;
       bit leaving;
       // a drain may have freed its bin, and the write then took a slot anew
@@ -183,7 +196,6 @@ class nk_bin_map;
       if (leaving) unsure[key] = 1;
       return 1;
     end
-    sync(trk);
     result = verdict(trk, key);
     take(trk, key, sure && result == TAKES);
     if (result != TAKES) open_verdicts++;
@@ -193,8 +205,7 @@ class nk_bin_map;
   // a write to a region without a bin that surely waits for a slot
   function bit waits(nk_trk_model trk, int unsigned guest, bit [45:0] region);
     bit [48:0] key = key_of(guest, region);
-    if (place.exists(key)) return 0;
-    sync(trk);
+    if (placed(trk, key)) return 0;
     return verdict(trk, key) == WAITS;
   endfunction
 

@@ -219,7 +219,7 @@ class nk_trk_model;
   function bit behind_parked(nk_epoch_log log, bit [45:0] region);
     if (shared.parked.size() == 0 || log.number != epoch || any_draining()) return 0;
     return !log.regions.exists(region) &&
-        !shared.map.place.exists(nk_bin_map::key_of(guest, region));
+        !shared.map.placed(shared, nk_bin_map::key_of(guest, region));
   endfunction
 
   function bit discards_at_once(nk_epoch_log log, bit [45:0] region);

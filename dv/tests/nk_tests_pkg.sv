@@ -42,6 +42,7 @@ package nk_tests_pkg;
   `include "test_prefix.svh"
   `include "test_guests.svh"
   `include "test_guest_park.svh"
+  `include "test_binmap_slot_wait.svh"
   `include "test_guest_targets.svh"
   `include "test_table_boundary.svh"
 
@@ -49,6 +50,7 @@ package nk_tests_pkg;
     test_guests guests_test;
     test_guest_contain guest_contain_test;
     test_guest_park guest_park_test;
+    test_binmap_slot_wait binmap_slot_wait_test;
     test_guest_tput guest_tput_test;
     test_guest_drain guest_drain_test;
     test_smoke smoke_test;
@@ -274,6 +276,10 @@ package nk_tests_pkg;
       "guest_park": begin
         guest_park_test = new(name, env);
         return guest_park_test;
+      end
+      "binmap_slot_wait": begin
+        binmap_slot_wait_test = new(name, env);
+        return binmap_slot_wait_test;
       end
       "guest_tput": begin
         guest_tput_test = new(name, env);
