@@ -309,7 +309,37 @@ holds, it reports ``parked write of guest g, cut while another guest drained, is
 reported in epoch N nor covered by its overflow``, with the write. A cut of a guest that
 holds bins frees bins for the parked writes of other guests. Host containment declares
 overflow for the current epoch of every guest and for the epoch of every guest that
-drains. A cut is refused while the completion record of the
+drains.
+
+The model also keeps the bin map as the interface specification gives it (section Bins and
+stalls): four sub-tables of 128 rows and eight stash entries. The 28 row hashes are typed
+into the testbench from the specification's table, and each row bit is the parity of the
+key bits that its value selects. The model places a key in the first empty row in
+sub-table order 0 to 3, else in the lowest empty stash entry, in the order in which it
+decides tracked writes to new regions. A key is let go when no epoch of its guest holds
+its region any more, that is once the completion record of the drain that freed it has
+been seen and 32 cycles have passed. The frees of a drain are not timed, so while a drain
+runs the model cannot say which of its keys still sit in the map. We therefore mark every
+slot as taken, empty or open. A slot is open when it holds a key that a running drain will
+free, when it holds a key of unsure place, or when it is empty but a key of unsure place
+could sit there. A key placed past an open slot, or placed while a parked write waits, is
+of unsure place until it is freed. So with no drain and no unsure key the model knows
+every slot.
+
+A write to a region without a bin waits when all twelve of its slots are taken for sure.
+With no drain running it parks as for a full pool, and a write to a new region behind a
+parked write parks too, because the model takes the descriptor queue as first in, first
+out. The pool-full
+status, STALL_LIMIT and the sticky overflow then apply as for a full pool. When a cut frees
+bins, a parked write of a guest that was not cut gets a bin only if one of its slots is
+empty or holds a key of a draining guest, and the writes behind the first that does not
+stay parked. Where a write's slots are open and none is surely empty, the model cannot
+tell whether the write waited. This happens only while a drain runs or after keys were
+placed during one. The model then accepts either outcome. The write's page must be
+reported in its epoch or that epoch must declare overflow, as for the parked writes above,
+and a chassis stall after such a write is not an error. Where the model knows every slot
+and predicts no wait, a chassis stall is an error, and ``random_guest_park`` reports it as
+``the chassis stalled where the model predicts no wait``. A cut is refused while the completion record of the
 previous epoch has not yet been seen on H TX, and the epoch interrupt may come later. While
 the epoch vector is masked, the one message sent at the unmask answers every epoch whose
 completion record went out before it. The bridge ends a drain in the cycle after the
@@ -1156,12 +1186,35 @@ of its tests also in the ``noseg`` build.
        After the drains the parker's sticky overflow is cleared and the counters of both
        guests are read, and at random cleared. The test prints how many parked writes met
        the case and fails if none did or no counter read was compared. Every chassis write
-       before the parked ones must arrive within 4,000 cycles. If the chassis stalls
-       instead, with fewer than 256 bins held, the test reports it, cuts every guest twice
-       and then writes 256 new regions of one guest, which tells a lost bin from a refused
-       one. ``+CASES=n`` sets the number of cases and ``+CUT_BY=n`` the kind of cut (0
-       GUEST_CUT, 1 own enables, 2 timer). It has no ``notrk`` variant, which has no
-       tracker, and no ``noseg`` one, because it does not use window 0.
+       before the parked ones must arrive within 4,000 cycles, unless the model parks one
+       because its slots are taken. Such a write is released: the test prints its key,
+       its four rows and the stash with the keys that hold them, checks TRK_STATUS bit 3,
+       and cuts the guests whose keys hold its slots (other than its own guest where it
+       can). After their drains it writes one page in each of their old regions again, so
+       the pool is as full as before, and waits again, up to six times. The released
+       write keeps its epoch, and the scoreboard checks its page there. If the chassis
+       stalls where the model predicts no wait, the test reports it, cuts every guest
+       twice and then writes 256 new regions of one guest, which tells a lost bin from a
+       refused one. The same happens without an error after a write whose wait the model
+       could not tell. The test prints the waits it released. ``+CASES=n`` sets the number
+       of cases and ``+CUT_BY=n`` the kind of cut (0 GUEST_CUT, 1 own enables, 2 timer).
+       It has no ``notrk`` variant, which has no tracker, and no ``noseg`` one, because it
+       does not use window 0.
+   * - ``binmap_slot_wait``
+     - default
+     - A write of guest 3 to window 1 waits for a slot with 244 bins free. The test
+       finds, by Gaussian elimination over the row hashes of key bits [35:0], twelve
+       keys of guest 2 with the same four rows as guest 3's key (their regions differ by
+       combinations whose rows are zero, and by one that cancels the rows of the guest
+       bit). Window 1's translation is set to each region before its write. The twelve
+       writes fill the four rows and the stash, so the model must park guest 3's write
+       and TRK_STATUS bit 3 must read 1. Then 64 writes of guest 2 to a region with a
+       bin queue behind it. In the first part guest 2 is cut, and its drain frees the
+       slots. The chassis writes must then all arrive, TRK_STATUS bit 3 must read 0, and
+       guest 3's page must be reported in its open epoch without overflow. In the second
+       part STALL_LIMIT is 400 cycles. The waiting write must be discarded, so the
+       chassis writes arrive, guest 3's sticky overflow is set, its DISCARD_CNT reads 1,
+       its page is missing and its epoch declares overflow.
    * - ``guest_tput``, ``guest_tput_notrk``
      - both
      - Tracked throughput target with eight guests.
@@ -1209,6 +1262,9 @@ Each corner case of the requirements has a directed test.
      - ``guest_handover``
    * - a parked lookup of one guest while another drains
      - ``guest_parked``, ``random_guest_park``
+   * - a write that waits for a bin map slot while bins are free, released by a cut or
+       discarded at the stall limit
+     - ``binmap_slot_wait``, ``random_guest_park_2``
    * - a guest stopped while its writes are in flight
      - ``guest_stop``
    * - a PASID entry rewritten with writes through it in flight
@@ -1376,8 +1432,26 @@ records and tracker counters came later. With them, 107 top-level tests were run
 the tracker, the guests, containment, resets, link down, the window commit, ordering,
 prefixes, random traffic, MSI-X rewrites, error ranking, ``smoke``, ``cov_paths``, latency
 and throughput, in the builds that ``dv/top/tests.txt`` gives. All passed but
-``random_guest_park_2`` (see Known failing tests and gaps), and the targets they measure
-were unchanged. The unit suites and the other top-level tests were not run again.
+``random_guest_park_2``, and the targets they measure were unchanged. The unit suites and
+the other top-level tests were not run again.
+
+The bin map model came last. With it, eleven top-level tests were run on two jobs:
+``random_guest_park``, ``random_guest_park_2``, ``binmap_slot_wait``, ``guest_parked``,
+``guest_late_park``, ``guest_late_park_freed``, ``tracker_pool``, ``guest_random``,
+``tracker_random``, ``tracked_tput`` and ``guest_tput``. All passed, and the two
+throughput targets read 50.21 and 50.15 bytes per cycle as in the table below. No other
+test was run after this change.
+
+``random_guest_park_2`` (seed 3) had stalled in its case 2. Guest 0 holds 217 bins of
+window 1, and guest 2 writes 32 new regions of window 3 and guest 4 seven. With 247 bins
+held, the write of guest 2 to region 0x18869 of window 3 (key 0x0980000018869) finds its
+rows taken by guest 0's keys 0x008000001801B (sub-table 0, row 107), 0x0080000018079
+(sub-table 1, row 79) and 0x00800000180A0 (sub-table 3, row 105), by guest 2's key
+0x0980000018851 (sub-table 2, row 78) and the stash by guest 2's keys 0x0980000018860 to
+0x0980000018867. The model now parks that write, as the interface specification asks. The
+test cuts guest 0, whose drain frees a slot, and the write lands in guest 2's open epoch.
+The run released this one wait, and the model could not judge 30 later writes, whose keys
+met slots placed during guest 0's drain.
 
 Verilator 5.052 reads the testbench with the design without error (``--lint-only
 --timing``, lint and style warnings off, and SYMRSVDWORD off for the argument named
@@ -1472,17 +1546,6 @@ every host read and every beat of another TLP as a held expiry, which is why it 
 Known failing tests and gaps
 ----------------------------
 
-``random_guest_park_2`` (seed 3) is listed in ``dv/known_issues.txt``. Guest 0 fills 217
-bins of window 1. In case 2, guest 2 writes 32 new regions of window 3 and guest 4 seven, so
-the pool would be full at 256. The chassis stops taking writes instead, when the model
-counts 247 bins held, with 18 writes unsent, and nothing moves for 4,000 cycles. No drain
-runs, so the waiting write would wait until the next cut. After every guest has been cut
-and has drained, 256 new regions of one guest all take bins, so no bin was lost. A write to
-a new region was refused a bin while at least nine were free, where the interface
-specification (section Bins and stalls) lets a write wait only when no bin is free. The
-same seed with ``+CUT_BY=0`` stalls in case 5 at 250 bins. Seeds 4 (12 cases) and 158 pass.
-Under Verilator, as ``make coverage`` runs it, seed 3 draws other cases and passes.
-
 ``guest_enables`` found that a tracked write
 that arrives while TRK_CTRL bit 0 is clear declared overflow for its epoch, as in release
 1.0, because the bin map reported it as a discard. Such a write now leaves only the pending
@@ -1531,6 +1594,18 @@ These cases are not tested, or are tested more loosely than the specification al
   its discard. Both counters are left open after the events listed under Reference model.
 * The tracker control bench runs with a stand-in core, and the gate-level run covers the
   default build only, without delays.
+* The bin map model predicts a wait for a slot only with no drain running and every slot
+  known. A write whose slots are open (during a drain, or after keys were placed during
+  one) is only checked to be reported in its epoch or covered by its overflow, and a
+  stall after it is accepted. In ``random_guest_park_2`` 30 writes were checked this way.
+  The model also takes the descriptor queue as first in, first out, which the interface
+  specification implies but does not state. A write to a key whose bin a running drain
+  may already have freed is taken to find a slot, although another key could have taken
+  that slot first.
+* ``binmap_slot_wait`` uses one set of twelve keys, found from key bits [35:0] of one
+  window, and reads TRK_STATUS bit 3 within 300 cycles of the waiting write. With
+  STALL_LIMIT at 400 cycles it checks the discard but not the cycle in which it
+  happens.
 
 Coverage
 --------
