@@ -1192,7 +1192,8 @@ of its tests also in the ``noseg`` build.
        and cuts the guests whose keys hold its slots (other than its own guest where it
        can). After their drains it writes one page in each of their old regions again, so
        the pool is as full as before, and waits again, up to six times. The released
-       write keeps its epoch, and the scoreboard checks its page there. If the chassis
+       write keeps its epoch, and once every guest has drained at the end, its page must
+       be reported there unless that epoch declares overflow. If the chassis
        stalls where the model predicts no wait, the test reports it, cuts every guest
        twice and then writes 256 new regions of one guest, which tells a lost bin from a
        refused one. The same happens without an error after a write whose wait the model
@@ -1452,6 +1453,14 @@ rows taken by guest 0's keys 0x008000001801B (sub-table 0, row 107), 0x008000001
 test cuts guest 0, whose drain frees a slot, and the write lands in guest 2's open epoch.
 The run released this one wait, and the model could not judge 30 later writes, whose keys
 met slots placed during guest 0's drain.
+
+The guest_park test was also run by hand with the simulator, on the build that ``make
+test`` made, with seed 3 and ``+CUT_BY=0``, seed 4 with ``+CASES=12`` and seeds 5 to 8. All
+passed. Seed 3 with ``+CUT_BY=0`` released one wait, at 250 bins. As a probe of the checks,
+one bit of the first row hash in the testbench was changed and the change was not kept.
+``random_guest_park_2`` then failed with ``the chassis stalled where the model predicts no
+wait`` and ``binmap_slot_wait`` with TRK_STATUS bit 3 reading 0 while guest 3's write
+waited.
 
 Verilator 5.052 reads the testbench with the design without error (``--lint-only
 --timing``, lint and style warnings off, and SYMRSVDWORD off for the argument named

@@ -14,6 +14,7 @@ class test_guest_park extends nk_guest_test;
   // writes that waited for a slot, and those released with their guest's epoch kept
   int unsigned slot_waits;
   int unsigned kept_epoch;
+  nk_expect released[$];
   string cut_names[3] = '{"GUEST_CUT", "GUEST_EN", "the timer"};
 
   function new(string name, nk_env env);
@@ -96,7 +97,10 @@ class test_guest_park extends nk_guest_test;
     cut_guests(cut);
     env.wait_idle();
     wait_drained(cut);
-    if (!cut[head.guest]) kept_epoch++;
+    if (!cut[head.guest]) begin
+      kept_epoch++;
+      released.push_back(head);
+    end
     for (int g = 0; g < TRK_GUESTS; g++) begin
       if (!cut[g]) continue;
       env.reg_write(SIDE_H, trk_reg(g, R_TRK_OVF), 1);
@@ -142,6 +146,28 @@ class test_guest_park extends nk_guest_test;
     cut_guests('1);
     env.wait_idle();
   endtask
+
+  // A released write whose guest was not cut must be reported in the epoch it was decoded in.
+  function void check_released();
+    foreach (released[i]) begin
+      nk_expect write = released[i];
+      nk_epoch_log log = log_of(write.guest, write.epoch);
+      nk_tlp form;
+      bit [45:0] where;
+      if (write.src.aborted || write.must_nullify || write.chosen < 0) continue;
+      form = write.seen_form();
+      where = {3'(write.seen_window()), form.addr[63:21]};
+      if (log == null || !log.completed) begin
+        nk_report::error(name, $sformatf("guest %0d's epoch %0d with a released write did not complete",
+                                         write.guest, write.epoch));
+        continue;
+      end
+      if (log.declared_overflow) continue;
+      if (!log.reported.exists(where) || !log.reported[where][form.addr[20:12]])
+        nk_report::error(name, $sformatf("released write of guest %0d is not reported in its epoch %0d: %s",
+                                         write.guest, write.epoch, write.src.sprint()));
+    end
+  endfunction
 
   // A stall that the model does not predict is an error, unless a write met slots whose
   // keys the model could not place.
@@ -287,6 +313,7 @@ class test_guest_park extends nk_guest_test;
     cut_guests('1);
     env.wait_idle();
     for (int g = 0; g < TRK_GUESTS; g++) read_counters(g);
+    check_released();
 
     nk_report::info(name, $sformatf(
                     {"parked writes cut while another guest drained: %0d (%0d reported, %0d ",
