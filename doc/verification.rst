@@ -1439,9 +1439,12 @@ the other top-level tests were not run again.
 The bin map model came last. With it, eleven top-level tests were run on two jobs:
 ``random_guest_park``, ``random_guest_park_2``, ``binmap_slot_wait``, ``guest_parked``,
 ``guest_late_park``, ``guest_late_park_freed``, ``tracker_pool``, ``guest_random``,
-``tracker_random``, ``tracked_tput`` and ``guest_tput``. All passed, and the two
-throughput targets read 50.21 and 50.15 bytes per cycle as in the table below. No other
-test was run after this change.
+``tracker_random``, ``tracked_tput`` and ``guest_tput``. Then 26 more were run, every
+other top-level test of the tracker and the guests in the default build (the ``tracker``,
+``guest``, ``drain`` and ``contain_drain_ovf`` tests, ``link_down_cut``,
+``order_cut_in_flight``, ``prefix_guest`` and ``cov_paths``). All passed, and the
+throughput and drain targets read as in the table below. The other top-level tests and the
+unit suites were not run after this change.
 
 ``random_guest_park_2`` (seed 3) had stalled in its case 2. Guest 0 holds 217 bins of
 window 1, and guest 2 writes 32 new regions of window 3 and guest 4 seven. With 247 bins

@@ -1253,7 +1253,8 @@ class nk_model;
           log.regions[region] = 1;
           // Where the bin map cannot tell whether the write waited, its guest may be cut
           // while it waits, and the write may then be discarded with overflow.
-          if (!trk.map.write(trk, guest, region, entry.alt == null && trk.parked.size() == 0)) begin
+          if (!trk.map.write(trk, guest, region,
+                             entry.alt == null && trk.parked.size() == 0)) begin
             entry.page_or_overflow = 1;
             log.overflow_possible = 1;
           end

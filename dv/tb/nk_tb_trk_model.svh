@@ -214,8 +214,8 @@ class nk_trk_model;
     return 1;
   endfunction
 
-  // The descriptor queue is in order, so a write to a new region behind a parked one parks
-  // too, whatever its own slots.
+  // The descriptor queue is taken as first in, first out: a write to a new region behind a
+  // parked one parks too, whatever its own slots.
   function bit behind_parked(nk_epoch_log log, bit [45:0] region);
     if (shared.parked.size() == 0 || log.number != epoch || any_draining()) return 0;
     return !log.regions.exists(region) &&

@@ -86,8 +86,9 @@ class test_guest_park extends nk_guest_test;
     int unsigned closing[TRK_GUESTS];
     bit [31:0] status;
     slot_waits++;
-    nk_report::info(name, $sformatf("a write of guest %0d epoch %0d waits for a slot with %0d bins held, %s",
-                                    head.guest, head.epoch, trk.bins_held(), trk.map.describe(key)));
+    nk_report::info(name, $sformatf(
+                    "a write of guest %0d epoch %0d waits for a slot with %0d bins held, %s",
+                    head.guest, head.epoch, trk.bins_held(), trk.map.describe(key)));
     env.reg_read(SIDE_H, R_TRK_STATUS, status);
     if (!status[3])
       nk_report::error(name, $sformatf("TRK_STATUS %08h: no write waits for a bin", status));
@@ -158,14 +159,16 @@ class test_guest_park extends nk_guest_test;
       form = write.seen_form();
       where = {3'(write.seen_window()), form.addr[63:21]};
       if (log == null || !log.completed) begin
-        nk_report::error(name, $sformatf("guest %0d's epoch %0d with a released write did not complete",
-                                         write.guest, write.epoch));
+        nk_report::error(name, $sformatf(
+                         "guest %0d's epoch %0d with a released write did not complete",
+                         write.guest, write.epoch));
         continue;
       end
       if (log.declared_overflow) continue;
       if (!log.reported.exists(where) || !log.reported[where][form.addr[20:12]])
-        nk_report::error(name, $sformatf("released write of guest %0d is not reported in its epoch %0d: %s",
-                                         write.guest, write.epoch, write.src.sprint()));
+        nk_report::error(name, $sformatf(
+                         "released write of guest %0d is not reported in its epoch %0d: %s",
+                         write.guest, write.epoch, write.src.sprint()));
     end
   endfunction
 
