@@ -1215,7 +1215,10 @@ of its tests also in the ``noseg`` build.
        guest 3's page must be reported in its open epoch without overflow. In the second
        part STALL_LIMIT is 400 cycles. The waiting write must be discarded, so the
        chassis writes arrive, guest 3's sticky overflow is set, its DISCARD_CNT reads 1,
-       its page is missing and its epoch declares overflow.
+       its page is missing and its epoch declares overflow. In the third part the sticky
+       overflow is still set and STALL_LIMIT is 0 again, so the model discards guest 3's
+       write at once, and the bridge must not wait (TRK_STATUS bit 3 reads 0, the chassis
+       writes arrive), must count the discard and must declare overflow for the epoch.
    * - ``guest_tput``, ``guest_tput_notrk``
      - both
      - Tracked throughput target with eight guests.
@@ -1263,8 +1266,8 @@ Each corner case of the requirements has a directed test.
      - ``guest_handover``
    * - a parked lookup of one guest while another drains
      - ``guest_parked``, ``random_guest_park``
-   * - a write that waits for a bin map slot while bins are free, released by a cut or
-       discarded at the stall limit
+   * - a write that waits for a bin map slot while bins are free, released by a cut,
+       discarded at the stall limit or discarded at once under the sticky overflow
      - ``binmap_slot_wait``, ``random_guest_park_2``
    * - a guest stopped while its writes are in flight
      - ``guest_stop``

@@ -211,6 +211,43 @@ class test_binmap_slot_wait extends nk_guest_test;
                                        number));
     if (log_of(WAITER, number) == null || !log_of(WAITER, number).declared_overflow)
       nk_report::error(name, $sformatf("guest 3's epoch %0d declares no overflow", number));
+  endtask
+
+  // Guest 3's sticky overflow is still set, so its write that finds no slot is discarded at
+  // once and nothing waits.
+  task discarded_at_once();
+    int unsigned number = guest(WAITER).epoch;
+    int unsigned model_discards;
+    bit [31:0] value;
+    bit done;
+    env.phase = "guest 3 finds no slot with its sticky overflow set";
+    env.reg_write(SIDE_H, trk_reg(WAITER, R_DISCARD_CNT), 0);
+    env.sync(SIDE_H);
+    foreach (holder_regions[n]) write_region(HOLDER, holder_regions[n], n);
+    env.wait_idle(10);
+    model_discards = guest(WAITER).discards;
+    write_region(WAITER, waiter_region, 79);
+    env.cycles(WAIT_CYCLES);
+    if (guest(WAITER).discards != model_discards + 1)
+      nk_report::error(name, "the model did not discard guest 3's write at once");
+    write_region(HOLDER, holder_regions[0], 0);
+    for (int i = 1; i < BEHIND; i++) send_guest(HOLDER, WINDOW, 0, i);
+    arrived("with guest 3's sticky overflow set", done);
+    env.wait_idle();
+    if (env.model.trk.parked.size() != 0)
+      nk_report::error(name, $sformatf("%0d writes wait in the model, expected none",
+                                       env.model.trk.parked.size()));
+    expect_status(0, "after guest 3's write was discarded at once");
+    env.reg_read(SIDE_H, trk_reg(WAITER, R_DISCARD_CNT), value);
+    if (value != 1)
+      nk_report::error(name, $sformatf("guest 3's DISCARD_CNT %0d, expected 1", value));
+    cut_guests(8'h0C);
+    env.wait_idle();
+    if (reported(WAITER, number, waiter_region, 79))
+      nk_report::error(name, $sformatf("guest 3's discarded write is reported in epoch %0d",
+                                       number));
+    if (log_of(WAITER, number) == null || !log_of(WAITER, number).declared_overflow)
+      nk_report::error(name, $sformatf("guest 3's epoch %0d declares no overflow", number));
     env.reg_write(SIDE_H, trk_reg(WAITER, R_TRK_OVF), 1);
     env.sync(SIDE_H);
   endtask
@@ -225,6 +262,7 @@ class test_binmap_slot_wait extends nk_guest_test;
     env.driver[SIDE_C].gap_max = 0;
     released_by_cut();
     discarded_at_limit();
+    discarded_at_once();
     if (env.model.trk.map.predicted_waits == 0)
       nk_report::error(name, "the model predicted no wait for a slot");
   endtask
