@@ -99,7 +99,7 @@ Gaussian elimination before every test and fails if one does not hold.
 Release 1.0's rows had rank six over those bits in sub-tables 0 to 2, so a run of
 consecutive regions reached only 64 rows there. With one guest holding 217 consecutive
 regions, another guest's run of new regions found all four rows taken, filled the stash and
-parked with 15 bins free (design review DR30). One bit in one row of each of those three
+parked with 15 bins free (design review DR31). One bit in one row of each of those three
 sub-tables was flipped (row bit 3 of sub-table 0, row bit 4 of sub-table 1 and row bit 2 of
 sub-table 2), which keeps every other claim and the XOR depth of every row. Keys of one guest that share their rows in every sub-table differ by a vector
 of the 18-dimensional null space over the window and region bits (the testbench makes such
@@ -582,10 +582,10 @@ The scoreboard checks, in every cycle:
    * - ``region_runs``
      - guest 0 holds regions 0 to 216 of window 1 while guest 2 takes 39 consecutive
        regions of window 3, then eight guests take runs of 32 regions at random windows and
-       bases; no lookup may park (DR30)
+       bases; no lookup may park (DR31)
 
 All 36 tests of the suite passed when the suite was run alone with ``make test TESTS=...``
-after the DR30 hash change, and ``rate`` measured one lookup per cycle
+after the DR31 hash change, and ``rate`` measured one lookup per cycle
 (``binmap_lookup_rate`` 1.000). In ``guest_soak`` the longest clear took seven cycles from
 being taken to ``clr_done``, the bound, and bins passed between the guests 926 times with
 equal parities and 1,061 times with different ones.
