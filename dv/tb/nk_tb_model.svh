@@ -54,6 +54,26 @@ class nk_cpl_commit;
   bit releases;
 endclass
 
+typedef struct {
+  longint arrival;
+  longint start;
+} nk_commit_t;
+
+typedef struct {
+  nk_tlp cpl;
+  int dword;
+  int unsigned guest;
+  longint applied;
+} nk_epochs_probe_t;
+
+typedef struct {
+  side_e side;
+  bit [15:0] offset;
+  bit [31:0] value;
+  bit [3:0] enables;
+  longint release_edge;
+} nk_held_write_t;
+
 // where the first error log may have come from
 typedef struct {
   err_type_e etype;
@@ -103,15 +123,14 @@ class nk_model;
   int unsigned commit_band;
   int unsigned change_band[2];
 
-  // A shadow write that lands while its window's commit is in progress is held, and reads
-  // return the value before it until the commit has passed. The specification does not give
-  // how long a commit lasts, so for this many cycles after a CTRL write a read of a written
-  // shadow register is compared only on the bits that the old and new values share. The
-  // window_commit test checks the exact value against WSTATUS.
-  localparam int COMMIT_HOLD_BAND = 64;
-  longint commit_edge[2][NUM_WIN];
-  bit [31:0] held_before[2][bit [15:0]];
-  longint held_until[2][bit [15:0]];
+  // Window commits. A CTRL write applied in W starts its commit in S = W, or in S + 5 of the
+  // commit it was held behind, and WSTATUS reads 1 from W + 1 to S + 4. Writes to the
+  // window in that span wait in held_writes and reach the shadow in S + 5, in arrival order.
+  nk_commit_t commits[2][NUM_WIN][$];
+  nk_held_write_t held_writes[$];
+  nk_epochs_probe_t epochs_probes[$];
+  longint host_ctrl_edge[2][NUM_WIN];
+  side_e write_from;
 
   // counters and trackers
   bit [31:0] counters[2][NUM_CNT];
@@ -209,6 +228,8 @@ class nk_model;
     inflight.delete();
     link_events.delete();
     uncommitted.delete();
+    held_writes.delete();
+    epochs_probes.delete();
     zero_window.base  = 0;
     zero_window.limit = 64'hFFF;
     zero_window.xlat  = 0;
@@ -217,10 +238,9 @@ class nk_model;
       for (int w = 0; w < NUM_WIN; w++) begin
         windows[side][w] = zero_window;
         shadow[side][w]  = zero_window;
-        commit_edge[side][w] = -COMMIT_HOLD_BAND - 1;
+        commits[side][w].delete();
+        host_ctrl_edge[side][w] = -1;
       end
-      held_before[side].delete();
-      held_until[side].delete();
       for (int i = 0; i < NUM_SEG; i++) begin
         seg_lo[side][i] = 0;
         seg_hi[side][i] = 0;
@@ -857,8 +877,9 @@ class nk_model;
         continue;
       end
       if (own.draining()) begin
-        own.cut_overrun = 1;
-        own.refused_cuts++;
+        own.last_cut_edge = edge_now;
+        own.last_cut_taken = 0;
+        own.refuse(edge_now, 1);
         refused = 1;
         sb.coverage.sample_guest_event(nk_coverage::GUEST_ENABLE_REFUSED);
         continue;
@@ -874,6 +895,81 @@ class nk_model;
     bit [MAX_GUESTS-1:0] value;
     foreach (trk.guests[g]) value[g] = trk.guests[g].own_enable;
     return value;
+  endfunction
+
+  // End of a drain
+  //
+  // The drain ends in cycle E + 1, E being the cycle in which the completion record entered
+  // LP, and the record is on H TX in E + 3 at the earliest. The model sees only the TX
+  // cycle T, so a cut refused in T - 1 or T was in fact taken. A cut in T - 2 or earlier
+  // stays refused, which is exact when the record waited for nothing in LP.
+  function void drain_ended(int unsigned g, longint tx_edge);
+    nk_trk_model own = trk.guests[g];
+    int unsigned discarded;
+    for (int i = 0; i < own.refused_edges.size(); i++) begin
+      longint at_cycle = own.refused_edges[i];
+      bit by_clear = own.refused_clears[i];
+      if (at_cycle < tx_edge - 1 || own.draining()) continue;
+      own.cut_overrun = own.refused_overrun_before[i];
+      own.refused_cuts--;
+      if (by_clear) own.own_enable = 0;
+      if (--trk.refusals_at[at_cycle] == 0) sb.withdraw_trigger(
+          SIDE_H, src_vec[SIDE_H][IRQ_CUT_OVERRUN][4:0], at_cycle);
+      own.close_epoch(at_cycle);
+      sb.cut_taken(g, own.epoch - 1, at_cycle);
+      nk_report::debug("model", $sformatf(
+                       "cut of guest %0d at edge %0d taken, record on H TX at %0d", g, at_cycle,
+                       tx_edge));
+      move_late_writes(own, at_cycle, by_clear);
+      if (trk.parked.size() != 0) trk.settle_parked(MAX_GUESTS'(1) << g, discarded);
+    end
+    own.refused_edges.delete();
+    own.refused_clears.delete();
+    own.refused_overrun_before.delete();
+    foreach (trk.refusals_at[at_cycle]) if (at_cycle < tx_edge - 16) trk.refusals_at.delete(at_cycle);
+  endfunction
+
+  // Chassis TLPs that arrived in or after the cycle of a cut taken late belong to the new
+  // epoch, or are not tracked when the cut was an own-enable clear.
+  function void move_late_writes(nk_trk_model own, longint at_cycle, bit by_clear);
+    nk_epoch_log closing = own.logs[own.epoch-1];
+    nk_epoch_log opened = own.log_of(own.epoch);
+    foreach (inflight[i]) begin
+      if (inflight[i].rx_side != SIDE_C || inflight[i].rx_time < at_cycle) continue;
+      inflight[i].guest_epoch[own.guest] = own.epoch;
+      if (own.guest == 0) inflight[i].epoch = own.epoch;
+    end
+    for (int i = closing.writes.size() - 1; i >= 0; i--) begin
+      nk_expect write = closing.writes[i];
+      if (write.src.rx_time < at_cycle) continue;
+      closing.writes.delete(i);
+      if (by_clear) begin
+        write.tracked = 0;
+        continue;
+      end
+      write.epoch = own.epoch;
+      opened.writes.push_front(write);
+      opened.regions[{3'(write.window), write.exp.addr[63:21]}] = 1;
+    end
+  endfunction
+
+  // EPOCHS_CNT counts the epoch in E + 1. A read applied in T - 1 or T, computed before the
+  // record was seen, is given the count, and so is the register unless a clear followed it.
+  function void epoch_counted(int unsigned g, longint tx_edge);
+    nk_trk_model own = trk.guests[g];
+    bit cleared_after = own.epochs_clear_edge >= tx_edge - 1;
+    if (!cleared_after) own.epochs_count++;
+    foreach (epochs_probes[i]) begin
+      nk_epochs_probe_t probe = epochs_probes[i];
+      bit [31:0] value;
+      if (probe.guest != g || probe.applied < tx_edge - 1) continue;
+      if (cleared_after && own.epochs_clear_edge < probe.applied) continue;
+      for (int b = 0; b < 4; b++) value[8*b+:8] = probe.cpl.payload[4*probe.dword+b];
+      value++;
+      for (int b = 0; b < 4; b++) probe.cpl.payload[4*probe.dword+b] = value[8*b+:8];
+    end
+    while (epochs_probes.size() != 0 && epochs_probes[0].applied < tx_edge - 16)
+      void'(epochs_probes.pop_front());
   endfunction
 
   // ---------------------------------------------------------------------------------------
@@ -1958,6 +2054,7 @@ class nk_model;
   // write, then the host's write is applied and the chassis's after it.
   function void register_cycle(longint at_cycle);
     nk_tlp accesses[$];
+    bit chassis_guest_en;
     for (int side = 0; side < 2; side++)
     foreach (inflight[i])
     if (inflight[i].rx_side == side && inflight[i].rx_time + 7 == at_cycle &&
@@ -1978,12 +2075,27 @@ class nk_model;
         if (offset == R_DB_STATUS) clear_now[accesses[i].rx_side] |= value;
       end
     end
+    release_held_writes(at_cycle);
+    // GUEST_EN written by both sides: the chassis's value is written alone
+    foreach (accesses[i]) begin
+      if (!accesses[i].is_mem_wr() || accesses[i].rx_side != SIDE_C) continue;
+      for (int k = 0; k < accesses[i].length_dw_any(); k++) begin
+        bit [15:0] offset;
+        bit [31:0] value;
+        register_dword(accesses[i], k, offset, value);
+        if (offset == R_GUEST_EN && write_enables[0]) chassis_guest_en = 1;
+      end
+    end
     foreach (accesses[i]) begin
       if (!accesses[i].is_mem_wr()) continue;
       for (int k = 0; k < accesses[i].length_dw_any(); k++) begin
         bit [15:0] offset;
         bit [31:0] value;
         register_dword(accesses[i], k, offset, value);
+        if (chassis_guest_en && trk.built && accesses[i].rx_side == SIDE_H &&
+            offset == R_GUEST_EN)
+          continue;
+        write_from = accesses[i].rx_side;
         reg_write(accesses[i].rx_side, offset, value, write_enables, accesses[i]);
       end
     end
@@ -2008,6 +2120,7 @@ class nk_model;
       probes_now.delete();
       value = reg_read(tlp.rx_side, 16'(tlp.addr[15:0] + 4 * i), known);
       for (int b = 0; b < 4; b++) cpl.payload.push_back(value[8*b+:8]);
+      note_epochs_read(cpl, i, 16'(tlp.addr[15:0] + 4 * i));
       sb.note_read_mask(cpl, i, known);
       foreach (probes_now[k]) begin
         probes_now[k].dword = i;
@@ -2018,6 +2131,19 @@ class nk_model;
     entry.queued_edge = edge_now;
     count(tlp.rx_side, CNT_LOCAL_CPL);
     sb.expect_local(entry);
+  endfunction
+
+  function void note_epochs_read(nk_tlp cpl, int dword, bit [15:0] offset);
+    nk_epochs_probe_t probe;
+    int unsigned g;
+    if (!trk.built || offset < R_TRK_CTRL || offset >= R_GUEST_EN) return;
+    g = (offset - R_TRK_CTRL) / TRK_BANK_STRIDE;
+    if (g >= TRK_GUESTS || offset - 16'(g * TRK_BANK_STRIDE) != R_EPOCHS_CNT) return;
+    probe.cpl = cpl;
+    probe.dword = dword;
+    probe.guest = g;
+    probe.applied = edge_now;
+    epochs_probes.push_back(probe);
   endfunction
 
   // value of a register and the bits of it that the model can vouch for
@@ -2155,12 +2281,44 @@ class nk_model;
   endfunction
 
   function bit [31:0] xlat_read(side_e side, bit [15:0] offset, output bit [31:0] known);
-    bit [31:0] value = xlat_value(side, offset, known);
-    if (held_until[side].exists(offset) && edge_now <= held_until[side][offset]) begin
-      known &= ~(held_before[side][offset] ^ value);
-      return held_before[side][offset];
+    return xlat_value(side, offset, known);
+  endfunction
+
+  // commit of the window in progress in this cycle, or -1
+  function int commit_in_progress(side_e side, int w, longint at_cycle);
+    foreach (commits[side][w][i])
+      if (at_cycle > commits[side][w][i].arrival && at_cycle <= commits[side][w][i].start + 4)
+        return i;
+    return -1;
+  endfunction
+
+  // Cycle in which a write to the window applied now reaches the shadow, or -1 when it is
+  // applied at once. A chassis write in the cycle of a host CTRL write is held by that commit.
+  function longint held_release(side_e side, int w);
+    longint release_edge = -1;
+    foreach (commits[side][w][i]) begin
+      nk_commit_t commit = commits[side][w][i];
+      bit holds = edge_now > commit.arrival && edge_now <= commit.start + 4;
+      if (write_from == SIDE_C && host_ctrl_edge[side][w] == edge_now &&
+          commit.arrival == edge_now)
+        holds = 1;
+      if (holds && (release_edge < 0 || commit.start + 5 < release_edge))
+        release_edge = commit.start + 5;
     end
-    return value;
+    return release_edge;
+  endfunction
+
+  function void release_held_writes(longint at_cycle);
+    for (int i = 0; i < held_writes.size(); i++) begin
+      nk_held_write_t held = held_writes[i];
+      if (held.release_edge != at_cycle) continue;
+      shadow_write(held.side, held.offset, held.value, held.enables);
+      held_writes.delete(i);
+      i--;
+    end
+    foreach (commits[side, w])
+      while (commits[side][w].size() != 0 && commits[side][w][0].start + 4 < at_cycle - 1)
+        void'(commits[side][w].pop_front());
   endfunction
 
   function bit [31:0] xlat_value(side_e side, bit [15:0] offset, output bit [31:0] known);
@@ -2179,11 +2337,11 @@ class nk_model;
           // The register reference does not say what the shift of window 0 reads without
           // the segment table, so it is not compared there.
           if (w == 0 && !segment_en) known = ~32'h0000_3F00;
-          return windows[side][w].ctrl;
+          return shadow[side][w].ctrl;
         end
         default: begin
-          known = '0;
-          return 0;
+          known = 32'h1;
+          return 32'(commit_in_progress(side, w, edge_now) >= 0);
         end
       endcase
     end
@@ -2498,15 +2656,34 @@ class nk_model;
   function void xlat_write(side_e side, bit [15:0] offset, bit [31:0] value, bit [3:0] enables);
     if (offset < 16'h100) begin
       int w = offset / 32;
-      nk_window_t win = shadow[side][w];
-      // possibly held behind a commit
-      if (offset % 32 != W_CTRL && edge_now <= commit_edge[side][w] + COMMIT_HOLD_BAND) begin
-        bit [31:0] ignored;
-        if (!held_until[side].exists(offset) || edge_now > held_until[side][offset])
-          held_before[side][offset] = xlat_value(side, offset, ignored);
-        held_until[side][offset] = commit_edge[side][w] + COMMIT_HOLD_BAND;
+      longint release_edge = held_release(side, w);
+      if (offset % 32 == W_CTRL) begin
+        nk_commit_t commit;
+        commit.arrival = edge_now;
+        commit.start = (release_edge < 0) ? edge_now : release_edge;
+        commits[side][w].push_back(commit);
+        if (write_from == SIDE_H) host_ctrl_edge[side][w] = edge_now;
       end
-      if (offset % 32 == W_CTRL) commit_edge[side][w] = edge_now;
+      if (release_edge >= 0) begin
+        nk_held_write_t held;
+        held.side = side;
+        held.offset = offset;
+        held.value = value;
+        held.enables = enables;
+        held.release_edge = release_edge;
+        held_writes.push_back(held);
+        return;
+      end
+      shadow_write(side, offset, value, enables);
+      return;
+    end
+    xlat_table_write(side, offset, value, enables);
+  endfunction
+
+  function void shadow_write(side_e side, bit [15:0] offset, bit [31:0] value, bit [3:0] enables);
+    begin
+      int w = offset / 32;
+      nk_window_t win = shadow[side][w];
       case (offset % 32)
         W_BASE_LO: win.base[31:0] = merge(win.base[31:0], value, enables) & 32'hFFFF_F000;
         W_BASE_HI: win.base[63:32] = merge(win.base[63:32], value, enables);
@@ -2526,8 +2703,11 @@ class nk_model;
         default: ;
       endcase
       shadow[side][w] = win;
-      return;
     end
+  endfunction
+
+  function void xlat_table_write(side_e side, bit [15:0] offset, bit [31:0] value,
+                                 bit [3:0] enables);
     if (offset < 16'h200) begin
       int index = (offset - 16'h100) / 8;
       save_prev(side, translate_band);
@@ -2580,6 +2760,8 @@ class nk_model;
     if (g >= TRK_GUESTS || field > R_TRK_LAST) return;
     own = trk.guests[g];
     if (g != 0 && field inside {R_TRK_CTRL, [R_TIMER_LO : R_STALL_LIMIT], R_POOLFULL_CNT}) return;
+    if (field inside {[R_RING_BASE_LO : R_RING_BASE_HI], [R_CREC_ADDR_LO : R_PIDX_ADDR_HI]})
+      own.address_write(edge_now);
     case (field)
       R_TRK_CTRL: begin
         bit was = trk.enable;
@@ -2614,7 +2796,10 @@ class nk_model;
         end
         if (clear[1]) own.cut_overrun = 0;
       end
-      R_EPOCHS_CNT: own.epochs_count = 0;
+      R_EPOCHS_CNT: begin
+        own.epochs_count = 0;
+        own.epochs_clear_edge = edge_now;
+      end
       default: ;
     endcase
   endfunction

@@ -437,6 +437,16 @@ class nk_scoreboard;
                      "cut closes epoch %0d of guest %0d at edge %0d", epoch, guest, at_cycle));
   endfunction
 
+  // a trigger that turned out not to have happened, as a cut refused by the model and then
+  // found taken
+  function void withdraw_trigger(side_e side, int vector, longint at_cycle);
+    for (int i = triggers[side][vector].size() - 1; i >= 0; i--) begin
+      if (triggers[side][vector][i].at_cycle != at_cycle) continue;
+      triggers[side][vector].delete(i);
+      return;
+    end
+  endfunction
+
   function void optional_trigger(side_e side, int vector);
     nk_msix_trigger entry = new();
     entry.at_cycle = model.edge_now;
@@ -1096,7 +1106,7 @@ class nk_scoreboard;
                                               guest));
       return;
     end
-    if (tlp.addr == trk.pidx_addr) begin
+    if (tlp.addr == trk.pidx_used()) begin
       log = draining_log(trk, "producer index", tlp);
       if (log == null) return;
       if (log.first_lp_time < 0) begin
@@ -1120,16 +1130,17 @@ class nk_scoreboard;
       log.first_lp_time = tlp.tx_time;
       check_epoch_data_ahead(trk, log.number, "completion record");
     end
-    if (tlp.addr != trk.crec_addr || tlp.payload.size() != CREC_BYTES) begin
+    if (tlp.addr != log.crec_addr || tlp.payload.size() != CREC_BYTES) begin
       nk_report::error("tracker", {"completion record is not one 32-byte write: ", tlp.sprint()});
       return;
     end
     log.crec_time = tlp.tx_time;
     log.seen_crec = 1;
-    // the drain is over once the record has entered LP, so a later cut is taken
     log.completed = 1;
     log.writes_seen++;
     check_crec(trk, log, tlp);
+    model.epoch_counted(guest, tlp.tx_time);
+    model.drain_ended(guest, tlp.tx_time);
   endfunction
 
   // A log write that starts on H TX after the start band of a host containment was made
@@ -1197,7 +1208,7 @@ class nk_scoreboard;
   endfunction
 
   function bit [127:0] read_slot(nk_trk_model trk, bit [31:0] slot);
-    bit [63:0] addr = trk.ring_base + 64'(slot) * SLOT_BYTES;
+    bit [63:0] addr = trk.ring_base_used() + 64'(slot) * SLOT_BYTES;
     return {host_mem.read_qword(addr + 8), host_mem.read_qword(addr)};
   endfunction
 
@@ -1313,7 +1324,6 @@ class nk_scoreboard;
       end
       if (log == null) continue;
       answered = 1;
-      trk.epochs_count++;
     end
     if (epoch_vector && !answered)
       nk_report::error("tracker", {"epoch interrupt before any completion record: ", tlp.sprint()});

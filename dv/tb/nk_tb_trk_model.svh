@@ -15,6 +15,10 @@ class nk_epoch_log;
   bit regions[bit [45:0]];
   bit [31:0] producer_at_cut;
   bit [31:0] consumer_at_cut;
+  // ring, producer index and completion record addresses taken at the cut
+  bit [63:0] ring_base;
+  bit [63:0] pidx_addr;
+  bit [63:0] crec_addr;
 
   // what the bridge reported
   bit [511:0] reported[bit [45:0]];
@@ -38,6 +42,14 @@ class nk_epoch_log;
     this.guest  = guest;
   endfunction
 endclass
+
+// log addresses of a guest as they were before the writes of one cycle
+typedef struct {
+  longint at_cycle;
+  bit [63:0] ring_base;
+  bit [63:0] pidx_addr;
+  bit [63:0] crec_addr;
+} nk_log_addresses_t;
 
 class nk_trk_model;
   bit built;
@@ -75,7 +87,16 @@ class nk_trk_model;
   bit overflow_pending[2];
   longint ovf_clear_edge = -1;
   bit [31:0] epochs_count;
+  longint epochs_clear_edge = -1;
   bit [31:0] discards;
+  nk_log_addresses_t address_history[$];
+
+  // Cuts refused while the completion record was not yet seen. The drain may have ended
+  // in the cycle before the record's TX cycle, so these stay open until the record is seen.
+  longint refused_edges[$];
+  bit refused_clears[$];
+  bit refused_overrun_before[$];
+  int unsigned refusals_at[longint];
 
   int unsigned epoch;
   nk_epoch_log logs[int unsigned];
@@ -114,7 +135,13 @@ class nk_trk_model;
     overflow_pending[1] = 0;
     ovf_clear_edge = -1;
     epochs_count = 0;
+    epochs_clear_edge = -1;
     discards = 0;
+    address_history.delete();
+    refused_edges.delete();
+    refused_clears.delete();
+    refused_overrun_before.delete();
+    refusals_at.delete();
     epoch = 0;
     logs.delete();
     refused_cuts = 0;
@@ -207,27 +234,93 @@ class nk_trk_model;
   // A cut fires at the end of the cycle that ends at this edge. Returns 1 when taken. A
   // second cut of the guest in the same cycle is the same cut.
   function bit cut(longint at_cycle);
-    nk_epoch_log closing;
     if (!built) return 0;
     if (at_cycle == last_cut_edge) return last_cut_taken;
     last_cut_edge  = at_cycle;
     last_cut_taken = 0;
     if (draining()) begin
-      cut_overrun = 1;
-      refused_cuts++;
+      refuse(at_cycle, 0);
       return 0;
     end
-    closing = log_of(epoch);
+    close_epoch(at_cycle);
+    return 1;
+  endfunction
+
+  function void refuse(longint at_cycle, bit by_clear);
+    refused_edges.push_back(at_cycle);
+    refused_clears.push_back(by_clear);
+    refused_overrun_before.push_back(cut_overrun);
+    if (refused_edges.size() > 4) begin
+      void'(refused_edges.pop_front());
+      void'(refused_clears.pop_front());
+      void'(refused_overrun_before.pop_front());
+    end
+    shared.refusals_at[at_cycle]++;
+    cut_overrun = 1;
+    refused_cuts++;
+  endfunction
+
+  function void close_epoch(longint at_cycle);
+    nk_epoch_log closing = log_of(epoch);
     closing.closed = 1;
     closing.producer_at_cut = producer;
     closing.consumer_at_cut = ring_cons;
+    addresses_at(at_cycle, closing.ring_base, closing.pidx_addr, closing.crec_addr);
     if (overflow_sticky || shared.stall_limit != 0) closing.overflow_possible = 1;
     closing.cut_edge = at_cycle;
     closing.cut_time = timer_at(at_cycle);
     epoch++;
     void'(log_of(epoch));
+    last_cut_edge  = at_cycle;
     last_cut_taken = 1;
-    return 1;
+  endfunction
+
+  // log addresses before a write to one of them in this cycle
+  function void address_write(longint at_cycle);
+    nk_log_addresses_t saved;
+    if (address_history.size() != 0 && address_history[$].at_cycle == at_cycle) return;
+    saved.at_cycle  = at_cycle;
+    saved.ring_base = ring_base;
+    saved.pidx_addr = pidx_addr;
+    saved.crec_addr = crec_addr;
+    address_history.push_back(saved);
+    if (address_history.size() > 16) void'(address_history.pop_front());
+  endfunction
+
+  // A cut takes the log addresses as they were at the start of its cycle.
+  function void addresses_at(longint at_cycle, output bit [63:0] base, output bit [63:0] pidx,
+                             output bit [63:0] crec);
+    base = ring_base;
+    pidx = pidx_addr;
+    crec = crec_addr;
+    foreach (address_history[i]) begin
+      if (address_history[i].at_cycle < at_cycle) continue;
+      base = address_history[i].ring_base;
+      pidx = address_history[i].pidx_addr;
+      crec = address_history[i].crec_addr;
+      return;
+    end
+  endfunction
+
+  // addresses that the log writes use now: the draining epoch's, or the registers
+  function nk_epoch_log log_being_written();
+    int number = oldest_open_drain();
+    return (number < 0) ? null : logs[number];
+  endfunction
+
+  function bit [63:0] ring_base_used();
+    nk_epoch_log log = log_being_written();
+    return (log == null) ? ring_base : log.ring_base;
+  endfunction
+
+  function bit [63:0] pidx_used();
+    nk_epoch_log log = log_being_written();
+    return (log == null) ? pidx_addr : log.pidx_addr;
+  endfunction
+
+  function bit [63:0] crec_used();
+    nk_epoch_log log = log_being_written();
+    return (log == null) ? crec_addr : log.crec_addr;
   endfunction
 
   // Parked writes after the cuts of one cycle. A parked write of a guest just cut is of the
@@ -277,14 +370,14 @@ class nk_trk_model;
   endfunction
 
   function bit in_ring(bit [63:0] addr);
-    return ring_size != 0 && addr >= ring_base && addr < ring_base + 64'(ring_size) * SLOT_BYTES;
+    bit [63:0] base = ring_base_used();
+    return ring_size != 0 && addr >= base && addr < base + 64'(ring_size) * SLOT_BYTES;
   endfunction
 
   function bit is_local_addr(bit [63:0] addr);
+    bit [63:0] crec = crec_used();
     if (!built) return 0;
-    return in_ring(
-        addr
-    ) || (addr >= crec_addr && addr < crec_addr + CREC_BYTES) || addr == pidx_addr;
+    return in_ring(addr) || (addr >= crec && addr < crec + CREC_BYTES) || addr == pidx_used();
   endfunction
 
   // Guests other than 0 write to host memory only once they have been cut.
@@ -349,7 +442,7 @@ class nk_trk_model;
       slots += slots_of(pages[key]);
     end
     if (slots >= ring_free()) return 0;
-    first = ring_base + 64'(producer) * SLOT_BYTES;
+    first = log.ring_base + 64'(producer) * SLOT_BYTES;
     last = first + 64'(slots) * SLOT_BYTES - 1;
     if (slots != 0 && (slots * SLOT_BYTES > payload_bytes || producer + slots > ring_size ||
                        first[63:12] != last[63:12]))

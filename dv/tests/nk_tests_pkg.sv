@@ -43,9 +43,11 @@ package nk_tests_pkg;
   `include "test_guests.svh"
   `include "test_guest_targets.svh"
   `include "test_table_boundary.svh"
+  `include "test_meeting_cases.svh"
 
   function automatic nk_test create(string name, nk_env env);
     test_guests guests_test;
+    test_meeting_cases meeting_test;
     test_guest_contain guest_contain_test;
     test_guest_tput guest_tput_test;
     test_guest_drain guest_drain_test;
@@ -264,6 +266,10 @@ package nk_tests_pkg;
       "guests": begin
         guests_test = new(name, env);
         return guests_test;
+      end
+      "meeting_cases": begin
+        meeting_test = new(name, env);
+        return meeting_test;
       end
       "guest_contain": begin
         guest_contain_test = new(name, env);
