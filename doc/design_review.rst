@@ -5,10 +5,10 @@ The architecture plan was reviewed before any RTL was written, and a second revi
 plan followed. The plan for tracking per guest was reviewed in the same way before its RTL.
 Each review worked concrete cases through the plan and reported only faults that it could
 show with a failing case. Findings DR1 to DR13 come from the first review, DR14 to DR18
-from the second and DR21 to DR28 from the review of the per-guest plan. Four more were found
+from the second and DR21 to DR28 from the review of the per-guest plan. Five more were found
 in the RTL: DR6b by a seed sweep of the bin map's unit tests, DR19 by reasoning about the
-non-posted tracker, DR20 by a formal proof of the egress queues and DR29 by a test of the
-PASID table.
+non-posted tracker, DR20 by a formal proof of the egress queues, DR29 by a test of the
+PASID table, and DR30 by a test of the log addresses during a drain.
 
 The table keeps every finding, what was changed and the test or run that covers it. Tests
 are named ``suite/test`` and run under ``make test`` (``make test TESTS='top/queued_read'``
@@ -308,8 +308,18 @@ covers less than the case, the gap is stated in the row.
        their builds without the segment table. The three top-level requester-ID and segment
        tests have so far passed when run alone with ``make test TESTS=...``, not in a full
        run.
+   * - DR30
+     - Found by a test, not by the review. RING_BASE, CREC_ADDR and PIDX_ADDR of a guest
+       written one to six cycles after its cut: the bridge sends the draining epoch's
+       records, producer index and completion record to the new addresses, where the
+       specification keeps the addresses of the cut for the whole epoch. Software that
+       moves its ring during a drain loses that epoch's log.
+     - wrong result
+     - None yet. The log writer must take the three addresses at each cut of the guest.
+     - ``make test``: top/meet_log_addresses, a known failure, run alone.
 
-Every test named above passed in a full run of ``make test`` on the RTL of this revision.
+Every test named above passed in a full run of ``make test`` on the RTL of this revision,
+except top/meet_log_addresses of DR30, which fails and is listed in ``dv/known_issues.txt``.
 The formal tasks egress.queue_lp_ram and binmap.ownership were run alone with SymbiYosys, as
 ``make formal`` runs them, on the present RTL of those units, and passed. ``make synth`` gave
 the figures of DR12. ``make model`` was not run again for this table, and its result is the

@@ -122,12 +122,15 @@ the tag is quarantined. A successful completion continues its read only when it 
 data, its byte count and lower address are the ones owed, and it covers fewer than four
 bytes past the last byte owed. Otherwise it is a mismatch and the tag stays live.
 
-A shadow write to a window whose commit is in progress is held, and a read of that
-register returns the value before it until the commit has passed. The specification does
-not say how long a commit lasts, so for 64 cycles after a CTRL write the model compares a
-read of a shadow register written in that time only on the bits that the old and new
-values share. ``window_commit`` checks the exact value against WSTATUS read between the
-two reads of the register.
+The model keeps the commits of each window with the cycle ``W`` in which the CTRL write
+was applied and the cycle ``S`` in which its commit starts. A write to the window applied
+from ``W + 1`` to ``S + 4``, or from the chassis in the cycle of a host CTRL write, is held
+and reaches the shadow in ``S + 5`` of the earliest commit that holds it, and held writes
+reach it in arrival order. A held CTRL write starts its own commit there, with the shadow as
+the writes held before it left it, and governs the TLPs that arrive from that cycle on.
+WSTATUS bit 0 reads 1 from ``W + 1`` to ``S + 4`` of any commit, also for a held one,
+whose ``W`` is the cycle in which it was held. Every read of a window register is compared
+exactly.
 
 The driver presents a TLP's prefix with its first beat and puts random values on the
 prefix pins of later beats and idle cycles, from a generator of its own so that the
@@ -281,10 +284,29 @@ scoreboard actually saw on H TX.
 A cut names a set of guests: a bank's CUT register names its guest, GUEST_CUT the guests of
 its bits and a timer cut those of TIMER_GUESTS. Each guest of the set that still drains is
 refused on its own and sets its cut overrun, and the refusals of one cycle raise one
-cut-overrun interrupt. Clearing an own enable cuts that guest in the same cycle, and is
+cut-overrun interrupt. A guest whose own enable is clear is cut like any other, and its
+empty epoch writes the unchanged producer index, its completion record and its epoch
+interrupt. Clearing an own enable cuts that guest in the same cycle, and is
 refused like a cut while the guest drains (the enable stays set). A clear and a cut of one
-guest in one cycle are one cut, and setting an own enable is no cut. The master enable
-keeps its 1.0 band of 12 cycles and never cuts.
+guest in one cycle are one cut, and setting an own enable is no cut. When both sides write
+GUEST_EN in one cycle, the model drops the host's write and applies the chassis's as if it
+were alone. The master enable keeps its 1.0 band of 12 cycles and never cuts.
+
+Each epoch keeps the ring base, PIDX_ADDR and CREC_ADDR that its guest's registers held at
+the start of the cycle of its cut, and the scoreboard takes the log writes of a draining
+epoch at those addresses. A register read returns the value written from the next cycle on.
+
+The bridge ends a drain in ``E + 1``, ``E`` being the cycle in which the completion record
+entered LP, and the record is on H TX in ``T = E + 3`` when it waits for nothing. The model
+sees only ``T``. A cut of a guest whose record has not been seen is refused at once, and the
+refusal is kept open. When the record is seen in ``T``, a refusal in ``T - 1`` or ``T`` is
+turned into the cut that the bridge took: the overrun and its interrupt are withdrawn, the
+epoch closes at the cut's cycle, and the chassis writes that arrived from that cycle on move
+to the new epoch (or out of tracking, for an own-enable clear). A refusal in ``T - 2`` or
+earlier stands. EPOCHS_CNT counts one per completion record, in ``T - 2`` as the model
+takes it, so a read applied in ``T - 1`` or ``T``, whose value was computed before the record
+was seen, is given the count, and a clear applied in ``T - 1`` or later leaves the register
+at zero.
 
 The scoreboard tells the guests' log writes apart by address: each guest's ring,
 producer index address and completion record address. Guests other than 0 are looked up
@@ -305,13 +327,10 @@ holds a bin, the drain has nothing to read or free, so the write is discarded wi
 overflow for that epoch. When a draining guest holds bins, the write may get a freed bin or
 be discarded, and both are accepted. A cut of a guest that holds bins frees bins for the
 parked writes of other guests. Host containment declares overflow for the current epoch of
-every guest and for the epoch of every guest that drains. A cut is refused while the completion record of the
-previous epoch has not yet been seen on H TX, and the epoch interrupt may come later. While
+every guest and for the epoch of every guest that drains. While
 the epoch vector is masked, the one message sent at the unmask answers every epoch whose
-completion record went out before it. The bridge ends a drain in the cycle after the
-record entered LP, three or more cycles before the model sees it on TX, so a cut that fires
-in between is taken by the bridge and refused by the model. The tests keep their cuts
-away from that band. The model counts the regions of the current epoch,
+completion record went out before it, and EPOCHS_CNT still counts each of them. The model
+counts the regions of the current epoch,
 and when no drain runs, the sticky overflow is set and all 256 bins are held, a write to a
 new region is discarded and its epoch must declare overflow. The sticky status is taken
 as set once a completion record declares overflow, because the model cannot time a full
@@ -524,6 +543,19 @@ finds the design otherwise reports it.
   completion record.
 * A message answers the oldest trigger of its vector. Later triggers before it may have
   coalesced into it. Only a trigger with no message after it is an error.
+* A shadow write held before a held CTRL write reaches the shadow in the cycle in which that
+  CTRL write starts its commit. The model applies held writes in arrival order, so the
+  commit takes the earlier write (``meet_commit_bound``).
+* When the completion record may have waited in LP (H TX without posted credit, or carrying
+  other TLPs since the cut), ``E`` lies earlier than ``T - 3`` by an amount that the ports do
+  not show. The model then still refuses a cut that fires in ``T - 2`` or earlier and gives
+  EPOCHS_CNT reads applied before ``T - 1`` no count for the epoch, while the bridge may have
+  taken the cut and counted the epoch. Such a case fails rather than passes, and the tests
+  that cut near the end of a drain keep H TX free of other traffic.
+* Reads of EPOCH, TRK_OVF, GUEST_EN and GUEST_OVERRUN applied between a cut that the model
+  later finds taken and the record's TX cycle keep the values of the refusal. The tests read
+  these registers after the record.
+* A GUEST_EN write counts as a write from both sides only when each write enables byte 0.
 
 Tests
 -----
@@ -1095,6 +1127,52 @@ of its tests also in the ``noseg`` build.
    * - ``guest_drain``
      - default
      - Drain target of eight guests cut at once.
+   * - ``meet_disabled_cut``
+     - default
+     - Guest 3's own enable cleared after six writes, then four writes of the disabled guest
+       and a cut of it by its CUT register, by GUEST_CUT and by the timer. Each empty epoch
+       must write no record, the unchanged producer index, its completion record without
+       overflow and its epoch interrupt, and EPOCH and EPOCHS_CNT must each count one more.
+   * - ``meet_guest_en``
+     - default
+     - GUEST_EN at 0x09 written by both sides in one cycle: host 0x01 and chassis 0x09 (reads
+       0x09, no cut), host 0x09 and chassis 0x01 (reads 0x01, guest 3 cut). Then the same two
+       pairs while guest 3 drains 120 dense bins: the chassis's clear is refused (reads
+       0x09, cut overrun in GUEST_OVERRUN and TRK_OVF), and the host's clear has no effect.
+       Both writes of each pair must arrive in their planned cycle, and GUEST_DRAINING must
+       still read the drain after the last pair.
+   * - ``meet_log_addresses``
+     - default
+     - Guest 2 cut with 64 dense bins, and its RING_BASE, CREC_ADDR and PIDX_ADDR written
+       right after the cut and read back while GUEST_DRAINING shows the drain. The epoch's
+       records, producer index and completion record must go to the addresses of the cut,
+       and the next epoch's to the new ones. A known failure (see below).
+   * - ``meet_epochs_irq``
+     - default
+     - Guest 5's epoch vector masked, EPOCHS_CNT cleared and three epochs cut one after the
+       other: the vector is pending, EPOCH grows by 3 and EPOCHS_CNT reads 3. The unmask
+       sends one message, after which EPOCHS_CNT still reads 3, and a fourth epoch with the
+       vector unmasked gives 4 and a message of its own.
+   * - ``meet_commit_bound``
+     - default
+     - A host CTRL write to chassis window 3 on H RX in cycle R and a held XLAT_LO write in
+       R + 1, with a chassis read of CTRL, WSTATUS or XLAT_LO on C RX in R + k for k from
+       -2 to 8. The read must return the new CTRL from k = 1, WSTATUS 1 for k = 1 to 4 and
+       the held XLAT_LO from k = 6. Then a second CTRL write held behind the first (R + 2,
+       with an XLAT_LO write in R + 1) and chassis writes through the window in R + 10 to
+       R + 13: those before R + 12 must use the first commit's translation and the others
+       the second's.
+   * - ``meet_drain_end_g0``, ``meet_drain_end_g7``
+     - default
+     - Four writes of the guest, a GUEST_CUT, and a second GUEST_CUT that fires from five
+       cycles before to four cycles after the cycle T in which the first epoch's completion
+       record is on H TX, with H TX on infinite credit and the cut-overrun vector masked.
+       Each second cut must be taken from T - 1 on and refused up to T - 2, as EPOCH, the
+       cut overrun in TRK_OVF and GUEST_OVERRUN and the model's epoch show, and a taken one
+       must complete an empty epoch. Chassis reads of EPOCHS_CNT applied in the cycle of the
+       second cut must count the epoch from T - 1 on, and reads of GUEST_DRAINING applied
+       one cycle earlier must show the drain up to T - 2. The cut is planned from the drain measured before, and
+       a trial that misses its cycle is repeated, up to four times.
 
 Corner cases
 ~~~~~~~~~~~~
@@ -1393,7 +1471,13 @@ every host read and every beat of another TLP as a held expiry, which is why it 
 Known failing tests and gaps
 ----------------------------
 
-No test is listed in ``dv/known_issues.txt``. ``guest_enables`` found that a tracked write
+``dv/known_issues.txt`` lists ``meet_log_addresses``. When guest 2's RING_BASE, CREC_ADDR
+and PIDX_ADDR are written one to six cycles after its cut, the bridge sends that epoch's
+records (from slot 0 at the new ring base), its producer index and its completion record
+to the new addresses. The scoreboard then finds no completion record of the epoch, and the
+test stops when the drain does not end.
+
+``guest_enables`` found that a tracked write
 that arrives while TRK_CTRL bit 0 is clear declared overflow for its epoch, as in release
 1.0, because the bin map reported it as a discard. Such a write now leaves only the pending
 count, and declares no overflow and no discard.

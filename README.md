@@ -152,8 +152,13 @@ simulation twins bound in.
 
 ## Known issues
 
-Each line is a weakness of the checks or a step left open, with its reason. No test in
-`make test` fails, and `dv/known_issues.txt` lists none.
+Each line is a weakness of the checks or a step left open, with its reason.
+`dv/known_issues.txt` lists one failing test, which does not fail `make test`.
+
+- Log addresses: when a guest's RING_BASE, CREC_ADDR and PIDX_ADDR are written during its
+  drain, the bridge sends the rest of that epoch's records, its producer index and its
+  completion record to the new addresses, while the specification keeps the addresses of
+  the cut for the whole epoch (top/meet_log_addresses, design review DR30).
 
 - Synthesis: the worst slack of `make synth` moves by up to about 170 ps between runs of
   nearly the same RTL, because synthesis trades all spare time for area and times wires by
@@ -208,24 +213,20 @@ Each line is a weakness of the checks or a step left open, with its reason. No t
   expiry or its side's containment either forwarded or dropped as late with a CA, and leaves
   the late, timeout and error counts open. For link down and fatal errors the specification
   gives no containment cycle at the pins, so the model uses its own entry cycle plus one.
-- The reference model compares a window shadow register read within 64 cycles of a CTRL
-  write only on the bits that the old and new values share, because the specification does
-  not give how long a commit lasts (top/window_commit checks the exact value against
-  WSTATUS). It ends an epoch's drain when the completion record is on H TX, while the bridge
-  ends it three or more cycles earlier, so a cut in that band would be refused by the model;
-  no test makes one. It predicts a write that waits for a bin only while no guest drains,
+- The reference model sees only the cycle T in which a completion record is on H TX, not
+  the cycle in which it entered LP. It takes a cut from T - 1 on, which is exact when the
+  record waited for nothing in LP. When the record may have waited, it still refuses a cut
+  in T - 2 or earlier and counts the epoch in EPOCHS_CNT only for reads from T - 1 on, so
+  such a case fails rather than passes. It predicts a write that waits for a bin only while no guest drains,
   and otherwise accepts either a wait or a discard. It does not compare RECORDS_CNT or
   DISCARD_CNT reads, and for an epoch drained through a host containment it checks the
   completion record and producer index but none of the records.
 - Tests: link down is tested at each beat of a forwarded write only, not of a completion or
   inside a tracked write followed by a cut, and containment by software is not entered at
   each beat of an arriving TLP (design review DR1).
-- The specification does not say whether a cut of a guest whose own enable is clear writes
-  a completion record (the design and the model do), or what GUEST_EN does when both sides
-  write it in one cycle with different values for one guest.
-- The specification does not give the depth of LC, how long a window commit lasts, whether
-  RING_BASE, CREC_ADDR and PIDX_ADDR may be written during a drain, or whether EPOCHS_CNT
-  counts epochs or interrupts when one interrupt answers several epochs.
+- The specification does not give the depth of LC, or the order in the cycle in which a
+  held shadow write and a held CTRL write behind it both take effect. The model applies held
+  writes in arrival order, so the commit takes the earlier shadow write.
 - The initialization sweep after reset takes 256 cycles, where the plan gives 128, because
   it clears the bitmap's 256 bins one a cycle. RX credits are withheld until it ends, so the
   first is returned in cycle 257 in every build (top/reset_sweep).
