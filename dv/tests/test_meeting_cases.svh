@@ -379,8 +379,11 @@ class test_meeting_cases extends nk_guest_test;
   // drain of the first. H TX has infinite credit and carries only the guest's log writes, so
   // the completion record waits for nothing and a cut that fires in T - 1 or later is taken,
   // one in T - 2 or earlier refused. The cut-overrun vector is masked so that no message
-  // goes ahead of the record.
+  // goes ahead of the record. Chassis reads of EPOCHS_CNT in the cycle of the second cut and
+  // of GUEST_DRAINING one cycle before sweep the same band: the epoch counts for a read
+  // applied from T - 1 on, and the drain reads 1 up to T - 2.
   task drain_end(int unsigned g);
+    int unsigned counted;
     int unsigned lowest = 5;
     int unsigned highest = 4;
     longint drain = 0;
@@ -388,10 +391,12 @@ class test_meeting_cases extends nk_guest_test;
     int unsigned window = 1;
     env.phase = $sformatf("cuts of guest %0d across the end of its drain", g);
     env.reg_write(SIDE_H, R_MSIX_TABLE + 16'(16 * env.model.src_vec[SIDE_H][IRQ_CUT_OVERRUN][4:0] + 12), 1);
+    env.reg_write(SIDE_H, trk_reg(g, R_EPOCHS_CNT), 0);
     env.sync(SIDE_H);
     for (int offset = -int'(lowest); offset <= int'(highest); offset++) begin
       for (int attempt = 0; attempt < 4; attempt++) begin
         nk_tlp cuts[2];
+        nk_tlp probes[2];
         nk_epoch_log first;
         longint cut_edge;
         longint fired;
@@ -405,13 +410,19 @@ class test_meeting_cases extends nk_guest_test;
         fired = (drain == 0) ? cut_edge + 400 : cut_edge + drain + offset;
         cuts[0] = timed_write(R_GUEST_CUT, 32'h1 << g, cut_edge);
         cuts[1] = timed_write(R_GUEST_CUT, 32'h1 << g, fired);
+        probes[0] = read_at(SIDE_C, trk_reg(g, R_EPOCHS_CNT), fired);
+        probes[1] = read_at(SIDE_C, R_GUEST_DRAINING, fired - 1);
         env.send(SIDE_H, cuts[0]);
         env.send(SIDE_H, cuts[1]);
+        env.send(SIDE_C, probes[1]);
+        env.send(SIDE_C, probes[0]);
         while (env.now() < fired + 4) @(posedge env.sys.clk);
         wait_drained(8'h1 << g);
         env.wait_idle(30);
         check_planned(cuts[0], "first cut");
         check_planned(cuts[1], "second cut");
+        check_planned(probes[0], "EPOCHS_CNT read");
+        check_planned(probes[1], "GUEST_DRAINING read");
         first = log_of(g, number);
         if (first == null || !first.seen_crec) begin
           nk_report::error(name, $sformatf("guest %0d epoch %0d has no completion record", g,
@@ -432,6 +443,18 @@ class test_meeting_cases extends nk_guest_test;
                     $sformatf("TRK_OVF cut overrun after a second cut at T %0d", achieved));
         expect_register(R_GUEST_OVERRUN, taken ? 0 : 32'h1 << g, 32'h1 << g,
                         $sformatf("GUEST_OVERRUN after a cut at T %0d", achieved));
+        begin
+          bit [31:0] count = answer_of(probes[0]);
+          bit [31:0] drains = answer_of(probes[1]);
+          bit [31:0] count_expected = counted + int'(fired >= first.crec_time - 1);
+          if (count != count_expected)
+            nk_report::error(name, $sformatf("EPOCHS_CNT applied at T %0d reads %0d, expected %0d",
+                                             achieved, count, count_expected));
+          if (drains[g] != (fired - 1 <= first.crec_time - 2))
+            nk_report::error(name, $sformatf("GUEST_DRAINING applied at T %0d reads %02h",
+                                             achieved - 1, drains));
+        end
+        counted += 1 + int'(taken);
         if (taken) begin
           nk_epoch_log second = log_of(g, number + 1);
           if (second == null || !second.seen_crec || second.seen_record)
