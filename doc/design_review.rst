@@ -312,14 +312,16 @@ covers less than the case, the gap is stated in the row.
      - Found by a test, not by the review. RING_BASE, CREC_ADDR and PIDX_ADDR of a guest
        written one to six cycles after its cut: the bridge sends the draining epoch's
        records, producer index and completion record to the new addresses, where the
-       specification keeps the addresses of the cut for the whole epoch. Software that
+       specification keeps the addresses of the cut for the whole epoch. Written 60 cycles
+       after the cut, the records switch rings in the middle of the epoch. Software that
        moves its ring during a drain loses that epoch's log.
      - wrong result
      - None yet. The log writer must take the three addresses at each cut of the guest.
-     - ``make test``: top/meet_log_addresses, a known failure, run alone.
+     - ``make test``: top/meet_log_addresses and top/meet_log_addresses_late, known
+       failures, run alone.
 
 Every test named above passed in a full run of ``make test`` on the RTL of this revision,
-except top/meet_log_addresses of DR30, which fails and is listed in ``dv/known_issues.txt``.
+except the two tests of DR30, which fail and are listed in ``dv/known_issues.txt``.
 The formal tasks egress.queue_lp_ram and binmap.ownership were run alone with SymbiYosys, as
 ``make formal`` runs them, on the present RTL of those units, and passed. ``make synth`` gave
 the figures of DR12. ``make model`` was not run again for this table, and its result is the

@@ -1141,12 +1141,13 @@ of its tests also in the ``noseg`` build.
        0x09, cut overrun in GUEST_OVERRUN and TRK_OVF), and the host's clear has no effect.
        Both writes of each pair must arrive in their planned cycle, and GUEST_DRAINING must
        still read the drain after the last pair.
-   * - ``meet_log_addresses``
+   * - ``meet_log_addresses``, ``meet_log_addresses_late``
      - default
      - Guest 2 cut with 64 dense bins, and its RING_BASE, CREC_ADDR and PIDX_ADDR written
-       right after the cut and read back while GUEST_DRAINING shows the drain. The epoch's
-       records, producer index and completion record must go to the addresses of the cut,
-       and the next epoch's to the new ones. A known failure (see below).
+       right after the cut (or 60 cycles later, when its records are leaving) and read back
+       while GUEST_DRAINING shows the drain. Every record slot, the producer index and the
+       completion record of the epoch must be at the addresses of the cut, and the next
+       epoch's at the new ones. Known failures (see below).
    * - ``meet_epochs_irq``
      - default
      - Guest 5's epoch vector masked, EPOCHS_CNT cleared and three epochs cut one after the
@@ -1471,11 +1472,15 @@ every host read and every beat of another TLP as a held expiry, which is why it 
 Known failing tests and gaps
 ----------------------------
 
-``dv/known_issues.txt`` lists ``meet_log_addresses``. When guest 2's RING_BASE, CREC_ADDR
-and PIDX_ADDR are written one to six cycles after its cut, the bridge sends that epoch's
-records (from slot 0 at the new ring base), its producer index and its completion record
-to the new addresses. The scoreboard then finds no completion record of the epoch, and the
-test stops when the drain does not end.
+``dv/known_issues.txt`` lists ``meet_log_addresses`` and ``meet_log_addresses_late``. When
+guest 2's RING_BASE, CREC_ADDR and PIDX_ADDR are written one to six cycles after its cut,
+the bridge sends all of that epoch's records (from slot 0 at the new ring base), its
+producer index and its completion record to the new addresses. Written 60 cycles after the
+cut, the first 14 slots are at the old ring and the rest, the producer index and the
+completion record at the new addresses, so the log writer reads the registers as it writes.
+The scoreboard then finds no completion record of the epoch, and the test stops when the
+drain does not end. The seven other new tests were run alone with ``make test TESTS=...``
+and pass.
 
 ``guest_enables`` found that a tracked write
 that arrives while TRK_CTRL bit 0 is clear declared overflow for its epoch, as in release

@@ -45,7 +45,7 @@ class test_meeting_cases extends nk_guest_test;
     expect_register(trk_reg(g, field), expected, mask, $sformatf("guest %0d %s", g, what));
   endtask
 
-  // Case 1: cuts of a guest whose own enable is clear. Each closes an empty epoch that still
+  // Case: cuts of a guest whose own enable is clear. Each closes an empty epoch that still
   // writes the unchanged producer index, its completion record and its epoch interrupt, and
   // counts in EPOCH and EPOCHS_CNT.
   task disabled_cut();
@@ -133,7 +133,7 @@ class test_meeting_cases extends nk_guest_test;
     check_planned(writes[SIDE_C], "chassis GUEST_EN write");
   endtask
 
-  // Case 2: GUEST_EN written by both sides in one cycle with different values for guest 3,
+  // Case: GUEST_EN written by both sides in one cycle with different values for guest 3,
   // with guest 3 idle and then while it drains. The chassis's value is the one written.
   task guest_en_both_sides();
     int unsigned g = 3;
@@ -176,9 +176,10 @@ class test_meeting_cases extends nk_guest_test;
     wait_drained(8'h08);
   endtask
 
-  // Case 3: RING_BASE, CREC_ADDR and PIDX_ADDR written while guest 2 drains. The draining
-  // epoch keeps the addresses of its cut, and the next epoch uses the new ones.
-  task log_addresses();
+  // Case: RING_BASE, CREC_ADDR and PIDX_ADDR written while guest 2 drains. The draining
+  // epoch keeps the addresses of its cut, and the next epoch uses the new ones. The writes
+  // follow the cut at once, or after the given cycles, by which its records are leaving.
+  task log_addresses(int unsigned delay);
     int unsigned g = 2;
     bit [63:0] old_ring = RING_BASE + 64'(g) * RING_STRIDE;
     bit [63:0] old_crec = CREC_ADDR + 64'(g) * RECORD_STRIDE;
@@ -197,6 +198,10 @@ class test_meeting_cases extends nk_guest_test;
     number = guest(g).epoch;
     first_slot = guest(g).producer;
     env.reg_write(SIDE_H, trk_reg(g, R_CUT), 1);
+    if (delay != 0) begin
+      env.sync(SIDE_H);
+      env.cycles(delay);
+    end
     env.reg_write(SIDE_H, trk_reg(g, R_RING_BASE_LO), new_ring[31:0]);
     env.reg_write(SIDE_H, trk_reg(g, R_RING_BASE_HI), new_ring[63:32]);
     env.reg_write(SIDE_H, trk_reg(g, R_CREC_ADDR_LO), new_crec[31:0]);
@@ -212,12 +217,18 @@ class test_meeting_cases extends nk_guest_test;
     wait_drained(8'h04);
     env.wait_idle(30);
     if (!log_of(g, number).seen_crec) nk_report::error(name, "the drained epoch has no record");
-    if (!env.mem[SIDE_H].written(old_crec) || !env.mem[SIDE_H].written(old_pidx) ||
-        !env.mem[SIDE_H].written(old_ring + 64'(first_slot) * SLOT_BYTES))
+    if (!env.mem[SIDE_H].written(old_crec) || !env.mem[SIDE_H].written(old_pidx))
       nk_report::error(name, "the drained epoch did not write to the addresses of its cut");
-    if (env.mem[SIDE_H].written(new_crec) || env.mem[SIDE_H].written(new_pidx) ||
-        env.mem[SIDE_H].written(new_ring + 64'(first_slot) * SLOT_BYTES))
+    if (env.mem[SIDE_H].written(new_crec) || env.mem[SIDE_H].written(new_pidx))
       nk_report::error(name, "the drained epoch wrote to the new addresses");
+    for (bit [31:0] slot = first_slot; slot != guest(g).producer; slot++) begin
+      if (!env.mem[SIDE_H].written(old_ring + 64'(slot) * SLOT_BYTES) ||
+          env.mem[SIDE_H].written(new_ring + 64'(slot) * SLOT_BYTES)) begin
+        nk_report::error(name, $sformatf("slot %0d of the drained epoch is not at the ring of its cut",
+                                         slot));
+        break;
+      end
+    end
 
     env.phase = "guest 2's next epoch at the new addresses";
     number = guest(g).epoch;
@@ -234,7 +245,7 @@ class test_meeting_cases extends nk_guest_test;
       nk_report::error(name, "the next epoch did not write to the new addresses");
   endtask
 
-  // Case 4: three epochs of guest 5 answered by one interrupt message while its vector is
+  // Case: three epochs of guest 5 answered by one interrupt message while its vector is
   // masked. EPOCHS_CNT counts epochs, so it reads 3, and the message adds nothing.
   task epochs_one_interrupt();
     int unsigned g = 5;
@@ -283,7 +294,7 @@ class test_meeting_cases extends nk_guest_test;
       nk_report::error(name, "the fourth epoch sent no message of its own");
   endtask
 
-  // Case 5: reads of a chassis window's registers moved one cycle at a time across a host
+  // Case: reads of a chassis window's registers moved one cycle at a time across a host
   // CTRL write on H RX in cycle R, with a held XLAT_LO write in R + 1. A read whose first beat
   // is on the RX pins in R + k returns the new CTRL from k = 1, WSTATUS 1 for k = 1 to 4 and
   // the held XLAT_LO from k = 6.
@@ -375,7 +386,7 @@ class test_meeting_cases extends nk_guest_test;
     end
   endtask
 
-  // Case 6: a second GUEST_CUT of guest g moved one cycle at a time across the end of the
+  // Case: a second GUEST_CUT of guest g moved one cycle at a time across the end of the
   // drain of the first. H TX has infinite credit and carries only the guest's log writes, so
   // the completion record waits for nothing and a cut that fires in T - 1 or later is taken,
   // one in T - 2 or earlier refused. The cut-overrun vector is masked so that no message
@@ -493,8 +504,10 @@ class test_meeting_cases extends nk_guest_test;
         guest_en_both_sides();
       end
       "log_addresses": begin
+        int unsigned delay = 0;
+        void'($value$plusargs("DELAY=%d", delay));
         setup(8'hFF);
-        log_addresses();
+        log_addresses(delay);
       end
       "epochs_irq": begin
         setup(8'hFF);

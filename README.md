@@ -153,12 +153,13 @@ simulation twins bound in.
 ## Known issues
 
 Each line is a weakness of the checks or a step left open, with its reason.
-`dv/known_issues.txt` lists one failing test, which does not fail `make test`.
+`dv/known_issues.txt` lists two failing tests, which do not fail `make test`.
 
 - Log addresses: when a guest's RING_BASE, CREC_ADDR and PIDX_ADDR are written during its
   drain, the bridge sends the rest of that epoch's records, its producer index and its
   completion record to the new addresses, while the specification keeps the addresses of
-  the cut for the whole epoch (top/meet_log_addresses, design review DR30).
+  the cut for the whole epoch (top/meet_log_addresses and top/meet_log_addresses_late,
+  design review DR30).
 
 - Synthesis: the worst slack of `make synth` moves by up to about 170 ps between runs of
   nearly the same RTL, because synthesis trades all spare time for area and times wires by
