@@ -1172,7 +1172,9 @@ of its tests also in the ``noseg`` build.
        cut overrun in TRK_OVF and GUEST_OVERRUN and the model's epoch show, and a taken one
        must complete an empty epoch. Chassis reads of EPOCHS_CNT applied in the cycle of the
        second cut must count the epoch from T - 1 on, and reads of GUEST_DRAINING applied
-       one cycle earlier must show the drain up to T - 2. The cut is planned from the drain measured before, and
+       one cycle earlier must show the drain up to T - 2. A host write that clears
+       EPOCHS_CNT one cycle after the second cut must leave the epoch counted when it is
+       applied up to T - 2 and clear it from T - 1 on. The cut is planned from the drain measured before, and
        a trial that misses its cycle is repeated, up to four times.
 
 Corner cases

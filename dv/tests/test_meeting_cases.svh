@@ -392,7 +392,8 @@ class test_meeting_cases extends nk_guest_test;
   // one in T - 2 or earlier refused. The cut-overrun vector is masked so that no message
   // goes ahead of the record. Chassis reads of EPOCHS_CNT in the cycle of the second cut and
   // of GUEST_DRAINING one cycle before sweep the same band: the epoch counts for a read
-  // applied from T - 1 on, and the drain reads 1 up to T - 2.
+  // applied from T - 1 on, and the drain reads 1 up to T - 2. A host write that clears
+  // EPOCHS_CNT one cycle after the second cut keeps the epoch's count up to T - 2.
   task drain_end(int unsigned g);
     int unsigned counted;
     int unsigned lowest = 5;
@@ -408,6 +409,7 @@ class test_meeting_cases extends nk_guest_test;
       for (int attempt = 0; attempt < 4; attempt++) begin
         nk_tlp cuts[2];
         nk_tlp probes[2];
+        nk_tlp clear;
         nk_epoch_log first;
         longint cut_edge;
         longint fired;
@@ -421,10 +423,12 @@ class test_meeting_cases extends nk_guest_test;
         fired = (drain == 0) ? cut_edge + 400 : cut_edge + drain + offset;
         cuts[0] = timed_write(R_GUEST_CUT, 32'h1 << g, cut_edge);
         cuts[1] = timed_write(R_GUEST_CUT, 32'h1 << g, fired);
+        clear = timed_write(trk_reg(g, R_EPOCHS_CNT), 0, fired + 1);
         probes[0] = read_at(SIDE_C, trk_reg(g, R_EPOCHS_CNT), fired);
         probes[1] = read_at(SIDE_C, R_GUEST_DRAINING, fired - 1);
         env.send(SIDE_H, cuts[0]);
         env.send(SIDE_H, cuts[1]);
+        env.send(SIDE_H, clear);
         env.send(SIDE_C, probes[1]);
         env.send(SIDE_C, probes[0]);
         while (env.now() < fired + 4) @(posedge env.sys.clk);
@@ -434,6 +438,7 @@ class test_meeting_cases extends nk_guest_test;
         check_planned(cuts[1], "second cut");
         check_planned(probes[0], "EPOCHS_CNT read");
         check_planned(probes[1], "GUEST_DRAINING read");
+        check_planned(clear, "EPOCHS_CNT clear");
         first = log_of(g, number);
         if (first == null || !first.seen_crec) begin
           nk_report::error(name, $sformatf("guest %0d epoch %0d has no completion record", g,
@@ -465,7 +470,9 @@ class test_meeting_cases extends nk_guest_test;
             nk_report::error(name, $sformatf("GUEST_DRAINING applied at T %0d reads %02h",
                                              achieved - 1, drains));
         end
-        counted += 1 + int'(taken);
+        counted = int'(fired + 1 <= first.crec_time - 2) + int'(taken);
+        expect_bank(g, R_EPOCHS_CNT, counted, '1,
+                    $sformatf("EPOCHS_CNT after a clear at T %0d", achieved + 1));
         if (taken) begin
           nk_epoch_log second = log_of(g, number + 1);
           if (second == null || !second.seen_crec || second.seen_record)
