@@ -302,8 +302,10 @@ sees only ``T``. A cut of a guest whose record has not been seen is refused at o
 refusal is kept open. When the record is seen in ``T``, a refusal in ``T - 1`` or ``T`` is
 turned into the cut that the bridge took: the overrun and its interrupt are withdrawn, the
 epoch closes at the cut's cycle, and the chassis writes that arrived from that cycle on move
-to the new epoch (or out of tracking, for an own-enable clear). A refusal in ``T - 2`` or
-earlier stands. EPOCHS_CNT counts one per completion record, in ``T - 2`` as the model
+to the new epoch (or out of tracking, for an own-enable clear). Reads of EPOCH, TRK_OVF,
+GUEST_EN and GUEST_OVERRUN applied after the cut, whose values were computed before the
+record was seen, are given the values of the taken cut. A refusal in ``T - 2`` or earlier
+stands. EPOCHS_CNT counts one per completion record, in ``T - 2`` as the model
 takes it, so a read applied in ``T - 1`` or ``T``, whose value was computed before the record
 was seen, is given the count, and a clear applied in ``T - 1`` or later leaves the register
 at zero.
@@ -552,9 +554,6 @@ finds the design otherwise reports it.
   EPOCHS_CNT reads applied before ``T - 1`` no count for the epoch, while the bridge may have
   taken the cut and counted the epoch. Such a case fails rather than passes, and the tests
   that cut near the end of a drain keep H TX free of other traffic.
-* Reads of EPOCH, TRK_OVF, GUEST_EN and GUEST_OVERRUN applied between a cut that the model
-  later finds taken and the record's TX cycle keep the values of the refusal. The tests read
-  these registers after the record.
 * A GUEST_EN write counts as a write from both sides only when each write enables byte 0.
 
 Tests
@@ -1174,7 +1173,8 @@ of its tests also in the ``noseg`` build.
        second cut must count the epoch from T - 1 on, and reads of GUEST_DRAINING applied
        one cycle earlier must show the drain up to T - 2. A host write that clears
        EPOCHS_CNT one cycle after the second cut must leave the epoch counted when it is
-       applied up to T - 2 and clear it from T - 1 on. The cut is planned from the drain measured before, and
+       applied up to T - 2 and clear it from T - 1 on, and chassis reads of EPOCH and
+       TRK_OVF one and two cycles after the second cut must show its outcome. The cut is planned from the drain measured before, and
        a trial that misses its cycle is repeated, up to four times.
 
 Corner cases

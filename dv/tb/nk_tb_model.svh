@@ -59,12 +59,14 @@ typedef struct {
   longint start;
 } nk_commit_t;
 
+// a tracker register read whose value a later decision may change
 typedef struct {
   nk_tlp cpl;
   int dword;
   int unsigned guest;
+  bit [15:0] field;
   longint applied;
-} nk_epochs_probe_t;
+} nk_trk_probe_t;
 
 typedef struct {
   side_e side;
@@ -128,7 +130,7 @@ class nk_model;
   // window in that span wait in held_writes and reach the shadow in S + 5, in arrival order.
   nk_commit_t commits[2][NUM_WIN][$];
   nk_held_write_t held_writes[$];
-  nk_epochs_probe_t epochs_probes[$];
+  nk_trk_probe_t trk_probes[$];
   longint host_ctrl_edge[2][NUM_WIN];
   side_e write_from;
 
@@ -229,7 +231,7 @@ class nk_model;
     link_events.delete();
     uncommitted.delete();
     held_writes.delete();
-    epochs_probes.delete();
+    trk_probes.delete();
     zero_window.base  = 0;
     zero_window.limit = 64'hFFF;
     zero_window.xlat  = 0;
@@ -911,6 +913,7 @@ class nk_model;
       bit by_clear = own.refused_clears[i];
       if (at_cycle < tx_edge - 1 || own.draining()) continue;
       own.cut_overrun = own.refused_overrun_before[i];
+      correct_trk_reads(g, at_cycle, own.cut_overrun, by_clear);
       own.refused_cuts--;
       if (by_clear) own.own_enable = 0;
       if (--trk.refusals_at[at_cycle] == 0) sb.withdraw_trigger(
@@ -959,17 +962,12 @@ class nk_model;
     nk_trk_model own = trk.guests[g];
     bit cleared_after = own.epochs_clear_edge >= tx_edge - 1;
     if (!cleared_after) own.epochs_count++;
-    foreach (epochs_probes[i]) begin
-      nk_epochs_probe_t probe = epochs_probes[i];
-      bit [31:0] value;
-      if (probe.guest != g || probe.applied < tx_edge - 1) continue;
+    foreach (trk_probes[i]) begin
+      nk_trk_probe_t probe = trk_probes[i];
+      if (probe.guest != g || probe.field != R_EPOCHS_CNT || probe.applied < tx_edge - 1) continue;
       if (cleared_after && own.epochs_clear_edge < probe.applied) continue;
-      for (int b = 0; b < 4; b++) value[8*b+:8] = probe.cpl.payload[4*probe.dword+b];
-      value++;
-      for (int b = 0; b < 4; b++) probe.cpl.payload[4*probe.dword+b] = value[8*b+:8];
+      set_probe_value(probe, probe_value(probe) + 1);
     end
-    while (epochs_probes.size() != 0 && epochs_probes[0].applied < tx_edge - 16)
-      void'(epochs_probes.pop_front());
   endfunction
 
   // ---------------------------------------------------------------------------------------
@@ -2120,7 +2118,7 @@ class nk_model;
       probes_now.delete();
       value = reg_read(tlp.rx_side, 16'(tlp.addr[15:0] + 4 * i), known);
       for (int b = 0; b < 4; b++) cpl.payload.push_back(value[8*b+:8]);
-      note_epochs_read(cpl, i, 16'(tlp.addr[15:0] + 4 * i));
+      note_trk_read(cpl, i, 16'(tlp.addr[15:0] + 4 * i));
       sb.note_read_mask(cpl, i, known);
       foreach (probes_now[k]) begin
         probes_now[k].dword = i;
@@ -2133,17 +2131,52 @@ class nk_model;
     sb.expect_local(entry);
   endfunction
 
-  function void note_epochs_read(nk_tlp cpl, int dword, bit [15:0] offset);
-    nk_epochs_probe_t probe;
-    int unsigned g;
-    if (!trk.built || offset < R_TRK_CTRL || offset >= R_GUEST_EN) return;
-    g = (offset - R_TRK_CTRL) / TRK_BANK_STRIDE;
-    if (g >= TRK_GUESTS || offset - 16'(g * TRK_BANK_STRIDE) != R_EPOCHS_CNT) return;
+  function void note_trk_read(nk_tlp cpl, int dword, bit [15:0] offset);
+    nk_trk_probe_t probe;
+    if (!trk.built || offset < R_TRK_CTRL) return;
+    if (offset == R_GUEST_EN || offset == R_GUEST_OVERRUN) begin
+      probe.guest = 0;
+      probe.field = offset;
+    end else if (offset < R_GUEST_EN) begin
+      probe.guest = (offset - R_TRK_CTRL) / TRK_BANK_STRIDE;
+      probe.field = offset - 16'(probe.guest * TRK_BANK_STRIDE);
+      if (probe.guest >= TRK_GUESTS || !(probe.field inside {R_EPOCHS_CNT, R_EPOCH, R_TRK_OVF}))
+        return;
+    end else return;
     probe.cpl = cpl;
     probe.dword = dword;
-    probe.guest = g;
     probe.applied = edge_now;
-    epochs_probes.push_back(probe);
+    trk_probes.push_back(probe);
+    while (trk_probes.size() != 0 && trk_probes[0].applied < edge_now - 16)
+      void'(trk_probes.pop_front());
+  endfunction
+
+  function bit [31:0] probe_value(nk_trk_probe_t probe);
+    bit [31:0] value;
+    for (int b = 0; b < 4; b++) value[8*b+:8] = probe.cpl.payload[4*probe.dword+b];
+    return value;
+  endfunction
+
+  function void set_probe_value(nk_trk_probe_t probe, bit [31:0] value);
+    for (int b = 0; b < 4; b++) probe.cpl.payload[4*probe.dword+b] = value[8*b+:8];
+  endfunction
+
+  // Reads applied after a cut that the model refused and then found taken see the new epoch,
+  // no overrun from it and, for an own-enable clear, the enable cleared.
+  function void correct_trk_reads(int unsigned g, longint at_cycle, bit overrun_before,
+                                  bit by_clear);
+    foreach (trk_probes[i]) begin
+      nk_trk_probe_t probe = trk_probes[i];
+      bit [31:0] value = probe_value(probe);
+      if (probe.applied <= at_cycle) continue;
+      if (probe.field == R_GUEST_EN) begin
+        if (by_clear) value[g] = 0;
+      end else if (probe.field == R_GUEST_OVERRUN) value[g] = overrun_before;
+      else if (probe.guest != g) continue;
+      else if (probe.field == R_EPOCH) value++;
+      else if (probe.field == R_TRK_OVF) value[1] = overrun_before;
+      set_probe_value(probe, value);
+    end
   endfunction
 
   // value of a register and the bits of it that the model can vouch for

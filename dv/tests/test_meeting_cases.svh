@@ -393,7 +393,8 @@ class test_meeting_cases extends nk_guest_test;
   // goes ahead of the record. Chassis reads of EPOCHS_CNT in the cycle of the second cut and
   // of GUEST_DRAINING one cycle before sweep the same band: the epoch counts for a read
   // applied from T - 1 on, and the drain reads 1 up to T - 2. A host write that clears
-  // EPOCHS_CNT one cycle after the second cut keeps the epoch's count up to T - 2.
+  // EPOCHS_CNT one cycle after the second cut keeps the epoch's count up to T - 2. Chassis
+  // reads of EPOCH and TRK_OVF one and two cycles after the second cut show its outcome.
   task drain_end(int unsigned g);
     int unsigned counted;
     int unsigned lowest = 5;
@@ -408,7 +409,7 @@ class test_meeting_cases extends nk_guest_test;
     for (int offset = -int'(lowest); offset <= int'(highest); offset++) begin
       for (int attempt = 0; attempt < 4; attempt++) begin
         nk_tlp cuts[2];
-        nk_tlp probes[2];
+        nk_tlp probes[4];
         nk_tlp clear;
         nk_epoch_log first;
         longint cut_edge;
@@ -426,11 +427,15 @@ class test_meeting_cases extends nk_guest_test;
         clear = timed_write(trk_reg(g, R_EPOCHS_CNT), 0, fired + 1);
         probes[0] = read_at(SIDE_C, trk_reg(g, R_EPOCHS_CNT), fired);
         probes[1] = read_at(SIDE_C, R_GUEST_DRAINING, fired - 1);
+        probes[2] = read_at(SIDE_C, trk_reg(g, R_EPOCH), fired + 1);
+        probes[3] = read_at(SIDE_C, trk_reg(g, R_TRK_OVF), fired + 2);
         env.send(SIDE_H, cuts[0]);
         env.send(SIDE_H, cuts[1]);
         env.send(SIDE_H, clear);
         env.send(SIDE_C, probes[1]);
         env.send(SIDE_C, probes[0]);
+        env.send(SIDE_C, probes[2]);
+        env.send(SIDE_C, probes[3]);
         while (env.now() < fired + 4) @(posedge env.sys.clk);
         wait_drained(8'h1 << g);
         env.wait_idle(30);
@@ -438,6 +443,8 @@ class test_meeting_cases extends nk_guest_test;
         check_planned(cuts[1], "second cut");
         check_planned(probes[0], "EPOCHS_CNT read");
         check_planned(probes[1], "GUEST_DRAINING read");
+        check_planned(probes[2], "EPOCH read");
+        check_planned(probes[3], "TRK_OVF read");
         check_planned(clear, "EPOCHS_CNT clear");
         first = log_of(g, number);
         if (first == null || !first.seen_crec) begin
@@ -469,6 +476,12 @@ class test_meeting_cases extends nk_guest_test;
           if (drains[g] != (fired - 1 <= first.crec_time - 2))
             nk_report::error(name, $sformatf("GUEST_DRAINING applied at T %0d reads %02h",
                                              achieved - 1, drains));
+          if (answer_of(probes[2]) != number + 1 + int'(taken))
+            nk_report::error(name, $sformatf("EPOCH read just after a cut at T %0d reads %0d",
+                                             achieved, answer_of(probes[2])));
+          if (answer_of(probes[3]) [1] == taken)
+            nk_report::error(name, $sformatf("TRK_OVF read just after a cut at T %0d reads %08h",
+                                             achieved, answer_of(probes[3])));
         end
         counted = int'(fired + 1 <= first.crec_time - 2) + int'(taken);
         expect_bank(g, R_EPOCHS_CNT, counted, '1,
