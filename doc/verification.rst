@@ -1174,8 +1174,9 @@ of its tests also in the ``noseg`` build.
        one cycle earlier must show the drain up to T - 2. A host write that clears
        EPOCHS_CNT one cycle after the second cut must leave the epoch counted when it is
        applied up to T - 2 and clear it from T - 1 on, and chassis reads of EPOCH and
-       TRK_OVF one and two cycles after the second cut must show its outcome. The cut is planned from the drain measured before, and
-       a trial that misses its cycle is repeated, up to four times.
+       TRK_OVF one and two cycles after the second cut must show its outcome. The cut is
+       planned from the drain measured before, and a trial that misses its cycle is
+       repeated, up to four times.
 
 Corner cases
 ~~~~~~~~~~~~
