@@ -1158,7 +1158,9 @@ of its tests also in the ``noseg`` build.
      - A host CTRL write to chassis window 3 on H RX in cycle R and a held XLAT_LO write in
        R + 1, with a chassis read of CTRL, WSTATUS or XLAT_LO on C RX in R + k for k from
        -2 to 8. The read must return the new CTRL from k = 1, WSTATUS 1 for k = 1 to 4 and
-       the held XLAT_LO from k = 6. Then a second CTRL write held behind the first (R + 2,
+       the held XLAT_LO from k = 6. The same with the XLAT_LO write from the chassis in R,
+       the cycle of the host's CTRL write, and host reads in R + 1 to R + 8: the write is
+       held and read from k = 6. Then a second CTRL write held behind the first (R + 2,
        with an XLAT_LO write in R + 1) and chassis writes through the window in R + 10 to
        R + 13: those before R + 12 must use the first commit's translation and the others
        the second's.

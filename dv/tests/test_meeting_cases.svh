@@ -342,7 +342,43 @@ class test_meeting_cases extends nk_guest_test;
         env.wait_commit(SIDE_C, 3);
       end
     end
+    same_cycle_shadow(plan);
     commit_held_ctrl(plan);
+  endtask
+
+  // A chassis XLAT_LO write in the cycle of the host's CTRL write, both on the RX pins in R,
+  // is held by that commit, so a host read in R + k returns it from k = 6.
+  task same_cycle_shadow(nk_window_plan plan);
+    env.phase = "a chassis shadow write in the cycle of a host CTRL write";
+    env.reg_write(SIDE_H, window_reg(SIDE_C, 3, W_XLAT_LO), plan.xlat[SIDE_C][3][31:0]);
+    env.reg_write(SIDE_H, window_reg(SIDE_C, 3, W_CTRL), CTRL_ENABLE);
+    env.wait_commit(SIDE_C, 3);
+    for (int k = 1; k <= 8; k++) begin
+      bit [31:0] xlat = plan.xlat[SIDE_C][3][31:0] + 32'(k) * 32'h0010_0000;
+      bit [31:0] old_xlat = plan.xlat[SIDE_C][3][31:0] + 32'(k - 1) * 32'h0010_0000;
+      bit [31:0] expected = (k >= 6) ? xlat : old_xlat;
+      longint arrival;
+      nk_tlp ctrl_write;
+      nk_tlp xlat_write;
+      nk_tlp read;
+      env.wait_idle(10);
+      arrival = env.now() + 12;
+      ctrl_write = write_at(SIDE_H, window_reg(SIDE_C, 3, W_CTRL), CTRL_ENABLE, arrival + 7);
+      xlat_write = write_at(SIDE_C, window_reg(SIDE_C, 3, W_XLAT_LO), xlat, arrival + 7);
+      read = read_at(SIDE_H, window_reg(SIDE_C, 3, W_XLAT_LO), arrival + k + 7);
+      env.send(SIDE_H, ctrl_write);
+      env.send(SIDE_C, xlat_write);
+      env.send(SIDE_H, read);
+      env.wait_idle(20);
+      check_planned(ctrl_write, "CTRL write");
+      check_planned(xlat_write, "chassis XLAT_LO write");
+      check_planned(read, "XLAT_LO read");
+      if (answer_of(read) != expected)
+        nk_report::error(name, $sformatf("XLAT_LO read at R %0d after a chassis write in R reads %08h, expected %08h",
+                                         k, answer_of(read), expected));
+      env.reg_write(SIDE_H, window_reg(SIDE_C, 3, W_CTRL), CTRL_ENABLE);
+      env.wait_commit(SIDE_C, 3);
+    end
   endtask
 
   // A CTRL write held behind the commit of R starts its own in S + 5 = R + 12. Chassis writes
