@@ -5,10 +5,11 @@ The architecture plan was reviewed before any RTL was written, and a second revi
 plan followed. The plan for tracking per guest was reviewed in the same way before its RTL.
 Each review worked concrete cases through the plan and reported only faults that it could
 show with a failing case. Findings DR1 to DR13 come from the first review, DR14 to DR18
-from the second and DR21 to DR28 from the review of the per-guest plan. Five more were found
+from the second and DR21 to DR28 from the review of the per-guest plan. Six more were found
 in the RTL: DR6b by a seed sweep of the bin map's unit tests, DR19 by reasoning about the
 non-posted tracker, DR20 by a formal proof of the egress queues, DR29 by a test of the
-PASID table and DR30 by a top-level test of parked writes.
+PASID table, DR30 while specifying the log registers and DR31 by a top-level test of
+parked writes.
 
 The table keeps every finding, what was changed and the test or run that covers it. Tests
 are named ``suite/test`` and run under ``make test`` (``make test TESTS='top/queued_read'``
@@ -320,7 +321,8 @@ covers less than the case, the gap is stated in the row.
      - The three addresses of a guest are held from its cut to the end of its drain, so the
        epoch's records, producer index and completion record use the values of its cut, and
        a new value applies to the epoch that the next cut closes.
-     - ``make test``: tracker/ring_base_in_drain, top/log_addr_in_drain.
+     - ``make test``: tracker/ring_base_in_drain, top/meet_log_addresses and
+       top/meet_log_addresses_late, all of which failed on the RTL before the fix.
    * - DR31
      - Found by a top-level test, not by the review. Guest 0 holds regions 0 to 216 of window
        1 and guest 2 writes a run of new regions in window 3. The hash rows reached only 64

@@ -45,9 +45,11 @@ package nk_tests_pkg;
   `include "test_binmap_slot_wait.svh"
   `include "test_guest_targets.svh"
   `include "test_table_boundary.svh"
+  `include "test_meeting_cases.svh"
 
   function automatic nk_test create(string name, nk_env env);
     test_guests guests_test;
+    test_meeting_cases meeting_test;
     test_guest_contain guest_contain_test;
     test_guest_park guest_park_test;
     test_binmap_slot_wait binmap_slot_wait_test;
@@ -268,6 +270,10 @@ package nk_tests_pkg;
       "guests": begin
         guests_test = new(name, env);
         return guests_test;
+      end
+      "meeting_cases": begin
+        meeting_test = new(name, env);
+        return meeting_test;
       end
       "guest_contain": begin
         guest_contain_test = new(name, env);
