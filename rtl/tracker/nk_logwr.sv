@@ -70,6 +70,7 @@ module nk_logwr
   localparam int unsigned GROUP_MAX = 5;
   localparam int unsigned TLP_SLOTS_MAX = 32;
   localparam int unsigned LIM_W = 6;
+  localparam logic [1:0] PLAN_READY = 2'd3;
   localparam int unsigned ROOM_MAX = 15;
   localparam int unsigned SLOT_BYTES_SHIFT = 4;
   localparam int unsigned SLOTS_PER_PAGE = 256;
@@ -308,8 +309,9 @@ module nk_logwr
     end
   end
 
-  // Next TLP's address and slot limit for the head guest, two stages behind the emit index.
-  // The plan is valid two cycles after the last emit and only for the guest it was made for.
+  // Next TLP's address and slot limit for the head guest, three stages behind the emit
+  // index. The plan is valid three cycles after the last emit and only for the guest it was
+  // made for.
   logic [MAX_GUESTS-1:0][RING_IDX_W-1:0] emit_idx;
   logic [GUEST_W-1:0] plan_guest_early;
   logic [GUEST_W-1:0] plan_guest;
@@ -327,11 +329,22 @@ module nk_logwr
   logic [MAX_GUESTS-1:0][32:4] guest_lo;
   logic [MAX_GUESTS-1:0][RING_IDX_W:0] guest_to_end;
 
-  // Every guest's sums are formed before the head guest is selected, because the head guest
-  // comes late from the run table and the adders would otherwise follow its wide select.
+  // Each guest's low record address is registered ahead of the head guest's select, which
+  // would otherwise lead into the adder. It lags the emit index by a cycle, so a plan is
+  // valid three cycles after an emit instead of two. The ring base of a draining guest is
+  // held, so only the emit index moves it.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      guest_lo <= '0;
+    end else begin
+      for (int g = 0; g < MAX_GUESTS; g++) begin
+        guest_lo[g] <= {1'b0, ring_base[g][31:4]} + 29'(emit_idx[g]);
+      end
+    end
+  end
+
   always_comb begin
     for (int g = 0; g < MAX_GUESTS; g++) begin
-      guest_lo[g] = {1'b0, ring_base[g][31:4]} + 29'(emit_idx[g]);
       guest_to_end[g] = {1'b0, ring_mask[g] - emit_idx[g]} + 1'b1;
     end
   end
@@ -364,13 +377,13 @@ module nk_logwr
 
       if (emit_moved) begin
         plan_age <= '0;
-      end else if (plan_age != 2'd2) begin
+      end else if (plan_age != PLAN_READY) begin
         plan_age <= plan_age + 1'b1;
       end
     end
   end
 
-  assign plan_valid = (plan_age == 2'd2) && (plan_guest == head_guest);
+  assign plan_valid = (plan_age == PLAN_READY) && (plan_guest == head_guest);
 
   // Close pick, registered: the lowest guest whose drain is done and that has no slot left
   // in the buffer. A guest stays done until its own epoch_done, so the pick cannot go stale
