@@ -41,6 +41,9 @@ class nk_tag_state;
   nk_expect partial_entry;
   // a completion that ended the tag leaves it due up to this cycle
   longint due_until = -1;
+  // a completion cut short by link down, and the arrival of its first beat
+  nk_tlp cut_cpl;
+  longint cut_edge = -1;
 endclass
 
 // A completion's effect on its tag, kept until its last beat has arrived, because link
@@ -435,6 +438,8 @@ class nk_model;
       if (arrival[pick] < 0 && tags[side][pick].partial_edge >= 0 &&
           tags[side][pick].partial_edge + LATE_WINDOW >= c)
         partial_late(side, pick);
+      if (tags[side][pick].cut_edge >= 0 && tags[side][pick].cut_edge + LATE_WINDOW >= c)
+        cut_late(side, pick);
       if (arrival[pick] >= 0 && arrival[pick] + LATE_WINDOW >= c) begin
         nk_race_t race;
         race.egress = side;
@@ -479,6 +484,25 @@ class nk_model;
     state.next_lower = state.partial_lower;
     state.partial_edge = -1;
     open_race_reports(egress);
+  endfunction
+
+  // A completion cut short by the link drop that contains its completer was counted as
+  // forwarded at its first beat. When the retirement reaches its tag within five cycles of
+  // that beat it was late instead. Where a hold may have delayed the retirement, the reports
+  // and counts stay open.
+  function void cut_late(side_e egress, int tag);
+    nk_tag_state state = tags[egress][tag];
+    side_e requester = state.request.src.rx_side;
+    nk_tx_monitor port = sb.monitor[requester];
+    state.cut_edge = -1;
+    if (sb.local_request_waiting(requester, edge_now) ||
+        port != null && port.beat_edge >= edge_now + 1 - RACE_QUIET && !port.beat_of_abort) begin
+      open_race_reports(egress);
+      return;
+    end
+    nk_report::debug("model", $sformatf("completion cut on tag %0d is late", tag));
+    counters[egress][CNT_FWD_CPL]--;
+    late_completion(state.cut_cpl, egress);
   endfunction
 
   function nk_expect last_forwarded_cpl(side_e egress, int tag);
@@ -1439,6 +1463,8 @@ class nk_model;
         state.next_lower = entry.next_lower;
         state.live = 1;
         state.release_edge = -1;
+        state.cut_cpl = entry.cpl;
+        state.cut_edge = entry.cpl.rx_time;
         uncommitted.delete(i);
       end else if (entry.cpl.eop_time >= 0 && entry.cpl.eop_time <= edge_now) begin
         if (entry.releases) sb.ledger.release_at(entry.egress, entry.tag, entry.cpl.eop_time);
