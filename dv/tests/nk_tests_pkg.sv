@@ -43,6 +43,7 @@ package nk_tests_pkg;
   `include "test_guests.svh"
   `include "test_guest_targets.svh"
   `include "test_table_boundary.svh"
+  `include "test_dr1_beats.svh"
 
   function automatic nk_test create(string name, nk_env env);
     test_guests guests_test;
@@ -92,6 +93,8 @@ package nk_tests_pkg;
     test_contain_drain_ovf contain_drain_ovf_test;
     test_prefix prefix_test;
     test_table_boundary table_boundary_test;
+    test_dr1_beats dr1_beats_test;
+    test_tracked_link_cut tracked_link_cut_test;
     case (name)
       "smoke": begin
         smoke_test = new(name, env);
@@ -132,6 +135,14 @@ package nk_tests_pkg;
       "link_down_cut": begin
         link_down_cut_test = new(name, env);
         return link_down_cut_test;
+      end
+      "dr1_beats": begin
+        dr1_beats_test = new(name, env);
+        return dr1_beats_test;
+      end
+      "tracked_link_cut": begin
+        tracked_link_cut_test = new(name, env);
+        return tracked_link_cut_test;
       end
       "link_flap_full": begin
         link_flap_full_test = new(name, env);
