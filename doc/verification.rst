@@ -646,40 +646,44 @@ of its tests also in the ``noseg`` build.
      - default
      - Design review case DR1: the chassis link drops at each beat of a 17-beat write that
        is already leaving on H TX. Containment is left and the next write must pass.
-   * - ``cpl_link_down``
+   * - ``cpl_link_down``, ``cpl_link_down_host``
      - all three
      - Design review case DR1: a host read of 1,024 bytes is answered by one 17-beat
-       completion, cut through to H TX, and the chassis link drops at each beat from 1 to 16.
-       The completion must never leave whole, and must leave nullified when the drop comes
-       at beat 10 or later, when it is already on H TX. The read must end with one CA for all
-       1,024 bytes, after the nullified completion. TMO_CNT, LATE_CNT, FWD_CPL, DROP_CPL and
-       the link-down error count must move as the model says (the completion is late up to
-       beat 3), no tag may stay live after the exit, and a host read and a chassis write and
-       read must then get through.
-   * - ``contain_beat_write``
+       completion, cut through to H TX, and the chassis link drops at each beat from 1 to 16
+       (in the host variant the roles of the two sides are swapped). The completion must
+       never leave whole, and must leave nullified when the drop comes at beat 10 or later,
+       when it is already on TX. The read must end with one CA for all 1,024 bytes, after
+       the nullified completion. TMO_CNT, LATE_CNT, FWD_CPL, DROP_CPL and the link-down
+       error count must move as the model says (the completion is late up to beat 3), no
+       tag may stay live after the exit, and a write and a read from each side must then
+       get through.
+   * - ``contain_beat_write``, ``contain_beat_write_host``
      - all three
      - Design review case DR1: the host writes CONTAIN so that it is applied in the cycle of
        beat k of a 17-beat chassis write, for k from 0 (its first beat) to 17 (the cycle after
-       its last). The write must be dropped as arriving from a contained side at k = 0 and
-       leave whole from k = 1 on, with ERR_CONTAINED_DROP, FWD_P and DROP_P of C moving to
-       match. The host then releases the chassis and traffic must pass both ways.
-   * - ``contain_beat_cpl``
+       its last), and in the host variant the chassis contains the host under a host write.
+       The write must be dropped as arriving from a contained side at k = 0 and leave whole
+       from k = 1 on, with ERR_CONTAINED_DROP, FWD_P and DROP_P of the contained side
+       moving to match. The side is then released and traffic must pass both ways.
+   * - ``contain_beat_cpl``, ``contain_beat_cpl_host``
      - all three
-     - As ``contain_beat_write`` for the 17-beat completion of a host read, the only read
-       live. At k = 0 the completion arrives from a contained side, from k = 1 to 3 it is
-       late, and both end the read with a CA for 1,024 bytes and one timeout count. From
-       k = 4 the completion must end the read and no CA may follow. No TLP may leave
-       nullified. These outcomes are checked by the test, because the model leaves a
+     - As ``contain_beat_write`` for the 17-beat completion of a read from the other side,
+       the only read live. At k = 0 the completion arrives from a contained side, from k = 1
+       to 3 it is late, and both end the read with a CA for 1,024 bytes and one timeout
+       count. From k = 4 the completion must end the read and no CA may follow. No TLP may
+       leave nullified. These outcomes are checked by the test, because the model leaves a
        multi-beat completion that races a containment open.
    * - ``tracked_link_cut``
      - noseg, default
      - Design review case DR1: a 1,024-byte write of guest 0 or 2 into tracked chassis
        window 1 is cut by a chassis link drop at each beat from 1 to 16, and the host cuts
-       the guest 20 cycles later, with the link still down. The epoch's producer index,
-       completion record and epoch interrupt must be on H TX within 1,500 cycles of the cut,
-       without overflow. A one-dword write to another page of the region must be in the log,
-       and the cut write's page only when a one-dword write before it dirtied that page (odd
-       beats). After the last drop a whole write of each guest must be logged.
+       the guest one cycle before the cycle in which the link is seen low, in that cycle,
+       one cycle after it and 20 cycles after it (64 cases). The epoch's producer index,
+       completion record and epoch interrupt must be on H TX within 1,500 cycles of the
+       cut, without overflow. A one-dword write to another page of the region must be in
+       the log, and the cut write's page only when a one-dword write before it dirtied that
+       page (every second case). After the last drop a whole write of each guest must be
+       logged.
    * - ``link_flap_full``
      - default
      - Design review case DR2: chassis link down and up with full host-bound queues and
@@ -1461,12 +1465,11 @@ same stimulus as before.
 These cases are not tested, or are tested more loosely than the specification allows:
 
 * Link down and containment by software at each beat (design review DR1) are tested with
-  one long TLP in flight, infinite host credit and an otherwise idle bridge. Containment
-  by software is entered only at the beats of chassis TLPs, and the link drops only on the
-  chassis side. The specification gives no containment cycle for link down, so the late
-  outcome of ``cpl_link_down`` up to beat 3 follows the testbench's choice of the cycle
-  after the link is seen low. In ``tracked_link_cut`` the cut comes 20 cycles after the
-  drop and is never a timer cut.
+  one long TLP in flight, infinite TX credit and an otherwise idle bridge. The
+  specification gives no containment cycle for link down, so the late outcome of
+  ``cpl_link_down`` up to beat 3 follows the testbench's choice of the cycle after the
+  link is seen low. ``tracked_link_cut`` drops only the chassis link and never cuts by the
+  timer.
 * A completion that races a containment is decided exactly only when the requester's TX
   port is idle and no local answer waits. Otherwise either outcome is accepted, and a
   multi-beat completion is left open (see Reference model). The tag ledger's quarantine

@@ -218,10 +218,9 @@ Each line is a weakness of the checks or a step left open, with its reason. No t
   DISCARD_CNT reads, and for an epoch drained through a host containment it checks the
   completion record and producer index but none of the records.
 - Tests: link down and containment by software at each beat of a TLP (design review DR1)
-  are tested with one TLP in flight on an otherwise idle bridge, containment by software
-  only at the beats of chassis TLPs. A completion cut by link down in its first three beats
-  is taken as late, by the testbench's choice of the containment cycle for link down, which
-  the specification does not give.
+  are tested with one TLP in flight on an otherwise idle bridge. A completion cut by link
+  down in its first three beats is taken as late, by the testbench's choice of the
+  containment cycle for link down, which the specification does not give.
 - The specification does not say whether a cut of a guest whose own enable is clear writes
   a completion record (the design and the model do), or what GUEST_EN does when both sides
   write it in one cycle with different values for one guest.
