@@ -34,18 +34,19 @@ covers less than the case, the gap is stated in the row.
        at a TLP boundary.
      - ``make test``: top/link_down_cut (link drop at each beat of a 17-beat write already
        on H TX), top/cpl_link_down and top/cpl_link_down_host (link drop at each beat of a
-       17-beat completion cut through to the requester's TX), top/contain_beat_write,
-       top/contain_beat_cpl and their host variants (a CONTAIN write applied at each beat
-       of a 17-beat write or completion and in the cycle after it), top/tracked_link_cut
-       (link drop at each beat of a tracked 1,024-byte write, with a register cut of its
-       guest from one cycle before the drop to 20 after it, whose epoch must complete
-       without the write's page), rx_frame/link (drop before each beat of a six-beat
-       write), xlat/track (a tracked write with a bad last beat drops its pending count),
-       egress_q/link_down. The new tests run in all three builds, top/tracked_link_cut in
-       the two with the tracker. Gap: each case has one TLP in flight on an otherwise idle
-       bridge with infinite TX credit, and the late outcome of a completion cut in its
-       first three beats rests on the testbench's containment cycle for link down, which
-       the specification does not give.
+       17-beat completion cut through to the requester's TX), top/cpl_link_down_held (the
+       same with the completion held on H TX behind a write without credit),
+       top/contain_beat_write, top/contain_beat_cpl and their host variants (a CONTAIN
+       write applied at each beat of a 17-beat write or completion and in the cycle after
+       it), top/tracked_link_cut (link drop at each beat of a tracked 1,024-byte write, with
+       a register cut of its guest from one cycle before the drop to 20 after it, whose
+       epoch must complete without the write's page), rx_frame/link (drop before each beat
+       of a six-beat write), xlat/track (a tracked write with a bad last beat drops its
+       pending count), egress_q/link_down. top/link_down_cut runs in the default build,
+       top/tracked_link_cut in the two with the tracker and the other top-level tests in all
+       three. Gap: each case has one long TLP in flight on an otherwise idle bridge, and the
+       late outcome of a completion cut in its first three beats rests on the testbench's
+       containment cycle for link down, which the specification does not give.
    * - DR2
      - Link down and up with host-bound FP entries queued. Credits are advertised in full
        again and the old entries return theirs as they leave, so FP and the descriptor

@@ -646,7 +646,7 @@ of its tests also in the ``noseg`` build.
      - default
      - Design review case DR1: the chassis link drops at each beat of a 17-beat write that
        is already leaving on H TX. Containment is left and the next write must pass.
-   * - ``cpl_link_down``, ``cpl_link_down_host``
+   * - ``cpl_link_down``, ``cpl_link_down_host``, ``cpl_link_down_held``
      - all three
      - Design review case DR1: a host read of 1,024 bytes is answered by one 17-beat
        completion, cut through to H TX, and the chassis link drops at each beat from 1 to 16
@@ -656,7 +656,10 @@ of its tests also in the ``noseg`` build.
        the nullified completion. TMO_CNT, LATE_CNT, FWD_CPL, DROP_CPL and the link-down
        error count must move as the model says (the completion is late up to beat 3), no
        tag may stay live after the exit, and a write and a read from each side must then
-       get through.
+       get through. In the held variant H TX has no posted credit for 200 cycles and a
+       chassis write waits ahead of the completion, so the completion has not started on TX
+       when the link drops. It may then leave nullified or not at all, and the CA must
+       follow it.
    * - ``contain_beat_write``, ``contain_beat_write_host``
      - all three
      - Design review case DR1: the host writes CONTAIN so that it is applied in the cycle of
@@ -1465,7 +1468,8 @@ same stimulus as before.
 These cases are not tested, or are tested more loosely than the specification allows:
 
 * Link down and containment by software at each beat (design review DR1) are tested with
-  one long TLP in flight, infinite TX credit and an otherwise idle bridge. The
+  one long TLP in flight on an otherwise idle bridge, and only ``cpl_link_down_held`` holds
+  the requester's TX port. The
   specification gives no containment cycle for link down, so the late outcome of
   ``cpl_link_down`` up to beat 3 follows the testbench's choice of the cycle after the
   link is seen low. ``tracked_link_cut`` drops only the chassis link and never cuts by the

@@ -2,7 +2,8 @@
 // link drop inside a tracked write followed by a cut
 
 // The side whose TLPs are cut or contained is the chassis, or the host with +SIDE=h. Its
-// peer sends the reads, writes CONTAIN and reads every register.
+// peer sends the reads, writes CONTAIN and reads every register. With +HELD the cut
+// completion waits on the peer's TX behind a write that has no posted credit.
 class test_dr1_beats extends nk_contain_test;
   localparam int unsigned DWORDS = 256;
   localparam int unsigned BEATS = 17;
@@ -15,9 +16,11 @@ class test_dr1_beats extends nk_contain_test;
   localparam int unsigned ESCAPE_BEATS = 4;
   // from this beat on the completion is already on the peer's TX when the link falls
   localparam int unsigned ON_TX_BEATS = 10;
+  localparam int unsigned HOLD = 200;
 
   side_e side = SIDE_C;
   side_e peer = SIDE_H;
+  bit held;
   longint nullify_edge;
 
   function new(string name, nk_env env);
@@ -32,6 +35,7 @@ class test_dr1_beats extends nk_contain_test;
     end
     nk_backpressure(env, SIDE_H, 0, 1);
     nk_backpressure(env, SIDE_C, 0, 1);
+    if (held) nk_backpressure(env, peer, 0);
     start();
     env.completer[SIDE_H].split = 0;
     env.completer[SIDE_C].split = 0;
@@ -163,19 +167,34 @@ class test_dr1_beats extends nk_contain_test;
       read_register(R_ERR_CNT + 16'(4 * ERR_LINK_DOWN), link_errors);
       read_register(counter_reg(side, CNT_FWD_CPL), forwarded);
       read_register(counter_reg(side, CNT_DROP_CPL), dropped);
+      if (held) begin
+        starve_posted(peer);
+        env.send(side, write_toward(side, 64'h2_0000 + 64'(beat) * 64'h40, 16));
+      end
       long_read(64'(beat) * 64'h400, read, cpl);
       env.driver[side].abort_tlp = cpl;
       env.driver[side].abort_beat = beat;
-      watch_nullify(CPL_DELAY + 4 * BEATS + SETTLE);
+      watch_nullify(CPL_DELAY + HOLD + 4 * BEATS + SETTLE);
+      if (held) begin
+        env.cycles(HOLD);
+        if (env.monitor[peer].nullified_count != nullified_before || read.answered)
+          nk_report::error(name, {env.phase, ": a TLP left while the port was held"});
+        release_posted(peer);
+      end
       wait_answer(read);
       env.cycles(SETTLE);
 
+      nk_report::info(name, $sformatf("%s: the completion %s, answer on TX at %0d", env.phase,
+                                      (nullify_edge >= 0) ? $sformatf(
+                                          "left nullified by %0d", nullify_edge) :
+                                          "was dropped", read.answered && read.answer != null ?
+                                          read.answer.tx_time : -1));
       if (!cpl.aborted) nk_report::error(name, {env.phase, ": the completion was not cut"});
       if (cpl.forwarded_as != null)
         nk_report::error(name, {env.phase, ": the cut completion left whole"});
       if (nullified_since(nullified_before) > 1)
         nk_report::error(name, {env.phase, ": more than one nullified TLP"});
-      if (beat >= ON_TX_BEATS && nullified_since(nullified_before) != 1)
+      if (!held && beat >= ON_TX_BEATS && nullified_since(nullified_before) != 1)
         nk_report::error(name, {env.phase, ": the completion had started on TX but did not ",
                                 "leave nullified"});
       if (read.answer == null || read.answer.status != CPL_CA || read.answer.has_data() ||
@@ -318,6 +337,7 @@ class test_dr1_beats extends nk_contain_test;
       side = SIDE_H;
       peer = SIDE_C;
     end
+    held = $test$plusargs("HELD");
     start_long();
     case (part)
       "link_down": link_down_in_completion();
