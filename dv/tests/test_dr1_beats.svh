@@ -27,7 +27,8 @@ class test_dr1_beats extends nk_contain_test;
     super.new(name, env);
   endfunction
 
-  // 1,024-byte payloads and reads, one completion per read, TX credit without limit
+  // 1,024-byte payloads and reads, one completion per read, TX credit without limit but on
+  // a held port
   task start_long();
     for (int s = 0; s < 2; s++) begin
       env.cfg[s].max_payload  = 3;
