@@ -1345,6 +1345,13 @@ Results
 of the formal proofs bound in the top-level builds, and every one passed. The figures
 below are from that run.
 
+The 23 tests of design review DR1's beat cases (``cpl_link_down*``, ``contain_beat_*``
+and ``tracked_link_cut*``) came after that run. They were run on their own with ``make
+test TESTS=...``, together with the link-down and containment tests that the model's late
+rule for a cut completion touches, and all pass. They were also run in Verilator images
+built as ``make coverage`` builds them, all three builds, but ``make test`` and ``make
+coverage`` as a whole were not run again.
+
 Verilator 5.052 reads the testbench with the design without error (``--lint-only
 --timing``, lint and style warnings off, and SYMRSVDWORD off for the argument named
 ``reference``). Every test also runs under Verilator in ``make coverage`` (see Coverage).
