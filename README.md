@@ -235,6 +235,10 @@ Each line is a weakness of the checks or a step left open, with its reason.
   The specification names only the wait for a bin. Since the hash change of design review
   DR31 every sub-table spreads 128 aligned regions of one window over all its rows, but keys
   that share their rows can still do it (binmap/slot_full makes thirteen such keys).
+- Tests: link down and containment by software at each beat of a TLP (design review DR1)
+  are tested with one TLP in flight on an otherwise idle bridge. A completion cut by link
+  down in its first three beats is taken as late, by the testbench's choice of the
+  containment cycle for link down, which the specification does not give.
 - The specification does not say whether a cut of a guest whose own enable is clear writes
   a completion record (the design and the model do), or what GUEST_EN does when both sides
   write it in one cycle with different values for one guest.
