@@ -393,12 +393,15 @@ def figure_text(hit, total):
 
 # cover points of the test plan
 def cover_bins(points):
-    """Hit counts of the covergroup bins by group.coverpoint.bin, summed over instances."""
+    """Hit counts of the covergroup bins by group.coverpoint.bin and of the bound checkers'
+    cover properties by module.label, each summed over instances."""
     bins = defaultdict(int)
     for fields, count in points:
         if fields.get("t") == "covergroup":
             group = fields["page"].split("/", 1)[-1].replace("__vlAnonCG_", "")
             bins[f"{group}.{fields['h'].split('.', 1)[-1]}"] += count
+        elif fields.get("t") == "user" and fields.get("page", "").startswith("v_user/"):
+            bins[f"{fields['page'].split('/', 1)[-1]}.{fields['o']}"] += count
     return bins
 
 
