@@ -14,6 +14,8 @@ module nk_binmap_chk #(
     input logic clk,
     input logic rst_n,
     input logic init_done,
+    input logic desc_valid,
+    input logic enable,
     input logic grant_free,
     input logic grant_lookup,
     input logic t0_valid,
@@ -51,10 +53,14 @@ module nk_binmap_chk #(
     input logic t3_take,
     input logic bubble,
     input logic wait_discard,
-    input logic hold_discard
+    input logic hold_discard,
+    input logic stall_expired,
+    input logic [nk_pkg::MAX_GUESTS-1:0] ovf_sticky,
+    input logic [nk_pkg::GUEST_W-1:0] park_guest
 );
 
   localparam int unsigned KEY_W = nk_pkg::TRK_KEY_W;
+  localparam int unsigned GUEST_W = nk_pkg::GUEST_W;
 
   localparam int unsigned TABLE_SLOTS = NUM_SUBTABLES * SUBTABLE_DEPTH;
   localparam int unsigned SLOTS = TABLE_SLOTS + STASH_ENTRIES;
@@ -66,6 +72,10 @@ module nk_binmap_chk #(
   logic [NUM_BINS-1:0] bin_owned;
   logic [NUM_BINS-1:0] bin_free;
   int unsigned frees_pending;
+
+  // guest that last freed each bin
+  logic [NUM_BINS-1:0] bin_freed_once;
+  logic [GUEST_W-1:0] bin_freed_by[NUM_BINS];
 
   logic [NUM_SUBTABLES-1:0][ROW_W-1:0] t3_rows;
   logic [SHADOW_W-1:0] t3_index;
@@ -112,6 +122,7 @@ module nk_binmap_chk #(
       shadow_valid <= '0;
       bin_owned <= '0;
       bin_free <= '1;
+      bin_freed_once <= '0;
       frees_pending <= 0;
     end else begin
       if (fl_pop) bin_free[fl_head] <= 1'b0;
@@ -123,6 +134,8 @@ module nk_binmap_chk #(
         shadow_valid[t3_index] <= 1'b0;
         bin_owned[t3_bin] <= 1'b0;
         bin_free[t3_bin] <= 1'b1;
+        bin_freed_once[t3_bin] <= 1'b1;
+        bin_freed_by[t3_bin] <= t3_key[KEY_W-1-:GUEST_W];
       end
       frees_pending <= frees_pending + 32'(free_valid && free_ready) - 32'(free_done);
     end
@@ -218,6 +231,20 @@ module nk_binmap_chk #(
   a_free_done :
   assert property (@(posedge clk) disable iff (!rst_n) free_done |-> frees_pending != 0)
   else $error("free done without a request");
+
+  // cover points of the test plan
+  c_lookup_bubble :
+  cover property (@(posedge clk) disable iff (!rst_n) init_done && bubble && desc_valid && !parked);
+
+  // The discard comes from the hold alone, with tracking on, so the epoch declares overflow.
+  c_hold_discard :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      hold_discard && enable && !stall_expired && !ovf_sticky[park_guest]);
+
+  c_bin_handover :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      t3_map_wr && t3_wvalid && bin_freed_once[t3_bin] &&
+      bin_freed_by[t3_bin] != t3_key[KEY_W-1-:GUEST_W]);
 
 endmodule
 
