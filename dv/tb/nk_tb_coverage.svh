@@ -70,23 +70,40 @@ class nk_coverage;
     GUEST_BIN_HANDOVER,
     GUEST_PARKED_DISCARD
   } guest_event_e;
+  typedef enum int {
+    GUEST_CUT_REGISTER,
+    GUEST_CUT_TIMER,
+    GUEST_CUT_ENABLE
+  } guest_cut_way_e;
   int guest_number;
   bit guest_cut_refused;
   bit guest_cut_several;
   bit guest_cut_timer;
+  guest_cut_way_e guest_cut_way;
   bit guest_overflow;
   bit guest_ring_full;
+  bit guest_ring_alone;
   covergroup guest_cut_cg;
     coverpoint guest_number {bins first = {0}; bins middle = {[1 : 6]}; bins last = {7};}
     coverpoint guest_cut_refused;
     coverpoint guest_cut_several;
     coverpoint guest_cut_timer;
+    coverpoint guest_cut_way {
+      bins register = {GUEST_CUT_REGISTER};
+      bins timer = {GUEST_CUT_TIMER};
+      bins enable = {GUEST_CUT_ENABLE};
+    }
+    several_by_way: cross guest_cut_several, guest_cut_way;
   endgroup
   covergroup guest_record_cg;
     coverpoint guest_number {bins first = {0}; bins middle = {[1 : 6]}; bins last = {7};}
     coverpoint guest_overflow;
     coverpoint guest_ring_full;
+    coverpoint guest_ring_alone;
     ring_by_guest: cross guest_number, guest_ring_full;
+  endgroup
+  covergroup guest_write_cg;
+    coverpoint guest_number {bins first = {0}; bins middle = {[1 : 6]}; bins last = {7};}
   endgroup
   guest_event_e guest_event;
   covergroup guest_event_cg;
@@ -174,6 +191,7 @@ class nk_coverage;
     coverpoint prefix_side;
     coverpoint prefix_posted;
     case_side: cross prefix_case, prefix_side;
+    case_posted: cross prefix_case, prefix_posted;
   endgroup
 
   function new();
@@ -192,6 +210,7 @@ class nk_coverage;
     guest_cut_cg = new();
     guest_record_cg = new();
     guest_event_cg = new();
+    guest_write_cg = new();
     self.set_randstate(state);
   endfunction
 
@@ -235,20 +254,30 @@ class nk_coverage;
     tracker_cg.sample();
   endfunction
 
-  function void sample_guest_cut(int guest, bit refused, bit several, bit from_timer);
+  function void sample_guest_cut(int guest, bit refused, bit several, bit from_timer,
+                                 bit by_enable = 0);
     guest_number = guest;
     guest_cut_refused = refused;
     guest_cut_several = several;
     guest_cut_timer = from_timer;
+    guest_cut_way = from_timer ? GUEST_CUT_TIMER : by_enable ? GUEST_CUT_ENABLE :
+        GUEST_CUT_REGISTER;
     guest_cut_cg.sample();
   endfunction
 
-  // A ring overflow is an overflow with no discard and no host containment behind it.
-  function void sample_guest_record(int guest, bit overflowed, bit ring_full);
+  // A ring overflow is an overflow with no discard and no host containment behind it. It is
+  // alone when another guest cut in the same cycle completed without overflow.
+  function void sample_guest_record(int guest, bit overflowed, bit ring_full, bit alone = 0);
     guest_number = guest;
     guest_overflow = overflowed;
     guest_ring_full = ring_full;
+    guest_ring_alone = alone;
     guest_record_cg.sample();
+  endfunction
+
+  function void sample_guest_write(int guest);
+    guest_number = guest;
+    guest_write_cg.sample();
   endfunction
 
   function void sample_guest_event(guest_event_e what);
@@ -290,6 +319,6 @@ class nk_coverage;
         msix_cg.get_inst_coverage(), contain_cg.get_inst_coverage(),
         reuse_cg.get_inst_coverage(), prefix_cg.get_inst_coverage(),
         (guest_cut_cg.get_inst_coverage() + guest_record_cg.get_inst_coverage() +
-         guest_event_cg.get_inst_coverage()) / 3.0);
+         guest_event_cg.get_inst_coverage() + guest_write_cg.get_inst_coverage()) / 4.0);
   endfunction
 endclass

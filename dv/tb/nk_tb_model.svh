@@ -810,7 +810,8 @@ class nk_model;
 
   // Cuts of a set of guests in one cycle. Each draining guest of the set is refused on its
   // own, and the refusals raise one cut-overrun interrupt.
-  function void fire_cuts(bit [MAX_GUESTS-1:0] set, longint at_cycle, bit from_timer);
+  function void fire_cuts(bit [MAX_GUESTS-1:0] set, longint at_cycle, bit from_timer,
+                          bit by_enable = 0);
     bit refused;
     bit [MAX_GUESTS-1:0] taken;
     int unsigned discarded;
@@ -820,7 +821,8 @@ class nk_model;
       if (!set[g] || g >= TRK_GUESTS) continue;
       if (own.last_cut_edge == at_cycle) continue;
       if (g == 0) sb.coverage.sample_cut(own.draining(), from_timer);
-      sb.coverage.sample_guest_cut(g, own.draining(), $countones(set) > 1, from_timer);
+      sb.coverage.sample_guest_cut(g, own.draining(), $countones(set) > 1, from_timer,
+                                   by_enable);
       if (own.cut(at_cycle)) begin
         taken[g] = 1;
         sb.cut_taken(g, own.epoch - 1, at_cycle);
@@ -867,7 +869,7 @@ class nk_model;
       clearing[g] = 1;
     end
     if (refused) irq_trigger(SIDE_H, IRQ_CUT_OVERRUN, edge_now, null);
-    fire_cuts(clearing, edge_now, 0);
+    fire_cuts(clearing, edge_now, 0, 1);
   endfunction
 
   function bit [MAX_GUESTS-1:0] guest_enables();
@@ -1240,6 +1242,7 @@ class nk_model;
         entry.tracked = 1;
         entry.epoch   = tlp.guest_epoch[guest];
         log.writes.push_back(entry);
+        sb.coverage.sample_guest_write(guest);
         sample_bin_handover(own, log, region);
         if (own.discards_at_once(log, region)) trk_discard(log);
         else if (own.parks(log, region)) begin

@@ -82,6 +82,9 @@ class nk_scoreboard;
   bit consume_due[MAX_GUESTS];
   bit [31:0] consume_value[MAX_GUESTS];
   nk_epoch_log completed_logs[$];
+  // last completion record of each guest, for the ring overflow of one guest alone
+  nk_epoch_log last_record[MAX_GUESTS];
+  bit last_ring_full[MAX_GUESTS];
 
   function new(nk_mem host_mem);
     this.host_mem = host_mem;
@@ -1207,6 +1210,8 @@ class nk_scoreboard;
     bit [511:0] possible[bit [45:0]];
     int unsigned lost;
     bit overflow;
+    bit ring_full;
+    bit alone;
     for (int i = 0; i < 8; i++)
     dw[i] = {tlp.payload[4*i+3], tlp.payload[4*i+2], tlp.payload[4*i+1], tlp.payload[4*i]};
     if (dw[0] != log.number)
@@ -1230,8 +1235,15 @@ class nk_scoreboard;
     // Declaring overflow sets the sticky status, which the model cannot time for a full ring.
     if (overflow && trk.ovf_clear_edge < log.cut_edge) trk.overflow_sticky = 1;
     if (overflow) coverage.sample_record(0, 1);
-    coverage.sample_guest_record(trk.guest, overflow,
-                                 overflow && log.host_contained < 0 && trk.discards == 0);
+    ring_full = overflow && log.host_contained < 0 && trk.discards == 0;
+    foreach (last_record[g]) begin
+      nk_epoch_log other = last_record[g];
+      if (g == trk.guest || other == null || other.cut_edge != log.cut_edge) continue;
+      if (ring_full && !other.declared_overflow || !overflow && last_ring_full[g]) alone = 1;
+    end
+    last_record[trk.guest] = log;
+    last_ring_full[trk.guest] = ring_full;
+    coverage.sample_guest_record(trk.guest, overflow, ring_full, alone);
     trk.expected_pages(log, expected, possible, lost);
     ring_fit(trk, log, expected);
     if (drained_through_containment(log, tlp.tx_time)) log.overflow_certain = 1;
