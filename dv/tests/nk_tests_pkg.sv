@@ -43,12 +43,14 @@ package nk_tests_pkg;
   `include "test_guests.svh"
   `include "test_guest_targets.svh"
   `include "test_table_boundary.svh"
+  `include "test_cov_guests.svh"
 
   function automatic nk_test create(string name, nk_env env);
     test_guests guests_test;
     test_guest_contain guest_contain_test;
     test_guest_tput guest_tput_test;
     test_guest_drain guest_drain_test;
+    test_cov_guests cov_guests_test;
     test_smoke smoke_test;
     test_latency latency_test;
     test_random_traffic random_traffic_test;
@@ -280,6 +282,10 @@ package nk_tests_pkg;
       "table_boundary": begin
         table_boundary_test = new(name, env);
         return table_boundary_test;
+      end
+      "cov_guests": begin
+        cov_guests_test = new(name, env);
+        return cov_guests_test;
       end
       default: return null;
     endcase
