@@ -359,10 +359,19 @@ def excluded_by(fields, rules):
 
 def ends_in_return(fields):
     """Verilator 5.052 counts an if, else or case item after its last statement, so it never
-    counts one that ends in a return. Such points stay in the figures and are listed apart."""
-    lines = sorted(line_set(fields.get("S")))
-    return (fields["o"] in ("if", "else", "elsif", "case") and bool(lines) and
-            re.search(r"\breturn\b", source_line(fields["f"], lines[-1]) or "") is not None)
+    counts one that ends in a return. Such points stay in the figures and are listed apart.
+    The last statement may span several lines, so the lines are read back from the last one
+    to the end of the statement before it."""
+    lines = sorted(line_set(fields.get("S")), reverse=True)
+    if fields["o"] not in ("if", "else", "elsif", "case"):
+        return False
+    for number in lines:
+        text = source_line(fields["f"], number) or ""
+        if number != lines[0] and text.endswith(";"):
+            return False
+        if re.search(r"\breturn\b", text):
+            return True
+    return False
 
 
 def summary(path):
