@@ -105,6 +105,46 @@ class test_cov_guests extends nk_guest_test;
     env.sync(SIDE_H);
   endtask
 
+  // Case: the shared timer, compare and stall registers written in bank 0 and, with other
+  // values, in bank 3. Bank 0 must read back its values and bank 3 must read 0, since the
+  // shared registers exist in bank 0 only and writes to them in other banks are ignored.
+  task shared_registers();
+    localparam int unsigned OTHER = 3;
+    bit [15:0] offsets[7] = '{R_TIMER_LOAD_LO, R_TIMER_LOAD_HI, R_CMP_LO, R_CMP_HI, R_TIMER_CTRL,
+                               R_CUT_PERIOD, R_STALL_LIMIT};
+    bit [31:0] values[7] = '{32'h0012_3400, 32'h0000_0001, 32'h0000_0000, 32'h0000_7FFF, 32'h0,
+                             32'h0004_0000, 32'd5000};
+    bit [31:0] value;
+    env.phase = "shared registers written in banks 0 and 3";
+    foreach (offsets[i]) begin
+      env.reg_write(SIDE_H, trk_reg(0, offsets[i]), values[i]);
+      env.reg_write(SIDE_H, trk_reg(OTHER, offsets[i]), ~values[i]);
+    end
+    env.sync(SIDE_H);
+
+    env.phase = "shared registers read in banks 0 and 3";
+    foreach (offsets[i]) begin
+      expect_register(trk_reg(0, offsets[i]), values[i], '1,
+                      $sformatf("bank 0 register %04h", offsets[i]));
+      expect_register(trk_reg(OTHER, offsets[i]), 0, '1,
+                      $sformatf("bank %0d register %04h", OTHER, offsets[i]));
+    end
+    // the timer was loaded with 0x1_0012_3400 and runs on
+    env.reg_read(SIDE_H, trk_reg(0, R_TIMER_HI), value);
+    if (value != 1) nk_report::error(name, $sformatf("bank 0 TIMER_HI reads %08h, expected 1", value));
+    expect_register(trk_reg(OTHER, R_TIMER_LO), 0, '1, $sformatf("bank %0d TIMER_LO", OTHER));
+    expect_register(trk_reg(OTHER, R_TIMER_HI), 0, '1, $sformatf("bank %0d TIMER_HI", OTHER));
+    expect_register(trk_reg(OTHER, R_TRK_CTRL), 0, '1, $sformatf("bank %0d TRK_CTRL", OTHER));
+    expect_register(trk_reg(OTHER, R_POOLFULL_CNT), 0, '1,
+                    $sformatf("bank %0d POOLFULL_CNT", OTHER));
+
+    env.phase = "guest 3 still tracks under the stall limit";
+    write_each(8'h08, 1, 30);
+    cut_guests(8'h08);
+    if (!page_reported(OTHER, guest(OTHER).epoch - 1, 1, host_page(1, OTHER, 30)))
+      nk_report::error(name, "guest 3's page is not in its epoch");
+  endtask
+
   virtual task run();
     string part;
     if (!$value$plusargs("PART=%s", part)) part = "first_last";
@@ -116,6 +156,7 @@ class test_cov_guests extends nk_guest_test;
     case (part)
       "first_last": first_and_last();
       "ring_of_one": ring_of_one();
+      "shared_registers": shared_registers();
       default: nk_report::error(name, {"no part ", part});
     endcase
   endtask
