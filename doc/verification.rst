@@ -1095,6 +1095,24 @@ of its tests also in the ``noseg`` build.
    * - ``guest_drain``
      - default
      - Drain target of eight guests cut at once.
+   * - ``cov_guest_first_last``
+     - default
+     - Guests 0 and 7 each write a page and are cut, first each by its own CUT register,
+       then both by one GUEST_CUT write of 0x81, then both by one timer cut with
+       TIMER_GUESTS set to 0x81. After each step both guests' EPOCH registers must have
+       advanced by one and each page must be in the records of its guest's closed epoch.
+       The other guests' EPOCH registers must not move.
+   * - ``cov_guest_ring_of_one``
+     - default
+     - Guests 2 and 5 cut by one GUEST_CUT write. Guest 5 has a ring of 16 slots and 40
+       dirty regions, so its epoch must declare overflow, while guest 2's four regions must
+       be reported without overflow. GUEST_OVF must read 0x20.
+   * - ``cov_guest_shared_registers``
+     - default
+     - The timer load, compare, TIMER_CTRL, CUT_PERIOD and STALL_LIMIT registers are
+       written in bank 0 and with other values in bank 3. Bank 0 must read its values back
+       and bank 3 must read 0 in those registers, the timer, TRK_CTRL and POOLFULL_CNT.
+       Guest 3 then records a page and is cut.
 
 Corner cases
 ~~~~~~~~~~~~
@@ -1237,7 +1255,8 @@ therefore implies the requirement. The two printed figures also give the ratio d
 Cover points
 ------------
 
-``nk_coverage`` samples these groups, and each test prints their coverage at the end.
+``nk_coverage`` samples the testbench's groups, and each test prints their coverage at the
+end. The bin map's points are counted by ``make coverage`` alone.
 
 .. list-table::
    :header-rows: 1
@@ -1269,19 +1288,79 @@ Cover points
        after the bound, ``tag_reuse_timeout`` one at the bound and ``tag_reuse_contain``
        one 16 or more cycles after it.
    * - guests
-     - a cut of guest 0 and of guest 7, a completion record of each, a cut of several guests
-       at once, a write that waits for a bin while another guest drains a full pool (a bin
-       passing between guests), the discard of a parked write of a draining guest (DR23), a
-       refused own-enable clear and a ring overflow of guest 7. The bubble that DR21's fix
-       puts into the lookups is not a cover point, because a gap between writes on H TX
-       can also come from the log writes and the ports show nothing else of it.
+     - a tracked write, a cut and a completion record of guest 0 and of guest 7; a
+       GUEST_CUT write of several guests and a timer cut of several guests; a write that
+       waits for a bin while another guest drains a full pool; the discard of a parked
+       write of a draining guest (DR23) as the model sees it; a refused own-enable clear; a
+       ring overflow of guest 7; a ring overflow of one guest while another guest cut in
+       the same cycle completes without overflow
    * - prefixes
      - the case of each arriving TLP (untagged memory request, PASID table disabled, entry
        hit, entry missed, a prefix that is not a PASID prefix, message with a PASID prefix,
        completion with a prefix, register access with a PASID prefix, refused type with a
-       PASID prefix) by side, and posted or not. ``prefix_table`` sends every case from
-       both sides. Its figure has not been read yet, because the test stops early on the
-       present design.
+       PASID prefix) by side, and posted or not for the two refusals that the
+       specification answers differently by posting (entry missed, a prefix that is not a
+       PASID prefix)
+   * - bin map
+     - in the bin map's checker: a lookup held back by the DR21 bubble, a DR23 hold discard
+       with tracking on, and a bin freed by one guest and allocated by another
+
+The bin map points are cover properties of ``nk_binmap_chk``, because the ports show
+nothing of them. A gap between writes on H TX, for example, can come from the log writes as
+well as from the bubble. ``c_lookup_bubble`` needs a lookup waiting in the FIFO and no
+parked lookup in the cycle of the bubble, ``c_hold_discard`` a hold discard while tracking
+is on and the parked lookup's guest has no sticky overflow and no stall limit has passed
+(so that the discard comes from the hold alone and declares overflow), and
+``c_bin_handover`` an allocation of a bin whose last free was of another guest's key.
+
+``cov/cover_points.txt`` names the bins of each point. The points of release 1.1 and the
+tests that hit them in the last ``make coverage`` run are these.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 45 55
+
+   * - Point
+     - Tests
+   * - tracked write, cut and completion record of guest 0 and of guest 7
+     - ``cov_guest_first_last``, ``guest_cut_all``, ``guest_drain``, ``guest_random``,
+       ``guest_random_2``, ``guest_tput``
+   * - GUEST_CUT write of several guests
+     - ``cov_guest_first_last``, ``cov_guest_ring_of_one``, ``guest_cut_all`` and seven
+       other guest tests
+   * - timer cut of several guests
+     - ``cov_guest_first_last``, ``guest_random``, ``guest_random_2``, ``guest_tput``
+   * - write waiting for a bin while another guest drains a full pool
+     - ``guest_cut_all``, ``guest_handover``
+   * - DR23 discard of a parked write, as the model sees it
+     - ``guest_late_park``, ``guest_late_park_freed``
+   * - refused own-enable clear
+     - ``guest_enables``
+   * - ring overflow of guest 7
+     - ``guest_cut_all``
+   * - ring overflow of one guest beside a guest cut with it that completes without
+       overflow
+     - ``cov_guest_ring_of_one``, ``guest_cut_all``
+   * - bin map: ``c_lookup_bubble``
+     - ``guest_word_rate``, ``guest_random``, ``guest_tput``, ``tracked_tput``,
+       ``tracker_pool``, ``tracker_random``, binmap/clear_bubble and seven other bin map
+       unit tests
+   * - bin map: ``c_hold_discard``
+     - ``guest_late_park``, ``guest_late_park_freed``, binmap/hold_discard
+   * - bin map: ``c_bin_handover``
+     - ``guest_handover``, ``guest_cut_all``, ``guest_late_park_freed``, ``guest_parked``,
+       ``guest_random``, ``guest_random_2``, ``guest_tput``, binmap/guest_soak,
+       binmap/guest_soak8
+   * - untagged memory request, by side
+     - ``prefix_table`` and 132 other top-level tests
+   * - PASID table disabled, entry hit and entry missed, by side
+     - ``prefix_table`` (all three builds), ``prefix_boundary``, ``prefix_reserved``,
+       ``random_traffic_pasid`` (all three builds)
+   * - entry missed and a prefix that is not a PASID prefix, posted and non-posted; a
+       prefix that is not a PASID prefix by side
+     - ``prefix_table`` and ``random_traffic_pasid``, each in all three builds
+   * - message, completion, register access and refused type with a prefix, by side
+     - ``prefix_table`` (all three builds)
 
 Running
 -------
@@ -1298,7 +1377,8 @@ Results
 
 ``make test`` ran all 322 tests of the nine suites on eight jobs, with the simulation twins
 of the formal proofs bound in the top-level builds, and every one passed. The figures
-below are from that run.
+below are from that run. After the three ``cov_guest`` tests were added, ``make test
+JOBS=2`` ran all 325 tests, every one passed, and the targets read the same.
 
 Verilator 5.052 reads the testbench with the design without error (``--lint-only
 --timing``, lint and style warnings off, and SYMRSVDWORD off for the argument named
@@ -1454,7 +1534,9 @@ build. The top-level images are built first, at ``-O1``, and the unit benches at
 counts once per place in the source, hit when any instance of it in any build was hit.
 Unit benches may add hits to those points but bring none of their own. Line and branch
 figures are Verilator's: a line point is a block of statements, a branch point an arm of
-an ``if``, ``case`` or ``?:``.
+an ``if``, ``case`` or ``?:``. The cover points are read from the same data: the bins of
+the testbench's covergroups and the cover properties of the bound checkers, each summed
+over all tests and instances.
 
 The run fails when a figure of the total or of either build is below 90%, when a cover
 point is not hit, when a test fails or times out (unless ``dv/known_issues.txt`` lists it,
@@ -1470,7 +1552,7 @@ report is in ``build/coverage/summary.txt`` and the annotated RTL in
 Tests
 ~~~~~
 
-The run below took all 322 tests of ``make test``, and ``cov/tests.txt`` leaves none out.
+The run below took all 325 tests of ``make test``, and ``cov/tests.txt`` leaves none out.
 Three unit benches
 needed small changes to build in Verilator 5.052, which refuses a cast of an assignment
 pattern to an unpacked struct type (bin map), a task called from a function (register
@@ -1490,10 +1572,18 @@ the cut timer loaded just below its carry. It found one open point: without the 
 the design reads the tracked bit of a chassis window's CTRL as 0, while the model keeps it
 as written, and the register reference does not say which is right.
 
+The three ``cov_guest`` tests were added for release 1.1. ``cov_guest_shared_registers``
+closes the six branches of the tracker's register reads that no test reached: the timer
+load, TIMER_CTRL and CUT_PERIOD were never read, and the timer and compare registers never
+in a guest bank. ``cov_guest_first_last`` and ``cov_guest_ring_of_one`` give the cover
+points of guests 0 and 7, of cuts of several guests and of a ring overflow of one guest a
+directed test each, although ``guest_cut_all`` and the random guest tests already reach
+them.
+
 Figures
 ~~~~~~~
 
-.. list-table:: Coverage by ``make coverage``, all 322 tests, 8 jobs
+.. list-table:: Coverage by ``make coverage COV_JOBS=3``, all 325 tests
    :header-rows: 1
    :widths: 20 40 40
 
@@ -1520,13 +1610,13 @@ Figures
      - 100.0% (6/6)
    * - tracker
      - 91.7% (211/230)
-     - 97.1% (332/342)
+     - 98.8% (338/342)
    * - total
      - 94.2% (726/771)
-     - 97.0% (1180/1216)
+     - 97.5% (1186/1216)
    * - default build alone
      - 94.1% (724/769)
-     - 96.9% (1174/1212)
+     - 97.4% (1180/1212)
    * - ``TRACKER_EN=0`` build alone
      - 95.2% (513/539)
      - 96.7% (839/868)
@@ -1538,9 +1628,10 @@ A build's own figure counts the points of its image, hit by its own top-level te
 the unit benches, and is held to the same 90% as the total. The builds share all but a few
 points.
 
-The last run, on the present RTL, took 712 s of wall time on 8 jobs and 3,893 CPU seconds,
-2,459 of them building the images. All 47 cover points of the plan are hit, the seven of
-tracking per guest among them.
+The last run, on the present RTL, took 1,239 s of wall time on 3 jobs of a shared machine
+and 2,564 CPU seconds, 1,599 of them building the images. All 64 cover points of the plan
+are hit: the 40 of release 1.0, the 13 of tracking per guest and the bin map, and the 11 of
+the prefixes.
 
 Exclusions
 ~~~~~~~~~~
@@ -1565,17 +1656,22 @@ can do.
 Not reached
 ~~~~~~~~~~~
 
-In the last run 44 of the 45 lines and 28 of the 36 branches missed are arms of an ``if``
-or ``case`` inside a function that end in ``return``: Verilator 5.052 places its counter after the last
-statement of an arm, so it never counts one that returns (``coverage.py`` lists them apart
-and leaves them in the figures). They are the decodes of ``nk_regs``, ``nk_local_req``,
-``nk_err``, ``nk_trk_regs``, ``nk_np_tracker`` and ``nk_egress_arb``. The other line and
-eight branches of the last run were not looked at one by one. In the run of release 1.0
-two of them were real gaps, and they stay in the RTL:
+In the last run every one of the 45 lines and 28 of the 30 branches missed are arms of an
+``if`` or ``case`` inside a function that end in ``return``: Verilator 5.052 places its
+counter after the last statement of an arm, so it never counts one that returns
+(``coverage.py`` lists them apart and leaves them in the figures, and it reads a return
+that spans several lines back to its start). They are the decodes of ``nk_regs``,
+``nk_local_req``, ``nk_err``, ``nk_trk_regs``, ``nk_np_tracker`` and ``nk_egress_arb``.
+The other two branches are the two real gaps of release 1.0, which stay in the RTL:
 
 * RX framing's beat index saturating past 127 beats (``nk_rx_frame.sv``), which only an
   oversized malformed TLP reaches;
-* the bin map's stall counter saturating at 2^32 - 1 (``nk_binmap.sv``).
+* the bin map's stall counter saturating at 2^32 - 1 (``nk_binmap.sv``), which needs a
+  lookup parked for 2^32 cycles with no stall limit.
+
+No other line or branch of the RTL is left unhit, so the PASID table lookup
+(``nk_xlat_pasid.sv``), the prefix paths and the per-guest tracker are reached in full
+apart from those decodes and the stall counter.
 
 The two cover points of the tag reuse group that earlier runs missed are reached by
 ``tag_bound_completion`` (a tag freed by a completion reused at the bound) and
