@@ -221,7 +221,8 @@ covers less than the case, the gap is stated in the row.
      - ``make test``: top/guest_word_rate (guest 2's completion record and interrupt within
        1,500 cycles of its cut while guest 1 writes one word at full rate),
        binmap/clear_bubble. ``make model``: nk_trk_guest, and its copy without the bubble
-       (``model/nk_trk_guest_faults.sh``) fails.
+       (``model/nk_trk_guest_faults.sh``) fails. ``make coverage``: the bin map checker's
+       ``c_lookup_bubble`` (a lookup held back by the bubble), hit by top/guest_word_rate.
    * - DR22
      - Guests 0 and 1 are cut together. Guest 0's one sparse bin is read and its flag
        clears while its record still sits in the drain or the log writer, so guest 0
@@ -246,7 +247,8 @@ covers less than the case, the gap is stated in the row.
        2,000 cycles of its cut, with no cut of guest 1), top/guest_late_park_freed (the same
        after five bins of an earlier epoch were freed), binmap/hold_discard,
        binmap/small_hold_discard. ``make model``: nk_trk_guest, and its copy without the
-       discard deadlocks.
+       discard deadlocks. ``make coverage``: the bin map checker's ``c_hold_discard`` (a
+       hold discard with tracking on), hit by both top-level tests.
    * - DR24
      - The plan made guest 0's own enable the 1.0 TRK_CTRL bit, set at reset and cutting
        when cleared. 1.0 software would see tracking on before it enables it, an extra

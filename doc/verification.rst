@@ -1354,8 +1354,9 @@ tests that hit them in the last ``make coverage`` run are these.
    * - untagged memory request, by side
      - ``prefix_table`` and 132 other top-level tests
    * - PASID table disabled, entry hit and entry missed, by side
-     - ``prefix_table`` (all three builds), ``prefix_boundary``, ``prefix_reserved``,
-       ``random_traffic_pasid`` (all three builds)
+     - ``prefix_table`` and ``random_traffic_pasid``, each in all three builds,
+       ``prefix_boundary`` and ``prefix_reserved``, with ``prefix_pasid0`` for the first
+       two and ``prefix_duplicates`` for the last two
    * - entry missed and a prefix that is not a PASID prefix, posted and non-posted; a
        prefix that is not a PASID prefix by side
      - ``prefix_table`` and ``random_traffic_pasid``, each in all three builds
