@@ -1629,8 +1629,8 @@ A build's own figure counts the points of its image, hit by its own top-level te
 the unit benches, and is held to the same 90% as the total. The builds share all but a few
 points.
 
-The last run, on the present RTL, took 1,239 s of wall time on 3 jobs of a shared machine
-and 2,564 CPU seconds, 1,599 of them building the images. All 64 cover points of the plan
+The last run, on the present RTL, took 1,101 s of wall time on 3 jobs of a shared machine
+and 2,877 CPU seconds, 1,773 of them building the images. All 64 cover points of the plan
 are hit: the 40 of release 1.0, the 13 of tracking per guest and the bin map, and the 11 of
 the prefixes.
 
