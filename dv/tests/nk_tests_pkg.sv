@@ -47,6 +47,7 @@ package nk_tests_pkg;
   `include "test_table_boundary.svh"
   `include "test_meeting_cases.svh"
   `include "test_dr1_beats.svh"
+  `include "test_cov_guests.svh"
 
   function automatic nk_test create(string name, nk_env env);
     test_guests guests_test;
@@ -56,6 +57,7 @@ package nk_tests_pkg;
     test_binmap_slot_wait binmap_slot_wait_test;
     test_guest_tput guest_tput_test;
     test_guest_drain guest_drain_test;
+    test_cov_guests cov_guests_test;
     test_smoke smoke_test;
     test_latency latency_test;
     test_random_traffic random_traffic_test;
@@ -309,6 +311,10 @@ package nk_tests_pkg;
       "table_boundary": begin
         table_boundary_test = new(name, env);
         return table_boundary_test;
+      end
+      "cov_guests": begin
+        cov_guests_test = new(name, env);
+        return cov_guests_test;
       end
       default: return null;
     endcase
