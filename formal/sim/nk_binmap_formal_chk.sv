@@ -26,7 +26,7 @@ module nk_binmap_formal_chk #(
     input logic [1:0][NUM_BINS-1:0] nonempty,
     input logic [GUESTS-1:0] draining,
     input logic [GUESTS-1:0] old_parity,
-    input logic park_wait,
+    input logic [1:0] park_state,
     input logic [GUEST_W-1:0] park_guest,
     input logic park_parity
 );
@@ -106,6 +106,10 @@ module nk_binmap_formal_chk #(
   // Full pool with bins of two guests, and that pool while one guest drains a flagged bin of
   // its old parity and a write of another guest's current epoch waits parked for a bin
   logic pool_full;
+  logic park_wait;
+
+  // the bin map's PARK_WAIT, its second park state
+  assign park_wait = park_state == 2'd1;
   logic two_guests;
   logic [GUESTS-1:0] drain_work;
 
@@ -153,7 +157,7 @@ bind nk_trk_core nk_binmap_formal_chk #(
     .nonempty(nonempty),
     .draining(draining),
     .old_parity(old_parity),
-    .park_wait(u_binmap.park_state == u_binmap.PARK_WAIT),
+    .park_state(u_binmap.park_state),
     .park_guest(u_binmap.park_guest),
     .park_parity(u_binmap.park_parity)
 );
