@@ -148,8 +148,9 @@ covers less than the case, the gap is stated in the row.
      - low
      - The segment lookup has its own stage.
      - ``make synth``, which times the full design at the slow corner. The segment select
-       into the translation's add (``st3_seg_sel`` to ``st4_sum_lo``) has 160 ps of slack,
-       and the whole design meets the clock with 42.3 ps to spare.
+       into the translation's add (``st3_seg_sel`` to ``st4_sum_lo``) is not among the 200
+       worst endpoints, whose last has 149.7 ps of slack, and the whole design meets the
+       clock with 38.5 ps to spare.
    * - DR13
      - The host LP queue must hold whole record TLPs, and the tracker entry RAM is written by
        an allocation and a completion update in one cycle.
@@ -319,9 +320,8 @@ covers less than the case, the gap is stated in the row.
        still see a write from the next cycle.
      - ``make test``: top/prefix_boundary, top/rid_boundary, top/segment_boundary,
        xlat/pasid_edge, xlat/rid_boundary, xlat/pasid_boundary, xlat/segment_boundary and
-       their builds without the segment table. The three top-level requester-ID and segment
-       tests have so far passed when run alone with ``make test TESTS=...``, not in a full
-       run.
+       their builds without the segment table. All of them pass in the full ``make test`` of
+       the release run (``.ci/run`` on a clean clone).
    * - DR30
      - Found while specifying the log registers, not by the review. RING_BASE is written
        during a drain of its guest. The log writer read the ring base, the completion record
@@ -350,11 +350,7 @@ covers less than the case, the gap is stated in the row.
        of eight guests, with no park allowed) and top/random_guest_park_2, both of which
        failed on the RTL before the fix.
 
-Every test named above passed in a full run of ``make test`` on the RTL before the DR30
-fix. After it, the binmap and tracker suites and the top-level tracker and guest tests were
-run alone with ``make test TESTS=...`` and passed, and no full run was made. The fix leaves
-the proofs' small bin map as it was, since two rows of four use only row bits 0 and 1.
-The formal tasks egress.queue_lp_ram and binmap.ownership were run alone with SymbiYosys, as
-``make formal`` runs them, on the present RTL of those units, and passed. ``make synth`` gave
-the figures of DR12. ``make model`` was not run again for this table, and its result is the
-one given in the tracker pipeline model notes.
+Every test named above passed in the full ``make test`` of ``.ci/run`` on a clean clone of
+the released RTL, and so did every formal task named above in its ``make formal``.
+``make model`` was run on the same revision and found no error in its three models, and
+``make synth`` and ``make pnr`` gave the figures of DR12 and the README on that RTL.

@@ -103,10 +103,12 @@ failure.
 Results
 -------
 
-One run of ``make pnr`` on a clean clone laid out the full design of release 1.0 (block
-``full``, top ``nk_ntb_top`` with the tracker) and passed every item of the check, the
-equivalence of the routed netlist to its RTL included. The builds without the tracker or
-the segment table were not laid out.
+One run of ``make pnr`` on a clean clone laid out the full design of release 1.1 (block
+``full``, top ``nk_ntb_top`` with the tracker) and passed every item of the check.
+The equivalence step that ``make pnr`` ends with was cut off when the disk of the machine
+filled, and the same ``make equiv`` call on the routed netlist was then run again alone and
+proved it equal to its RTL.
+The builds without the tracker or the segment table were not laid out.
 
 .. list-table::
    :header-rows: 1
@@ -116,11 +118,11 @@ the segment table were not laid out.
      - WC (SS)
      - BC (FF)
    * - Worst setup slack at 1.876 ns
-     - 111.75 ps (input ``c_tx_cr_cpl_data[0]`` to ``u_txf_c.data_in``)
-     - 793.55 ps
+     - 17.51 ps (input ``h_tx_cr_cpl_data[0]`` to ``u_txf_h.data_in``)
+     - 782.59 ps
    * - Worst hold slack
-     - 21.63 ps
-     - 0.48 ps (``u_xlat_c.u_regs.pending`` to ``shadow``)
+     - 16.57 ps
+     - 5.69 ps (``u_xlat_c.st1_diff_lo`` to ``st2_offset``)
    * - Faults left by detailed routing
      - 0
      -
@@ -128,31 +130,28 @@ the segment table were not laid out.
      - 0
      -
    * - Ports with a minimum and a maximum delay
-     - 1,355 inputs but ``clk``, 1,168 outputs, all of them, no false path
+     - 1,421 inputs but ``clk``, 1,234 outputs, all of them, no false path
+     -
+   * - XOR2 and XNOR2 cells
+     - 0
      -
    * - Cells after synthesis, after layout
-     - 436,262 (94,641 registers), 510,482 without taps and fillers
+     - 529,327 (108,126 registers), 619,465 without taps and fillers
      -
    * - Macros
      - 99 ``fakeregfile_128x64``, 8 ``fakeregfile_32x46``
      -
-   * - Core, utilization
-     - 223,844 um\ :sup:`2` (473 um square), 40% at the floorplan
-     -
-   * - Run time, peak memory
-     - 36 min 16 s for the flow after synthesis, 6.6 GB
+   * - Run time
+     - 22 min 3 s for the flow after synthesis
      -
    * - Routed netlist equal to its RTL
-     - proved in one piece, 251 s (``make pnr`` calls ``make equiv``)
+     - proved in one piece, 522 s (``make equiv`` with ``EQUIV_NETLIST``)
      -
 
-The flow ran with 4 threads on an 8-core machine shared with other jobs. Clock tree
-synthesis took 12 minutes of it, global placement 7 and detailed routing 5.
-
-The hold margin of 10 ps (``HOLD_SLACK_MARGIN``) did not carry through to the routed BC
-corner, where the worst hold path, between two of ``u_xlat_c``'s window registers, meets
-by 0.48 ps. An earlier layout, of the RTL before the last timing fixes,
-met BC hold by 0.38 ps on another path.
+The flow ran with 6 threads on an 8-core machine shared with other jobs. The hold margin of
+10 ps (``HOLD_SLACK_MARGIN``) carried through to WC but not fully to the routed BC corner,
+where the worst hold path, between two pipeline stages of ``u_xlat_c``'s translation, meets
+by 5.69 ps. Release 1.0's layout met BC hold by 0.48 ps.
 
 The final timing uses extracted parasitics. The platform's fast library times
 ``XOR2`` and ``XNOR2`` under other groups than the slow library, so with both corners read

@@ -1651,30 +1651,15 @@ a window or table change use either state.
 Results
 -------
 
-``make test`` ran all 322 tests of the nine suites on eight jobs, with the simulation twins
-of the formal proofs bound in the top-level builds, and every one passed. The figures
-below are from that run. ``tracker/reset_values`` was added after it and passes when run
-alone with ``make test TESTS=tracker/reset_values``. ``random_guest_park`` and the checks of parked writes, landed
-records and tracker counters came later. With them, 73 top-level tests were run: those of
-the tracker, the guests, containment, resets, link down, the window commit, ``smoke``,
-``cov_paths``, latency and throughput, in the builds that ``dv/top/tests.txt`` gives. All
-passed but ``random_guest_park_2`` (see Known failing tests and gaps), and the targets
-they measure were unchanged. After the hash change of design review DR31, 27 top-level
-tests of the tracker, the guests, the drain and throughput were run again alone, ``random_guest_park_2``
-among them, and all passed with the same target figures.
+``make test`` ran all 362 tests of the nine suites in ``.ci/run`` on a clean clone of the
+released RTL, on eight jobs, with the simulation twins of the formal proofs bound in the
+top-level builds, and every one passed. The figures below are from that run, and
+``dv/known_issues.txt`` lists no test.
 
-The bin map model of the testbench was added after the hash change. As a probe of the checks,
-one bit of the first row hash in the testbench was changed and the change was not kept.
-``random_guest_park_2`` then failed with ``the chassis stalled where the model predicts no
-wait`` and ``binmap_slot_wait`` with TRK_STATUS bit 3 reading 0 while guest 3's write
-waited.
-
-The 23 tests of design review DR1's beat cases (``cpl_link_down*``, ``contain_beat_*``
-and ``tracked_link_cut*``) came after that run. They were run on their own with ``make
-test TESTS=...``, together with the link-down and containment tests that the model's late
-rule for a cut completion touches, and all pass. They were also run in Verilator images
-built as ``make coverage`` builds them, all three builds, but ``make test`` and ``make
-coverage`` as a whole were not run again.
+As a probe of the bin map model's checks, one bit of the first row hash in the testbench
+was changed, and the change was not kept. ``random_guest_park_2`` then failed with ``the
+chassis stalled where the model predicts no wait`` and ``binmap_slot_wait`` with TRK_STATUS
+bit 3 reading 0 while guest 3's write waited.
 
 Verilator 5.052 reads the testbench with the design without error (``--lint-only
 --timing``, lint and style warnings off, and SYMRSVDWORD off for the argument named
@@ -1769,6 +1754,8 @@ every host read and every beat of another TLP as a held expiry, which is why it 
 Known failing tests and gaps
 ----------------------------
 
+No test fails. The failures that the tests of release 1.1 found, and their fixes, follow.
+
 ``random_guest_park_2`` (seed 3) found a fault of the bin map's hash (design review DR31).
 Guest 0 fills 217 bins with regions 0 to 216 of window 1. In case 2, guest 2 writes 32 new
 regions of window 3 and guest 4 seven, so the pool would be full at 256. The chassis stopped
@@ -1797,8 +1784,10 @@ enables were one cycle early, and the segment table four cycles early. The trans
 now holds each table write back until the cycle that the stage reading the table needs (see
 Ingress front end, section Table writes), and all five tests pass.
 
-No 1.0 test was changed for release 1.1. The ID register still reads minor version 0 in
-the register reference, and no 1.0 test reads an offset that 1.1 maps (the banks of guests
+The ID register reads minor version 1 in release 1.1, so the register unit tests
+(``header``, ``reset`` and its random start variants, ``access`` and ``lreq``) and the
+top-level register map expect 0x4E4B0101 where 1.0 expected 0x4E4B0100. No other 1.0 test
+was changed for release 1.1, and no 1.0 test reads an offset that 1.1 maps (the banks of guests
 1 to 7, the guest set registers at 0x2800 and SRC_VEC of sources 6 to 12). The testbench
 programs the vectors of the six 1.0 interrupt sources as before, and the per-guest tests
 put the epoch vectors of guests 1 to 7 on vectors 17 to 23. A register cut and a timer cut
@@ -1881,7 +1870,7 @@ report is in ``build/coverage/summary.txt`` and the annotated RTL in
 Tests
 ~~~~~
 
-The run below took all 325 tests of ``make test``, and ``cov/tests.txt`` leaves none out.
+The run below took all 362 tests of ``make test``, and ``cov/tests.txt`` leaves none out.
 Three unit benches
 needed small changes to build in Verilator 5.052, which refuses a cast of an assignment
 pattern to an unpacked struct type (bin map), a task called from a function (register
@@ -1911,7 +1900,7 @@ them.
 Figures
 ~~~~~~~
 
-.. list-table:: Coverage by ``make coverage COV_JOBS=3``, all 325 tests
+.. list-table:: Coverage by ``make coverage`` in ``.ci/run``, all 362 tests
    :header-rows: 1
    :widths: 20 40 40
 
@@ -1937,27 +1926,27 @@ Figures
      - 100.0% (5/5)
      - 100.0% (6/6)
    * - tracker
-     - 91.7% (211/230)
-     - 98.8% (338/342)
+     - 92.0% (219/238)
+     - 98.9% (362/366)
    * - total
-     - 94.2% (726/771)
-     - 97.5% (1186/1216)
+     - 94.2% (734/779)
+     - 97.6% (1210/1240)
    * - default build alone
-     - 94.1% (724/769)
-     - 97.4% (1180/1212)
+     - 94.2% (732/777)
+     - 97.4% (1204/1236)
    * - ``TRACKER_EN=0`` build alone
      - 95.2% (513/539)
      - 96.7% (839/868)
    * - ``SEGMENT_EN=0`` build alone
-     - 94.1% (724/769)
-     - 96.8% (1173/1212)
+     - 94.2% (732/777)
+     - 97.2% (1202/1236)
 
 A build's own figure counts the points of its image, hit by its own top-level tests and by
 the unit benches, and is held to the same 90% as the total. The builds share all but a few
 points.
 
-The last run, on the present RTL, took 1,101 s of wall time on 3 jobs of a shared machine
-and 2,877 CPU seconds, 1,773 of them building the images. All 64 cover points of the plan
+The run, in ``.ci/run`` on a clean clone of the released RTL, took 519 s of wall time on 8
+jobs of a shared machine and 2,767 CPU seconds, 1,614 of them building the images. All 64 cover points of the plan
 are hit: the 40 of release 1.0, the 13 of tracking per guest and the bin map, and the 11 of
 the prefixes.
 
@@ -2065,11 +2054,9 @@ register reference.
    * - Result
      - Rows
    * - killed
-     - 39
+     - 41
    * - survived, waived
      - M014 and M032
-   * - survived, open
-     - M047 and M048
 
 .. list-table:: Mutant rows, measured by ``make mutants-ci``
    :header-rows: 1
@@ -2279,12 +2266,12 @@ register reference.
      - ``nk_epoch.sv``
      - force_ones
      - tracker/guests_basic
-     - survived
+     - killed by the epoch checker
    * - M048
      - ``nk_epoch.sv``
      - force_ones
      - tracker/guests_basic
-     - survived
+     - killed by the epoch checker
    * - M049
      - ``nk_trk_regs.sv``
      - zero_to_one
@@ -2296,7 +2283,7 @@ register reference.
      - tracker/reset_values
      - killed
 
-Four rows survive. M014 and M032 are waived with reasons and are not shown equivalent:
+Two rows survive. M014 and M032 are waived with reasons and are not shown equivalent:
 
 * M014 starts the age clear of the timeout unit at tag 1, so tag 0's age keeps its old value
   through reset. Tag 0's age is cleared when the tag goes live, a free tag does not age, and
@@ -2307,14 +2294,12 @@ Four rows survive. M014 and M032 are waived with reasons and are not shown equiv
   is set, and every accepted clear loads it, so its reset value should not reach an output.
   eqy was not run, because it matches the register by name and compares its reset value.
 
-M047 and M048 are open. They reset a guest's ``cut_time`` and ``closing_epoch`` in the
-epoch unit to all ones. Both registers are loaded at every cut of their guest, and by
-reading the RTL they are used only for that guest's records and completion record, which
-come after a cut. So the reset value should not reach an output, and no test can catch
-it. Neither is proved equivalent, and eqy was not run, because it compares the reset value
-of a register matched by name and the proof would have to follow the guest from its cut
-through the drain to the log writer. The table allows two waivers, and M014 and M032 hold
-them, so ``make mutants-ci`` fails on these two rows until they are proved equivalent.
+M047 and M048 reset a guest's ``cut_time`` and ``closing_epoch`` in the epoch unit to all
+ones. Both registers are loaded at every cut of their guest and are used only for records
+written after a cut, so no test at the pins can see them. The epoch checker asserts that
+``closing_epoch`` is one below the guest's epoch once it has been cut and zero before,
+that ``cut_time`` takes the timer in the cycle after a cut and is zero before the first
+cut, and these assertions kill both rows at the first cycle after reset.
 
 Deliberate test bugs
 ~~~~~~~~~~~~~~~~~~~~

@@ -33,25 +33,17 @@ guest pages the chassis devices dirtied.
 
 ## Release
 
-The last release is 1.0, and the ID register reads 0x4E4B0100: "NK" in bits 31:16, major
-version 1 in bits 15:8 and minor version 0 in bits 7:0. Release 1.0 contains the whole
+The last release is 1.1, and the ID register reads 0x4E4B0101: "NK" in bits 31:16, major
+version 1 in bits 15:8 and minor version 1 in bits 7:0. Release 1.0 contains the whole
 block described below except the two features of release 1.1: both ports, translation,
 the egress queues with their stamps, TX and RX framing, local requests, the registers,
 error reporting and containment, MSI-X on both sides, the two 256-tag non-posted trackers
-and the dirty-page tracker. It comes in three builds: the default, the build without the
-tracker (`TRACKER_EN=0`) and the build without the segment table (`SEGMENT_EN=0`). The
-specification's own limits stay, such as the rule that a completer must answer within two
-timeout periods of its request.
-
-Release 1.1 adds PASID-tagged tracking per guest. Both of its features, the PASID prefix
-through the bridge and tracking per guest, are built, and they pass lint, synthesis lint,
-`make test`, `make formal`, `make coverage` and `make synth` in the runs given below, with
-both 1.1 targets met. Ten mutants were drawn over the new RTL, and `make mutants-ci` fails
-on two of them that survive, M047 and M048. The closure of release 1.1 is not done: those
-two mutants, the layout of the present RTL and the proof of its routed netlist.
-So the ID register still reads minor version 0, and the layout, equivalence and gate-level
-figures below are those of release 1.0's RTL. No known issue below is a data corruption or
-a hang in the design.
+and the dirty-page tracker. Release 1.1 adds PASID-tagged tracking per guest: the PASID
+prefix through the bridge and tracking per guest. Every target of both releases holds in
+the runs below, and no known issue is a data corruption or a hang. The block comes in three
+builds: the default, the build without the tracker (`TRACKER_EN=0`) and the build without
+the segment table (`SEGMENT_EN=0`). The specification's own limits stay, such as the rule
+that a completer must answer within two timeout periods of its request.
 
 ## Features
 
@@ -117,16 +109,17 @@ build/test/targets.txt.
 
 ## Measured results
 
-Every figure below is printed by the make target named beside it. The layout, routed
-equivalence, unit equivalence and gate-level rows are from the release 1.0 run on a clean
-clone, with the 1.0 RTL, and were not run again on the present RTL. Every other row is from
-a run on the present RTL. The limits are the requirements' figures.
+Every figure below is printed by the make target named beside it, in one run of each target
+on a clean clone with the released design RTL. `make synth`, `make pnr`, `make equiv-units`
+and `make gls` ran on a clone made before the last changes to bound checkers, formal twins
+and tests, which synthesis does not read, and the other targets on the released revision.
+The limits are the requirements' figures.
 
 | Target | Limit | Measured | Make target (tests) |
 |---|---|---|---|
 | Lint, three builds | clean | clean | `make lint` |
 | Synthesis lint, three builds | no latch, loop, undriven or multiply driven net | clean | `make elab` |
-| Tests, unit and top level, three builds | all pass | 322 of 322 pass, none listed as known failures; tracker/reset_values, added after that run, passes when run alone. After the bin map's hash change (design review DR31) the binmap and tracker suites and the top-level tracker and guest tests passed when run alone, binmap/region_runs among them, and no full run was made | `make test` |
+| Tests, unit and top level, three builds | all pass | 362 of 362 pass, none listed as known failures | `make test` |
 | Posted-write latency, C RX pins to H TX pins, idle bridge with credit | at most 12 cycles, equal in both builds, for tracker hit and allocate | 10 cycles in both builds, untracked, tracked new region, tracked same region, and with a PASID prefix (table off and hit) | `make test` (top/latency, top/latency_notrk, top/latency_pasid, top/latency_pasid_notrk) |
 | Inbound 256-byte writes over 200 regions, cut every 16,384 cycles | at least 97% of the build without the tracker | 50.21 against 51.20 bytes per cycle, 98.1% | `make test` (top/tracked_tput, top/tracked_tput_notrk) |
 | Cut to completion record and MSI-X at H TX, 256 dirty bins, host data at half load | at most 1,500 cycles | 828 (all dense), 668 (sparse mix) | `make test` (top/drain_dense, top/drain_sparse) |
@@ -135,15 +128,16 @@ a run on the present RTL. The limits are the requirements' figures.
 | 512-byte reads from the host, completer latency 800 cycles | at least 53.2 bytes of read data per cycle | 56.9 | `make test` (top/read_bw) |
 | Containment exit, 256 live tags, idle H TX | by C + 261, the specification's bound | C + 258 to C + 259 | `make test` (top/contain_exit_idle) |
 | Expiry and release order of the non-posted trackers | every expiry and release at the cycle and tag of the pick rule | exact by cycle in 13 unit tests; at the top level the order is exact and each timeout completion is on H TX exactly 6 cycles after its expiry | `make test` (np_tracker/pick_*, top/expiry_order_*, top/err_flood) |
-| Mutants, one-line faults drawn across the units | every one killed, at most two waived | not met: 39 of 43 killed, M014 and M032 waived with reasons and not shown equivalent, M047 and M048 survive and are open. M036 replaced M026, whose line is gone. Of M010, M012, M021 and M023 only M010's line was rewritten, so M012, M021 and M023 are back at their extended lines beside M037 to M040, and M041 to M050 are drawn over the 1.1 lines | `make mutants-ci` |
-| RTL line and branch coverage, three builds | at least 90% each, every exclusion with a reason, the test plan's cover points | 94.2% of lines and 97.0% of branches over all 322 tests of `make test`; each build alone at least 94.1% and 96.7%; 47 of 47 cover points hit | `make coverage` |
-| Formal proofs | every property proved, or bounded at its stated depth | 139 properties proved, 1 bounded at its stated depth (timeout progress, 52 cycles), 29 cover statements reached, none failed; the bin map and epoch proofs run at two guests | `make formal` |
+| Mutants, one-line faults drawn across the units | every one killed, at most two waived | 41 of 43 killed; M014 and M032 waived with reasons, not shown equivalent. M036 replaced M026, whose line is gone, and M037 to M040 were drawn when M010's line was rewritten; M012, M021 and M023 stand at their present lines, and M041 to M050 were drawn over the lines that release 1.1 added or changed | `make mutants-ci` |
+| RTL line and branch coverage, three builds | at least 90% each, every exclusion with a reason, the test plan's cover points | 94.2% of lines and 97.6% of branches over all 362 tests of `make test`; each build alone at least 94.2% and 96.7%; 64 of 64 cover points hit | `make coverage` |
+| Formal proofs | every property proved, or bounded at its stated depth | 139 properties proved, 1 bounded at its stated depth (timeout progress, 52 cycles), 32 cover statements reached, none failed; the bin map and epoch proofs run at two guests, and a cover reaches a full pool of both guests' bins at step 22 |  `make formal` |
 | Protocol models | no error | ordering model 1,842,038 states, tracker pipeline model 506,720 states, two-guest tracker pipeline model 395,472 states, no error found | `make model` |
-| Clock, 533 MHz (1.876 ns), slow corner, synthesis | no negative slack | met: +22.0 ps worst slack (518,498 cells, 106,230 registers) | `make synth` |
-| Layout, full design, WC and BC at 1.876 ns | every net routed, no router DRC fault, no negative setup or hold slack, minimum and maximum delay on every port | met: setup 111.75 ps (WC) and 793.55 ps (BC), hold 21.63 ps (WC) and 0.48 ps (BC), no fault, no unrouted net, both delays on all 2,523 ports; 510,482 cells, 99 `fakeregfile_128x64` and 8 `fakeregfile_32x46` | `make pnr` |
-| Routed netlist equal to its RTL | proved | the full design's routed netlist above, in one piece (510,482 cells, 251 s) | `make pnr` |
-| Synthesized units equal to their RTL | proved | all 18 unit netlists (450,002 cells) and the top with the units as boxes | `make equiv-units` |
-| Gate-level run from unknown values | top/smoke passes, every control output known after reset | passes on the synthesized netlist (436,262 cells) and on the routed netlist (510,482 cells), 1,550 cycles a side checked in each, none unknown | `make gls` |
+| Deliberate test bugs | each reported by its named checker | TB1 and TB2 both reported | `make test-bugs` |
+| Clock, 533 MHz (1.876 ns), slow corner, synthesis | no negative slack | met: +38.5 ps worst slack (529,327 cells, 108,126 registers) | `make synth` |
+| Layout, full design, WC and BC at 1.876 ns | every net routed, no router DRC fault, no negative setup or hold slack, minimum and maximum delay on every port, every path timed at both corners | met: setup 17.51 ps (WC) and 782.59 ps (BC), hold 16.57 ps (WC) and 5.69 ps (BC), no fault, no unrouted net, both delays on all 2,655 ports, no XOR2 or XNOR2 cell; 619,465 cells, 99 `fakeregfile_128x64` and 8 `fakeregfile_32x46` | `make pnr` |
+| Routed netlist equal to its RTL | proved | the full design's routed netlist above, in one piece (619,465 cells, 522 s) | `make pnr` (its `make equiv` step, run again alone with `EQUIV_NETLIST` after a full disk cut it off) |
+| Synthesized units equal to their RTL | proved | all 18 unit netlists (533,614 cells) and the top with the units as boxes | `make equiv-units` |
+| Gate-level run from unknown values | top/smoke passes, every control output known after reset | passes on the synthesized netlist (529,327 cells) and on the routed netlist above (619,465 cells, with `GLS_NETLIST`), 1,538 cycles a side checked in each, none unknown | `make gls` |
 
 The tests, their checks and cover points are described in the test plan
 ([doc/verification.rst](doc/verification.rst)), the proofs in [doc/formal.rst](doc/formal.rst)
@@ -153,31 +147,22 @@ simulation twins bound in.
 
 ## Known issues
 
-Each line is a weakness of the checks or a step left open, with its reason.
-`dv/known_issues.txt` lists two failing tests, which do not fail `make test`.
+Each line is a weakness of the checks or a step left open, with its reason. No test in
+`make test` fails, and `dv/known_issues.txt` lists none.
 
-- Log addresses: when a guest's RING_BASE, CREC_ADDR and PIDX_ADDR are written during its
-  drain, the bridge sends the rest of that epoch's records, its producer index and its
-  completion record to the new addresses, while the specification keeps the addresses of
-  the cut for the whole epoch (top/meet_log_addresses and top/meet_log_addresses_late,
-  design review DR30).
-
-- Synthesis: the worst slack of `make synth` moves by up to about 170 ps between runs of
-  nearly the same RTL, because synthesis trades all spare time for area and times wires by
-  fan-out alone before any repair. Runs on this RTL and the revisions just before it ranged
-  from -128 ps to +54 ps, and the release layout met every one of those paths. The synthesis
-  script therefore builds against a layout estimate 5% slower than the constraints, and the
-  layout at the slow corner is the sign-off.
-- Release 1.1 is not closed: the present RTL (PASID prefix and tracking per guest) is not
-  laid out, its routed netlist is not proved, `make equiv-units` and `make gls` were not run
-  on it, and two of the mutant rows drawn over the lines that 1.1 added survive (M047 and
-  M048, below). The ID register reads minor version 0 until then.
-- Layout: BC hold meets by 0.48 ps, although hold was repaired to a 10 ps margin. The
-  128x64 register file routes only from a copy of its LEF with its M4 power straps moved off
-  the pins, because the platform's straps sit 0.024 um from them, inside the end-of-line
-  spacing. A unit laid out alone (the egress queue) misses hold at its inputs by 224 ps under
-  the chip's port delays. The fast library has no input-to-output timing for XOR2 and XNOR2
-  (x1, x2), so BC paths through them are not timed.
+- Synthesis: the worst slack of `make synth` moves by up to about 200 ps between runs of
+  nearly the same RTL, because synthesis trades spare time for area and times wires by
+  fan-out alone before any repair. With a layout estimate 5% slower than the constraints,
+  runs of this release's RTL and the revisions just before it ranged from -208 ps to
+  -18 ps. The script now builds against an estimate 10% slower, and the log writer's record
+  address was registered ahead of its guest select, which gave the +38.5 ps of the table.
+  The layout at the slow corner remains the sign-off.
+- Layout: the 128x64 register file routes only from a copy of its LEF with its M4 power
+  straps moved off the pins, because the platform's straps sit 0.024 um from them, inside
+  the end-of-line spacing. A unit laid out alone (the egress queue) misses hold at its
+  inputs by 224 ps under the chip's port delays. XOR2 and XNOR2 cells are kept out of
+  synthesis and layout, because the fast library times them under other groups than the
+  slow one and BC would not time them.
 - Equivalence lets the netlist take any value where the RTL leaves an x, in `nk_local_req`,
   `nk_egress_q` and `nk_tracker` (an unselected arm of an if/else-if chain for registers that
   hold their value). The builds without the tracker or the segment table are neither proved
@@ -187,24 +172,23 @@ Each line is a weakness of the checks or a step left open, with its reason.
   stopped undecided at frame 21 after 30 minutes. The egress ordering and arbiter proofs run
   at two beats per queue, and the egress progress proof cuts out the stamp tables, with no
   containment and with credits and tags back within 4 cycles. The bin map and epoch proofs
-  run at two guests, and no cover reaches a pool full of both guests' bins. The epoch
-  harness sets a guest's ingress barrier only for that guest's writes, while the design
-  sets it for every posted write decoded before the cut, so the proofs do not show that a
-  guest's drain waits for other guests' TLPs (it can only wait longer). The translation
-  attribution proof gives every guest one parity, so only the simulation twins check that a
-  write takes its own guest's bit.
+  run at two guests, and the bin map harness takes guest state as free inputs. Their covers
+  reach a full pool of both guests' bins at step 22 and that pool with one guest draining
+  while the other's write waits at step 23, but no simulation test reaches the second
+  state. The translation attribution proof gives every guest one parity, so only the
+  simulation twins check that a write takes its own guest's bit.
 - Coverage: Verilator does not count the arms of an `if` or `case` inside a function that
-  end in `return`, and those 72 points (44 lines, 28 branches) stay in the figures as
-  misses.
+  end in `return`, and those points stay in the figures as misses. RX framing's beat index
+  saturating past 127 beats and the bin map's stall counter saturating at 2^32 - 1 are not
+  reached and not excluded. Cover points count hits over all tests, unit benches included.
 - Mutants: M014 and M032 are the two waived survivors, with their reasons, and are not shown
   equivalent (eqy did not finish on the non-posted tracker in 15 minutes, and it cannot
-  compare a changed reset value). M047 and M048 survive without a waiver, so
-  `make mutants-ci` fails. They set the reset value of a guest's cut time and closing epoch
-  in the epoch unit to all ones. Both are loaded at every cut, and by reading the RTL they
-  reach only records written after a cut, so no test can see them. They are not proved
-  equivalent, for the same reason as M032. Of the five rows drawn outside control logic
-  over the 1.1 lines, four change a reset value, because 60 of the 123 candidates there
-  load a register with a constant of all zeros or all ones.
+  compare a changed reset value). M047 and M048 change the reset value of a guest's cut time
+  and closing epoch, which reach only records written after a cut. They are killed by the
+  epoch checker, which asserts that both hold the last cut's values and zero before the
+  first cut. Of the five rows drawn outside control logic over the 1.1 lines, four change a
+  reset value, because 60 of the 123 candidates there load a constant. The deliberate test
+  bug TB2 names the bin map's internal signals, so a rename would make it a build error.
 - The tracker pipeline model runs at two bins and two keys with a descriptor FIFO of depth
   two, with the log writer's record wait, and finds DR6b when the visit check is removed.
   With three keys it does not finish in five minutes. The two-guest model runs at one bin,
@@ -218,36 +202,31 @@ Each line is a weakness of the checks or a step left open, with its reason.
   the requester's TX port in the last 8 cycles), it accepts a completion that races its tag's
   expiry or its side's containment either forwarded or dropped as late with a CA, and leaves
   the late, timeout and error counts open. For link down and fatal errors the specification
-  gives no containment cycle at the pins, so the model uses its own entry cycle plus one.
+  gives no containment cycle at the pins, so the model uses its own entry cycle plus one,
+  and a completion cut by link down in its first three beats is taken as late by that
+  choice.
 - The reference model sees only the cycle T in which a completion record is on H TX, not
   the cycle in which it entered LP. It takes a cut from T - 1 on, which is exact when the
-  record waited for nothing in LP. When the record may have waited, it still refuses a cut
-  in T - 2 or earlier and counts the epoch in EPOCHS_CNT only for reads from T - 1 on, so
-  such a case fails rather than passes. It predicts a write that waits for a bin only while no guest drains,
-  and otherwise accepts either a wait or a discard. It does not compare RECORDS_CNT or
-  DISCARD_CNT reads, and for an epoch drained through a host containment it checks the
-  completion record and producer index but none of the records.
-- Tests: link down is tested at each beat of a forwarded write only, not of a completion or
-  inside a tracked write followed by a cut, and containment by software is not entered at
-  each beat of an arriving TLP (design review DR1).
-- A tracked write to a new region still waits while bins are free when its four hashed rows
-  and all eight stash entries hold other keys, and it waits until a free empties one of them.
-  The specification names only the wait for a bin. Since the hash change of design review
-  DR31 every sub-table spreads 128 aligned regions of one window over all its rows, but keys
-  that share their rows can still do it (binmap/slot_full makes thirteen such keys).
+  record waited for nothing in LP (the drain end tests keep H TX idle). When the record may
+  have waited, it still refuses a cut in T - 2 or earlier, so such a case fails rather than
+  passes.
+- The reference model's bin map predicts a wait for a slot only while no drain runs and
+  every slot of the write is known. Otherwise it accepts a wait or a discard, and then
+  requires the write's page in its epoch or that epoch's overflow. A parked write's loss
+  cannot be seen when another write of the same epoch names the same page. DISCARD_CNT is
+  compared only 64 cycles or more after the last tracked write, because the specification
+  gives no time from a write's arrival to its discard. In an epoch drained through a host
+  containment, slots whose full-record header was dropped are not checked.
 - Tests: link down and containment by software at each beat of a TLP (design review DR1)
-  are tested with one TLP in flight on an otherwise idle bridge. A completion cut by link
-  down in its first three beats is taken as late, by the testbench's choice of the
-  containment cycle for link down, which the specification does not give.
-- The specification does not say whether a cut of a guest whose own enable is clear writes
-  a completion record (the design and the model do), or what GUEST_EN does when both sides
-  write it in one cycle with different values for one guest.
-- The specification does not give the depth of LC, how long a window commit lasts, whether
-  RING_BASE, CREC_ADDR and PIDX_ADDR may be written during a drain, or whether EPOCHS_CNT
-  counts epochs or interrupts when one interrupt answers several epochs.
-- The specification does not give the depth of LC, or the order in the cycle in which a
-  held shadow write and a held CTRL write behind it both take effect. The model applies held
-  writes in arrival order, so the commit takes the earlier shadow write.
+  are tested with one TLP in flight on an otherwise idle bridge. Log addresses written from
+  the chassis side during a drain, and 32-bit halves of RING_BASE written apart, are not
+  tested.
+- A chassis that writes a guest's cut register every cycle while that guest drains raises a
+  cut-overrun MSI-X message per cycle. LP takes a waiting message before a record at each
+  TLP boundary, so the drain waits while the stream lasts and completes when it stops.
+- The specification does not give the depth of LC, which is no meeting case, or the order
+  in the cycle in which a held shadow write and a held CTRL write behind it both take
+  effect. The model applies held writes in arrival order.
 - The initialization sweep after reset takes 256 cycles, where the plan gives 128, because
   it clears the bitmap's 256 bins one a cycle. RX credits are withheld until it ends, so the
   first is returned in cycle 257 in every build (top/reset_sweep).
