@@ -112,7 +112,8 @@ build/test/targets.txt.
 Every figure below is printed by the make target named beside it, in one run of each target
 on a clean clone with the released design RTL. `make synth`, `make pnr`, `make equiv-units`
 and `make gls` ran on a clone made before the last changes to bound checkers, formal twins
-and tests, which synthesis does not read, and the other targets on the released revision.
+and tests, which synthesis does not read. `make model` and `make test-bugs` ran one revision
+before the last change to a formal twin, and the other targets on the released revision.
 The limits are the requirements' figures.
 
 | Target | Limit | Measured | Make target (tests) |
