@@ -1,22 +1,25 @@
-// Tracked-write descriptors and epoch bookkeeping from the chassis ingress pipeline
-interface nk_desc_if;
+// Tracked-write descriptors and epoch bookkeeping from the chassis ingress pipeline, up to
+// one per lane and cycle. Lane 0 is the older in ingress order.
+interface nk_desc_if #(
+    parameter int unsigned LANES = 1
+);
   import nk_pkg::*;
 
   // At eop of a good tracked write. The parity is the guest's bit of the parity snapshot,
   // and the write is tracked only if the guest's bit of the enable snapshot was set.
-  logic valid;
-  logic [GUEST_W-1:0] guest;
-  logic [KEY_W-1:0] key;
-  logic [PAGE_IDX_W-1:0] page;
-  logic parity;
+  logic [LANES-1:0] valid;
+  logic [LANES-1:0][GUEST_W-1:0] guest;
+  logic [LANES-1:0][KEY_W-1:0] key;
+  logic [LANES-1:0][PAGE_IDX_W-1:0] page;
+  logic [LANES-1:0] parity;
 
   // write known to be tracked, and a known-tracked write that turned bad at eop
-  logic pend_inc;
-  logic [GUEST_W-1:0] pend_inc_guest;
-  logic pend_inc_parity;
-  logic pend_drop;
-  logic [GUEST_W-1:0] pend_drop_guest;
-  logic pend_drop_parity;
+  logic [LANES-1:0] pend_inc;
+  logic [LANES-1:0][GUEST_W-1:0] pend_inc_guest;
+  logic [LANES-1:0] pend_inc_parity;
+  logic [LANES-1:0] pend_drop;
+  logic [LANES-1:0][GUEST_W-1:0] pend_drop_guest;
+  logic [LANES-1:0] pend_drop_parity;
 
   // per guest: posted writes between RX framing and the FP write whose snapshot gave that
   // guest parity 0 (bit 0) or parity 1 (bit 1)

@@ -1,12 +1,15 @@
-// Forwarded non-posted request into the NP queue, header only
-interface nk_npwr_if;
+// Forwarded non-posted requests into the NP queue, header only, up to one per lane and
+// cycle, lane 0 first
+interface nk_npwr_if #(
+    parameter int unsigned LANES = 1
+);
   import nk_pkg::*;
 
-  logic valid;
-  logic [HDR_W-1:0] hdr;
-  logic [15:0] orig_req_id;
-  logic [PCIE_TAG_W-1:0] orig_tag;
-  pfx_t pfx;
+  logic [LANES-1:0] valid;
+  logic [LANES-1:0][HDR_W-1:0] hdr;
+  logic [LANES-1:0][15:0] orig_req_id;
+  logic [LANES-1:0][PCIE_TAG_W-1:0] orig_tag;
+  pfx_t [LANES-1:0] pfx;
 
   modport src(output valid, hdr, orig_req_id, orig_tag, pfx);
   modport dst(input valid, hdr, orig_req_id, orig_tag, pfx);

@@ -10,6 +10,11 @@ package nk_pkg;
   localparam int unsigned BEAT_BYTES = 64;
   localparam int unsigned HDR_SLOT_DW = 4;
 
+  // The x16 build carries two halves per beat, each laid out like an x8 beat. Every unit
+  // takes LANES (1 or 2), and credits and queues below are per lane: the x16 build holds
+  // LANES times as many.
+  localparam int unsigned MAX_LANES = 2;
+
   // sides, named by port
   localparam int unsigned NUM_SIDES = 2;
   typedef enum logic {
@@ -22,7 +27,7 @@ package nk_pkg;
   localparam int unsigned CR_DATA_W = 12;
   localparam int unsigned CR_DATA_BYTES = 16;
 
-  // credits the bridge advertises for its own ingress buffers
+  // credits the bridge advertises for its own ingress buffers, per lane
   localparam int unsigned RX_P_HDR_CREDITS = 32;
   localparam int unsigned RX_P_DATA_CREDITS = 256;
   localparam int unsigned RX_NP_HDR_CREDITS = 32;
@@ -30,7 +35,7 @@ package nk_pkg;
   localparam int unsigned RX_CPL_HDR_CREDITS = 32;
   localparam int unsigned RX_CPL_DATA_CREDITS = 256;
 
-  // queue sizes
+  // queue sizes, per lane; a queue of halves in the x16 build has one bank per lane
   localparam int unsigned FP_BEATS = 128;
   localparam int unsigned FC_BEATS = 128;
   localparam int unsigned LP_BEATS = 128;
