@@ -52,17 +52,17 @@ module nk_binmap_formal
   nk_trk_if trk ();
   logic desc_left;
 
-  assign desc.valid = desc_valid;
-  assign desc.guest = desc_guest;
-  assign desc.key = desc_key;
-  assign desc.page = desc_page;
-  assign desc.parity = desc_parity;
-  assign desc.pend_inc = 1'b0;
-  assign desc.pend_inc_guest = '0;
-  assign desc.pend_inc_parity = 1'b0;
-  assign desc.pend_drop = 1'b0;
-  assign desc.pend_drop_guest = '0;
-  assign desc.pend_drop_parity = 1'b0;
+  assign desc.valid[0] = desc_valid;
+  assign desc.guest[0] = desc_guest;
+  assign desc.key[0] = desc_key;
+  assign desc.page[0] = desc_page;
+  assign desc.parity[0] = desc_parity;
+  assign desc.pend_inc[0] = 1'b0;
+  assign desc.pend_inc_guest[0] = '0;
+  assign desc.pend_inc_parity[0] = 1'b0;
+  assign desc.pend_drop[0] = 1'b0;
+  assign desc.pend_drop_guest[0] = '0;
+  assign desc.pend_drop_parity[0] = 1'b0;
   assign desc.pipe_busy = '0;
 
   assign trk.enable = enable;

@@ -66,17 +66,17 @@ module nk_np_tracker_formal
   assign tag.orig_req_id = take_orig_req_id;
   assign tag.orig_tag = take_orig_tag;
 
-  assign cpl_ing.valid = in_valid;
-  assign cpl_ing.sop = in_sop;
-  assign cpl_ing.eop = in_eop;
-  assign cpl_ing.data = in_data;
-  assign cpl_ing.dw_count = in_dw_count;
-  assign cpl_ing.bad = in_bad;
-  assign cpl_ing.hdr = in_hdr;
-  assign cpl_ing.payload_dw = in_payload_dw;
-  assign cpl_ing.reg_hit = 1'b0;
-  assign cpl_ing.hdr_err = in_hdr_err;
-  assign cpl_ing.hdr_err_type = in_hdr_err_type;
+  assign cpl_ing.valid[0] = in_valid;
+  assign cpl_ing.sop[0] = in_sop;
+  assign cpl_ing.eop[0] = in_eop;
+  assign cpl_ing.data[0] = in_data;
+  assign cpl_ing.dw_count[0] = in_dw_count;
+  assign cpl_ing.bad[0] = in_bad;
+  assign cpl_ing.hdr[0] = in_hdr;
+  assign cpl_ing.payload_dw[0] = in_payload_dw;
+  assign cpl_ing.reg_hit[0] = 1'b0;
+  assign cpl_ing.hdr_err[0] = in_hdr_err;
+  assign cpl_ing.hdr_err_type[0] = in_hdr_err_type;
   assign cpl_ing.parity = 1'b0;
 
   assign csr.req = csr_req;

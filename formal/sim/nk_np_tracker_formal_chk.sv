@@ -154,6 +154,6 @@ bind nk_np_tracker nk_np_tracker_formal_chk #(
     .tmo_prescale(tmo_prescale),
     .tmo_limit(tmo_limit),
     .settings_write(dword_write != '0),
-    .cpl_beat(cpl_ing.valid),
+    .cpl_beat(cpl_ing.valid[0]),
     .expire_hold(u_state.expire_hold)
 );

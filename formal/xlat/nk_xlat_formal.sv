@@ -54,7 +54,7 @@ module nk_xlat_formal
   assign csr.strb = csr_strb;
   assign csr.wdata = csr_wdata;
   assign fp.ready = fp_ready;
-  assign regs.rdata = '0;
+  assign regs.rdata[0] = '0;
 
   nk_rx_frame #(
       .SIDE(SIDE_C)
@@ -230,13 +230,13 @@ module nk_xlat_formal
   always_comb begin
     if (rst_n) begin
       descriptor_parity_attributed :
-      assert (!desc.valid || (line_valid[LATENCY] &&
-          line_eop[LATENCY] && desc.parity == line_parity[LATENCY]));
+      assert (!desc.valid[0] || (line_valid[LATENCY] &&
+          line_eop[LATENCY] && desc.parity[0] == line_parity[LATENCY]));
       pending_parity_attributed :
-      assert ((!desc.pend_inc || (line_valid[LATENCY] &&
-          line_sop[LATENCY] && desc.pend_inc_parity == line_parity[LATENCY])) &&
-          (!desc.pend_drop || (line_valid[LATENCY] && line_eop[LATENCY] &&
-          desc.pend_drop_parity == line_parity[LATENCY])));
+      assert ((!desc.pend_inc[0] || (line_valid[LATENCY] &&
+          line_sop[LATENCY] && desc.pend_inc_parity[0] == line_parity[LATENCY])) &&
+          (!desc.pend_drop[0] || (line_valid[LATENCY] && line_eop[LATENCY] &&
+          desc.pend_drop_parity[0] == line_parity[LATENCY])));
       pipe_busy_covers_writes : assert (desc.pipe_busy[0] == busy_expected);
       beats_follow : assert (line_consistent);
       input_register_follows :
@@ -269,8 +269,8 @@ module nk_xlat_formal
 
   always_comb begin
     if (rst_n) begin
-      cover_descriptor : cover (desc.valid);
-      cover_descriptor_after_flip : cover (desc.valid && desc.parity != epoch_parity);
+      cover_descriptor : cover (desc.valid[0]);
+      cover_descriptor_after_flip : cover (desc.valid[0] && desc.parity[0] != epoch_parity);
     end
   end
 

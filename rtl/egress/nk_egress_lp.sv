@@ -44,16 +44,16 @@ module nk_egress_lp
 
     // merge at TLP boundaries
     assign lp_msg.ready = !log_busy && beat_room && tlp_room;
-    assign lp_log.ready = beat_room && (log_busy || (tlp_room && !lp_msg.valid));
-    assign msg_take = lp_msg.valid && lp_msg.ready;
-    assign log_take = lp_log.valid && lp_log.ready;
-    assign last_take = msg_take || (log_take && lp_log.eop);
+    assign lp_log.ready = beat_room && (log_busy || (tlp_room && !lp_msg.valid[0]));
+    assign msg_take = lp_msg.valid[0] && lp_msg.ready;
+    assign log_take = lp_log.valid[0] && lp_log.ready;
+    assign last_take = msg_take || (log_take && lp_log.eop[0]);
 
     always_ff @(posedge clk) begin
       if (!rst_n) begin
         log_busy <= 1'b0;
       end else if (log_take) begin
-        log_busy <= !lp_log.eop;
+        log_busy <= !lp_log.eop[0];
       end
     end
 
@@ -63,22 +63,22 @@ module nk_egress_lp
         wr_beat.sop = 1'b1;
         wr_beat.eop = 1'b1;
         wr_beat.tracked = 1'b1;
-        wr_beat.bad = lp_msg.bad;
-        wr_beat.need = data_credits(lp_msg.payload_dw);
-        wr_beat.dw_count = lp_msg.dw_count;
-        wr_beat.data = lp_msg.data;
+        wr_beat.bad = lp_msg.bad[0];
+        wr_beat.need = data_credits(lp_msg.payload_dw[0]);
+        wr_beat.dw_count = lp_msg.dw_count[0];
+        wr_beat.data = lp_msg.data[0];
       end else begin
-        wr_beat.sop = lp_log.sop;
-        wr_beat.eop = lp_log.eop;
-        wr_beat.bad = lp_log.eop && lp_log.bad;
+        wr_beat.sop = lp_log.sop[0];
+        wr_beat.eop = lp_log.eop[0];
+        wr_beat.bad = lp_log.eop[0] && lp_log.bad[0];
         // only a first beat's need is read, by the arbiter's credit check
-        wr_beat.need = lp_log.sop ? data_credits(lp_log.payload_dw) : '0;
-        wr_beat.dw_count = lp_log.dw_count;
-        wr_beat.data = lp_log.data;
+        wr_beat.need = lp_log.sop[0] ? data_credits(lp_log.payload_dw[0]) : '0;
+        wr_beat.dw_count = lp_log.dw_count[0];
+        wr_beat.data = lp_log.data[0];
       end
     end
 
-    assign wr_sop = msg_take || (log_take && lp_log.sop);
+    assign wr_sop = msg_take || (log_take && lp_log.sop[0]);
 
     nk_egress_ram_q #(
         .WIDTH($bits(beat_t)),
@@ -135,7 +135,7 @@ module nk_egress_lp
     /* verilator lint_off UNUSEDSIGNAL */
     /* slang lint_off unused-but-set-variable */
     logic unused_tracked;
-    assign unused_tracked = lp_log.tracked ^ lp_msg.tracked ^ lp_msg.sop ^ lp_msg.eop;
+    assign unused_tracked = lp_log.tracked[0] ^ lp_msg.tracked[0] ^ lp_msg.sop[0] ^ lp_msg.eop[0];
     /* slang lint_on unused-but-set-variable */
     /* verilator lint_on UNUSEDSIGNAL */
 
@@ -157,13 +157,13 @@ module nk_egress_lp
 
     assign lp_msg.ready = !full;
     assign lp_log.ready = 1'b0;
-    assign wr_sop = lp_msg.valid && !full;
+    assign wr_sop = lp_msg.valid[0] && !full;
 
     assign push_msg = '{
-            bad: lp_msg.bad,
-            need: data_credits(lp_msg.payload_dw),
-            dw_count: lp_msg.dw_count,
-            data: lp_msg.data[KEEP_W-1:0]
+            bad: lp_msg.bad[0],
+            need: data_credits(lp_msg.payload_dw[0]),
+            dw_count: lp_msg.dw_count[0],
+            data: lp_msg.data[0][KEEP_W-1:0]
         };
 
     nk_fifo #(
@@ -201,9 +201,9 @@ module nk_egress_lp
     /* verilator lint_off UNUSEDSIGNAL */
     /* slang lint_off unused-but-set-variable */
     logic unused_log;
-    assign unused_log = lp_log.valid ^ lp_log.sop ^ lp_log.eop ^ (^lp_log.data) ^
-        (^lp_log.dw_count) ^ (^lp_log.payload_dw) ^ lp_log.bad ^ lp_log.tracked ^
-        lp_msg.sop ^ lp_msg.eop ^ lp_msg.tracked ^ (^lp_msg.data[DATA_W-1:KEEP_W]);
+    assign unused_log = lp_log.valid[0] ^ lp_log.sop[0] ^ lp_log.eop[0] ^ (^lp_log.data[0]) ^
+        (^lp_log.dw_count[0]) ^ (^lp_log.payload_dw[0]) ^ lp_log.bad[0] ^ lp_log.tracked[0] ^
+        lp_msg.sop[0] ^ lp_msg.eop[0] ^ lp_msg.tracked[0] ^ (^lp_msg.data[0][DATA_W-1:KEEP_W]);
     /* slang lint_on unused-but-set-variable */
     /* verilator lint_on UNUSEDSIGNAL */
   end

@@ -102,9 +102,9 @@ module nk_egress_q
   count_t fc_rd_next;
   logic lp_wr_sop;
 
-  assign fp_wr_next = fp_wr + count_t'(fp.valid && fp.sop);
+  assign fp_wr_next = fp_wr + count_t'(fp.valid[0] && fp.sop[0]);
   assign lp_wr_next = lp_wr + count_t'(lp_wr_sop);
-  assign fc_wr_next = fc_wr + count_t'(fc.valid && fc.sop);
+  assign fc_wr_next = fc_wr + count_t'(fc.valid[0] && fc.sop[0]);
   assign fp_rd_next = fp_rd + count_t'(start[Q_FP]);
   assign lp_rd_next = lp_rd + count_t'(start[Q_LP]);
   assign fc_rd_next = fc_rd + count_t'(start[Q_FC]);
@@ -136,20 +136,20 @@ module nk_egress_q
   nk_egress_trim u_fp_trim (
       .clk(clk),
       .rst_n(rst_n),
-      .valid(fp.valid),
-      .sop(fp.sop),
-      .eop(fp.eop),
-      .data(fp.data),
-      .dw_count(fp.dw_count),
-      .payload_dw(fp.payload_dw),
-      .bad(fp.bad),
-      .tracked(fp.tracked),
+      .valid(fp.valid[0]),
+      .sop(fp.sop[0]),
+      .eop(fp.eop[0]),
+      .data(fp.data[0]),
+      .dw_count(fp.dw_count[0]),
+      .payload_dw(fp.payload_dw[0]),
+      .bad(fp.bad[0]),
+      .tracked(fp.tracked[0]),
       .write(fp_write),
       .beat(fp_beat)
   );
 
   assign fp.ready = 1'b1;
-  assign fp_push  = '{pfx: fp.sop ? fp.pfx : '0, beat: fp_beat};
+  assign fp_push  = '{pfx: fp.sop[0] ? fp.pfx[0] : '0, beat: fp_beat};
 
   nk_egress_ram_q #(
       .WIDTH($bits(fp_entry_t)),
@@ -180,13 +180,13 @@ module nk_egress_q
   nk_egress_trim u_fc_trim (
       .clk(clk),
       .rst_n(rst_n),
-      .valid(fc.valid),
-      .sop(fc.sop),
-      .eop(fc.eop),
-      .data(fc.data),
-      .dw_count(fc.dw_count),
-      .payload_dw(fc.payload_dw),
-      .bad(fc.bad),
+      .valid(fc.valid[0]),
+      .sop(fc.sop[0]),
+      .eop(fc.eop[0]),
+      .data(fc.data[0]),
+      .dw_count(fc.dw_count[0]),
+      .payload_dw(fc.payload_dw[0]),
+      .bad(fc.bad[0]),
       .tracked(1'b0),
       .write(fc_write),
       .beat(fc_beat)
@@ -217,7 +217,7 @@ module nk_egress_q
   ) u_fc_stamps (
       .clk(clk),
       .rst_n(rst_n),
-      .push(fc.valid && fc.sop),
+      .push(fc.valid[0] && fc.sop[0]),
       .push_stamp({lp_wr_next, fp_wr_next}),
       .pop(start[Q_FC]),
       .rd_count({lp_rd, fp_rd}),
@@ -268,10 +268,10 @@ module nk_egress_q
   logic np_reached;
 
   assign np_push = '{
-          pfx: np.pfx,
-          orig_tag: np.orig_tag,
-          orig_req_id: np.orig_req_id,
-          hdr: np.hdr
+          pfx: np.pfx[0],
+          orig_tag: np.orig_tag[0],
+          orig_req_id: np.orig_req_id[0],
+          hdr: np.hdr[0]
       };
 
   nk_egress_ram_q #(
@@ -280,7 +280,7 @@ module nk_egress_q
   ) u_np (
       .clk(clk),
       .rst_n(rst_n),
-      .push(np.valid),
+      .push(np.valid[0]),
       .push_data(np_push),
       .pop(pop[Q_NP]),
       .head_valid(np_valid),
@@ -297,7 +297,7 @@ module nk_egress_q
   ) u_np_stamps (
       .clk(clk),
       .rst_n(rst_n),
-      .push(np.valid),
+      .push(np.valid[0]),
       .push_stamp({lp_wr_next, fp_wr_next}),
       .pop(start[Q_NP]),
       .rd_count({lp_rd, fp_rd}),

@@ -241,19 +241,19 @@ module nk_rx_frame
     if (take_sop) out_pfx <= in_pfx;
   end
 
-  assign ing.valid = out_valid;
-  assign ing.sop = out_sop;
-  assign ing.eop = out_eop;
-  assign ing.data = out_data;
-  assign ing.dw_count = out_dw_count;
-  assign ing.bad = out_bad;
-  assign ing.hdr = out_hdr;
-  assign ing.payload_dw = out_payload_dw;
-  assign ing.reg_hit = out_reg_hit;
-  assign ing.hdr_err = out_hdr_err;
-  assign ing.hdr_err_type = out_hdr_err_type;
-  assign ing.pfx_valid = out_pfx_valid;
-  assign ing.pfx = out_pfx;
+  assign ing.valid[0] = out_valid;
+  assign ing.sop[0] = out_sop;
+  assign ing.eop[0] = out_eop;
+  assign ing.data[0] = out_data;
+  assign ing.dw_count[0] = out_dw_count;
+  assign ing.bad[0] = out_bad;
+  assign ing.hdr[0] = out_hdr;
+  assign ing.payload_dw[0] = out_payload_dw;
+  assign ing.reg_hit[0] = out_reg_hit;
+  assign ing.hdr_err[0] = out_hdr_err;
+  assign ing.hdr_err_type[0] = out_hdr_err_type;
+  assign ing.pfx_valid[0] = out_pfx_valid;
+  assign ing.pfx[0] = out_pfx;
   assign ing.parity = out_parity;
   assign ing.track_en = out_track_en;
 

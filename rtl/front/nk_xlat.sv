@@ -138,31 +138,31 @@ module nk_xlat
       in_mwr_hold <= 1'b0;
       in_parity_hold <= '0;
       in_track_en_hold <= '0;
-    end else if (ing.valid && ing.sop) begin
-      in_mwr_hold <= (ing.hdr.kind == TK_MWR);
+    end else if (ing.valid[0] && ing.sop[0]) begin
+      in_mwr_hold <= (ing.hdr[0].kind == TK_MWR);
       in_parity_hold <= ing.parity;
       in_track_en_hold <= ing.track_en;
     end
   end
 
-  assign in_valid = ing.valid;
+  assign in_valid = ing.valid[0];
 
   always_comb begin
-    in_beat.sop = ing.sop;
-    in_beat.eop = ing.eop;
-    in_beat.data = ing.data;
-    in_beat.dw_count = ing.dw_count;
-    in_beat.bad = ing.bad;
-    in_beat.hdr = ing.hdr;
-    in_beat.payload_dw = ing.payload_dw;
-    in_beat.reg_hit = ing.reg_hit;
-    in_beat.hdr_err = ing.hdr_err;
-    in_beat.hdr_err_type = ing.hdr_err_type;
-    in_beat.parity = ing.sop ? ing.parity : in_parity_hold;
-    in_beat.track_en = ing.sop ? ing.track_en : in_track_en_hold;
-    in_beat.mwr = ing.sop ? (ing.hdr.kind == TK_MWR) : in_mwr_hold;
-    in_beat.pfx_valid = ing.pfx_valid;
-    in_beat.pfx = ing.pfx;
+    in_beat.sop = ing.sop[0];
+    in_beat.eop = ing.eop[0];
+    in_beat.data = ing.data[0];
+    in_beat.dw_count = ing.dw_count[0];
+    in_beat.bad = ing.bad[0];
+    in_beat.hdr = ing.hdr[0];
+    in_beat.payload_dw = ing.payload_dw[0];
+    in_beat.reg_hit = ing.reg_hit[0];
+    in_beat.hdr_err = ing.hdr_err[0];
+    in_beat.hdr_err_type = ing.hdr_err_type[0];
+    in_beat.parity = ing.sop[0] ? ing.parity : in_parity_hold;
+    in_beat.track_en = ing.sop[0] ? ing.track_en : in_track_en_hold;
+    in_beat.mwr = ing.sop[0] ? (ing.hdr[0].kind == TK_MWR) : in_mwr_hold;
+    in_beat.pfx_valid = ing.pfx_valid[0];
+    in_beat.pfx = ing.pfx[0];
   end
 
   // PASID lookup over S1 and S2
@@ -524,17 +524,17 @@ module nk_xlat
       .np(np),
       .regs(regs),
       .lreq(lreq),
-      .desc_valid(desc.valid),
-      .desc_guest(desc.guest),
-      .desc_key(desc.key),
-      .desc_page(desc.page),
-      .desc_parity(desc.parity),
-      .pend_inc(desc.pend_inc),
-      .pend_inc_guest(desc.pend_inc_guest),
-      .pend_inc_parity(desc.pend_inc_parity),
-      .pend_drop(desc.pend_drop),
-      .pend_drop_guest(desc.pend_drop_guest),
-      .pend_drop_parity(desc.pend_drop_parity),
+      .desc_valid(desc.valid[0]),
+      .desc_guest(desc.guest[0]),
+      .desc_key(desc.key[0]),
+      .desc_page(desc.page[0]),
+      .desc_parity(desc.parity[0]),
+      .pend_inc(desc.pend_inc[0]),
+      .pend_inc_guest(desc.pend_inc_guest[0]),
+      .pend_inc_parity(desc.pend_inc_parity[0]),
+      .pend_drop(desc.pend_drop[0]),
+      .pend_drop_guest(desc.pend_drop_guest[0]),
+      .pend_drop_parity(desc.pend_drop_parity[0]),
       .out_mwr(out_mwr),
       .out_parity(out_parity),
       .cr_rel(cr_rel),

@@ -114,7 +114,7 @@ module nk_xlat_chk
 
   a_tracked_desc :
   assert property (@(posedge clk) disable iff (!rst_n) fp_tracked == desc_valid)
-  else $error("fp.tracked without its descriptor");
+  else $error("fp.tracked[0] without its descriptor");
 
   a_trk_busy :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -175,30 +175,30 @@ bind nk_xlat nk_xlat_chk #(
 ) u_chk (
     .clk(clk),
     .rst_n(rst_n),
-    .fp_valid(fp.valid),
-    .fp_sop(fp.sop),
-    .fp_eop(fp.eop),
-    .fp_bad(fp.bad),
-    .fp_tracked(fp.tracked),
-    .fp_pfx(fp.pfx),
-    .np_valid(np.valid),
-    .np_pfx(np.pfx),
+    .fp_valid(fp.valid[0]),
+    .fp_sop(fp.sop[0]),
+    .fp_eop(fp.eop[0]),
+    .fp_bad(fp.bad[0]),
+    .fp_tracked(fp.tracked[0]),
+    .fp_pfx(fp.pfx[0]),
+    .np_valid(np.valid[0]),
+    .np_pfx(np.pfx[0]),
     .err_valid(err.valid),
     .err_etype(err.etype),
     .err_pfx_valid(err.pfx_valid),
     .err_pfx(err.pfx),
-    .regs_valid(regs.valid),
-    .regs_write(regs.write),
-    .lreq_valid(lreq.valid),
-    .lreq_reg_read(lreq.reg_read),
-    .desc_valid(desc.valid),
-    .desc_guest(desc.guest),
-    .desc_parity(desc.parity),
-    .pend_inc(desc.pend_inc),
-    .pend_inc_guest(desc.pend_inc_guest),
-    .pend_inc_parity(desc.pend_inc_parity),
-    .pend_drop(desc.pend_drop),
-    .pend_drop_guest(desc.pend_drop_guest),
-    .pend_drop_parity(desc.pend_drop_parity),
+    .regs_valid(regs.valid[0]),
+    .regs_write(regs.write[0]),
+    .lreq_valid(lreq.valid[0]),
+    .lreq_reg_read(lreq.reg_read[0]),
+    .desc_valid(desc.valid[0]),
+    .desc_guest(desc.guest[0]),
+    .desc_parity(desc.parity[0]),
+    .pend_inc(desc.pend_inc[0]),
+    .pend_inc_guest(desc.pend_inc_guest[0]),
+    .pend_inc_parity(desc.pend_inc_parity[0]),
+    .pend_drop(desc.pend_drop[0]),
+    .pend_drop_guest(desc.pend_drop_guest[0]),
+    .pend_drop_parity(desc.pend_drop_parity[0]),
     .pipe_busy(desc.pipe_busy[0])
 );

@@ -353,17 +353,17 @@ module nk_xlat_route
   // output registers
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      fp.valid <= 1'b0;
-      fp.sop <= 1'b0;
-      fp.eop <= 1'b0;
-      fp.bad <= 1'b0;
-      fp.tracked <= 1'b0;
-      np.valid <= 1'b0;
-      regs.valid <= 1'b0;
-      regs.write <= 1'b0;
-      lreq.valid <= 1'b0;
-      lreq.reg_read <= 1'b0;
-      lreq.status <= CPL_SC;
+      fp.valid[0] <= 1'b0;
+      fp.sop[0] <= 1'b0;
+      fp.eop[0] <= 1'b0;
+      fp.bad[0] <= 1'b0;
+      fp.tracked[0] <= 1'b0;
+      np.valid[0] <= 1'b0;
+      regs.valid[0] <= 1'b0;
+      regs.write[0] <= 1'b0;
+      lreq.valid[0] <= 1'b0;
+      lreq.reg_read[0] <= 1'b0;
+      lreq.status[0] <= CPL_SC;
       desc_valid <= 1'b0;
       pend_inc <= 1'b0;
       pend_drop <= 1'b0;
@@ -372,17 +372,17 @@ module nk_xlat_route
       err <= '0;
       cnt <= '0;
     end else begin
-      fp.valid <= valid && fwd_now;
-      fp.sop <= sop;
-      fp.eop <= eop;
-      fp.bad <= valid && fwd_now && eop && bad;
-      fp.tracked <= valid && eop && trk_now && !bad;
-      np.valid <= start && route == RT_NP;
-      regs.valid <= start && (route == RT_REG_WR || route == RT_REG_RD);
-      regs.write <= (route == RT_REG_WR);
-      lreq.valid <= start && (route == RT_LOCAL || route == RT_REG_RD);
-      lreq.reg_read <= (route == RT_REG_RD);
-      lreq.status <= (route == RT_REG_RD) ? CPL_SC : local_status;
+      fp.valid[0] <= valid && fwd_now;
+      fp.sop[0] <= sop;
+      fp.eop[0] <= eop;
+      fp.bad[0] <= valid && fwd_now && eop && bad;
+      fp.tracked[0] <= valid && eop && trk_now && !bad;
+      np.valid[0] <= start && route == RT_NP;
+      regs.valid[0] <= start && (route == RT_REG_WR || route == RT_REG_RD);
+      regs.write[0] <= (route == RT_REG_WR);
+      lreq.valid[0] <= start && (route == RT_LOCAL || route == RT_REG_RD);
+      lreq.reg_read[0] <= (route == RT_REG_RD);
+      lreq.status[0] <= (route == RT_REG_RD) ? CPL_SC : local_status;
       desc_valid <= valid && eop && trk_now && !bad;
       pend_inc <= start && track_now;
       pend_drop <= valid && eop && trk_now && bad;
@@ -409,18 +409,18 @@ module nk_xlat_route
   end
 
   always_ff @(posedge clk) begin
-    fp.data <= sop ? {data[DATA_W-1:HDR_W], new_hdr} : data;
-    fp.dw_count <= dw_count;
-    fp.payload_dw <= payload_dw;
-    fp.pfx <= (valid && sop && fwd_now) ? new_pfx : '0;
-    np.hdr <= new_hdr;
-    np.orig_req_id <= hdr.req_id;
-    np.orig_tag <= hdr.tag;
-    np.pfx <= new_pfx;
-    regs.addr <= hdr.addr[REG_ADDR_W-1:3];
-    regs.strb <= reg_strb;
-    regs.wdata <= reg_wdata;
-    lreq.hdr <= hdr;
+    fp.data[0] <= sop ? {data[DATA_W-1:HDR_W], new_hdr} : data;
+    fp.dw_count[0] <= dw_count;
+    fp.payload_dw[0] <= payload_dw;
+    fp.pfx[0] <= (valid && sop && fwd_now) ? new_pfx : '0;
+    np.hdr[0] <= new_hdr;
+    np.orig_req_id[0] <= hdr.req_id;
+    np.orig_tag[0] <= hdr.tag;
+    np.pfx[0] <= new_pfx;
+    regs.addr[0] <= hdr.addr[REG_ADDR_W-1:3];
+    regs.strb[0] <= reg_strb;
+    regs.wdata[0] <= reg_wdata;
+    lreq.hdr[0] <= hdr;
   end
 
   // descriptor fields stay zero without the tracker

@@ -106,22 +106,22 @@ module nk_local_req
       stage_fields <= '0;
       stage_upper_dw <= 1'b0;
     end else begin
-      stage_valid <= lreq.valid;
-      if (lreq.valid) begin
-        stage_fields.with_data <= lreq.reg_read;
-        stage_fields.status <= lreq.reg_read ? CPL_SC : lreq.status;
-        stage_fields.req_id <= lreq.hdr.req_id;
-        stage_fields.tag <= lreq.hdr.tag;
-        stage_fields.tc <= lreq.hdr.tc;
-        stage_fields.attr <= lreq.hdr.attr;
+      stage_valid <= lreq.valid[0];
+      if (lreq.valid[0]) begin
+        stage_fields.with_data <= lreq.reg_read[0];
+        stage_fields.status <= lreq.reg_read[0] ? CPL_SC : lreq.status[0];
+        stage_fields.req_id <= lreq.hdr[0].req_id;
+        stage_fields.tag <= lreq.hdr[0].tag;
+        stage_fields.tc <= lreq.hdr[0].tc;
+        stage_fields.attr <= lreq.hdr[0].attr;
         stage_fields.byte_count <= request_byte_count(
-            lreq.hdr.fmt_type, lreq.hdr.length, lreq.hdr.first_be, lreq.hdr.last_be
+            lreq.hdr[0].fmt_type, lreq.hdr[0].length, lreq.hdr[0].first_be, lreq.hdr[0].last_be
         );
         stage_fields.lower_addr <= request_lower_addr(
-            lreq.hdr.fmt_type, lreq.hdr.addr[6:2], lreq.hdr.first_be
+            lreq.hdr[0].fmt_type, lreq.hdr[0].addr[6:2], lreq.hdr[0].first_be
         );
-        stage_fields.data_dw <= !lreq.reg_read ? 2'd0 : (lreq.hdr.length == 10'd2) ? 2'd2 : 2'd1;
-        stage_upper_dw <= lreq.hdr.addr[2];
+        stage_fields.data_dw <= !lreq.reg_read[0] ? 2'd0 : (lreq.hdr[0].length == 10'd2) ? 2'd2 : 2'd1;
+        stage_upper_dw <= lreq.hdr[0].addr[2];
       end
     end
   end

@@ -202,13 +202,13 @@ module nk_msix
   // masked in the output register. An offered message that LP does not take is dropped when
   // its vector will be masked in the next cycle. Either way the vector is owed again, one
   // cycle later, so that the mask write decode does not reach the owed bits.
-  assign out_free = !lp.valid || lp.ready;
+  assign out_free = !lp.valid[0] || lp.ready;
   assign pick_live = pick_valid_q && vec_open[pick_vec_q];
   assign pick_free = !pick_live || out_free;
   assign pick_load = pick_live && out_free && vec_open_next[pick_vec_q];
   assign pick_withdraw = pick_valid_q && pick_free && !pick_load;
-  assign out_keep = lp.valid && !lp.ready && vec_open_next[out_vec_q];
-  assign out_withdraw = lp.valid && !lp.ready && !vec_open_next[out_vec_q];
+  assign out_keep = lp.valid[0] && !lp.ready && vec_open_next[out_vec_q];
+  assign out_withdraw = lp.valid[0] && !lp.ready && !vec_open_next[out_vec_q];
 
   // the output register is free after a withdrawal but keeps out_vec_q for a cycle
   always_comb begin
@@ -268,27 +268,27 @@ module nk_msix
   // The beat is loaded whenever the register is free, so the mask only reaches valid.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      lp.valid  <= 1'b0;
-      lp.data   <= '0;
+      lp.valid[0]  <= 1'b0;
+      lp.data[0]   <= '0;
       out_vec_q <= '0;
     end else begin
-      lp.valid <= pick_load || out_keep;
+      lp.valid[0] <= pick_load || out_keep;
       if (out_free && pick_valid_q) out_vec_q <= pick_vec_q;
       if (build_load) begin
-        lp.data <= '0;
-        lp.data[HDR_W-1:0] <= msg_hdr;
-        lp.data[HDR_W+:32] <= msg_data[build_vec];
+        lp.data[0] <= '0;
+        lp.data[0][HDR_W-1:0] <= msg_hdr;
+        lp.data[0][HDR_W+:32] <= msg_data[build_vec];
       end
     end
   end
 
-  assign lp.sop = 1'b1;
-  assign lp.eop = 1'b1;
-  assign lp.dw_count = DW_CNT_W'(HDR_SLOT_DW + 1);
-  assign lp.payload_dw = 11'd1;
-  assign lp.bad = 1'b0;
-  assign lp.tracked = 1'b0;
-  assign lp.pfx = '0;
+  assign lp.sop[0] = 1'b1;
+  assign lp.eop[0] = 1'b1;
+  assign lp.dw_count[0] = DW_CNT_W'(HDR_SLOT_DW + 1);
+  assign lp.payload_dw[0] = 11'd1;
+  assign lp.bad[0] = 1'b0;
+  assign lp.tracked[0] = 1'b0;
+  assign lp.pfx[0] = '0;
 
   // Pending bits. A masked pick and a withdrawn message are owed again only later, so they
   // show here too. The output register never holds a masked vector.

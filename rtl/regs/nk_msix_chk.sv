@@ -73,8 +73,8 @@ bind nk_msix nk_msix_chk u_chk (
     .pick_valid(pick_valid_q),
     .pick_vec(pick_vec_q),
     .out_vec(out_vec_q),
-    .lp_valid(lp.valid),
+    .lp_valid(lp.valid[0]),
     .lp_ready(lp.ready),
-    .lp_beat(lp.data[HDR_W+31:0]),
+    .lp_beat(lp.data[0][HDR_W+31:0]),
     .table_write(write_en && write_qword >= QW_TABLE && write_qword < QW_PBA)
 );

@@ -110,18 +110,18 @@ module nk_regs
   logic [NUM_SIDES-1:0][63:0] acc_wdata;
   logic [NUM_SIDES-1:0][63:0] rdata;
 
-  assign acc_valid[SIDE_H] = reg_h.valid;
-  assign acc_write[SIDE_H] = reg_h.write;
-  assign acc_addr[SIDE_H] = reg_h.addr;
-  assign acc_strb[SIDE_H] = reg_h.strb;
-  assign acc_wdata[SIDE_H] = reg_h.wdata;
-  assign acc_valid[SIDE_C] = reg_c.valid;
-  assign acc_write[SIDE_C] = reg_c.write;
-  assign acc_addr[SIDE_C] = reg_c.addr;
-  assign acc_strb[SIDE_C] = reg_c.strb;
-  assign acc_wdata[SIDE_C] = reg_c.wdata;
-  assign reg_h.rdata = rdata[SIDE_H];
-  assign reg_c.rdata = rdata[SIDE_C];
+  assign acc_valid[SIDE_H] = reg_h.valid[0];
+  assign acc_write[SIDE_H] = reg_h.write[0];
+  assign acc_addr[SIDE_H] = reg_h.addr[0];
+  assign acc_strb[SIDE_H] = reg_h.strb[0];
+  assign acc_wdata[SIDE_H] = reg_h.wdata[0];
+  assign acc_valid[SIDE_C] = reg_c.valid[0];
+  assign acc_write[SIDE_C] = reg_c.write[0];
+  assign acc_addr[SIDE_C] = reg_c.addr[0];
+  assign acc_strb[SIDE_C] = reg_c.strb[0];
+  assign acc_wdata[SIDE_C] = reg_c.wdata[0];
+  assign reg_h.rdata[0] = rdata[SIDE_H];
+  assign reg_c.rdata[0] = rdata[SIDE_C];
 
   // decode
   route_e route[NUM_SIDES];

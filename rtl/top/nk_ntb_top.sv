@@ -365,10 +365,10 @@ module nk_ntb_top
   // completions are counted where the trackers forward or drop them
   always_comb begin
     cnt_h = cnt_xlat_h;
-    cnt_h.fwd_cpl = fc_to_c.valid && fc_to_c.sop;
+    cnt_h.fwd_cpl = fc_to_c.valid[0] && fc_to_c.sop[0];
     cnt_h.drop_cpl = cr_npt_h.cpl_hdr != '0;
     cnt_c = cnt_xlat_c;
-    cnt_c.fwd_cpl = fc_to_h.valid && fc_to_h.sop;
+    cnt_c.fwd_cpl = fc_to_h.valid[0] && fc_to_h.sop[0];
     cnt_c.drop_cpl = cr_npt_c.cpl_hdr != '0;
   end
 
@@ -414,7 +414,7 @@ module nk_ntb_top
       .clk(clk),
       .rst_n(rst_n),
       .lreq(lreq_h),
-      .reg_rdata(reg_h.rdata),
+      .reg_rdata(reg_h.rdata[0]),
       .tmo(tmo_h),
       .refuse(refuse_h),
       .contained(contained[SIDE_H]),
@@ -428,7 +428,7 @@ module nk_ntb_top
       .clk(clk),
       .rst_n(rst_n),
       .lreq(lreq_c),
-      .reg_rdata(reg_c.rdata),
+      .reg_rdata(reg_c.rdata[0]),
       .tmo(tmo_c),
       .refuse(refuse_c),
       .contained(contained[SIDE_C]),
@@ -494,15 +494,15 @@ module nk_ntb_top
   );
 
   // C TX carries no log records
-  assign lp_log_to_c.valid = 1'b0;
-  assign lp_log_to_c.sop = 1'b0;
-  assign lp_log_to_c.eop = 1'b0;
-  assign lp_log_to_c.data = '0;
-  assign lp_log_to_c.dw_count = '0;
-  assign lp_log_to_c.payload_dw = '0;
-  assign lp_log_to_c.bad = 1'b0;
-  assign lp_log_to_c.tracked = 1'b0;
-  assign lp_log_to_c.pfx = '0;
+  assign lp_log_to_c.valid[0] = 1'b0;
+  assign lp_log_to_c.sop[0] = 1'b0;
+  assign lp_log_to_c.eop[0] = 1'b0;
+  assign lp_log_to_c.data[0] = '0;
+  assign lp_log_to_c.dw_count[0] = '0;
+  assign lp_log_to_c.payload_dw[0] = '0;
+  assign lp_log_to_c.bad[0] = 1'b0;
+  assign lp_log_to_c.tracked[0] = 1'b0;
+  assign lp_log_to_c.pfx[0] = '0;
 
   nk_tx_frame u_txf_h (
       .clk(clk),
@@ -691,15 +691,15 @@ module nk_ntb_top
     assign desc_left = 1'b0;
     assign irq_trk = '0;
     assign csr_trk.rdata = '0;
-    assign lp_log_to_h.valid = 1'b0;
-    assign lp_log_to_h.sop = 1'b0;
-    assign lp_log_to_h.eop = 1'b0;
-    assign lp_log_to_h.data = '0;
-    assign lp_log_to_h.dw_count = '0;
-    assign lp_log_to_h.payload_dw = '0;
-    assign lp_log_to_h.bad = 1'b0;
-    assign lp_log_to_h.tracked = 1'b0;
-    assign lp_log_to_h.pfx = '0;
+    assign lp_log_to_h.valid[0] = 1'b0;
+    assign lp_log_to_h.sop[0] = 1'b0;
+    assign lp_log_to_h.eop[0] = 1'b0;
+    assign lp_log_to_h.data[0] = '0;
+    assign lp_log_to_h.dw_count[0] = '0;
+    assign lp_log_to_h.payload_dw[0] = '0;
+    assign lp_log_to_h.bad[0] = 1'b0;
+    assign lp_log_to_h.tracked[0] = 1'b0;
+    assign lp_log_to_h.pfx[0] = '0;
   end
 
 endmodule

@@ -451,15 +451,15 @@ module nk_logwr
   logic [LIM_W-1:0] beat_slots;
   logic [RING_IDX_W-1:0] tlp_end;
 
-  assign lp.valid = out_valid;
-  assign lp.sop = out_sop;
-  assign lp.eop = out_eop;
-  assign lp.data = out_data;
-  assign lp.dw_count = out_dw_count;
-  assign lp.payload_dw = out_payload_dw;
-  assign lp.bad = 1'b0;
-  assign lp.tracked = 1'b0;
-  assign lp.pfx = '0;
+  assign lp.valid[0] = out_valid;
+  assign lp.sop[0] = out_sop;
+  assign lp.eop[0] = out_eop;
+  assign lp.data[0] = out_data;
+  assign lp.dw_count[0] = out_dw_count;
+  assign lp.payload_dw[0] = out_payload_dw;
+  assign lp.bad[0] = 1'b0;
+  assign lp.tracked[0] = 1'b0;
+  assign lp.pfx[0] = '0;
 
   assign out_load = !out_valid || lp.ready;
 
@@ -596,9 +596,9 @@ module nk_logwr
       ring_prod  <= '0;
       epoch_done <= '0;
     end else begin
-      if (lp.valid && lp.ready && out_prod_valid) ring_prod[out_guest] <= out_prod;
+      if (lp.valid[0] && lp.ready && out_prod_valid) ring_prod[out_guest] <= out_prod;
       epoch_done <= '0;
-      epoch_done[close_guest] <= lp.valid && lp.ready && out_crec;
+      epoch_done[close_guest] <= lp.valid[0] && lp.ready && out_crec;
     end
   end
 

@@ -41,7 +41,7 @@ module nk_logwr_chk
 
   always_ff @(posedge clk) begin
     if (!rst_n) in_tlp <= 1'b0;
-    else if (lp.valid && lp.ready) in_tlp <= !lp.eop;
+    else if (lp.valid[0] && lp.ready) in_tlp <= !lp.eop[0];
   end
 
   always_comb begin
@@ -57,22 +57,22 @@ module nk_logwr_chk
 
   a_lp_held :
   assert property (@(posedge clk) disable iff (!rst_n)
-      rst_n && lp.valid && !lp.ready |=> lp.valid && $stable(
-      lp.data
+      rst_n && lp.valid[0] && !lp.ready |=> lp.valid[0] && $stable(
+      lp.data[0]
   ) && $stable(
-      lp.sop
+      lp.sop[0]
   ) && $stable(
-      lp.eop
+      lp.eop[0]
   ) && $stable(
-      lp.dw_count
+      lp.dw_count[0]
   ));
 
   a_lp_framing :
-  assert property (@(posedge clk) disable iff (!rst_n) lp.valid |-> lp.sop == !in_tlp);
+  assert property (@(posedge clk) disable iff (!rst_n) lp.valid[0] |-> lp.sop[0] == !in_tlp);
 
   a_lp_payload :
   assert property (@(posedge clk) disable iff (!rst_n)
-      lp.valid && lp.sop |-> {lp.payload_dw, 2'b00} <= size_code_bytes(
+      lp.valid[0] && lp.sop[0] |-> {lp.payload_dw[0], 2'b00} <= size_code_bytes(
       max_payload
   ));
 
@@ -122,9 +122,9 @@ module nk_logwr_chk
     logic pidx_taken;
     logic crec_taken;
 
-    assign pidx_taken = lp.valid && lp.ready && lp.sop && !out_record && !out_crec
+    assign pidx_taken = lp.valid[0] && lp.ready && lp.sop[0] && !out_record && !out_crec
         && out_guest == GUEST_W'(g);
-    assign crec_taken = lp.valid && lp.ready && out_crec && out_guest == GUEST_W'(g);
+    assign crec_taken = lp.valid[0] && lp.ready && out_crec && out_guest == GUEST_W'(g);
 
     always_ff @(posedge clk) begin
       if (!rst_n) begin

@@ -91,8 +91,8 @@ module nk_trk_core #(
   ) u_fifo (
       .clk(clk),
       .rst_n(rst_n),
-      .push(desc.valid),
-      .push_data({desc.guest, desc.key, desc.page, desc.parity}),
+      .push(desc.valid[0]),
+      .push_data({desc.guest[0], desc.key[0], desc.page[0], desc.parity[0]}),
       .issue(fifo_issue),
       .issue_valid(fifo_valid),
       .issue_data(fifo_data),

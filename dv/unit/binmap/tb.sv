@@ -59,17 +59,17 @@ module tb;
 
   // inputs from the environment, to the core under test only
   function automatic void apply(virtual nk_desc_if d, virtual nk_trk_if t, input drive_t v);
-    d.valid = v.desc_valid;
-    d.guest = guest_of(v.desc_key);
-    d.key = v.desc_key[KEY_W-1:0];
-    d.page = v.desc_page;
-    d.parity = v.desc_parity;
-    d.pend_inc = 1'b0;
-    d.pend_inc_guest = '0;
-    d.pend_inc_parity = 1'b0;
-    d.pend_drop = 1'b0;
-    d.pend_drop_guest = '0;
-    d.pend_drop_parity = 1'b0;
+    d.valid[0] = v.desc_valid;
+    d.guest[0] = guest_of(v.desc_key);
+    d.key[0] = v.desc_key[KEY_W-1:0];
+    d.page[0] = v.desc_page;
+    d.parity[0] = v.desc_parity;
+    d.pend_inc[0] = 1'b0;
+    d.pend_inc_guest[0] = '0;
+    d.pend_inc_parity[0] = 1'b0;
+    d.pend_drop[0] = 1'b0;
+    d.pend_drop_guest[0] = '0;
+    d.pend_drop_parity[0] = 1'b0;
     d.pipe_busy = '0;
     t.enable = v.enable;
     t.ovf_sticky = v.ovf_sticky;
@@ -255,9 +255,9 @@ module tb;
       if (!scratch.map.exists(key) && scratch.find_slot(key) >= 0) begin
         desc_t d;
         bit allocated;
-        d.key = key;
-        d.page = 0;
-        d.parity = 0;
+        d.key[0] = key;
+        d.page[0] = 0;
+        d.parity[0] = 0;
         void'(scratch.set_page(d, allocated));
         keys.push_back(key);
       end

@@ -188,40 +188,40 @@ module tb;
     egq_tlp tlp;
     forever begin
       if (!box.try_get(tlp)) begin
-        vif.valid <= 1'b0;
-        vif.sop <= 1'b0;
-        vif.eop <= 1'b0;
-        vif.bad <= 1'b0;
-        vif.tracked <= 1'b0;
+        vif.valid[0] <= 1'b0;
+        vif.sop[0] <= 1'b0;
+        vif.eop[0] <= 1'b0;
+        vif.bad[0] <= 1'b0;
+        vif.tracked[0] <= 1'b0;
         box.get(tlp);
         @(negedge clk);
       end
       while (!rx_credit_ok(
           tlp
       )) begin
-        vif.valid <= 1'b0;
+        vif.valid[0] <= 1'b0;
         @(negedge clk);
       end
       rx_credit_take(tlp);
       for (int unsigned k = 0; k < tlp.beats.size() + tlp.extra_beats.size(); k++) begin
         bit last;
         last = (k == tlp.beats.size() + tlp.extra_beats.size() - 1);
-        vif.valid <= 1'b1;
-        vif.sop <= (k == 0);
-        vif.eop <= last;
+        vif.valid[0] <= 1'b1;
+        vif.sop[0] <= (k == 0);
+        vif.eop[0] <= last;
         // FC and the later beats of a write carry stray prefix state, which must not leave
-        vif.pfx <= (k == 0 && tlp.kind == K_FP) ? tlp.pfx : junk_pfx();
-        vif.data <= (k < tlp.beats.size()) ? tlp.beats[k] : tlp.extra_beats[k-tlp.beats.size()];
-        vif.dw_count <= (k < tlp.beats.size()) ? tlp.dw_counts[k] : DW_CNT_W'(BEAT_DW);
-        vif.payload_dw <= 11'(tlp.payload_dw);
-        vif.bad <= last && tlp.bad;
-        vif.tracked <= last && tlp.tracked;
+        vif.pfx[0] <= (k == 0 && tlp.kind == K_FP) ? tlp.pfx : junk_pfx();
+        vif.data[0] <= (k < tlp.beats.size()) ? tlp.beats[k] : tlp.extra_beats[k-tlp.beats.size()];
+        vif.dw_count[0] <= (k < tlp.beats.size()) ? tlp.dw_counts[k] : DW_CNT_W'(BEAT_DW);
+        vif.payload_dw[0] <= 11'(tlp.payload_dw);
+        vif.bad[0] <= last && tlp.bad;
+        vif.tracked[0] <= last && tlp.tracked;
         @(negedge clk);
       end
       if (stream_gap_max > 0) begin
         int unsigned gap;
         gap = $urandom_range(stream_gap_max);
-        if (gap > 0) vif.valid <= 1'b0;
+        if (gap > 0) vif.valid[0] <= 1'b0;
         repeat (gap) @(negedge clk);
       end
     end
@@ -231,22 +231,22 @@ module tb;
     egq_tlp tlp;
     forever begin
       if (!np_box.try_get(tlp)) begin
-        vnp.valid <= 1'b0;
+        vnp.valid[0] <= 1'b0;
         np_box.get(tlp);
         @(negedge clk);
       end
       while (!rx_credit_ok(
           tlp
       )) begin
-        vnp.valid <= 1'b0;
+        vnp.valid[0] <= 1'b0;
         @(negedge clk);
       end
       rx_credit_take(tlp);
-      vnp.valid <= 1'b1;
-      vnp.hdr <= tlp.beats[0][HDR_W-1:0];
-      vnp.orig_req_id <= tlp.orig_req_id;
-      vnp.orig_tag <= tlp.orig_tag;
-      vnp.pfx <= tlp.pfx;
+      vnp.valid[0] <= 1'b1;
+      vnp.hdr[0] <= tlp.beats[0][HDR_W-1:0];
+      vnp.orig_req_id[0] <= tlp.orig_req_id;
+      vnp.orig_tag[0] <= tlp.orig_tag;
+      vnp.pfx[0] <= tlp.pfx;
       @(negedge clk);
     end
   endtask
@@ -274,7 +274,7 @@ module tb;
     egq_tlp tlp;
     forever begin
       if (!box.try_get(tlp)) begin
-        vif.valid <= 1'b0;
+        vif.valid[0] <= 1'b0;
         box.get(tlp);
         @(negedge clk);
       end
@@ -283,19 +283,19 @@ module tb;
           while ($urandom_range(
               99
           ) < log_gap_percent) begin
-            vif.valid <= 1'b0;
+            vif.valid[0] <= 1'b0;
             @(negedge clk);
           end
         end
-        vif.valid <= 1'b1;
-        vif.sop <= (k == 0);
-        vif.eop <= (k == tlp.beats.size() - 1);
-        vif.data <= tlp.beats[k];
-        vif.dw_count <= tlp.dw_counts[k];
-        vif.payload_dw <= 11'(tlp.payload_dw);
-        vif.bad <= 1'b0;
-        vif.tracked <= 1'b0;
-        vif.pfx <= junk_pfx();
+        vif.valid[0] <= 1'b1;
+        vif.sop[0] <= (k == 0);
+        vif.eop[0] <= (k == tlp.beats.size() - 1);
+        vif.data[0] <= tlp.beats[k];
+        vif.dw_count[0] <= tlp.dw_counts[k];
+        vif.payload_dw[0] <= 11'(tlp.payload_dw);
+        vif.bad[0] <= 1'b0;
+        vif.tracked[0] <= 1'b0;
+        vif.pfx[0] <= junk_pfx();
         @(posedge clk);
         while (!vif.ready) @(posedge clk);
         @(negedge clk);
@@ -362,34 +362,34 @@ module tb;
       egq_tlp fresh[$];
       egq_tlp tlp;
       fresh.delete();
-      if (vfp.valid && vfp.sop) begin
-        tlp = lookup(vfp.data, "fp write");
+      if (vfp.valid[0] && vfp.sop[0]) begin
+        tlp = lookup(vfp.data[0], "fp write");
         if (tlp != null) fresh.push_back(tlp);
         fp_written++;
       end
-      if (vfc.valid && vfc.sop) begin
-        tlp = lookup(vfc.data, "fc write");
+      if (vfc.valid[0] && vfc.sop[0]) begin
+        tlp = lookup(vfc.data[0], "fc write");
         if (tlp != null) fresh.push_back(tlp);
         fc_written++;
       end
-      if (vlog.valid && vlog.ready) begin
-        if (vlog.sop) begin
-          log_open = lookup(vlog.data, "lp_log write");
+      if (vlog.valid[0] && vlog.ready) begin
+        if (vlog.sop[0]) begin
+          log_open = lookup(vlog.data[0], "lp_log write");
           if (log_open != null) fresh.push_back(log_open);
           lp_written++;
         end
-        if (vlog.eop && log_open != null) log_open.complete_cycle = cycle;
+        if (vlog.eop[0] && log_open != null) log_open.complete_cycle = cycle;
       end
-      if (vmsg.valid && vmsg.ready) begin
-        tlp = lookup(vmsg.data, "lp_msg write");
+      if (vmsg.valid[0] && vmsg.ready) begin
+        tlp = lookup(vmsg.data[0], "lp_msg write");
         if (tlp != null) begin
           fresh.push_back(tlp);
           tlp.complete_cycle = cycle;
         end
         lp_written++;
       end
-      if (vnp.valid) begin
-        tlp = lookup({384'b0, vnp.hdr}, "np write");
+      if (vnp.valid[0]) begin
+        tlp = lookup({384'b0, vnp.hdr[0]}, "np write");
         if (tlp != null) fresh.push_back(tlp);
       end
       if (vlc.valid && vlc.ready) begin
@@ -707,7 +707,7 @@ module tb;
     if (trace && rst_n) begin
       $display(
           "%0d: fp v%b s%b e%b | tx v%b s%b e%b t%0d d%0d | hdr_ok %b avail %0d/%0d/%0d | pins v%b s%b e%b n%b id %h",
-          cycle, vfp.valid, vfp.sop, vfp.eop, vtx.valid, vtx.sop, vtx.eop, vtx.cr_type,
+          cycle, vfp.valid[0], vfp.sop[0], vfp.eop[0], vtx.valid, vtx.sop, vtx.eop, vtx.cr_type,
           vtx.cr_data, vtx.hdr_ok, vtx.data_avail[0], vtx.data_avail[1], vtx.data_avail[2],
           tx_valid[side], tx_sop[side], tx_eop[side], tx_nullify[side], tx_data[side][127:96]);
     end
@@ -838,47 +838,47 @@ module tb;
   task automatic init_port(virtual nk_qwr_if f, virtual nk_qwr_if c, virtual nk_qwr_if l,
                            virtual nk_qwr_if m, virtual nk_npwr_if n, virtual nk_lcwr_if q,
                            virtual nk_tag_if t);
-    f.valid = 1'b0;
-    f.sop = 1'b0;
-    f.eop = 1'b0;
-    f.bad = 1'b0;
-    f.tracked = 1'b0;
-    f.data = '0;
-    f.dw_count = '0;
-    f.payload_dw = '0;
-    f.pfx = '0;
-    c.valid = 1'b0;
-    c.sop = 1'b0;
-    c.eop = 1'b0;
-    c.bad = 1'b0;
-    c.tracked = 1'b0;
-    c.data = '0;
-    c.dw_count = '0;
-    c.payload_dw = '0;
-    c.pfx = '0;
-    l.valid = 1'b0;
-    l.sop = 1'b0;
-    l.eop = 1'b0;
-    l.bad = 1'b0;
-    l.tracked = 1'b0;
-    l.data = '0;
-    l.dw_count = '0;
-    l.payload_dw = '0;
-    l.pfx = '0;
-    m.valid = 1'b0;
-    m.sop = 1'b0;
-    m.eop = 1'b0;
-    m.bad = 1'b0;
-    m.tracked = 1'b0;
-    m.data = '0;
-    m.dw_count = '0;
-    m.payload_dw = '0;
-    m.pfx = '0;
-    n.valid = 1'b0;
-    n.hdr = '0;
-    n.orig_req_id = '0;
-    n.orig_tag = '0;
-    n.pfx = '0;
+    f.valid[0] = 1'b0;
+    f.sop[0] = 1'b0;
+    f.eop[0] = 1'b0;
+    f.bad[0] = 1'b0;
+    f.tracked[0] = 1'b0;
+    f.data[0] = '0;
+    f.dw_count[0] = '0;
+    f.payload_dw[0] = '0;
+    f.pfx[0] = '0;
+    c.valid[0] = 1'b0;
+    c.sop[0] = 1'b0;
+    c.eop[0] = 1'b0;
+    c.bad[0] = 1'b0;
+    c.tracked[0] = 1'b0;
+    c.data[0] = '0;
+    c.dw_count[0] = '0;
+    c.payload_dw[0] = '0;
+    c.pfx[0] = '0;
+    l.valid[0] = 1'b0;
+    l.sop[0] = 1'b0;
+    l.eop[0] = 1'b0;
+    l.bad[0] = 1'b0;
+    l.tracked[0] = 1'b0;
+    l.data[0] = '0;
+    l.dw_count[0] = '0;
+    l.payload_dw[0] = '0;
+    l.pfx[0] = '0;
+    m.valid[0] = 1'b0;
+    m.sop[0] = 1'b0;
+    m.eop[0] = 1'b0;
+    m.bad[0] = 1'b0;
+    m.tracked[0] = 1'b0;
+    m.data[0] = '0;
+    m.dw_count[0] = '0;
+    m.payload_dw[0] = '0;
+    m.pfx[0] = '0;
+    n.valid[0] = 1'b0;
+    n.hdr[0] = '0;
+    n.orig_req_id[0] = '0;
+    n.orig_tag[0] = '0;
+    n.pfx[0] = '0;
     q.valid = 1'b0;
     q.hdr = '0;
     q.data = '0;

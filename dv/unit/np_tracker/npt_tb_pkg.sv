@@ -951,33 +951,33 @@ package npt_tb_pkg;
       exp_fc = '{default: 0};
       if (model.exp_fc.exists(cycle)) exp_fc = model.exp_fc[cycle];
       model.exp_fc.delete(cycle);
-      if (fc.valid !== exp_fc.valid) begin
-        error($sformatf("fc.valid %b, model %b", fc.valid, exp_fc.valid));
+      if (fc.valid[0] !== exp_fc.valid) begin
+        error($sformatf("fc.valid[0] %b, model %b", fc.valid[0], exp_fc.valid));
       end else if (exp_fc.valid) begin
-        if (fc.sop !== exp_fc.sop || fc.eop !== exp_fc.eop || fc.bad !== exp_fc.bad ||
-            fc.dw_count !== exp_fc.dw_count || fc.payload_dw !== exp_fc.payload_dw)
+        if (fc.sop[0] !== exp_fc.sop || fc.eop[0] !== exp_fc.eop || fc.bad[0] !== exp_fc.bad ||
+            fc.dw_count[0] !== exp_fc.dw_count || fc.payload_dw[0] !== exp_fc.payload_dw)
           error($sformatf(
                 "fc beat sop %b eop %b bad %b dw %0d pdw %0d, model %b %b %b %0d %0d",
-                fc.sop,
-                fc.eop,
-                fc.bad,
-                fc.dw_count,
-                fc.payload_dw,
+                fc.sop[0],
+                fc.eop[0],
+                fc.bad[0],
+                fc.dw_count[0],
+                fc.payload_dw[0],
                 exp_fc.sop,
                 exp_fc.eop,
                 exp_fc.bad,
                 exp_fc.dw_count,
                 exp_fc.payload_dw
                 ));
-        if (fc.data !== exp_fc.data)
-          error($sformatf("fc data differs, header %h, model %h", fc.data[127:0], exp_fc.data[127:0]
+        if (fc.data[0] !== exp_fc.data)
+          error($sformatf("fc data differs, header %h, model %h", fc.data[0][127:0], exp_fc.data[127:0]
                 ));
-        if (fc.tracked !== 1'b0) error("fc.tracked set");
+        if (fc.tracked[0] !== 1'b0) error("fc.tracked[0] set");
         fc_beats++;
-        if (fc.sop) begin
+        if (fc.sop[0]) begin
           int unsigned latency;
           fc_sops++;
-          fc_payload_bytes += 4 * fc.payload_dw;
+          fc_payload_bytes += 4 * fc.payload_dw[0];
           if (model.fwd_entry_cycles.size() == 0) begin
             error("fc header without a completion");
           end else begin
@@ -1097,17 +1097,17 @@ package npt_tb_pkg;
       if (sending.size() > 0) begin
         beat = sending.pop_front();
       end
-      ing.valid = beat.valid;
-      ing.sop = beat.sop;
-      ing.eop = beat.eop;
-      ing.data = beat.data;
-      ing.dw_count = beat.dw_count;
-      ing.bad = beat.bad;
-      ing.hdr = beat.hdr;
-      ing.payload_dw = beat.payload_dw;
-      ing.hdr_err = beat.hdr_err;
-      ing.hdr_err_type = beat.hdr_err_type;
-      ing.reg_hit = 1'b0;
+      ing.valid[0] = beat.valid;
+      ing.sop[0] = beat.sop;
+      ing.eop[0] = beat.eop;
+      ing.data[0] = beat.data;
+      ing.dw_count[0] = beat.dw_count;
+      ing.bad[0] = beat.bad;
+      ing.hdr[0] = beat.hdr;
+      ing.payload_dw[0] = beat.payload_dw;
+      ing.hdr_err[0] = beat.hdr_err;
+      ing.hdr_err_type[0] = beat.hdr_err_type;
+      ing.reg_hit[0] = 1'b0;
       ing.parity = 1'b0;
 
       tk = '{default: 0};
@@ -1165,11 +1165,11 @@ package npt_tb_pkg;
 
     // idle inputs, for the cycles in reset
     function void idle();
-      ing.valid = 1'b0;
-      ing.sop = 1'b0;
-      ing.eop = 1'b0;
-      ing.hdr = '0;
-      ing.hdr_err = 1'b0;
+      ing.valid[0] = 1'b0;
+      ing.sop[0] = 1'b0;
+      ing.eop[0] = 1'b0;
+      ing.hdr[0] = '0;
+      ing.hdr_err[0] = 1'b0;
       tag_port.take = 1'b0;
       tmo.ready = 1'b1;
       csr.req = '0;

@@ -180,7 +180,7 @@ module tb;
       .clk(clk),
       .rst_n(rst_n),
       .lreq(lreq_h),
-      .reg_rdata(reg_h.rdata),
+      .reg_rdata(reg_h.rdata[0]),
       .tmo(tmo_h),
       .refuse(refuse_h),
       .contained(lreq_contained),
@@ -368,16 +368,16 @@ module tb;
 
   always @(posedge clk) begin
     if (rst_n) begin
-      if (lp_h.valid && lp_h.ready) begin
-        msg_h.push_back(lp_h.data);
+      if (lp_h.valid[0] && lp_h.ready) begin
+        msg_h.push_back(lp_h.data[0]);
         check(
-            lp_h.sop && lp_h.eop && lp_h.dw_count == 5'd5 && lp_h.payload_dw == 11'd1 &&
-                  !lp_h.bad && !lp_h.tracked,
+            lp_h.sop[0] && lp_h.eop[0] && lp_h.dw_count[0] == 5'd5 && lp_h.payload_dw[0] == 11'd1 &&
+                  !lp_h.bad[0] && !lp_h.tracked[0],
             "H MSI-X beat framing");
       end
-      if (lp_c.valid && lp_c.ready) begin
-        msg_c.push_back(lp_c.data);
-        check(lp_c.sop && lp_c.eop && lp_c.dw_count == 5'd5 && lp_c.payload_dw == 11'd1,
+      if (lp_c.valid[0] && lp_c.ready) begin
+        msg_c.push_back(lp_c.data[0]);
+        check(lp_c.sop[0] && lp_c.eop[0] && lp_c.dw_count[0] == 5'd5 && lp_c.payload_dw[0] == 11'd1,
               "C MSI-X beat framing");
       end
       if (lc_h.valid && lc_h.ready) begin
@@ -447,35 +447,35 @@ module tb;
                        output logic [63:0] rd_c, input bit lite = 1'b0);
     @(negedge clk);
     if (lite) begin
-      lite_reg_h.valid = a_h.en;
-      lite_reg_h.write = a_h.write;
-      lite_reg_h.addr  = a_h.offset[15:3];
-      lite_reg_h.strb  = a_h.strb;
-      lite_reg_h.wdata = a_h.wdata;
-      lite_reg_c.valid = a_c.en;
-      lite_reg_c.write = a_c.write;
-      lite_reg_c.addr  = a_c.offset[15:3];
-      lite_reg_c.strb  = a_c.strb;
-      lite_reg_c.wdata = a_c.wdata;
+      lite_reg_h.valid[0] = a_h.en;
+      lite_reg_h.write[0] = a_h.write;
+      lite_reg_h.addr[0]  = a_h.offset[15:3];
+      lite_reg_h.strb[0]  = a_h.strb;
+      lite_reg_h.wdata[0] = a_h.wdata;
+      lite_reg_c.valid[0] = a_c.en;
+      lite_reg_c.write[0] = a_c.write;
+      lite_reg_c.addr[0]  = a_c.offset[15:3];
+      lite_reg_c.strb[0]  = a_c.strb;
+      lite_reg_c.wdata[0] = a_c.wdata;
     end else begin
-      reg_h.valid = a_h.en;
-      reg_h.write = a_h.write;
-      reg_h.addr  = a_h.offset[15:3];
-      reg_h.strb  = a_h.strb;
-      reg_h.wdata = a_h.wdata;
-      reg_c.valid = a_c.en;
-      reg_c.write = a_c.write;
-      reg_c.addr  = a_c.offset[15:3];
-      reg_c.strb  = a_c.strb;
-      reg_c.wdata = a_c.wdata;
+      reg_h.valid[0] = a_h.en;
+      reg_h.write[0] = a_h.write;
+      reg_h.addr[0]  = a_h.offset[15:3];
+      reg_h.strb[0]  = a_h.strb;
+      reg_h.wdata[0] = a_h.wdata;
+      reg_c.valid[0] = a_c.en;
+      reg_c.write[0] = a_c.write;
+      reg_c.addr[0]  = a_c.offset[15:3];
+      reg_c.strb[0]  = a_c.strb;
+      reg_c.wdata[0] = a_c.wdata;
     end
     @(negedge clk);
-    rd_h = lite ? lite_reg_h.rdata : reg_h.rdata;
-    rd_c = lite ? lite_reg_c.rdata : reg_c.rdata;
-    reg_h.valid = 1'b0;
-    reg_c.valid = 1'b0;
-    lite_reg_h.valid = 1'b0;
-    lite_reg_c.valid = 1'b0;
+    rd_h = lite ? lite_reg_h.rdata[0] : reg_h.rdata[0];
+    rd_c = lite ? lite_reg_c.rdata[0] : reg_c.rdata[0];
+    reg_h.valid[0] = 1'b0;
+    reg_c.valid[0] = 1'b0;
+    lite_reg_h.valid[0] = 1'b0;
+    lite_reg_c.valid[0] = 1'b0;
   endtask
 
   task automatic write32(input int side, input logic [15:0] offset, input logic [31:0] data);
@@ -528,30 +528,30 @@ module tb;
     cnt_h = '0;
     cnt_c = '0;
     tb_events = '0;
-    reg_h.valid = 1'b0;
-    reg_c.valid = 1'b0;
-    reg_h.write = 1'b0;
-    reg_c.write = 1'b0;
-    reg_h.addr = '0;
-    reg_c.addr = '0;
-    reg_h.strb = '0;
-    reg_c.strb = '0;
-    reg_h.wdata = '0;
-    reg_c.wdata = '0;
-    lite_reg_h.valid = 1'b0;
-    lite_reg_c.valid = 1'b0;
-    lite_reg_h.write = 1'b0;
-    lite_reg_c.write = 1'b0;
-    lite_reg_h.addr = '0;
-    lite_reg_c.addr = '0;
-    lite_reg_h.strb = '0;
-    lite_reg_c.strb = '0;
-    lite_reg_h.wdata = '0;
-    lite_reg_c.wdata = '0;
-    lreq_h.valid = 1'b0;
-    lreq_h.reg_read = 1'b0;
-    lreq_h.status = '0;
-    lreq_h.hdr = '0;
+    reg_h.valid[0] = 1'b0;
+    reg_c.valid[0] = 1'b0;
+    reg_h.write[0] = 1'b0;
+    reg_c.write[0] = 1'b0;
+    reg_h.addr[0] = '0;
+    reg_c.addr[0] = '0;
+    reg_h.strb[0] = '0;
+    reg_c.strb[0] = '0;
+    reg_h.wdata[0] = '0;
+    reg_c.wdata[0] = '0;
+    lite_reg_h.valid[0] = 1'b0;
+    lite_reg_c.valid[0] = 1'b0;
+    lite_reg_h.write[0] = 1'b0;
+    lite_reg_c.write[0] = 1'b0;
+    lite_reg_h.addr[0] = '0;
+    lite_reg_c.addr[0] = '0;
+    lite_reg_h.strb[0] = '0;
+    lite_reg_c.strb[0] = '0;
+    lite_reg_h.wdata[0] = '0;
+    lite_reg_c.wdata[0] = '0;
+    lreq_h.valid[0] = 1'b0;
+    lreq_h.reg_read[0] = 1'b0;
+    lreq_h.status[0] = '0;
+    lreq_h.hdr[0] = '0;
     flush_busy = '0;
     lreq_contained = 1'b0;
     refuse_h.valid = 1'b0;

@@ -340,34 +340,34 @@ module tb;
         beat_t e;
         e = expect_q[cycle];
         expect_q.delete(cycle);
-        check(ing.valid && ing.sop == e.sop && ing.eop == e.eop, "ingress framing");
-        check(ing.bad == e.bad, $sformatf("bad got %0d expected %0d", ing.bad, e.bad));
-        if (!e.bad || e.sop) check(ing.data == e.data, "ingress data");
-        if (e.eop && !e.bad) check(ing.dw_count == e.dw_count, "ingress dw_count");
+        check(ing.valid[0] && ing.sop[0] == e.sop && ing.eop[0] == e.eop, "ingress framing");
+        check(ing.bad[0] == e.bad, $sformatf("bad got %0d expected %0d", ing.bad[0], e.bad));
+        if (!e.bad || e.sop) check(ing.data[0] == e.data, "ingress data");
+        if (e.eop && !e.bad) check(ing.dw_count[0] == e.dw_count, "ingress dw_count");
         if (e.check_hdr) begin
-          check(ing.hdr.kind == e.kind, $sformatf(
-                "kind got %s expected %s", ing.hdr.kind.name(), e.kind.name()));
-          check(ing.payload_dw == e.payload_dw, "payload_dw");
-          check(ing.reg_hit == e.reg_hit, "reg_hit");
-          check(ing.hdr_err == e.hdr_err, $sformatf(
+          check(ing.hdr[0].kind == e.kind, $sformatf(
+                "kind got %s expected %s", ing.hdr[0].kind.name(), e.kind.name()));
+          check(ing.payload_dw[0] == e.payload_dw, "payload_dw");
+          check(ing.reg_hit[0] == e.reg_hit, "reg_hit");
+          check(ing.hdr_err[0] == e.hdr_err, $sformatf(
                 "hdr_err got %0d (%s) expected %0d (%s), header %h",
-                ing.hdr_err,
-                ing.hdr_err_type.name(),
+                ing.hdr_err[0],
+                ing.hdr_err_type[0].name(),
                 e.hdr_err,
                 e.hdr_err_type.name(),
-                ing.data[127:0]
+                ing.data[0][127:0]
                 ));
           if (e.hdr_err)
-            check(ing.hdr_err_type == e.hdr_err_type, $sformatf(
-                  "hdr_err_type got %s expected %s", ing.hdr_err_type.name(), e.hdr_err_type.name()
+            check(ing.hdr_err_type[0] == e.hdr_err_type, $sformatf(
+                  "hdr_err_type got %s expected %s", ing.hdr_err_type[0].name(), e.hdr_err_type.name()
                   ));
           check(ing.parity == e.parity, "parity");
-          if (e.kind inside {TK_MWR, TK_MRD}) check(ing.hdr.addr == e.addr, "address");
-          check(ing.hdr.req_id == 16'h1234 || e.kind inside {TK_CPL, TK_CPL_UNSUP}, "req_id");
+          if (e.kind inside {TK_MWR, TK_MRD}) check(ing.hdr[0].addr == e.addr, "address");
+          check(ing.hdr[0].req_id == 16'h1234 || e.kind inside {TK_CPL, TK_CPL_UNSUP}, "req_id");
         end
         if (e.check_hdr || e.err) begin
-          check(ing.pfx_valid == e.pfx_valid && (!e.pfx_valid || ing.pfx == e.pfx), $sformatf(
-                "ingress prefix got %0d %h expected %0d %h", ing.pfx_valid, ing.pfx, e.pfx_valid,
+          check(ing.pfx_valid[0] == e.pfx_valid && (!e.pfx_valid || ing.pfx[0] == e.pfx), $sformatf(
+                "ingress prefix got %0d %h expected %0d %h", ing.pfx_valid[0], ing.pfx[0], e.pfx_valid,
                 e.pfx));
         end
         check(err.valid == e.err, $sformatf("err.valid got %0d expected %0d", err.valid, e.err));
@@ -379,7 +379,7 @@ module tb;
                 e.pfx));
         end
       end else begin
-        check(!ing.valid && !err.valid, "unexpected ingress beat");
+        check(!ing.valid[0] && !err.valid, "unexpected ingress beat");
       end
     end
   end

@@ -257,9 +257,9 @@ module tb;
 
   task automatic traffic();
     bit [MAX_GUESTS-1:0][1:0] busy;
-    desc.valid <= 1'b0;
-    desc.pend_inc <= 1'b0;
-    desc.pend_drop <= 1'b0;
+    desc.valid[0] <= 1'b0;
+    desc.pend_inc[0] <= 1'b0;
+    desc.pend_drop[0] <= 1'b0;
     if (!rst_n) begin
       inflight.delete();
       queued_descs = 0;
@@ -267,7 +267,7 @@ module tb;
       desc.pipe_busy <= '0;
     end else begin
       // posted header credits cover the pipeline and the descriptor queue
-      if (desc.valid) queued_descs++;
+      if (desc.valid[0]) queued_descs++;
       if (desc_left) queued_descs--;
 
       // a TLP decoded in the cycle that ends now
@@ -308,24 +308,24 @@ module tb;
         int unsigned d;
         d = inflight[i].decode;
         if (cycle + 1 == d + PIPE_PEND_CYCLE && inflight[i].tracked) begin
-          desc.pend_inc <= 1'b1;
-          desc.pend_inc_guest <= GUEST_W'(inflight[i].guest);
-          desc.pend_inc_parity <= inflight[i].parity;
+          desc.pend_inc[0] <= 1'b1;
+          desc.pend_inc_guest[0] <= GUEST_W'(inflight[i].guest);
+          desc.pend_inc_parity[0] <= inflight[i].parity;
         end
         if (cycle + 1 > d && cycle + 1 <= d + PIPE_FP_CYCLE) begin
           busy[inflight[i].guest][inflight[i].parity] = 1'b1;
         end
         if (cycle + 1 == d + inflight[i].beats - 1 + PIPE_FP_CYCLE && inflight[i].tracked) begin
           if (inflight[i].bad) begin
-            desc.pend_drop <= 1'b1;
-            desc.pend_drop_guest <= GUEST_W'(inflight[i].guest);
-            desc.pend_drop_parity <= inflight[i].parity;
+            desc.pend_drop[0] <= 1'b1;
+            desc.pend_drop_guest[0] <= GUEST_W'(inflight[i].guest);
+            desc.pend_drop_parity[0] <= inflight[i].parity;
           end else begin
-            desc.valid <= 1'b1;
-            desc.guest <= GUEST_W'(inflight[i].guest);
-            desc.key <= inflight[i].key;
-            desc.page <= PAGE_IDX_W'(inflight[i].page);
-            desc.parity <= inflight[i].parity;
+            desc.valid[0] <= 1'b1;
+            desc.guest[0] <= GUEST_W'(inflight[i].guest);
+            desc.key[0] <= inflight[i].key;
+            desc.page[0] <= PAGE_IDX_W'(inflight[i].page);
+            desc.parity[0] <= inflight[i].parity;
             model.guests[inflight[i].guest].add_page(inflight[i].epoch, inflight[i].key,
                                                      inflight[i].page);
           end
@@ -596,7 +596,7 @@ module tb;
     end else begin
       bit ready;
       ready = ($urandom_range(99) < lp_ready_pct);
-      if (lp.valid && lp.ready) receive_beat();
+      if (lp.valid[0] && lp.ready) receive_beat();
       lp.ready <= ready && cycle >= lp_hold_until;
       for (int g = 0; g < GUESTS; g++) begin
         if (irq[epoch_source(g)]) begin
@@ -611,22 +611,22 @@ module tb;
   endtask
 
   task automatic receive_beat();
-    if (lp.sop) begin
+    if (lp.sop[0]) begin
       if (in_tlp) fail("sop inside a TLP");
       in_tlp = 1;
-      tlp_header = lp.data[HDR_W-1:0];
-      tlp_payload_dw = lp.payload_dw;
+      tlp_header = lp.data[0][HDR_W-1:0];
+      tlp_payload_dw = lp.payload_dw[0];
       tlp_beat = 0;
       tlp_sop_cycle = cycle;
       tlp_bytes.delete();
-      for (int k = 0; k < FIRST_BEAT_BYTES; k++) tlp_bytes.push_back(lp.data[128+8*k+:8]);
+      for (int k = 0; k < FIRST_BEAT_BYTES; k++) tlp_bytes.push_back(lp.data[0][128+8*k+:8]);
     end else begin
       if (!in_tlp) fail("beat outside a TLP");
       tlp_beat++;
-      for (int k = 0; k < BEAT_BYTES; k++) tlp_bytes.push_back(lp.data[8*k+:8]);
+      for (int k = 0; k < BEAT_BYTES; k++) tlp_bytes.push_back(lp.data[0][8*k+:8]);
     end
-    if (lp.bad || lp.tracked) fail("LP beat marked bad or tracked");
-    if (lp.eop) begin
+    if (lp.bad[0] || lp.tracked[0]) fail("LP beat marked bad or tracked");
+    if (lp.eop[0]) begin
       int unsigned beats;
       int unsigned last_dw;
       beats = tlp_beats(11'(tlp_payload_dw));
@@ -634,8 +634,8 @@ module tb;
         fail($sformatf("TLP of %0d dwords took %0d beats", tlp_payload_dw, tlp_beat + 1));
       last_dw = (tlp_beat == 0) ? HDR_SLOT_DW + tlp_payload_dw
           : tlp_payload_dw - 12 - 16 * (tlp_beat - 1);
-      if (lp.dw_count != last_dw)
-        fail($sformatf("dw_count %0d, expected %0d", lp.dw_count, last_dw));
+      if (lp.dw_count[0] != last_dw)
+        fail($sformatf("dw_count %0d, expected %0d", lp.dw_count[0], last_dw));
       in_tlp = 0;
       tlp_done();
     end
@@ -962,7 +962,7 @@ module tb;
           ) || $isunknown(
               track_enable
           ) || $isunknown(
-              lp.valid
+              lp.valid[0]
           ))
         fail("unknown control output");
     end
@@ -1568,7 +1568,7 @@ module tb;
     fill_guests('{7});
     lp_hold_until = '1;
     csr_post(SIDE_C, bank(7, R_CUT), 1, 0);
-    while (!lp.valid) @(posedge clk);
+    while (!lp.valid[0]) @(posedge clk);
     post_addresses(7, SIDE_H, 0);
     post_addresses(2, SIDE_C, 1);
     wait_posted();

@@ -195,12 +195,12 @@ module nk_trk_core
       trk.free_ready <= ($urandom_range(99) < free_ready_pct);
 
       // descriptors
-      if (desc.valid) begin
+      if (desc.valid[0]) begin
         desc_t d;
-        d.key = {desc.guest, desc.key};
-        d.guest = desc.guest;
-        d.page = desc.page;
-        d.parity = desc.parity;
+        d.key = {desc.guest[0], desc.key[0]};
+        d.guest = desc.guest[0];
+        d.page = desc.page[0];
+        d.parity = desc.parity[0];
         d.ready_at = cycle + lookup_latency;
         queue.push_back(d);
       end

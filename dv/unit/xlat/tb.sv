@@ -168,7 +168,7 @@ module tb
   cnt_event_t cnt;
 
   assign fp.ready   = 1'b1;
-  assign regs.rdata = '0;
+  assign regs.rdata[0] = '0;
 
   nk_xlat #(
       .SIDE(SIDE_C),
@@ -708,13 +708,13 @@ module tb
   endfunction
 
   task automatic ing_idle();
-    ing.valid = 1'b0;
-    ing.sop = 1'b0;
-    ing.eop = 1'b0;
-    ing.bad = 1'b0;
-    ing.hdr_err = 1'b0;
-    ing.reg_hit = 1'b0;
-    ing.data = {16{$urandom}};
+    ing.valid[0] = 1'b0;
+    ing.sop[0] = 1'b0;
+    ing.eop[0] = 1'b0;
+    ing.bad[0] = 1'b0;
+    ing.hdr_err[0] = 1'b0;
+    ing.reg_hit[0] = 1'b0;
+    ing.data[0] = {16{$urandom}};
   endtask
 
   // drive one TLP from the next cycle on, one beat per cycle
@@ -751,23 +751,23 @@ module tb
           beat[32*k+:32] = words[12+16*(b-1)+k];
         end
       end
-      ing.valid = 1'b1;
-      ing.sop = (b == 0);
-      ing.eop = (b == beats - 1);
-      ing.data = beat;
-      ing.dw_count = (b == beats - 1) ? DW_CNT_W'(last_dw) : DW_CNT_W'(16);
-      ing.bad = (b == beats - 1) && t.bad;
-      ing.hdr = (b == 0) ? e.hdr : tlp_hdr_t'({$urandom, $urandom, $urandom, $urandom,
+      ing.valid[0] = 1'b1;
+      ing.sop[0] = (b == 0);
+      ing.eop[0] = (b == beats - 1);
+      ing.data[0] = beat;
+      ing.dw_count[0] = (b == beats - 1) ? DW_CNT_W'(last_dw) : DW_CNT_W'(16);
+      ing.bad[0] = (b == beats - 1) && t.bad;
+      ing.hdr[0] = (b == 0) ? e.hdr : tlp_hdr_t'({$urandom, $urandom, $urandom, $urandom,
                                                 $urandom, $urandom});
-      ing.payload_dw = (b == 0) ? 11'(payload) : 11'($urandom);
-      ing.reg_hit = (b == 0) && (e.hdr.kind inside {TK_MWR, TK_MRD}) && cfg_own.mem_space_en &&
+      ing.payload_dw[0] = (b == 0) ? 11'(payload) : 11'($urandom);
+      ing.reg_hit[0] = (b == 0) && (e.hdr.kind inside {TK_MWR, TK_MRD}) && cfg_own.mem_space_en &&
           e.hdr.addr[63:16] == REG_BAR[63:16];
-      ing.hdr_err = (b == 0) && t.hdr_err;
-      ing.hdr_err_type = t.hdr_err_type;
+      ing.hdr_err[0] = (b == 0) && t.hdr_err;
+      ing.hdr_err_type[0] = t.hdr_err_type;
       ing.parity = (b == 0) ? t.parity_vec : MAX_GUESTS'($urandom);
       ing.track_en = (b == 0) ? t.track_vec : MAX_GUESTS'($urandom);
-      ing.pfx_valid = (b == 0) ? t.pfx_valid : 1'($urandom);
-      ing.pfx = (b == 0) ? t.pfx : $urandom;
+      ing.pfx_valid[0] = (b == 0) ? t.pfx_valid : 1'($urandom);
+      ing.pfx[0] = (b == 0) ? t.pfx : $urandom;
 
       if (b == 0) begin
         sop_expect[cycle+LATENCY] = e;
@@ -783,7 +783,7 @@ module tb
         fb.sop = (b == 0);
         fb.eop = (b == beats - 1);
         fb.data = (b == 0) ? {beat[DATA_W-1:HDR_W], e.new_hdr} : beat;
-        fb.dw_count = ing.dw_count;
+        fb.dw_count = ing.dw_count[0];
         fb.bad = fb.eop && t.bad;
         fb.tracked = fb.eop && e.track && !t.bad;
         fb.payload_dw = 11'(payload);
@@ -817,15 +817,15 @@ module tb
         fp_beat_t fb;
         fb = fp_expect[cycle];
         fp_expect.delete(cycle);
-        check(fp.valid && fp.sop == fb.sop && fp.eop == fb.eop, "FP framing");
-        check(fp.data == fb.data, $sformatf(
-              "FP data, header got %h expected %h", fp.data[127:0], fb.data[127:0]));
-        check(!fb.eop || fp.dw_count == fb.dw_count, "FP dw_count");
-        check(!fb.eop || (fp.bad == fb.bad && fp.tracked == fb.tracked), "FP bad or tracked");
-        check(!fb.sop || fp.payload_dw == fb.payload_dw, "FP payload_dw");
-        check(fp.pfx == fb.pfx, $sformatf("FP prefix got %p expected %p", fp.pfx, fb.pfx));
+        check(fp.valid[0] && fp.sop[0] == fb.sop && fp.eop[0] == fb.eop, "FP framing");
+        check(fp.data[0] == fb.data, $sformatf(
+              "FP data, header got %h expected %h", fp.data[0][127:0], fb.data[127:0]));
+        check(!fb.eop || fp.dw_count[0] == fb.dw_count, "FP dw_count");
+        check(!fb.eop || (fp.bad[0] == fb.bad && fp.tracked[0] == fb.tracked), "FP bad or tracked");
+        check(!fb.sop || fp.payload_dw[0] == fb.payload_dw, "FP payload_dw");
+        check(fp.pfx[0] == fb.pfx, $sformatf("FP prefix got %p expected %p", fp.pfx[0], fb.pfx));
       end else begin
-        check(!fp.valid, "unexpected FP beat");
+        check(!fp.valid[0], "unexpected FP beat");
       end
 
       // sop decisions
@@ -833,28 +833,28 @@ module tb
         expect_t e;
         e = sop_expect[cycle];
         sop_expect.delete(cycle);
-        check(np.valid == (e.route == RT_NP), $sformatf("np.valid, route %s", e.route.name()));
+        check(np.valid[0] == (e.route == RT_NP), $sformatf("np.valid[0], route %s", e.route.name()));
         if (e.route == RT_NP) begin
-          check(np.hdr == e.new_hdr, $sformatf("NP header got %h expected %h", np.hdr, e.new_hdr));
-          check(np.orig_req_id == e.hdr.req_id && np.orig_tag == e.hdr.tag, "NP original ID");
-          check(np.pfx == e.pfx, $sformatf("NP prefix got %p expected %p", np.pfx, e.pfx));
+          check(np.hdr[0] == e.new_hdr, $sformatf("NP header got %h expected %h", np.hdr[0], e.new_hdr));
+          check(np.orig_req_id[0] == e.hdr.req_id && np.orig_tag[0] == e.hdr.tag, "NP original ID");
+          check(np.pfx[0] == e.pfx, $sformatf("NP prefix got %p expected %p", np.pfx[0], e.pfx));
         end
-        check(regs.valid == (e.route inside {RT_REG_WR, RT_REG_RD}), $sformatf(
-              "regs.valid, route %s", e.route.name()));
+        check(regs.valid[0] == (e.route inside {RT_REG_WR, RT_REG_RD}), $sformatf(
+              "regs.valid[0], route %s", e.route.name()));
         if (e.route inside {RT_REG_WR, RT_REG_RD}) begin
-          check(regs.write == (e.route == RT_REG_WR), "regs.write");
-          check(regs.addr == e.hdr.addr[15:3], "regs.addr");
-          check(regs.strb == e.reg_strb, "regs.strb");
-          check(e.route != RT_REG_WR || regs.wdata == e.reg_wdata, $sformatf(
-                "regs.wdata got %h expected %h", regs.wdata, e.reg_wdata));
+          check(regs.write[0] == (e.route == RT_REG_WR), "regs.write[0]");
+          check(regs.addr[0] == e.hdr.addr[15:3], "regs.addr[0]");
+          check(regs.strb[0] == e.reg_strb, "regs.strb[0]");
+          check(e.route != RT_REG_WR || regs.wdata[0] == e.reg_wdata, $sformatf(
+                "regs.wdata[0] got %h expected %h", regs.wdata[0], e.reg_wdata));
         end
-        check(lreq.valid == (e.route inside {RT_LOCAL, RT_REG_RD}), $sformatf(
-              "lreq.valid, route %s", e.route.name()));
+        check(lreq.valid[0] == (e.route inside {RT_LOCAL, RT_REG_RD}), $sformatf(
+              "lreq.valid[0], route %s", e.route.name()));
         if (e.route inside {RT_LOCAL, RT_REG_RD}) begin
-          check(lreq.status == e.status, $sformatf(
-                "lreq.status got %0d expected %0d", lreq.status, e.status));
-          check(lreq.reg_read == (e.route == RT_REG_RD), "lreq.reg_read");
-          check(lreq.hdr == e.hdr, "lreq.hdr");
+          check(lreq.status[0] == e.status, $sformatf(
+                "lreq.status[0] got %0d expected %0d", lreq.status[0], e.status));
+          check(lreq.reg_read[0] == (e.route == RT_REG_RD), "lreq.reg_read[0]");
+          check(lreq.hdr[0] == e.hdr, "lreq.hdr[0]");
         end
         check(err.valid == e.err, $sformatf("err.valid, expected %0d", e.err));
         if (e.err) begin
@@ -874,11 +874,11 @@ module tb
                   cnt.local_cpl == (e.route inside {RT_LOCAL, RT_REG_RD}) &&
                   !cnt.fwd_cpl && !cnt.drop_cpl,
             "counter event");
-        check(desc.pend_inc == e.track, "pend_inc");
-        check(!e.track || (desc.pend_inc_parity == e.parity && desc.pend_inc_guest == e.guest),
+        check(desc.pend_inc[0] == e.track, "pend_inc");
+        check(!e.track || (desc.pend_inc_parity[0] == e.parity && desc.pend_inc_guest[0] == e.guest),
               "pend_inc parity or guest");
       end else begin
-        check(!np.valid && !regs.valid && !lreq.valid && !err.valid && cnt == '0 && !desc.pend_inc,
+        check(!np.valid[0] && !regs.valid[0] && !lreq.valid[0] && !err.valid && cnt == '0 && !desc.pend_inc[0],
               "unexpected sop output");
       end
 
@@ -886,20 +886,20 @@ module tb
       if (desc_expect.exists(cycle) || desc_drop_expect.exists(cycle)) begin
         expect_t e;
         e = desc_info[cycle];
-        check(desc.valid == desc_expect.exists(cycle), "desc.valid");
-        check(desc.pend_drop == desc_drop_expect.exists(cycle), "pend_drop");
-        if (desc.valid) begin
-          check(desc.key == e.key && desc.page == e.page, $sformatf(
-                "descriptor key %h page %h expected %h %h", desc.key, desc.page, e.key, e.page));
-          check(desc.parity == e.parity && desc.guest == e.guest, $sformatf(
-                "descriptor parity %0d guest %0d, expected %0d %0d", desc.parity, desc.guest,
+        check(desc.valid[0] == desc_expect.exists(cycle), "desc.valid[0]");
+        check(desc.pend_drop[0] == desc_drop_expect.exists(cycle), "pend_drop");
+        if (desc.valid[0]) begin
+          check(desc.key[0] == e.key && desc.page[0] == e.page, $sformatf(
+                "descriptor key %h page %h expected %h %h", desc.key[0], desc.page[0], e.key, e.page));
+          check(desc.parity[0] == e.parity && desc.guest[0] == e.guest, $sformatf(
+                "descriptor parity %0d guest %0d, expected %0d %0d", desc.parity[0], desc.guest[0],
                 e.parity, e.guest));
         end
         desc_expect.delete(cycle);
         desc_drop_expect.delete(cycle);
         desc_info.delete(cycle);
       end else begin
-        check(!desc.valid && !desc.pend_drop, "unexpected descriptor");
+        check(!desc.valid[0] && !desc.pend_drop[0], "unexpected descriptor");
       end
     end
   end
@@ -2053,14 +2053,14 @@ module tb
     string name;
     if (!$value$plusargs("test=%s", name)) name = "windows";
     ing_idle();
-    ing.dw_count = '0;
-    ing.hdr = '0;
-    ing.payload_dw = '0;
-    ing.hdr_err_type = ERR_MALFORMED;
+    ing.dw_count[0] = '0;
+    ing.hdr[0] = '0;
+    ing.payload_dw[0] = '0;
+    ing.hdr_err_type[0] = ERR_MALFORMED;
     ing.parity = '0;
     ing.track_en = '0;
-    ing.pfx_valid = 1'b0;
-    ing.pfx = '0;
+    ing.pfx_valid[0] = 1'b0;
+    ing.pfx[0] = '0;
     csr_idle();
     cfg_own = '0;
     cfg_own.link_up = 1'b1;
