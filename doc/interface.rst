@@ -1325,3 +1325,211 @@ Where requests meet
      - the read's completion reaches the host after every record below the index it returns
    * - the bin pool is full
      - tracked writes wait and the chassis is stalled by credits
+
+The x16 build
+-------------
+
+The x16 build (``X16_EN`` = 1) doubles the datapath for a PCIe 5.0 x16 link at the same
+533 MHz clock. Every stream port carries a beat of two 512-bit halves, the low half in
+bits [511:0] and the high half in bits [1023:512], and up to two TLPs can start in one
+beat. Each half is laid out exactly like a beat of the default build, so a TLP that fits in
+one half in the default build fits in one half here, and no payload byte ever moves within
+a half. Everything that this document says of a beat in the default build holds for a
+half in the x16 build, unless this section says otherwise. With ``X16_EN`` at 0 the bridge
+is the default build described above, cycle for cycle.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 10 64
+
+   * - Parameter
+     - Default
+     - Meaning
+   * - ``X16_EN``
+     - 0
+     - 1 selects the x16 build. It combines with ``TRACKER_EN`` and ``SEGMENT_EN``. The
+       builds that are tested are the x16 build and the x16 build without the tracker.
+
+Ports
+~~~~~
+
+The stream ports widen per half. Bit or field ``l`` of each port below belongs to half
+``l`` (0 low, 1 high). The other ports, the credit ports among them, keep their widths and
+meaning.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 44 12 44
+
+   * - Port
+     - Width
+     - Meaning per half
+   * - ``h_rx_valid``, ``h_rx_sop``, ``h_rx_eop``, ``h_rx_prefix_valid``
+     - 2
+     - as in the default build, for that half alone
+   * - ``h_rx_data``
+     - 1024
+     - half ``l`` in bits ``[512*l +: 512]``
+   * - ``h_rx_dw_count``
+     - 10
+     - half ``l`` in bits ``[5*l +: 5]``, valid dwords of the half at its eop
+   * - ``h_rx_prefix``
+     - 64
+     - half ``l`` in bits ``[32*l +: 32]``, with its sop and prefix valid
+   * - ``h_tx_valid``, ``h_tx_sop``, ``h_tx_eop``, ``h_tx_nullify``, ``h_tx_prefix_valid``
+     - 2
+     - as in the default build, for that half alone
+   * - ``h_tx_data``, ``h_tx_dw_count``, ``h_tx_prefix``
+     - 1024, 10, 64
+     - as the RX ports
+
+Beat format
+~~~~~~~~~~~
+
+A TLP starts only at the start of a half. Its first half holds the header in the half's
+bits [127:0] and the first 48 payload bytes above it, and each later half holds 64 payload
+bytes. A TLP of ``L`` payload bytes takes ``1 + ceil(max(0, L - 48) / 64)`` halves. The
+halves of one TLP are contiguous in the order low half, high half, next beat's low half, on
+RX (the controller must send them so) and on TX (the bridge sends them so). A half that is
+not part of a TLP has its valid bit low. Such an idle half can stand only between two
+TLPs, and any half can be idle. For example, a 32-byte write can stand in the low half and
+a read in the high half of one beat, or a 112-byte write can start in the high half of one
+beat and end in the low half of the next, with a completion starting in that beat's high
+half.
+
+The valid, sop, eop, dword count, nullify and prefix sideband of a half describe that half
+alone. An eop in the low half and an sop in the high half of one beat are two TLPs. A
+half with valid low is ignored whatever its other bits hold.
+
+Flow control
+~~~~~~~~~~~~
+
+The bridge returns twice the credits of the default build, because its queues are twice
+as large.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Type
+     - Header credits
+     - Data credits
+   * - Posted
+     - 64
+     - 512
+   * - Non-posted
+     - 64
+     - 32
+   * - Completion
+     - 64
+     - 512
+
+On TX the bridge starts two TLPs in one beat only when it holds the credits of both
+together. When its credits cover the first of two TLPs that could start in a beat and not
+the second, only the first is sent. The arbiter grants TLPs in the order of the default
+build, at most two per beat, and no non-posted request starts in the same beat as another
+non-posted request.
+
+Forwarding and latency
+~~~~~~~~~~~~~~~~~~~~~~
+
+A posted write on an idle bridge with egress credit takes a fixed number of cycles from
+its first half on the RX pins to its first half on the TX pins, the same whether it
+arrives in the low or the high half, with or without the tracker, and whether the tracker
+hits or allocates. It may leave in either half. A TLP's halves leave back to back, so
+a TLP that arrives starting in the high half and leaves starting in the low half is held
+until its second half can follow it in the same beat.
+
+Order within a beat
+~~~~~~~~~~~~~~~~~~~
+
+The low half of a beat comes before the high half in ingress order. Every rule of this
+document that is stated in ingress order keeps that order inside a beat, and every rule
+stated for the cycle in which a TLP's first beat is on the RX pins holds for both TLPs of
+a beat, because both are on the pins in the same cycle.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Case in one beat
+     - Outcome
+   * - a posted write in the low half, a read or a completion in the high half
+     - the read or completion leaves after the write on the egress port, as if it had
+       arrived one beat later
+   * - a read or a completion in the low half, a posted write in the high half
+     - the write may pass the read or completion, as posted writes may pass blocked reads
+   * - two posted writes toward one port
+     - they leave in arrival order
+   * - a cut fires in the cycle in which both TLPs of a beat are in RX cycle 1
+     - both belong to the closing epoch. A cut therefore always falls between two beats
+   * - a window commit, a segment, requester-ID or PASID table write, or a containment
+       entry takes effect
+     - both TLPs of a beat see the same state, the old one or the new one
+   * - two completions of one tag
+     - the high half is checked against the byte count and lower address that the low half
+       left
+   * - the low half's completion carries the last byte of its tag, or has an error status,
+       and the high half's completion has the same tag
+     - the tag is released by the low half, and the high half's completion is unexpected
+       (ERR_CPL_UNEXPECTED), as it would be one beat later
+   * - the low half's completion leaves its tag quarantined, and the high half's completion
+       has the same tag
+     - the high half's completion is late (ERR_CPL_LATE)
+   * - a tag expires
+     - both completions of a beat in RX cycle 1 with the expiry on the same side of it, so
+       a completion in the high half of the beat after the expiry is late, as is the low
+       half's
+   * - errors in both halves
+     - the low half's error is reported and logged first
+   * - link down while a TLP is in progress, in either half
+     - the TLP is closed with a bad half in place of its first missing half, as in the
+       default build
+   * - a tracked write in each half
+     - two descriptors, the low half's first, both of the beat's epoch
+
+The tracker's bin map takes one lookup per cycle, as in the default build. Tracked writes
+of 64 bytes or more start at most once per beat. Tracked writes of one half that arrive at
+two per beat fill the descriptor queue, which then withholds posted header credits, so they
+run at one per cycle.
+
+Register accesses in one cycle
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A register access is applied in cycle 7 in the x16 build too. Both accesses of a beat from
+one BAR are applied in the same cycle, so up to four are applied in one cycle, in the order
+host low half, host high half, chassis low half, chassis high half. A write is applied after
+every write before it in that order. A read returns the register as it was at the start of
+the cycle, with the writes of the low half of its own side's beat applied, and without the
+writes of the other side in that cycle, as in the default build. So a read in the high half
+that follows a write to the same register in the low half returns the written value.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Two writes from one side in one beat
+     - Outcome
+   * - to one register
+     - the high half's bytes win
+   * - two doorbell rings, or a ring and a write-1-to-clear of another bit
+     - both take effect, and each set bit that is unmasked raises its interrupt
+   * - a ring and a write-1-to-clear of the same bit
+     - the bit stays set
+   * - CUT, and a window commit through the window's CTRL register
+     - the cut fires in that cycle and the commit starts in that cycle, in either order of
+       the halves. TLPs of the next beat on are in the new epoch and use the new window
+   * - CUT naming a guest, and CUT or GUEST_CUT naming the same guest again
+     - one cut. The second is refused with the guest's cut overrun, as it would be one
+       cycle later while the guest drains
+   * - a cut of a guest, and a write of that guest's own enable
+     - applied in half order, each as it would be one cycle after the other
+   * - a scratchpad write, and a posted write toward the other side
+     - the scratchpad holds the value before the posted write can leave the bridge, so a
+       read of the scratchpad from the other side that follows the write's arrival returns
+       the new value
+   * - two writes to one MSI-X table entry or mask
+     - the high half's bytes win, and a message built in that cycle carries the entry as
+       it was before both
+
+The local request queue takes the register reads and UR and CA answers of both halves of a
+beat in one cycle, the low half's first, and answers one per cycle in that order.
