@@ -1497,11 +1497,11 @@ Register accesses in one cycle
 
 A register access is applied in cycle 7 in the x16 build too. Both accesses of a beat from
 one BAR are applied in the same cycle, so up to four are applied in one cycle, in the order
-host low half, host high half, chassis low half, chassis high half. A write is applied after
-every write before it in that order. A read returns the register as it was at the start of
-the cycle, with the writes of the low half of its own side's beat applied, and without the
-writes of the other side in that cycle, as in the default build. So a read in the high half
-that follows a write to the same register in the low half returns the written value.
+host low half, host high half, chassis low half, chassis high half. Every access sees the
+writes before it in that order, so a read in the high half that follows a write to the
+same register in the low half returns the written value. Note that this differs from the
+default build for two sides: in the x16 build a chassis read sees a host write applied in
+the same cycle, where in the default build it returns the value before it.
 
 .. list-table::
    :header-rows: 1
