@@ -1,7 +1,9 @@
 // RX credit return for one credit type. We track the buffer space held by received TLPs and
 // the credit the controller still holds, and advertise the difference as increments. Link
 // down clears only what the controller holds, so at link up just the free space goes out.
+// Each lane can take one TLP's credit per cycle.
 module nk_rx_credit #(
+    parameter  int unsigned LANES      = 1,
     parameter  int unsigned HDR_TOTAL  = 32,
     parameter  int unsigned DATA_TOTAL = 256,
     parameter  int unsigned HDR_INC_W  = 8,
@@ -16,8 +18,8 @@ module nk_rx_credit #(
     input logic clk,
     input logic rst_n,
     input logic link_up,
-    input logic consume,
-    input logic [DATA_INC_W-1:0] consume_data,
+    input logic [LANES-1:0] consume,
+    input logic [LANES-1:0][DATA_INC_W-1:0] consume_data,
     input logic [HDR_REL_W-1:0] release_hdr,
     input logic [DATA_REL_W-1:0] release_data,
     output logic [HDR_INC_W-1:0] inc_hdr,
@@ -28,6 +30,7 @@ module nk_rx_credit #(
   localparam logic [DATA_CNT_W-1:0] DATA_FULL = DATA_CNT_W'(DATA_TOTAL);
   localparam int unsigned HDR_FIELD_MAX = (1 << HDR_INC_W) - 1;
   localparam int unsigned DATA_FIELD_MAX = (1 << DATA_INC_W) - 1;
+  localparam int unsigned CASES = 1 << LANES;
   localparam logic [HDR_CNT_W-1:0] HDR_INC_MAX =
       HDR_CNT_W'((HDR_FIELD_MAX < HDR_TOTAL) ? HDR_FIELD_MAX : HDR_TOTAL);
   localparam logic [DATA_CNT_W-1:0] DATA_INC_MAX =
@@ -48,8 +51,16 @@ module nk_rx_credit #(
   logic [ HDR_CNT_W-1:0] take_hdr;
   logic [DATA_CNT_W-1:0] take_data;
 
-  assign take_hdr  = HDR_CNT_W'(consume);
-  assign take_data = consume ? consume_data : '0;
+  always_comb begin
+    take_hdr  = '0;
+    take_data = '0;
+    for (int lane = 0; lane < LANES; lane++) begin
+      if (consume[lane]) begin
+        take_hdr  = take_hdr + HDR_CNT_W'(1);
+        take_data = take_data + DATA_CNT_W'(consume_data[lane]);
+      end
+    end
+  end
 
   // The buffer size less the occupancy and the controller's credit is kept in a register of
   // its own (slack), so no sum of occupancy and credit sits ahead of the give and the compares.
@@ -111,18 +122,21 @@ module nk_rx_credit #(
   assign hdr_below_cap  = !hdr_owes_none && !hdr_capped;
   assign data_below_cap = !data_owes_none && !data_capped;
 
-  // Header state after this cycle, once with a header taken and once without. The consume
-  // strobe waits on the class decode and arrives late, so it only picks between the two at
+  // Header state after this cycle, once for each set of lanes that take a header. The consume
+  // strobes wait on the class decode and arrive late, so they only pick among the cases at
   // the end instead of gating the operand of every adder.
-  logic [1:0][HDR_CNT_W-1:0] hdr_spend;
-  (* keep *) logic [1:0][HDR_CNT_W-1:0] ctrl_hdr_case;
-  (* keep *) logic [1:0][HDR_CNT_W-1:0] room_hdr_case;
-  (* keep *) logic [1:0][HDR_CNT_W-1:0] slack_hdr_case;
+  logic [CASES-1:0] pick;
+  logic [CASES-1:0][HDR_CNT_W-1:0] hdr_spend;
+  (* keep *) logic [CASES-1:0][HDR_CNT_W-1:0] ctrl_hdr_case;
+  (* keep *) logic [CASES-1:0][HDR_CNT_W-1:0] room_hdr_case;
+  (* keep *) logic [CASES-1:0][HDR_CNT_W-1:0] slack_hdr_case;
 
-  assign hdr_spend[0] = '0;
-  assign hdr_spend[1] = HDR_CNT_W'(1);
+  for (genvar spend = 0; spend < CASES; spend++) begin : g_pick
+    assign pick[spend] = consume == LANES'(spend);
+    assign hdr_spend[spend] = HDR_CNT_W'($countones(spend));
+  end
 
-  for (genvar spend = 0; spend < 2; spend++) begin : g_hdr_spend
+  for (genvar spend = 0; spend < CASES; spend++) begin : g_hdr_spend
     logic [HDR_CNT_W-1:0] left_none;
     logic [HDR_CNT_W-1:0] left_cap;
     logic [HDR_CNT_W-1:0] left_room;
@@ -160,23 +174,37 @@ module nk_rx_credit #(
   logic [HDR_CNT_W-1:0] room_hdr_next;
   logic [HDR_CNT_W-1:0] slack_hdr_next;
 
-  assign ctrl_hdr_next = ({HDR_CNT_W{consume}} & ctrl_hdr_case[1]) |
-      ({HDR_CNT_W{!consume}} & ctrl_hdr_case[0]);
-  assign room_hdr_next = ({HDR_CNT_W{consume}} & room_hdr_case[1]) |
-      ({HDR_CNT_W{!consume}} & room_hdr_case[0]);
-  assign slack_hdr_next = ({HDR_CNT_W{consume}} & slack_hdr_case[1]) |
-      ({HDR_CNT_W{!consume}} & slack_hdr_case[0]);
+  always_comb begin
+    ctrl_hdr_next  = '0;
+    room_hdr_next  = '0;
+    slack_hdr_next = '0;
+    for (int spend = 0; spend < CASES; spend++) begin
+      ctrl_hdr_next  = ctrl_hdr_next | ({HDR_CNT_W{pick[spend]}} & ctrl_hdr_case[spend]);
+      room_hdr_next  = room_hdr_next | ({HDR_CNT_W{pick[spend]}} & room_hdr_case[spend]);
+      slack_hdr_next = slack_hdr_next | ({HDR_CNT_W{pick[spend]}} & slack_hdr_case[spend]);
+    end
+  end
 
-  // data state after this cycle, with and without the TLP's data
-  logic [1:0][DATA_CNT_W-1:0] data_spend;
-  (* keep *) logic [1:0][DATA_CNT_W-1:0] ctrl_data_case;
-  (* keep *) logic [1:0][DATA_CNT_W-1:0] room_data_case;
-  (* keep *) logic [1:0][DATA_CNT_W-1:0] slack_data_case;
+  // data state after this cycle, for each set of lanes whose data is taken
+  logic [CASES-1:0][DATA_CNT_W-1:0] data_spend;
+  (* keep *) logic [CASES-1:0][DATA_CNT_W-1:0] ctrl_data_case;
+  (* keep *) logic [CASES-1:0][DATA_CNT_W-1:0] room_data_case;
+  (* keep *) logic [CASES-1:0][DATA_CNT_W-1:0] slack_data_case;
 
-  assign data_spend[0] = '0;
-  assign data_spend[1] = consume_data;
+  for (genvar spend = 0; spend < CASES; spend++) begin : g_data_sum
+    logic [DATA_CNT_W-1:0] sum;
 
-  for (genvar spend = 0; spend < 2; spend++) begin : g_data_spend
+    always_comb begin
+      sum = '0;
+      for (int lane = 0; lane < LANES; lane++) begin
+        if (((spend >> lane) & 1) != 0) sum = sum + DATA_CNT_W'(consume_data[lane]);
+      end
+    end
+
+    assign data_spend[spend] = sum;
+  end
+
+  for (genvar spend = 0; spend < CASES; spend++) begin : g_data_spend
     logic [DATA_CNT_W-1:0] left_none;
     logic [DATA_CNT_W-1:0] left_cap;
     logic [DATA_CNT_W-1:0] left_room;
@@ -207,12 +235,16 @@ module nk_rx_credit #(
   logic [DATA_CNT_W-1:0] room_data_next;
   logic [DATA_CNT_W-1:0] slack_data_next;
 
-  assign ctrl_data_next = ({DATA_CNT_W{consume}} & ctrl_data_case[1]) |
-      ({DATA_CNT_W{!consume}} & ctrl_data_case[0]);
-  assign room_data_next = ({DATA_CNT_W{consume}} & room_data_case[1]) |
-      ({DATA_CNT_W{!consume}} & room_data_case[0]);
-  assign slack_data_next = ({DATA_CNT_W{consume}} & slack_data_case[1]) |
-      ({DATA_CNT_W{!consume}} & slack_data_case[0]);
+  always_comb begin
+    ctrl_data_next  = '0;
+    room_data_next  = '0;
+    slack_data_next = '0;
+    for (int spend = 0; spend < CASES; spend++) begin
+      ctrl_data_next  = ctrl_data_next | ({DATA_CNT_W{pick[spend]}} & ctrl_data_case[spend]);
+      room_data_next  = room_data_next | ({DATA_CNT_W{pick[spend]}} & room_data_case[spend]);
+      slack_data_next = slack_data_next | ({DATA_CNT_W{pick[spend]}} & slack_data_case[spend]);
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin

@@ -1,5 +1,6 @@
 // Credit accounting checks for one RX credit type
 module nk_rx_credit_chk #(
+    parameter int unsigned LANES      = 1,
     parameter int unsigned HDR_TOTAL  = 32,
     parameter int unsigned DATA_TOTAL = 256,
     parameter int unsigned HDR_CNT_W  = 8,
@@ -11,8 +12,8 @@ module nk_rx_credit_chk #(
     input logic clk,
     input logic rst_n,
     input logic link_up,
-    input logic consume,
-    input logic [DATA_INC_W-1:0] consume_data,
+    input logic [LANES-1:0] consume,
+    input logic [LANES-1:0][DATA_INC_W-1:0] consume_data,
     input logic [HDR_REL_W-1:0] release_hdr,
     input logic [DATA_REL_W-1:0] release_data,
     input logic [HDR_CNT_W-1:0] held_hdr,
@@ -25,25 +26,41 @@ module nk_rx_credit_chk #(
     input logic [DATA_CNT_W-1:0] slack_data
 );
 
-  // the controller spends only what it was given
+  // headers and data taken this cycle, all lanes together
+  int unsigned taken_hdr;
+  int unsigned taken_data;
+
+  always_comb begin
+    taken_hdr  = 0;
+    taken_data = 0;
+    for (int lane = 0; lane < LANES; lane++) begin
+      if (consume[lane]) begin
+        taken_hdr  = taken_hdr + 1;
+        taken_data = taken_data + 32'(consume_data[lane]);
+      end
+    end
+  end
+
+  // the controller spends only what it was given, both lanes of a beat together
   a_hdr_within_credit :
-  assert property (@(posedge clk) disable iff (!rst_n) consume && link_up |-> ctrl_hdr >= 1)
+  assert property (@(posedge clk) disable iff (!rst_n)
+      consume != '0 && link_up |-> 32'(ctrl_hdr) >= taken_hdr)
   else $error("controller sent a header beyond the credits returned");
 
   a_data_within_credit :
   assert property (@(posedge clk) disable iff (!rst_n)
-      consume && link_up |-> ctrl_data >= consume_data)
+      consume != '0 && link_up |-> 32'(ctrl_data) >= taken_data)
   else $error("controller sent data beyond the credits returned");
 
   // releases never exceed what was taken
   a_hdr_release :
   assert property (@(posedge clk) disable iff (!rst_n)
-      32'(held_hdr) + 32'(consume) >= 32'(release_hdr))
+      32'(held_hdr) + taken_hdr >= 32'(release_hdr))
   else $error("header credits released beyond consumption");
 
   a_data_release :
   assert property (@(posedge clk) disable iff (!rst_n)
-      32'(held_data) + (consume ? 32'(consume_data) : 0) >= 32'(release_data))
+      32'(held_data) + taken_data >= 32'(release_data))
   else $error("data credits released beyond consumption");
 
   // advertised and held credit together never pass the buffer size
@@ -78,6 +95,7 @@ module nk_rx_credit_chk #(
 endmodule
 
 bind nk_rx_credit nk_rx_credit_chk #(
+    .LANES     (LANES),
     .HDR_TOTAL (HDR_TOTAL),
     .DATA_TOTAL(DATA_TOTAL),
     .HDR_CNT_W (HDR_CNT_W),
