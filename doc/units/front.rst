@@ -131,6 +131,74 @@ tracker's FIFO. Both streams are in write order, so we count the pulses of each 
 one header whenever both counts are nonzero. At most one of the two counts is nonzero after
 any cycle.
 
+The x16 build
+~~~~~~~~~~~~~
+
+With ``LANES`` = 2 every half of the beat has its own lane through RX framing. The pins are
+registered as in the default build, each half is decoded and checked by its own
+``nk_rx_decode`` in the next cycle, and lane *l* of ``nk_ing_if`` carries half *l* of the
+beat. Both halves are on the ingress interface in *t+2*, so a posted write has the same
+latency whichever half it arrives in.
+
+.. list-table::
+   :header-rows: 1
+
+   * - port
+     - default build
+     - x16 build
+   * - ``rx_valid``, ``rx_sop``, ``rx_eop``, ``rx_prefix_valid``
+     - 1
+     - 2, bit *l* for half *l*
+   * - ``rx_data``, ``rx_dw_count``, ``rx_prefix``
+     - 512, 5, 32
+     - 1024, 10, 64, half *l* in the *l*-th field
+   * - ``trk_fp_left``, ``desc_left``
+     - 1
+     - 2, one pulse per write that leaves, in any bits
+   * - ``err``
+     - one ``err_event_t``
+     - ``err_event_t [1:0]``, lane 0 the low half
+   * - ``ing``
+     - ``nk_ing_if`` with ``LANES`` = 1
+     - ``nk_ing_if`` with ``LANES`` = 2
+
+A TLP's halves follow each other in the order low, high, next beat's low, so the state of
+the TLP in progress is kept once per port, not per lane. The high half continues whatever
+the low half left open, or what the last beat left open if the low half is idle, and a TLP
+that starts in the high half continues in the low half of the next beat. The beat index,
+the expected last index and dword count, the header for error reports, the prefix and
+whether a header error was reported all pass from the low half to the high half in the same
+cycle. For a two-half TLP in one beat, for example, the high half is checked against the
+last index and dword count that the low half's decode gives. The length check, ``bad`` and
+the ``ERR_MALFORMED`` report at the eop are made per half, as for a beat in the default
+build. ``ing.pfx`` of a half is the prefix of the TLP that the half belongs to.
+
+``ing.parity`` and ``ing.track_en`` are per beat. They are sampled in RX cycle 1 whenever
+either half starts a TLP, so both TLPs of a beat are in one epoch and a cut falls between
+two beats.
+
+A link drop closes the open TLP in the low half. The first missing half of a TLP is always
+the low half of the first beat that was sampled with the link down, because both halves of
+a beat are sampled with one ``link_up``. For example, take a six-half write that starts in
+the high half of the beat on the pins in cycle 100 and ends in the low half of cycle 103.
+If ``link_up`` is first low in cycle 102, the halves of cycles 100 and 101 leave on the
+ingress interface in 102 and 103, and the closing half leaves in the low lane in 104. A
+one-half TLP in the low half of cycle 100 goes on whole.
+
+Each credit type advertises ``LANES`` times the package's credits (64 headers per type,
+512 posted and completion data credits and 32 non-posted data credits in the x16 build).
+Both lanes can consume in one cycle, so ``nk_rx_credit`` takes a consume strobe and data
+count per lane and works out the next state for each of the four sets of lanes that can
+consume, with the strobes picking one at the end as before. Releases stay one ``cr_rel_t``
+per source and cycle. Its 2-bit header counts hold up to three headers, which covers two
+TLPs per source and cycle, and each source spreads its data credits over cycles within the
+7-bit counts as before, so the structure keeps its widths. The four sources and the tracked release add up to at most 14
+headers, which the 4-bit release sum holds.
+
+The tracked pulses are counted per stream as in the default build. In a cycle the smaller
+of the two sums is released, which is at most two, because one of the counts is zero
+before the cycle.
+
 Window translation
 ------------------
 
