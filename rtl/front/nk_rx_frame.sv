@@ -314,10 +314,21 @@ module nk_rx_frame
   assign desc_left_sum = desc_left_cnt + TRK_CNT_W'($countones(desc_left));
 
   // One count is zero before the cycle, so the smaller sum is at most one pulse per lane.
+  // With two lanes we compare the sums with each count capped at LANES, which gives the same
+  // minimum and keeps the full-width compare off the release adders.
   if (LANES == 1) begin : g_trk_one
     assign trk_release   = (fp_left_sum != '0) && (desc_left_sum != '0);
   end else begin : g_trk_lanes
-    assign trk_release = TRK_REL_W'((fp_left_sum < desc_left_sum) ? fp_left_sum : desc_left_sum);
+    localparam int unsigned AVAIL_W = $clog2(2 * LANES + 1);
+
+    logic [AVAIL_W-1:0] fp_avail;
+    logic [AVAIL_W-1:0] desc_avail;
+
+    assign fp_avail = ((fp_left_cnt > TRK_CNT_W'(LANES)) ? AVAIL_W'(LANES) :
+                       AVAIL_W'(fp_left_cnt)) + AVAIL_W'($countones(trk_fp_left));
+    assign desc_avail = ((desc_left_cnt > TRK_CNT_W'(LANES)) ? AVAIL_W'(LANES) :
+                         AVAIL_W'(desc_left_cnt)) + AVAIL_W'($countones(desc_left));
+    assign trk_release = TRK_REL_W'((fp_avail < desc_avail) ? fp_avail : desc_avail);
   end
 
   always_ff @(posedge clk) begin
