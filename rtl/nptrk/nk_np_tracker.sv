@@ -1,6 +1,7 @@
 // Non-posted tracker of one direction. Requests leaving the NP queue take a free tag, and
-// completions coming back are matched by tag, checked against the request and forwarded to
-// FC with the original requester ID and tag, five cycles after ingress. Tags that outlive
+// completions coming back are matched by tag, up to one per beat half, checked against the
+// request and forwarded to FC with the original requester ID and tag, five cycles after
+// ingress. Tags that outlive
 // the programmed timeout are retired with a timeout request to the requester's side and
 // quarantined for one more period before they are reused. While the completer's side is
 // contained every live tag is retired as if it had timed out, and while the requester's side
@@ -11,6 +12,7 @@ module nk_np_tracker
 #(
     parameter side_e REQ_SIDE = SIDE_H,
     parameter int unsigned TAGS = nk_pkg::NUM_TAGS,
+    parameter int unsigned LANES = 1,
     localparam int unsigned IDX_W = $clog2(TAGS)
 ) (
     input logic clk,
@@ -26,7 +28,7 @@ module nk_np_tracker
     /* verilator lint_on UNUSEDSIGNAL */
     input logic [NUM_SIDES-1:0] contained,
     output cr_rel_t cr_rel,
-    output err_event_t err,
+    output err_event_t [LANES-1:0] err,
     output err_event_t tmo_err,
     output logic flush_busy
 );
@@ -52,30 +54,30 @@ module nk_np_tracker
   npt_entry_t alloc_entry;
   logic [IDX_W-1:0] tag_offer;
 
-  // match stage
-  logic match_rd_en;
-  logic [IDX_W-1:0] match_rd_tag;
-  match_word_t match_rd_word;
-  progress_t match_rd_progress;
-  logic [IDX_W-1:0] match_progress_tag;
-  logic match_progress_flag;
+  // match stage, one lane per beat half
+  logic [LANES-1:0] match_rd_en;
+  logic [LANES-1:0][IDX_W-1:0] match_rd_tag;
+  match_word_t [LANES-1:0] match_rd_word;
+  progress_t [LANES-1:0] match_rd_progress;
+  logic [LANES-1:0][IDX_W-1:0] match_progress_tag;
+  logic [LANES-1:0] match_progress_flag;
   logic [TAGS-1:0] progressed;
-  logic [IDX_W-1:0] head_tag;
-  logic [IDX_W-1:0] state_tag;
-  logic state_live;
-  logic state_quar;
-  logic busy_set;
-  logic busy_clear;
-  logic release_valid;
-  logic commit_valid;
-  progress_t commit_progress;
-  logic event_valid;
-  err_type_e event_type;
-  logic [HDR_W-1:0] event_hdr;
-  logic drop_valid;
-  logic [10:0] drop_payload_dw;
-  logic late_inc;
-  logic unexp_inc;
+  logic [LANES-1:0][IDX_W-1:0] head_tag;
+  logic [LANES-1:0][IDX_W-1:0] state_tag;
+  logic [LANES-1:0] state_live;
+  logic [LANES-1:0] state_quar;
+  logic [LANES-1:0] busy_set;
+  logic [LANES-1:0] busy_clear;
+  logic [LANES-1:0] release_valid;
+  logic [LANES-1:0] commit_valid;
+  progress_t [LANES-1:0] commit_progress;
+  logic [LANES-1:0] event_valid;
+  err_type_e [LANES-1:0] event_type;
+  logic [LANES-1:0][HDR_W-1:0] event_hdr;
+  logic [LANES-1:0] drop_valid;
+  logic [LANES-1:0][10:0] drop_payload_dw;
+  logic [LANES-1:0] late_inc;
+  logic [LANES-1:0] unexp_inc;
 
   // timeout
   logic expire_room;
@@ -85,7 +87,8 @@ module nk_np_tracker
   logic [IDX_W-1:0] unquar_tag;
 
   nk_npt_alloc #(
-      .TAGS(TAGS)
+      .TAGS (TAGS),
+      .LANES(LANES)
   ) u_alloc (
       .clk(clk),
       .rst_n(rst_n),
@@ -106,27 +109,49 @@ module nk_np_tracker
 
   assign tag.tag = TAG_W'(tag_offer);
 
+  // header fields by lane
+  tlp_kind_e [LANES-1:0] in_kind;
+  logic [LANES-1:0][PCIE_TAG_W-1:0] in_tag;
+  logic [LANES-1:0][15:0] in_req_id;
+  logic [LANES-1:0][2:0] in_status;
+  logic [LANES-1:0] in_has_data;
+  logic [LANES-1:0][11:0] in_byte_count;
+  logic [LANES-1:0][LA_W-1:0] in_lower_addr;
+
+  always_comb begin
+    for (int lane = 0; lane < LANES; lane++) begin
+      in_kind[lane] = cpl_ing.hdr[lane].kind;
+      in_tag[lane] = cpl_ing.hdr[lane].tag;
+      in_req_id[lane] = cpl_ing.hdr[lane].req_id;
+      in_status[lane] = cpl_ing.hdr[lane].cpl_status;
+      in_has_data[lane] = cpl_ing.hdr[lane].has_data;
+      in_byte_count[lane] = cpl_ing.hdr[lane].byte_count;
+      in_lower_addr[lane] = cpl_ing.hdr[lane].lower_addr;
+    end
+  end
+
   nk_npt_match #(
-      .TAGS(TAGS)
+      .TAGS (TAGS),
+      .LANES(LANES)
   ) u_match (
       .clk(clk),
       .rst_n(rst_n),
-      .in_valid(cpl_ing.valid[0]),
-      .in_sop(cpl_ing.sop[0]),
-      .in_eop(cpl_ing.eop[0]),
-      .in_data(cpl_ing.data[0]),
-      .in_dw_count(cpl_ing.dw_count[0]),
-      .in_bad(cpl_ing.bad[0]),
-      .in_kind(cpl_ing.hdr[0].kind),
-      .in_tag(cpl_ing.hdr[0].tag),
-      .in_req_id(cpl_ing.hdr[0].req_id),
-      .in_status(cpl_ing.hdr[0].cpl_status),
-      .in_has_data(cpl_ing.hdr[0].has_data),
-      .in_byte_count(cpl_ing.hdr[0].byte_count),
-      .in_lower_addr(cpl_ing.hdr[0].lower_addr),
-      .in_payload_dw(cpl_ing.payload_dw[0]),
-      .in_hdr_err(cpl_ing.hdr_err[0]),
-      .in_hdr_err_type(cpl_ing.hdr_err_type[0]),
+      .in_valid(cpl_ing.valid),
+      .in_sop(cpl_ing.sop),
+      .in_eop(cpl_ing.eop),
+      .in_data(cpl_ing.data),
+      .in_dw_count(cpl_ing.dw_count),
+      .in_bad(cpl_ing.bad),
+      .in_kind(in_kind),
+      .in_tag(in_tag),
+      .in_req_id(in_req_id),
+      .in_status(in_status),
+      .in_has_data(in_has_data),
+      .in_byte_count(in_byte_count),
+      .in_lower_addr(in_lower_addr),
+      .in_payload_dw(cpl_ing.payload_dw),
+      .in_hdr_err(cpl_ing.hdr_err),
+      .in_hdr_err_type(cpl_ing.hdr_err_type),
       .cpl_id(cfg_req.bdf),
       .rd_en(match_rd_en),
       .rd_tag(match_rd_tag),
@@ -148,13 +173,13 @@ module nk_np_tracker
       .expire_tag(expire_tag),
       .commit_valid(commit_valid),
       .commit_progress(commit_progress),
-      .out_valid(fc.valid[0]),
-      .out_sop(fc.sop[0]),
-      .out_eop(fc.eop[0]),
-      .out_data(fc.data[0]),
-      .out_dw_count(fc.dw_count[0]),
-      .out_payload_dw(fc.payload_dw[0]),
-      .out_bad(fc.bad[0]),
+      .out_valid(fc.valid),
+      .out_sop(fc.sop),
+      .out_eop(fc.eop),
+      .out_data(fc.data),
+      .out_dw_count(fc.dw_count),
+      .out_payload_dw(fc.payload_dw),
+      .out_bad(fc.bad),
       .event_valid(event_valid),
       .event_type(event_type),
       .event_hdr(event_hdr),
@@ -164,10 +189,11 @@ module nk_np_tracker
       .unexp_inc(unexp_inc)
   );
 
-  assign fc.tracked[0] = 1'b0;
+  assign fc.tracked = '0;
 
   nk_npt_timeout #(
-      .TAGS(TAGS)
+      .TAGS (TAGS),
+      .LANES(LANES)
   ) u_state (
       .clk(clk),
       .rst_n(rst_n),
@@ -194,48 +220,44 @@ module nk_np_tracker
       .live_count(live_count)
   );
 
-  // Entry RAMs, one copy per reader, written when a tag goes live, and progress RAMs, written
-  // by completion updates, so that the two never meet on a write port. A tag's flag says
-  // whether its progress RAM words are newer than its entry.
+  // Entry RAMs, one copy per reader, written when a tag goes live, and progress, written by
+  // completion updates, so that the two never meet on a write port. A tag's flag says whether
+  // its progress is newer than its entry. Each lane has its own match copy, and expiries read
+  // the retire copy.
   retire_word_t retire_rd_word;
   progress_t retire_rd_progress;
 
-  assign match_progress_flag = progressed[match_progress_tag];
+  always_comb begin
+    for (int lane = 0; lane < LANES; lane++) begin
+      match_progress_flag[lane] = progressed[match_progress_tag[lane]];
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       progressed <= '0;
     end else begin
       if (alloc_valid) progressed[alloc_tag] <= 1'b0;
-      if (commit_valid) progressed[state_tag] <= 1'b1;
+      for (int lane = 0; lane < LANES; lane++) begin
+        if (commit_valid[lane]) progressed[state_tag[lane]] <= 1'b1;
+      end
     end
   end
 
-  nk_ram_1r1w #(
-      .WIDTH(MATCH_W),
-      .DEPTH(TAGS)
-  ) u_match_ram (
-      .clk(clk),
-      .wr_en(alloc_valid),
-      .wr_addr(alloc_tag),
-      .wr_data(to_match_word(alloc_entry)),
-      .rd_en(match_rd_en),
-      .rd_addr(match_rd_tag),
-      .rd_data(match_rd_word)
-  );
-
-  nk_ram_1r1w #(
-      .WIDTH(PROGRESS_W),
-      .DEPTH(TAGS)
-  ) u_match_progress_ram (
-      .clk(clk),
-      .wr_en(commit_valid),
-      .wr_addr(state_tag),
-      .wr_data(commit_progress),
-      .rd_en(match_rd_en),
-      .rd_addr(match_rd_tag),
-      .rd_data(match_rd_progress)
-  );
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
+    nk_ram_1r1w #(
+        .WIDTH(MATCH_W),
+        .DEPTH(TAGS)
+    ) u_match_ram (
+        .clk(clk),
+        .wr_en(alloc_valid),
+        .wr_addr(alloc_tag),
+        .wr_data(to_match_word(alloc_entry)),
+        .rd_en(match_rd_en[lane]),
+        .rd_addr(match_rd_tag[lane]),
+        .rd_data(match_rd_word[lane])
+    );
+  end
 
   nk_ram_1r1w #(
       .WIDTH(RETIRE_W),
@@ -250,18 +272,53 @@ module nk_np_tracker
       .rd_data(retire_rd_word)
   );
 
-  nk_ram_1r1w #(
-      .WIDTH(PROGRESS_W),
-      .DEPTH(TAGS)
-  ) u_retire_progress_ram (
-      .clk(clk),
-      .wr_en(commit_valid),
-      .wr_addr(state_tag),
-      .wr_data(commit_progress),
-      .rd_en(expire_valid),
-      .rd_addr(expire_tag),
-      .rd_data(retire_rd_progress)
-  );
+  // With one lane the progress is one 1R1W RAM per reader. With two, both lanes update it and
+  // three readers take it in one cycle, so it is held in flops. Banks of 1R1W RAMs with a
+  // live-value table would need six 256-word banks, for 5,120 bits. The flops read the old
+  // value in a write cycle, which the match pipeline forwards around as it does for the RAMs.
+  if (LANES == 1) begin : g_progress_ram
+    nk_ram_1r1w #(
+        .WIDTH(PROGRESS_W),
+        .DEPTH(TAGS)
+    ) u_match_progress_ram (
+        .clk(clk),
+        .wr_en(commit_valid),
+        .wr_addr(state_tag),
+        .wr_data(commit_progress),
+        .rd_en(match_rd_en),
+        .rd_addr(match_rd_tag),
+        .rd_data(match_rd_progress)
+    );
+
+    nk_ram_1r1w #(
+        .WIDTH(PROGRESS_W),
+        .DEPTH(TAGS)
+    ) u_retire_progress_ram (
+        .clk(clk),
+        .wr_en(commit_valid),
+        .wr_addr(state_tag),
+        .wr_data(commit_progress),
+        .rd_en(expire_valid),
+        .rd_addr(expire_tag),
+        .rd_data(retire_rd_progress)
+    );
+  end else begin : g_progress_flops
+    progress_t progress_store[TAGS];
+
+    // the high half's commit is the newer one of a tag
+    always_ff @(posedge clk) begin
+      for (int lane = 0; lane < LANES; lane++) begin
+        if (commit_valid[lane]) progress_store[state_tag[lane]] <= commit_progress[lane];
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      for (int lane = 0; lane < LANES; lane++) begin
+        if (match_rd_en[lane]) match_rd_progress[lane] <= progress_store[match_rd_tag[lane]];
+      end
+      if (expire_valid) retire_rd_progress <= progress_store[expire_tag];
+    end
+  end
 
   // Retire read, one cycle after the expiry. Neither RAM is written at an expiring tag in the
   // expiry cycle, because the tag is live and a completion that meets its expiry is late.
@@ -361,8 +418,8 @@ module nk_np_tracker
 
   // Match stage events and timeout events leave on outputs of their own, each two cycles
   // after the match stage or the expiry, so neither waits for the other and error reporting
-  // never holds an expiry back.
-  err_event_t match_event_q;
+  // never holds an expiry back. Each lane has its own match stage event.
+  err_event_t [LANES-1:0] match_event_q;
   err_event_t timeout_event;
 
   always_ff @(posedge clk) begin
@@ -370,14 +427,16 @@ module nk_np_tracker
       match_event_q <= '0;
       err <= '0;
     end else begin
-      match_event_q <= '{
-          valid: event_valid,
-          etype: event_type,
-          side: CPL_SIDE,
-          hdr: event_hdr,
-          pfx_valid: 1'b0,
-          pfx: '0
-      };
+      for (int lane = 0; lane < LANES; lane++) begin
+        match_event_q[lane] <= '{
+            valid: event_valid[lane],
+            etype: event_type[lane],
+            side: CPL_SIDE,
+            hdr: event_hdr[lane],
+            pfx_valid: 1'b0,
+            pfx: '0
+        };
+      end
       err <= match_event_q;
     end
   end
@@ -415,65 +474,88 @@ module nk_np_tracker
     end
   end
 
-  // credits of dropped completions
+  // credits of dropped completions, up to one per lane a cycle
+  localparam int unsigned DROP_SETS = 2 ** LANES;
+
   logic [8:0] cr_data_backlog;
   logic [8:0] cr_data_left;
-  logic [8:0] cr_data_added;
+  logic [DROP_SETS-1:0][8:0] cr_data_added;
   logic [6:0] cr_data_out;
-  logic cr_hdr_out;
+  logic [1:0] cr_hdr_out;
 
   assign cr_data_out = (cr_data_backlog > 9'(CR_REL_DATA_MAX)) ? 7'(CR_REL_DATA_MAX) :
       cr_data_backlog[6:0];
 
-  // Both sums are formed from registers, and the match stage decision only selects one.
+  // Every sum is formed from registers, one for each set of dropping lanes, and the match
+  // stage decisions only select one.
   assign cr_data_left = cr_data_backlog - 9'(cr_data_out);
-  assign cr_data_added = cr_data_left + 9'(data_credits(drop_payload_dw));
+
+  always_comb begin
+    for (int set = 0; set < DROP_SETS; set++) begin
+      cr_data_added[set] = cr_data_left;
+      for (int lane = 0; lane < LANES; lane++) begin
+        if (set[lane]) begin
+          cr_data_added[set] = cr_data_added[set] + 9'(data_credits(drop_payload_dw[lane]));
+        end
+      end
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       cr_data_backlog <= '0;
-      cr_hdr_out <= 1'b0;
+      cr_hdr_out <= '0;
     end else begin
-      cr_hdr_out <= drop_valid;
-      cr_data_backlog <= drop_valid ? cr_data_added : cr_data_left;
+      cr_hdr_out <= 2'($countones(drop_valid));
+      cr_data_backlog <= cr_data_added[drop_valid];
     end
   end
 
   always_comb begin
     cr_rel = CR_REL_NONE;
-    cr_rel.cpl_hdr = 2'(cr_hdr_out);
+    cr_rel.cpl_hdr = cr_hdr_out;
     cr_rel.cpl_data = cr_data_out;
   end
 
-  // register file
-  function automatic logic [31:0] reg_value(input int unsigned index);
+  // one channel per side and lane, host low first
+  localparam int unsigned CHANNELS = NUM_SIDES * LANES;
+
+  logic [CHANNELS-1:0][PRESCALE_W-1:0] prescale_seen;
+  logic [CHANNELS-1:0][AGE_W-1:0] limit_seen;
+  logic [CHANNELS-1:0][REG_QWORDS*2-1:0] cleared_seen;
+
+  // register file, as a read on one channel sees it
+  function automatic logic [31:0] reg_value(input int unsigned index,
+                                            input int unsigned channel);
     case (index)
-      REG_TMO_PRESCALE: return 32'(tmo_prescale);
-      REG_TMO_LIMIT: return 32'(tmo_limit);
+      REG_TMO_PRESCALE: return 32'(prescale_seen[channel]);
+      REG_TMO_LIMIT: return 32'(limit_seen[channel]);
       REG_LIVE: return 32'(live_count);
-      REG_LATE_CNT: return late_count;
-      REG_UNEXP_CNT: return unexp_count;
-      REG_TMO_CNT: return tmo_count;
+      REG_LATE_CNT: return cleared_seen[channel][REG_LATE_CNT] ? '0 : late_count;
+      REG_UNEXP_CNT: return cleared_seen[channel][REG_UNEXP_CNT] ? '0 : unexp_count;
+      REG_TMO_CNT: return cleared_seen[channel][REG_TMO_CNT] ? '0 : tmo_count;
       default: return 32'h0;
     endcase
   endfunction
 
+  // Counts up by one per lane, saturating.
   function automatic logic [COUNTER_W-1:0] count_up(input logic [COUNTER_W-1:0] value,
-                                                    input logic clear, input logic inc);
+                                                    input logic clear, input logic [1:0] inc);
     logic [COUNTER_W-1:0] counted;
     // the clear selects last, so the register decode stays off the incrementer
-    counted = (inc && value != '1) ? value + 1'b1 : value;
+    counted = (value > COUNTER_W'('1) - COUNTER_W'(inc)) ? COUNTER_W'('1) :
+        value + COUNTER_W'(inc);
     return clear ? COUNTER_W'(inc) : counted;
   endfunction
 
-  logic [NUM_SIDES-1:0] csr_hit;
-  logic [NUM_SIDES-1:0][REG_QWORDS*2-1:0] dword_write;
-  logic [NUM_SIDES-1:0][1:0] csr_offset_hi;
+  logic [CHANNELS-1:0] csr_hit;
+  logic [CHANNELS-1:0][REG_QWORDS*2-1:0] dword_write;
+  logic [CHANNELS-1:0][1:0] csr_offset_hi;
   logic [REG_QWORDS*2-1:0] clear_any;
 
   always_comb begin
     clear_any = '0;
-    for (int s = 0; s < NUM_SIDES; s++) begin
+    for (int s = 0; s < CHANNELS; s++) begin
       csr_hit[s] = csr.req[s] && csr.addr[s] >= BLOCK_QW &&
           csr.addr[s] < BLOCK_QW + CSR_QW_ADDR_W'(REG_QWORDS);
       csr_offset_hi[s] = 2'(csr.addr[s] - BLOCK_QW);
@@ -491,11 +573,18 @@ module nk_np_tracker
     return {{8{strb[3]}}, {8{strb[2]}}, {8{strb[1]}}, {8{strb[0]}}};
   endfunction
 
-  // host channel first, then the chassis channel
+  // Channels in order, host first. A read in the x16 build sees the writes of the lower
+  // channels in its cycle, and in the default build the values from before them.
   always_comb begin
     tmo_prescale_next = tmo_prescale;
     tmo_limit_next = tmo_limit;
-    for (int s = 0; s < NUM_SIDES; s++) begin
+    for (int s = 0; s < CHANNELS; s++) begin
+      prescale_seen[s] = (LANES > 1) ? tmo_prescale_next : tmo_prescale;
+      limit_seen[s] = (LANES > 1) ? tmo_limit_next : tmo_limit;
+      cleared_seen[s] = '0;
+      for (int lower = 0; lower < s; lower++) begin
+        if (LANES > 1) cleared_seen[s] = cleared_seen[s] | dword_write[lower];
+      end
       if (dword_write[s][REG_TMO_PRESCALE]) begin
         tmo_prescale_next = (tmo_prescale_next & ~PRESCALE_W'(byte_mask(csr.strb[s][3:0]))) |
             (PRESCALE_W'(csr.wdata[s][31:0]) & PRESCALE_W'(byte_mask(csr.strb[s][3:0])));
@@ -515,16 +604,16 @@ module nk_np_tracker
   end
 
   // Counting waits a cycle, to keep the match stage decision off the counters.
-  logic late_inc_q;
-  logic unexp_inc_q;
+  logic [1:0] late_inc_q;
+  logic [1:0] unexp_inc_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      late_inc_q  <= 1'b0;
-      unexp_inc_q <= 1'b0;
+      late_inc_q  <= '0;
+      unexp_inc_q <= '0;
     end else begin
-      late_inc_q  <= late_inc;
-      unexp_inc_q <= unexp_inc;
+      late_inc_q  <= 2'($countones(late_inc));
+      unexp_inc_q <= 2'($countones(unexp_inc));
     end
   end
 
@@ -536,7 +625,7 @@ module nk_np_tracker
     end else begin
       late_count  <= count_up(late_count, clear_any[REG_LATE_CNT], late_inc_q);
       unexp_count <= count_up(unexp_count, clear_any[REG_UNEXP_CNT], unexp_inc_q);
-      tmo_count   <= count_up(tmo_count, clear_any[REG_TMO_CNT], retire_valid);
+      tmo_count   <= count_up(tmo_count, clear_any[REG_TMO_CNT], 2'(retire_valid));
     end
   end
 
@@ -544,11 +633,12 @@ module nk_np_tracker
     if (!rst_n) begin
       csr.rdata <= '0;
     end else begin
-      for (int s = 0; s < NUM_SIDES; s++) begin
+      for (int s = 0; s < CHANNELS; s++) begin
         csr.rdata[s] <= '0;
         if (csr_hit[s] && !csr.write[s]) begin
           csr.rdata[s] <= {
-            reg_value(32'(csr_offset_hi[s]) * 2 + 1), reg_value(32'(csr_offset_hi[s]) * 2)
+            reg_value(32'(csr_offset_hi[s]) * 2 + 1, s),
+            reg_value(32'(csr_offset_hi[s]) * 2, s)
           };
         end
       end

@@ -1,8 +1,10 @@
 // Assertions for the non-posted tracker
 module nk_np_tracker_chk
   import nk_pkg::*;
+  import nk_npt_pkg::*;
 #(
     parameter  int unsigned TAGS  = 256,
+    parameter  int unsigned LANES = 1,
     localparam int unsigned IDX_W = $clog2(TAGS)
 ) (
     input logic clk,
@@ -24,6 +26,8 @@ module nk_np_tracker_chk
     input logic [IDX_W-1:0] alloc_tag,
     input logic release_q,
     input logic [IDX_W-1:0] release_tag_q,
+    input logic release_second_q,
+    input logic [IDX_W-1:0] release_second_tag_q,
 
     // tag flags
     input logic [TAGS-1:0] live,
@@ -46,18 +50,24 @@ module nk_np_tracker_chk
     input logic [IDX_W-1:0] unquar_cand,
     input logic [TAGS-1:0] unquar_cand_bit,
 
-    // match stage
-    input logic head_beat,
-    input logic [IDX_W-1:0] head_tag,
-    input logic is_fwd,
-    input logic state_live,
-    input logic release_valid,
-    input logic commit_valid,
+    // completion halves in and the match stage
+    input logic [LANES-1:0] in_valid,
+    input logic [LANES-1:0] in_sop,
+    input logic [LANES-1:0] in_eop,
+    input logic [LANES-1:0] head_beat,
+    input logic [LANES-1:0][IDX_W-1:0] head_tag,
+    input logic [LANES-1:0] is_fwd,
+    input logic [LANES-1:0] lane_live,
+    input logic [LANES-1:0][IDX_W-1:0] state_tag,
+    input logic [LANES-1:0] release_valid,
+    input logic [LANES-1:0] commit_valid,
+    input progress_t [LANES-1:0] commit_progress,
+    input logic [LANES-1:0] busy_clear,
 
     // outputs
-    input logic fc_valid,
-    input logic fc_sop,
-    input logic fc_eop,
+    input logic [LANES-1:0] fc_valid,
+    input logic [LANES-1:0] fc_sop,
+    input logic [LANES-1:0] fc_eop,
     input logic tmo_valid,
     input logic tmo_ready,
     input logic [15:0] tmo_req_id,
@@ -66,8 +76,7 @@ module nk_np_tracker_chk
     input logic retire_valid,
     input logic tmo_full,
     input logic tmo_room,
-    input logic err_valid,
-    input err_type_e err_type,
+    input err_event_t [LANES-1:0] err,
     input logic tmo_err_valid,
     input err_type_e tmo_err_type,
     input logic [8:0] cr_data_backlog,
@@ -83,7 +92,6 @@ module nk_np_tracker_chk
   logic [TAGS-1:0] allocating;
   logic [TAGS-1:0] one_state;
   logic [TAGS-1:0] at_most_one;
-  logic fc_open;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -93,6 +101,7 @@ module nk_np_tracker_chk
       next = in_free;
       if (tag_take) next[tag_offer] = 1'b0;
       if (free_push) next[free_push_tag] = 1'b1;
+      if (release_second_q) next[release_second_tag_q] = 1'b1;
       if (unquar_valid) next[unquar_tag] = 1'b1;
       in_free <= next;
     end
@@ -103,6 +112,7 @@ module nk_np_tracker_chk
     if (take_valid_q) allocating[take_tag_q] = 1'b1;
     if (alloc_valid) allocating[alloc_tag] = 1'b1;
     if (release_q) allocating[release_tag_q] = 1'b1;
+    if (release_second_q) allocating[release_second_tag_q] = 1'b1;
     for (int i = 0; i < TAGS; i++) begin
       int unsigned states;
       states = 32'(in_free[i]) + 32'(allocating[i]) + 32'(live[i]) + 32'(quar[i]);
@@ -127,12 +137,19 @@ module nk_np_tracker_chk
   a_push_new :
   assert property (@(posedge clk) disable iff (!rst_n) free_push |-> !in_free[free_push_tag]);
 
+  a_second_push_new :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      release_second_q |-> free_push && !in_free[release_second_tag_q] &&
+      release_second_tag_q != free_push_tag);
+
   a_free_no_overflow :
-  assert property (@(posedge clk) disable iff (!rst_n) (free_push || unquar_valid) |-> !free_full);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (free_push || release_second_q || unquar_valid) |-> !free_full);
 
   a_unquar_new :
   assert property (@(posedge clk) disable iff (!rst_n)
-      unquar_valid |-> !in_free[unquar_tag] && !(free_push && free_push_tag == unquar_tag));
+      unquar_valid |-> !in_free[unquar_tag] && !(free_push && free_push_tag == unquar_tag) &&
+      !(release_second_q && release_second_tag_q == unquar_tag));
 
   a_busy_live :
   assert property (@(posedge clk) disable iff (!rst_n) (busy & ~live) == '0);
@@ -219,27 +236,89 @@ module nk_np_tracker_chk
   a_release_turn :
   assert property (@(posedge clk) disable iff (!rst_n) release_in_turn == '1);
 
-  // A new header always follows the last beat of the one before, so its tag is never busy.
-  a_head_not_busy :
-  assert property (@(posedge clk) disable iff (!rst_n) head_beat |-> !busy[head_tag]);
+  // Match stage, lane by lane. A new header follows the last beat of the completion before
+  // it, which may end in the lower half of the same beat, so its tag is busy only then.
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
+    logic low_ends_tag;
 
-  a_fwd_live :
-  assert property (@(posedge clk) disable iff (!rst_n) is_fwd |-> state_live);
+    if (lane == 0) begin : g_low
+      assign low_ends_tag = 1'b0;
+    end else begin : g_high
+      assign low_ends_tag = busy_clear[lane-1] && state_tag[lane-1] == head_tag[lane];
+    end
 
-  a_one_end :
-  assert property (@(posedge clk) disable iff (!rst_n) !(release_valid && commit_valid));
+    a_head_not_busy :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        head_beat[lane] |-> !busy[head_tag[lane]] || low_ends_tag);
 
-  // FC framing
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      fc_open <= 1'b0;
-    end else if (fc_valid) begin
-      fc_open <= !fc_eop;
+    a_fwd_live :
+    assert property (@(posedge clk) disable iff (!rst_n) is_fwd[lane] |-> lane_live[lane]);
+
+    a_one_end :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        !(release_valid[lane] && commit_valid[lane]));
+
+    // a tag is released or advanced only while it is live, and never at its expiry
+    a_end_live :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        release_valid[lane] || commit_valid[lane] |-> live[state_tag[lane]] &&
+        !(expire_valid && expire_tag == state_tag[lane]));
+  end
+
+  // Two lanes in one beat: a tag is released at most once, nothing follows its release in
+  // the high half, and two advances of one tag go on from each other.
+  if (LANES > 1) begin : g_two_lanes
+    a_release_once :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        release_valid[0] && (release_valid[1] || commit_valid[1]) |->
+        state_tag[0] != state_tag[1]);
+
+    a_commits_in_order :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        commit_valid[0] && commit_valid[1] && state_tag[0] == state_tag[1] |->
+        commit_progress[1].byte_count < commit_progress[0].byte_count);
+
+    // RX framing sends the halves of a TLP back to back, low then high
+    a_halves_contiguous :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        in_valid[0] && !in_eop[0] |-> in_valid[1] && !in_sop[1]);
+
+    a_halves_wrap :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        in_valid[1] && !in_eop[1] |=> in_valid[0] && !in_sop[0]);
+  end
+
+  // FC framing, across lanes: a completion that starts in the high half goes on in the low
+  // half of the next beat
+  logic fc_open;
+  logic fc_open_after;
+  logic [LANES-1:0] fc_open_before;
+
+  always_comb begin
+    fc_open_after = fc_open;
+    for (int lane = 0; lane < LANES; lane++) begin
+      fc_open_before[lane] = fc_open_after;
+      if (fc_valid[lane]) fc_open_after = !fc_eop[lane];
     end
   end
 
-  a_fc_sop :
-  assert property (@(posedge clk) disable iff (!rst_n) fc_valid |-> fc_sop == !fc_open);
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      fc_open <= 1'b0;
+    end else begin
+      fc_open <= fc_open_after;
+    end
+  end
+
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_fc
+    a_fc_sop :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        fc_valid[lane] |-> fc_sop[lane] == !fc_open_before[lane]);
+
+    a_match_err_type :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        err[lane].valid |-> err[lane].etype != ERR_CPL_TIMEOUT);
+  end
 
   // timeout requests
   a_tmo_no_overflow :
@@ -260,10 +339,6 @@ module nk_np_tracker_chk
   a_tmo_err_type :
   assert property (@(posedge clk) disable iff (!rst_n)
       tmo_err_valid |-> tmo_err_type == ERR_CPL_TIMEOUT);
-
-  a_match_err_type :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      err_valid |-> err_type != ERR_CPL_TIMEOUT);
 
   a_tmo_err_follows_retire :
   assert property (@(posedge clk) disable iff (!rst_n) retire_valid |=> tmo_err_valid);
@@ -317,7 +392,8 @@ module nk_np_tracker_chk
 endmodule
 
 bind nk_np_tracker nk_np_tracker_chk #(
-    .TAGS(TAGS)
+    .TAGS (TAGS),
+    .LANES(LANES)
 ) u_chk (
     .clk(clk),
     .rst_n(rst_n),
@@ -334,6 +410,8 @@ bind nk_np_tracker nk_np_tracker_chk #(
     .alloc_tag(alloc_tag),
     .release_q(u_alloc.release_q),
     .release_tag_q(u_alloc.release_tag_q),
+    .release_second_q(u_alloc.release_second_q),
+    .release_second_tag_q(u_alloc.release_second_tag_q),
     .live(u_state.live),
     .busy(u_state.busy),
     .quar(u_state.quar),
@@ -351,15 +429,21 @@ bind nk_np_tracker nk_np_tracker_chk #(
     .unquar_cand_valid(u_state.unquar_cand_valid),
     .unquar_cand(u_state.unquar_cand),
     .unquar_cand_bit(u_state.unquar_cand_bit),
+    .in_valid(cpl_ing.valid),
+    .in_sop(cpl_ing.sop),
+    .in_eop(cpl_ing.eop),
     .head_beat(u_match.head_beat),
-    .head_tag(u_match.s3_head.tag),
+    .head_tag(head_tag),
     .is_fwd(u_match.is_fwd),
-    .state_live(state_live),
+    .lane_live(u_match.lane_live),
+    .state_tag(state_tag),
     .release_valid(release_valid),
     .commit_valid(commit_valid),
-    .fc_valid(fc.valid[0]),
-    .fc_sop(fc.sop[0]),
-    .fc_eop(fc.eop[0]),
+    .commit_progress(commit_progress),
+    .busy_clear(busy_clear),
+    .fc_valid(fc.valid),
+    .fc_sop(fc.sop),
+    .fc_eop(fc.eop),
     .tmo_valid(tmo.valid),
     .tmo_ready(tmo.ready),
     .tmo_req_id(tmo.req_id),
@@ -368,8 +452,7 @@ bind nk_np_tracker nk_np_tracker_chk #(
     .retire_valid(retire_valid),
     .tmo_full(tmo_full),
     .tmo_room(tmo_room),
-    .err_valid(err.valid),
-    .err_type(err.etype),
+    .err(err),
     .tmo_err_valid(tmo_err.valid),
     .tmo_err_type(tmo_err.etype),
     .cr_data_backlog(cr_data_backlog),

@@ -6,6 +6,7 @@ module nk_npt_alloc
   import nk_npt_pkg::*;
 #(
     parameter  int unsigned TAGS  = 256,
+    parameter  int unsigned LANES = 1,
     localparam int unsigned IDX_W = $clog2(TAGS)
 ) (
     input logic clk,
@@ -22,9 +23,9 @@ module nk_npt_alloc
     input logic [15:0] tag_orig_req_id,
     input logic [PCIE_TAG_W-1:0] tag_orig_tag,
 
-    // freed tags, one released and one out of quarantine
-    input logic release_valid,
-    input logic [IDX_W-1:0] release_tag,
+    // freed tags, one released per lane and one out of quarantine
+    input logic [LANES-1:0] release_valid,
+    input logic [LANES-1:0][IDX_W-1:0] release_tag,
     input logic unquar_valid,
     input logic [IDX_W-1:0] unquar_tag,
 
@@ -74,26 +75,32 @@ module nk_npt_alloc
     $error("TAGS must be a power of two");
   end
 
-  // The free list takes two tags a cycle, so a quarantined tag is never held back by a
-  // stream of releases. No tag is live while the list fills after reset.
+  // The free list takes a tag per lane and one more a cycle, so a quarantined tag is never
+  // held back by a stream of releases. No tag is live while the list fills after reset.
   logic [IDX_W-1:0] free_store[TAGS];
   logic [IDX_W-1:0] free_wr_ptr;
   logic [IDX_W-1:0] free_rd_ptr;
   logic release_q;
   logic [IDX_W-1:0] release_tag_q;
+  logic release_second_q;
+  logic [IDX_W-1:0] release_second_tag_q;
 
   // A release is pushed a cycle later, to keep the match stage decision off the list's
-  // write enables.
+  // write enables. Releases are packed to the front, so the first slot takes the lowest
+  // lane's and the second slot a high half's that came with a low half's.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       release_q <= 1'b0;
+      release_second_q <= 1'b0;
     end else begin
-      release_q <= release_valid;
+      release_q <= release_valid != '0;
+      release_second_q <= release_valid == '1 && LANES > 1;
     end
   end
 
   always_ff @(posedge clk) begin
-    release_tag_q <= release_tag;
+    release_tag_q <= release_valid[0] ? release_tag[0] : release_tag[LANES-1];
+    release_second_tag_q <= release_tag[LANES-1];
   end
 
   assign free_push = init_active || release_q;
@@ -108,7 +115,8 @@ module nk_npt_alloc
   logic [IDX_W:0] free_count_up;
   logic [IDX_W:0] free_count_down;
 
-  assign free_count_kept = free_count + (IDX_W + 1)'(free_push);
+  assign free_count_kept = free_count + (IDX_W + 1)'(free_push) +
+      (IDX_W + 1)'(release_second_q);
   assign free_count_up   = free_count_kept + 1'b1;
   assign free_count_down = free_count_kept - 1'b1;
 
@@ -118,7 +126,8 @@ module nk_npt_alloc
       free_rd_ptr <= '0;
       free_count  <= '0;
     end else begin
-      free_wr_ptr <= free_wr_ptr + IDX_W'(free_push) + IDX_W'(unquar_valid);
+      free_wr_ptr <= free_wr_ptr + IDX_W'(free_push) + IDX_W'(release_second_q) +
+          IDX_W'(unquar_valid);
       free_rd_ptr <= tag_take ? free_rd_ptr + 1'b1 : free_rd_ptr;
       if (unquar_valid && !tag_take) begin
         free_count <= free_count_up;
@@ -132,7 +141,10 @@ module nk_npt_alloc
 
   always_ff @(posedge clk) begin
     if (free_push) free_store[free_wr_ptr] <= free_push_tag;
-    if (unquar_valid) free_store[free_wr_ptr+IDX_W'(free_push)] <= unquar_tag;
+    if (release_second_q) free_store[free_wr_ptr+1'b1] <= release_second_tag_q;
+    if (unquar_valid) begin
+      free_store[free_wr_ptr+IDX_W'(free_push)+IDX_W'(release_second_q)] <= unquar_tag;
+    end
   end
 
   assign tag_avail = !init_active && !free_empty;

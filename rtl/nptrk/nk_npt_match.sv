@@ -1,38 +1,40 @@
 // Completion path of the non-posted tracker, five register stages from the ingress beat to
-// the FC write. Stage 1 takes the entry and the progress of a split read from their RAMs,
-// stage 2 forwards newer writes into them and compares, and stage 3 decides against the tag
-// flags, serialized with expiries there. A forwarded completion advances or releases its tag
-// only at a good last beat.
+// the FC write, with one lane per beat half. Stage 1 takes the entry and the progress of a
+// split read from their RAMs, stage 2 forwards newer writes into them and compares, and
+// stage 3 decides against the tag flags, serialized with expiries there and low half first,
+// so the high half sees what the low half left. A forwarded completion advances or releases
+// its tag only at a good last beat.
 module nk_npt_match
   import nk_pkg::*;
   import nk_npt_pkg::*;
 #(
     parameter  int unsigned TAGS  = 256,
+    parameter  int unsigned LANES = 1,
     localparam int unsigned IDX_W = $clog2(TAGS)
 ) (
     input logic clk,
     input logic rst_n,
 
-    // completion beats
-    input logic in_valid,
-    input logic in_sop,
-    input logic in_eop,
-    input logic [DATA_W-1:0] in_data,
-    input logic [DW_CNT_W-1:0] in_dw_count,
-    input logic in_bad,
-    input tlp_kind_e in_kind,
-    input logic [PCIE_TAG_W-1:0] in_tag,
-    input logic [15:0] in_req_id,
-    input logic [2:0] in_status,
-    input logic in_has_data,
-    input logic [11:0] in_byte_count,
-    input logic [LA_W-1:0] in_lower_addr,
-    input logic [10:0] in_payload_dw,
-    input logic in_hdr_err,
+    // completion halves, lane 0 the low half
+    input logic [LANES-1:0] in_valid,
+    input logic [LANES-1:0] in_sop,
+    input logic [LANES-1:0] in_eop,
+    input logic [LANES-1:0][DATA_W-1:0] in_data,
+    input logic [LANES-1:0][DW_CNT_W-1:0] in_dw_count,
+    input logic [LANES-1:0] in_bad,
+    input tlp_kind_e [LANES-1:0] in_kind,
+    input logic [LANES-1:0][PCIE_TAG_W-1:0] in_tag,
+    input logic [LANES-1:0][15:0] in_req_id,
+    input logic [LANES-1:0][2:0] in_status,
+    input logic [LANES-1:0] in_has_data,
+    input logic [LANES-1:0][11:0] in_byte_count,
+    input logic [LANES-1:0][LA_W-1:0] in_lower_addr,
+    input logic [LANES-1:0][10:0] in_payload_dw,
+    input logic [LANES-1:0] in_hdr_err,
     /* verilator lint_off UNUSEDSIGNAL */
     /* slang lint_off unused-port */
     // RX framing reports a completion refused at its header, so the type is not needed
-    input err_type_e in_hdr_err_type,
+    input err_type_e [LANES-1:0] in_hdr_err_type,
     /* slang lint_on unused-port */
     /* verilator lint_on UNUSEDSIGNAL */
 
@@ -40,12 +42,12 @@ module nk_npt_match
     input logic [15:0] cpl_id,
 
     // entry and progress RAMs, and whether the tag has progress of its own
-    output logic rd_en,
-    output logic [IDX_W-1:0] rd_tag,
-    input match_word_t rd_word,
-    input progress_t rd_progress,
-    output logic [IDX_W-1:0] progress_tag,
-    input logic progress_flag,
+    output logic [LANES-1:0] rd_en,
+    output logic [LANES-1:0][IDX_W-1:0] rd_tag,
+    input match_word_t [LANES-1:0] rd_word,
+    input progress_t [LANES-1:0] rd_progress,
+    output logic [LANES-1:0][IDX_W-1:0] progress_tag,
+    input logic [LANES-1:0] progress_flag,
 
     // allocation, which writes the entry RAM
     input logic alloc_valid,
@@ -53,41 +55,40 @@ module nk_npt_match
     input npt_entry_t alloc_entry,
 
     // tag flags
-    output logic [IDX_W-1:0] head_tag,
-    output logic [IDX_W-1:0] state_tag,
-    input logic state_live,
-    input logic state_quar,
-    output logic busy_set,
-    output logic busy_clear,
-    output logic release_valid,
+    output logic [LANES-1:0][IDX_W-1:0] head_tag,
+    output logic [LANES-1:0][IDX_W-1:0] state_tag,
+    input logic [LANES-1:0] state_live,
+    input logic [LANES-1:0] state_quar,
+    output logic [LANES-1:0] busy_set,
+    output logic [LANES-1:0] busy_clear,
+    output logic [LANES-1:0] release_valid,
     input logic expire_valid,
     input logic [IDX_W-1:0] expire_tag,
 
     // progress of a split read
-    output logic commit_valid,
-    output progress_t commit_progress,
+    output logic [LANES-1:0] commit_valid,
+    output progress_t [LANES-1:0] commit_progress,
 
-    // forwarded beats
-    output logic out_valid,
-    output logic out_sop,
-    output logic out_eop,
-    output logic [DATA_W-1:0] out_data,
-    output logic [DW_CNT_W-1:0] out_dw_count,
-    output logic [10:0] out_payload_dw,
-    output logic out_bad,
+    // forwarded halves
+    output logic [LANES-1:0] out_valid,
+    output logic [LANES-1:0] out_sop,
+    output logic [LANES-1:0] out_eop,
+    output logic [LANES-1:0][DATA_W-1:0] out_data,
+    output logic [LANES-1:0][DW_CNT_W-1:0] out_dw_count,
+    output logic [LANES-1:0][10:0] out_payload_dw,
+    output logic [LANES-1:0] out_bad,
 
     // drops and errors
-    output logic event_valid,
-    output err_type_e event_type,
-    output logic [HDR_W-1:0] event_hdr,
-    output logic drop_valid,
-    output logic [10:0] drop_payload_dw,
-    output logic late_inc,
-    output logic unexp_inc
+    output logic [LANES-1:0] event_valid,
+    output err_type_e [LANES-1:0] event_type,
+    output logic [LANES-1:0][HDR_W-1:0] event_hdr,
+    output logic [LANES-1:0] drop_valid,
+    output logic [LANES-1:0][10:0] drop_payload_dw,
+    output logic [LANES-1:0] late_inc,
+    output logic [LANES-1:0] unexp_inc
 );
 
   typedef struct packed {
-    logic valid;
     logic sop;
     logic eop;
     logic [DATA_W-1:0] data;
@@ -117,62 +118,88 @@ module nk_npt_match
     logic [LA_W-1:0] lower_addr;
   } check_t;
 
-  // stage 0, completion beats only
-  logic in_cpl;
+  // stage 0, completion beats only. A TLP that starts in the high half goes on in the low
+  // half of the next beat, so its kind and length are carried across lanes.
+  logic [LANES-1:0] in_cpl;
   logic cur_cpl;
-  logic beat_cpl;
+  logic cur_cpl_next;
+  logic [LANES-1:0] beat_cpl;
+  logic [LANES-1:0][10:0] lane_payload_dw;
 
-  assign in_cpl   = in_kind == TK_CPL || in_kind == TK_CPL_UNSUP;
-  assign beat_cpl = in_valid && (in_sop ? in_cpl : cur_cpl);
+  // stage 1
+  logic [LANES-1:0] s1_valid;
+  beat_t [LANES-1:0] s1_beat;
+
+  always_comb begin
+    logic kind_before;
+    logic [10:0] length_before;
+
+    kind_before = cur_cpl;
+    length_before = s1_beat[LANES-1].payload_dw;
+    for (int lane = 0; lane < LANES; lane++) begin
+      in_cpl[lane] = in_kind[lane] == TK_CPL || in_kind[lane] == TK_CPL_UNSUP;
+      if (in_valid[lane] && in_sop[lane]) begin
+        kind_before   = in_cpl[lane];
+        length_before = in_payload_dw[lane];
+      end
+      beat_cpl[lane] = in_valid[lane] && kind_before;
+      lane_payload_dw[lane] = length_before;
+    end
+    cur_cpl_next = kind_before;
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       cur_cpl <= 1'b0;
-    end else if (in_valid && in_sop) begin
-      cur_cpl <= in_cpl;
+    end else begin
+      cur_cpl <= cur_cpl_next;
     end
   end
 
-  assign rd_en  = in_valid && in_sop && in_cpl;
-  assign rd_tag = in_tag[IDX_W-1:0];
+  always_comb begin
+    for (int lane = 0; lane < LANES; lane++) begin
+      rd_en[lane]  = in_valid[lane] && in_sop[lane] && in_cpl[lane];
+      rd_tag[lane] = in_tag[lane][IDX_W-1:0];
+    end
+  end
 
-  // stage 1
-  beat_t s1_beat;
-  logic s1_unsup;
-  logic s1_hdr_err;
-  logic [PCIE_TAG_W-1:0] s1_tag;
-  logic [15:0] s1_req_id;
-  logic [2:0] s1_status;
-  logic s1_has_data;
-  logic [11:0] s1_byte_count;
-  logic [LA_W-1:0] s1_lower_addr;
-  head_t s1_head;
-  check_t s1_check;
-  npt_entry_t s1_entry;
+  logic [LANES-1:0] s1_unsup;
+  logic [LANES-1:0] s1_hdr_err;
+  logic [LANES-1:0][PCIE_TAG_W-1:0] s1_tag;
+  logic [LANES-1:0][15:0] s1_req_id;
+  logic [LANES-1:0][2:0] s1_status;
+  logic [LANES-1:0] s1_has_data;
+  logic [LANES-1:0][11:0] s1_byte_count;
+  logic [LANES-1:0][LA_W-1:0] s1_lower_addr;
+  head_t [LANES-1:0] s1_head;
+  check_t [LANES-1:0] s1_check;
+  npt_entry_t [LANES-1:0] s1_entry;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      s1_beat.valid <= 1'b0;
+      for (int lane = 0; lane < LANES; lane++) s1_valid[lane] <= 1'b0;
     end else begin
-      s1_beat.valid <= beat_cpl;
+      for (int lane = 0; lane < LANES; lane++) s1_valid[lane] <= beat_cpl[lane];
     end
   end
 
   always_ff @(posedge clk) begin
-    s1_beat.sop <= in_sop;
-    s1_beat.eop <= in_eop;
-    s1_beat.data <= in_data;
-    s1_beat.dw_count <= in_dw_count;
-    s1_beat.bad <= in_bad;
-    if (in_valid && in_sop) s1_beat.payload_dw <= in_payload_dw;
-    s1_unsup <= in_kind == TK_CPL_UNSUP;
-    s1_hdr_err <= in_hdr_err;
-    s1_tag <= in_tag;
-    s1_req_id <= in_req_id;
-    s1_status <= in_status;
-    s1_has_data <= in_has_data;
-    s1_byte_count <= in_byte_count;
-    s1_lower_addr <= in_lower_addr;
+    for (int lane = 0; lane < LANES; lane++) begin
+      s1_beat[lane].sop <= in_sop[lane];
+      s1_beat[lane].eop <= in_eop[lane];
+      s1_beat[lane].data <= in_data[lane];
+      s1_beat[lane].dw_count <= in_dw_count[lane];
+      s1_beat[lane].bad <= in_bad[lane];
+      s1_beat[lane].payload_dw <= lane_payload_dw[lane];
+      s1_unsup[lane] <= in_kind[lane] == TK_CPL_UNSUP;
+      s1_hdr_err[lane] <= in_hdr_err[lane];
+      s1_tag[lane] <= in_tag[lane];
+      s1_req_id[lane] <= in_req_id[lane];
+      s1_status[lane] <= in_status[lane];
+      s1_has_data[lane] <= in_has_data[lane];
+      s1_byte_count[lane] <= in_byte_count[lane];
+      s1_lower_addr[lane] <= in_lower_addr[lane];
+    end
   end
 
   // Header arithmetic uses the completion's own byte count and lower address. They must
@@ -181,40 +208,47 @@ module nk_npt_match
     logic [BC_W-1:0] span;
     logic [  BC_W:0] span_over;
 
-    s1_check.req_id = s1_req_id;
-    s1_check.has_data = s1_has_data;
-    s1_check.byte_count = (s1_byte_count == '0) ? BC_W'(4096) : BC_W'(s1_byte_count);
-    s1_check.lower_addr = s1_lower_addr;
+    for (int lane = 0; lane < LANES; lane++) begin
+      s1_check[lane].req_id = s1_req_id[lane];
+      s1_check[lane].has_data = s1_has_data[lane];
+      s1_check[lane].byte_count = (s1_byte_count[lane] == '0) ? BC_W'(4096) :
+          BC_W'(s1_byte_count[lane]);
+      s1_check[lane].lower_addr = s1_lower_addr[lane];
 
-    span = {s1_beat.payload_dw[10:0], 2'b00} - BC_W'(s1_lower_addr[1:0]);
-    span_over = {1'b0, s1_check.byte_count} + (BC_W + 1)'(4);
-    s1_check.length_ok = s1_beat.payload_dw != '0 && (BC_W + 1)'(span) < span_over;
+      span = {s1_beat[lane].payload_dw[10:0], 2'b00} - BC_W'(s1_lower_addr[lane][1:0]);
+      span_over = {1'b0, s1_check[lane].byte_count} + (BC_W + 1)'(4);
+      s1_check[lane].length_ok = s1_beat[lane].payload_dw != '0 &&
+          (BC_W + 1)'(span) < span_over;
 
-    s1_head.unsup = s1_unsup;
-    s1_head.hdr_err = s1_hdr_err;
-    s1_head.tag = s1_tag[IDX_W-1:0];
-    s1_head.tag_high = s1_tag[PCIE_TAG_W-1:IDX_W] != '0;
-    s1_head.status_err = s1_status != CPL_SC;
-    s1_head.last = span >= s1_check.byte_count;
-    s1_head.next_byte_count = s1_check.byte_count - span;
-    s1_head.next_lower_addr = {s1_lower_addr[6:2] + s1_beat.payload_dw[4:0], 2'b00};
+      s1_head[lane].unsup = s1_unsup[lane];
+      s1_head[lane].hdr_err = s1_hdr_err[lane];
+      s1_head[lane].tag = s1_tag[lane][IDX_W-1:0];
+      s1_head[lane].tag_high = s1_tag[lane][PCIE_TAG_W-1:IDX_W] != '0;
+      s1_head[lane].status_err = s1_status[lane] != CPL_SC;
+      s1_head[lane].last = span >= s1_check[lane].byte_count;
+      s1_head[lane].next_byte_count = s1_check[lane].byte_count - span;
+      s1_head[lane].next_lower_addr = {
+        s1_lower_addr[lane][6:2] + s1_beat[lane].payload_dw[4:0], 2'b00
+      };
+    end
   end
 
   // The RAMs return unknown data for the address written in the read cycle. The flag is read
-  // here, so it already counts the writes of that cycle.
+  // here, so it already counts the writes of that cycle. Of two commits to one tag in a
+  // cycle, the high half's is the newer.
   logic last_alloc_valid;
   logic [IDX_W-1:0] last_alloc_tag;
   npt_entry_t last_alloc_entry;
-  logic last_commit_valid;
-  logic [IDX_W-1:0] last_commit_tag;
-  progress_t last_commit_progress;
-  npt_entry_t s1_base;
-  progress_t s1_progress;
+  logic [LANES-1:0] last_commit_valid;
+  logic [LANES-1:0][IDX_W-1:0] last_commit_tag;
+  progress_t [LANES-1:0] last_commit_progress;
+  npt_entry_t [LANES-1:0] s1_base;
+  progress_t [LANES-1:0] s1_progress;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       last_alloc_valid  <= 1'b0;
-      last_commit_valid <= 1'b0;
+      last_commit_valid <= '0;
     end else begin
       last_alloc_valid  <= alloc_valid;
       last_commit_valid <= commit_valid;
@@ -228,61 +262,70 @@ module nk_npt_match
     last_commit_progress <= commit_progress;
   end
 
-  assign progress_tag = s1_head.tag;
-  assign s1_base = (last_alloc_valid && last_alloc_tag == s1_head.tag) ? last_alloc_entry :
-      from_match_word(
-      rd_word
-  );
-  assign s1_progress = (last_commit_valid && last_commit_tag == s1_head.tag) ?
-      last_commit_progress : rd_progress;
-
   always_comb begin
-    s1_entry = s1_base;
-    if (progress_flag) begin
-      s1_entry.byte_count = s1_progress.byte_count;
-      s1_entry.lower_addr = s1_progress.lower_addr;
+    for (int lane = 0; lane < LANES; lane++) begin
+      progress_tag[lane] = s1_head[lane].tag;
+      s1_base[lane] = (last_alloc_valid && last_alloc_tag == s1_head[lane].tag) ?
+          last_alloc_entry : from_match_word(rd_word[lane]);
+      s1_progress[lane] = rd_progress[lane];
+      for (int writer = 0; writer < LANES; writer++) begin
+        if (last_commit_valid[writer] && last_commit_tag[writer] == s1_head[lane].tag) begin
+          s1_progress[lane] = last_commit_progress[writer];
+        end
+      end
+      s1_entry[lane] = s1_base[lane];
+      if (progress_flag[lane]) begin
+        s1_entry[lane].byte_count = s1_progress[lane].byte_count;
+        s1_entry[lane].lower_addr = s1_progress[lane].lower_addr;
+      end
     end
   end
 
   // stage 2
-  beat_t s2_beat;
-  head_t s2_head;
-  check_t s2_check;
-  npt_entry_t s2_ram_entry;
-  npt_entry_t s2_entry;
-  logic s2_rid_ok;
-  logic s2_seq_ok;
+  logic [LANES-1:0] s2_valid;
+  beat_t [LANES-1:0] s2_beat;
+  head_t [LANES-1:0] s2_head;
+  check_t [LANES-1:0] s2_check;
+  npt_entry_t [LANES-1:0] s2_ram_entry;
+  npt_entry_t [LANES-1:0] s2_entry;
+  logic [LANES-1:0] s2_rid_ok;
+  logic [LANES-1:0] s2_seq_ok;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      s2_beat.valid <= 1'b0;
+      for (int lane = 0; lane < LANES; lane++) s2_valid[lane] <= 1'b0;
     end else begin
-      s2_beat.valid <= s1_beat.valid;
+      for (int lane = 0; lane < LANES; lane++) s2_valid[lane] <= s1_valid[lane];
     end
   end
 
   always_ff @(posedge clk) begin
-    s2_beat.sop <= s1_beat.sop;
-    s2_beat.eop <= s1_beat.eop;
-    s2_beat.data <= s1_beat.data;
-    s2_beat.dw_count <= s1_beat.dw_count;
-    s2_beat.bad <= s1_beat.bad;
-    s2_beat.payload_dw <= s1_beat.payload_dw;
+    for (int lane = 0; lane < LANES; lane++) begin
+      s2_beat[lane].sop <= s1_beat[lane].sop;
+      s2_beat[lane].eop <= s1_beat[lane].eop;
+      s2_beat[lane].data <= s1_beat[lane].data;
+      s2_beat[lane].dw_count <= s1_beat[lane].dw_count;
+      s2_beat[lane].bad <= s1_beat[lane].bad;
+      s2_beat[lane].payload_dw <= s1_beat[lane].payload_dw;
+    end
     s2_head <= s1_head;
     s2_check <= s1_check;
     s2_ram_entry <= s1_entry;
   end
 
-  // forwarding, youngest first: this cycle's commit, this cycle's allocation, last cycle's
+  // forwarding, youngest first: this cycle's commits, this cycle's allocation, last cycle's
   // writes
 
-  // the entry as the match stage leaves it, the commit of this cycle
-  npt_entry_t next_entry;
+  // the entry of each lane's completion as the match stage leaves it, and the completion in
+  // progress after the whole beat
+  npt_entry_t [LANES-1:0] next_entry;
+  npt_entry_t carry_entry;
+  logic [IDX_W-1:0] carry_tag;
 
-  // The commit of this cycle is decided late, so both candidates are compared and the commit
-  // selects between the results.
-  npt_entry_t s2_older_entry;
-  logic s2_commit_hit;
+  // The commits of this cycle are decided late, so every candidate is compared and the
+  // commits select between the results.
+  npt_entry_t [LANES-1:0] s2_older_entry;
+  logic [LANES-1:0][LANES-1:0] s2_commit_hit;
 
   function automatic logic [1:0] entry_checks(
       input logic [15:0] xlat_rid, input logic [BC_W-1:0] byte_count,
@@ -296,49 +339,112 @@ module nk_npt_match
   endfunction
 
   always_comb begin
-    s2_older_entry = s2_ram_entry;
-    if (last_alloc_valid && last_alloc_tag == s2_head.tag) s2_older_entry = last_alloc_entry;
-    if (last_commit_valid && last_commit_tag == s2_head.tag) begin
-      s2_older_entry.byte_count = last_commit_progress.byte_count;
-      s2_older_entry.lower_addr = last_commit_progress.lower_addr;
+    for (int lane = 0; lane < LANES; lane++) begin
+      s2_older_entry[lane] = s2_ram_entry[lane];
+      if (last_alloc_valid && last_alloc_tag == s2_head[lane].tag) begin
+        s2_older_entry[lane] = last_alloc_entry;
+      end
+      for (int writer = 0; writer < LANES; writer++) begin
+        if (last_commit_valid[writer] && last_commit_tag[writer] == s2_head[lane].tag) begin
+          s2_older_entry[lane].byte_count = last_commit_progress[writer].byte_count;
+          s2_older_entry[lane].lower_addr = last_commit_progress[writer].lower_addr;
+        end
+      end
+      if (alloc_valid && alloc_tag == s2_head[lane].tag) s2_older_entry[lane] = alloc_entry;
     end
-    if (alloc_valid && alloc_tag == s2_head.tag) s2_older_entry = alloc_entry;
   end
 
-  assign s2_commit_hit = commit_valid && state_tag == s2_head.tag;
-  assign s2_entry = s2_commit_hit ? next_entry : s2_older_entry;
-  assign {s2_rid_ok, s2_seq_ok} = s2_commit_hit ? entry_checks(
-      next_entry.xlat_rid, next_entry.byte_count, next_entry.lower_addr, s2_check
-  ) : entry_checks(
-      s2_older_entry.xlat_rid, s2_older_entry.byte_count, s2_older_entry.lower_addr, s2_check
-  );
+  always_comb begin
+    for (int lane = 0; lane < LANES; lane++) begin
+      s2_entry[lane] = s2_older_entry[lane];
+      {s2_rid_ok[lane], s2_seq_ok[lane]} = entry_checks(
+          s2_older_entry[lane].xlat_rid,
+          s2_older_entry[lane].byte_count,
+          s2_older_entry[lane].lower_addr,
+          s2_check[lane]
+      );
+      for (int writer = 0; writer < LANES; writer++) begin
+        s2_commit_hit[lane][writer] = commit_valid[writer] &&
+            state_tag[writer] == s2_head[lane].tag;
+        if (s2_commit_hit[lane][writer]) begin
+          s2_entry[lane] = next_entry[writer];
+          {s2_rid_ok[lane], s2_seq_ok[lane]} = entry_checks(
+              next_entry[writer].xlat_rid,
+              next_entry[writer].byte_count,
+              next_entry[writer].lower_addr,
+              s2_check[lane]
+          );
+        end
+      end
+    end
+  end
+
+  // Two completions of one tag in a beat. The high half is also compared against the low
+  // half's advance, and the match stage takes that result if the low half commits it. The
+  // low half's completion is either its own header in this beat or the completion in
+  // progress after the beat now in the match stage.
+  logic [LANES-1:0] s2_same_low;
+  logic [LANES-1:0] s2_seq_ok_low;
+
+  always_comb begin
+    s2_same_low   = '0;
+    s2_seq_ok_low = '0;
+    for (int lane = 1; lane < LANES; lane++) begin
+      logic [IDX_W-1:0] low_tag;
+      logic [BC_W-1:0] low_byte_count;
+      logic [LA_W-1:0] low_lower_addr;
+      logic seq_ok;
+
+      if (s2_beat[lane-1].sop) begin
+        low_tag = s2_head[lane-1].tag;
+        low_byte_count = s2_head[lane-1].next_byte_count;
+        low_lower_addr = s2_head[lane-1].next_lower_addr;
+      end else begin
+        low_tag = carry_tag;
+        low_byte_count = carry_entry.byte_count;
+        low_lower_addr = carry_entry.lower_addr;
+      end
+      s2_same_low[lane] = low_tag == s2_head[lane].tag;
+      seq_ok = s2_check[lane].has_data && s2_check[lane].length_ok &&
+          low_byte_count == s2_check[lane].byte_count &&
+          low_lower_addr == s2_check[lane].lower_addr;
+      s2_seq_ok_low[lane] = seq_ok;
+    end
+  end
 
   // stage 3
-  beat_t s3_beat;
-  head_t s3_head;
-  npt_entry_t s3_entry;
-  logic s3_rid_ok;
-  logic s3_seq_ok;
+  logic [LANES-1:0] s3_valid;
+  beat_t [LANES-1:0] s3_beat;
+  head_t [LANES-1:0] s3_head;
+  npt_entry_t [LANES-1:0] s3_entry;
+  logic [LANES-1:0] s3_rid_ok;
+  logic [LANES-1:0] s3_seq_ok;
+  logic [LANES-1:0] s3_same_low;
+  logic [LANES-1:0] s3_seq_ok_low;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      s3_beat.valid <= 1'b0;
+      for (int lane = 0; lane < LANES; lane++) s3_valid[lane] <= 1'b0;
     end else begin
-      s3_beat.valid <= s2_beat.valid;
+      for (int lane = 0; lane < LANES; lane++) s3_valid[lane] <= s2_valid[lane];
     end
   end
 
   always_ff @(posedge clk) begin
-    s3_beat.sop <= s2_beat.sop;
-    s3_beat.eop <= s2_beat.eop;
-    s3_beat.data <= s2_beat.data;
-    s3_beat.dw_count <= s2_beat.dw_count;
-    s3_beat.bad <= s2_beat.bad;
-    s3_beat.payload_dw <= s2_beat.payload_dw;
+    for (int lane = 0; lane < LANES; lane++) begin
+      s3_beat[lane].sop <= s2_beat[lane].sop;
+      s3_beat[lane].eop <= s2_beat[lane].eop;
+      s3_beat[lane].data <= s2_beat[lane].data;
+      s3_beat[lane].dw_count <= s2_beat[lane].dw_count;
+      s3_beat[lane].bad <= s2_beat[lane].bad;
+      s3_beat[lane].payload_dw <= s2_beat[lane].payload_dw;
+    end
     s3_head <= s2_head;
     s3_entry <= s2_entry;
     s3_rid_ok <= s2_rid_ok;
     s3_seq_ok <= s2_seq_ok;
+    s3_same_low <= s2_same_low;
+    s3_seq_ok_low <= s2_seq_ok_low;
   end
 
   // completion in progress, from its first beat to its last
@@ -349,157 +455,216 @@ module nk_npt_match
   logic [HDR_W-1:0] cur_hdr;
   npt_entry_t cur_entry;
 
-  logic head_beat;
-  logic expire_hit;
-  logic checked;
-  logic is_late;
-  logic is_fwd;
-  logic is_mismatch;
-  logic is_unexp;
-  logic beat_fwd;
-  logic good_end;
+  logic carry_fwd;
+  logic carry_release;
+  logic carry_status_err;
+  logic [HDR_W-1:0] carry_hdr;
 
-  assign head_beat = s3_beat.valid && s3_beat.sop;
-  assign head_tag = s3_head.tag;
-  assign state_tag = head_beat ? s3_head.tag : cur_tag;
+  logic [LANES-1:0] head_beat;
+  logic [LANES-1:0] expire_hit;
+  logic [LANES-1:0] checked;
+  logic [LANES-1:0] lane_live;
+  logic [LANES-1:0] lane_seq_ok;
+  logic [LANES-1:0] is_late;
+  logic [LANES-1:0] is_fwd;
+  logic [LANES-1:0] is_mismatch;
+  logic [LANES-1:0] is_unexp;
+  logic [LANES-1:0] beat_fwd;
+  logic [LANES-1:0] good_end;
+  logic [LANES-1:0] end_release;
+  logic [LANES-1:0] end_status_err;
+  logic [LANES-1:0][HDR_W-1:0] end_hdr;
 
-  // An expiry applied in this cycle wins over a completion for the same tag.
-  assign expire_hit = expire_valid && expire_tag == s3_head.tag;
-  assign checked = !s3_head.hdr_err && !s3_head.unsup && !s3_head.tag_high && s3_rid_ok;
-  assign is_late = head_beat && checked && (state_quar || (state_live && expire_hit));
-  assign is_fwd = head_beat && checked && state_live && !expire_hit &&
-      (s3_head.status_err || s3_seq_ok);
-  assign is_mismatch = head_beat && checked && state_live && !expire_hit &&
-      !s3_head.status_err && !s3_seq_ok;
-  assign is_unexp = head_beat && !s3_head.hdr_err && !is_late && !is_fwd && !is_mismatch;
-
-  assign beat_fwd = s3_beat.valid && (s3_beat.sop ? is_fwd : cur_fwd);
-  assign good_end = beat_fwd && s3_beat.eop && !s3_beat.bad;
-
+  // The match stage, low half first. A later half of a completion takes the decision of its
+  // header, which may stand in a lower half of the same beat.
   always_comb begin
-    next_entry = cur_entry;
-    if (head_beat) begin
-      next_entry = s3_entry;
-      next_entry.byte_count = s3_head.next_byte_count;
-      next_entry.lower_addr = s3_head.next_lower_addr;
+    logic low_release;
+    logic low_commit;
+
+    low_release = 1'b0;
+    low_commit = 1'b0;
+    carry_fwd = cur_fwd;
+    carry_tag = cur_tag;
+    carry_release = cur_release;
+    carry_status_err = cur_status_err;
+    carry_hdr = cur_hdr;
+    carry_entry = cur_entry;
+    for (int lane = 0; lane < LANES; lane++) begin
+      head_beat[lane] = s3_valid[lane] && s3_beat[lane].sop;
+      head_tag[lane]  = s3_head[lane].tag;
+
+      // An expiry applied in this cycle wins over a completion for the same tag, in both
+      // halves. A release by a lower half leaves the tag not live, and its advance is what
+      // the sequence is checked against.
+      expire_hit[lane] = expire_valid && expire_tag == s3_head[lane].tag;
+      checked[lane] = !s3_head[lane].hdr_err && !s3_head[lane].unsup &&
+          !s3_head[lane].tag_high && s3_rid_ok[lane];
+      lane_live[lane] = state_live[lane];
+      lane_seq_ok[lane] = s3_seq_ok[lane];
+      if (low_release && s3_same_low[lane]) lane_live[lane] = 1'b0;
+      if (low_commit && s3_same_low[lane]) lane_seq_ok[lane] = s3_seq_ok_low[lane];
+      is_late[lane] = head_beat[lane] && checked[lane] &&
+          (state_quar[lane] || (lane_live[lane] && expire_hit[lane]));
+      is_fwd[lane] = head_beat[lane] && checked[lane] && lane_live[lane] && !expire_hit[lane] &&
+          (s3_head[lane].status_err || lane_seq_ok[lane]);
+      is_mismatch[lane] = head_beat[lane] && checked[lane] && lane_live[lane] &&
+          !expire_hit[lane] && !s3_head[lane].status_err && !lane_seq_ok[lane];
+      is_unexp[lane] = head_beat[lane] && !s3_head[lane].hdr_err && !is_late[lane] &&
+          !is_fwd[lane] && !is_mismatch[lane];
+
+      if (head_beat[lane]) begin
+        next_entry[lane] = s3_entry[lane];
+        next_entry[lane].byte_count = s3_head[lane].next_byte_count;
+        next_entry[lane].lower_addr = s3_head[lane].next_lower_addr;
+        beat_fwd[lane] = is_fwd[lane];
+        state_tag[lane] = s3_head[lane].tag;
+        end_release[lane] = s3_head[lane].status_err || s3_head[lane].last;
+        end_status_err[lane] = s3_head[lane].status_err;
+        end_hdr[lane] = s3_beat[lane].data[HDR_W-1:0];
+      end else begin
+        next_entry[lane] = carry_entry;
+        beat_fwd[lane] = s3_valid[lane] && carry_fwd;
+        state_tag[lane] = carry_tag;
+        end_release[lane] = carry_release;
+        end_status_err[lane] = carry_status_err;
+        end_hdr[lane] = carry_hdr;
+      end
+      good_end[lane] = beat_fwd[lane] && s3_beat[lane].eop && !s3_beat[lane].bad;
+
+      if (head_beat[lane]) begin
+        carry_fwd = is_fwd[lane];
+        carry_tag = s3_head[lane].tag;
+        carry_release = end_release[lane];
+        carry_status_err = end_status_err[lane];
+        carry_hdr = end_hdr[lane];
+        carry_entry = next_entry[lane];
+      end
+
+      // tag updates at the last beat
+      busy_set[lane] = is_fwd[lane] && !s3_beat[lane].eop;
+      busy_clear[lane] = beat_fwd[lane] && s3_beat[lane].eop && !s3_beat[lane].sop;
+      low_release = good_end[lane] && end_release[lane];
+      low_commit = good_end[lane] && !end_release[lane];
+      release_valid[lane] = low_release;
+      commit_valid[lane] = low_commit;
+      commit_progress[lane] = '{
+          byte_count: next_entry[lane].byte_count,
+          lower_addr: next_entry[lane].lower_addr
+      };
     end
   end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       cur_fwd <= 1'b0;
-    end else if (head_beat) begin
-      cur_fwd <= is_fwd;
+    end else begin
+      cur_fwd <= carry_fwd;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (head_beat) begin
-      cur_tag <= s3_head.tag;
-      cur_release <= s3_head.status_err || s3_head.last;
-      cur_status_err <= s3_head.status_err;
-      cur_hdr <= s3_beat.data[HDR_W-1:0];
-      cur_entry <= next_entry;
-    end
+    cur_tag <= carry_tag;
+    cur_release <= carry_release;
+    cur_status_err <= carry_status_err;
+    cur_hdr <= carry_hdr;
+    cur_entry <= carry_entry;
   end
-
-  // tag updates at the last beat
-  logic end_release;
-  logic end_status_err;
-
-  assign end_release = s3_beat.sop ? (s3_head.status_err || s3_head.last) : cur_release;
-  assign end_status_err = s3_beat.sop ? s3_head.status_err : cur_status_err;
-
-  assign busy_set = is_fwd && !s3_beat.eop;
-  assign busy_clear = beat_fwd && s3_beat.eop && !s3_beat.sop;
-  assign release_valid = good_end && end_release;
-  assign commit_valid = good_end && !end_release;
-  assign commit_progress = '{
-          byte_count: next_entry.byte_count,
-          lower_addr: next_entry.lower_addr
-      };
 
   // events
   always_comb begin
-    event_valid = 1'b1;
-    event_type  = ERR_CPL_UNEXPECTED;
-    event_hdr   = s3_beat.data[HDR_W-1:0];
-    // RX framing has already reported a completion refused at its header
-    if (head_beat && s3_head.hdr_err) begin
-      event_valid = 1'b0;
-    end else if (is_late) begin
-      event_type = ERR_CPL_LATE;
-    end else if (is_mismatch) begin
-      event_type = ERR_CPL_MISMATCH;
-    end else if (is_unexp) begin
-      event_type = ERR_CPL_UNEXPECTED;
-    end else if (good_end && end_status_err) begin
-      event_type = ERR_CPL_STATUS;
-      if (!s3_beat.sop) event_hdr = cur_hdr;
-    end else begin
-      event_valid = 1'b0;
+    for (int lane = 0; lane < LANES; lane++) begin
+      event_valid[lane] = 1'b1;
+      event_type[lane]  = ERR_CPL_UNEXPECTED;
+      event_hdr[lane]   = s3_beat[lane].data[HDR_W-1:0];
+      // RX framing has already reported a completion refused at its header
+      if (head_beat[lane] && s3_head[lane].hdr_err) begin
+        event_valid[lane] = 1'b0;
+      end else if (is_late[lane]) begin
+        event_type[lane] = ERR_CPL_LATE;
+      end else if (is_mismatch[lane]) begin
+        event_type[lane] = ERR_CPL_MISMATCH;
+      end else if (is_unexp[lane]) begin
+        event_type[lane] = ERR_CPL_UNEXPECTED;
+      end else if (good_end[lane] && end_status_err[lane]) begin
+        event_type[lane] = ERR_CPL_STATUS;
+        if (!s3_beat[lane].sop) event_hdr[lane] = end_hdr[lane];
+      end else begin
+        event_valid[lane] = 1'b0;
+      end
     end
   end
 
-  assign drop_valid = head_beat && !is_fwd;
-  assign drop_payload_dw = s3_beat.payload_dw;
-  assign late_inc = is_late;
+  always_comb begin
+    for (int lane = 0; lane < LANES; lane++) begin
+      drop_valid[lane] = head_beat[lane] && !is_fwd[lane];
+      drop_payload_dw[lane] = s3_beat[lane].payload_dw;
+    end
+  end
+
+  assign late_inc  = is_late;
   assign unexp_inc = is_unexp;
 
   // stage 4
-  beat_t s4_beat;
-  logic [15:0] s4_orig_rid;
-  logic [PCIE_TAG_W-1:0] s4_orig_tag;
+  logic [LANES-1:0] s4_valid;
+  beat_t [LANES-1:0] s4_beat;
+  logic [LANES-1:0][15:0] s4_orig_rid;
+  logic [LANES-1:0][PCIE_TAG_W-1:0] s4_orig_tag;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      s4_beat.valid <= 1'b0;
+      for (int lane = 0; lane < LANES; lane++) s4_valid[lane] <= 1'b0;
     end else begin
-      s4_beat.valid <= beat_fwd;
+      for (int lane = 0; lane < LANES; lane++) s4_valid[lane] <= beat_fwd[lane];
     end
   end
 
   always_ff @(posedge clk) begin
-    s4_beat.sop <= s3_beat.sop;
-    s4_beat.eop <= s3_beat.eop;
-    s4_beat.data <= s3_beat.data;
-    s4_beat.dw_count <= s3_beat.dw_count;
-    s4_beat.bad <= s3_beat.bad;
-    s4_beat.payload_dw <= s3_beat.payload_dw;
-    s4_orig_rid <= s3_entry.orig_rid;
-    s4_orig_tag <= s3_entry.orig_tag;
+    for (int lane = 0; lane < LANES; lane++) begin
+      s4_beat[lane].sop <= s3_beat[lane].sop;
+      s4_beat[lane].eop <= s3_beat[lane].eop;
+      s4_beat[lane].data <= s3_beat[lane].data;
+      s4_beat[lane].dw_count <= s3_beat[lane].dw_count;
+      s4_beat[lane].bad <= s3_beat[lane].bad;
+      s4_beat[lane].payload_dw <= s3_beat[lane].payload_dw;
+      s4_orig_rid[lane] <= s3_entry[lane].orig_rid;
+      s4_orig_tag[lane] <= s3_entry[lane].orig_tag;
+    end
   end
 
   // header rewrite: completer ID, requester ID and tag
-  logic [DATA_W-1:0] s4_data;
+  logic [LANES-1:0][DATA_W-1:0] s4_data;
 
   always_comb begin
-    s4_data = s4_beat.data;
-    if (s4_beat.sop) begin
-      s4_data[63:48] = cpl_id;
-      s4_data[95:80] = s4_orig_rid;
-      s4_data[79:72] = s4_orig_tag[7:0];
-      s4_data[23] = s4_orig_tag[9];
-      s4_data[19] = s4_orig_tag[8];
+    for (int lane = 0; lane < LANES; lane++) begin
+      s4_data[lane] = s4_beat[lane].data;
+      if (s4_beat[lane].sop) begin
+        s4_data[lane][63:48] = cpl_id;
+        s4_data[lane][95:80] = s4_orig_rid[lane];
+        s4_data[lane][79:72] = s4_orig_tag[lane][7:0];
+        s4_data[lane][23] = s4_orig_tag[lane][9];
+        s4_data[lane][19] = s4_orig_tag[lane][8];
+      end
     end
   end
 
   // stage 5
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      out_valid <= 1'b0;
+      out_valid <= '0;
     end else begin
-      out_valid <= s4_beat.valid;
+      for (int lane = 0; lane < LANES; lane++) out_valid[lane] <= s4_valid[lane];
     end
   end
 
   always_ff @(posedge clk) begin
-    out_sop <= s4_beat.sop;
-    out_eop <= s4_beat.eop;
-    out_data <= s4_data;
-    out_dw_count <= s4_beat.dw_count;
-    out_payload_dw <= s4_beat.payload_dw;
-    out_bad <= s4_beat.bad;
+    for (int lane = 0; lane < LANES; lane++) begin
+      out_sop[lane] <= s4_beat[lane].sop;
+      out_eop[lane] <= s4_beat[lane].eop;
+      out_data[lane] <= s4_data[lane];
+      out_dw_count[lane] <= s4_beat[lane].dw_count;
+      out_payload_dw[lane] <= s4_beat[lane].payload_dw;
+      out_bad[lane] <= s4_beat[lane].bad;
+    end
   end
 
 endmodule

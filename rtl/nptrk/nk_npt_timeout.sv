@@ -9,6 +9,7 @@ module nk_npt_timeout
   import nk_npt_pkg::*;
 #(
     parameter  int unsigned TAGS  = 256,
+    parameter  int unsigned LANES = 1,
     localparam int unsigned IDX_W = $clog2(TAGS)
 ) (
     input logic clk,
@@ -28,14 +29,14 @@ module nk_npt_timeout
     input logic live_set,
     input logic [IDX_W-1:0] live_set_tag,
 
-    // match stage
-    input logic [IDX_W-1:0] head_tag,
-    input logic [IDX_W-1:0] match_tag,
-    output logic match_live,
-    output logic match_quar,
-    input logic busy_set,
-    input logic busy_clear,
-    input logic release_tag,
+    // match stage, one lane per beat half
+    input logic [LANES-1:0][IDX_W-1:0] head_tag,
+    input logic [LANES-1:0][IDX_W-1:0] match_tag,
+    output logic [LANES-1:0] match_live,
+    output logic [LANES-1:0] match_quar,
+    input logic [LANES-1:0] busy_set,
+    input logic [LANES-1:0] busy_clear,
+    input logic [LANES-1:0] release_tag,
 
     // expiry
     input logic expire_room,
@@ -187,10 +188,15 @@ module nk_npt_timeout
 
   // match stage view. Only header beats read it, so the lookup takes the header's tag
   // straight from its register.
-  assign match_live = live[head_tag];
-  assign match_quar = quar[head_tag];
+  always_comb begin
+    for (int lane = 0; lane < LANES; lane++) begin
+      match_live[lane] = live[head_tag[lane]];
+      match_quar[lane] = quar[head_tag[lane]];
+    end
+  end
 
-  // flags
+  // Flags, lane by lane, so a completion that ends in the low half and one of the same tag
+  // that starts in the high half leave the tag busy.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       live <= '0;
@@ -198,9 +204,11 @@ module nk_npt_timeout
       quar <= '0;
     end else begin
       if (live_set) live[live_set_tag] <= 1'b1;
-      if (busy_set) busy[head_tag] <= 1'b1;
-      if (busy_clear) busy[match_tag] <= 1'b0;
-      if (release_tag) live[match_tag] <= 1'b0;
+      for (int lane = 0; lane < LANES; lane++) begin
+        if (busy_clear[lane]) busy[match_tag[lane]] <= 1'b0;
+        if (busy_set[lane]) busy[head_tag[lane]] <= 1'b1;
+        if (release_tag[lane]) live[match_tag[lane]] <= 1'b0;
+      end
       for (int i = 0; i < TAGS; i++) begin
         if (expire_valid && expire_cand_bit[i]) begin
           live[i] <= 1'b0;
@@ -217,8 +225,8 @@ module nk_npt_timeout
     if (!rst_n) begin
       live_count <= '0;
     end else begin
-      live_count <= live_count + (IDX_W + 1)'(live_set) - (IDX_W + 1)'(release_tag) -
-          (IDX_W + 1)'(expire_valid);
+      live_count <= live_count + (IDX_W + 1)'(live_set) -
+          (IDX_W + 1)'($countones(release_tag)) - (IDX_W + 1)'(expire_valid);
     end
   end
 
