@@ -9,6 +9,8 @@ package npt_tb_pkg;
   localparam int unsigned CPL_TO_STAGE3 = 3;
   localparam int unsigned CPL_TO_FC = 5;
   localparam int unsigned AGE_MAX = 255;
+  localparam int unsigned MAX_LANES = 2;
+  localparam int unsigned MAX_CHANNELS = 2 * MAX_LANES;
 
   typedef struct {
     bit valid;
@@ -49,12 +51,13 @@ package npt_tb_pkg;
     logic [PCIE_TAG_W-1:0] orig_tag;
   } take_t;
 
+  // register accesses of one cycle, by channel (side * lanes + lane)
   typedef struct packed {
-    logic [1:0] req;
-    logic [1:0] write;
-    logic [1:0][CSR_QW_ADDR_W-1:0] addr;
-    logic [1:0][7:0] strb;
-    logic [1:0][63:0] wdata;
+    logic [MAX_CHANNELS-1:0] req;
+    logic [MAX_CHANNELS-1:0] write;
+    logic [MAX_CHANNELS-1:0][CSR_QW_ADDR_W-1:0] addr;
+    logic [MAX_CHANNELS-1:0][7:0] strb;
+    logic [MAX_CHANNELS-1:0][63:0] wdata;
   } csr_in_t;
 
   // what the model decided for one completion, for tests that aim at a corner
@@ -70,6 +73,7 @@ package npt_tb_pkg;
     int unsigned cycle;
     int unsigned tag;
     outcome_e outcome;
+    int unsigned lane;
   } outcome_t;
 
   typedef struct {
@@ -83,6 +87,12 @@ package npt_tb_pkg;
     int unsigned cycle;
     logic [HDR_W-1:0] hdr;
   } tmo_err_log_t;
+
+  typedef struct {
+    int unsigned cycle;
+    int unsigned lane;
+    err_type_e etype;
+  } err_log_t;
 
   function automatic logic [DATA_W-1:0] random_data();
     logic [DATA_W-1:0] data;
@@ -191,6 +201,8 @@ package npt_tb_pkg;
     err_type_e hdr_err_type = ERR_MALFORMED;
     bit unsup;
     int unsigned start_cycle;
+    // half the completion must start in, or -1 for the first free one
+    int start_lane = -1;
 
     function logic [HDR_W-1:0] header();
       logic [31:0] dw[4];
@@ -277,11 +289,15 @@ package npt_tb_pkg;
 
     typedef struct {
       int unsigned cycle;
-      ing_beat_t   beat;
+      ing_beat_t beat[MAX_LANES];
+      bit cpl[MAX_LANES];
     } piped_t;
 
     side_e req_side;
     bit [15:0] cpl_id;
+
+    // beat halves; with two, the low half is matched first and the high half sees its result
+    int unsigned lanes = 1;
 
     // containment of each side, an input like the others
     bit [1:0] contained;
@@ -293,10 +309,9 @@ package npt_tb_pkg;
     int unsigned limit;
     int unsigned prescale_count;
     bit tick_prev;
-    bit late_prev;
-    bit unexp_prev;
-    bit release_prev;
-    int unsigned release_prev_tag;
+    int unsigned late_prev;
+    int unsigned unexp_prev;
+    int unsigned release_prev_tags[$];
     int unsigned late_count;
     int unsigned unexp_count;
     int unsigned tmo_count;
@@ -342,18 +357,18 @@ package npt_tb_pkg;
     int unsigned cur_next_la;
 
     // output paths
-    err_event_t match_event_prev;
+    err_event_t match_event_prev[MAX_LANES];
     bit expire_prev;
     tmo_req_t expire_prev_req;
     tmo_req_t tmo_q[$];
     int unsigned backlog;
 
-    // expectations by cycle
+    // expectations by cycle, and for fc and err by cycle * MAX_LANES + lane
     fc_beat_t exp_fc[int unsigned];
     err_event_t exp_err[int unsigned];
     err_event_t exp_tmo_err[int unsigned];
     cr_rel_t exp_cr[int unsigned];
-    logic [1:0][63:0] exp_rdata[int unsigned];
+    logic [MAX_CHANNELS-1:0][63:0] exp_rdata[int unsigned];
 
     // what happened, for the tests
     outcome_t outcomes[$];
@@ -367,8 +382,9 @@ package npt_tb_pkg;
     int unsigned releases;
     int unsigned quiet_expiries;
 
-    function new(side_e req_side, bit [15:0] cpl_id);
+    function new(side_e req_side, bit [15:0] cpl_id, int unsigned lanes = 1);
       this.req_side = req_side;
+      this.lanes = lanes;
       this.cpl_id = cpl_id;
       block_qw = ((req_side == SIDE_C) ? 32'h0C00 : 32'h0D00) >> 3;
       reset(0);
@@ -381,9 +397,9 @@ package npt_tb_pkg;
       limit = 100;
       prescale_count = 0;
       tick_prev = 1'b0;
-      late_prev = 1'b0;
-      unexp_prev = 1'b0;
-      release_prev = 1'b0;
+      late_prev = 0;
+      unexp_prev = 0;
+      release_prev_tags.delete();
       late_count = 0;
       unexp_count = 0;
       tmo_count = 0;
@@ -409,7 +425,7 @@ package npt_tb_pkg;
       pipe.delete();
       in_cpl = 1'b0;
       cur_fwd = 1'b0;
-      match_event_prev = '0;
+      match_event_prev = '{default: '0};
       expire_prev = 1'b0;
       tmo_q.delete();
       backlog = 0;
@@ -510,26 +526,135 @@ package npt_tb_pkg;
       return e;
     endfunction
 
-    function void step(ing_beat_t in, take_t tk, csr_in_t csr, bit tmo_ready);
-      tag_state_e start[TAGS];
+    // The match stage of one half, against the tag state as the halves before it left it.
+    function void match_half(ing_beat_t b, int unsigned lane, int unsigned entered_cycle,
+                             int expire_tag, ref err_event_t match_event[MAX_LANES],
+                             ref bit drop[MAX_LANES], ref int unsigned drop_dw[MAX_LANES],
+                             ref int unsigned late_n, ref int unsigned unexp_n,
+                             ref int unsigned released[$]);
+      bit fwd_beat;
+      if (b.sop) begin
+        outcome_e outcome;
+        int unsigned t = b.hdr.tag;
+        cur_hdr = b.data[HDR_W-1:0];
+        cur_payload_dw = b.payload_dw;
+        cur_fwd = 1'b0;
+        if (b.hdr_err) begin
+          // reported by RX framing, dropped here without an event
+          outcome = OUT_HDR_ERR;
+        end else if (b.hdr.kind == TK_CPL_UNSUP || t >= TAGS) begin
+          outcome = OUT_UNEXP;
+        end else begin
+          bit rid_ok = entry[t].written && entry[t].xlat_rid == b.hdr.req_id;
+          if (rid_ok && (state[t] == S_QUAR || (state[t] == S_LIVE && expire_tag == int'(t))))
+          begin
+            outcome = OUT_LATE;
+          end else if (rid_ok && state[t] == S_LIVE) begin
+            int unsigned bc = (b.hdr.byte_count == 0) ? 4096 : b.hdr.byte_count;
+            int unsigned span = 4 * b.payload_dw - b.hdr.lower_addr[1:0];
+            bit in_order = b.hdr.has_data && b.payload_dw != 0 && bc == entry[t].byte_count &&
+                b.hdr.lower_addr == entry[t].lower_addr && (span < bc || span - bc < 4);
+            if (b.hdr.cpl_status != CPL_SC || in_order) begin
+              outcome = OUT_FWD;
+              cur_fwd = 1'b1;
+              cur_tag = t;
+              cur_status_err = b.hdr.cpl_status != CPL_SC;
+              cur_release = cur_status_err || span >= bc;
+              cur_next_bc = bc - span;
+              cur_next_la = (b.hdr.lower_addr + span) % 128;
+            end else begin
+              outcome = OUT_MISMATCH;
+            end
+          end else begin
+            outcome = OUT_UNEXP;
+          end
+        end
+        outcomes.push_back('{cycle: cycle, tag: t, outcome: outcome, lane: lane});
+        if (outcome != OUT_FWD) begin
+          drop[lane] = 1'b1;
+          drop_dw[lane] = b.payload_dw;
+        end
+        if (outcome inside {OUT_UNEXP, OUT_LATE, OUT_MISMATCH}) begin
+          match_event[lane] = '{
+              valid: 1'b1,
+              etype: (outcome == OUT_UNEXP) ? ERR_CPL_UNEXPECTED :
+                  (outcome == OUT_LATE) ? ERR_CPL_LATE : ERR_CPL_MISMATCH,
+              side: cpl_side(),
+              hdr: cur_hdr,
+              pfx_valid: 1'b0,
+              pfx: '0
+          };
+        end
+        if (outcome == OUT_UNEXP) unexp_n++;
+        if (outcome == OUT_LATE) late_n++;
+        if (cur_fwd && !b.eop) busy[cur_tag] = 1'b1;
+      end
+      fwd_beat = cur_fwd;
+      if (fwd_beat) begin
+        fc_beat_t f;
+        f.valid = 1'b1;
+        f.sop = b.sop;
+        f.eop = b.eop;
+        f.data = b.data;
+        f.dw_count = b.dw_count;
+        f.payload_dw = cur_payload_dw;
+        f.bad = b.bad;
+        if (b.sop) begin
+          f.data[63:48] = cpl_id;
+          f.data[95:80] = entry[cur_tag].orig_rid;
+          f.data[79:72] = entry[cur_tag].orig_tag[7:0];
+          f.data[23] = entry[cur_tag].orig_tag[9];
+          f.data[19] = entry[cur_tag].orig_tag[8];
+        end
+        exp_fc[(cycle+CPL_TO_FC-CPL_TO_STAGE3)*MAX_LANES+lane] = f;
+        if (b.sop) fwd_entry_cycles.push_back(entered_cycle);
+        fwd_beats++;
+        if (b.eop) begin
+          busy[cur_tag] = 1'b0;
+          if (!b.bad) begin
+            if (cur_release) begin
+              released.push_back(cur_tag);
+              state[cur_tag] = S_FREE;
+              releases++;
+              if (cur_status_err) begin
+                match_event[lane] = '{
+                    valid: 1'b1,
+                    etype: ERR_CPL_STATUS,
+                    side: cpl_side(),
+                    hdr: cur_hdr,
+                    pfx_valid: 1'b0,
+                    pfx: '0
+                };
+              end
+            end else begin
+              commits_partial++;
+              entry[cur_tag].byte_count = cur_next_bc;
+              entry[cur_tag].lower_addr = cur_next_la;
+            end
+          end
+        end
+      end
+      if (b.eop) cur_fwd = 1'b0;
+    endfunction
+
+    function void step(ing_beat_t in[MAX_LANES], take_t tk, csr_in_t csr, bit tmo_ready);
       bit expirable[TAGS];
       bit releasable[TAGS];
       bit tick;
       int expire_tag;
       int unquar_tag;
       bit room;
-      err_event_t match_event;
-      bit drop;
-      int unsigned drop_dw;
-      bit release_now;
-      int unsigned release_tag;
-      bit partial;
-      bit late_inc;
-      bit unexp_inc;
+      err_event_t match_event[MAX_LANES];
+      bit drop[MAX_LANES];
+      int unsigned drop_dw[MAX_LANES];
+      int unsigned released[$];
+      int unsigned late_n;
+      int unsigned unexp_n;
       int unsigned period;
       int unsigned taken_tag;
       bit force_expire;
       bit quiet;
+      tag_state_e start[TAGS];
 
       start = state;
       live_at_start = live_tags();
@@ -557,142 +682,21 @@ package npt_tb_pkg;
       expire_tag = (cand_valid && expirable[cand] && (room || quiet)) ? int'(cand) : -1;
       if (expire_tag >= 0 && quiet) quiet_expiries++;
 
-      // match stage
-      match_event = '0;
-      drop = 1'b0;
-      drop_dw = 0;
-      release_now = 1'b0;
-      release_tag = 0;
-      partial = 1'b0;
-      late_inc = 1'b0;
-      unexp_inc = 1'b0;
+      // match stage, one beat: the expiry of this cycle holds for both halves, and the halves
+      // go in order
+      match_event = '{default: '0};
+      drop = '{default: 0};
+      drop_dw = '{default: 0};
+      late_n = 0;
+      unexp_n = 0;
       if (pipe.size() > 0 && pipe[0].cycle + CPL_TO_STAGE3 == cycle) begin
         piped_t entered = pipe.pop_front();
-        ing_beat_t b = entered.beat;
-        bit fwd_beat;
-        if (b.sop) begin
-          outcome_e outcome;
-          int unsigned t = b.hdr.tag;
-          cur_hdr = b.data[HDR_W-1:0];
-          cur_payload_dw = b.payload_dw;
-          cur_fwd = 1'b0;
-          if (b.hdr_err) begin
-            // reported by RX framing, dropped here without an event
-            outcome = OUT_HDR_ERR;
-          end else if (b.hdr.kind == TK_CPL_UNSUP || t >= TAGS) begin
-            outcome = OUT_UNEXP;
-          end else begin
-            bit rid_ok = entry[t].written && entry[t].xlat_rid == b.hdr.req_id;
-            if (rid_ok && (start[t] == S_QUAR || (start[t] == S_LIVE && expire_tag == int'(t))))
-            begin
-              outcome = OUT_LATE;
-            end else if (rid_ok && start[t] == S_LIVE) begin
-              int unsigned bc = (b.hdr.byte_count == 0) ? 4096 : b.hdr.byte_count;
-              int unsigned span = 4 * b.payload_dw - b.hdr.lower_addr[1:0];
-              bit in_order = b.hdr.has_data && b.payload_dw != 0 && bc == entry[t].byte_count &&
-                  b.hdr.lower_addr == entry[t].lower_addr && (span < bc || span - bc < 4);
-              if (b.hdr.cpl_status != CPL_SC || in_order) begin
-                outcome = OUT_FWD;
-                cur_fwd = 1'b1;
-                cur_tag = t;
-                cur_status_err = b.hdr.cpl_status != CPL_SC;
-                cur_release = cur_status_err || span >= bc;
-                cur_next_bc = bc - span;
-                cur_next_la = (b.hdr.lower_addr + span) % 128;
-              end else begin
-                outcome = OUT_MISMATCH;
-              end
-            end else begin
-              outcome = OUT_UNEXP;
-            end
-          end
-          outcomes.push_back('{cycle: cycle, tag: t, outcome: outcome});
-          if (outcome != OUT_FWD) begin
-            drop = 1'b1;
-            drop_dw = b.payload_dw;
-          end
-          if (outcome == OUT_UNEXP) begin
-            unexp_inc = 1'b1;
-            match_event = '{
-                valid: 1'b1,
-                etype: ERR_CPL_UNEXPECTED,
-                side: cpl_side(),
-                hdr: cur_hdr,
-                pfx_valid: 1'b0,
-                pfx: '0
-            };
-          end
-          if (outcome == OUT_LATE) begin
-            late_inc = 1'b1;
-            match_event = '{
-                valid: 1'b1,
-                etype: ERR_CPL_LATE,
-                side: cpl_side(),
-                hdr: cur_hdr,
-                pfx_valid: 1'b0,
-                pfx: '0
-            };
-          end
-          if (outcome == OUT_MISMATCH) begin
-            match_event = '{
-                valid: 1'b1,
-                etype: ERR_CPL_MISMATCH,
-                side: cpl_side(),
-                hdr: cur_hdr,
-                pfx_valid: 1'b0,
-                pfx: '0
-            };
-          end
-          if (cur_fwd && !b.eop) busy[cur_tag] = 1'b1;
-        end
-        fwd_beat = cur_fwd;
-        if (fwd_beat) begin
-          fc_beat_t f;
-          f.valid = 1'b1;
-          f.sop = b.sop;
-          f.eop = b.eop;
-          f.data = b.data;
-          f.dw_count = b.dw_count;
-          f.payload_dw = cur_payload_dw;
-          f.bad = b.bad;
-          if (b.sop) begin
-            f.data[63:48] = cpl_id;
-            f.data[95:80] = entry[cur_tag].orig_rid;
-            f.data[79:72] = entry[cur_tag].orig_tag[7:0];
-            f.data[23] = entry[cur_tag].orig_tag[9];
-            f.data[19] = entry[cur_tag].orig_tag[8];
-          end
-          exp_fc[cycle+CPL_TO_FC-CPL_TO_STAGE3] = f;
-          if (b.sop) fwd_entry_cycles.push_back(entered.cycle);
-          fwd_beats++;
-          if (b.eop) begin
-            busy[cur_tag] = 1'b0;
-            if (!b.bad) begin
-              if (cur_release) begin
-                release_now = 1'b1;
-                release_tag = cur_tag;
-                state[cur_tag] = S_FREE;
-                releases++;
-                if (cur_status_err) begin
-                  match_event = '{
-                      valid: 1'b1,
-                      etype: ERR_CPL_STATUS,
-                      side: cpl_side(),
-                      hdr: cur_hdr,
-                      pfx_valid: 1'b0,
-                      pfx: '0
-                  };
-                end
-              end else begin
-                partial = 1'b1;
-                commits_partial++;
-                entry[cur_tag].byte_count = cur_next_bc;
-                entry[cur_tag].lower_addr = cur_next_la;
-              end
-            end
+        for (int unsigned lane = 0; lane < lanes; lane++) begin
+          if (entered.cpl[lane]) begin
+            match_half(entered.beat[lane], lane, entered.cycle, expire_tag, match_event, drop,
+                       drop_dw, late_n, unexp_n, released);
           end
         end
-        if (b.eop) cur_fwd = 1'b0;
       end
 
       // quarantine release
@@ -705,103 +709,34 @@ package npt_tb_pkg;
         state[taken_tag] = S_ALLOC;
       end
 
-      // registers read this cycle return the values from its start
-      for (int s = 0; s < 2; s++) begin
-        int unsigned qw = csr.addr[s];
-        exp_rdata[cycle+1][s] = '0;
-        if (csr.req[s] && !csr.write[s] && qw >= block_qw && qw < block_qw + 3) begin
-          exp_rdata[cycle+1][s] = {
-            reg_value(2 * (qw - block_qw) + 1), reg_value(2 * (qw - block_qw))
-          };
-        end
-      end
-
-      // ages
-      foreach (age[i]) begin
-        if (take_hist[1] && take_tag_hist[1] == i) age[i] = 0;
-        else if (expire_tag == i) age[i] = 0;
-        else if (tick_prev && (start[i] == S_LIVE || start[i] == S_QUAR) && age[i] < AGE_MAX)
-          age[i]++;
-      end
-
-      // new live tag, expiry and quarantine release
-      if (take_hist[1]) begin
-        state[take_tag_hist[1]] = S_LIVE;
-        entry[take_tag_hist[1]] = take_entry_hist[1];
-      end
-      if (expire_tag >= 0) begin
-        int unsigned waited = cycle - due_from[expire_tag] - (holds - holds_from[expire_tag]);
-        if (waited > worst_expiry_wait) worst_expiry_wait = waited;
-        state[expire_tag] = S_QUAR;
-        expiries.push_back(expire_tag);
-        expiry_cycles.push_back(cycle);
-      end
-      if (unquar_tag >= 0) begin
-        if (cycle - release_due_from[unquar_tag] > worst_release_wait)
-          worst_release_wait = cycle - release_due_from[unquar_tag];
-        state[unquar_tag] = S_FREE;
-        unquar_tags.push_back(unquar_tag);
-        unquar_cycles.push_back(cycle);
-      end
-
-      // free list
-      if (!init_done) begin
-        free_list.push_back(init_next);
-        init_next++;
-        if (init_next == TAGS) init_done = 1'b1;
-      end else begin
-        if (release_prev) free_list.push_back(release_prev_tag);
-        if (unquar_tag >= 0) free_list.push_back(unquar_tag);
-      end
-
-      // Next candidates: the first qualifying tag after the last candidate, in cyclic order,
-      // leaving out the current one. An expiry candidate held back for room stays.
-      begin
-        bit hold = cand_valid && !(room || quiet);
-        bit last_valid = cand_valid;
-        int unsigned last = cand;
-        bit qlast_valid = qcand_valid;
-        int unsigned qlast = qcand;
-        if (hold) holds++;
-        if (!hold) begin
-          cand_valid = 1'b0;
-          for (int k = 1; k <= TAGS; k++) begin
-            int unsigned i = (cand_ptr + k) % TAGS;
-            if (!cand_valid && expirable[i] && !(last_valid && i == last)) begin
-              cand_valid = 1'b1;
-              cand = i;
-            end
-          end
-          if (cand_valid) cand_ptr = cand;
-        end
-        qcand_valid = 1'b0;
-        for (int k = 1; k <= TAGS; k++) begin
-          int unsigned i = (qcand_ptr + k) % TAGS;
-          if (!qcand_valid && releasable[i] && !(qlast_valid && i == qlast)) begin
-            qcand_valid = 1'b1;
-            qcand = i;
-          end
-        end
-        if (qcand_valid) qcand_ptr = qcand;
-      end
-
-      // take pipeline
-      take_hist[1] = take_hist[0];
-      take_tag_hist[1] = take_tag_hist[0];
-      take_entry_hist[1] = take_entry_hist[0];
-      take_hist[0] = tk.take;
-      if (tk.take) begin
-        take_tag_hist[0]   = taken_tag;
-        take_entry_hist[0] = take_entry(tk);
-      end
-
-      // register writes, host first
+      // Registers read this cycle. In the default build a read returns the values from the
+      // start of the cycle. In the x16 build the channels go in order, so a read sees the
+      // writes of the lower channels.
       begin
         bit prescale_write = 1'b0;
         bit [5:0] cleared = '0;
-        for (int s = 0; s < 2; s++) begin
+        int unsigned channels = 2 * lanes;
+        int unsigned prescale_start = prescale;
+        int unsigned limit_start = limit;
+        for (int s = 0; s < channels; s++) begin
           int unsigned qw = csr.addr[s];
-          if (csr.req[s] && csr.write[s] && qw >= block_qw && qw < block_qw + 3) begin
+          bit hit = csr.req[s] && qw >= block_qw && qw < block_qw + 3;
+          exp_rdata[cycle+1][s] = '0;
+          if (hit && !csr.write[s]) begin
+            logic [31:0] value[2];
+            for (int half = 0; half < 2; half++) begin
+              int unsigned index = 2 * (qw - block_qw) + half;
+              value[half] = reg_value(index);
+              if (lanes == 1) begin
+                if (index == 0) value[half] = prescale_start;
+                if (index == 1) value[half] = limit_start;
+              end else if (index >= 3 && cleared[index]) begin
+                value[half] = 0;
+              end
+            end
+            exp_rdata[cycle+1][s] = {value[1], value[0]};
+          end
+          if (hit && csr.write[s]) begin
             for (int half = 0; half < 2; half++) begin
               int unsigned index = 2 * (qw - block_qw) + half;
               bit [3:0] strb = csr.strb[s][half*4+:4];
@@ -817,22 +752,105 @@ package npt_tb_pkg;
             end
           end
         end
+
+        // ages count with the limit of the start of the cycle
+        foreach (age[i]) begin
+          if (take_hist[1] && take_tag_hist[1] == i) age[i] = 0;
+          else if (expire_tag == i) age[i] = 0;
+          else if (tick_prev && (start[i] == S_LIVE || start[i] == S_QUAR) && age[i] < AGE_MAX)
+            age[i]++;
+        end
+
+        // new live tag, expiry and quarantine release
+        if (take_hist[1]) begin
+          state[take_tag_hist[1]] = S_LIVE;
+          entry[take_tag_hist[1]] = take_entry_hist[1];
+        end
+        if (expire_tag >= 0) begin
+          int unsigned waited = cycle - due_from[expire_tag] - (holds - holds_from[expire_tag]);
+          if (waited > worst_expiry_wait) worst_expiry_wait = waited;
+          state[expire_tag] = S_QUAR;
+          expiries.push_back(expire_tag);
+          expiry_cycles.push_back(cycle);
+        end
+        if (unquar_tag >= 0) begin
+          if (cycle - release_due_from[unquar_tag] > worst_release_wait)
+            worst_release_wait = cycle - release_due_from[unquar_tag];
+          state[unquar_tag] = S_FREE;
+          unquar_tags.push_back(unquar_tag);
+          unquar_cycles.push_back(cycle);
+        end
+
+        // free list: releases of last cycle, low half first, then this cycle's quarantine
+        // release
+        if (!init_done) begin
+          free_list.push_back(init_next);
+          init_next++;
+          if (init_next == TAGS) init_done = 1'b1;
+        end else begin
+          foreach (release_prev_tags[i]) free_list.push_back(release_prev_tags[i]);
+          if (unquar_tag >= 0) free_list.push_back(unquar_tag);
+        end
+
+        // Next candidates: the first qualifying tag after the last candidate, in cyclic order,
+        // leaving out the current one. An expiry candidate held back for room stays.
+        begin
+          bit hold = cand_valid && !(room || quiet);
+          bit last_valid = cand_valid;
+          int unsigned last = cand;
+          bit qlast_valid = qcand_valid;
+          int unsigned qlast = qcand;
+          if (hold) holds++;
+          if (!hold) begin
+            cand_valid = 1'b0;
+            for (int k = 1; k <= TAGS; k++) begin
+              int unsigned i = (cand_ptr + k) % TAGS;
+              if (!cand_valid && expirable[i] && !(last_valid && i == last)) begin
+                cand_valid = 1'b1;
+                cand = i;
+              end
+            end
+            if (cand_valid) cand_ptr = cand;
+          end
+          qcand_valid = 1'b0;
+          for (int k = 1; k <= TAGS; k++) begin
+            int unsigned i = (qcand_ptr + k) % TAGS;
+            if (!qcand_valid && releasable[i] && !(qlast_valid && i == qlast)) begin
+              qcand_valid = 1'b1;
+              qcand = i;
+            end
+          end
+          if (qcand_valid) qcand_ptr = qcand;
+        end
+
+        // take pipeline
+        take_hist[1] = take_hist[0];
+        take_tag_hist[1] = take_tag_hist[0];
+        take_entry_hist[1] = take_entry_hist[0];
+        take_hist[0] = tk.take;
+        if (tk.take) begin
+          take_tag_hist[0]   = taken_tag;
+          take_entry_hist[0] = take_entry(tk);
+        end
+
+        // prescaler and counters
         prescale_count = (prescale_write || tick) ? 0 : prescale_count + 1;
         tick_prev = tick;
         if (cleared[3]) late_count = 0;
         if (cleared[4]) unexp_count = 0;
         if (cleared[5]) tmo_count = 0;
         if (expire_prev && tmo_count != 32'hffff_ffff) tmo_count++;
-        if (late_prev && late_count != 32'hffff_ffff) late_count++;
-        if (unexp_prev && unexp_count != 32'hffff_ffff) unexp_count++;
-        late_prev = late_inc;
-        unexp_prev = unexp_inc;
-        release_prev = release_now;
-        release_prev_tag = release_tag;
+        late_count = saturate(late_count, late_prev);
+        unexp_count = saturate(unexp_count, unexp_prev);
+        late_prev = late_n;
+        unexp_prev = unexp_n;
+        release_prev_tags = released;
       end
 
       // error outputs, match stage events and timeouts apart, two cycles after their cause
-      exp_err[cycle+1] = match_event_prev;
+      for (int unsigned lane = 0; lane < MAX_LANES; lane++) begin
+        exp_err[(cycle+1)*MAX_LANES+lane] = match_event_prev[lane];
+      end
       exp_tmo_err[cycle+1] = expire_prev ? timeout_event(expire_prev_req) : '0;
 
       // timeout requests
@@ -849,31 +867,59 @@ package npt_tb_pkg;
         expire_prev_req.lower_addr = entry[expire_tag].lower_addr;
       end
 
-      // credits of drops
+      // credits of drops, every lane's in one release
       begin
         int unsigned out_now = (backlog > 127) ? 127 : backlog;
+        int unsigned dropped = 0;
         cr_rel_t cr = CR_REL_NONE;
-        backlog = backlog - out_now + (drop ? (drop_dw + 3) / 4 : 0);
-        cr.cpl_hdr = drop ? 2'd1 : 2'd0;
+        backlog = backlog - out_now;
+        for (int unsigned lane = 0; lane < MAX_LANES; lane++) begin
+          if (drop[lane]) begin
+            dropped++;
+            backlog += (drop_dw[lane] + 3) / 4;
+          end
+        end
+        cr.cpl_hdr = 2'(dropped);
         cr.cpl_data = (backlog > 127) ? 7'd127 : 7'(backlog);
         exp_cr[cycle+1] = cr;
       end
 
-      // completion beats enter the pipeline, other TLPs on the shared path are not ours
-      if (in.valid && in.sop) in_cpl = in.hdr.kind == TK_CPL || in.hdr.kind == TK_CPL_UNSUP;
-      if (in.valid && in_cpl) pipe.push_back('{cycle: cycle, beat: in});
+      // completion beats enter the pipeline, other TLPs on the shared path are not ours; a
+      // TLP that starts in the high half goes on in the next beat's low half
+      begin
+        piped_t p;
+        bit any = 1'b0;
+        p.cycle = cycle;
+        for (int unsigned lane = 0; lane < lanes; lane++) begin
+          p.beat[lane] = in[lane];
+          if (in[lane].valid && in[lane].sop)
+            in_cpl = in[lane].hdr.kind == TK_CPL || in[lane].hdr.kind == TK_CPL_UNSUP;
+          p.cpl[lane] = in[lane].valid && in_cpl;
+          any |= p.cpl[lane];
+        end
+        if (any) pipe.push_back(p);
+      end
       cycle++;
+    endfunction
+
+    function int unsigned saturate(int unsigned value, int unsigned add);
+      longint unsigned sum = longint'(value) + add;
+      return (sum > 32'hffff_ffff) ? 32'hffff_ffff : 32'(sum);
     endfunction
   endclass
 
   // Driver of completions, tag takes, timeout ready and register accesses, and the checks
   // of every output against the model, cycle by cycle.
-  class npt_env;
-    virtual nk_ing_if ing;
+  class npt_env #(
+      int unsigned LANES = 1
+  );
+    localparam int unsigned CHANNELS = 2 * LANES;
+
+    virtual nk_ing_if #(.LANES(LANES)) ing;
     virtual nk_tag_if tag_port;
     virtual nk_tmo_if tmo;
-    virtual nk_csr_if csr;
-    virtual nk_qwr_if fc;
+    virtual nk_csr_if #(.LANES(LANES)) csr;
+    virtual nk_qwr_if #(.LANES(LANES)) fc;
     npt_model model;
     string where = "npt";
 
@@ -890,11 +936,14 @@ package npt_tb_pkg;
     int unsigned ready_percent = 100;
     int unsigned take_gap;
     int unsigned last_take_cycle;
+    // chance that a half which could start a TLP stays idle
+    int unsigned idle_percent = 0;
     bit [1:0] contained;
     bit ready_low[int unsigned];
 
-    // what the ports showed, for the pick tests
+    // what the ports showed, for the pick tests and the x16 tests
     take_log_t take_log[$];
+    err_log_t err_log[$];
     tmo_err_log_t tmo_err_log[$];
 
     // requester view, by tracker tag
@@ -935,12 +984,12 @@ package npt_tb_pkg;
     endfunction
 
     // outputs of the current cycle
-    function void check(err_event_t err, err_event_t tmo_err, cr_rel_t cr_rel);
+    function void check(err_event_t [LANES-1:0] err, err_event_t tmo_err, cr_rel_t cr_rel);
       fc_beat_t exp_fc;
       err_event_t exp_err;
       err_event_t exp_tmo_err;
       cr_rel_t exp_cr;
-      logic [1:0][63:0] exp_rdata;
+      logic [MAX_CHANNELS-1:0][63:0] exp_rdata;
 
       if (tag_port.avail !== model.avail()) begin
         error($sformatf("tag.avail %b, model %b", tag_port.avail, model.avail()));
@@ -948,42 +997,47 @@ package npt_tb_pkg;
         error($sformatf("tag.tag %0d, model %0d", tag_port.tag, model.offer()));
       end
 
-      exp_fc = '{default: 0};
-      if (model.exp_fc.exists(cycle)) exp_fc = model.exp_fc[cycle];
-      model.exp_fc.delete(cycle);
-      if (fc.valid[0] !== exp_fc.valid) begin
-        error($sformatf("fc.valid[0] %b, model %b", fc.valid[0], exp_fc.valid));
-      end else if (exp_fc.valid) begin
-        if (fc.sop[0] !== exp_fc.sop || fc.eop[0] !== exp_fc.eop || fc.bad[0] !== exp_fc.bad ||
-            fc.dw_count[0] !== exp_fc.dw_count || fc.payload_dw[0] !== exp_fc.payload_dw)
-          error($sformatf(
-                "fc beat sop %b eop %b bad %b dw %0d pdw %0d, model %b %b %b %0d %0d",
-                fc.sop[0],
-                fc.eop[0],
-                fc.bad[0],
-                fc.dw_count[0],
-                fc.payload_dw[0],
-                exp_fc.sop,
-                exp_fc.eop,
-                exp_fc.bad,
-                exp_fc.dw_count,
-                exp_fc.payload_dw
-                ));
-        if (fc.data[0] !== exp_fc.data)
-          error($sformatf("fc data differs, header %h, model %h", fc.data[0][127:0], exp_fc.data[127:0]
-                ));
-        if (fc.tracked[0] !== 1'b0) error("fc.tracked[0] set");
-        fc_beats++;
-        if (fc.sop[0]) begin
-          int unsigned latency;
-          fc_sops++;
-          fc_payload_bytes += 4 * fc.payload_dw[0];
-          if (model.fwd_entry_cycles.size() == 0) begin
-            error("fc header without a completion");
-          end else begin
-            latency = cycle - model.fwd_entry_cycles.pop_front();
-            if (latency < latency_min) latency_min = latency;
-            if (latency > latency_max) latency_max = latency;
+      for (int unsigned lane = 0; lane < LANES; lane++) begin
+        int unsigned key = cycle * MAX_LANES + lane;
+        exp_fc = '{default: 0};
+        if (model.exp_fc.exists(key)) exp_fc = model.exp_fc[key];
+        model.exp_fc.delete(key);
+        if (fc.valid[lane] !== exp_fc.valid) begin
+          error($sformatf("fc.valid[%0d] %b, model %b", lane, fc.valid[lane], exp_fc.valid));
+        end else if (exp_fc.valid) begin
+          if (fc.sop[lane] !== exp_fc.sop || fc.eop[lane] !== exp_fc.eop ||
+              fc.bad[lane] !== exp_fc.bad || fc.dw_count[lane] !== exp_fc.dw_count ||
+              fc.payload_dw[lane] !== exp_fc.payload_dw)
+            error($sformatf(
+                  "fc[%0d] beat sop %b eop %b bad %b dw %0d pdw %0d, model %b %b %b %0d %0d",
+                  lane,
+                  fc.sop[lane],
+                  fc.eop[lane],
+                  fc.bad[lane],
+                  fc.dw_count[lane],
+                  fc.payload_dw[lane],
+                  exp_fc.sop,
+                  exp_fc.eop,
+                  exp_fc.bad,
+                  exp_fc.dw_count,
+                  exp_fc.payload_dw
+                  ));
+          if (fc.data[lane] !== exp_fc.data)
+            error($sformatf("fc[%0d] data differs, header %h, model %h", lane,
+                            fc.data[lane][127:0], exp_fc.data[127:0]));
+          if (fc.tracked[lane] !== 1'b0) error($sformatf("fc.tracked[%0d] set", lane));
+          fc_beats++;
+          if (fc.sop[lane]) begin
+            int unsigned latency;
+            fc_sops++;
+            fc_payload_bytes += 4 * fc.payload_dw[lane];
+            if (model.fwd_entry_cycles.size() == 0) begin
+              error("fc header without a completion");
+            end else begin
+              latency = cycle - model.fwd_entry_cycles.pop_front();
+              if (latency < latency_min) latency_min = latency;
+              if (latency > latency_max) latency_max = latency;
+            end
           end
         end
       end
@@ -1008,29 +1062,35 @@ package npt_tb_pkg;
                 ));
       end
 
-      exp_err = '0;
-      if (model.exp_err.exists(cycle)) exp_err = model.exp_err[cycle];
-      model.exp_err.delete(cycle);
-      if (err.valid !== exp_err.valid) begin
-        error($sformatf(
-              "err.valid %b (%s), model %b (%s)",
-              err.valid,
-              err.etype.name(),
-              exp_err.valid,
-              exp_err.etype.name()
-              ));
-      end else if (exp_err.valid) begin
-        err_seen++;
-        if (err !== exp_err)
+      for (int unsigned lane = 0; lane < LANES; lane++) begin
+        int unsigned key = cycle * MAX_LANES + lane;
+        exp_err = '0;
+        if (model.exp_err.exists(key)) exp_err = model.exp_err[key];
+        model.exp_err.delete(key);
+        if (err[lane].valid !== exp_err.valid) begin
           error($sformatf(
-                "err %s side %0d hdr %h, model %s side %0d hdr %h",
-                err.etype.name(),
-                err.side,
-                err.hdr,
-                exp_err.etype.name(),
-                exp_err.side,
-                exp_err.hdr
+                "err[%0d].valid %b (%s), model %b (%s)",
+                lane,
+                err[lane].valid,
+                err[lane].etype.name(),
+                exp_err.valid,
+                exp_err.etype.name()
                 ));
+        end else if (exp_err.valid) begin
+          err_seen++;
+          err_log.push_back('{cycle: cycle, lane: lane, etype: exp_err.etype});
+          if (err[lane] !== exp_err)
+            error($sformatf(
+                  "err[%0d] %s side %0d hdr %h, model %s side %0d hdr %h",
+                  lane,
+                  err[lane].etype.name(),
+                  err[lane].side,
+                  err[lane].hdr,
+                  exp_err.etype.name(),
+                  exp_err.side,
+                  exp_err.hdr
+                  ));
+        end
       end
 
       exp_tmo_err = '0;
@@ -1074,40 +1134,47 @@ package npt_tb_pkg;
       exp_rdata = '0;
       if (model.exp_rdata.exists(cycle)) exp_rdata = model.exp_rdata[cycle];
       model.exp_rdata.delete(cycle);
-      if (csr.rdata !== exp_rdata) begin
-        error($sformatf(
-              "csr.rdata %h %h, model %h %h", csr.rdata[1], csr.rdata[0], exp_rdata[1], exp_rdata[0]
-              ));
+      for (int unsigned channel = 0; channel < CHANNELS; channel++) begin
+        if (csr.rdata[channel] !== exp_rdata[channel])
+          error($sformatf("csr.rdata[%0d] %h, model %h", channel, csr.rdata[channel],
+                          exp_rdata[channel]));
       end
     endfunction
 
     // inputs of the current cycle, then the model steps with them
     function void drive();
-      ing_beat_t beat;
+      ing_beat_t beat[MAX_LANES];
       take_t tk;
       csr_in_t c;
       bit ready;
 
-      beat = '{default: 0};
-      beat.valid = 1'b0;
-      if (sending.size() == 0 && cpl_q.size() > 0 && cpl_q[0].start_cycle <= cycle) begin
-        npt_cpl next = cpl_q.pop_front();
-        next.build(sending);
+      // Halves in stream order, low then high. A completion starts in the first free half at
+      // or after its cycle, or only in its own half when it names one, and its halves follow
+      // back to back.
+      for (int unsigned lane = 0; lane < MAX_LANES; lane++) begin
+        beat[lane] = '{default: 0};
+        beat[lane].valid = 1'b0;
       end
-      if (sending.size() > 0) begin
-        beat = sending.pop_front();
+      for (int unsigned lane = 0; lane < LANES; lane++) begin
+        if (sending.size() == 0 && cpl_q.size() > 0 && cpl_q[0].start_cycle <= cycle &&
+            (cpl_q[0].start_lane < 0 || cpl_q[0].start_lane == int'(lane)) &&
+            (idle_percent == 0 || $urandom_range(99) >= idle_percent)) begin
+          npt_cpl next = cpl_q.pop_front();
+          next.build(sending);
+        end
+        if (sending.size() > 0) beat[lane] = sending.pop_front();
+        ing.valid[lane] = beat[lane].valid;
+        ing.sop[lane] = beat[lane].sop;
+        ing.eop[lane] = beat[lane].eop;
+        ing.data[lane] = beat[lane].data;
+        ing.dw_count[lane] = beat[lane].dw_count;
+        ing.bad[lane] = beat[lane].bad;
+        ing.hdr[lane] = beat[lane].hdr;
+        ing.payload_dw[lane] = beat[lane].payload_dw;
+        ing.hdr_err[lane] = beat[lane].hdr_err;
+        ing.hdr_err_type[lane] = beat[lane].hdr_err_type;
+        ing.reg_hit[lane] = 1'b0;
       end
-      ing.valid[0] = beat.valid;
-      ing.sop[0] = beat.sop;
-      ing.eop[0] = beat.eop;
-      ing.data[0] = beat.data;
-      ing.dw_count[0] = beat.dw_count;
-      ing.bad[0] = beat.bad;
-      ing.hdr[0] = beat.hdr;
-      ing.payload_dw[0] = beat.payload_dw;
-      ing.hdr_err[0] = beat.hdr_err;
-      ing.hdr_err_type[0] = beat.hdr_err_type;
-      ing.reg_hit[0] = 1'b0;
       ing.parity = 1'b0;
 
       tk = '{default: 0};
@@ -1146,17 +1213,19 @@ package npt_tb_pkg;
 
       c = '0;
       if (csr_q.size() > 0) c = csr_q.pop_front();
-      csr.req = c.req;
-      csr.write = c.write;
-      csr.addr = c.addr;
-      csr.strb = c.strb;
-      csr.wdata = c.wdata;
+      for (int unsigned channel = 0; channel < CHANNELS; channel++) begin
+        csr.req[channel] = c.req[channel];
+        csr.write[channel] = c.write[channel];
+        csr.addr[channel] = c.addr[channel];
+        csr.strb[channel] = c.strb[channel];
+        csr.wdata[channel] = c.wdata[channel];
+      end
 
       model.contained = contained;
       model.step(beat, tk, c, ready);
     endfunction
 
-    function void tick(err_event_t err, err_event_t tmo_err, cr_rel_t cr_rel);
+    function void tick(err_event_t [LANES-1:0] err, err_event_t tmo_err, cr_rel_t cr_rel);
       if (!active) return;
       check(err, tmo_err, cr_rel);
       drive();
@@ -1165,11 +1234,11 @@ package npt_tb_pkg;
 
     // idle inputs, for the cycles in reset
     function void idle();
-      ing.valid[0] = 1'b0;
-      ing.sop[0] = 1'b0;
-      ing.eop[0] = 1'b0;
-      ing.hdr[0] = '0;
-      ing.hdr_err[0] = 1'b0;
+      ing.valid = '0;
+      ing.sop = '0;
+      ing.eop = '0;
+      ing.hdr = '0;
+      ing.hdr_err = '0;
       tag_port.take = 1'b0;
       tmo.ready = 1'b1;
       csr.req = '0;
@@ -1248,10 +1317,12 @@ package npt_tb_pkg;
       other_tlps++;
     endfunction
 
+    // side 0 is the host; lane picks the channel of the side in the x16 build
     function void reg_write(int unsigned side, int unsigned offset, logic [31:0] value,
-                            logic [3:0] strb = 4'hf);
+                            logic [3:0] strb = 4'hf, int unsigned lane = 0);
       csr_in_t c = '0;
       int unsigned base = (model.req_side == SIDE_C) ? 32'h0C00 : 32'h0D00;
+      side = side * LANES + lane;
       c.req[side]   = 1'b1;
       c.write[side] = 1'b1;
       c.addr[side]  = CSR_QW_ADDR_W'((base + offset) >> 3);
@@ -1260,9 +1331,10 @@ package npt_tb_pkg;
       csr_q.push_back(c);
     endfunction
 
-    function void reg_read(int unsigned side, int unsigned offset);
+    function void reg_read(int unsigned side, int unsigned offset, int unsigned lane = 0);
       csr_in_t c = '0;
       int unsigned base = (model.req_side == SIDE_C) ? 32'h0C00 : 32'h0D00;
+      side = side * LANES + lane;
       c.req[side]  = 1'b1;
       c.addr[side] = CSR_QW_ADDR_W'((base + offset) >> 3);
       c.strb[side] = 8'hff;

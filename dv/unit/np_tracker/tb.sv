@@ -1,8 +1,12 @@
 // Unit testbench of the non-posted tracker
-module tb;
+module tb #(
+    parameter bit X16_EN = 0
+);
   import nk_pkg::*;
   import npt_tb_pkg::*;
   import npt_pick_pkg::*;
+
+  localparam int unsigned LANES = X16_EN ? 2 : 1;
 
   localparam int unsigned WATCHDOG_CYCLES = 400000;
   localparam int unsigned RESET_CYCLES = 10;
@@ -26,14 +30,14 @@ module tb;
   end
 
   // one tracker for each direction; the test drives one of them
-  nk_ing_if ing[2] ();
-  nk_qwr_if fc[2] ();
+  nk_ing_if #(.LANES(LANES)) ing[2] ();
+  nk_qwr_if #(.LANES(LANES)) fc[2] ();
   nk_tag_if tag[2] ();
   nk_tmo_if tmo[2] ();
-  nk_csr_if csr[2] ();
+  nk_csr_if #(.LANES(LANES)) csr[2] ();
   cfg_side_t cfg[2];
   cr_rel_t cr_rel[2];
-  err_event_t err[2];
+  err_event_t [LANES-1:0] err[2];
   err_event_t tmo_err[2];
   logic [1:0] contained[2];
   logic flush_busy[2];
@@ -48,7 +52,8 @@ module tb;
   end
 
   nk_np_tracker #(
-      .REQ_SIDE(SIDE_H)
+      .REQ_SIDE(SIDE_H),
+      .LANES(LANES)
   ) u_npt_c (
       .clk(clk),
       .rst_n(rst_n),
@@ -66,7 +71,8 @@ module tb;
   );
 
   nk_np_tracker #(
-      .REQ_SIDE(SIDE_C)
+      .REQ_SIDE(SIDE_C),
+      .LANES(LANES)
   ) u_npt_h (
       .clk(clk),
       .rst_n(rst_n),
@@ -87,12 +93,12 @@ module tb;
   assign fc[1].ready = 1'b1;
 
   npt_model model;
-  npt_env env;
+  npt_env #(LANES) env;
   int unsigned dut;
 
   // the other tracker idles
   npt_model spare_model;
-  npt_env spare;
+  npt_env #(LANES) spare;
 
   initial begin
     contained[0] = 2'b00;
@@ -447,8 +453,8 @@ module tb;
     read_all_registers();
   endtask
 
-  // One-beat partial completions update a tag's progress in every cycle while reads take
-  // tags. No read waits for a tag.
+  // One-beat partial completions update a tag's progress in every cycle, in both halves in
+  // the x16 build, while reads take tags. No read waits for a tag.
   task automatic test_update_stream();
     int unsigned stream;
     int unsigned takes_before;
@@ -457,7 +463,7 @@ module tb;
     env.np_q.push_back(long_read());
     wait_taken();
     stream = newest_tag();
-    for (int i = 0; i < 80; i++) env.send(env.next_cpl(stream, 1'b1, 12));
+    for (int i = 0; i < 80 * LANES; i++) env.send(env.next_cpl(stream, 1'b1, 12 / LANES));
     wait_cycles(6);
     takes_before  = env.takes;
     no_tag_before = env.no_tag_cycles;
@@ -853,26 +859,30 @@ module tb;
     begin
       csr_in_t c = '0;
       int unsigned base = (env.model.req_side == SIDE_C) ? 'h0c00 : 'h0d00;
-      c.req = 2'b11;
-      c.write = 2'b11;
+      // host and chassis channels, lane 0 of each
+      c.req[0] = 1'b1;
+      c.req[LANES] = 1'b1;
+      c.write[0] = 1'b1;
+      c.write[LANES] = 1'b1;
       c.addr[0] = CSR_QW_ADDR_W'(base >> 3);
-      c.addr[1] = CSR_QW_ADDR_W'(base >> 3);
+      c.addr[LANES] = CSR_QW_ADDR_W'(base >> 3);
       c.strb[0] = 8'hff;
-      c.strb[1] = 8'h13;
+      c.strb[LANES] = 8'h13;
       c.wdata[0] = 64'h0000_0011_0000_0100;
-      c.wdata[1] = 64'h0000_0022_0000_0200;
+      c.wdata[LANES] = 64'h0000_0022_0000_0200;
       env.csr_q.push_back(c);
       // the other block's address and a read beside a write
       c = '0;
-      c.req = 2'b11;
-      c.write = 2'b01;
+      c.req[0] = 1'b1;
+      c.req[LANES] = 1'b1;
+      c.write[0] = 1'b1;
       c.addr[0] = CSR_QW_ADDR_W'((base ^ 'h0100) >> 3);
-      c.addr[1] = CSR_QW_ADDR_W'(base >> 3);
+      c.addr[LANES] = CSR_QW_ADDR_W'(base >> 3);
       c.strb = '1;
       c.wdata[0] = '1;
       env.csr_q.push_back(c);
       c = '0;
-      c.req = 2'b01;
+      c.req[0] = 1'b1;
       c.addr[0] = CSR_QW_ADDR_W'((base ^ 'h0100) >> 3);
       env.csr_q.push_back(c);
     end
@@ -1537,7 +1547,9 @@ module tb;
         if (sent_release[j-first_outcome]) begin
           if (freed == PICK_NEVER) freed = o.cycle + 1;
         end else begin
-          pick.add_busy(t, o.cycle + 1, o.cycle + sent_beats[j-first_outcome] - 1);
+          // busy until the beat of its last half
+          pick.add_busy(t, o.cycle + 1,
+                        o.cycle + (o.lane + sent_beats[j-first_outcome] - 1) / LANES);
           busy_count++;
         end
       end
@@ -1584,6 +1596,429 @@ module tb;
     read_all_registers();
   endtask
 
+  // x16 tests: two completions per beat, lane 0 the low half
+
+  // a read of whole dwords, aligned to 64 bytes
+  function automatic npt_read aligned_read(int unsigned bytes);
+    npt_read r = new_read(8);
+    r.length = 10'(bytes / 4);
+    r.addr[11:0] = 12'($urandom_range((4096 - bytes) / 64) * 64);
+    r.first_be = 4'hf;
+    r.last_be = 4'hf;
+    return r;
+  endfunction
+
+  // The next completion of tag t with a payload of dwords, from its current byte count and
+  // lower address, to start in the given half (or the first free one).
+  function automatic npt_cpl part_cpl(int unsigned t, int unsigned dwords, int lane = -1,
+                                      bit advance = 1'b1);
+    npt_cpl c = new();
+    npt_read r = env.issued[t];
+    c.cpl_id = $urandom;
+    c.req_id = r.xlat_rid;
+    c.tag = t;
+    c.tc = r.tc;
+    c.attr = r.attr;
+    c.byte_count = env.remaining[t];
+    c.lower_addr = env.next_la[t];
+    c.payload_dw = dwords;
+    c.start_lane = lane;
+    if (advance) env.consume(c);
+    return c;
+  endfunction
+
+  function automatic void expect_outcome(int unsigned t, int unsigned at, int unsigned lane,
+                                         outcome_e wanted, string what);
+    int found = -1;
+    foreach (env.model.outcomes[i]) begin
+      if (env.model.outcomes[i].tag == t && env.model.outcomes[i].cycle == at &&
+          env.model.outcomes[i].lane == lane)
+        found = int'(env.model.outcomes[i].outcome);
+    end
+    if (found != int'(wanted))
+      nk_report::error("tb", $sformatf(
+                       "%s: tag %0d in lane %0d in cycle %0d is %s, not %s",
+                       what,
+                       t,
+                       lane,
+                       at,
+                       (found < 0) ? "missing" : outcome_e'(found).name(),
+                       wanted.name()
+                       ));
+  endfunction
+
+  // match stage cycle and lane of the last completion of tag t
+  function automatic void last_outcome(int unsigned t, output int unsigned at,
+                                       output int unsigned lane);
+    at = 0;
+    lane = 0;
+    foreach (env.model.outcomes[i]) begin
+      if (env.model.outcomes[i].tag == t) begin
+        at = env.model.outcomes[i].cycle;
+        lane = env.model.outcomes[i].lane;
+      end
+    end
+  endfunction
+
+  // the error event of a match stage cycle and lane, as seen on err
+  function automatic int err_of(int unsigned at, int unsigned lane);
+    foreach (env.err_log[i])
+    if (env.err_log[i].cycle == at + 2 && env.err_log[i].lane == lane)
+      return int'(env.err_log[i].etype);
+    return -1;
+  endfunction
+
+  // 256 32-byte completions at two per beat, first to 256 tags in order, so the halves of a
+  // beat carry adjacent tags, then two to each of 128 tags, so they carry one tag
+  task automatic test_x16_pairs();
+    int unsigned first;
+    int unsigned both;
+    int unsigned first_fc;
+    int unsigned span;
+    set_timeout(1000, 0);
+    if (LANES != 2) nk_report::fatal("tb", "x16 test in the default build");
+
+    for (int i = 0; i < TAGS; i++) env.np_q.push_back(aligned_read(32));
+    wait_taken();
+    first = env.model.outcomes.size();
+    first_fc = env.fc_sops;
+    for (int t = 0; t < TAGS; t++) env.send(part_cpl(t, 8), cycle + 2);
+    wait_quiet();
+    both = 0;
+    for (int i = first; i < env.model.outcomes.size(); i++) begin
+      outcome_t o = env.model.outcomes[i];
+      if (o.outcome != OUT_FWD) nk_report::error("tb", $sformatf("tag %0d not forwarded", o.tag));
+      if (o.lane != o.tag % 2) nk_report::error("tb", $sformatf("tag %0d in lane %0d", o.tag, o.lane));
+      if (o.lane == 1 && i > first && env.model.outcomes[i-1].cycle == o.cycle) both++;
+    end
+    span = env.model.outcomes[env.model.outcomes.size()-1].cycle - env.model.outcomes[first].cycle + 1;
+    nk_report::info("tb", $sformatf(
+                    "adjacent tags: %0d completions, %0d beats with two, %0d match stage cycles",
+                    env.model.outcomes.size() - first,
+                    both,
+                    span
+                    ));
+    if (env.model.outcomes.size() - first != TAGS || both != TAGS / 2 || span != TAGS / 2)
+      nk_report::error("tb", "adjacent tags did not go two per beat");
+    if (env.fc_sops - first_fc != TAGS) nk_report::error("tb", "not every completion on fc");
+    if (env.model.live_tags() != 0) nk_report::error("tb", "tags left live");
+
+    for (int i = 0; i < TAGS / 2; i++) env.np_q.push_back(aligned_read(64));
+    wait_taken();
+    first = env.model.outcomes.size();
+    foreach (env.outstanding[t]) begin
+      if (!env.outstanding[t]) continue;
+      env.send(part_cpl(t, 8, 0), cycle + 2);
+      env.send(part_cpl(t, 8, 1), cycle + 2);
+    end
+    wait_quiet();
+    both = 0;
+    for (int i = first; i < env.model.outcomes.size(); i++) begin
+      outcome_t o = env.model.outcomes[i];
+      if (o.outcome != OUT_FWD) nk_report::error("tb", $sformatf("tag %0d not forwarded", o.tag));
+      if (o.lane == 1 && i > first && env.model.outcomes[i-1].cycle == o.cycle &&
+          env.model.outcomes[i-1].tag == o.tag)
+        both++;
+    end
+    span = env.model.outcomes[env.model.outcomes.size()-1].cycle - env.model.outcomes[first].cycle + 1;
+    nk_report::info("tb", $sformatf(
+                    "equal tags: %0d completions, %0d beats with two of one tag, %0d match stage cycles",
+                    env.model.outcomes.size() - first,
+                    both,
+                    span
+                    ));
+    if (env.model.outcomes.size() - first != TAGS || both != TAGS / 2 || span != TAGS / 2)
+      nk_report::error("tb", "equal tags did not go two per beat");
+    if (env.model.live_tags() != 0) nk_report::error("tb", "tags left live");
+    read_all_registers();
+  endtask
+
+  // Two completions of one tag in one beat: the second in error after a partial first, the
+  // second after a first that carries the last byte, and the second after a nullified first.
+  task automatic test_x16_same_tag();
+    int unsigned tags[$];
+    int unsigned at;
+    int unsigned lane;
+    set_timeout(1000, 0);
+    if (LANES != 2) nk_report::fatal("tb", "x16 test in the default build");
+    for (int i = 0; i < 40; i++) env.np_q.push_back(aligned_read(64));
+    wait_taken();
+    foreach (env.outstanding[t]) if (env.outstanding[t]) tags.push_back(t);
+
+    foreach (tags[i]) begin
+      int unsigned t = tags[i];
+      npt_cpl low;
+      npt_cpl high;
+      case (i % 5)
+        // partial, then error status
+        0: begin
+          low  = part_cpl(t, 8, 0);
+          high = part_cpl(t, 8, 1, 1'b0);
+          high.status = CPL_CA;
+          high.has_data = 1'b0;
+          env.consume(high);
+        end
+        // partial, then a repeat of the partial's byte count, which no longer matches
+        1: begin
+          low  = part_cpl(t, 8, 0, 1'b0);
+          high = part_cpl(t, 8, 1, 1'b0);
+          env.consume(low);
+        end
+        // partial, then a completion in error whose payload is short at its last beat
+        2: begin
+          low  = part_cpl(t, 8, 0);
+          high = part_cpl(t, 8, 1, 1'b0);
+          high.bad = 1'b1;
+        end
+        // the last byte after a partial in an earlier beat, then a second completion
+        3: begin
+          env.send(part_cpl(t, 8), cycle + 2);
+          wait_quiet();
+          low  = part_cpl(t, 8, 0);
+          high = part_cpl(t, 8, 1, 1'b0);
+          high.byte_count = 32;
+        end
+        // a nullified first, then the proper one
+        default: begin
+          low  = part_cpl(t, 8, 0, 1'b0);
+          low.bad = 1'b1;
+          high = part_cpl(t, 8, 1);
+        end
+      endcase
+      env.send(low, cycle + 2);
+      env.send(high, cycle + 2);
+      wait_quiet();
+      last_outcome(t, at, lane);
+      if (lane != 1) nk_report::error("tb", $sformatf("tag %0d: second completion not in lane 1", t));
+      case (i % 5)
+        0: begin
+          expect_outcome(t, at, 0, OUT_FWD, "partial");
+          expect_outcome(t, at, 1, OUT_FWD, "error status after a partial");
+          if (err_of(at, 1) != int'(ERR_CPL_STATUS))
+            nk_report::error("tb", "no completion status error in lane 1");
+          if (env.model.state[t] != npt_model::S_FREE)
+            nk_report::error("tb", "error status did not release the tag");
+        end
+        1: begin
+          expect_outcome(t, at, 0, OUT_FWD, "partial");
+          expect_outcome(t, at, 1, OUT_MISMATCH, "repeat of the partial");
+          if (err_of(at, 1) != int'(ERR_CPL_MISMATCH))
+            nk_report::error("tb", "no mismatch error in lane 1");
+        end
+        2: begin
+          expect_outcome(t, at, 0, OUT_FWD, "partial");
+          expect_outcome(t, at, 1, OUT_FWD, "nullified second");
+        end
+        3: begin
+          expect_outcome(t, at, 0, OUT_FWD, "last byte");
+          expect_outcome(t, at, 1, OUT_UNEXP, "after the last byte");
+          if (err_of(at, 1) != int'(ERR_CPL_UNEXPECTED))
+            nk_report::error("tb", "no unexpected completion error in lane 1");
+        end
+        default: begin
+          expect_outcome(t, at, 0, OUT_FWD, "nullified first");
+          expect_outcome(t, at, 1, OUT_FWD, "proper one after a nullified first");
+        end
+      endcase
+    end
+    complete_all(1'b0);
+    read_all_registers();
+  endtask
+
+  // DR34: a second completion after the low half released its tag is unexpected, and after
+  // the low half met the tag's expiry it is late, in one beat and one beat apart alike.
+  task automatic test_x16_dr34();
+    localparam int unsigned PERIOD = 64;
+    err_type_e seen[4];
+    int unsigned expiry[2];
+    int unsigned at;
+    int unsigned lane;
+    set_timeout(PERIOD, 0);
+    if (LANES != 2) nk_report::fatal("tb", "x16 test in the default build");
+
+    // releases: tag 0 in one beat, tag 1 one beat apart
+    for (int i = 0; i < 2; i++) env.np_q.push_back(aligned_read(32));
+    wait_taken();
+    for (int t = 0; t < 2; t++) begin
+      npt_cpl first = part_cpl(t, 8, 0);
+      npt_cpl second = part_cpl(t, 8, t == 0 ? 1 : 0, 1'b0);
+      second.byte_count = 32;
+      env.send(first, cycle + 2);
+      env.send(second, cycle + 2 + t);
+      wait_quiet();
+      last_outcome(t, at, lane);
+      expect_outcome(t, at, lane, OUT_UNEXP, "completion after the release");
+      if (at != env.model.outcomes[env.model.outcomes.size()-2].cycle + t)
+        nk_report::error("tb", "release pair not placed as aimed");
+      seen[t] = err_type_e'(err_of(at, lane));
+    end
+
+    // expiries: tags 2 and 3 expire one tick apart while every other tag is live, and the
+    // low half meets the expiry; the second completion is in the high half of that beat for
+    // tag 2 and in the low half of the next beat for tag 3
+    complete_all(1'b0);
+    begin
+      int unsigned chosen[2];
+      issue(1, 8);
+      wait_taken();
+      chosen[0] = newest_tag();
+      wait_cycles(PERIOD + 6);
+      issue(1, 8);
+      wait_taken();
+      chosen[1] = newest_tag(chosen[0]);
+      issue(TAGS - 2 + 1, 8);
+      while (env.takes < TAGS + 2) @(posedge clk);
+      wait_cycles(8);
+      env.reg_write(0, 'h04, env.model.age[chosen[0]] + 2);
+      wait_cycles(4);
+      for (int i = 0; i < 2; i++) begin
+        npt_cpl low = env.next_cpl(chosen[i], 1'b0, 1024, 1'b0);
+        npt_cpl high = env.next_cpl(chosen[i], 1'b0, 1024, 1'b0);
+        expiry[i] = env.model.predict_expiry(chosen[i]);
+        low.start_lane = 0;
+        high.start_lane = (i == 0) ? 1 : 0;
+        env.send(low, expiry[i] - CPL_TO_STAGE3);
+        env.send(high, expiry[i] - CPL_TO_STAGE3 + i);
+      end
+      wait_cycles(expiry[1] + 10 - cycle);
+      for (int i = 0; i < 2; i++) begin
+        expect_outcome(chosen[i], expiry[i], 0, OUT_LATE, "low half at the expiry");
+        expect_outcome(chosen[i], expiry[i] + i, (i == 0) ? 1 : 0, OUT_LATE,
+                       "second completion after the expiry");
+        seen[2+i] = err_type_e'(err_of(expiry[i] + i, (i == 0) ? 1 : 0));
+      end
+      if (env.model.expiries.size() < 2) nk_report::error("tb", "the tags did not expire");
+    end
+    nk_report::info("tb", $sformatf(
+                    "after a release: %s in one beat, %s one beat apart; after an expiry: %s in one beat, %s one beat apart",
+                    seen[0].name(),
+                    seen[1].name(),
+                    seen[2].name(),
+                    seen[3].name()
+                    ));
+    if (seen[0] != ERR_CPL_UNEXPECTED || seen[1] != seen[0])
+      nk_report::error("tb", "completions after a release logged differently");
+    if (seen[2] != ERR_CPL_LATE || seen[3] != seen[2])
+      nk_report::error("tb", "completions after an expiry logged differently");
+    env.np_q.delete();
+    wait_cycles(PERIOD * 8);
+    read_all_registers();
+  endtask
+
+  // Completions in the high half, with another tag in the low half: one beat before the
+  // expiry of its tag, in the beat of the expiry, and in the beat after it.
+  task automatic test_x16_tmo_high();
+    localparam int unsigned PERIOD = 64;
+    int unsigned expiry[3];
+    int unsigned chosen[3];
+    int offset[3] = '{-1, 0, 1};
+    outcome_e wanted[3] = '{OUT_FWD, OUT_LATE, OUT_LATE};
+    set_timeout(PERIOD, 0);
+    if (LANES != 2) nk_report::fatal("tb", "x16 test in the default build");
+    for (int i = 0; i < 3; i++) begin
+      issue(1, 12);
+      wait_taken();
+      chosen[i] = newest_tag();
+      wait_cycles(PERIOD + 6);
+    end
+    issue(TAGS - 3 + 1, 12);
+    while (env.takes < TAGS) @(posedge clk);
+    wait_cycles(8);
+    env.reg_write(0, 'h04, env.model.age[chosen[0]] + 2);
+    wait_cycles(4);
+    for (int i = 0; i < 3; i++) begin
+      int unsigned other = (chosen[i] + 128) % TAGS;
+      npt_cpl low = env.next_cpl(other, 1'b0, 12);
+      npt_cpl high = env.next_cpl(chosen[i], 1'b0);
+      expiry[i] = env.model.predict_expiry(chosen[i]);
+      low.start_lane = 0;
+      high.start_lane = 1;
+      env.send(low, expiry[i] + offset[i] - CPL_TO_STAGE3);
+      env.send(high, expiry[i] + offset[i] - CPL_TO_STAGE3);
+    end
+    wait_cycles(expiry[2] + 10 - cycle);
+    for (int i = 0; i < 3; i++) begin
+      expect_outcome(chosen[i], expiry[i] + offset[i], 1, wanted[i], $sformatf(
+                     "high half %0d beats from the expiry", offset[i]));
+      expect_outcome((chosen[i] + 128) % TAGS, expiry[i] + offset[i], 0, OUT_FWD,
+                     "low half beside it");
+    end
+    env.np_q.delete();
+    wait_cycles(PERIOD * 8);
+    read_all_registers();
+  endtask
+
+  // A three-half completion meets the expiry of its tag in its header beat, so the tag is
+  // busy. Its last half is in the low half of the next beat, and the next completion of the
+  // tag starts in the high half of that beat and runs for five halves, so the tag must stay
+  // busy and not expire until that one has ended.
+  task automatic test_x16_busy_pass();
+    localparam int unsigned PERIOD = 64;
+    int unsigned t;
+    int unsigned expiry;
+    npt_cpl first;
+    npt_cpl second;
+    set_timeout(PERIOD, 0);
+    if (LANES != 2) nk_report::fatal("tb", "x16 test in the default build");
+    env.np_q.push_back(aligned_read(384));
+    wait_taken();
+    t = newest_tag();
+    wait_cycles(PERIOD + 6);
+    env.reg_write(0, 'h04, env.model.age[t] + 2);
+    wait_cycles(4);
+    expiry = env.model.predict_expiry(t);
+    first = part_cpl(t, 32, 0);
+    second = part_cpl(t, 64, 1);
+    env.send(first, expiry - 1 - CPL_TO_STAGE3);
+    env.send(second, expiry - CPL_TO_STAGE3);
+    wait_cycles(expiry + 12 - cycle);
+    expect_outcome(t, expiry - 1, 0, OUT_FWD, "three halves before the expiry");
+    expect_outcome(t, expiry, 1, OUT_FWD, "five halves after the first");
+    if (env.model.expiries.size() != 0 || env.outstanding[t])
+      nk_report::error("tb", "the tag expired or stayed live");
+    read_all_registers();
+  endtask
+
+  // Register accesses on all four channels in one cycle, which apply in channel order.
+  task automatic test_x16_regs();
+    int unsigned base = (env.model.req_side == SIDE_C) ? 'h0c00 : 'h0d00;
+    csr_in_t c;
+    if (LANES != 2) nk_report::fatal("tb", "x16 test in the default build");
+    set_timeout(1, 2);
+    issue(8, 8);
+    wait_taken();
+    for (int i = 0; i < 4; i++) env.send(wrong_cpl(0, 3));
+    wait_cycles(100);
+    read_all_registers();
+    // limit written on host low and chassis low, read on host high and chassis high
+    c = '0;
+    c.req = 4'b1111;
+    c.write = 4'b0101;
+    for (int ch = 0; ch < 4; ch++) begin
+      c.addr[ch] = CSR_QW_ADDR_W'(base >> 3);
+      c.strb[ch] = 8'hff;
+    end
+    c.wdata[0] = 64'h0000_0005_0000_0040;
+    c.wdata[2] = 64'h0000_0009_0000_0050;
+    env.csr_q.push_back(c);
+    // counters: read on host low, cleared on host high, read on chassis low and high
+    c = '0;
+    c.req = 4'b1111;
+    c.write = 4'b0010;
+    for (int ch = 0; ch < 4; ch++) begin
+      c.addr[ch] = CSR_QW_ADDR_W'((base + 'h10) >> 3);
+      c.strb[ch] = 8'hff;
+    end
+    env.csr_q.push_back(c);
+    wait_cycles(10);
+    read_all_registers();
+    for (int lane = 0; lane < 2; lane++) begin
+      env.reg_read(0, 'h00, lane);
+      env.reg_read(1, 'h08, lane);
+    end
+    wait_cycles(10);
+  endtask
+
   // end of test: nothing left that the model expects
   task automatic final_checks();
     wait_quiet();
@@ -1602,6 +2037,22 @@ module tb;
                     env.tmo_err_seen,
                     env.cr_hdr_total
                     ));
+    if (LANES > 1) begin
+      int unsigned high = 0;
+      int unsigned both = 0;
+      foreach (env.model.outcomes[i]) begin
+        if (env.model.outcomes[i].lane == 1) high++;
+        if (i > 0 && env.model.outcomes[i].lane == 1 &&
+            env.model.outcomes[i-1].cycle == env.model.outcomes[i].cycle)
+          both++;
+      end
+      nk_report::info("tb", $sformatf(
+                      "%0d of %0d completions in the high half, %0d beats with two",
+                      high,
+                      env.model.outcomes.size(),
+                      both
+                      ));
+    end
     if (env.fc_sops > 0 && (env.latency_min != 5 || env.latency_max != 5))
       nk_report::error("tb", "fc latency is not 5 cycles");
     if (env.model.worst_expiry_wait > TAGS || env.model.worst_release_wait > TAGS)
@@ -1621,9 +2072,9 @@ module tb;
     if (!$value$plusargs("completions=%d", completions)) completions = 3000;
     if (!$value$plusargs("cycles=%d", cycles)) cycles = 6000;
     dut = (side == "c") ? 1 : 0;
-    model = new((dut == 1) ? SIDE_C : SIDE_H, (dut == 1) ? BDF_C : BDF_H);
+    model = new((dut == 1) ? SIDE_C : SIDE_H, (dut == 1) ? BDF_C : BDF_H, LANES);
     env = new(model);
-    spare_model = new((dut == 1) ? SIDE_H : SIDE_C, 16'h0);
+    spare_model = new((dut == 1) ? SIDE_H : SIDE_C, 16'h0, LANES);
     spare = new(spare_model);
     if (dut == 0) begin
       env.ing = ing[0];
@@ -1649,6 +2100,9 @@ module tb;
       spare.fc = fc[0];
     end
     spare.idle();
+    if ($value$plusargs("idle=%d", env.idle_percent)) begin
+      nk_report::info("tb", $sformatf("%0d%% of free halves left idle", env.idle_percent));
+    end
 
     rst_n = 1'b0;
     env.idle();
@@ -1679,6 +2133,12 @@ module tb;
       "regs": test_regs();
       "throughput": test_throughput();
       "latency": test_latency();
+      "x16_pairs": test_x16_pairs();
+      "x16_same_tag": test_x16_same_tag();
+      "x16_dr34": test_x16_dr34();
+      "x16_tmo_high": test_x16_tmo_high();
+      "x16_regs": test_x16_regs();
+      "x16_busy_pass": test_x16_busy_pass();
       "pick_order": test_pick_order();
       "pick_reset": test_pick_reset();
       "pick_contain": test_pick_contain();
