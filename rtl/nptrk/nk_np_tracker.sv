@@ -273,9 +273,11 @@ module nk_np_tracker
   );
 
   // With one lane the progress is one 1R1W RAM per reader. With two, both lanes update it and
-  // three readers take it in one cycle, so it is held in flops. Banks of 1R1W RAMs with a
-  // live-value table would need six 256-word banks, for 5,120 bits. The flops read the old
+  // three readers take it in one cycle, so it is held in flops, 5,120 bits. Banks of 1R1W
+  // RAMs with a live-value table would need six banks of that size. The flops read the old
   // value in a write cycle, which the match pipeline forwards around as it does for the RAMs.
+  // The byte counts and lower addresses are kept apart, because synthesis takes no flop
+  // array over 4,096 bits.
   if (LANES == 1) begin : g_progress_ram
     nk_ram_1r1w #(
         .WIDTH(PROGRESS_W),
@@ -303,20 +305,34 @@ module nk_np_tracker
         .rd_data(retire_rd_progress)
     );
   end else begin : g_progress_flops
-    progress_t progress_store[TAGS];
+    logic [BC_W-1:0] byte_counts[TAGS];
+    logic [LA_W-1:0] lower_addrs[TAGS];
 
     // the high half's commit is the newer one of a tag
     always_ff @(posedge clk) begin
       for (int lane = 0; lane < LANES; lane++) begin
-        if (commit_valid[lane]) progress_store[state_tag[lane]] <= commit_progress[lane];
+        if (commit_valid[lane]) begin
+          byte_counts[state_tag[lane]] <= commit_progress[lane].byte_count;
+          lower_addrs[state_tag[lane]] <= commit_progress[lane].lower_addr;
+        end
       end
     end
 
     always_ff @(posedge clk) begin
       for (int lane = 0; lane < LANES; lane++) begin
-        if (match_rd_en[lane]) match_rd_progress[lane] <= progress_store[match_rd_tag[lane]];
+        if (match_rd_en[lane]) begin
+          match_rd_progress[lane] <= '{
+              byte_count: byte_counts[match_rd_tag[lane]],
+              lower_addr: lower_addrs[match_rd_tag[lane]]
+          };
+        end
       end
-      if (expire_valid) retire_rd_progress <= progress_store[expire_tag];
+      if (expire_valid) begin
+        retire_rd_progress <= '{
+            byte_count: byte_counts[expire_tag],
+            lower_addr: lower_addrs[expire_tag]
+        };
+      end
     end
   end
 
