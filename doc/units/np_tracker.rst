@@ -18,6 +18,10 @@ The design is split into five modules under ``rtl/nptrk``:
   queue, the error outputs, the credit release and the registers.
 
 The number of tags is the parameter ``TAGS`` (256, a power of two, so proofs can run at 16).
+``LANES`` is the number of completion lanes, one per beat half. The default build has one,
+and the x16 build two, where lane 0 is the low half of the beat and comes first in ingress
+order. Everything below holds for both unless a section says otherwise, and the section
+Two completions per beat covers what the second lane adds.
 
 Ports
 -----
@@ -30,12 +34,13 @@ Ports
      - Type
      - Use
    * - ``cpl_ing``
-     - ``nk_ing_if.dst``
-     - beats from RX framing of the completion side; only TLPs of kind ``TK_CPL`` and
-       ``TK_CPL_UNSUP`` are taken, everything else belongs to translation
+     - ``nk_ing_if.dst``, ``LANES``
+     - beats from RX framing of the completion side, one element per half; only TLPs of
+       kind ``TK_CPL`` and ``TK_CPL_UNSUP`` are taken, everything else belongs to translation
    * - ``fc``
-     - ``nk_qwr_if.src``
-     - forwarded completions into FC of the requester's port; ``ready`` is not used
+     - ``nk_qwr_if.src``, ``LANES``
+     - forwarded completions into FC of the requester's port, each half in the lane it
+       arrived in; ``ready`` is not used
    * - ``tag``
      - ``nk_tag_if.tracker``
      - tag offer to the NP queue head and the take with the request header
@@ -43,8 +48,8 @@ Ports
      - ``nk_tmo_if.src``
      - timeout requests to the local request unit of the requester's side
    * - ``csr``
-     - ``nk_csr_if.slave``
-     - registers, see Registers
+     - ``nk_csr_if.slave``, ``LANES``
+     - registers, one channel per side and lane, see Registers
    * - ``cfg_req``
      - ``cfg_side_t``
      - configuration of the requester's side; only ``bdf`` is used
@@ -53,10 +58,10 @@ Ports
      - containment of each side, see Containment
    * - ``cr_rel``
      - ``cr_rel_t``
-     - CPL credits of dropped completions; the other fields are zero
+     - CPL credits of dropped completions of all lanes; the other fields are zero
    * - ``err``
-     - ``err_event_t``
-     - error events of the match stage, at most one per cycle
+     - ``err_event_t [LANES-1:0]``
+     - error events of the match stage, at most one per lane and cycle, lane 0 first
    * - ``tmo_err``
      - ``err_event_t``
      - ERR_CPL_TIMEOUT events, at most one per cycle
@@ -78,7 +83,8 @@ empty, and ``tag.tag`` is the head of the list. A take in cycle c pops the head.
 c + 1 and c + 2 and live from c + 3. Tags are handed out in the order they were freed. A
 tag released by a completion in the match stage in cycle x is pushed at the end of x + 1 and
 can be offered from x + 2. A quarantine release in cycle x is pushed at the end of x, after a
-completion release pushed in the same cycle.
+completion release pushed in the same cycle. Two releases of one beat (x16) are pushed
+together, the low half's first.
 
 The entry of a tag is built from the request header at the take and kept in the entry RAM.
 It holds the translated requester ID (dword 1 of the header, as forwarded), the original
@@ -90,19 +96,28 @@ has byte count 8 and lower address 0x06, and a zero-length read (Length 1, byte 
 0) has byte count 1. The request's side is not stored, because each instance serves one
 side only.
 
-The entry RAM is kept twice, because two readers need it in the same cycle. The match copy
-(translated and original IDs, tag, byte count, lower address) is read by completion
-headers. The retire copy (original IDs, tag, traffic class, attributes, byte count, lower
-address) is read by expiries. Both are written in cycle c + 2 of a take, when the tag goes
-live, and by nothing else.
+The entry RAM is kept once per reader, because every reader needs it in the same cycle.
+Each lane has a match copy (translated and original IDs, tag, byte count, lower address),
+read by the completion headers of that lane. The retire copy (original IDs, tag, traffic
+class, attributes, byte count, lower address) is read by expiries. All copies are 1R1W RAMs
+written in cycle c + 2 of a take, when the tag goes live, and by nothing else. So the x16
+build has three copies, two match copies and the retire copy, because an expiry and two
+completion headers can read in one cycle.
 
-A partial completion moves the byte count and lower address on. We keep that progress in
-two more RAMs, one per reader, that only completion updates write, so allocations and
-updates never meet on a write port and neither waits for the other. A flag per tag, cleared
-when the tag goes live and set by its first update, tells the readers whether to take the
-byte count and lower address from the progress RAM or from the entry. Only partial
-completions update. A completion that releases its tag writes nothing, so the usual
-one-completion read costs no update.
+A partial completion moves the byte count and lower address on. We keep that progress
+apart from the entry, written only by completion updates, so allocations and updates never
+meet on a write port and neither waits for the other. A flag per tag, cleared when the tag
+goes live and set by its first update, tells the readers whether to take the byte count and
+lower address from the progress or from the entry. Only partial completions update. A
+completion that releases its tag writes nothing, so the usual one-completion read costs no
+update. With one lane the progress sits in two 1R1W RAMs, one per reader. With two lanes it
+has two write ports and three read ports, and we hold it in flops (256 entries of 20 bits).
+A live-value table over 1R1W banks would need six banks of that size, one per write and
+read port, where the flops cost one copy and three read multiplexers. The flops are split
+into a byte count array and a lower address array, because synthesis refuses a flop array
+over 4,096 bits. They return the old value in a cycle that writes the same entry, and the
+match pipeline forwards around that exactly as it does for the RAMs. The busy flags are
+flops in ``nk_npt_timeout`` in both builds, set and cleared by each lane.
 
 Completion path
 ---------------
@@ -207,6 +222,41 @@ A completion header on ``cpl_ing`` in cycle t0 finds its tag live if the tag was
 before cycle t0, and not live if it was released by a completion whose last beat was on
 ``cpl_ing`` before t0.
 
+Two completions per beat
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+In the x16 build each beat has two halves, and a completion can start in either. Its halves
+follow low, high, next beat's low, so one that starts in the high half goes on in the low
+half of the next beat. We give the match pipeline one lane per half. Stages 0 to 2 and 4 to
+5 are the single-lane stages twice, and the match stage decides the low half first and the
+high half against what the low half left. The rules of one lane then hold with the halves
+taken in ingress order:
+
+* The high half sees the low half's advance of byte count and lower address. Two partial
+  completions of one tag in one beat (32 bytes each of a 64-byte read) are both forwarded,
+  and the second is checked against byte count 32.
+* After a release by the low half (its last byte, or an error status) the tag is not live,
+  so a completion of that tag in the high half is unexpected, exactly as it would be one
+  beat later.
+* An expiry applied in a cycle holds for both halves of the beat in the match stage, so
+  both halves are on the same side of the expiry. A low-half completion that meets the
+  expiry is late, and so is a high-half completion of the same tag in that beat, as it
+  would be one beat later when the tag is quarantined.
+* A low half that ends a completion with a bad last beat changes nothing, and a high-half
+  completion of the tag is checked against the state from before it.
+* A completion that ends in the low half and one of the same tag that starts in the high
+  half leave the tag busy. The flags are written lane by lane, low half first.
+
+We keep the two lanes parallel rather than chained. In stage 2 the high half is compared
+both against the entry after this cycle's commits and against the low half's advance of the
+same beat, and the match stage only selects by the low half's commit or release. The low
+half's advance is its own header arithmetic, or, when the low half continues a completion,
+the entry of the completion in progress after the beat now in the match stage.
+
+Both lanes reach ``fc`` in the lanes they arrived in, five cycles after ``cpl_ing``, so a
+completion that continues from lane 1 into lane 0 of the next beat keeps its order, and a
+dropped completion leaves its halves idle.
+
 Timeout
 -------
 
@@ -292,7 +342,8 @@ Errors and credits
 ------------------
 
 Match stage events leave on ``err`` two cycles after the match stage, with the received
-header and the completion side. Timeout events leave on ``tmo_err`` two cycles after the
+header and the completion side, each lane on its own element, so the error block logs the
+low half first. Timeout events leave on ``tmo_err`` two cycles after the
 expiry, in the cycle in which the timeout request is on ``tmo``. The two outputs are
 separate inputs of the error block, so neither kind waits for the other, nothing is
 dropped, and a completer that sends a logged drop in every cycle does not delay any
@@ -300,18 +351,24 @@ expiry. The error block gives the completion checks the first-error priority whe
 report in one cycle.
 
 Every dropped completion releases one CPL header credit and ceil(payload bytes / 16) data
-credits on ``cr_rel`` in the cycle after the match stage. ``cr_rel.cpl_data`` carries at most
-127 per cycle, and the rest follows in later cycles. Forwarded completions are released by
+credits on ``cr_rel`` in the cycle after the match stage. With two lanes both drops of a
+beat are in the same release, so ``cr_rel.cpl_hdr`` is 2 when both halves drop.
+``cr_rel.cpl_data`` carries at most 127 per cycle, and the rest follows in later cycles.
+A second drop in a beat is at most three data credits, because a completion that starts
+in the high half follows one that ended in the low half, so the backlog stays under 384. Forwarded completions are released by
 the egress queue when they leave FC.
 
 Registers
 ---------
 
 The block sits at 0x0C00 for ``u_npt_h`` (reads leaving on H TX) and at 0x0D00 for
-``u_npt_c`` (reads leaving on C TX). Accesses come from both BARs. The host channel is
-applied first and the chassis channel second, so the chassis's bytes win. A read returns the
-value from before any write in the same cycle, on ``csr.rdata`` one cycle after the request.
-Other addresses read as zero.
+``u_npt_c`` (reads leaving on C TX). Accesses come from both BARs, on one channel per side
+and lane, numbered side * ``LANES`` + lane (host low, host high, chassis low, chassis high in
+the x16 build). Channels are applied in that order, so the chassis's bytes win over the
+host's. In the default build a read returns the value from before any write in the same
+cycle. In the x16 build a read sees the writes of the lower channels in its cycle (a
+counter cleared by a lower channel reads as zero), and not those of higher ones. Either way
+the data is on ``csr.rdata`` one cycle after the request. Other addresses read as zero.
 
 .. list-table::
    :header-rows: 1
@@ -356,8 +413,8 @@ Other addresses read as zero.
 
 The reset values give a tick of 100 us and a timeout of 10 ms at 533 MHz. A counter write
 with any byte strobe of its dword clears it, and an event in the same cycle counts from
-zero. LATE_CNT and UNEXP_CNT count in the cycle after the match stage, TMO_CNT in the cycle
-after the expiry.
+zero. LATE_CNT and UNEXP_CNT count in the cycle after the match stage, by one for each
+lane, and TMO_CNT in the cycle after the expiry.
 
 Containment
 -----------
@@ -394,6 +451,10 @@ These follow from the design and were found by reasoning, not by a failing test:
   every cycle in which ``tmo.ready`` holds an expiry back.
 * A tag quarantined while ``TMO_LIMIT`` is zero is freed at once, so it has no protection
   against a late completion.
+* The high half's decision waits for the low half's commit or release only through a final
+  select, but that select still follows the low half's decision, so the high half's commit
+  path is a few gates longer than the low half's. ``make synth`` builds the default build
+  only, so the x16 timing of the tracker has not been measured by a make target.
 * Containment retires one tag per cycle, also when the requester is contained and no answer
   is sent. With all 256 tags live, a containment exit therefore waits about 260 cycles for
   the tracker, and a request that the side sends before the exit is applied is dropped at
@@ -430,6 +491,10 @@ These are the facts at the ports that verification relies on, for the specificat
   the number of cycles from n on in which an expiry candidate was held back. A tag that may
   leave quarantine in every cycle from n on leaves by n + 256.
 * The completion path is five cycles from ``cpl_ing`` to ``fc``.
+* With two lanes, the halves of a beat are matched in ingress order, low half first, as the
+  section Two completions per beat lists, and the expiry boundary is a beat. Two releases of
+  one beat enter the free list low half first, ahead of that cycle's quarantine release.
+* With two lanes, a register read sees the writes of the lower channels in its cycle.
 
 Verification
 ------------
@@ -442,9 +507,21 @@ The driver sends completions on ``cpl_ing`` (with posted writes mixed in, which 
 must ignore), takes tags for queued reads, and toggles ``tmo.ready``. The checker
 ``nk_np_tracker_chk`` is bound in every test. It checks, among other things, that every tag
 is in exactly one state, that no tag is offered twice, that busy tags are live, that the live
-count matches the flags, and that no queue overflows. At the end of every test the model's
+count matches the flags, and that no queue overflows. For each lane it checks that a tag is
+advanced or released only while live and never at its expiry, and with two lanes that a
+tag is released at most once in a beat, that nothing follows a low-half release of the tag
+in the high half, that two advances of one tag in a beat leave the byte count falling, and
+that the halves of a TLP arrive back to back. At the end of every test the model's
 own record is checked against the bounds of the round-robin picks: no tag waited more than
 256 cycles for its expiry, not counting held cycles, or for its quarantine release.
+
+The bench takes the parameter ``X16_EN`` and derives ``LANES`` from it. A test line in
+``tests.txt`` that names the build ``x16`` after its seed runs with two lanes. The driver
+then fills both halves of a beat from the stream of completions, low half first, and a
+completion may name the half it starts in. ``+idle=N`` leaves N percent of the halves that
+could start a completion idle, so alignments vary. The model steps the halves of a beat in
+ingress order, each against the tag state that the half before it left, with the expiry of
+the cycle applied to both, and predicts ``fc`` and ``err`` per lane.
 
 The pick tests also compare the picks with a second reference, ``dv/tb/nk_pick_ref.svh``,
 which knows only the pick rules. It is given the takes, ticks, limit, containment,
@@ -537,9 +614,35 @@ whose order the tag offers show.
        cycles
    * - random_long
      - as random, ten times longer
+   * - x16_pairs
+     - x16: 256 32-byte completions at two per beat to 256 adjacent tags, then two to each
+       of 128 tags, so both halves of a beat carry one tag; all forwarded, in 128 beats each
+   * - x16_same_tag
+     - x16: two completions of one tag in one beat, the second after a partial first with
+       error status, with a stale byte count, or nullified, the second after a first that
+       carries the last byte, and the second after a nullified first
+   * - x16_dr34
+     - x16: a second completion after a release by the low half, in the same beat and one
+       beat later (both unexpected), and after the low half met the tag's expiry, in the
+       same beat and one beat later (both late)
+   * - x16_tmo_high
+     - x16: completions in the high half one beat before, in and one beat after the expiry
+       of their tag, beside another tag's completion in the low half
+   * - x16_busy_pass
+     - x16: a completion that ends in the low half and one of the same tag that starts in
+       the high half of that beat, with the tag due; it must stay busy and not expire
+   * - x16_regs
+     - x16: register writes and reads on all four channels in one cycle
+   * - x16_split, x16_split_idle, x16_random_a, x16_random_b, x16_random_c,
+       x16_random_long, x16_bad_fields, x16_short_long, x16_status, x16_b2b, x16_expiry,
+       x16_tmo_boundary, x16_quarantine, x16_containment, x16_containment_quiet,
+       x16_regs_both, x16_latency, x16_throughput, x16_alloc_all, x16_update_stream,
+       x16_wbuf_hold, x16_err_flood, x16_pick_random
+     - the tests of the same name in the x16 build, some with idle halves
 
 All tests run with ``make test``. The measured figures, from
-``make test TESTS='np_tracker/latency np_tracker/throughput'``:
+``make test TESTS='np_tracker/latency np_tracker/throughput np_tracker/x16_latency
+np_tracker/x16_throughput'``:
 
 .. list-table::
    :header-rows: 1
@@ -557,11 +660,22 @@ All tests run with ``make test``. The measured figures, from
    * - reads in flight in that test, at most
      - 212
      - at least 93 without a read waiting for a tag
+   * - ``fc`` latency from ``cpl_ing``, x16 build
+     - 5 cycles
+     - exactly 5
+   * - read data at the ``fc`` output, 800-cycle completion latency, x16 build
+     - 113.7 bytes per cycle
+     - 106.4 bytes per cycle
+   * - reads in flight in that test, at most, x16 build
+     - 180
+     - at least 166 without a read waiting for a tag
 
 In the throughput test reads leave every eight cycles, faster than nine-beat completions can
 return, so the reads in flight grow past 93 and no read waits for a tag in the measuring
 window (cycles 3,000 to 9,000). The limit is the ``cpl_ing`` stream of nine-beat
-completions (56.9 bytes per cycle), not the tracker.
+completions (56.9 bytes per cycle), not the tracker. In the x16 build reads leave four and
+five cycles apart in turn, as fast as completions of nine halves return (113.8 bytes per
+cycle), so again the completion stream is the limit.
 
 The tests use ``u_npt_c``'s parameters (``REQ_SIDE = SIDE_H``) except regs_c and random_c,
 which drive ``u_npt_h``. The unit tests run at 256 tags only. The formal proofs run at 16

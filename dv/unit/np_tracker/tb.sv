@@ -904,17 +904,21 @@ module tb #(
 
   // 512-byte reads answered by one completion each, 800 cycles after the read leaves. Reads
   // leave every eight cycles, faster than nine-beat completions can return, so the
-  // completion stream is the limit and the reads in flight grow past 93.
+  // completion stream is the limit and the reads in flight grow past 93. In the x16 build a
+  // completion takes 4.5 beats, and reads leave four and five cycles apart in turn, so
+  // they come as fast as completions return and about 178 are in flight.
   task automatic test_throughput();
     localparam int unsigned WINDOW_START = 3000;
     localparam int unsigned WINDOW_END = 9000;
+    localparam real TARGET = (LANES == 1) ? 53.2 : 106.4;
+    localparam int unsigned IN_FLIGHT = (LANES == 1) ? 93 : 166;
     int unsigned start_bytes = 0;
     int unsigned start_no_tag = 0;
     int unsigned max_live = 0;
     real bytes_per_cycle;
     set_timeout(53300, 100);
-    env.take_gap = 8;
-    for (int i = 0; i < 1200; i++) begin
+    env.take_gap = 8 / LANES;
+    for (int i = 0; i < 1200 * LANES; i++) begin
       npt_read r = new();
       if (!r.randomize()) nk_report::fatal("tb", "read randomization failed");
       r.length = 128;
@@ -925,6 +929,7 @@ module tb #(
     end
     while (cycle < WINDOW_END) begin
       @(posedge clk);
+      if (LANES > 1) env.take_gap = 4 + env.takes % 2;
       foreach (env.outstanding[t]) begin
         if (env.outstanding[t] && cycle == env.issue_cycle[t] + 800)
           env.send(env.next_cpl(t, 1'b0));
@@ -943,10 +948,11 @@ module tb #(
                     max_live,
                     env.no_tag_cycles - start_no_tag
                     ));
-    if (max_live < 93) nk_report::error("tb", "fewer than 93 reads in flight");
+    if (max_live < IN_FLIGHT)
+      nk_report::error("tb", $sformatf("fewer than %0d reads in flight", IN_FLIGHT));
     if (env.no_tag_cycles != start_no_tag) nk_report::error("tb", "a read waited for a tag");
-    $display("TARGET npt_read_bytes_per_cycle %0.1f 53.2 %s", bytes_per_cycle,
-             (bytes_per_cycle >= 53.2) ? "PASS" : "MISS");
+    $display("TARGET npt_read_bytes_per_cycle %0.1f %0.1f %s", bytes_per_cycle, TARGET,
+             (bytes_per_cycle >= TARGET) ? "PASS" : "MISS");
     env.np_q.delete();
     while (env.outstanding_count() > 0) begin
       @(posedge clk);
