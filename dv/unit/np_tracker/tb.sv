@@ -1636,10 +1636,13 @@ module tb #(
   function automatic void expect_outcome(int unsigned t, int unsigned at, int unsigned lane,
                                          outcome_e wanted, string what);
     int found = -1;
+    outcome_e seen;
     foreach (env.model.outcomes[i]) begin
       if (env.model.outcomes[i].tag == t && env.model.outcomes[i].cycle == at &&
-          env.model.outcomes[i].lane == lane)
+          env.model.outcomes[i].lane == lane) begin
         found = int'(env.model.outcomes[i].outcome);
+        seen = env.model.outcomes[i].outcome;
+      end
     end
     if (found != int'(wanted))
       nk_report::error("tb", $sformatf(
@@ -1648,7 +1651,7 @@ module tb #(
                        t,
                        lane,
                        at,
-                       (found < 0) ? "missing" : outcome_e'(found).name(),
+                       (found < 0) ? "missing" : seen.name(),
                        wanted.name()
                        ));
   endfunction
