@@ -1,11 +1,10 @@
 // Non-posted tracker of one direction. Requests leaving the NP queue take a free tag, and
 // completions coming back are matched by tag, up to one per beat half, checked against the
 // request and forwarded to FC with the original requester ID and tag, five cycles after
-// ingress. Tags that outlive
-// the programmed timeout are retired with a timeout request to the requester's side and
-// quarantined for one more period before they are reused. While the completer's side is
-// contained every live tag is retired as if it had timed out, and while the requester's side
-// is contained every live tag is quarantined without an answer.
+// ingress. Tags that outlive the programmed timeout are retired with a timeout request to
+// the requester's side and quarantined for one more period before they are reused. While the
+// completer's side is contained every live tag is retired as if it had timed out, and while
+// the requester's side is contained every live tag is quarantined without an answer.
 module nk_np_tracker
   import nk_pkg::*;
   import nk_npt_pkg::*;
@@ -541,8 +540,7 @@ module nk_np_tracker
   logic [CHANNELS-1:0][REG_QWORDS*2-1:0] cleared_seen;
 
   // register file, as a read on one channel sees it
-  function automatic logic [31:0] reg_value(input int unsigned index,
-                                            input int unsigned channel);
+  function automatic logic [31:0] reg_value(input int unsigned index, input int unsigned channel);
     case (index)
       REG_TMO_PRESCALE: return 32'(prescale_seen[channel]);
       REG_TMO_LIMIT: return 32'(limit_seen[channel]);
@@ -559,8 +557,7 @@ module nk_np_tracker
                                                     input logic clear, input logic [1:0] inc);
     logic [COUNTER_W-1:0] counted;
     // the clear selects last, so the register decode stays off the incrementer
-    counted = (value > COUNTER_W'('1) - COUNTER_W'(inc)) ? COUNTER_W'('1) :
-        value + COUNTER_W'(inc);
+    counted = (value > COUNTER_W'('1) - COUNTER_W'(inc)) ? COUNTER_W'('1) : value + COUNTER_W'(inc);
     return clear ? COUNTER_W'(inc) : counted;
   endfunction
 
@@ -653,8 +650,7 @@ module nk_np_tracker
         csr.rdata[s] <= '0;
         if (csr_hit[s] && !csr.write[s]) begin
           csr.rdata[s] <= {
-            reg_value(32'(csr_offset_hi[s]) * 2 + 1, s),
-            reg_value(32'(csr_offset_hi[s]) * 2, s)
+            reg_value(32'(csr_offset_hi[s]) * 2 + 1, s), reg_value(32'(csr_offset_hi[s]) * 2, s)
           };
         end
       end

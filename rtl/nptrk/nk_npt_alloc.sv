@@ -115,8 +115,7 @@ module nk_npt_alloc
   logic [IDX_W:0] free_count_up;
   logic [IDX_W:0] free_count_down;
 
-  assign free_count_kept = free_count + (IDX_W + 1)'(free_push) +
-      (IDX_W + 1)'(release_second_q);
+  assign free_count_kept = free_count + (IDX_W + 1)'(free_push) + (IDX_W + 1)'(release_second_q);
   assign free_count_up   = free_count_kept + 1'b1;
   assign free_count_down = free_count_kept - 1'b1;
 

@@ -134,7 +134,7 @@ module nk_npt_match
     logic kind_before;
     logic [10:0] length_before;
 
-    kind_before = cur_cpl;
+    kind_before   = cur_cpl;
     length_before = s1_beat[LANES-1].payload_dw;
     for (int lane = 0; lane < LANES; lane++) begin
       in_cpl[lane] = in_kind[lane] == TK_CPL || in_kind[lane] == TK_CPL_UNSUP;
@@ -217,8 +217,7 @@ module nk_npt_match
 
       span = {s1_beat[lane].payload_dw[10:0], 2'b00} - BC_W'(s1_lower_addr[lane][1:0]);
       span_over = {1'b0, s1_check[lane].byte_count} + (BC_W + 1)'(4);
-      s1_check[lane].length_ok = s1_beat[lane].payload_dw != '0 &&
-          (BC_W + 1)'(span) < span_over;
+      s1_check[lane].length_ok = s1_beat[lane].payload_dw != '0 && (BC_W + 1)'(span) < span_over;
 
       s1_head[lane].unsup = s1_unsup[lane];
       s1_head[lane].hdr_err = s1_hdr_err[lane];
@@ -358,10 +357,10 @@ module nk_npt_match
     for (int lane = 0; lane < LANES; lane++) begin
       s2_entry[lane] = s2_older_entry[lane];
       {s2_rid_ok[lane], s2_seq_ok[lane]} = entry_checks(
-          s2_older_entry[lane].xlat_rid,
-          s2_older_entry[lane].byte_count,
-          s2_older_entry[lane].lower_addr,
-          s2_check[lane]
+        s2_older_entry[lane].xlat_rid,
+        s2_older_entry[lane].byte_count,
+        s2_older_entry[lane].lower_addr,
+        s2_check[lane]
       );
       for (int writer = 0; writer < LANES; writer++) begin
         s2_commit_hit[lane][writer] = commit_valid[writer] &&
@@ -369,10 +368,10 @@ module nk_npt_match
         if (s2_commit_hit[lane][writer]) begin
           s2_entry[lane] = next_entry[writer];
           {s2_rid_ok[lane], s2_seq_ok[lane]} = entry_checks(
-              next_entry[writer].xlat_rid,
-              next_entry[writer].byte_count,
-              next_entry[writer].lower_addr,
-              s2_check[lane]
+            next_entry[writer].xlat_rid,
+            next_entry[writer].byte_count,
+            next_entry[writer].lower_addr,
+            s2_check[lane]
           );
         end
       end
@@ -391,9 +390,8 @@ module nk_npt_match
     s2_seq_ok_low = '0;
     for (int lane = 1; lane < LANES; lane++) begin
       logic [IDX_W-1:0] low_tag;
-      logic [BC_W-1:0] low_byte_count;
-      logic [LA_W-1:0] low_lower_addr;
-      logic seq_ok;
+      logic [ BC_W-1:0] low_byte_count;
+      logic [ LA_W-1:0] low_lower_addr;
 
       if (s2_beat[lane-1].sop) begin
         low_tag = s2_head[lane-1].tag;
@@ -405,10 +403,9 @@ module nk_npt_match
         low_lower_addr = carry_entry.lower_addr;
       end
       s2_same_low[lane] = low_tag == s2_head[lane].tag;
-      seq_ok = s2_check[lane].has_data && s2_check[lane].length_ok &&
+      s2_seq_ok_low[lane] = s2_check[lane].has_data && s2_check[lane].length_ok &&
           low_byte_count == s2_check[lane].byte_count &&
           low_lower_addr == s2_check[lane].lower_addr;
-      s2_seq_ok_low[lane] = seq_ok;
     end
   end
 
@@ -491,7 +488,7 @@ module nk_npt_match
     carry_entry = cur_entry;
     for (int lane = 0; lane < LANES; lane++) begin
       head_beat[lane] = s3_valid[lane] && s3_beat[lane].sop;
-      head_tag[lane]  = s3_head[lane].tag;
+      head_tag[lane] = s3_head[lane].tag;
 
       // An expiry applied in this cycle wins over a completion for the same tag, in both
       // halves. A release by a lower half leaves the tag not live, and its advance is what

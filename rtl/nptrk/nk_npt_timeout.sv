@@ -225,8 +225,8 @@ module nk_npt_timeout
     if (!rst_n) begin
       live_count <= '0;
     end else begin
-      live_count <= live_count + (IDX_W + 1)'(live_set) -
-          (IDX_W + 1)'($countones(release_tag)) - (IDX_W + 1)'(expire_valid);
+      live_count <= live_count + (IDX_W + 1)'(live_set) - (IDX_W + 1)'($countones(release_tag)) -
+          (IDX_W + 1)'(expire_valid);
     end
   end
 
