@@ -4,13 +4,15 @@
 // are kept in a pending copy and move to the shadow once the commit has reached the last stage.
 // The other tables are written directly, but each write reaches the table copy k cycles late,
 // k being the stage that reads it (S1 for the requester-ID and PASID tables, S4 for the
-// segment table), and register reads see the writes still on their way.
+// segment table), and register reads see the writes still on their way. The register channels
+// are applied in channel order within a cycle, as if each came one cycle after the one below.
 module nk_xlat_regs
   import nk_pkg::*;
 #(
     parameter side_e SIDE = SIDE_H,
     parameter bit SEGMENT_EN = 1'b1,
     parameter bit TRACK_EN = 1'b0,
+    parameter int unsigned LANES = 1,
     localparam int unsigned PAGE_W = ADDR_W - PAGE_SHIFT,
     localparam int unsigned CMP_LO_W = 32,
     localparam int unsigned CMP_HI_W = PAGE_W - CMP_LO_W
@@ -64,6 +66,7 @@ module nk_xlat_regs
   // guests exist only on the tracked chassis side
   localparam bit GUEST_EN = TRACK_EN && SIDE == SIDE_C;
 
+  localparam int unsigned CHANNELS = NUM_SIDES * LANES;
   localparam int unsigned COMMIT_STAGES = 4;
   localparam int unsigned LO_BITS = 32 - PAGE_SHIFT;
   localparam logic [REG_ADDR_W-1:0] BLOCK_BASE = (SIDE == SIDE_H) ? RB_XLAT_H : RB_XLAT_C;
@@ -125,7 +128,7 @@ module nk_xlat_regs
   logic [NUM_PASID-1:0][PASID_W-1:0] pasid_xlat_q;
   logic [NUM_PASID-1:0][GUEST_W-1:0] pasid_guest_q;
   logic [NUM_PASID-1:0] pasid_valid_q;
-  table_write_t [SEG_DELAY:1][NUM_SIDES-1:0] table_line;
+  table_write_t [SEG_DELAY:1][CHANNELS-1:0] table_line;
 
   logic [NUM_WIN-1:0][NUM_WREG-1:0][31:0] shadow_next;
   logic [NUM_WIN-1:0][NUM_WREG-1:0][31:0] pending_next;
@@ -151,13 +154,13 @@ module nk_xlat_regs
   end
 
   // address decode per channel
-  logic [NUM_SIDES-1:0] block_hit;
-  logic [NUM_SIDES-1:0][LOCAL_QW_W-1:0] local_qw;
-  logic [NUM_SIDES-1:0] pasid_hit;
-  logic [NUM_SIDES-1:0][PASID_QW_W-1:0] pasid_qw;
+  logic [CHANNELS-1:0] block_hit;
+  logic [CHANNELS-1:0][LOCAL_QW_W-1:0] local_qw;
+  logic [CHANNELS-1:0] pasid_hit;
+  logic [CHANNELS-1:0][PASID_QW_W-1:0] pasid_qw;
 
   always_comb begin
-    for (int ch = 0; ch < NUM_SIDES; ch++) begin
+    for (int ch = 0; ch < CHANNELS; ch++) begin
       block_hit[ch] = csr.req[ch] &&
           (csr.addr[ch][CSR_QW_ADDR_W-1:LOCAL_QW_W] == BLOCK_BASE[REG_ADDR_W-1:LOCAL_QW_W+3]);
       local_qw[ch] = csr.addr[ch][LOCAL_QW_W-1:0];
@@ -167,26 +170,26 @@ module nk_xlat_regs
     end
   end
 
-  // Writes, host channel first. Every register's next value is picked from the two channels
-  // in parallel, so neither channel's address decode waits on the other's merge. The chassis
-  // channel sees the window busy when the host channel commits it in the same cycle.
-  logic [NUM_SIDES-1:0] block_write;
-  logic [NUM_SIDES-1:0][NUM_WIN-1:0][NUM_WREG-1:0] win_write;
-  logic [NUM_SIDES-1:0][NUM_SEG-1:0] seg_write;
-  logic [NUM_SIDES-1:0][NUM_RID-1:0] rid_write;
-  logic [NUM_SIDES-1:0] xctrl_write;
-  logic [NUM_SIDES-1:0] pasid_valid_write;
-  logic [NUM_SIDES-1:0][NUM_PASID-1:0][1:0] pasid_write;
+  // Writes, lowest channel first. Every register's next value is picked from all channels in
+  // parallel, so no channel's address decode waits on another's merge. A channel sees the
+  // window busy when a lower channel commits it in the same cycle.
+  logic [CHANNELS-1:0] block_write;
+  logic [CHANNELS-1:0][NUM_WIN-1:0][NUM_WREG-1:0] win_write;
+  logic [CHANNELS-1:0][NUM_SEG-1:0] seg_write;
+  logic [CHANNELS-1:0][NUM_RID-1:0] rid_write;
+  logic [CHANNELS-1:0] xctrl_write;
+  logic [CHANNELS-1:0] pasid_valid_write;
+  logic [CHANNELS-1:0][NUM_PASID-1:0][1:0] pasid_write;
 
-  table_write_t [NUM_SIDES-1:0] table_write_in;
-  table_write_t [NUM_SIDES-1:0] table_write;
-  table_write_t [NUM_SIDES-1:0] seg_table_write;
+  table_write_t [CHANNELS-1:0] table_write_in;
+  table_write_t [CHANNELS-1:0] table_write;
+  table_write_t [CHANNELS-1:0] seg_table_write;
 
   assign table_write = table_line[TABLE_DELAY];
   assign seg_table_write = table_line[SEG_DELAY];
 
   always_comb begin
-    for (int ch = 0; ch < NUM_SIDES; ch++) begin
+    for (int ch = 0; ch < CHANNELS; ch++) begin
       block_write[ch] = block_hit[ch] && csr.write[ch];
       for (int w = 0; w < NUM_WIN; w++) begin
         for (int r = 0; r < NUM_WREG; r++) begin
@@ -234,36 +237,56 @@ module nk_xlat_regs
     return entry;
   endfunction
 
-  // per byte, the chassis channel's byte wins over the host's, which wins over the old one
-  function automatic logic [31:0] pick_dw(
-      input logic [31:0] old, input logic [31:0] host_data, input logic [3:0] host_strb,
-      input logic [31:0] chassis_data, input logic [3:0] chassis_strb);
+  // per byte, a higher channel's byte wins over a lower one's, which wins over the old one
+  function automatic logic [31:0] pick_dw(input logic [31:0] old,
+                                          input logic [CHANNELS-1:0][31:0] channel_data,
+                                          input logic [CHANNELS-1:0][3:0] channel_strb);
     logic [31:0] result;
-    for (int b = 0; b < 4; b++) begin
-      result[8*b+:8] = chassis_strb[b] ? chassis_data[8*b+:8] :
-          host_strb[b] ? host_data[8*b+:8] : old[8*b+:8];
+    result = old;
+    for (int ch = 0; ch < CHANNELS; ch++) begin
+      for (int b = 0; b < 4; b++) begin
+        if (channel_strb[ch][b]) result[8*b+:8] = channel_data[ch][8*b+:8];
+      end
     end
     return result;
   endfunction
 
-  // window state
+  // one dword of every channel's write data
+  logic [1:0][CHANNELS-1:0][31:0] csr_dw;
+  logic [1:0][CHANNELS-1:0][31:0] table_dw;
+  logic [1:0][CHANNELS-1:0][31:0] seg_dw;
+
+  always_comb begin
+    for (int d = 0; d < 2; d++) begin
+      for (int ch = 0; ch < CHANNELS; ch++) begin
+        csr_dw[d][ch]   = csr.wdata[ch][32*d+:32];
+        table_dw[d][ch] = table_write[ch].wdata[32*d+:32];
+        seg_dw[d][ch]   = seg_table_write[ch].wdata[32*d+:32];
+      end
+    end
+  end
+
+  // window state; busy is the window as each channel finds it
   logic [NUM_WIN-1:0] move;
-  logic [NUM_WIN-1:0] host_busy;
-  logic [NUM_WIN-1:0] chassis_busy;
-  logic [NUM_WIN-1:0] host_commit;
-  logic [NUM_WIN-1:0] chassis_commit;
+  logic [CHANNELS-1:0][NUM_WIN-1:0] busy;
+  logic [CHANNELS-1:0][NUM_WIN-1:0] commit;
 
   always_comb begin
     for (int w = 0; w < NUM_WIN; w++) begin
+      logic seen;
+      logic held;
       move[w] = !in_flight[w] && (dirty[w] != '0 || pend_commit[w]);
-      host_busy[w] = in_flight[w] || pend_commit[w];
-      host_commit[w] = win_write[SIDE_H][w][WR_CTRL] && !host_busy[w];
-      chassis_busy[w] = host_busy[w] || host_commit[w];
-      chassis_commit[w] = win_write[SIDE_C][w][WR_CTRL] && !chassis_busy[w];
-      go[w] = (!in_flight[w] && pend_commit[w]) || host_commit[w] || chassis_commit[w];
-      pend_commit_next[w] = (pend_commit[w] && !move[w]) ||
-          (win_write[SIDE_H][w][WR_CTRL] && host_busy[w]) ||
-          (win_write[SIDE_C][w][WR_CTRL] && chassis_busy[w]);
+      seen = in_flight[w] || pend_commit[w];
+      held = 1'b0;
+      for (int ch = 0; ch < CHANNELS; ch++) begin
+        busy[ch][w] = seen;
+        commit[ch][w] = win_write[ch][w][WR_CTRL] && !seen;
+        held |= win_write[ch][w][WR_CTRL] && seen;
+        seen |= win_write[ch][w][WR_CTRL];
+      end
+      go[w] = !in_flight[w] && pend_commit[w];
+      for (int ch = 0; ch < CHANNELS; ch++) go[w] |= commit[ch][w];
+      pend_commit_next[w] = (pend_commit[w] && !move[w]) || held;
     end
   end
 
@@ -274,91 +297,73 @@ module nk_xlat_regs
         logic [31:0] mask;
         logic [31:0] moved;
         logic [31:0] base;
-        logic host_to_shadow;
-        logic chassis_to_shadow;
-        logic host_to_pending;
-        logic chassis_to_pending;
+        logic [CHANNELS-1:0][3:0] shadow_strb;
+        logic [CHANNELS-1:0][3:0] write_strb;
+        logic to_shadow;
+        logic to_pending;
 
-        host_to_shadow = win_write[SIDE_H][w][r] && !host_busy[w];
-        chassis_to_shadow = win_write[SIDE_C][w][r] && !chassis_busy[w];
-        host_to_pending = win_write[SIDE_H][w][r] && host_busy[w];
-        chassis_to_pending = win_write[SIDE_C][w][r] && chassis_busy[w];
+        to_shadow = 1'b0;
+        to_pending = 1'b0;
+        for (int ch = 0; ch < CHANNELS; ch++) begin
+          write_strb[ch] = {4{win_write[ch][w][r]}} & csr.strb[ch][4*(r%2)+:4];
+          shadow_strb[ch] = busy[ch][w] ? 4'h0 : write_strb[ch];
+          to_shadow |= win_write[ch][w][r] && !busy[ch][w];
+          to_pending |= win_write[ch][w][r] && busy[ch][w];
+        end
 
         mask = wreg_mask(w, r);
         moved = (move[w] && dirty[w][r]) ? pending[w][r] : shadow[w][r];
         shadow_next[w][r] = moved;
-        if (host_to_shadow || chassis_to_shadow) begin
-          shadow_next[w][r] = mask & pick_dw(
-            moved,
-            csr.wdata[SIDE_H][32*(r%2)+:32],
-            {4{host_to_shadow}} & csr.strb[SIDE_H][4*(r%2)+:4],
-            csr.wdata[SIDE_C][32*(r%2)+:32],
-            {4{chassis_to_shadow}} & csr.strb[SIDE_C][4*(r%2)+:4]
-          );
+        if (to_shadow) begin
+          shadow_next[w][r] = mask & pick_dw(moved, csr_dw[r%2], shadow_strb);
         end
 
-        // A held write lands on the pending copy if it is dirty and on the shadow otherwise. A
-        // chassis write held behind a host commit of this cycle lands on the host's bytes.
+        // A held write lands on the pending copy if it is dirty and on the shadow otherwise,
+        // with the bytes that lower channels wrote to the shadow in this cycle below it.
         base = dirty[w][r] ? pending[w][r] : shadow[w][r];
         pending_next[w][r] = pending[w][r];
-        if (host_to_pending || chassis_to_pending) begin
-          pending_next[w][r] = mask & pick_dw(
-            base,
-            csr.wdata[SIDE_H][32*(r%2)+:32],
-            {4{win_write[SIDE_H][w][r]}} & csr.strb[SIDE_H][4*(r%2)+:4],
-            csr.wdata[SIDE_C][32*(r%2)+:32],
-            {4{chassis_to_pending}} & csr.strb[SIDE_C][4*(r%2)+:4]
-          );
+        if (to_pending) begin
+          pending_next[w][r] = mask & pick_dw(base, csr_dw[r%2], write_strb);
         end
 
-        dirty_next[w][r] = (dirty[w][r] && !move[w]) || host_to_pending || chassis_to_pending;
+        dirty_next[w][r] = (dirty[w][r] && !move[w]) || to_pending;
       end
     end
   end
 
+  // the byte strobes of one dword of every channel's delayed table write, where it hits
+  function automatic logic [CHANNELS-1:0][3:0] line_strb(input table_write_t [CHANNELS-1:0] line,
+                                                         input logic [CHANNELS-1:0] hit,
+                                                         input int unsigned dw);
+    logic [CHANNELS-1:0][3:0] strb;
+    for (int ch = 0; ch < CHANNELS; ch++) strb[ch] = {4{hit[ch]}} & line[ch].strb[4*dw+:4];
+    return strb;
+  endfunction
+
   // segment and requester-ID tables
   always_comb begin
     for (int i = 0; i < NUM_SEG; i++) begin
+      logic [CHANNELS-1:0] hit;
+      for (int ch = 0; ch < CHANNELS; ch++) hit[ch] = seg_write[ch][i];
       seg_lo_next[i] = seg_lo[i];
       seg_hi_next[i] = seg_hi[i];
-      if (seg_write[SIDE_H][i] || seg_write[SIDE_C][i]) begin
-        seg_lo_next[i] = (LO_MASK | 32'h1) & pick_dw(
-          seg_lo[i],
-          seg_table_write[SIDE_H].wdata[31:0],
-          {4{seg_write[SIDE_H][i]}} & seg_table_write[SIDE_H].strb[3:0],
-          seg_table_write[SIDE_C].wdata[31:0],
-          {4{seg_write[SIDE_C][i]}} & seg_table_write[SIDE_C].strb[3:0]
-        );
-        seg_hi_next[i] = pick_dw(
-          seg_hi[i],
-          seg_table_write[SIDE_H].wdata[63:32],
-          {4{seg_write[SIDE_H][i]}} & seg_table_write[SIDE_H].strb[7:4],
-          seg_table_write[SIDE_C].wdata[63:32],
-          {4{seg_write[SIDE_C][i]}} & seg_table_write[SIDE_C].strb[7:4]
-        );
+      if (hit != '0) begin
+        seg_lo_next[i] = (LO_MASK | 32'h1) &
+            pick_dw(seg_lo[i], seg_dw[0], line_strb(seg_table_write, hit, 0));
+        seg_hi_next[i] = pick_dw(seg_hi[i], seg_dw[1], line_strb(seg_table_write, hit, 1));
       end
     end
 
     for (int i = 0; i < NUM_RID; i++) begin
-      rid_entry_next[i] = pick_dw(
-        rid_entry[i],
-        table_write[SIDE_H].wdata[32*(i%2)+:32],
-        {4{rid_write[SIDE_H][i]}} & table_write[SIDE_H].strb[4*(i%2)+:4],
-        table_write[SIDE_C].wdata[32*(i%2)+:32],
-        {4{rid_write[SIDE_C][i]}} & table_write[SIDE_C].strb[4*(i%2)+:4]
-      );
+      logic [CHANNELS-1:0] hit;
+      for (int ch = 0; ch < CHANNELS; ch++) hit[ch] = rid_write[ch][i];
+      rid_entry_next[i] = pick_dw(rid_entry[i], table_dw[i%2], line_strb(table_write, hit, i % 2));
     end
 
-    rid_valid_next = pick_dw(
-      rid_valid_q,
-      table_write[SIDE_H].wdata[31:0],
-      {4{xctrl_write[SIDE_H]}} & table_write[SIDE_H].strb[3:0],
-      table_write[SIDE_C].wdata[31:0],
-      {4{xctrl_write[SIDE_C]}} & table_write[SIDE_C].strb[3:0]
-    );
+    rid_valid_next = pick_dw(rid_valid_q, table_dw[0], line_strb(table_write, xctrl_write, 0));
     xctrl_rid_en_next = xctrl_rid_en;
     xctrl_pasid_en_next = xctrl_pasid_en;
-    for (int ch = 0; ch < NUM_SIDES; ch++) begin
+    for (int ch = 0; ch < CHANNELS; ch++) begin
       if (xctrl_write[ch] && table_write[ch].strb[4]) begin
         xctrl_rid_en_next = table_write[ch].wdata[32];
         xctrl_pasid_en_next = table_write[ch].wdata[33];
@@ -374,14 +379,10 @@ module nk_xlat_regs
       logic [1:0][1:0][31:0] merged;
       old = pasid_entry(pasid_src_q[i], pasid_rid_q[i], pasid_xlat_q[i], pasid_guest_q[i]);
       for (int q = 0; q < 2; q++) begin
+        logic [CHANNELS-1:0] hit;
+        for (int ch = 0; ch < CHANNELS; ch++) hit[ch] = pasid_write[ch][i][q];
         for (int d = 0; d < 2; d++) begin
-          merged[q][d] = pick_dw(
-            old[q][d],
-            table_write[SIDE_H].wdata[32*d+:32],
-            {4{pasid_write[SIDE_H][i][q]}} & table_write[SIDE_H].strb[4*d+:4],
-            table_write[SIDE_C].wdata[32*d+:32],
-            {4{pasid_write[SIDE_C][i][q]}} & table_write[SIDE_C].strb[4*d+:4]
-          );
+          merged[q][d] = pick_dw(old[q][d], table_dw[d], line_strb(table_write, hit, d));
         end
       end
       pasid_src_next[i] = merged[0][0][PASID_W-1:0];
@@ -389,13 +390,8 @@ module nk_xlat_regs
       pasid_xlat_next[i] = merged[1][0][PASID_W-1:0];
       pasid_guest_next[i] = GUEST_EN ? merged[1][0][PASID_GUEST_LSB+:GUEST_W] : '0;
     end
-    pasid_valid_next = pick_dw(
-      pasid_valid_q,
-      table_write[SIDE_H].wdata[31:0],
-      {4{pasid_valid_write[SIDE_H]}} & table_write[SIDE_H].strb[3:0],
-      table_write[SIDE_C].wdata[31:0],
-      {4{pasid_valid_write[SIDE_C]}} & table_write[SIDE_C].strb[3:0]
-    );
+    pasid_valid_next = pick_dw(pasid_valid_q, table_dw[0],
+                               line_strb(table_write, pasid_valid_write, 0));
   end
 
   always_ff @(posedge clk) begin
@@ -489,20 +485,15 @@ module nk_xlat_regs
     logic [63:0] value;
     value = {seg_hi[index], seg_lo[index]};
     for (int k = SEG_DELAY; k >= 1; k--) begin
-      logic [NUM_SIDES-1:0][7:0] strb;
-      for (int ch = 0; ch < NUM_SIDES; ch++) begin
-        strb[ch] = (table_line[k][ch].block &&
-                    table_line[k][ch].qw == LOCAL_QW_W'(NUM_SEG + int'(index))) ?
-            table_line[k][ch].strb : 8'h00;
+      logic [CHANNELS-1:0] hit;
+      logic [1:0][CHANNELS-1:0][31:0] data;
+      for (int ch = 0; ch < CHANNELS; ch++) begin
+        hit[ch] = table_line[k][ch].block &&
+            table_line[k][ch].qw == LOCAL_QW_W'(NUM_SEG + int'(index));
+        for (int d = 0; d < 2; d++) data[d][ch] = table_line[k][ch].wdata[32*d+:32];
       end
       for (int d = 0; d < 2; d++) begin
-        value[32*d+:32] = pick_dw(
-            value[32*d+:32],
-            table_line[k][SIDE_H].wdata[32*d+:32],
-            strb[SIDE_H][4*d+:4],
-            table_line[k][SIDE_C].wdata[32*d+:32],
-            strb[SIDE_C][4*d+:4]
-        );
+        value[32*d+:32] = pick_dw(value[32*d+:32], data[d], line_strb(table_line[k], hit, d));
       end
     end
     return value & {32'hFFFF_FFFF, LO_MASK | 32'h1};
@@ -548,14 +539,79 @@ module nk_xlat_regs
     return entry[qw[0]];
   endfunction
 
+  // The bits of a quadword that read back as written, and the bits that read as 1
+  function automatic logic [1:0][63:0] read_mask(input logic pasid, input logic [LOCAL_QW_W-1:0] qw);
+    logic [63:0] keep;
+    logic [63:0] ones;
+    int unsigned win;
+    keep = '0;
+    ones = '0;
+    win  = int'(qw[4:2]);
+    if (pasid) begin
+      keep = qw[0] ? {32'h0, 5'h0, {GUEST_W{GUEST_EN}}, 4'h0, {PASID_W{1'b1}}} :
+          64'h0000_FFFF_000F_FFFF;
+    end else if (qw < LOCAL_QW_W'(32)) begin
+      case (qw[1:0])
+        2'd0: keep = {wreg_mask(win, WR_BASE_HI), wreg_mask(win, WR_BASE_LO)};
+        2'd1: begin
+          keep = {wreg_mask(win, WR_LIMIT_HI), wreg_mask(win, WR_LIMIT_LO)};
+          ones = 64'h0000_0FFF;
+        end
+        2'd2: keep = {wreg_mask(win, WR_XLAT_HI), wreg_mask(win, WR_XLAT_LO)};
+        default: keep = {32'h0, wreg_mask(win, WR_CTRL)};
+      endcase
+    end else if (qw < LOCAL_QW_W'(64)) begin
+      keep = SEGMENT_EN ? {32'hFFFF_FFFF, LO_MASK | 32'h1} : '0;
+    end else if (qw < LOCAL_QW_W'(80)) begin
+      keep = '1;
+    end else if (qw == LOCAL_QW_W'(80)) begin
+      keep = {30'h0, 2'b11, 32'hFFFF_FFFF};
+    end else if (qw == LOCAL_QW_W'(81)) begin
+      keep = {32'h0, 32'hFFFF_FFFF};
+    end
+    return {ones, keep};
+  endfunction
+
+  // Read data. In the x16 build a read also sees the writes of lower channels in the same
+  // cycle, as it would one cycle later, so a window write that a lower channel had held does
+  // not show and a lower channel's commit shows as busy.
+  logic [CHANNELS-1:0][63:0] read_value;
+
+  always_comb begin
+    for (int ch = 0; ch < CHANNELS; ch++) begin
+      logic [1:0][63:0] mask;
+      logic window_qw;
+      window_qw = block_hit[ch] && local_qw[ch] < LOCAL_QW_W'(32);
+      read_value[ch] = '0;
+      if (block_hit[ch]) read_value[ch] = read_qw(local_qw[ch]);
+      else if (pasid_hit[ch]) read_value[ch] = read_pasid_qw(pasid_qw[ch]);
+      if (LANES > 1) begin
+        mask = read_mask(pasid_hit[ch],
+                         pasid_hit[ch] ? LOCAL_QW_W'(pasid_qw[ch]) : local_qw[ch]);
+        for (int low = 0; low < ch; low++) begin
+          if (csr.write[low] &&
+              ((block_hit[ch] && block_hit[low] && local_qw[low] == local_qw[ch] &&
+                !(window_qw && busy[low][local_qw[ch][4:2]])) ||
+               (pasid_hit[ch] && pasid_hit[low] && pasid_qw[low] == pasid_qw[ch]))) begin
+            for (int b = 0; b < 8; b++) begin
+              if (csr.strb[low][b]) read_value[ch][8*b+:8] = csr.wdata[low][8*b+:8];
+            end
+          end
+        end
+        read_value[ch] = (read_value[ch] & mask[0]) | mask[1];
+        if (window_qw && local_qw[ch][1:0] == 2'd3) begin
+          read_value[ch][32] = busy[ch][local_qw[ch][4:2]];
+        end
+      end
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       csr.rdata <= '0;
     end else begin
-      for (int ch = 0; ch < NUM_SIDES; ch++) begin
-        if (block_hit[ch] && !csr.write[ch]) csr.rdata[ch] <= read_qw(local_qw[ch]);
-        else if (pasid_hit[ch] && !csr.write[ch]) csr.rdata[ch] <= read_pasid_qw(pasid_qw[ch]);
-        else csr.rdata[ch] <= '0;
+      for (int ch = 0; ch < CHANNELS; ch++) begin
+        csr.rdata[ch] <= csr.write[ch] ? '0 : read_value[ch];
       end
     end
   end

@@ -1,7 +1,8 @@
 // Last translation stage: finishes the translated address, rewrites the header and sends each
 // TLP to the FP queue, the NP queue, the register port or the local request queue, or drops it.
-// The decision is taken at the sop beat and held for the rest of the TLP. All outputs are
-// registered.
+// The decision is taken at the sop half and held for the rest of the TLP, which may go on in
+// the next lane or the next beat, so the held state comes in from the half before and leaves
+// for the half after. All outputs are registered except that state and the credit releases.
 module nk_xlat_route
   import nk_pkg::*;
 #(
@@ -52,6 +53,19 @@ module nk_xlat_route
     input logic [15:0] bridge_id,
     input logic peer_bme,
     input logic peer_contained,
+    // state of the TLP in the half before, and in this one
+    input logic prev_fwd,
+    input logic prev_trk,
+    input logic [KEY_W-1:0] prev_key,
+    input logic [PAGE_IDX_W-1:0] prev_page,
+    input logic prev_parity,
+    input logic [GUEST_W-1:0] prev_guest,
+    output logic fwd_now,
+    output logic trk_now,
+    output logic [KEY_W-1:0] key_now,
+    output logic [PAGE_IDX_W-1:0] page_now,
+    output logic parity_now,
+    output logic [GUEST_W-1:0] guest_now,
     nk_qwr_if.src fp,
     nk_npwr_if.src np,
     nk_reg_if.src regs,
@@ -69,7 +83,11 @@ module nk_xlat_route
     output logic pend_drop_parity,
     output logic out_mwr,
     output logic [MAX_GUESTS-1:0] out_parity,
-    output cr_rel_t cr_rel,
+    // credits freed by this half's TLP
+    output logic [1:0] rel_p_hdr,
+    output logic [CR_DATA_W-1:0] rel_p_data,
+    output logic [1:0] rel_np_hdr,
+    output logic [CR_DATA_W-1:0] rel_np_data,
     output err_event_t err,
     output cnt_event_t cnt
 );
@@ -84,9 +102,6 @@ module nk_xlat_route
     RT_DROP,
     RT_MSG
   } route_e;
-
-  localparam int unsigned REL_DATA_MAX = 127;
-  localparam int unsigned OWED_W = CR_DATA_W + 1;
 
   // translated address and rewritten header
   logic [31:0] sum_hi;
@@ -214,62 +229,19 @@ module nk_xlat_route
   assign track_now = TRACK_EN && tracked && track_en[guest] && route == RT_FP && !sop_bad &&
       (hdr.first_be != 4'h0 || hdr.last_be != 4'h0);
 
-  // state held for the later beats
-  logic fwd_hold;
-  logic trk_hold;
-  logic [KEY_W-1:0] key_hold;
-  logic [PAGE_IDX_W-1:0] page_hold;
-  logic parity_hold;
-  logic [GUEST_W-1:0] guest_hold;
+  // state of the TLP this half belongs to
   logic start;
-  logic fwd_now;
-  logic trk_now;
-  logic [KEY_W-1:0] key_now;
-  logic [PAGE_IDX_W-1:0] page_now;
-  logic parity_now;
-  logic [GUEST_W-1:0] guest_now;
 
   assign start = valid && sop;
-  assign fwd_now = start ? (route == RT_FP) : fwd_hold;
-  assign trk_now = start ? track_now : trk_hold;
-  assign key_now = start ? {win, xaddr[ADDR_W-1:REGION_SHIFT]} : key_hold;
-  assign page_now = start ? xaddr[REGION_SHIFT-1:PAGE_SHIFT] : page_hold;
-  assign parity_now = start ? parity[guest] : parity_hold;
-  assign guest_now = start ? guest : guest_hold;
+  assign fwd_now = start ? (route == RT_FP) : prev_fwd;
+  assign trk_now = start ? track_now : prev_trk;
+  assign key_now = start ? {win, xaddr[ADDR_W-1:REGION_SHIFT]} : prev_key;
+  assign page_now = start ? xaddr[REGION_SHIFT-1:PAGE_SHIFT] : prev_page;
+  assign parity_now = start ? parity[guest] : prev_parity;
+  assign guest_now = start ? guest : prev_guest;
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      fwd_hold <= 1'b0;
-      trk_hold <= 1'b0;
-      parity_hold <= 1'b0;
-      guest_hold <= '0;
-    end else if (start) begin
-      fwd_hold <= fwd_now;
-      trk_hold <= trk_now;
-      parity_hold <= parity_now;
-      guest_hold <= guest_now;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (start) begin
-      key_hold  <= key_now;
-      page_hold <= page_now;
-    end
-  end
-
-  // credits freed here; data releases above the per-cycle field width carry over
-  logic [1:0] rel_p_hdr;
-  logic [1:0] rel_np_hdr;
-  logic [CR_DATA_W-1:0] rel_p_data;
-  logic [CR_DATA_W-1:0] rel_np_data;
+  // credits freed here
   logic [CR_DATA_W-1:0] tlp_data_cr;
-  logic [OWED_W-1:0] owed_p;
-  logic [OWED_W-1:0] owed_np;
-  logic [OWED_W-1:0] owed_p_sum;
-  logic [OWED_W-1:0] owed_np_sum;
-  logic [6:0] give_p;
-  logic [6:0] give_np;
 
   assign tlp_data_cr = data_credits(payload_dw);
 
@@ -296,40 +268,6 @@ module nk_xlat_route
         end
         default: ;
       endcase
-    end
-  end
-
-  // what stays owed is formed beside the compare, not after it
-  logic p_over;
-  logic np_over;
-  logic [OWED_W-1:0] owed_p_rest;
-  logic [OWED_W-1:0] owed_np_rest;
-
-  assign owed_p_sum = owed_p + OWED_W'(rel_p_data);
-  assign owed_np_sum = owed_np + OWED_W'(rel_np_data);
-  assign p_over = owed_p_sum > OWED_W'(REL_DATA_MAX);
-  assign np_over = owed_np_sum > OWED_W'(REL_DATA_MAX);
-  assign give_p = p_over ? 7'(REL_DATA_MAX) : 7'(owed_p_sum);
-  assign give_np = np_over ? 7'(REL_DATA_MAX) : 7'(owed_np_sum);
-  assign owed_p_rest = p_over ? owed_p_sum - OWED_W'(REL_DATA_MAX) : '0;
-  assign owed_np_rest = np_over ? owed_np_sum - OWED_W'(REL_DATA_MAX) : '0;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      owed_p  <= '0;
-      owed_np <= '0;
-      cr_rel  <= CR_REL_NONE;
-    end else begin
-      owed_p <= owed_p_rest;
-      owed_np <= owed_np_rest;
-      cr_rel <= '{
-          p_hdr: rel_p_hdr,
-          p_data: give_p,
-          np_hdr: rel_np_hdr,
-          np_data: give_np,
-          cpl_hdr: 2'd0,
-          cpl_data: 7'd0
-      };
     end
   end
 
