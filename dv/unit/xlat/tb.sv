@@ -4,8 +4,11 @@
 module tb
   import nk_pkg::*;
 #(
-    parameter bit SEGMENT_EN = 1'b1
+    parameter bit SEGMENT_EN = 1'b1,
+    parameter bit X16_EN = 1'b0
 );
+
+  localparam int unsigned LANES = X16_EN ? 2 : 1;
 
   localparam bit TRACK_EN = 1'b1;
   localparam logic [15:0] BLOCK = RB_XLAT_C;
@@ -94,6 +97,10 @@ module tb
     logic [PFX_W-1:0] raw_pfx;
     logic [GUEST_W-1:0] guest;
     bit parity;
+    // which tables the lookup found an entry in
+    bit seg_used;
+    bit rid_found;
+    bit pasid_found;
   } expect_t;
 
   // segment, requester-ID and PASID tables as the translation input sees them from a cycle on
@@ -153,27 +160,28 @@ module tb
   end
 
   // DUT
-  nk_ing_if ing ();
-  nk_csr_if csr ();
-  nk_qwr_if fp ();
-  nk_npwr_if np ();
-  nk_reg_if regs ();
-  nk_lreq_if lreq ();
-  nk_desc_if desc ();
+  nk_ing_if #(.LANES(LANES)) ing ();
+  nk_csr_if #(.LANES(LANES)) csr ();
+  nk_qwr_if #(.LANES(LANES)) fp ();
+  nk_npwr_if #(.LANES(LANES)) np ();
+  nk_reg_if #(.LANES(LANES)) regs ();
+  nk_lreq_if #(.LANES(LANES)) lreq ();
+  nk_desc_if #(.LANES(LANES)) desc ();
   cfg_side_t cfg_own;
   cfg_side_t cfg_peer;
   logic peer_contained;
   cr_rel_t cr_rel;
-  err_event_t err;
-  cnt_event_t cnt;
+  err_event_t [LANES-1:0] err;
+  cnt_event_t [LANES-1:0] cnt;
 
-  assign fp.ready   = 1'b1;
-  assign regs.rdata[0] = '0;
+  assign fp.ready = 1'b1;
+  assign regs.rdata = '0;
 
   nk_xlat #(
       .SIDE(SIDE_C),
       .SEGMENT_EN(SEGMENT_EN),
-      .TRACK_EN(TRACK_EN)
+      .TRACK_EN(TRACK_EN),
+      .LANES(LANES)
   ) dut (
       .clk(clk),
       .rst_n(rst_n),
@@ -273,11 +281,11 @@ module tb
     @(negedge clk);
     at_cycle = cycle;
     csr_idle();
-    csr.req[ch]   = 1'b1;
-    csr.write[ch] = 1'b1;
-    csr.addr[ch]  = byte_addr[15:3];
-    csr.strb[ch]  = strb;
-    csr.wdata[ch] = wdata;
+    csr.req[ch*LANES]   = 1'b1;
+    csr.write[ch*LANES] = 1'b1;
+    csr.addr[ch*LANES]  = byte_addr[15:3];
+    csr.strb[ch*LANES]  = strb;
+    csr.wdata[ch*LANES] = wdata;
     @(negedge clk);
     csr_idle();
   endtask
@@ -285,11 +293,11 @@ module tb
   task automatic csr_read(int ch, logic [15:0] byte_addr, output logic [63:0] rdata);
     @(negedge clk);
     csr_idle();
-    csr.req[ch]  = 1'b1;
-    csr.addr[ch] = byte_addr[15:3];
+    csr.req[ch*LANES]  = 1'b1;
+    csr.addr[ch*LANES] = byte_addr[15:3];
     @(negedge clk);
     csr_idle();
-    rdata = csr.rdata[ch];
+    rdata = csr.rdata[ch*LANES];
   endtask
 
   function automatic logic [31:0] ctrl_word(bit en, bit tracked, bit seg, int shift,
@@ -555,6 +563,7 @@ module tb
         index = offset >> w.shift;
         if (index >= 32 || !pt.seg_valid[index[4:0]]) miss = 1;
         else taddr = pt.seg_base[index[4:0]] + (offset & ((64'd1 << w.shift) - 1));
+        e.seg_used = !miss;
       end else begin
         taddr = w.xlat + offset;
       end
@@ -584,6 +593,8 @@ module tb
         pasid_guest = pt.guest[i];
       end
     end
+    e.rid_found = pt.rid_en && rid_found;
+    e.pasid_found = pasid_use && pasid_found;
     e.raw_pfx_valid = t.pfx_valid;
     e.raw_pfx = t.pfx_valid ? t.pfx : '0;
     e.pfx = '0;
@@ -708,17 +719,25 @@ module tb
   endfunction
 
   task automatic ing_idle();
-    ing.valid[0] = 1'b0;
-    ing.sop[0] = 1'b0;
-    ing.eop[0] = 1'b0;
-    ing.bad[0] = 1'b0;
-    ing.hdr_err[0] = 1'b0;
-    ing.reg_hit[0] = 1'b0;
-    ing.data[0] = {16{$urandom}};
+    for (int lane = 0; lane < LANES; lane++) begin
+      ing.valid[lane] = 1'b0;
+      ing.sop[lane] = 1'b0;
+      ing.eop[lane] = 1'b0;
+      ing.bad[lane] = 1'b0;
+      ing.hdr_err[lane] = 1'b0;
+      ing.reg_hit[lane] = 1'b0;
+      ing.data[lane] = {16{$urandom}};
+    end
   endtask
 
-  // drive one TLP from the next cycle on, one beat per cycle
+  // Drive one TLP from the next cycle on, one beat per cycle. The x16 build sends it half by
+  // half instead.
   task automatic send(tlp_t t);
+    if (LANES > 1) send_halves(t);
+    else send_beats(t);
+  endtask
+
+  task automatic send_beats(tlp_t t);
     int payload;
     int beats;
     int last_dw;
@@ -768,6 +787,7 @@ module tb
       ing.track_en = (b == 0) ? t.track_vec : MAX_GUESTS'($urandom);
       ing.pfx_valid[0] = (b == 0) ? t.pfx_valid : 1'($urandom);
       ing.pfx[0] = (b == 0) ? t.pfx : $urandom;
+      if (kind_of(t.ft) == TK_MWR) note_busy(t.parity_vec);
 
       if (b == 0) begin
         sop_expect[cycle+LATENCY] = e;
@@ -800,109 +820,320 @@ module tb
     ing_idle();
   endtask
 
-  // output monitor
+  // Posted writes at the translation input in each cycle, by guest and parity. pipe_busy
+  // covers them from that cycle to the cycle they reach the FP write, five cycles later.
+  localparam int BUSY_CYCLES = 6;
+  logic [MAX_GUESTS-1:0][1:0] busy_in[int];
+
+  function automatic void note_busy(logic [MAX_GUESTS-1:0] parity_vec);
+    logic [MAX_GUESTS-1:0][1:0] value;
+    value = busy_in.exists(cycle) ? busy_in[cycle] : '0;
+    for (int g = 0; g < MAX_GUESTS; g++) value[g][parity_vec[g]] = 1'b1;
+    busy_in[cycle] = value;
+  endfunction
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      logic [MAX_GUESTS-1:0][1:0] want;
+      want = '0;
+      for (int k = 0; k < BUSY_CYCLES; k++) begin
+        if (busy_in.exists(cycle - k)) want |= busy_in[cycle-k];
+      end
+      check(desc.pipe_busy == want, $sformatf(
+            "pipe_busy got %h expected %h", desc.pipe_busy, want));
+      busy_in.delete(cycle - BUSY_CYCLES);
+    end
+  end
+
+  // x16 build: both halves of a beat checked on their own lanes; the counts of beats and
+  // cycles in which both lanes did the same thing show that the tests reached them
+  int pair_sops = 0;
+  int pair_regs = 0;
+  int pair_desc = 0;
+  int pair_np = 0;
+  int pair_lreq = 0;
+  int pair_fp_sops = 0;
+  int late_lane_sops = 0;
+  int pair_seg = 0;
+  int pair_rid = 0;
+  int pair_pasid = 0;
+  int pair_window = 0;
+  expect_t beat_first;
+
+  // output monitor, by lane
   always @(negedge clk) begin
     if (rst_n) begin
       got_p_hdr += cr_rel.p_hdr;
       got_p_data += cr_rel.p_data;
       got_np_hdr += cr_rel.np_hdr;
       got_np_data += cr_rel.np_data;
-      got_drop_np += int'(cnt.drop_np);
-      got_local_cpl += int'(cnt.local_cpl);
-      got_fwd_np += int'(cnt.fwd_np);
       check(cr_rel.cpl_hdr == 0 && cr_rel.cpl_data == 0, "completion credits released");
-
-      // FP beats
-      if (fp_expect.exists(cycle)) begin
-        fp_beat_t fb;
-        fb = fp_expect[cycle];
-        fp_expect.delete(cycle);
-        check(fp.valid[0] && fp.sop[0] == fb.sop && fp.eop[0] == fb.eop, "FP framing");
-        check(fp.data[0] == fb.data, $sformatf(
-              "FP data, header got %h expected %h", fp.data[0][127:0], fb.data[127:0]));
-        check(!fb.eop || fp.dw_count[0] == fb.dw_count, "FP dw_count");
-        check(!fb.eop || (fp.bad[0] == fb.bad && fp.tracked[0] == fb.tracked), "FP bad or tracked");
-        check(!fb.sop || fp.payload_dw[0] == fb.payload_dw, "FP payload_dw");
-        check(fp.pfx[0] == fb.pfx, $sformatf("FP prefix got %p expected %p", fp.pfx[0], fb.pfx));
-      end else begin
-        check(!fp.valid[0], "unexpected FP beat");
+      if (LANES > 1) begin
+        pair_regs += int'(regs.valid == '1);
+        pair_desc += int'(desc.valid == '1);
+        pair_np += int'(np.valid == '1);
+        pair_lreq += int'(lreq.valid == '1);
+        pair_fp_sops += int'((fp.valid & fp.sop) == '1);
       end
 
-      // sop decisions
-      if (sop_expect.exists(cycle)) begin
-        expect_t e;
-        e = sop_expect[cycle];
-        sop_expect.delete(cycle);
-        check(np.valid[0] == (e.route == RT_NP), $sformatf("np.valid[0], route %s", e.route.name()));
-        if (e.route == RT_NP) begin
-          check(np.hdr[0] == e.new_hdr, $sformatf("NP header got %h expected %h", np.hdr[0], e.new_hdr));
-          check(np.orig_req_id[0] == e.hdr.req_id && np.orig_tag[0] == e.hdr.tag, "NP original ID");
-          check(np.pfx[0] == e.pfx, $sformatf("NP prefix got %p expected %p", np.pfx[0], e.pfx));
-        end
-        check(regs.valid[0] == (e.route inside {RT_REG_WR, RT_REG_RD}), $sformatf(
-              "regs.valid[0], route %s", e.route.name()));
-        if (e.route inside {RT_REG_WR, RT_REG_RD}) begin
-          check(regs.write[0] == (e.route == RT_REG_WR), "regs.write[0]");
-          check(regs.addr[0] == e.hdr.addr[15:3], "regs.addr[0]");
-          check(regs.strb[0] == e.reg_strb, "regs.strb[0]");
-          check(e.route != RT_REG_WR || regs.wdata[0] == e.reg_wdata, $sformatf(
-                "regs.wdata[0] got %h expected %h", regs.wdata[0], e.reg_wdata));
-        end
-        check(lreq.valid[0] == (e.route inside {RT_LOCAL, RT_REG_RD}), $sformatf(
-              "lreq.valid[0], route %s", e.route.name()));
-        if (e.route inside {RT_LOCAL, RT_REG_RD}) begin
-          check(lreq.status[0] == e.status, $sformatf(
-                "lreq.status[0] got %0d expected %0d", lreq.status[0], e.status));
-          check(lreq.reg_read[0] == (e.route == RT_REG_RD), "lreq.reg_read[0]");
-          check(lreq.hdr[0] == e.hdr, "lreq.hdr[0]");
-        end
-        check(err.valid == e.err, $sformatf("err.valid, expected %0d", e.err));
-        if (e.err) begin
-          check(err.etype == e.etype, $sformatf(
-                "err type got %s expected %s", err.etype.name(), e.etype.name()));
-          check(err.side == SIDE_C && err.hdr == e.raw_hdr, "err side or header");
-          check(err.pfx_valid == e.raw_pfx_valid && err.pfx == e.raw_pfx, $sformatf(
-                "err prefix got %0d %h expected %0d %h", err.pfx_valid, err.pfx, e.raw_pfx_valid,
-                e.raw_pfx));
-        end
-        check(
-            cnt.fwd_p == (e.route == RT_FP) && cnt.fwd_np == (e.route == RT_NP) &&
-                  cnt.drop_p == (e.route == RT_DROP && e.posted) &&
-                  cnt.drop_np == (!e.posted && (e.route == RT_DROP ||
-                                                (e.route == RT_LOCAL && e.status != CPL_SC))) &&
-                  cnt.msg == (e.route == RT_MSG) &&
-                  cnt.local_cpl == (e.route inside {RT_LOCAL, RT_REG_RD}) &&
-                  !cnt.fwd_cpl && !cnt.drop_cpl,
-            "counter event");
-        check(desc.pend_inc[0] == e.track, "pend_inc");
-        check(!e.track || (desc.pend_inc_parity[0] == e.parity && desc.pend_inc_guest[0] == e.guest),
-              "pend_inc parity or guest");
-      end else begin
-        check(!np.valid[0] && !regs.valid[0] && !lreq.valid[0] && !err.valid && cnt == '0 && !desc.pend_inc[0],
-              "unexpected sop output");
-      end
+      for (int lane = 0; lane < LANES; lane++) begin
+        int key;
+        key = cycle * LANES + lane;
+        got_drop_np += int'(cnt[lane].drop_np);
+        got_local_cpl += int'(cnt[lane].local_cpl);
+        got_fwd_np += int'(cnt[lane].fwd_np);
 
-      // descriptors
-      if (desc_expect.exists(cycle) || desc_drop_expect.exists(cycle)) begin
-        expect_t e;
-        e = desc_info[cycle];
-        check(desc.valid[0] == desc_expect.exists(cycle), "desc.valid[0]");
-        check(desc.pend_drop[0] == desc_drop_expect.exists(cycle), "pend_drop");
-        if (desc.valid[0]) begin
-          check(desc.key[0] == e.key && desc.page[0] == e.page, $sformatf(
-                "descriptor key %h page %h expected %h %h", desc.key[0], desc.page[0], e.key, e.page));
-          check(desc.parity[0] == e.parity && desc.guest[0] == e.guest, $sformatf(
-                "descriptor parity %0d guest %0d, expected %0d %0d", desc.parity[0], desc.guest[0],
-                e.parity, e.guest));
+        // FP halves
+        if (fp_expect.exists(key)) begin
+          fp_beat_t fb;
+          fb = fp_expect[key];
+          fp_expect.delete(key);
+          check(fp.valid[lane] && fp.sop[lane] == fb.sop && fp.eop[lane] == fb.eop, $sformatf(
+                "FP framing, lane %0d", lane));
+          check(fp.data[lane] == fb.data, $sformatf(
+                "FP data, lane %0d, header got %h expected %h", lane, fp.data[lane][127:0],
+                fb.data[127:0]));
+          check(!fb.eop || fp.dw_count[lane] == fb.dw_count, "FP dw_count");
+          check(!fb.eop || (fp.bad[lane] == fb.bad && fp.tracked[lane] == fb.tracked),
+                "FP bad or tracked");
+          check(!fb.sop || fp.payload_dw[lane] == fb.payload_dw, "FP payload_dw");
+          check(fp.pfx[lane] == fb.pfx, $sformatf(
+                "FP prefix, lane %0d, got %p expected %p", lane, fp.pfx[lane], fb.pfx));
+        end else begin
+          check(!fp.valid[lane], $sformatf("unexpected FP half, lane %0d", lane));
         end
-        desc_expect.delete(cycle);
-        desc_drop_expect.delete(cycle);
-        desc_info.delete(cycle);
-      end else begin
-        check(!desc.valid[0] && !desc.pend_drop[0], "unexpected descriptor");
+
+        // sop decisions
+        if (sop_expect.exists(key)) begin
+          expect_t e;
+          e = sop_expect[key];
+          sop_expect.delete(key);
+          check(np.valid[lane] == (e.route == RT_NP), $sformatf(
+                "np.valid[%0d], route %s", lane, e.route.name()));
+          if (e.route == RT_NP) begin
+            check(np.hdr[lane] == e.new_hdr, $sformatf(
+                  "NP header, lane %0d, got %h expected %h", lane, np.hdr[lane], e.new_hdr));
+            check(np.orig_req_id[lane] == e.hdr.req_id && np.orig_tag[lane] == e.hdr.tag,
+                  "NP original ID");
+            check(np.pfx[lane] == e.pfx, $sformatf(
+                  "NP prefix, lane %0d, got %p expected %p", lane, np.pfx[lane], e.pfx));
+          end
+          check(regs.valid[lane] == (e.route inside {RT_REG_WR, RT_REG_RD}), $sformatf(
+                "regs.valid[%0d], route %s", lane, e.route.name()));
+          if (e.route inside {RT_REG_WR, RT_REG_RD}) begin
+            check(regs.write[lane] == (e.route == RT_REG_WR), "regs.write");
+            check(regs.addr[lane] == e.hdr.addr[15:3], "regs.addr");
+            check(regs.strb[lane] == e.reg_strb, "regs.strb");
+            check(e.route != RT_REG_WR || regs.wdata[lane] == e.reg_wdata, $sformatf(
+                  "regs.wdata[%0d] got %h expected %h", lane, regs.wdata[lane], e.reg_wdata));
+          end
+          check(lreq.valid[lane] == (e.route inside {RT_LOCAL, RT_REG_RD}), $sformatf(
+                "lreq.valid[%0d], route %s", lane, e.route.name()));
+          if (e.route inside {RT_LOCAL, RT_REG_RD}) begin
+            check(lreq.status[lane] == e.status, $sformatf(
+                  "lreq.status[%0d] got %0d expected %0d", lane, lreq.status[lane], e.status));
+            check(lreq.reg_read[lane] == (e.route == RT_REG_RD), "lreq.reg_read");
+            check(lreq.hdr[lane] == e.hdr, "lreq.hdr");
+          end
+          check(err[lane].valid == e.err, $sformatf(
+                "err[%0d].valid, expected %0d", lane, e.err));
+          if (e.err) begin
+            check(err[lane].etype == e.etype, $sformatf(
+                  "err[%0d] type got %s expected %s", lane, err[lane].etype.name(),
+                  e.etype.name()));
+            check(err[lane].side == SIDE_C && err[lane].hdr == e.raw_hdr, "err side or header");
+            check(err[lane].pfx_valid == e.raw_pfx_valid && err[lane].pfx == e.raw_pfx,
+                  $sformatf("err[%0d] prefix got %0d %h expected %0d %h", lane,
+                            err[lane].pfx_valid, err[lane].pfx, e.raw_pfx_valid, e.raw_pfx));
+          end
+          check(
+              cnt[lane].fwd_p == (e.route == RT_FP) && cnt[lane].fwd_np == (e.route == RT_NP) &&
+                  cnt[lane].drop_p == (e.route == RT_DROP && e.posted) &&
+                  cnt[lane].drop_np == (!e.posted && (e.route == RT_DROP ||
+                                                      (e.route == RT_LOCAL && e.status != CPL_SC))) &&
+                  cnt[lane].msg == (e.route == RT_MSG) &&
+                  cnt[lane].local_cpl == (e.route inside {RT_LOCAL, RT_REG_RD}) &&
+                  !cnt[lane].fwd_cpl && !cnt[lane].drop_cpl,
+              $sformatf("counter event, lane %0d", lane));
+          check(desc.pend_inc[lane] == e.track, $sformatf("pend_inc[%0d]", lane));
+          check(!e.track || (desc.pend_inc_parity[lane] == e.parity &&
+                             desc.pend_inc_guest[lane] == e.guest), "pend_inc parity or guest");
+        end else begin
+          check(!np.valid[lane] && !regs.valid[lane] && !lreq.valid[lane] && !err[lane].valid &&
+                    cnt[lane] == '0 && !desc.pend_inc[lane], $sformatf(
+                "unexpected sop output, lane %0d", lane));
+        end
+
+        // descriptors
+        if (desc_expect.exists(key) || desc_drop_expect.exists(key)) begin
+          expect_t e;
+          e = desc_info[key];
+          check(desc.valid[lane] == desc_expect.exists(key), $sformatf("desc.valid[%0d]", lane));
+          check(desc.pend_drop[lane] == desc_drop_expect.exists(key), $sformatf(
+                "pend_drop[%0d]", lane));
+          if (desc.valid[lane]) begin
+            check(desc.key[lane] == e.key && desc.page[lane] == e.page, $sformatf(
+                  "descriptor, lane %0d, key %h page %h expected %h %h", lane, desc.key[lane],
+                  desc.page[lane], e.key, e.page));
+            check(desc.parity[lane] == e.parity && desc.guest[lane] == e.guest, $sformatf(
+                  "descriptor parity %0d guest %0d, expected %0d %0d", desc.parity[lane],
+                  desc.guest[lane], e.parity, e.guest));
+          end
+          desc_expect.delete(key);
+          desc_drop_expect.delete(key);
+          desc_info.delete(key);
+        end else begin
+          check(!desc.valid[lane] && !desc.pend_drop[lane], $sformatf(
+                "unexpected descriptor, lane %0d", lane));
+        end
       end
     end
   end
+
+  // Half stream of the x16 build. A TLP takes the next free halves in the order low, high,
+  // next beat's low, after up to idle_halves idle ones, and a TLP that follows another at once
+  // shares its beat. Inputs are cleared after each clock edge, so a half is driven only in the
+  // cycle that it is placed in.
+  int idle_halves = 0;
+  int slot_cycle = -1;
+  realtime slot_time = -1.0;
+  int slot_lane = 0;
+  bit slot_sop = 0;
+
+  always @(posedge clk) begin
+    if (LANES > 1) begin
+      #0.2;
+      for (int lane = 0; lane < LANES; lane++) begin
+        ing.valid[lane] = 1'b0;
+        ing.sop[lane] = 1'b0;
+        ing.eop[lane] = 1'b0;
+        ing.bad[lane] = 1'b0;
+        ing.hdr_err[lane] = 1'b0;
+        ing.reg_hit[lane] = 1'b0;
+      end
+    end
+  end
+
+  // the next free half, in this cycle if the last TLP left one, else at the next negedge
+  task automatic next_half(output int lane);
+    if (!(slot_cycle == cycle && slot_time == $realtime && slot_lane < LANES)) begin
+      @(negedge clk);
+      slot_cycle = cycle;
+      slot_time = $realtime;
+      slot_lane = 0;
+      slot_sop = 0;
+      ing.parity = MAX_GUESTS'($urandom);
+      ing.track_en = MAX_GUESTS'($urandom);
+      for (int l = 0; l < LANES; l++) begin
+        ing.data[l] = {16{$urandom}};
+        ing.hdr[l] = tlp_hdr_t'({$urandom, $urandom, $urandom, $urandom, $urandom, $urandom});
+        ing.payload_dw[l] = 11'($urandom);
+        ing.pfx_valid[l] = 1'($urandom);
+        ing.pfx[l] = $urandom;
+      end
+    end
+    lane = slot_lane;
+    slot_lane++;
+  endtask
+
+  task automatic send_halves(tlp_t t);
+    int payload;
+    int halves;
+    int last_dw;
+    int lane;
+    int key;
+    logic [31:0] words[];
+    logic [DATA_W-1:0] half;
+    expect_t e;
+    fp_beat_t fb;
+
+    payload = payload_of(t);
+    halves  = (payload <= 12) ? 1 : 1 + (payload - 12 + 15) / 16;
+    last_dw = (payload <= 12) ? payload + 4 : ((payload - 13) % 16) + 1;
+    words   = new[payload];
+    foreach (words[i]) words[i] = $urandom;
+
+    if (idle_halves > 0) repeat ($urandom_range(0, idle_halves)) next_half(lane);
+
+    for (int h = 0; h < halves; h++) begin
+      next_half(lane);
+      key = cycle * LANES + lane;
+      if (h == 0) begin
+        // the parity and enable snapshots belong to the beat
+        if (slot_sop) begin
+          t.parity_vec = ing.parity;
+          t.track_vec = ing.track_en;
+          pair_sops++;
+        end else begin
+          ing.parity = t.parity_vec;
+          ing.track_en = t.track_vec;
+        end
+        late_lane_sops += int'(lane != 0);
+        last_sop_cycle = cycle;
+        e = predict(t, cycle);
+        sent++;
+        if (slot_sop) begin
+          pair_seg += int'(beat_first.seg_used && e.seg_used);
+          pair_rid += int'(beat_first.rid_found && e.rid_found);
+          pair_pasid += int'(beat_first.pasid_found && e.pasid_found);
+          pair_window += int'(beat_first.route inside {RT_FP, RT_NP} &&
+                              e.route inside {RT_FP, RT_NP});
+        end
+        beat_first = e;
+        slot_sop = 1;
+      end
+      half = {16{$urandom}};
+      if (h == 0) begin
+        half[HDR_W-1:0] = e.raw_hdr;
+        for (int k = 0; k < 12 && k < payload; k++) half[HDR_W+32*k+:32] = words[k];
+      end else begin
+        for (int k = 0; k < 16 && 12 + 16 * (h - 1) + k < payload; k++) begin
+          half[32*k+:32] = words[12+16*(h-1)+k];
+        end
+      end
+      ing.valid[lane] = 1'b1;
+      ing.sop[lane] = (h == 0);
+      ing.eop[lane] = (h == halves - 1);
+      ing.data[lane] = half;
+      ing.dw_count[lane] = (h == halves - 1) ? DW_CNT_W'(last_dw) : DW_CNT_W'(16);
+      ing.bad[lane] = (h == halves - 1) && t.bad;
+      if (h == 0) ing.hdr[lane] = e.hdr;
+      if (h == 0) ing.payload_dw[lane] = 11'(payload);
+      ing.reg_hit[lane] = (h == 0) && (e.hdr.kind inside {TK_MWR, TK_MRD}) &&
+          cfg_own.mem_space_en && e.hdr.addr[63:16] == REG_BAR[63:16];
+      ing.hdr_err[lane] = (h == 0) && t.hdr_err;
+      ing.hdr_err_type[lane] = t.hdr_err_type;
+      if (h == 0) ing.pfx_valid[lane] = t.pfx_valid;
+      if (h == 0) ing.pfx[lane] = t.pfx;
+      if (kind_of(t.ft) == TK_MWR) note_busy(t.parity_vec);
+
+      if (h == 0) begin
+        count_credits(e, payload);
+        if (e.route == RT_REG_WR) begin
+          e.reg_wdata = (t.length == 2) ? {words[1], words[0]} :
+              (e.hdr.addr[2] ? {words[0], 32'h0} : {32'h0, words[0]});
+        end
+        sop_expect[key+LATENCY*LANES] = e;
+      end
+      if (e.route == RT_FP) begin
+        fb.valid = 1;
+        fb.sop = (h == 0);
+        fb.eop = (h == halves - 1);
+        fb.data = (h == 0) ? {half[DATA_W-1:HDR_W], e.new_hdr} : half;
+        fb.dw_count = ing.dw_count[lane];
+        fb.bad = fb.eop && t.bad;
+        fb.tracked = fb.eop && e.track && !t.bad;
+        fb.payload_dw = 11'(payload);
+        fb.pfx = (h == 0) ? e.pfx : '0;
+        fp_expect[key+LATENCY*LANES] = fb;
+      end
+      if (e.track && h == halves - 1) begin
+        if (t.bad) desc_drop_expect[key+LATENCY*LANES] = 1;
+        else desc_expect[key+LATENCY*LANES] = 1;
+        desc_info[key+LATENCY*LANES] = e;
+      end
+    end
+  endtask
 
   // random stimulus helpers
   function automatic tlp_t mk_write(logic [63:0] addr, int dwords);
@@ -2048,19 +2279,514 @@ module tb
     reset_commit();
   endtask
 
+  // x16 build: tests of two TLPs per beat
+
+  // A single-half request of a random kind into window w or its segment table
+  function automatic tlp_t mk_small(logic [63:0] addr, bit read);
+    tlp_t t;
+    t = read ? mk_read(addr, fit_dwords(addr, $urandom_range(1, 4))) :
+        mk_write(addr, fit_dwords(addr, $urandom_range(1, 12)));
+    return t;
+  endfunction
+
+  function automatic void require(int count, int least, string what);
+    check(count >= least, $sformatf("%s: %0d, need at least %0d", what, count, least));
+  endfunction
+
+  // Two lookups in every beat, against the windows, the segment table, the requester-ID table
+  // and the PASID table at once
+  task automatic test_x16_tables();
+    win_t w;
+    tlp_t t;
+    logic [63:0] addr;
+    int at;
+    logic [15:0] rids[8];
+    logic [PASID_W-1:0] pasids[4] = '{20'h0, 20'h00007, 20'h5A5A5, 20'hFFFFF};
+    if (LANES < 2) begin
+      fail("x16_tables needs the x16 build");
+      return;
+    end
+
+    w = '{
+        base: 64'h0000_0030_0000_0000,
+        limit: 64'h0000_0030_001F_FFFF,
+        xlat: 64'h0000_0077_0000_0000,
+        en: 1,
+        tracked: 1,
+        seg: 1,
+        shift: 16,
+        guest: 3'd2
+    };
+    for (int i = 0; i < NUM_SEG; i++) begin
+      program_segment(i, {$urandom_range(0, 1) ? 32'h0 : 32'($urandom), 32'($urandom)},
+                      $urandom_range(0, 5) != 0);
+    end
+    program_window(0, w);
+    for (int i = 0; i < NUM_RID; i++) program_rid(i, 16'h0100 + 16'(i), 16'($urandom));
+    program_rid_ctrl(32'hFFFF_FF7F, 1);
+    foreach (rids[i]) rids[i] = 16'h0100 + 16'(i);
+    for (int i = 0; i < NUM_PASID; i++) begin
+      program_pasid(i, rids[i%8], pasids[i/8], PASID_W'($urandom), GUEST_W'($urandom), i % 2);
+    end
+    program_pasid_ctrl(32'hEFFF_FFFF, 1, at);
+    wait_drain();
+
+    idle_halves = 0;
+    for (int k = 0; k < 1600; k++) begin
+      int pick;
+      pick = $urandom_range(0, 9);
+      if (pick < 4) addr = w.base + (64'($urandom_range(0, 32'h001F_FFFF)) & ~64'h3);
+      else if (pick < 8) addr = rand_addr_in(windows_at(cycle + 1, $urandom_range(1, NUM_WIN - 1)));
+      else if (pick == 8) addr = {$urandom, $urandom} & ~64'h3;
+      else addr = REG_BAR + 64'($urandom_range(0, 16'hFFF8) & ~32'h3);
+      t = mk_small(addr, $urandom_range(0, 2) == 0);
+      if ($urandom_range(0, 7) == 0 && !t.ft[6] == 0) begin
+        t.length = 10'(fit_dwords(addr, $urandom_range(13, 40)));
+        if (t.length > 1) t.last_be = 4'hF;
+      end
+      t.req_id = ($urandom_range(0, 9) == 0) ? 16'($urandom) : rids[$urandom_range(0, 7)];
+      if ($urandom_range(0, 1)) begin
+        t.pfx_valid = 1;
+        t.pfx = pasid_dword(($urandom_range(0, 9) == 0) ? 20'($urandom) :
+                                                          pasids[$urandom_range(0, 3)]);
+      end
+      t.track_vec = MAX_GUESTS'($urandom);
+      send(t);
+    end
+    wait_drain();
+    idle_halves = 2;
+    program_rid_ctrl('0, 0);
+    program_pasid_ctrl('0, 0, at);
+
+    require(pair_window, 200, "beats with two translated TLPs");
+    require(pair_seg, 20, "beats with two segment lookups that hit");
+    require(pair_rid, 100, "beats with two requester-ID hits");
+    require(pair_pasid, 40, "beats with two PASID hits");
+  endtask
+
+  // shadow registers of window w from channel ch, without the commit
+  task automatic write_shadow(int w, win_t value, int ch);
+    int at;
+    csr_write(ch, BLOCK + 16'(32 * w), value.base, 8'hFF, at);
+    csr_write(ch, BLOCK + 16'(32 * w + 8), value.limit, 8'hFF, at);
+    csr_write(ch, BLOCK + 16'(32 * w + 16), value.xlat, 8'hFF, at);
+  endtask
+
+  // A commit of window 1 applied in cycle W, and writes through the window in the beats around
+  // it: a single-half TLP in the low half, a two-half write from the high half into the next
+  // beat, and a single-half TLP behind it. The commit reaches the translation input in W + 2.
+  task automatic test_x16_commit();
+    win_t w;
+    win_t old_w;
+    int at;
+    int first_sop;
+    int last_sop;
+    int offset;
+    logic [63:0] addr;
+    tlp_t t;
+    if (LANES < 2) begin
+      fail("x16_commit needs the x16 build");
+      return;
+    end
+    idle_halves = 0;
+    for (int round = 0; round < 24; round++) begin
+      offset = round % 4;
+      old_w = windows_at(cycle + 1, 1);
+      w = old_w;
+      w.xlat = {32'($urandom_range(0, 3)), $urandom} & ~64'hFFF;
+      w.tracked = !old_w.tracked;
+      w.guest = GUEST_W'($urandom);
+      w.en = (round % 6 != 5);
+      write_shadow(1, w, round % 2);
+      wait_drain();
+
+      fork
+        begin
+          @(negedge clk);
+          at = cycle;
+          csr_idle();
+          csr.req[(round%2)*LANES] = 1'b1;
+          csr.write[(round%2)*LANES] = 1'b1;
+          csr.addr[(round%2)*LANES] = 13'((BLOCK + 16'(32 + 24)) >> 3);
+          csr.strb[(round%2)*LANES] = 8'h0F;
+          csr.wdata[(round%2)*LANES] = {32'h0, ctrl_word(w.en, w.tracked, 0, 12, w.guest)};
+          shadow_model[1] = w;
+          model_commit(1, at);
+          @(negedge clk);
+          csr_idle();
+        end
+        begin
+          repeat (offset) @(negedge clk);
+          // the first TLP must take the low half of a new beat
+          slot_lane = LANES;
+          addr = rand_addr_in(old_w);
+          send(mk_small(addr, round % 3 == 0));
+          first_sop = last_sop_cycle;
+          addr = rand_addr_in(old_w) & ~64'hFFF;
+          t = mk_write(addr, 20);
+          send(t);
+          addr = rand_addr_in(old_w);
+          send(mk_small(addr, round % 3 == 1));
+          last_sop = last_sop_cycle;
+        end
+      join
+      check(first_sop == at + offset && last_sop == at + offset + 1, $sformatf(
+            "round %0d: TLPs at the translation input in %0d and %0d, commit applied in %0d",
+            round, first_sop, last_sop, at));
+      wait_drain();
+    end
+    idle_halves = 2;
+  endtask
+
+  // Register accesses two per beat, alone and beside memory requests
+  task automatic test_x16_regs();
+    tlp_t t;
+    logic [63:0] addr;
+    if (LANES < 2) begin
+      fail("x16_regs needs the x16 build");
+      return;
+    end
+    idle_halves = 0;
+    for (int k = 0; k < 800; k++) begin
+      addr = REG_BAR + 64'($urandom_range(0, 16'hFFF8) & ~32'h3);
+      if ($urandom_range(0, 4) == 0) t = mk_small(rand_addr_in(windows_at(cycle + 1, 2)), 0);
+      else if ($urandom_range(0, 2) == 0) t = mk_read(addr, $urandom_range(1, 3));
+      else t = mk_write(addr, $urandom_range(1, 2));
+      if (t.ft[6] && t.length == 1) t.first_be = 4'($urandom_range(1, 15));
+      if ($urandom_range(0, 15) == 0) t.bad = 1;
+      send(t);
+    end
+    wait_drain();
+    idle_halves = 2;
+    require(pair_regs, 80, "cycles with a register access in both lanes");
+  endtask
+
+  // Tracked writes of one half, two per beat, so that two descriptors leave in one cycle
+  task automatic test_x16_desc();
+    win_t w;
+    tlp_t t;
+    logic [63:0] addr;
+    if (LANES < 2) begin
+      fail("x16_desc needs the x16 build");
+      return;
+    end
+    for (int i = 0; i < NUM_WIN; i++) begin
+      w = windows_at(cycle + 1, i);
+      w.tracked = (i != 3);
+      w.guest = GUEST_W'($urandom);
+      program_window(i, w);
+    end
+    idle_halves = 0;
+    for (int k = 0; k < 600; k++) begin
+      w = windows_at(cycle + 1, $urandom_range(0, NUM_WIN - 1));
+      addr = rand_addr_in(w);
+      t = mk_write(addr, fit_dwords(addr, ($urandom_range(0, 5) == 0) ? $urandom_range(13, 60) :
+                                                                       $urandom_range(1, 12)));
+      t.bad = ($urandom_range(0, 9) == 0);
+      if ($urandom_range(0, 11) == 0) t.first_be = 4'h0;
+      if (t.length == 1 && t.first_be == 0) t.last_be = 0;
+      send(t);
+      if ($urandom_range(0, 20) == 0) idle_halves = 1 - idle_halves;
+    end
+    wait_drain();
+    idle_halves = 2;
+    require(pair_desc, 100, "cycles with a descriptor in both lanes");
+  endtask
+
+  // Four register channels in one cycle, applied in channel order. The bench keeps its own
+  // copy of the window registers with held writes, so that any mix of writes, commits and
+  // reads can meet in one cycle.
+  logic [31:0] xs_shadow[NUM_WIN][7];
+  logic [31:0] xs_pending[NUM_WIN][7];
+  bit xs_dirty[NUM_WIN][7];
+  bit xs_pend_commit[NUM_WIN];
+  int xs_last_go[NUM_WIN];
+
+  function automatic logic [31:0] xs_mask(int w, int r);
+    logic [31:0] mask;
+    case (r)
+      0, 2, 4: mask = 32'hFFFF_F000;
+      6: begin
+        mask = 32'h0000_0001;
+        if (TRACK_EN) mask |= 32'h0007_0002;
+        if (SEGMENT_EN && w == 0) mask |= 32'h0000_3F04;
+      end
+      default: mask = '1;
+    endcase
+    return mask;
+  endfunction
+
+  function automatic logic [31:0] merge_dw(logic [31:0] old, logic [31:0] data,
+                                           logic [3:0] strb);
+    for (int b = 0; b < 4; b++) if (strb[b]) old[8*b+:8] = data[8*b+:8];
+    return old;
+  endfunction
+
+  function automatic win_t xs_window(int w);
+    win_t v;
+    v.base = {xs_shadow[w][1], xs_shadow[w][0][31:12], 12'h0};
+    v.limit = {xs_shadow[w][3], xs_shadow[w][2][31:12], 12'hFFF};
+    v.xlat = {xs_shadow[w][5], xs_shadow[w][4][31:12], 12'h0};
+    v.en = xs_shadow[w][6][0];
+    v.tracked = xs_shadow[w][6][1];
+    v.seg = xs_shadow[w][6][2];
+    v.shift = int'(xs_shadow[w][6][13:8]);
+    v.guest = xs_shadow[w][6][18:16];
+    return v;
+  endfunction
+
+  function automatic void xs_reset();
+    foreach (xs_shadow[w]) begin
+      for (int r = 0; r < 7; r++) begin
+        xs_shadow[w][r] = '0;
+        xs_pending[w][r] = '0;
+        xs_dirty[w][r] = 0;
+      end
+      xs_pend_commit[w] = 0;
+      xs_last_go[w] = -COMMIT_STAGES - 1;
+    end
+  endfunction
+
+  // One cycle of accesses on all channels, at a negedge; reads are checked a cycle later.
+  task automatic xs_cycle(access_t access[]);
+    int c;
+    bit in_flight[NUM_WIN];
+    bit seen[NUM_WIN];
+    bit go[NUM_WIN];
+    logic [31:0] visible[NUM_WIN][7];
+    logic [63:0] want[];
+    want = new[access.size()];
+    c = cycle;
+    csr_idle();
+    foreach (access[ch]) begin
+      csr.req[ch]   = access[ch].req;
+      csr.write[ch] = access[ch].write;
+      csr.addr[ch]  = access[ch].addr[15:3];
+      csr.strb[ch]  = access[ch].strb;
+      csr.wdata[ch] = access[ch].wdata;
+    end
+
+    // held writes move to the shadow, and a held commit goes, once the last commit has passed
+    foreach (xs_shadow[w]) begin
+      bit any_dirty;
+      in_flight[w] = c > xs_last_go[w] && c <= xs_last_go[w] + COMMIT_STAGES;
+      seen[w] = in_flight[w] || xs_pend_commit[w];
+      go[w] = 0;
+      any_dirty = 0;
+      for (int r = 0; r < 7; r++) begin
+        visible[w][r] = xs_shadow[w][r];
+        any_dirty |= xs_dirty[w][r];
+      end
+      if (!in_flight[w] && (any_dirty || xs_pend_commit[w])) begin
+        for (int r = 0; r < 7; r++) begin
+          if (xs_dirty[w][r]) xs_shadow[w][r] = xs_pending[w][r];
+          xs_dirty[w][r] = 0;
+        end
+        go[w] = xs_pend_commit[w];
+        xs_pend_commit[w] = 0;
+      end
+    end
+
+    foreach (access[ch]) begin
+      access_t a;
+      a = access[ch];
+      want[ch] = '0;
+      if (!a.req) continue;
+      if (a.addr >= BLOCK && a.addr < BLOCK + 16'h100) begin
+        int w;
+        int pair;
+        w = (a.addr - BLOCK) / 32;
+        pair = (a.addr - BLOCK) % 32 / 8;
+        if (!a.write) begin
+          if (pair == 3) want[ch] = {31'h0, seen[w], visible[w][6]};
+          else want[ch] = {visible[w][2*pair+1], visible[w][2*pair] | (pair == 1 ? 32'hFFF : 32'h0)};
+        end else begin
+          for (int d = 0; d < 2; d++) begin
+            int r;
+            logic [3:0] strb;
+            r = 2 * pair + d;
+            strb = a.strb[4*d+:4];
+            if (r > 6 || strb == 4'h0) continue;
+            if (!seen[w]) begin
+              xs_shadow[w][r] = xs_mask(w, r) & merge_dw(xs_shadow[w][r], a.wdata[32*d+:32], strb);
+              visible[w][r] = xs_mask(w, r) & merge_dw(visible[w][r], a.wdata[32*d+:32], strb);
+            end else begin
+              xs_pending[w][r] = xs_mask(w, r) & merge_dw(
+                  xs_dirty[w][r] ? xs_pending[w][r] : xs_shadow[w][r], a.wdata[32*d+:32], strb);
+              xs_dirty[w][r] = 1;
+            end
+            if (r == 6) begin
+              if (!seen[w]) go[w] = 1;
+              else xs_pend_commit[w] = 1;
+              seen[w] = 1;
+            end
+          end
+        end
+      end else if (!a.write) begin
+        want[ch] = table_image(tables_now(), a.addr);
+      end else begin
+        table_apply(a.addr, a.wdata, a.strb, c);
+      end
+    end
+
+    // a commit loads the shadow as this cycle leaves it
+    foreach (go[w]) begin
+      if (go[w]) begin
+        commit_t next;
+        next.from_cycle = c + 2;
+        for (int i = 0; i < NUM_WIN; i++)
+          next.win[i] = (history.size() > 0) ? history[$].win[i] : reset_window();
+        next.win[w] = xs_window(w);
+        history.push_back(next);
+        xs_last_go[w] = c;
+      end
+    end
+
+    @(negedge clk);
+    csr_idle();
+    foreach (access[ch]) begin
+      if (access[ch].req && !access[ch].write) begin
+        check(csr.rdata[ch] == want[ch], $sformatf(
+              "channel %0d read of %h in cycle %0d got %h expected %h", ch, access[ch].addr, c,
+              csr.rdata[ch], want[ch]));
+      end
+    end
+  endtask
+
+  function automatic access_t idle_access();
+    return '{req: 1'b0, write: 1'b0, addr: '0, wdata: '0, strb: '0};
+  endfunction
+
+  function automatic logic [63:0] rand_ctrl(int w);
+    return {$urandom, 13'h0, 3'($urandom), 2'h0, 6'($urandom_range(12, 22)), 5'h0,
+            3'($urandom)};
+  endfunction
+
+  // a random register of windows 0 to 2, the tables or the space around them
+  function automatic access_t rand_access();
+    access_t a;
+    int pick;
+    logic [15:0] addr;
+    pick = $urandom_range(0, 99);
+    if (pick < 50) addr = BLOCK + 16'(32 * $urandom_range(0, 2) + 8 * $urandom_range(0, 3));
+    else if (pick < 60) addr = BLOCK + 16'h100 + 16'(8 * $urandom_range(0, 3));
+    else if (pick < 70) addr = BLOCK + 16'h200 + 16'(8 * $urandom_range(0, 2));
+    else if (pick < 78) addr = BLOCK + 16'h280 + 16'(8 * $urandom_range(0, 1));
+    else if (pick < 92) addr = PASID_BLOCK + 16'(8 * $urandom_range(0, 5));
+    else addr = csr_unmapped[$urandom_range(0, csr_unmapped.size() - 1)];
+    a.req = 1;
+    a.write = $urandom_range(0, 1);
+    a.addr = addr;
+    a.strb = ($urandom_range(0, 2) == 0) ? 8'($urandom) : 8'hFF;
+    a.wdata = {$urandom, $urandom};
+    if (addr >= BLOCK && addr < BLOCK + 16'h100 && (addr - BLOCK) % 32 == 24) begin
+      a.wdata = rand_ctrl(0);
+    end
+    if (addr == BLOCK + 16'h280) a.wdata[31:0] = a.wdata[31:0] | 32'h0000_00FF;
+    return a;
+  endfunction
+
+  function automatic access_t ctrl_write(int w, bit en);
+    return wr(wreg(w, 3), {32'h0, ctrl_word(en, 1'($urandom), 1'($urandom), 16, 3'($urandom))},
+              8'h0F);
+  endfunction
+
+  task automatic test_x16_csr();
+    access_t a[];
+    win_t w;
+    tlp_t t;
+    logic [63:0] addr;
+    if (LANES < 2) begin
+      fail("x16_csr needs the x16 build");
+      return;
+    end
+    a = new[NUM_SIDES * LANES];
+    xs_reset();
+    for (int w = 0; w < NUM_WIN; w++) begin
+      for (int r = 0; r < 7; r++) xs_shadow[w][r] = '0;
+    end
+
+    // a shadow write below a commit of the same window goes with it
+    foreach (a[ch]) a[ch] = idle_access();
+    a[0] = wr(wreg(0, 0), 64'h0000_0012_3450_0000);
+    a[1] = wr(wreg(0, 1), 64'h0000_0012_3480_0000);
+    a[2] = ctrl_write(0, 1);
+    a[3] = rd(wreg(0, 0));
+    xs_cycle(a);
+    // two commits of one window in a cycle: the second waits for the first
+    foreach (a[ch]) a[ch] = idle_access();
+    a[1] = wr(wreg(1, 2), 64'h0000_00AA_0000_0000);
+    a[2] = ctrl_write(1, 1);
+    a[3] = ctrl_write(1, 0);
+    a[0] = rd(wreg(1, 3));
+    xs_cycle(a);
+    foreach (a[ch]) a[ch] = idle_access();
+    a[0] = rd(wreg(1, 3));
+    a[1] = wr(wreg(1, 2), 64'h0000_00BB_0000_0000);
+    a[2] = rd(wreg(1, 2));
+    a[3] = rd(wreg(0, 0));
+    xs_cycle(a);
+    repeat (12) begin
+      foreach (a[ch]) a[ch] = rd(wreg(1, ch));
+      xs_cycle(a);
+    end
+    // a commit below a shadow write holds the write; a read above a table write sees it
+    foreach (a[ch]) a[ch] = idle_access();
+    a[0] = ctrl_write(2, 1);
+    a[1] = wr(wreg(2, 2), 64'h0000_00CC_0000_0000);
+    a[2] = rd(wreg(2, 2));
+    a[3] = rd(wreg(2, 3));
+    xs_cycle(a);
+    foreach (a[ch]) a[ch] = idle_access();
+    a[0] = wr(BLOCK + 16'h200, 64'h1234_5678_9ABC_DEF0, 8'h3C);
+    a[1] = rd(BLOCK + 16'h200);
+    a[2] = wr(PASID_BLOCK + 16'h8, 64'h0000_0000_0712_3456);
+    a[3] = rd(PASID_BLOCK + 16'h8);
+    xs_cycle(a);
+
+    // random accesses, with TLPs through windows 0 to 2 beside them
+    fork
+      begin
+        for (int k = 0; k < 3000; k++) begin
+          foreach (a[ch]) a[ch] = ($urandom_range(0, 3) == 0) ? idle_access() : rand_access();
+          xs_cycle(a);
+        end
+      end
+      begin
+        idle_halves = 2;
+        for (int k = 0; k < 1200; k++) begin
+          w = windows_at(cycle + 1, $urandom_range(0, 2));
+          addr = (w.limit >= w.base && $urandom_range(0, 3) != 0) ? rand_addr_in(w) :
+              {$urandom, $urandom} & ~64'h3;
+          t = mk_small(addr, $urandom_range(0, 2) == 0);
+          t.req_id = 16'h0100 + 16'($urandom_range(0, 5));
+          if ($urandom_range(0, 2) == 0) begin
+            t.pfx_valid = 1;
+            t.pfx = pasid_dword(20'($urandom));
+          end
+          send(t);
+        end
+      end
+    join
+  endtask
+
   // main
   initial begin
     string name;
     if (!$value$plusargs("test=%s", name)) name = "windows";
+    if (LANES > 1) idle_halves = 2;
+    void'($value$plusargs("idle_halves=%d", idle_halves));
     ing_idle();
-    ing.dw_count[0] = '0;
-    ing.hdr[0] = '0;
-    ing.payload_dw[0] = '0;
-    ing.hdr_err_type[0] = ERR_MALFORMED;
+    for (int lane = 0; lane < LANES; lane++) begin
+      ing.dw_count[lane] = '0;
+      ing.hdr[lane] = '0;
+      ing.payload_dw[lane] = '0;
+      ing.hdr_err_type[lane] = ERR_MALFORMED;
+      ing.pfx_valid[lane] = 1'b0;
+      ing.pfx[lane] = '0;
+    end
     ing.parity = '0;
     ing.track_en = '0;
-    ing.pfx_valid[0] = 1'b0;
-    ing.pfx[0] = '0;
     csr_idle();
     cfg_own = '0;
     cfg_own.link_up = 1'b1;
@@ -2081,6 +2807,8 @@ module tb
 
     if (name == "regs") begin
       test_regs();
+    end else if (name == "x16_csr") begin
+      test_x16_csr();
     end else begin
       setup_defaults();
       case (name)
@@ -2097,6 +2825,10 @@ module tb
         "pasid_boundary": test_pasid_boundary();
         "segment_boundary": test_segment_boundary();
         "reset": test_reset();
+        "x16_tables": test_x16_tables();
+        "x16_commit": test_x16_commit();
+        "x16_regs": test_x16_regs();
+        "x16_desc": test_x16_desc();
         "random": begin
           int at;
           test_segment();
@@ -2131,6 +2863,14 @@ module tb
     check(fp_expect.size() == 0 && sop_expect.size() == 0 && desc_expect.size() == 0,
           "expected outputs left over");
     $display("%0d TLPs, %0d checks", sent, checks);
+    if (LANES > 1) begin
+      $display("x16: %0d beats with two sops, %0d sops in the high half", pair_sops,
+               late_lane_sops);
+      $display("x16: cycles with both lanes on FP sop %0d, NP %0d, register %0d, local %0d, descriptor %0d",
+               pair_fp_sops, pair_np, pair_regs, pair_lreq, pair_desc);
+      $display("x16: beats with two translated TLPs %0d, two segment hits %0d, two RID hits %0d, two PASID hits %0d",
+               pair_window, pair_seg, pair_rid, pair_pasid);
+    end
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED: %0d mismatches", errors);
     $finish;
