@@ -186,8 +186,9 @@ module nk_xlat
   // credit releases of each half
   logic [LANES-1:0][1:0] rel_p_hdr;
   logic [LANES-1:0][1:0] rel_np_hdr;
-  logic [LANES-1:0][CR_DATA_W-1:0] rel_p_data;
-  logic [LANES-1:0][CR_DATA_W-1:0] rel_np_data;
+  logic [LANES-1:0] rel_p_data;
+  logic [LANES-1:0] rel_np_data;
+  logic [LANES-1:0][CR_DATA_W-1:0] rel_data_cr;
 
   // The lowest matching entry is found by a tree of pairs in which the lower one wins. The
   // requester ID reaches all 32 compares with a large fan-out, and a carry-style search for
@@ -648,9 +649,10 @@ module nk_xlat
         .out_mwr(out_mwr),
         .out_parity(out_parity),
         .rel_p_hdr(rel_p_hdr[lane]),
-        .rel_p_data(rel_p_data[lane]),
         .rel_np_hdr(rel_np_hdr[lane]),
+        .rel_p_data(rel_p_data[lane]),
         .rel_np_data(rel_np_data[lane]),
+        .tlp_data_cr(rel_data_cr[lane]),
         .err(err[lane]),
         .cnt(cnt[lane])
     );
@@ -699,41 +701,60 @@ module nk_xlat
   end
 
   // Credits released at the route, both halves in one count. Data releases above the
-  // per-cycle field width carry over.
+  // per-cycle field width carry over. The owed count plus the data of every subset of the
+  // lanes is added ahead, and the route's late release flags pick one sum.
+  localparam int unsigned SUBSETS = 1 << LANES;
+
   logic [1:0] sum_p_hdr;
   logic [1:0] sum_np_hdr;
   logic [OWED_W-1:0] owed_p;
   logic [OWED_W-1:0] owed_np;
-  logic [OWED_W-1:0] owed_p_sum;
-  logic [OWED_W-1:0] owed_np_sum;
+  logic [SUBSETS-1:0][OWED_W-1:0] owed_p_sum;
+  logic [SUBSETS-1:0][OWED_W-1:0] owed_np_sum;
+  logic [SUBSETS-1:0][6:0] give_p_by;
+  logic [SUBSETS-1:0][6:0] give_np_by;
+  logic [SUBSETS-1:0][OWED_W-1:0] owed_p_by;
+  logic [SUBSETS-1:0][OWED_W-1:0] owed_np_by;
   logic [6:0] give_p;
   logic [6:0] give_np;
+  logic [OWED_W-1:0] owed_p_rest;
+  logic [OWED_W-1:0] owed_np_rest;
+
+  // what stays owed is formed beside the compare, not after it
+  always_comb begin
+    for (int subset = 0; subset < SUBSETS; subset++) begin
+      logic p_over;
+      logic np_over;
+      owed_p_sum[subset]  = owed_p;
+      owed_np_sum[subset] = owed_np;
+      for (int lane = 0; lane < LANES; lane++) begin
+        if (subset[lane]) begin
+          owed_p_sum[subset]  += OWED_W'(rel_data_cr[lane]);
+          owed_np_sum[subset] += OWED_W'(rel_data_cr[lane]);
+        end
+      end
+      p_over = owed_p_sum[subset] > OWED_W'(REL_DATA_MAX);
+      np_over = owed_np_sum[subset] > OWED_W'(REL_DATA_MAX);
+      give_p_by[subset] = p_over ? 7'(REL_DATA_MAX) : 7'(owed_p_sum[subset]);
+      give_np_by[subset] = np_over ? 7'(REL_DATA_MAX) : 7'(owed_np_sum[subset]);
+      owed_p_by[subset] = p_over ? owed_p_sum[subset] - OWED_W'(REL_DATA_MAX) : '0;
+      owed_np_by[subset] = np_over ? owed_np_sum[subset] - OWED_W'(REL_DATA_MAX) : '0;
+    end
+  end
 
   always_comb begin
     sum_p_hdr = '0;
     sum_np_hdr = '0;
-    owed_p_sum = owed_p;
-    owed_np_sum = owed_np;
     for (int lane = 0; lane < LANES; lane++) begin
       sum_p_hdr += rel_p_hdr[lane];
       sum_np_hdr += rel_np_hdr[lane];
-      owed_p_sum += OWED_W'(rel_p_data[lane]);
-      owed_np_sum += OWED_W'(rel_np_data[lane]);
     end
   end
 
-  // what stays owed is formed beside the compare, not after it
-  logic p_over;
-  logic np_over;
-  logic [OWED_W-1:0] owed_p_rest;
-  logic [OWED_W-1:0] owed_np_rest;
-
-  assign p_over = owed_p_sum > OWED_W'(REL_DATA_MAX);
-  assign np_over = owed_np_sum > OWED_W'(REL_DATA_MAX);
-  assign give_p = p_over ? 7'(REL_DATA_MAX) : 7'(owed_p_sum);
-  assign give_np = np_over ? 7'(REL_DATA_MAX) : 7'(owed_np_sum);
-  assign owed_p_rest = p_over ? owed_p_sum - OWED_W'(REL_DATA_MAX) : '0;
-  assign owed_np_rest = np_over ? owed_np_sum - OWED_W'(REL_DATA_MAX) : '0;
+  assign give_p = give_p_by[rel_p_data];
+  assign give_np = give_np_by[rel_np_data];
+  assign owed_p_rest = owed_p_by[rel_p_data];
+  assign owed_np_rest = owed_np_by[rel_np_data];
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin

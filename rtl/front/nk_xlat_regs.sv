@@ -574,31 +574,45 @@ module nk_xlat_regs
 
   // Read data. In the x16 build a read also sees the writes of lower channels in the same
   // cycle, as it would one cycle later, so a window write that a lower channel had held does
-  // not show and a lower channel's commit shows as busy.
+  // not show and a lower channel's commit shows as busy. The bytes of those writes are merged
+  // beside the register read and replace its bytes at the end, to keep the merge off the read
+  // multiplexer's path.
   logic [CHANNELS-1:0][63:0] read_value;
 
   always_comb begin
     for (int ch = 0; ch < CHANNELS; ch++) begin
       logic [1:0][63:0] mask;
+      logic [63:0] stored;
+      logic [63:0] written;
+      logic [7:0] replaced;
       logic window_qw;
       window_qw = block_hit[ch] && local_qw[ch] < LOCAL_QW_W'(32);
-      read_value[ch] = '0;
-      if (block_hit[ch]) read_value[ch] = read_qw(local_qw[ch]);
-      else if (pasid_hit[ch]) read_value[ch] = read_pasid_qw(pasid_qw[ch]);
+      stored = '0;
+      if (block_hit[ch]) stored = read_qw(local_qw[ch]);
+      else if (pasid_hit[ch]) stored = read_pasid_qw(pasid_qw[ch]);
+      read_value[ch] = stored;
       if (LANES > 1) begin
         mask = read_mask(pasid_hit[ch],
                          pasid_hit[ch] ? LOCAL_QW_W'(pasid_qw[ch]) : local_qw[ch]);
+        written = '0;
+        replaced = '0;
         for (int low = 0; low < ch; low++) begin
           if (csr.write[low] &&
               ((block_hit[ch] && block_hit[low] && local_qw[low] == local_qw[ch] &&
                 !(window_qw && busy[low][local_qw[ch][4:2]])) ||
                (pasid_hit[ch] && pasid_hit[low] && pasid_qw[low] == pasid_qw[ch]))) begin
             for (int b = 0; b < 8; b++) begin
-              if (csr.strb[low][b]) read_value[ch][8*b+:8] = csr.wdata[low][8*b+:8];
+              if (csr.strb[low][b]) begin
+                written[8*b+:8] = csr.wdata[low][8*b+:8];
+                replaced[b] = 1'b1;
+              end
             end
           end
         end
-        read_value[ch] = (read_value[ch] & mask[0]) | mask[1];
+        written = (written & mask[0]) | mask[1];
+        for (int b = 0; b < 8; b++) begin
+          if (replaced[b]) read_value[ch][8*b+:8] = written[8*b+:8];
+        end
         if (window_qw && local_qw[ch][1:0] == 2'd3) begin
           read_value[ch][32] = busy[ch][local_qw[ch][4:2]];
         end

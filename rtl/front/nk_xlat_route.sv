@@ -83,11 +83,12 @@ module nk_xlat_route
     output logic pend_drop_parity,
     output logic out_mwr,
     output logic [MAX_GUESTS-1:0] out_parity,
-    // credits freed by this half's TLP
+    // credits freed by this half's TLP: the headers, and which type takes its data credits
     output logic [1:0] rel_p_hdr,
-    output logic [CR_DATA_W-1:0] rel_p_data,
     output logic [1:0] rel_np_hdr,
-    output logic [CR_DATA_W-1:0] rel_np_data,
+    output logic rel_p_data,
+    output logic rel_np_data,
+    output logic [CR_DATA_W-1:0] tlp_data_cr,
     output err_event_t err,
     output cnt_event_t cnt
 );
@@ -240,31 +241,28 @@ module nk_xlat_route
   assign parity_now = start ? parity[guest] : prev_parity;
   assign guest_now = start ? guest : prev_guest;
 
-  // credits freed here
-  logic [CR_DATA_W-1:0] tlp_data_cr;
+  // Credits freed here. The data count comes from the length alone, and the late route only
+  // says which type takes it, so the sum of the releases can be formed ahead of the route.
+  // Every TLP but a completion frees its data credits here unless it goes to FP or NP, and
+  // those two flags are written out flat because they select the sums of both lanes.
+  logic fwd_ok;
 
   assign tlp_data_cr = data_credits(payload_dw);
+  assign fwd_ok = !hdr_err && !pfx_bad && !reg_hit && !peer_contained && peer_bme && !miss &&
+      !(rid_en && !rid_hit) && !(pasid_use && !pasid_hit);
+  assign rel_p_data = start && posted_class && !(hdr.kind == TK_MWR && fwd_ok);
+  assign rel_np_data = start && !posted_class && !is_cpl &&
+      !(hdr.kind == TK_MRD && fwd_ok && !sop_bad);
 
   always_comb begin
-    rel_p_hdr   = '0;
-    rel_np_hdr  = '0;
-    rel_p_data  = '0;
-    rel_np_data = '0;
+    rel_p_hdr  = '0;
+    rel_np_hdr = '0;
     if (start) begin
       case (route)
-        RT_REG_WR, RT_MSG: begin
-          rel_p_hdr  = 2'd1;
-          rel_p_data = tlp_data_cr;
-        end
-        RT_REG_RD, RT_LOCAL: rel_np_data = tlp_data_cr;
+        RT_REG_WR, RT_MSG: rel_p_hdr = 2'd1;
         RT_DROP: begin
-          if (posted_class) begin
-            rel_p_hdr  = 2'd1;
-            rel_p_data = tlp_data_cr;
-          end else begin
-            rel_np_hdr  = 2'd1;
-            rel_np_data = tlp_data_cr;
-          end
+          if (posted_class) rel_p_hdr = 2'd1;
+          else rel_np_hdr = 2'd1;
         end
         default: ;
       endcase
