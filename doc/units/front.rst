@@ -203,7 +203,8 @@ pending copy with a dirty bit per register instead of the shadow, and ``WSTATUS`
 1. Reads return the shadow. In the first cycle with no token in flight the dirty registers
 move to the shadow, and if the pending copy holds a CTRL write, its commit starts then. A
 chassis-channel write in the same cycle as a host-channel CTRL write to the same window is
-held the same way, so a second CTRL write commits after the first.
+held the same way, so a second CTRL write commits after the first. In general a channel finds
+the window busy when a lower channel wrote its CTRL in the same cycle (see Register channels).
 
 Table writes
 ~~~~~~~~~~~~
@@ -215,10 +216,10 @@ and enables, and S4 reads the segment table. A TLP whose first beat is on the RX
 that S\ *k* reads at the end of cycle *W+k*. A write that reached the table at the end of *W*
 would be used by TLPs from the pins' cycle *W-k*.
 
-We therefore send every table write of both channels down a line of four registers, which
+We therefore send every table write of every channel down a line of four registers, which
 holds the strobes, the data and the quadword address. The requester-ID and PASID tables merge
 the write when it leaves the first register and the segment table when it leaves the fourth,
-with the same per-byte rule as a direct write (the chassis channel's byte over the host's).
+with the same per-byte rule as a direct write (a higher channel's byte over a lower one's).
 Writes leave the line in the order they entered, so the tables end up as if written at once.
 
 Reads must still see a write from the next cycle on. A read of the requester-ID or PASID table
@@ -263,11 +264,23 @@ S2, the raw prefix travels with the beat through S1 to S4 (132) and the lookup r
 S3 and S4 (50). The host side and the build without the tracker hold the guest bits at zero,
 so synthesis removes them.
 
-The two register channels are decoded side by side. Every register picks its next value from
-both channels at once, byte by byte with the chassis channel's byte over the host's, rather
-than applying the host's write and then the chassis's. The only link between the channels is
-the host's commit, which makes the window busy for the chassis channel. This is what keeps a
-register write, from the address register in routing to the shadow, within one clock.
+Register channels
+~~~~~~~~~~~~~~~~~
+
+The register block hands us one channel per side and lane, numbered side times ``LANES``
+plus lane: host and chassis in the default build, and host low, host high, chassis low and
+chassis high in the x16 build. The channels are decoded side by side. Every register picks its
+next value from all channels at once, byte by byte with a higher channel's byte over a lower
+one's, rather than applying the channels one after the other. The only link between them is a
+commit, which makes the window busy for every higher channel, so that a shadow write above it
+is held and a second CTRL write waits for the first commit to pass. This is what keeps a
+register write, from the address register in routing to the shadow, within one clock with
+four channels as with two.
+
+The result is the one that the channels would give one cycle apart, in channel order. For
+example, if chassis low writes window 2's XLAT_LO and chassis high writes its CTRL in the same
+cycle, the commit carries the new XLAT_LO. If chassis low writes the CTRL and chassis high the
+XLAT_LO, the XLAT_LO is held and reaches the shadow after the commit has passed S4.
 
 Routing
 ~~~~~~~
@@ -364,7 +377,9 @@ Credits released by translation go out on ``cr_rel`` at the sop in S5. Consumed 
 posted TLPs return their header and data credit, dropped non-posted TLPs theirs, and
 non-posted TLPs sent to the local-request queue return only their data credit, since the
 header comes back when the answer is made. Data above 127 credits in one cycle carries over
-to the next cycles.
+to the next cycles. The data credits of a TLP follow from its length alone, and the route only
+decides which type takes them, so we add the owed count to the data of each subset of the
+lanes ahead of the route and let the route's release flags pick one sum.
 
 Tracking
 ~~~~~~~~
@@ -382,8 +397,12 @@ are zero and CTRL bit 1 reads 0.
 Registers
 ~~~~~~~~~
 
-Both channels are served each cycle, host first. Reads see the state before either channel's
-write of that cycle and return data in the next cycle. Offsets outside the block read 0.
+Every channel is served each cycle, in channel order, and a read returns its data in the next
+cycle. In the default build a read sees the state before either channel's write of that cycle.
+In the x16 build a read also sees the writes of lower channels in the same cycle, as it would
+one cycle later: a table write or a shadow write shows, a write that a lower channel's commit
+held does not, and WSTATUS reads 1 above a lower channel's CTRL write. Offsets outside the
+block read 0.
 
 .. list-table::
    :header-rows: 1
@@ -407,6 +426,37 @@ write of that cycle and return data in the next cycle. Offsets outside the block
    * - PASID entries (0x5000 host, 0x5200 chassis)
      - source PASID, source requester ID and translated PASID stored as written, the guest
        only with ``TRACK_EN``, every other bit reads 0
+
+x16 build
+~~~~~~~~~
+
+With ``LANES`` at 2 each half of the beat has its own copy of S1 to S5: the window compares,
+the requester-ID CAM, the PASID lookup, the segment select, the add and the route. Both copies
+read the same window copies and tables, so the second lane adds logic beside the first and no
+stage. A posted write takes the same five stages in either lane, and leaves on the lane in
+which it arrived.
+
+Because both TLPs of a beat are in the same stage in the same cycle, they read the same copy of
+every window field and table. A commit therefore falls between two beats, as do table writes
+and containment entry, which S5 samples for both lanes at once. The commit example above
+holds per beat: TLPs whose sop is on the ingress interface in *W+1*, in either half, use the
+old window, and those of *W+2* the new one.
+
+A half that does not start a TLP takes the TLP's state from the half before it in ingress
+order. Lane 1 takes it from lane 0 of the same beat, and lane 0 from the last sop of an
+earlier beat. At the input this state is the kind and the parity and enable snapshots of the
+sop's beat, and in S5 it is the route, the tracked flag, the key, the page, the parity and the
+guest. For example, take a two-half write whose first half is in the high half of the beat on
+the ingress interface in cycle 10. That half leaves on ``fp`` lane 1 in cycle 15. The second
+half, in the low half of cycle 11, leaves on lane 0 in cycle 16 with the route taken for the
+first, and its descriptor leaves on lane 0 with it.
+
+The outputs are per lane, lane 0 first. Each lane has its own ``fp``, ``np``, ``regs``,
+``lreq`` and ``desc`` element, ``err`` and ``cnt`` entry, so two descriptors, two register
+accesses or two NP requests can leave in one cycle. Credit releases of both lanes are added
+into the one ``cr_rel``, up to two headers per type in a cycle, and the owed data count is one
+bit wider. ``pipe_busy`` covers the MWr halves of both lanes. The table write line carries four
+channels, which doubles it to 1,296 flip-flops per side, counted from the RTL.
 
 Design choices
 --------------
@@ -513,6 +563,30 @@ and compares the counter events with totals written into the test (7 ``drop_np``
    * - ``*_noseg``
      - every test but the seed variants and segment_boundary, in the build without the segment
        table
+   * - ``*_x16``
+     - windows, segment, rid, routing, commit, track, random, pasid and counters in the x16
+       build, with up to two idle halves before each TLP
+   * - xlat/x16_tables
+     - window 0 in segment mode, the requester-ID and PASID tables enabled, and 1,600
+       requests sent back to back, so that both lanes look up every table in one beat; it
+       requires 200 beats with two translated TLPs, 20 with two segment hits, 100 with two
+       requester-ID hits and 40 with two PASID hits
+   * - xlat/x16_commit
+     - 24 commits of window 1, each with a TLP in the low half of a beat, a two-half write
+       from the high half into the next beat and a TLP behind it, at 0 to 3 cycles from the
+       commit, checking that the beats land where planned
+   * - xlat/x16_regs
+     - register accesses two per beat, some beside memory requests; it requires 80 cycles
+       with an access in both lanes
+   * - xlat/x16_desc
+     - tracked writes, mostly of one half, two per beat; it requires 100 cycles with two
+       descriptors
+   * - xlat/x16_csr
+     - all four register channels in every cycle, directed cases of a shadow write and a
+       commit, two commits and a read above a write in one cycle, then 3,000 random cycles
+       with TLPs through the changing windows
+   * - xlat/x16_random
+     - the random test with no idle halves, from a random start state of ``nk_xlat``
 
 The testbench's model takes a table write applied in cycle *W* from the ingress interface's
 cycle *W+2* on, which is the RX pins' cycle *W*. The three boundary tests also read the
@@ -520,6 +594,17 @@ written register in every cycle from *W* to *W+5*, alternating the two channels,
 the old value in *W* and the new one after it. Each case checks in the model that the probe's
 outcome changes at *W* (and at *W+1* for the cases with two writes), so a case that cannot
 tell early from late fails.
+
+In the x16 build the testbench places each TLP in the next free halves, after a random number
+of idle halves, so TLPs start in either half and run on into the next beat. Two TLPs that
+start in one beat share its parity and enable snapshots. Every output is checked on its lane.
+In both builds it also checks ``pipe_busy`` in every cycle against the MWr halves it has sent
+in that cycle and the five before.
+
+``xlat/x16_csr`` checks every read against the testbench's own copy of the window registers,
+which holds held writes and a waiting commit per window and applies the channels in order, and
+against its table image for the tables. A commit there enters the window history, so the TLPs
+sent beside it are predicted with the windows that the commits made.
 
 ``xlat/reset`` counts the first cycle in which ``rst_n`` is sampled high as cycle 0. Every
 read is checked against the testbench's register image, and a TLP is sent in cycle 0 and in
