@@ -729,7 +729,7 @@ module nk_xlat
       owed_np_sum[subset] = owed_np;
       for (int lane = 0; lane < LANES; lane++) begin
         if (subset[lane]) begin
-          owed_p_sum[subset]  += OWED_W'(rel_data_cr[lane]);
+          owed_p_sum[subset] += OWED_W'(rel_data_cr[lane]);
           owed_np_sum[subset] += OWED_W'(rel_data_cr[lane]);
         end
       end
@@ -743,7 +743,7 @@ module nk_xlat
   end
 
   always_comb begin
-    sum_p_hdr = '0;
+    sum_p_hdr  = '0;
     sum_np_hdr = '0;
     for (int lane = 0; lane < LANES; lane++) begin
       sum_p_hdr += rel_p_hdr[lane];

@@ -214,6 +214,16 @@ module nk_xlat_chk
 
   // A commit passes the stage copies one stage a cycle, the way the halves of a beat pass the
   // stages, so every TLP of both lanes is translated wholly with the old or the new window.
+  logic [NUM_WIN-1:0] enable_q;
+  logic [NUM_WIN-1:0][ADDR_W-PAGE_SHIFT-1:0] xlat_q;
+  logic [COMMIT_STAGES:1][NUM_WIN-1:0] token_q;
+
+  always_ff @(posedge clk) begin
+    enable_q <= s2_enable;
+    xlat_q   <= s4_xlat;
+    token_q  <= token;
+  end
+
   for (genvar w = 0; w < NUM_WIN; w++) begin : g_window
     for (genvar k = 1; k < COMMIT_STAGES; k++) begin : g_stage
       a_commit_moves_on :
@@ -221,18 +231,17 @@ module nk_xlat_chk
       else $error("window %0d commit stops at stage %0d", w, k);
 
       a_commit_in_order :
-      assert property (@(posedge clk) disable iff (!rst_n) token[k+1][w] |-> $past(token[k][w]))
+      assert property (@(posedge clk) disable iff (!rst_n) token[k+1][w] |-> token_q[k][w])
       else $error("window %0d commit reaches stage %0d out of order", w, k + 1);
     end
 
     a_enable_with_commit :
     assert property (@(posedge clk) disable iff (!rst_n)
-        $changed(s2_enable[w]) |-> $past(token[2][w]) || $past(!rst_n))
+        s2_enable[w] == enable_q[w] || token_q[2][w])
     else $error("window %0d enable changed outside its commit", w);
 
     a_xlat_with_commit :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        $changed(s4_xlat[w]) |-> $past(token[4][w]) || $past(!rst_n))
+    assert property (@(posedge clk) disable iff (!rst_n) s4_xlat[w] == xlat_q[w] || token_q[4][w])
     else $error("window %0d translated base changed outside its commit", w);
   end
 

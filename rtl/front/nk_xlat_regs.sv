@@ -279,7 +279,7 @@ module nk_xlat_regs
       seen = in_flight[w] || pend_commit[w];
       held = 1'b0;
       for (int ch = 0; ch < CHANNELS; ch++) begin
-        busy[ch][w] = seen;
+        busy[ch][w]   = seen;
         commit[ch][w] = win_write[ch][w][WR_CTRL] && !seen;
         held |= win_write[ch][w][WR_CTRL] && seen;
         seen |= win_write[ch][w][WR_CTRL];
@@ -302,10 +302,10 @@ module nk_xlat_regs
         logic to_shadow;
         logic to_pending;
 
-        to_shadow = 1'b0;
+        to_shadow  = 1'b0;
         to_pending = 1'b0;
         for (int ch = 0; ch < CHANNELS; ch++) begin
-          write_strb[ch] = {4{win_write[ch][w][r]}} & csr.strb[ch][4*(r%2)+:4];
+          write_strb[ch]  = {4{win_write[ch][w][r]}} & csr.strb[ch][4*(r%2)+:4];
           shadow_strb[ch] = busy[ch][w] ? 4'h0 : write_strb[ch];
           to_shadow |= win_write[ch][w][r] && !busy[ch][w];
           to_pending |= win_write[ch][w][r] && busy[ch][w];
@@ -365,7 +365,7 @@ module nk_xlat_regs
     xctrl_pasid_en_next = xctrl_pasid_en;
     for (int ch = 0; ch < CHANNELS; ch++) begin
       if (xctrl_write[ch] && table_write[ch].strb[4]) begin
-        xctrl_rid_en_next = table_write[ch].wdata[32];
+        xctrl_rid_en_next   = table_write[ch].wdata[32];
         xctrl_pasid_en_next = table_write[ch].wdata[33];
       end
     end
@@ -385,13 +385,13 @@ module nk_xlat_regs
           merged[q][d] = pick_dw(old[q][d], table_dw[d], line_strb(table_write, hit, d));
         end
       end
-      pasid_src_next[i] = merged[0][0][PASID_W-1:0];
-      pasid_rid_next[i] = merged[0][1][15:0];
-      pasid_xlat_next[i] = merged[1][0][PASID_W-1:0];
+      pasid_src_next[i]   = merged[0][0][PASID_W-1:0];
+      pasid_rid_next[i]   = merged[0][1][15:0];
+      pasid_xlat_next[i]  = merged[1][0][PASID_W-1:0];
       pasid_guest_next[i] = GUEST_EN ? merged[1][0][PASID_GUEST_LSB+:GUEST_W] : '0;
     end
-    pasid_valid_next = pick_dw(pasid_valid_q, table_dw[0],
-                               line_strb(table_write, pasid_valid_write, 0));
+    pasid_valid_next =
+        pick_dw(pasid_valid_q, table_dw[0], line_strb(table_write, pasid_valid_write, 0));
   end
 
   always_ff @(posedge clk) begin
@@ -465,7 +465,7 @@ module nk_xlat_regs
         end
         if (token[3][w]) begin
           s3_tracked[w] <= shadow[w][WR_CTRL][CTRL_TRACKED];
-          s3_guest[w] <= shadow[w][WR_CTRL][CTRL_GUEST_LSB+:GUEST_W];
+          s3_guest[w]   <= shadow[w][WR_CTRL][CTRL_GUEST_LSB+:GUEST_W];
         end
         if (token[4][w]) begin
           s4_xlat[w] <= {shadow[w][WR_XLAT_HI], shadow[w][WR_XLAT_LO][31:PAGE_SHIFT]};
@@ -540,7 +540,8 @@ module nk_xlat_regs
   endfunction
 
   // The bits of a quadword that read back as written, and the bits that read as 1
-  function automatic logic [1:0][63:0] read_mask(input logic pasid, input logic [LOCAL_QW_W-1:0] qw);
+  function automatic logic [1:0][63:0] read_mask(input logic pasid,
+                                                 input logic [LOCAL_QW_W-1:0] qw);
     logic [63:0] keep;
     logic [63:0] ones;
     int unsigned win;
@@ -592,8 +593,7 @@ module nk_xlat_regs
       else if (pasid_hit[ch]) stored = read_pasid_qw(pasid_qw[ch]);
       read_value[ch] = stored;
       if (LANES > 1) begin
-        mask = read_mask(pasid_hit[ch],
-                         pasid_hit[ch] ? LOCAL_QW_W'(pasid_qw[ch]) : local_qw[ch]);
+        mask = read_mask(pasid_hit[ch], pasid_hit[ch] ? LOCAL_QW_W'(pasid_qw[ch]) : local_qw[ch]);
         written = '0;
         replaced = '0;
         for (int low = 0; low < ch; low++) begin

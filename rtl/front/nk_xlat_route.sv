@@ -134,7 +134,7 @@ module nk_xlat_route
   logic pasid_use;
   pfx_t new_pfx;
 
-  assign pfx_bad = pfx_valid && pfx[PFX_W-1-:8] != PFX_PASID;
+  assign pfx_bad   = pfx_valid && pfx[PFX_W-1-:8] != PFX_PASID;
   assign pasid_use = pfx_valid && pasid_en;
 
   always_comb begin
