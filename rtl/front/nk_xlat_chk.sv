@@ -217,11 +217,14 @@ module nk_xlat_chk
   logic [NUM_WIN-1:0] enable_q;
   logic [NUM_WIN-1:0][ADDR_W-PAGE_SHIFT-1:0] xlat_q;
   logic [COMMIT_STAGES:1][NUM_WIN-1:0] token_q;
+  logic rst_n_q;
 
+  // a reset of one cycle clears the copies with no commit
   always_ff @(posedge clk) begin
     enable_q <= s2_enable;
     xlat_q   <= s4_xlat;
     token_q  <= token;
+    rst_n_q  <= rst_n;
   end
 
   for (genvar w = 0; w < NUM_WIN; w++) begin : g_window
@@ -237,11 +240,12 @@ module nk_xlat_chk
 
     a_enable_with_commit :
     assert property (@(posedge clk) disable iff (!rst_n)
-        s2_enable[w] == enable_q[w] || token_q[2][w])
+        s2_enable[w] == enable_q[w] || token_q[2][w] || !rst_n_q)
     else $error("window %0d enable changed outside its commit", w);
 
     a_xlat_with_commit :
-    assert property (@(posedge clk) disable iff (!rst_n) s4_xlat[w] == xlat_q[w] || token_q[4][w])
+    assert property (@(posedge clk) disable iff (!rst_n)
+        s4_xlat[w] == xlat_q[w] || token_q[4][w] || !rst_n_q)
     else $error("window %0d translated base changed outside its commit", w);
   end
 
