@@ -161,13 +161,13 @@ module nk_xlat_formal
   logic attr_mwr;
   logic beat_mwr;
 
-  assign beat_mwr = u_rx.take_sop ? u_rx.dec_hdr.kind == TK_MWR : attr_mwr;
+  assign beat_mwr = u_rx.take_sop ? u_rx.dec_hdr[0].kind == TK_MWR : attr_mwr;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       attr_mwr <= 1'b0;
     end else if (u_rx.take_sop) begin
-      attr_mwr <= u_rx.dec_hdr.kind == TK_MWR;
+      attr_mwr <= u_rx.dec_hdr[0].kind == TK_MWR;
     end
   end
 
@@ -247,23 +247,23 @@ module nk_xlat_formal
           (line_valid[1] && line_sop[1]) || (attr_parity == input_parity && attr_mwr == input_mwr)));
       holds_follow_first_beats :
       assert (u_dut.in_parity_hold == {MAX_GUESTS{input_parity}} &&
-          u_dut.in_mwr_hold == input_mwr && u_dut.u_route.parity_hold == route_parity);
+          u_dut.in_mwr_hold == input_mwr && u_dut.parity_hold == route_parity);
       stages_aligned :
-      assert (u_dut.in_valid == line_valid[1] &&
-          u_dut.st1_valid == line_valid[2] && u_dut.st2_valid == line_valid[3] &&
-          u_dut.st3_valid == line_valid[4] && u_dut.st4_valid == line_valid[5]);
+      assert (u_dut.g_lane[0].in_valid == line_valid[1] &&
+          u_dut.g_lane[0].st1_valid == line_valid[2] && u_dut.g_lane[0].st2_valid == line_valid[3] &&
+          u_dut.g_lane[0].st3_valid == line_valid[4] && u_dut.g_lane[0].st4_valid == line_valid[5]);
       stages_carry_parity :
       assert (
-          (!line_valid[1] || (u_dut.in_beat.parity == {MAX_GUESTS{line_parity[1]}} &&
-           u_dut.in_beat.mwr == line_mwr[1] && u_dut.in_beat.sop == line_sop[1] && u_dut.in_beat.eop == line_eop[1])) &&
-          (!line_valid[2] || (u_dut.st1.parity == {MAX_GUESTS{line_parity[2]}} && u_dut.st1.mwr == line_mwr[2] &&
-           u_dut.st1.sop == line_sop[2] && u_dut.st1.eop == line_eop[2])) &&
-          (!line_valid[3] || (u_dut.st2.parity == {MAX_GUESTS{line_parity[3]}} && u_dut.st2.mwr == line_mwr[3] &&
-           u_dut.st2.sop == line_sop[3] && u_dut.st2.eop == line_eop[3])) &&
-          (!line_valid[4] || (u_dut.st3.parity == {MAX_GUESTS{line_parity[4]}} && u_dut.st3.mwr == line_mwr[4] &&
-           u_dut.st3.sop == line_sop[4] && u_dut.st3.eop == line_eop[4])) &&
-          (!line_valid[5] || (u_dut.st4.parity == {MAX_GUESTS{line_parity[5]}} && u_dut.st4.mwr == line_mwr[5] &&
-           u_dut.st4.sop == line_sop[5] && u_dut.st4.eop == line_eop[5])));
+          (!line_valid[1] || (u_dut.g_lane[0].in_beat.parity == {MAX_GUESTS{line_parity[1]}} &&
+           u_dut.g_lane[0].in_beat.mwr == line_mwr[1] && u_dut.g_lane[0].in_beat.sop == line_sop[1] && u_dut.g_lane[0].in_beat.eop == line_eop[1])) &&
+          (!line_valid[2] || (u_dut.g_lane[0].st1.parity == {MAX_GUESTS{line_parity[2]}} && u_dut.g_lane[0].st1.mwr == line_mwr[2] &&
+           u_dut.g_lane[0].st1.sop == line_sop[2] && u_dut.g_lane[0].st1.eop == line_eop[2])) &&
+          (!line_valid[3] || (u_dut.g_lane[0].st2.parity == {MAX_GUESTS{line_parity[3]}} && u_dut.g_lane[0].st2.mwr == line_mwr[3] &&
+           u_dut.g_lane[0].st2.sop == line_sop[3] && u_dut.g_lane[0].st2.eop == line_eop[3])) &&
+          (!line_valid[4] || (u_dut.g_lane[0].st3.parity == {MAX_GUESTS{line_parity[4]}} && u_dut.g_lane[0].st3.mwr == line_mwr[4] &&
+           u_dut.g_lane[0].st3.sop == line_sop[4] && u_dut.g_lane[0].st3.eop == line_eop[4])) &&
+          (!line_valid[5] || (u_dut.g_lane[0].st4.parity == {MAX_GUESTS{line_parity[5]}} && u_dut.g_lane[0].st4.mwr == line_mwr[5] &&
+           u_dut.g_lane[0].st4.sop == line_sop[5] && u_dut.g_lane[0].st4.eop == line_eop[5])));
     end
   end
 

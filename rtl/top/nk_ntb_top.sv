@@ -172,46 +172,46 @@ module nk_ntb_top
   end
 
   // unit connections
-  nk_ing_if ing_h ();
-  nk_ing_if ing_c ();
-  nk_qwr_if fp_to_h ();
-  nk_qwr_if fp_to_c ();
-  nk_qwr_if fc_to_h ();
-  nk_qwr_if fc_to_c ();
+  nk_ing_if #(.LANES(LANES)) ing_h ();
+  nk_ing_if #(.LANES(LANES)) ing_c ();
+  nk_qwr_if #(.LANES(LANES)) fp_to_h ();
+  nk_qwr_if #(.LANES(LANES)) fp_to_c ();
+  nk_qwr_if #(.LANES(LANES)) fc_to_h ();
+  nk_qwr_if #(.LANES(LANES)) fc_to_c ();
   nk_qwr_if lp_log_to_h ();
   nk_qwr_if lp_msg_to_h ();
   nk_qwr_if lp_log_to_c ();
   nk_qwr_if lp_msg_to_c ();
-  nk_npwr_if np_to_h ();
-  nk_npwr_if np_to_c ();
+  nk_npwr_if #(.LANES(LANES)) np_to_h ();
+  nk_npwr_if #(.LANES(LANES)) np_to_c ();
   nk_tag_if tag_h ();
   nk_tag_if tag_c ();
-  nk_lreq_if lreq_h ();
-  nk_lreq_if lreq_c ();
+  nk_lreq_if #(.LANES(LANES)) lreq_h ();
+  nk_lreq_if #(.LANES(LANES)) lreq_c ();
   nk_tmo_if tmo_h ();
   nk_tmo_if tmo_c ();
   nk_lcwr_if lc_h ();
   nk_lcwr_if lc_c ();
-  nk_reg_if reg_h ();
-  nk_reg_if reg_c ();
+  nk_reg_if #(.LANES(LANES)) reg_h ();
+  nk_reg_if #(.LANES(LANES)) reg_c ();
   nk_tx_if tx_h ();
   nk_tx_if tx_c ();
-  nk_desc_if desc ();
-  nk_desc_if desc_h_unused ();
-  nk_csr_if csr_xlat_h ();
-  nk_csr_if csr_xlat_c ();
-  nk_csr_if csr_npt_h ();
-  nk_csr_if csr_npt_c ();
-  nk_csr_if csr_err ();
-  nk_csr_if csr_trk ();
-  nk_csr_if csr_db_h ();
-  nk_csr_if csr_db_c ();
-  nk_csr_if csr_msix_h ();
-  nk_csr_if csr_msix_c ();
+  nk_desc_if #(.LANES(LANES)) desc ();
+  nk_desc_if #(.LANES(LANES)) desc_h_unused ();
+  nk_csr_if #(.LANES(LANES)) csr_xlat_h ();
+  nk_csr_if #(.LANES(LANES)) csr_xlat_c ();
+  nk_csr_if #(.LANES(LANES)) csr_npt_h ();
+  nk_csr_if #(.LANES(LANES)) csr_npt_c ();
+  nk_csr_if #(.LANES(LANES)) csr_err ();
+  nk_csr_if #(.LANES(LANES)) csr_trk ();
+  nk_csr_if #(.LANES(LANES)) csr_db_h ();
+  nk_csr_if #(.LANES(LANES)) csr_db_c ();
+  nk_csr_if #(.LANES(LANES)) csr_msix_h ();
+  nk_csr_if #(.LANES(LANES)) csr_msix_c ();
   nk_refuse_if refuse_h ();
   nk_refuse_if refuse_c ();
 
-  err_event_t [NUM_ERR_SRC-1:0] err_events;
+  err_event_t [NUM_ERR_SRC-1:0][LANES-1:0] err_events;
   cr_rel_t cr_xlat_h;
   cr_rel_t cr_xlat_c;
   cr_rel_t cr_egq_h;
@@ -220,15 +220,15 @@ module nk_ntb_top
   cr_rel_t cr_lreq_c;
   cr_rel_t cr_npt_h;
   cr_rel_t cr_npt_c;
-  logic trk_fp_left_h;
-  logic trk_fp_left_c;
-  logic desc_left;
+  logic [LANES-1:0] trk_fp_left_h;
+  logic [LANES-1:0] trk_fp_left_c;
+  logic [LANES-1:0] desc_left;
   logic [MAX_GUESTS-1:0] epoch_parity;
   logic [MAX_GUESTS-1:0] track_enable;
-  cnt_event_t cnt_xlat_h;
-  cnt_event_t cnt_xlat_c;
-  cnt_event_t cnt_h;
-  cnt_event_t cnt_c;
+  cnt_event_t [LANES-1:0] cnt_xlat_h;
+  cnt_event_t [LANES-1:0] cnt_xlat_c;
+  cnt_event_t [LANES-1:0] cnt_h;
+  cnt_event_t [LANES-1:0] cnt_c;
   logic [NUM_SIDES-1:0] contained;
   logic [NUM_IRQ_SRC-1:0] irq_trk;
   logic [NUM_IRQ_SRC-1:0] irq_err_h;
@@ -250,7 +250,8 @@ module nk_ntb_top
 
   // RX framing
   nk_rx_frame #(
-      .SIDE(SIDE_H)
+      .SIDE(SIDE_H),
+      .LANES(LANES)
   ) u_rx_h (
       .clk(clk),
       .rst_n(rst_n),
@@ -278,13 +279,14 @@ module nk_ntb_top
       .cr_rel_local(cr_lreq_h),
       .cr_rel_cpl(cr_npt_h),
       .trk_fp_left(trk_fp_left_c),
-      .desc_left(1'b0),
+      .desc_left('0),
       .ing(ing_h),
       .err(err_events[ERR_SRC_RX_H])
   );
 
   nk_rx_frame #(
-      .SIDE(SIDE_C)
+      .SIDE(SIDE_C),
+      .LANES(LANES)
   ) u_rx_c (
       .clk(clk),
       .rst_n(rst_n),
@@ -321,7 +323,8 @@ module nk_ntb_top
   nk_xlat #(
       .SIDE(SIDE_H),
       .SEGMENT_EN(SEGMENT_EN),
-      .TRACK_EN(1'b0)
+      .TRACK_EN(1'b0),
+      .LANES(LANES)
   ) u_xlat_h (
       .clk(clk),
       .rst_n(rst_n),
@@ -343,7 +346,8 @@ module nk_ntb_top
   nk_xlat #(
       .SIDE(SIDE_C),
       .SEGMENT_EN(SEGMENT_EN),
-      .TRACK_EN(TRACKER_EN)
+      .TRACK_EN(TRACKER_EN),
+      .LANES(LANES)
   ) u_xlat_c (
       .clk(clk),
       .rst_n(rst_n),
@@ -362,19 +366,33 @@ module nk_ntb_top
       .cnt(cnt_xlat_c)
   );
 
+  // sources that report one error per cycle
+  if (LANES > 1) begin : g_single_error_lanes
+    for (genvar lane = 1; lane < LANES; lane++) begin : g_lane
+      assign err_events[ERR_SRC_NPT_OUT_TMO][lane] = '0;
+      assign err_events[ERR_SRC_NPT_IN_TMO][lane] = '0;
+      assign err_events[ERR_SRC_REGS][lane] = '0;
+      assign err_events[ERR_SRC_EGR_H][lane] = '0;
+      assign err_events[ERR_SRC_EGR_C][lane] = '0;
+    end
+  end
+
   // completions are counted where the trackers forward or drop them
   always_comb begin
     cnt_h = cnt_xlat_h;
-    cnt_h.fwd_cpl = fc_to_c.valid[0] && fc_to_c.sop[0];
-    cnt_h.drop_cpl = cr_npt_h.cpl_hdr != '0;
     cnt_c = cnt_xlat_c;
-    cnt_c.fwd_cpl = fc_to_h.valid[0] && fc_to_h.sop[0];
-    cnt_c.drop_cpl = cr_npt_c.cpl_hdr != '0;
+    for (int lane = 0; lane < LANES; lane++) begin
+      cnt_h[lane].fwd_cpl = fc_to_c.valid[lane] && fc_to_c.sop[lane];
+      cnt_h[lane].drop_cpl = cr_npt_h.cpl_hdr > lane;
+      cnt_c[lane].fwd_cpl = fc_to_h.valid[lane] && fc_to_h.sop[lane];
+      cnt_c[lane].drop_cpl = cr_npt_c.cpl_hdr > lane;
+    end
   end
 
   // non-posted trackers, named by the port their requests leave on
   nk_np_tracker #(
-      .REQ_SIDE(SIDE_H)
+      .REQ_SIDE(SIDE_H),
+      .LANES(LANES)
   ) u_npt_c (
       .clk(clk),
       .rst_n(rst_n),
@@ -387,12 +405,13 @@ module nk_ntb_top
       .contained(contained),
       .cr_rel(cr_npt_c),
       .err(err_events[ERR_SRC_NPT_OUT]),
-      .tmo_err(err_events[ERR_SRC_NPT_OUT_TMO]),
+      .tmo_err(err_events[ERR_SRC_NPT_OUT_TMO][0]),
       .flush_busy(npt_flush_c)
   );
 
   nk_np_tracker #(
-      .REQ_SIDE(SIDE_C)
+      .REQ_SIDE(SIDE_C),
+      .LANES(LANES)
   ) u_npt_h (
       .clk(clk),
       .rst_n(rst_n),
@@ -405,12 +424,14 @@ module nk_ntb_top
       .contained(contained),
       .cr_rel(cr_npt_h),
       .err(err_events[ERR_SRC_NPT_IN]),
-      .tmo_err(err_events[ERR_SRC_NPT_IN_TMO]),
+      .tmo_err(err_events[ERR_SRC_NPT_IN_TMO][0]),
       .flush_busy(npt_flush_h)
   );
 
   // requests answered by the bridge
-  nk_local_req u_lreq_h (
+  nk_local_req #(
+      .LANES(LANES)
+  ) u_lreq_h (
       .clk(clk),
       .rst_n(rst_n),
       .lreq(lreq_h),
@@ -424,7 +445,9 @@ module nk_ntb_top
       .flush_busy(lreq_flush_h)
   );
 
-  nk_local_req u_lreq_c (
+  nk_local_req #(
+      .LANES(LANES)
+  ) u_lreq_c (
       .clk(clk),
       .rst_n(rst_n),
       .lreq(lreq_c),
@@ -441,7 +464,8 @@ module nk_ntb_top
   // egress queues and TX framing
   nk_egress_q #(
       .SIDE  (SIDE_H),
-      .LP_RAM(1'b1)
+      .LP_RAM(1'b1),
+      .LANES(LANES)
   ) u_egq_h (
       .clk(clk),
       .rst_n(rst_n),
@@ -459,7 +483,7 @@ module nk_ntb_top
       .refuse(refuse_c),
       .cr_rel(cr_egq_h),
       .trk_fp_left(trk_fp_left_h),
-      .err(err_events[ERR_SRC_EGR_H]),
+      .err(err_events[ERR_SRC_EGR_H][0]),
       .lp_drop_log(lp_drop_log[SIDE_H]),
       .lp_drop_msg(lp_drop_msg[SIDE_H]),
       .flush_busy(egq_flush_h),
@@ -468,7 +492,8 @@ module nk_ntb_top
 
   nk_egress_q #(
       .SIDE  (SIDE_C),
-      .LP_RAM(1'b0)
+      .LP_RAM(1'b0),
+      .LANES(LANES)
   ) u_egq_c (
       .clk(clk),
       .rst_n(rst_n),
@@ -486,7 +511,7 @@ module nk_ntb_top
       .refuse(refuse_h),
       .cr_rel(cr_egq_c),
       .trk_fp_left(trk_fp_left_c),
-      .err(err_events[ERR_SRC_EGR_C]),
+      .err(err_events[ERR_SRC_EGR_C][0]),
       .lp_drop_log(lp_drop_log[SIDE_C]),
       .lp_drop_msg(lp_drop_msg[SIDE_C]),
       .flush_busy(egq_flush_c),
@@ -504,7 +529,9 @@ module nk_ntb_top
   assign lp_log_to_c.tracked[0] = 1'b0;
   assign lp_log_to_c.pfx[0] = '0;
 
-  nk_tx_frame u_txf_h (
+  nk_tx_frame #(
+      .LANES(LANES)
+  ) u_txf_h (
       .clk(clk),
       .rst_n(rst_n),
       .link_up(h_link_up),
@@ -531,7 +558,9 @@ module nk_ntb_top
       .cr_cpl_data_inf(h_tx_cr_cpl_data_inf)
   );
 
-  nk_tx_frame u_txf_c (
+  nk_tx_frame #(
+      .LANES(LANES)
+  ) u_txf_c (
       .clk(clk),
       .rst_n(rst_n),
       .link_up(c_link_up),
@@ -561,7 +590,8 @@ module nk_ntb_top
   // registers, doorbells, MSI-X and errors
   nk_regs #(
       .TRACKER_EN(TRACKER_EN),
-      .SEGMENT_EN(SEGMENT_EN)
+      .SEGMENT_EN(SEGMENT_EN),
+      .LANES(LANES)
   ) u_regs (
       .clk(clk),
       .rst_n(rst_n),
@@ -583,11 +613,12 @@ module nk_ntb_top
       .csr_db_c(csr_db_c),
       .csr_msix_h(csr_msix_h),
       .csr_msix_c(csr_msix_c),
-      .err(err_events[ERR_SRC_REGS])
+      .err(err_events[ERR_SRC_REGS][0])
   );
 
   nk_doorbell #(
-      .SIDE(SIDE_H)
+      .SIDE(SIDE_H),
+      .LANES(LANES)
   ) u_db_h (
       .clk(clk),
       .rst_n(rst_n),
@@ -596,7 +627,8 @@ module nk_ntb_top
   );
 
   nk_doorbell #(
-      .SIDE(SIDE_C)
+      .SIDE(SIDE_C),
+      .LANES(LANES)
   ) u_db_c (
       .clk(clk),
       .rst_n(rst_n),
@@ -605,7 +637,8 @@ module nk_ntb_top
   );
 
   nk_msix #(
-      .SIDE(SIDE_H)
+      .SIDE(SIDE_H),
+      .LANES(LANES)
   ) u_msix_h (
       .clk(clk),
       .rst_n(rst_n),
@@ -617,7 +650,8 @@ module nk_ntb_top
   );
 
   nk_msix #(
-      .SIDE(SIDE_C)
+      .SIDE(SIDE_C),
+      .LANES(LANES)
   ) u_msix_c (
       .clk(clk),
       .rst_n(rst_n),
@@ -636,7 +670,9 @@ module nk_ntb_top
   assign flush_busy[SIDE_C] = egq_flush_c || egq_peer_flush_h || lreq_flush_c || npt_flush_h ||
       npt_flush_c;
 
-  nk_err u_err (
+  nk_err #(
+      .LANES(LANES)
+  ) u_err (
       .clk(clk),
       .rst_n(rst_n),
       .events(err_events),
@@ -657,7 +693,9 @@ module nk_ntb_top
 
   // dirty-page tracker
   if (TRACKER_EN) begin : g_tracker
-    nk_tracker u_trk (
+    nk_tracker #(
+      .LANES(LANES)
+  ) u_trk (
         .clk(clk),
         .rst_n(rst_n),
         .desc(desc),
