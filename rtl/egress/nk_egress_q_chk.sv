@@ -355,7 +355,7 @@ bind nk_egress_q nk_egress_q_chk u_chk (
     .head_valid(head_valid),
     .head(head),
     .head_pfx(head_pfx),
-    .tx_pfx(tx.pfx),
+    .tx_pfx(tx.pfx[0]),
     .err(err),
     .tx_valid(tx.valid),
     .tx_sop(tx.sop),

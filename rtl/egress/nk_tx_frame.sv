@@ -207,13 +207,13 @@ module nk_tx_frame
       tx_eop <= tx.eop;
       tx_nullify <= tx.nullify;
       tx_dw_count <= tx.dw_count;
-      tx_prefix_valid <= link_up && tx.valid && tx.sop && tx.pfx.present;
+      tx_prefix_valid <= link_up && tx.valid && tx.sop && tx.pfx[0].present;
     end
   end
 
   always_ff @(posedge clk) begin
     tx_data <= tx.data;
-    tx_prefix <= pfx_dword(tx.pfx);
+    tx_prefix <= pfx_dword(tx.pfx[0]);
   end
 
 endmodule

@@ -169,5 +169,5 @@ bind nk_tx_frame nk_tx_frame_chk u_chk (
     .tx_nullify(tx_nullify),
     .tx_prefix_valid(tx_prefix_valid),
     .tx_prefix(tx_prefix),
-    .pfx(tx.pfx)
+    .pfx(tx.pfx[0])
 );
