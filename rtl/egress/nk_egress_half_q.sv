@@ -1,0 +1,198 @@
+// Queue of beat halves for the x16 build: two 1R1W banks split by half address (even, odd)
+// behind a six-entry output buffer, so it takes two halves and gives two halves per cycle at
+// any alignment. As in the x8 queue, a push into an empty queue goes straight to the buffer
+// and is at the head in the next cycle, and otherwise the banks are read ahead. A half goes
+// to the banks only with six entries ahead of it or behind others there, so it is never
+// needed before it reaches the head three cycles later.
+module nk_egress_half_q #(
+    parameter  int unsigned WIDTH  = 64,
+    parameter  int unsigned DEPTH  = 256,
+    localparam int unsigned ADDR_W = $clog2(DEPTH)
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic [1:0] push,
+    input logic [1:0][WIDTH-1:0] push_data,
+    input logic [1:0] pop_count,
+    output logic [3:0] head_valid,
+    output logic [3:0][WIDTH-1:0] head_data,
+    output logic [2:0] held,
+    output logic bank_idle,
+    output logic empty
+);
+
+  localparam int unsigned SLOTS = 6;
+  localparam int unsigned BANK_DEPTH = DEPTH / 2;
+
+  // pushes packed in order, lane 0 first
+  logic [1:0] push_count;
+  logic [1:0][WIDTH-1:0] packed_data;
+
+  assign push_count = 2'(push[0]) + 2'(push[1]);
+  assign packed_data[0] = push[0] ? push_data[0] : push_data[1];
+  assign packed_data[1] = push_data[1];
+
+  logic [ADDR_W:0] wr_ptr;
+  logic [ADDR_W:0] fetch_ptr;
+  logic [ADDR_W:0] bank_count;
+  logic [1:0] in_flight;
+  logic flight_odd;
+  logic [2:0] slot_count;
+  logic [2:0] slot_rd;
+  logic [2:0] slot_wr;
+  logic [SLOTS-1:0][WIDTH-1:0] slot;
+
+  assign bank_count = wr_ptr - fetch_ptr;
+
+  // bypass what fits, the rest goes to the banks
+  logic [2:0] free_slots;
+  logic [1:0] bypass_count;
+  logic [1:0] bank_write_count;
+  logic [1:0] read_count;
+
+  assign free_slots = 3'(SLOTS) - slot_count - 3'(in_flight);
+
+  always_comb begin
+    if (bank_count != '0 || in_flight != '0) begin
+      bypass_count = '0;
+    end else if (free_slots >= 3'(push_count)) begin
+      bypass_count = push_count;
+    end else begin
+      bypass_count = free_slots[1:0];
+    end
+    bank_write_count = push_count - bypass_count;
+    if (bank_count >= (ADDR_W + 1)'(2) && free_slots >= 3'd2) begin
+      read_count = 2'd2;
+    end else if (bank_count != '0 && free_slots != '0) begin
+      read_count = 2'd1;
+    end else begin
+      read_count = '0;
+    end
+  end
+
+  // bank writes, the first at wr_ptr
+  logic [1:0] bank_wr_en;
+  logic [1:0][ADDR_W-2:0] bank_wr_addr;
+  logic [1:0][WIDTH-1:0] bank_wr_data;
+  logic [ADDR_W:0] wr_next;
+  logic [1:0][WIDTH-1:0] bank_source;
+
+  assign wr_next = wr_ptr + 1'b1;
+  // the halves that go to the banks are the last bank_write_count of the push
+  assign bank_source[0] = (bypass_count == 2'd1) ? packed_data[1] : packed_data[0];
+  assign bank_source[1] = packed_data[1];
+
+  always_comb begin
+    bank_wr_en = '0;
+    bank_wr_addr = '0;
+    bank_wr_data = '0;
+    if (bank_write_count != '0) begin
+      bank_wr_en[wr_ptr[0]] = 1'b1;
+      bank_wr_addr[wr_ptr[0]] = wr_ptr[ADDR_W-1:1];
+      bank_wr_data[wr_ptr[0]] = bank_source[0];
+    end
+    if (bank_write_count == 2'd2) begin
+      bank_wr_en[wr_next[0]] = 1'b1;
+      bank_wr_addr[wr_next[0]] = wr_next[ADDR_W-1:1];
+      bank_wr_data[wr_next[0]] = bank_source[1];
+    end
+  end
+
+  // bank reads, the first at fetch_ptr
+  logic [1:0] bank_rd_en;
+  logic [1:0][ADDR_W-2:0] bank_rd_addr;
+  logic [1:0][WIDTH-1:0] bank_rd_data;
+  logic [ADDR_W:0] fetch_next;
+
+  assign fetch_next = fetch_ptr + 1'b1;
+
+  always_comb begin
+    bank_rd_en = '0;
+    bank_rd_addr[fetch_ptr[0]] = fetch_ptr[ADDR_W-1:1];
+    bank_rd_addr[fetch_next[0]] = fetch_next[ADDR_W-1:1];
+    if (read_count != '0) bank_rd_en[fetch_ptr[0]] = 1'b1;
+    if (read_count == 2'd2) bank_rd_en[fetch_next[0]] = 1'b1;
+  end
+
+  for (genvar b = 0; b < 2; b++) begin : g_bank
+    nk_ram_1r1w #(
+        .WIDTH(WIDTH),
+        .DEPTH(BANK_DEPTH)
+    ) u_ram (
+        .clk(clk),
+        .wr_en(bank_wr_en[b]),
+        .wr_addr(bank_wr_addr[b]),
+        .wr_data(bank_wr_data[b]),
+        .rd_en(bank_rd_en[b]),
+        .rd_addr(bank_rd_addr[b]),
+        .rd_data(bank_rd_data[b])
+    );
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      wr_ptr <= '0;
+      fetch_ptr <= '0;
+      in_flight <= '0;
+      flight_odd <= 1'b0;
+    end else begin
+      wr_ptr <= wr_ptr + (ADDR_W + 1)'(bank_write_count);
+      fetch_ptr <= fetch_ptr + (ADDR_W + 1)'(read_count);
+      in_flight <= read_count;
+      flight_odd <= fetch_ptr[0];
+    end
+  end
+
+  // output buffer, a ring of six entries filled from the banks or the bypass
+  logic [1:0] fill_count;
+  logic [1:0][WIDTH-1:0] fill_data;
+
+  function automatic logic [2:0] ring_add(input logic [2:0] index, input logic [1:0] step);
+    logic [3:0] sum;
+    sum = 4'(index) + 4'(step);
+    return (sum >= 4'(SLOTS)) ? 3'(sum - 4'(SLOTS)) : sum[2:0];
+  endfunction
+
+  assign fill_count = (in_flight != '0) ? in_flight : bypass_count;
+  assign fill_data[0] = (in_flight != '0) ? bank_rd_data[flight_odd] : packed_data[0];
+  assign fill_data[1] = (in_flight != '0) ? bank_rd_data[!flight_odd] : packed_data[1];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      slot_count <= '0;
+      slot_rd <= '0;
+      slot_wr <= '0;
+    end else begin
+      slot_count <= slot_count + 3'(fill_count) - 3'(pop_count);
+      slot_wr <= ring_add(slot_wr, fill_count);
+      slot_rd <= ring_add(slot_rd, pop_count);
+    end
+  end
+
+  logic [2:0] slot_wr_next;
+
+  assign slot_wr_next = ring_add(slot_wr, 2'd1);
+
+  always_ff @(posedge clk) begin
+    for (int i = 0; i < SLOTS; i++) begin
+      if (fill_count != '0 && slot_wr == 3'(i)) slot[i] <= fill_data[0];
+      if (fill_count == 2'd2 && slot_wr_next == 3'(i)) slot[i] <= fill_data[1];
+    end
+  end
+
+  // the first four entries, for the arbiter's look at whole TLPs
+  always_comb begin
+    for (int h = 0; h < 4; h++) begin
+      logic [2:0] index;
+      index = ring_add(slot_rd, 2'(h & 1));
+      if (h >= 2) index = ring_add(index, 2'd2);
+      head_data[h] = slot[index];
+      head_valid[h] = slot_count > 3'(h);
+    end
+  end
+
+  assign held = slot_count;
+  assign bank_idle = bank_count == '0 && in_flight == '0;
+  assign empty = bank_idle && slot_count == '0;
+
+endmodule
