@@ -6,4 +6,5 @@ rtl/pkg/nk_pkg.sv
 +incdir+dv/tb
 +incdir+dv/unit/egress_q
 dv/unit/egress_q/egq_tb_pkg.sv
+dv/unit/egress_q/egq_wide_bench.sv
 dv/unit/egress_q/tb.sv

@@ -1,7 +1,11 @@
 // Unit testbench of the egress queues with TX framing, one TX port at a time
-module tb;
+module tb #(
+    parameter bit X16_EN = 1'b0
+);
   import nk_pkg::*;
   import egq_tb_pkg::*;
+
+  localparam int unsigned LANES = X16_EN ? 2 : 1;
 
   localparam int unsigned WATCHDOG_CYCLES = 200000;
   localparam int unsigned RESET_CYCLES = 8;
@@ -810,6 +814,8 @@ module tb;
     next_tag = '0;
 
     rst_n = 1'b0;
+    // the x16 bench below runs the test on its own ports, these stay in reset
+    if (X16_EN) wait (1'b0);
     wait_cycles(RESET_CYCLES);
     @(negedge clk);
     rst_n = 1'b1;
@@ -833,6 +839,14 @@ module tb;
              next_seq[K_LC], cut_count);
     nk_report::finish();
     $finish;
+  end
+
+  if (X16_EN) begin : g_x16
+    egq_wide_bench #(
+        .LANES(LANES)
+    ) u_bench (
+        .clk(clk)
+    );
   end
 
   task automatic init_port(virtual nk_qwr_if f, virtual nk_qwr_if c, virtual nk_qwr_if l,

@@ -1,0 +1,441 @@
+// Directed and random tests of the x16 egress queue testbench, included in egq_wide_bench
+
+function automatic void set_infinite(bit hdr, bit data);
+  hdr_inf  = {3{hdr}};
+  data_inf = {3{data}};
+endfunction
+
+// An idle port with credit: queue input to TX pins in the same number of cycles whichever
+// half a TLP arrives in, and no more than the x8 queues take.
+task automatic test_latency();
+  egq_tlp tlps[$];
+  int unsigned worst;
+  int unsigned best;
+  int unsigned payloads[4] = '{4, 12, 13, 100};
+  give_all(200, 4000);
+  wait_cycles(10);
+  for (int lane = 0; lane < LANES; lane++) begin
+    foreach (payloads[i]) begin
+      egq_tlp tlp;
+      tlp = new_tlp(K_FP, payloads[i]);
+      send(tlp, lane);
+      tlps.push_back(tlp);
+      wait_sent();
+      tlp = new_tlp(K_FC, payloads[i]);
+      send(tlp, lane);
+      tlps.push_back(tlp);
+      wait_sent();
+    end
+    tlps.push_back(new_tlp(K_NP, 0));
+    send(tlps[$], lane);
+    wait_sent();
+  end
+  tlps.push_back(new_tlp(K_LC, 2));
+  send(tlps[$]);
+  wait_sent();
+  tlps.push_back(new_tlp(K_LP, 1));
+  send(tlps[$]);
+  wait_sent();
+  worst = 0;
+  best = '1;
+  foreach (tlps[i]) begin
+    int unsigned latency;
+    expect_latency(tlps[i], LATENCY_BUDGET);
+    if (first_sop_cycle.exists(tlps[i].id)) begin
+      latency = first_sop_cycle[tlps[i].id] - tlps[i].write_cycle;
+      if (latency > worst) worst = latency;
+      if (latency < best) best = latency;
+    end
+  end
+  $display("TARGET egq_x16_input_to_tx_pins_cycles %0d %0d %s", worst, LATENCY_BUDGET,
+           worst <= LATENCY_BUDGET ? "PASS" : "MISS");
+  $display("TARGET egq_x16_latency_spread_cycles %0d 0 %s", worst - best,
+           worst == best ? "PASS" : "MISS");
+endtask
+
+// A write that arrives in the high half and leaves in the low half needs its second half in
+// the beat of its first. Credit is given at every cycle of its arrival, so the start falls at
+// each point of the tail, and behind a long TLP on the port it starts wherever that one ends.
+task automatic test_cut_through();
+  int unsigned lengths[4] = '{13, 29, 44, 140};
+  give(1, 100, 0);
+  wait_cycles(10);
+  for (int lane = 0; lane < LANES; lane++) begin
+    foreach (lengths[i]) begin
+      for (int delay = 0; delay < 8; delay++) begin
+        egq_tlp tlp;
+        tlp = new_tlp((delay % 2) ? K_FC : K_FP, lengths[i]);
+        send(tlp, lane);
+        wait_written(tlp);
+        wait_cycles(delay);
+        give(kind_cr_type(tlp.kind), 1, credits_of(tlp.payload_dw));
+        wait_sent();
+      end
+    end
+  end
+
+  // behind a TLP on the port, ending in either half
+  give_all(200, 4000);
+  for (int i = 0; i < 200; i++) begin
+    egq_tlp tlp;
+    tlp = new_tlp($urandom_range(1) ? K_FP : K_FC, $urandom_range(1, 160));
+    send(tlp, $urandom_range(1) ? 1 : -1);
+  end
+  wait_sent();
+endtask
+
+// single-half writes and completions offered at two per beat leave at two per beat
+task automatic measure_two_starts(kind_e kind, string name);
+  int unsigned count;
+  int unsigned first_cycle;
+  int unsigned last_cycle;
+  real rate;
+  egq_tlp tlps[$];
+  count = 2000;
+  idle_percent = 0;
+  for (int i = 0; i < count; i++) begin
+    tlps.push_back(new_tlp(kind, 8));
+    send(tlps[$]);
+  end
+  wait_sent();
+  first_cycle = first_sop_cycle[tlps[0].id];
+  last_cycle = first_sop_cycle[tlps[$].id];
+  rate = real'(count) / (2.0 * real'(last_cycle - first_cycle + 1));
+  $display("TARGET %s %0.4f 0.99 %s", name, rate, rate >= 0.99 ? "PASS" : "MISS");
+endtask
+
+task automatic test_two_starts();
+  set_infinite(1'b1, 1'b1);
+  wait_cycles(10);
+  measure_two_starts(K_FP, "egq_x16_two_starts_fp_rate");
+  measure_two_starts(K_FC, "egq_x16_two_starts_fc_rate");
+endtask
+
+// Single-half TLPs of two kinds at a time, with infinite credit: every pair of queues that
+// may start together is seen starting in one beat, in either order, and NP, LP and LC never
+// start twice in one beat.
+task automatic test_pairs();
+  kind_e kinds[5] = '{K_FP, K_LP, K_NP, K_FC, K_LC};
+  set_infinite(1'b1, 1'b1);
+  idle_percent = 0;
+  wait_cycles(10);
+  foreach (kinds[a]) begin
+    for (int b = a; b < 5; b++) begin
+      for (int i = 0; i < 200; i++) begin
+        kind_e kind;
+        // a long write now and then holds the port, so that heads of both kinds wait together
+        if (i % 16 == 0) send(new_tlp(K_FP, 100));
+        kind = $urandom_range(1) ? kinds[a] : kinds[b];
+        send(new_tlp(kind, kind == K_LP ? 2 : 8));
+        if (i % 16 == 15) wait_sent();
+      end
+      wait_sent();
+    end
+  end
+  foreach (kinds[a]) begin
+    for (int b = a; b < 5; b++) begin
+      int unsigned seen;
+      bit allowed;
+      seen = pair_seen[kinds[a]][kinds[b]] + ((a == b) ? 0 : pair_seen[kinds[b]][kinds[a]]);
+      allowed = !(a == b && (kinds[a] == K_NP || kinds[a] == K_LP || kinds[a] == K_LC));
+      if (allowed && seen == 0)
+        nk_report::error("tb", $sformatf("%s and %s never started in one beat", kinds[a].name(),
+                                         kinds[b].name()));
+      if (!allowed && seen != 0)
+        nk_report::error("tb", $sformatf("%s started twice in one beat", kinds[a].name()));
+    end
+  end
+endtask
+
+// TX credit for exactly one of two TLPs sends only the first, by header and by data
+task automatic test_credit_one();
+  egq_tlp a;
+  egq_tlp b;
+  egq_tlp c;
+  egq_tlp d;
+  give(1, 20, 0);
+  wait_cycles(10);
+
+  a = new_tlp(K_FP, 8);
+  b = new_tlp(K_FP, 8);
+  send(a, 0);
+  send(b, 1);
+  wait_written(b);
+  wait_cycles(20);
+  expect_none_sent("there was no posted credit");
+  give(0, 1, 4);
+  wait_cycles(20);
+  if (!first_sop_cycle.exists(a.id) || first_sop_cycle.exists(b.id))
+    nk_report::error("tb", "one header credit did not send exactly the first of two writes");
+  give(0, 1, 0);
+  wait_sent();
+
+  c = new_tlp(K_FP, 8);
+  d = new_tlp(K_FP, 8);
+  send(c, 0);
+  send(d, 1);
+  wait_written(d);
+  wait_cycles(5);
+  give(0, 2, 2);
+  wait_cycles(20);
+  if (!first_sop_cycle.exists(c.id) || first_sop_cycle.exists(d.id))
+    nk_report::error("tb", "data credit for one write did not send exactly the first of two");
+  give(0, 0, 2);
+  wait_sent();
+  if (avail_hdr[0] != 0 || avail_data[0] != 0)
+    nk_report::error("tb", $sformatf("posted credits left %0d/%0d, expected none", avail_hdr[0],
+                                     avail_data[0]));
+
+  // completions, header credit for one
+  a = new_tlp(K_FC, 3);
+  b = new_tlp(K_FC, 3);
+  send(a, 0);
+  send(b, 1);
+  wait_written(b);
+  wait_cycles(10);
+  give(2, 1, 10);
+  wait_cycles(20);
+  if (!first_sop_cycle.exists(a.id) || first_sop_cycle.exists(b.id))
+    nk_report::error("tb", "one header credit did not send exactly the first of two completions");
+  give(2, 1, 10);
+  wait_sent();
+endtask
+
+// Stamps from both halves of one beat: an entry in the high half waits for the posted write
+// in the low half, and goes out in a later beat than that write even when both are eligible
+// at once. Two reads of one beat leave in two beats.
+task automatic test_stamps();
+  egq_tlp fp_a;
+  egq_tlp np_a;
+  egq_tlp fp_b;
+  egq_tlp fc_b;
+  egq_tlp fp_c;
+  egq_tlp lc_c;
+  egq_tlp lp_c;
+  egq_tlp np_d;
+  egq_tlp np_e;
+  give(1, 40, 0);
+  give(2, 40, 400);
+  wait_cycles(10);
+
+  fp_a = new_tlp(K_FP, 8);
+  np_a = new_tlp(K_NP, 0);
+  send(fp_a, 0);
+  send(np_a, 1);
+  fp_b = new_tlp(K_FP, 40);
+  fc_b = new_tlp(K_FC, 8);
+  send(fp_b, 0);
+  send(fc_b);
+  wait_written(fc_b);
+  fp_c = new_tlp(K_FP, 4);
+  send(fp_c, 1);
+  wait_written(fp_c);
+  wait_cycles(40);
+  expect_none_sent("the posted writes ahead had no credit");
+  give(0, 40, 400);
+  wait_sent();
+  expect_before(fp_a, np_a);
+  expect_before(fp_b, fc_b);
+
+  // bridge-made entries written in the cycle of a high-half write wait for it
+  fp_c = new_tlp(K_FP, 4);
+  lc_c = new_tlp(K_LC, 1);
+  lp_c = new_tlp(K_LP, 1);
+  give(0, 0, 0);
+  send(fp_c, 1);
+  send(lc_c);
+  send(lp_c);
+  wait_sent();
+
+  // both eligible at once: the high-half read still waits a beat for the low-half write
+  fp_a = new_tlp(K_FP, 8);
+  np_a = new_tlp(K_NP, 0);
+  send(fp_a, 0);
+  send(np_a, 1);
+  wait_sent();
+  expect_before(fp_a, np_a);
+
+  // two reads in one beat
+  np_d = new_tlp(K_NP, 0);
+  np_e = new_tlp(K_NP, 0);
+  send(np_d, 0);
+  send(np_e, 1);
+  wait_sent();
+  expect_before(np_d, np_e);
+endtask
+
+// A TLP flushed on containment never reaches TX and gives back its RX credits as if it had
+// left.
+function automatic void flushed(egq_tlp tlp);
+  expected.delete(tlp.id);
+  foreach (order[tlp.kind][i]) begin
+    if (order[tlp.kind][i] == tlp) begin
+      order[tlp.kind].delete(i);
+      break;
+    end
+  end
+  foreach (written_order[tlp.kind][i]) begin
+    if (written_order[tlp.kind][i] == tlp) begin
+      written_order[tlp.kind].delete(i);
+      break;
+    end
+  end
+  sent_count--;
+  case (tlp.kind)
+    K_LP: lp_seen++;
+    K_FP: begin
+      fp_seen++;
+      if (tlp.tracked) exp_trk++;
+      else exp_p_hdr++;
+      exp_p_data += credits_of(tlp.payload_dw);
+    end
+    K_NP: exp_np_hdr++;
+    K_FC: begin
+      fc_seen++;
+      exp_cpl_hdr++;
+      exp_cpl_data += credits_of(tlp.payload_dw);
+    end
+    default: ;
+  endcase
+endfunction
+
+task automatic check_drop_reports(egq_tlp reported[$]);
+  side_e peer;
+  peer = side_e'(side == 0 ? SIDE_C : SIDE_H);
+  if (drop_events.size() != reported.size())
+    nk_report::error("tb", $sformatf("%0d containment reports, expected %0d", drop_events.size(),
+                                     reported.size()));
+  foreach (reported[i]) begin
+    bit found;
+    logic [HDR_W-1:0] hdr;
+    found = 1'b0;
+    hdr = reported[i].beats[0][HDR_W-1:0];
+    foreach (drop_events[j]) begin
+      if (!found && drop_events[j].hdr === hdr) begin
+        found = 1'b1;
+        if (drop_events[j].etype != ERR_CONTAINED_DROP || drop_events[j].side != peer)
+          nk_report::error("tb", $sformatf("%h reported as %s on side %0d", reported[i].id,
+                                           drop_events[j].etype.name(), drop_events[j].side));
+        if (drop_events[j].pfx_valid !== reported[i].pfx.present || drop_events[j].pfx !==
+            (reported[i].pfx.present ? pfx_dword(reported[i].pfx) : PFX_W'(0)))
+          nk_report::error("tb", $sformatf("%h reported with another prefix", reported[i].id));
+        drop_events.delete(j);
+      end
+    end
+    if (!found) nk_report::error("tb", $sformatf("%h dropped without a report", reported[i].id));
+  end
+  drop_events.delete();
+endtask
+
+// Containment while a multi-half TLP is on TX, started in either half of the beat: it leaves
+// whole, everything else toward the side is dropped and reported, reads are refused, and the
+// RX credits come back.
+task automatic test_containment();
+  egq_tlp sent[$];
+  egq_tlp reported[$];
+  int unsigned contain_cycle;
+  expect_drop_events = 1'b1;
+  give_all(400, 8000);
+  wait_cycles(10);
+  for (int round = 0; round < 8; round++) begin
+    int unsigned wanted_half;
+    int unsigned refused_before;
+    int unsigned flushed_count;
+    int unsigned reads_flushed;
+    sent.delete();
+    reported.delete();
+    wanted_half = round % 2;
+    for (int i = 0; i < 30; i++) begin
+      kind_e kind;
+      int unsigned pick;
+      pick = $urandom_range(9);
+      kind = pick < 6 ? K_FP : pick < 8 ? K_FC : K_NP;
+      sent.push_back(new_tlp(kind, $urandom_range(13, 90), 1'b0, kind == K_FP && pick == 0));
+      send(sent[$], $urandom_range(1) ? int'($urandom_range(1)) : -1);
+    end
+    // contain as a multi-half TLP starts on the pins in the wanted half
+    do @(posedge clk);
+    while (!(tx_valid[side][wanted_half] && tx_sop[side][wanted_half] &&
+             !tx_eop[side][wanted_half] && (wanted_half == 1 || !tx_eop[side][1])));
+    @(negedge clk);
+    contained[side] = 1'b1;
+    contain_cycle = cycle;
+    refused_before = refused_hdr.size();
+    while (ingress.size() > 0 || stream_tlp != null) @(posedge clk);
+    wait_cycles(20);
+    while (flush_busy[side]) @(posedge clk);
+    wait_cycles(10);
+    flushed_count = 0;
+    reads_flushed = 0;
+    foreach (sent[i]) begin
+      if (first_sop_cycle.exists(sent[i].id)) begin
+        if (first_sop_cycle[sent[i].id] > contain_cycle + LATENCY_BUDGET)
+          nk_report::error("tb", $sformatf("%h started on TX while contained", sent[i].id));
+      end else begin
+        flushed(sent[i]);
+        flushed_count++;
+        if (sent[i].kind == K_NP) reads_flushed++;
+        if (sent[i].kind != K_FC) reported.push_back(sent[i]);
+      end
+    end
+    if (current != null) nk_report::error("tb", "the TLP on TX at containment did not end");
+    $display("containment round %0d in half %0d: %0d of %0d TLPs flushed, %0d reads refused",
+             round, wanted_half, flushed_count, sent.size(), refused_hdr.size() - refused_before);
+    if (refused_hdr.size() - refused_before != reads_flushed)
+      nk_report::error("tb", $sformatf("%0d reads refused, expected %0d",
+                                       refused_hdr.size() - refused_before, reads_flushed));
+    check_drop_reports(reported);
+    contained[side] = 1'b0;
+    wait_cycles(5);
+    if (p_hdr_cr != P_HDR || p_data_cr != P_DATA || np_hdr_cr != NP_HDR ||
+        cpl_hdr_cr != CPL_HDR || cpl_data_cr != CPL_DATA)
+      nk_report::error("tb", $sformatf("round %0d: RX credits not all back", round));
+  end
+endtask
+
+// random traffic on every queue, random alignment and idle halves, random credits and tags
+task automatic test_random();
+  int unsigned count;
+  if (!$value$plusargs("count=%d", count)) count = 1500;
+  return_credits = 1'b1;
+  return_delay_max = 30;
+  tag_random = 1'b1;
+  log_gap_percent = 20;
+  idle_percent = 25;
+  give(0, 8, 120);
+  give(1, 6, 0);
+  give(2, 8, 120);
+  for (int i = 0; i < count; i++) begin
+    kind_e kind;
+    int unsigned pick;
+    egq_tlp tlp;
+    pick = $urandom_range(99);
+    kind = pick < 40 ? K_FP : pick < 55 ? K_FC : pick < 70 ? K_NP : pick < 85 ? K_LC : K_LP;
+    case (kind)
+      K_FP:
+      tlp = new_tlp(kind, $urandom_range(3) == 0 ? 8 : $urandom_range(1, 128),
+                    $urandom_range(9) == 0, $urandom_range(4) == 0);
+      K_FC: tlp = new_tlp(kind, $urandom_range(3) == 0 ? 8 : $urandom_range(1, 128),
+                          $urandom_range(9) == 0);
+      K_LP: tlp = new_tlp(kind, side == 1 ? $urandom_range(1, 2) : $urandom_range(1, 64));
+      default: tlp = new_tlp(kind, $urandom_range(2));
+    endcase
+    send(tlp);
+    if ($urandom_range(3) == 0) wait_cycles($urandom_range(2));
+  end
+  wait_sent(200000);
+endtask
+
+task automatic run_test(string name);
+  case (name)
+    "latency": test_latency();
+    "cut_through": test_cut_through();
+    "two_starts": test_two_starts();
+    "pairs": test_pairs();
+    "credit_one": test_credit_one();
+    "stamps": test_stamps();
+    "containment": test_containment();
+    "random": test_random();
+    default: nk_report::fatal("tb", {"no x16 test ", name});
+  endcase
+endtask
