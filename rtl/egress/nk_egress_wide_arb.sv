@@ -62,6 +62,13 @@ module nk_egress_wide_arb
     return q == Q_FP || q == Q_FC;
   endfunction
 
+  function automatic int unsigned queue_index(input logic [NUM_QUEUES-1:0] onehot);
+    int unsigned index;
+    index = 0;
+    for (int q = 0; q < NUM_QUEUES; q++) if (onehot[q]) index = q;
+    return index;
+  endfunction
+
   // round robin state
   typedef struct packed {
     logic [NUM_CLASSES-1:0] class_mask;
@@ -333,10 +340,9 @@ module nk_egress_wide_arb
 
   assign dropping = (half_used[0] && half_drop[0]) || (half_used[1] && half_drop[1]);
 
-  // charges of the beat by type, and the data credits left for the next beat
+  // charges of the beat by type
   logic [NUM_CR_TYPES-1:0][1:0] charge_count;
   logic [NUM_CR_TYPES-1:0][SUM_W-1:0] charge_sum;
-  logic [NUM_CR_TYPES-1:0][CR_DATA_W:0] avail_next;
 
   always_comb begin
     charge_count = '0;
@@ -347,8 +353,43 @@ module nk_egress_wide_arb
         charge_sum[out_cr_type[h]] += SUM_W'(out_half[h].need);
       end
     end
+  end
+
+  // Data credits free in the next cycle. What each start, and each pair of starts of one type,
+  // would leave of the type's next count is formed before the grant is known, and the grant
+  // only selects, as in the x8 arbiter.
+  logic [NUM_QUEUES-1:0][1:0][CR_DATA_W:0] left_one;
+  logic [NUM_QUEUES-1:0][NUM_QUEUES-1:0][CR_DATA_W:0] left_pair;
+  logic [NUM_CR_TYPES-1:0][CR_DATA_W:0] avail_next;
+
+  always_comb begin
+    for (int q = 0; q < NUM_QUEUES; q++) begin
+      for (int p = 0; p < 2; p++) begin
+        left_one[q][p] = tx.data_next[queue_cr_type(q)] - {1'b0, head[q][p].need};
+      end
+    end
+    for (int x = 0; x < NUM_QUEUES; x++) begin
+      for (int q = 0; q < NUM_QUEUES; q++) begin
+        int unsigned position;
+        position = (q == x) ? 1 : 0;
+        left_pair[x][q] = left_one[x][0] - {1'b0, head[q][position].need};
+      end
+    end
     for (int t = 0; t < NUM_CR_TYPES; t++) begin
-      avail_next[t] = tx.data_next[t] - (CR_DATA_W + 1)'(charge_sum[t]);
+      logic [1:0] charged;
+      logic [CR_DATA_W:0] left;
+      for (int h = 0; h < 2; h++) begin
+        charged[h] = slot_start[h] && !slot_drop[h] && queue_cr_type(queue_index(slot_queue[h])) == 2'(t);
+      end
+      left = tx.data_next[t];
+      for (int x = 0; x < NUM_QUEUES; x++) begin
+        for (int q = 0; q < NUM_QUEUES; q++) begin
+          if (charged == 2'b11 && slot_queue[0][x] && slot_queue[1][q]) left = left_pair[x][q];
+        end
+        if (charged == 2'b01 && slot_queue[0][x]) left = left_one[x][0];
+        if (charged == 2'b10 && slot_queue[1][x]) left = left_one[x][slot_position[1]];
+      end
+      avail_next[t] = left;
     end
   end
 

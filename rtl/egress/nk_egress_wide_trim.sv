@@ -26,23 +26,23 @@ module nk_egress_wide_trim
     logic dropping;
   } trim_t;
 
-  function automatic trim_t advance(input trim_t state, input logic lane_valid,
+  function automatic trim_t advance(input trim_t earlier, input logic lane_valid,
                                     input logic lane_sop, input logic lane_eop,
                                     input logic [10:0] lane_payload_dw);
     trim_t next;
     logic [6:0] allowed;
     logic cut;
     allowed = tlp_beats(lane_payload_dw);
-    cut = (lane_sop ? (allowed == 7'd1) : (state.left == 7'd1)) && !lane_eop;
-    next = state;
+    cut = (lane_sop ? (allowed == 7'd1) : (earlier.left == 7'd1)) && !lane_eop;
+    next = earlier;
     if (lane_valid) begin
       if (lane_sop) begin
         next.left = allowed - 7'd1;
         next.need = data_credits(lane_payload_dw);
         next.dropping = cut;
       end else begin
-        next.left = state.left - 7'(!state.dropping);
-        next.dropping = (state.dropping || cut) && !lane_eop;
+        next.left = earlier.left - 7'(!earlier.dropping);
+        next.dropping = (earlier.dropping || cut) && !lane_eop;
       end
     end
     return next;

@@ -307,16 +307,25 @@ module egq_wide_bench
     np_pfx[l] = pfx_t'($urandom);
   endfunction
 
+  function automatic int unsigned halves_of(egq_tlp tlp);
+    return tlp.beats.size() + tlp.extra_beats.size();
+  endfunction
+
+  // halves past those the Length allows carry their own data and a full dword count
   function automatic void drive_half(int unsigned l, egq_tlp tlp, int unsigned k);
     bit last;
-    last = (k == tlp.beats.size() - 1);
+    logic [DATA_W-1:0] data;
+    logic [DW_CNT_W-1:0] dw_count;
+    last = (k == halves_of(tlp) - 1);
+    data = (k < tlp.beats.size()) ? tlp.beats[k] : tlp.extra_beats[k-tlp.beats.size()];
+    dw_count = (k < tlp.beats.size()) ? tlp.dw_counts[k] : DW_CNT_W'(BEAT_DW);
     case (tlp.kind)
       K_FP: begin
         fp_valid[l] = 1'b1;
         fp_sop[l] = (k == 0);
         fp_eop[l] = last;
-        fp_data[l] = tlp.beats[k];
-        fp_dw_count[l] = tlp.dw_counts[k];
+        fp_data[l] = data;
+        fp_dw_count[l] = dw_count;
         fp_payload_dw[l] = 11'(tlp.payload_dw);
         fp_bad[l] = last && tlp.bad;
         fp_tracked[l] = last && tlp.tracked;
@@ -327,8 +336,8 @@ module egq_wide_bench
         fc_valid[l] = 1'b1;
         fc_sop[l] = (k == 0);
         fc_eop[l] = last;
-        fc_data[l] = tlp.beats[k];
-        fc_dw_count[l] = tlp.dw_counts[k];
+        fc_data[l] = data;
+        fc_dw_count[l] = dw_count;
         fc_payload_dw[l] = 11'(tlp.payload_dw);
         fc_bad[l] = last && tlp.bad;
       end
@@ -358,7 +367,7 @@ module egq_wide_bench
       if (stream_tlp != null) begin
         drive_half(l, stream_tlp, stream_half);
         stream_half++;
-        if (stream_half == stream_tlp.beats.size()) stream_tlp = null;
+        if (stream_half == halves_of(stream_tlp)) stream_tlp = null;
       end
     end
   end
@@ -694,12 +703,37 @@ module egq_wide_bench
     seen_count++;
   endtask
 
+  // a TLP cut off by link down has left its queue, so its releases are still due
+  int unsigned cut_count;
+
+  task automatic cut_at_link_down();
+    case (current.kind)
+      K_FP: begin
+        if (current.tracked) exp_trk++;
+        else exp_p_hdr++;
+        exp_p_data += credits_of(current.payload_dw);
+      end
+      K_NP: exp_np_hdr++;
+      K_FC: begin
+        exp_cpl_hdr++;
+        exp_cpl_data += credits_of(current.payload_dw);
+      end
+      default: ;
+    endcase
+    cut_count++;
+    seen_count++;
+    current = null;
+  endtask
+
   task automatic watch_pins();
     int unsigned fp_beat;
     int unsigned lp_beat;
     int unsigned fc_beat;
     int unsigned starts;
     kind_e start_kind[2];
+    if (cycle > 1 && (tx_prefix_valid[side] & ~(tx_valid[side] & tx_sop[side])) !== '0)
+      nk_report::error("tb", "TX prefix valid off a first half");
+    if (rst_n && !link_up[side] && current != null) cut_at_link_down();
     if (!(rst_n && link_up[side])) return;
     fp_beat = fp_seen;
     lp_beat = lp_seen;

@@ -385,12 +385,113 @@ task automatic test_containment();
       nk_report::error("tb", $sformatf("%0d reads refused, expected %0d",
                                        refused_hdr.size() - refused_before, reads_flushed));
     check_drop_reports(reported);
+    @(negedge clk);
     contained[side] = 1'b0;
     wait_cycles(5);
     if (p_hdr_cr != P_HDR || p_data_cr != P_DATA || np_hdr_cr != NP_HDR ||
         cpl_hdr_cr != CPL_HDR || cpl_data_cr != CPL_DATA)
       nk_report::error("tb", $sformatf("round %0d: RX credits not all back", round));
   end
+endtask
+
+// Link down in the middle of a TLP on TX cuts it off, and nothing leaves after the link comes
+// back until the controller grants credit again.
+task automatic test_link_down();
+  egq_tlp cut;
+  egq_tlp after[$];
+  give_all(100, 3000);
+  wait_cycles(10);
+  for (int lane = 0; lane < LANES; lane++) begin
+    int unsigned seen_before;
+    cut = new_tlp(K_FP, 400);
+    send(cut, lane);
+    while (current != cut) @(posedge clk);
+    wait_cycles(3 + lane);
+    @(negedge clk);
+    link_up[side] = 1'b0;
+    wait_cycles(20);
+    @(negedge clk);
+    link_up[side] = 1'b1;
+    seen_before = seen_count;
+    after.delete();
+    for (int i = 0; i < 6; i++) after.push_back(new_tlp(i % 2 ? K_FC : K_FP, 8 + 30 * i));
+    foreach (after[i]) send(after[i], i % 2);
+    wait_cycles(30);
+    expect_none_sent("no credit had been granted since the link came up", seen_before);
+    give_all(50, 1000);
+    wait_sent();
+  end
+  if (cut_count != LANES) nk_report::error("tb", $sformatf("%0d TLPs cut off at link down", cut_count));
+endtask
+
+// Reads of a contained peer waiting here are dropped without an answer or a tag, two of them
+// written in one beat, and the port goes on serving everything else.
+task automatic test_containment_peer();
+  egq_tlp nps[$];
+  egq_tlp reported[$];
+  expect_drop_events = 1'b1;
+  tag_avail <= 1'b0;
+  give_all(40, 800);
+  wait_cycles(10);
+  for (int i = 0; i < 6; i++) begin
+    nps.push_back(new_tlp(K_NP, 0));
+    send(nps[$], i % 2);
+  end
+  wait_cycles(20);
+  @(negedge clk);
+  peer_contained[side] = 1'b1;
+  wait_cycles(2);
+  if (!peer_flush_busy[side]) nk_report::error("tb", "peer flush not busy with reads queued");
+  wait_cycles(10);
+  foreach (nps[i]) begin
+    if (nps[i].taken) nk_report::error("tb", $sformatf("%h took a tag", nps[i].id));
+    flushed(nps[i]);
+    reported.push_back(nps[i]);
+  end
+  for (int i = 0; i < 6; i++) send(new_tlp(i % 2 ? K_FC : K_FP, 10));
+  wait_sent();
+  if (peer_flush_busy[side]) nk_report::error("tb", "peer flush still busy");
+  if (refused_hdr.size() != 0) nk_report::error("tb", "a read of a contained peer was refused");
+  check_drop_reports(reported);
+  @(negedge clk);
+  peer_contained[side] = 1'b0;
+  tag_avail <= 1'b1;
+  send(new_tlp(K_NP, 0));
+  wait_sent();
+endtask
+
+// A TLP with more halves than its Length allows is closed and nullified at the last half the
+// Length allows, wherever it starts; its extra halves never reach TX. A shorter one is carried
+// as it is and nullified at its own last half.
+task automatic test_length_mismatch();
+  int unsigned keeps[4] = '{1, 2, 5, 9};
+  give_all(100, 3000);
+  wait_cycles(10);
+  for (int lane = 0; lane < LANES; lane++) begin
+    foreach (keeps[i]) begin
+      for (int kind_index = 0; kind_index < 2; kind_index++) begin
+        egq_tlp tlp;
+        tlp = new_tlp(kind_index ? K_FC : K_FP, 12 + 16 * 11);
+        tlp.payload_dw = (keeps[i] == 1) ? 8 : 12 + 16 * (keeps[i] - 1) - 3;
+        while (tlp.beats.size() > keeps[i]) begin
+          tlp.extra_beats.push_front(tlp.beats.pop_back());
+          void'(tlp.dw_counts.pop_back());
+        end
+        tlp.bad = 1'b1;
+        send(tlp, lane);
+      end
+    end
+    for (int i = 0; i < 2; i++) begin
+      egq_tlp tlp;
+      tlp = new_tlp(i ? K_FC : K_FP, 200, 1'b1);
+      while (tlp.beats.size() > 3) begin
+        void'(tlp.beats.pop_back());
+        void'(tlp.dw_counts.pop_back());
+      end
+      send(tlp, lane);
+    end
+  end
+  wait_sent();
 endtask
 
 // random traffic on every queue, random alignment and idle halves, random credits and tags
@@ -436,6 +537,9 @@ task automatic run_test(string name);
     "stamps": test_stamps();
     "containment": test_containment();
     "random": test_random();
+    "link_down": test_link_down();
+    "containment_peer": test_containment_peer();
+    "length_mismatch": test_length_mismatch();
     default: nk_report::fatal("tb", {"no x16 test ", name});
   endcase
 endtask
