@@ -74,10 +74,10 @@ module nk_egress_half_q #(
   logic [1:0] bank_wr_en;
   logic [1:0][ADDR_W-2:0] bank_wr_addr;
   logic [1:0][WIDTH-1:0] bank_wr_data;
-  logic [ADDR_W:0] wr_next;
+  logic [ADDR_W-1:0] wr_next;
   logic [1:0][WIDTH-1:0] bank_source;
 
-  assign wr_next = wr_ptr + 1'b1;
+  assign wr_next = wr_ptr[ADDR_W-1:0] + 1'b1;
   // the halves that go to the banks are the last bank_write_count of the push
   assign bank_source[0] = (bypass_count == 2'd1) ? packed_data[1] : packed_data[0];
   assign bank_source[1] = packed_data[1];
@@ -102,9 +102,9 @@ module nk_egress_half_q #(
   logic [1:0] bank_rd_en;
   logic [1:0][ADDR_W-2:0] bank_rd_addr;
   logic [1:0][WIDTH-1:0] bank_rd_data;
-  logic [ADDR_W:0] fetch_next;
+  logic [ADDR_W-1:0] fetch_next;
 
-  assign fetch_next = fetch_ptr + 1'b1;
+  assign fetch_next = fetch_ptr[ADDR_W-1:0] + 1'b1;
 
   always_comb begin
     bank_rd_en = '0;

@@ -75,7 +75,6 @@ module nk_egress_wide
   logic [1:0] half_used;
   logic [1:0][NUM_QUEUES-1:0] half_queue;
   logic [1:0] half_position;
-  logic [1:0] half_drop;
   logic dropping;
 
   // starts of each queue's TLPs this beat, sent or dropped
@@ -133,11 +132,14 @@ module nk_egress_wide
   end
 
   // eop halves written and popped, for the whole-TLP test below
-  function automatic logic [1:0] eops_popped(input int unsigned q, input beat_t [1:0] halves);
+  function automatic logic [1:0] eops_popped(input logic [NUM_QUEUES-1:0] queue,
+                                             input beat_t [1:0] halves);
     logic [1:0] count;
     count = '0;
     for (int h = 0; h < 2; h++) begin
-      if (half_used[h] && half_queue[h][q] && halves[half_position[h]].eop) count += 2'd1;
+      if (half_used[h] && (half_queue[h] & queue) != '0 && halves[half_position[h]].eop) begin
+        count += 2'd1;
+      end
     end
     return count;
   endfunction
@@ -233,7 +235,7 @@ module nk_egress_wide
     end else begin
       fp_eops_in <= fp_eops_in + count_t'(fp_write[0] && fp_half[0].eop) +
           count_t'(fp_write[1] && fp_half[1].eop);
-      fp_eops_out <= fp_eops_out + count_t'(eops_popped(Q_FP, fp_heads[1:0]));
+      fp_eops_out <= fp_eops_out + count_t'(eops_popped(NUM_QUEUES'(1 << Q_FP), fp_heads[1:0]));
     end
   end
 
@@ -297,7 +299,7 @@ module nk_egress_wide
     end else begin
       fc_eops_in <= fc_eops_in + count_t'(fc_write[0] && fc_half[0].eop) +
           count_t'(fc_write[1] && fc_half[1].eop);
-      fc_eops_out <= fc_eops_out + count_t'(eops_popped(Q_FC, fc_heads[1:0]));
+      fc_eops_out <= fc_eops_out + count_t'(eops_popped(NUM_QUEUES'(1 << Q_FC), fc_heads[1:0]));
     end
   end
 
@@ -421,7 +423,7 @@ module nk_egress_wide
         halves <= halves + COUNT_W'(msg_take || log_take) - COUNT_W'(pop_count[Q_LP]);
         tlps <= tlps + $bits(tlps)'(lp_wr_sop) - $bits(tlps)'(start_count[Q_LP]);
         lp_eops_in <= lp_eops_in + count_t'(msg_take || (log_take && lp_log.eop[0]));
-        lp_eops_out <= lp_eops_out + count_t'(eops_popped(Q_LP, lp_heads[1:0]));
+        lp_eops_out <= lp_eops_out + count_t'(eops_popped(NUM_QUEUES'(1 << Q_LP), lp_heads[1:0]));
       end
     end
 
@@ -732,7 +734,10 @@ module nk_egress_wide
       .half_used(half_used),
       .half_queue(half_queue),
       .half_position(half_position),
-      .half_drop(half_drop),
+      /* verilator lint_off PINCONNECTEMPTY */
+      // the checker reads it in the arbiter
+      .half_drop(),
+      /* verilator lint_on PINCONNECTEMPTY */
       .dropping(dropping),
       .tx(tx)
   );
@@ -838,6 +843,16 @@ module nk_egress_wide
       lp_drop_msg <= drop_started[Q_LP] && head[Q_LP][0].tracked;
     end
   end
+
+  // Only the first entry of NP, LP and LC can start in a beat, and NP shows the arbiter only
+  // its first header.
+  /* verilator lint_off UNUSEDSIGNAL */
+  /* slang lint_off unused-but-set-variable */
+  logic unused_second;
+  assign unused_second = lp_reached[1] ^ np_reached[1] ^ lc_reached[1] ^ (^np_heads[3:1]) ^
+      (^np_valid[3:1]) ^ lp_empty_flops;
+  /* slang lint_on unused-but-set-variable */
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // work left for the containment of this side, and of the peer
   always_ff @(posedge clk) begin

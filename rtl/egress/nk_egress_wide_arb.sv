@@ -125,15 +125,14 @@ module nk_egress_wide_arb
 
   // head flags gathered by queue
   logic [NUM_QUEUES-1:0] low_ready;
-  logic [1:0][NUM_QUEUES-1:0] head_eop;
+  logic [NUM_QUEUES-1:0] head_eop;
   logic current_eop;
 
   always_comb begin
     current_eop = 1'b0;
     for (int q = 0; q < NUM_QUEUES; q++) begin
       low_ready[q] = can_start[q][0][0];
-      head_eop[0][q] = head[q][0].eop;
-      head_eop[1][q] = head[q][1].eop;
+      head_eop[q] = head[q][0].eop;
       current_eop |= current[q] && head[q][0].eop;
     end
   end
@@ -254,7 +253,7 @@ module nk_egress_wide_arb
         slot_start[0] = 1'b1;
         slot_queue[0] = first;
         slot_drop[0] = half_drop[0];
-        if ((first & head_eop[0]) == '0) begin
+        if ((first & head_eop) == '0) begin
           half_used[1] = 1'b1;
           half_queue[1] = first;
           half_position[1] = 1'b1;

@@ -275,7 +275,7 @@ bind nk_egress_wide nk_egress_wide_chk u_chk (
     .half_used(half_used),
     .half_queue(half_queue),
     .half_position(half_position),
-    .half_drop(half_drop),
+    .half_drop(u_arb.half_drop),
     .head_valid(head_valid),
     .head(head),
     .start_count(start_count),
