@@ -403,6 +403,239 @@ H TX's NP for a tag, the waiting read is dropped by ``u_egq_h`` under ``peer_con
 and gives its NP credit back to C RX. It never reaches the host, so its tag 5 cannot
 answer a new chassis read after the link returns.
 
+x16 build
+---------
+
+In the x16 build a beat has two 512-bit halves, and each port has one ``nk_egress_wide`` and
+one ``nk_tx_frame_wide`` in place of ``nk_egress_q`` and ``nk_tx_frame``. The top picks the
+pair by ``X16_EN``. The 512-bit modules are left exactly as they are, so the default build
+keeps its timing and its cycle behaviour, and the checkers and proof twins that bind to
+their internals keep working. Both wide modules take ``LANES`` (2), and ``nk_tx_if`` takes
+it too.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 72
+
+   * - Module
+     - Job
+   * - ``nk_egress_wide``
+     - the five queues with two halves in and out per cycle, the lane stamps, the start
+       test of each head, containment and the RX credit release at two TLPs per beat
+   * - ``nk_egress_wide_trim``
+     - ``nk_egress_trim`` applied to the low and then the high half of a beat
+   * - ``nk_egress_half_q``
+     - a queue of halves in two 1R1W banks (even and odd half address) with a six-entry
+       output buffer and bypass (FP, FC, NP, and LP on H TX)
+   * - ``nk_egress_wide_stamps``
+     - ordering stamps with two pushes and up to two pops per cycle
+   * - ``nk_egress_wide_arb``
+     - two starts per beat, the joint credit check and the output register
+   * - ``nk_tx_frame_wide``
+     - TX credits with two charges and two restores per beat, per-half pins
+
+Ports
+~~~~~
+
+The wide modules keep the port names of the 512-bit ones. These differ:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 74
+
+   * - Port
+     - x16 build
+   * - ``fp``, ``fc``
+     - ``nk_qwr_if`` with two lanes, lane 0 the low half
+   * - ``np``
+     - ``nk_npwr_if`` with two lanes, up to two reads per cycle, lane 0 first
+   * - ``lp_log``, ``lp_msg``
+     - one-lane ``nk_qwr_if``, one half per cycle
+   * - ``tx``
+     - ``nk_tx_if`` with ``LANES = 2``
+   * - ``trk_fp_left``
+     - ``[1:0]``, one bit per TX half in which a tracked write's last half left FP
+   * - ``err``
+     - ``err_event_t [1:0]``, one report per TX half, low half first
+   * - ``cr_rel``
+     - unchanged type; ``p_hdr`` and ``cpl_hdr`` count up to two TLPs per cycle
+   * - ``tx_valid``, ``tx_sop``, ``tx_eop``, ``tx_nullify``, ``tx_prefix_valid``
+     - ``[1:0]``, one per half
+   * - ``tx_data``, ``tx_dw_count``, ``tx_prefix``
+     - 1,024, 10 and 64 bits, the low half in the low bits
+
+Half queues
+~~~~~~~~~~~
+
+FP and FC hold 256 halves, and LP on H TX 256, each in two banks of 128 words of 512 bits
+(plus the need, flags and, in FP, the prefix). Consecutive halves go to alternate banks, so
+any two halves written or read in a cycle fall in different banks, whatever the alignment. A
+TLP keeps its layout: its first half carries the header, and TX places whole queue halves
+into output halves. NP holds 64 headers in two banks of 32, LC stays a four-entry FIFO, and
+C TX's LP stays four one-half messages in flops.
+
+``nk_egress_half_q`` works like the x8 RAM queue with every count doubled. A push into an
+empty queue goes straight into the six-entry output buffer and is at the head in the next
+cycle. When the buffer would be full without a pop, the push goes to the banks, and so does
+every later push until the banks have drained, so a half only goes to the banks with six
+halves ahead of it. Those six leave in three beats at the most, which is as long as the
+banks take to bring it to the head (write in n, read in n + 1, at the head in n + 3). The
+arbiter sees the first two halves of every queue, and the start test below looks at four.
+
+Starting a TLP
+~~~~~~~~~~~~~~
+
+RX can deliver a TLP starting in the high half, whose second half then comes a beat later,
+while TX may want to start it in the low half, where its first two halves leave together. So
+a head may start only if the halves it needs in this beat are at the head already: two for a
+TLP of two or more halves starting in the low half, one otherwise. Later halves must also
+keep up, and that holds in three cases: the TLP is one half long; the queue's banks are idle,
+so every later half comes through the bypass a cycle after it is written, which is no later
+than the first beat's halves show; or the TLP is written whole and its first four halves or
+its last half are at the head, from where the banks keep up at two halves per cycle. A TLP
+that went partly into the banks and is still arriving waits until its last half is in.
+
+For example, a 9-half write arrives starting in the high half of cycle 20, into an idle port
+with credit. In cycle 21 only its first half is at the head, so it cannot start in the low
+half. It starts in the high half of that beat and leaves the low half idle, and every later
+half reaches the head one cycle before it is due. The same write arriving in the low half
+starts in the low half of cycle 21. Either way the first half is on the pins in cycle 23,
+three cycles after the queue input, as in the 512-bit build. ``egress_q/x16_latency``
+measures 3 cycles for every queue and both halves, so the x16 build needs no alignment cycle
+in the egress queues. If the same high-half write had to wait, behind another TLP on the
+port, it starts in the low half as soon as its second half is at the head.
+
+Arbitration
+~~~~~~~~~~~
+
+A TLP in progress takes the halves it still needs, beginning with the low half. Every half
+that is free because the TLP before it ended can take a start:
+
+* In a free beat the first winner is picked in round robin, as in the x8 arbiter, among the
+  heads that can start in either half. It goes into the low half, or into the high half when
+  it can only start there.
+* When the first winner or the TLP in progress ends in the low half, a second winner takes
+  the high half. Its candidates are the first TLP of every other queue and the next TLP of
+  the queue that ended, if that queue is FP or FC. NP, LP and LC start at most once per beat.
+  Behind a first winner of the same beat the round robin has already moved past it, and the
+  credit check covers both TLPs.
+
+The second pick is computed for each of the five possible first queues in parallel and then
+selected, so it is no longer a chain behind the first. One header credit check per type
+(``hdr_ok`` bit 0 for one, bit 1 for two) and one data credit check of the summed needs cover
+both TLPs of a beat when they are of one type. When credit covers only the first, only the
+first goes, and a candidate without credit is skipped as in the x8 arbiter.
+
+Eligibility comes from the stamp flags, which are registered from the read counts at the
+start of the beat. So an NP, FC, LC or LP entry that waits for a posted write granted in the
+low half of a beat goes out in the next beat at the earliest.
+
+Stamps
+~~~~~~
+
+The lanes of one beat come from one RX port in ingress order, so an NP or FC entry written
+from lane 1 is stamped with the FP writes of lane 0 and lane 1 of its beat, and one from lane
+0 with those of lane 0. LP and LC entries count every FP write of their cycle, and LC every
+FC write, as in the x8 queues. The read counts now move by up to two per cycle, so
+``nk_egress_wide_stamps`` tests whether a read count is at or past a stamp (the difference
+is below half the counter range) rather than equal to it, and keeps a sticky flag per entry
+as before. The step of the current cycle only selects among precomputed compares.
+
+TX framing
+~~~~~~~~~~
+
+``nk_tx_frame_wide`` keeps the same counters. ``charge`` counts up to two TLPs of a type and
+``charge_data`` sums their data credits. ``hdr_ok`` carries two bits per type, one header
+credit and two header credits left after the charges on ``nk_tx_if`` in the cycle, from
+registered compares of the count with 1 to 4. Up to two nullified TLPs per beat get their
+credits back. The arbiter forms what each start and each pair of starts of one type would
+leave of ``data_next`` before the grant is known, as in the x8 arbiter. On the pins each
+half has its own valid, sop, eop, dword count, nullify and prefix, and a TLP cut off by link
+down stays cut off in both halves.
+
+Containment and releases
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+The flush works as in the x8 queues, half by half: a flushed TLP holds its halves and leaves
+them idle on ``nk_tx_if``. Up to two TLPs leave FP and FC per beat, so ``cr_rel.p_hdr`` and
+``cr_rel.cpl_hdr`` can be 2, and the data credits of both are summed into the same
+release, at most 127 per cycle with the rest following. Reports of flushed writes and reads
+go out on ``err[0]`` for a TLP started in the low half and ``err[1]`` for the high half.
+
+Tests of the x16 build
+~~~~~~~~~~~~~~~~~~~~~~
+
+The unit testbench takes ``X16_EN``. With the x16 build named in ``tests.txt`` it runs
+``egq_wide_bench``, which drives FP, FC and NP as one ingress stream of halves with random
+alignment and idle halves between TLPs, and checks the pins half by half against its own
+record: data, dword counts, nullify and prefix per half, the halves of each TLP back to back,
+queue order, the order against posted writes counted from the start of the beat, the NP tag,
+the controller's credits and every release. ``nk_egress_wide_chk``,
+``nk_egress_half_q_chk`` and ``nk_tx_frame_wide_chk`` are bound in every run.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test
+     - What it checks
+   * - x16_latency, x16_latency_c
+     - queue input to the pins in 3 cycles for TLPs of one, two and more halves arriving in
+       either half, and the same for NP, LC and LP
+   * - x16_cut_through, x16_cut_through_c
+     - writes and completions of 2 to 10 halves arriving in either half get their credit
+       at each cycle of their arrival, then 200 more behind one another, a random share
+       starting in the high half
+   * - x16_two_starts
+     - 2,000 single-half writes and then completions offered at two per beat leave at two
+       per beat
+   * - x16_pairs, x16_pairs_c
+     - every pair of queues starts in one beat, and NP, LP and LC never twice
+   * - x16_credit_one
+     - two writes in one beat with header credit, then data credit, for one: only the first
+       leaves; the same for completions
+   * - x16_stamps, x16_stamps_c
+     - a read and a completion in the high half behind a write in the low half of their
+       beat, local entries written in the cycle of a high-half write, and two reads in one
+       beat
+   * - x16_containment, x16_containment_c
+     - containment as a multi-half TLP starts on the pins in the low or the high half: it
+       leaves whole, everything else is dropped and reported once, reads refused, credits
+       back (eight rounds)
+   * - x16_containment_peer
+     - reads written two per beat and dropped without an answer when the peer is contained
+   * - x16_link_down, x16_link_down_c
+     - link down in a TLP that started in either half
+   * - x16_length_mismatch, x16_length_mismatch_c
+     - overlong TLPs closed at the last half their Length allows, starting in either half
+   * - x16_random_a, _b, _c, x16_random_init, _init_c
+     - random traffic with random credits, tags, pauses and alignment, also from a random
+       start state of ``nk_egress_wide``
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 15 15 30
+
+   * - Figure
+     - Measured
+     - Limit
+     - Make target
+   * - queue input to TX pins, either half
+     - 3 cycles
+     - 3
+     - ``make test`` (``egress_q/x16_latency``)
+   * - single-half writes at two per beat
+     - 100%
+     - 99%
+     - ``make test`` (``egress_q/x16_two_starts``)
+   * - single-half completions at two per beat
+     - 100%
+     - 99%
+     - ``make test`` (``egress_q/x16_two_starts``)
+
+Not yet done for the x16 build: the top-level tests, the proof twins of the egress ordering
+proof (which bind to ``nk_egress_q``), lint and synthesis lint of a full x16 top, and layout.
+
 Checks and tests
 ----------------
 

@@ -42,8 +42,6 @@ module nk_egress_half_q #(
   logic [2:0] slot_wr;
   logic [SLOTS-1:0][WIDTH-1:0] slot;
 
-  assign bank_count = wr_ptr - fetch_ptr;
-
   // bypass what fits, the rest goes to the banks
   logic [2:0] free_slots;
   logic [1:0] bypass_count;
@@ -129,15 +127,34 @@ module nk_egress_half_q #(
     );
   end
 
+  // The bank count is kept in a register of its own and the pointers step by precomputed
+  // sums, because a count taken as the pointers' difference put a subtraction, the read
+  // decision and an addition in one path.
+  logic [ADDR_W:0] wr_plus_two;
+  logic [ADDR_W:0] fetch_plus_two;
+
+  assign wr_plus_two = wr_ptr + (ADDR_W + 1)'(2);
+  assign fetch_plus_two = fetch_ptr + (ADDR_W + 1)'(2);
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       wr_ptr <= '0;
       fetch_ptr <= '0;
+      bank_count <= '0;
       in_flight <= '0;
       flight_odd <= 1'b0;
     end else begin
-      wr_ptr <= wr_ptr + (ADDR_W + 1)'(bank_write_count);
-      fetch_ptr <= fetch_ptr + (ADDR_W + 1)'(read_count);
+      case (bank_write_count)
+        2'd1: wr_ptr <= wr_ptr + 1'b1;
+        2'd2: wr_ptr <= wr_plus_two;
+        default: ;
+      endcase
+      case (read_count)
+        2'd1: fetch_ptr <= fetch_ptr + 1'b1;
+        2'd2: fetch_ptr <= fetch_plus_two;
+        default: ;
+      endcase
+      bank_count <= bank_count + (ADDR_W + 1)'(bank_write_count) - (ADDR_W + 1)'(read_count);
       in_flight <= read_count;
       flight_odd <= fetch_ptr[0];
     end
@@ -186,7 +203,8 @@ module nk_egress_half_q #(
       logic [2:0] index;
       index = ring_add(slot_rd, 2'(h & 1));
       if (h >= 2) index = ring_add(index, 2'd2);
-      head_data[h] = slot[index];
+      head_data[h] = slot[0];
+      for (int i = 1; i < SLOTS; i++) if (index == 3'(i)) head_data[h] = slot[i];
       head_valid[h] = slot_count > 3'(h);
     end
   end

@@ -347,9 +347,11 @@ module nk_egress_wide_arb
     charge_count = '0;
     charge_sum = '0;
     for (int h = 0; h < 2; h++) begin
-      if (slot_start[h] && !slot_drop[h]) begin
-        charge_count[out_cr_type[h]] += 2'd1;
-        charge_sum[out_cr_type[h]] += SUM_W'(out_half[h].need);
+      for (int t = 0; t < NUM_CR_TYPES; t++) begin
+        if (slot_start[h] && !slot_drop[h] && out_cr_type[h] == 2'(t)) begin
+          charge_count[t] += 2'd1;
+          charge_sum[t] += SUM_W'(out_half[h].need);
+        end
       end
     end
   end
