@@ -17,7 +17,8 @@ module nk_egress_half_q #(
     output logic [3:0] head_valid,
     output logic [3:0][WIDTH-1:0] head_data,
     output logic [2:0] held,
-    output logic bank_idle,
+    output logic bypass_only,
+    output logic held_with_push_below_six,
     output logic empty
 );
 
@@ -210,7 +211,13 @@ module nk_egress_half_q #(
   end
 
   assign held = slot_count;
+  logic bank_idle;
+
   assign bank_idle = bank_count == '0 && in_flight == '0;
+
+  // no half in the banks, on its way out of them, or going into them in this cycle
+  assign bypass_only = bank_idle && bank_write_count == '0;
+  assign held_with_push_below_six = slot_count + 3'(push_count) < 3'(SLOTS);
   assign empty = bank_idle && slot_count == '0;
 
 endmodule

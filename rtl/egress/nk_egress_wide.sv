@@ -145,29 +145,32 @@ module nk_egress_wide
   endfunction
 
   // A TLP at position p of a half queue may start in output half h when the halves it needs in
-  // this beat are at the head and the rest can follow: a one-half TLP, a queue whose banks are
-  // idle (every later half arrives through the bypass a cycle after it was written, which the
-  // first beat's halves already cover), or a TLP written whole whose first four halves or last
-  // half are at the head (the banks then keep up at two halves per cycle).
+  // this beat are at the head and the rest can follow. That holds for a one-half TLP, and for
+  // a TLP written whole whose first four halves or last half are at the head, since the banks
+  // then keep up at two halves per cycle. It also holds while nothing is in the banks or goes
+  // into them in this cycle, because every later half then comes through the bypass a cycle
+  // after it is written and the buffer never fills again behind the TLP. A TLP starting in the
+  // high half behind another queue's TLP takes one half of its queue in the beat, so there
+  // the buffer must also keep a place free after this cycle's pushes.
   function automatic logic [1:0][1:0] half_q_start(input logic [3:0] valid,
                                                    input beat_t [3:0] halves,
                                                    input logic [2:0] held,
-                                                   input logic bank_idle,
+                                                   input logic bypass_only,
+                                                   input logic room_after_one,
                                                    input count_t done);
     logic [1:0][1:0] result;
     for (int p = 0; p < 2; p++) begin
       logic sop;
       logic single;
       logic end_seen;
-      logic follow;
+      logic whole;
       sop = valid[p] && halves[p].sop;
       single = halves[p].eop;
       end_seen = 1'b0;
       for (int k = p; k < 4; k++) end_seen |= valid[k] && halves[k].eop;
-      follow = single || bank_idle ||
-          (done > count_t'(p) && (held >= 3'(p + 4) || end_seen));
-      result[p][0] = sop && follow && (single ? valid[p] : valid[p+1]);
-      result[p][1] = sop && follow;
+      whole = done > count_t'(p) && (held >= 3'(p + 4) || end_seen);
+      result[p][0] = sop && (single ? valid[p] : valid[p+1]) && (single || bypass_only || whole);
+      result[p][1] = sop && (single || whole || (bypass_only && (p == 1 || room_after_one)));
     end
     return result;
   endfunction
@@ -180,7 +183,8 @@ module nk_egress_wide
   beat_t [3:0] fp_heads;
   logic [3:0] fp_valid;
   logic [2:0] fp_held;
-  logic fp_bank_idle;
+  logic fp_bypass_only;
+  logic fp_room;
   logic fp_empty;
   count_t fp_eops_in;
   count_t fp_eops_out;
@@ -220,7 +224,8 @@ module nk_egress_wide
       .head_valid(fp_valid),
       .head_data(fp_entry),
       .held(fp_held),
-      .bank_idle(fp_bank_idle),
+      .bypass_only(fp_bypass_only),
+      .held_with_push_below_six(fp_room),
       .empty(fp_empty)
   );
 
@@ -243,7 +248,7 @@ module nk_egress_wide
   assign head[Q_FP] = fp_heads[1:0];
   assign head_pfx[Q_FP] = {fp_entry[1].pfx, fp_entry[0].pfx};
   assign can_start[Q_FP] = half_q_start(
-      fp_valid, fp_heads, fp_held, fp_bank_idle, fp_eops_in - fp_eops_out
+      fp_valid, fp_heads, fp_held, fp_bypass_only, fp_room, fp_eops_in - fp_eops_out
   );
   assign eligible[Q_FP] = 2'b11;
 
@@ -253,7 +258,8 @@ module nk_egress_wide
   beat_t [3:0] fc_heads;
   logic [3:0] fc_valid;
   logic [2:0] fc_held;
-  logic fc_bank_idle;
+  logic fc_bypass_only;
+  logic fc_room;
   logic fc_empty;
   count_t fc_eops_in;
   count_t fc_eops_out;
@@ -288,7 +294,8 @@ module nk_egress_wide
       .head_valid(fc_valid),
       .head_data(fc_heads),
       .held(fc_held),
-      .bank_idle(fc_bank_idle),
+      .bypass_only(fc_bypass_only),
+      .held_with_push_below_six(fc_room),
       .empty(fc_empty)
   );
 
@@ -321,7 +328,7 @@ module nk_egress_wide
   assign head[Q_FC] = fc_heads[1:0];
   assign head_pfx[Q_FC] = '0;
   assign can_start[Q_FC] = half_q_start(
-      fc_valid, fc_heads, fc_held, fc_bank_idle, fc_eops_in - fc_eops_out
+      fc_valid, fc_heads, fc_held, fc_bypass_only, fc_room, fc_eops_in - fc_eops_out
   );
 
   // The second FC TLP of a beat uses the second stamp entry only when the first is a TLP that
@@ -351,7 +358,8 @@ module nk_egress_wide
     beat_t [3:0] lp_heads;
     logic [3:0] lp_valid;
     logic [2:0] lp_held;
-    logic lp_bank_idle;
+    logic lp_bypass_only;
+    logic lp_room;
     count_t lp_eops_in;
     count_t lp_eops_out;
 
@@ -406,7 +414,8 @@ module nk_egress_wide
         .head_valid(lp_valid),
         .head_data(lp_heads),
         .held(lp_held),
-        .bank_idle(lp_bank_idle),
+        .bypass_only(lp_bypass_only),
+        .held_with_push_below_six(lp_room),
         /* verilator lint_off PINCONNECTEMPTY */
         // the half count below tells the same
         .empty()
@@ -431,7 +440,7 @@ module nk_egress_wide
     assign head_valid[Q_LP] = lp_valid[1:0];
     assign head[Q_LP] = lp_heads[1:0];
     assign can_start[Q_LP] = half_q_start(
-        lp_valid, lp_heads, lp_held, lp_bank_idle, lp_eops_in - lp_eops_out
+        lp_valid, lp_heads, lp_held, lp_bypass_only, lp_room, lp_eops_in - lp_eops_out
     );
     assign lp_full_tlp = lp_valid[0] && lp_heads[0].sop && lp_eops_in != lp_rd;
     assign lp_empty_flops = 1'b0;
@@ -564,7 +573,8 @@ module nk_egress_wide
       .head_data(np_heads),
       /* verilator lint_off PINCONNECTEMPTY */
       .held(),
-      .bank_idle(),
+      .bypass_only(),
+      .held_with_push_below_six(),
       /* verilator lint_on PINCONNECTEMPTY */
       .empty(np_empty)
   );

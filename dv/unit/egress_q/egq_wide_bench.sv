@@ -239,8 +239,9 @@ module egq_wide_bench
   int unsigned next_seq[KINDS];
   int unsigned sent_count;
   int unsigned seen_count;
-  // the half an ingress TLP must start in, when a test asks for one
+  // the half an ingress TLP must start in, and the idle halves ahead of it, when a test asks
   int unsigned start_lane[int unsigned];
+  int unsigned idle_before[int unsigned];
 
   function automatic egq_tlp new_tlp(kind_e kind, int unsigned payload_dw, bit bad = 1'b0,
                                      bit tracked = 1'b0);
@@ -291,6 +292,9 @@ module egq_wide_bench
   int unsigned idle_percent;
   egq_tlp stream_tlp;
   int unsigned stream_half;
+  // the half each forwarded TLP arrived in, and the cycle of its last half
+  int unsigned arrival_lane[int unsigned];
+  int unsigned last_half_cycle[int unsigned];
 
   function automatic void clear_lane(int unsigned l);
     fp_valid[l] = 1'b0;
@@ -358,7 +362,10 @@ module egq_wide_bench
       if (stream_tlp == null && ingress.size() > 0 && $urandom_range(99) >= idle_percent) begin
         egq_tlp head;
         head = ingress[0];
-        if ((!start_lane.exists(head.id) || start_lane[head.id] == l) && rx_credit_ok(head)) begin
+        if (idle_before.exists(head.id) && idle_before[head.id] > 0) begin
+          idle_before[head.id]--;
+        end else if ((!start_lane.exists(head.id) || start_lane[head.id] == l) &&
+                     rx_credit_ok(head)) begin
           rx_credit_take(head);
           stream_tlp = ingress.pop_front();
           stream_half = 0;
@@ -366,6 +373,8 @@ module egq_wide_bench
       end
       if (stream_tlp != null) begin
         drive_half(l, stream_tlp, stream_half);
+        if (stream_half == 0) arrival_lane[stream_tlp.id] = l;
+        last_half_cycle[stream_tlp.id] = cycle;
         stream_half++;
         if (stream_half == halves_of(stream_tlp)) stream_tlp = null;
       end
@@ -616,6 +625,7 @@ module egq_wide_bench
   int unsigned first_sop_cycle[int unsigned];
   int unsigned first_sop_half[int unsigned];
   int unsigned two_start_beats;
+  int unsigned high_to_low_cut;
   int unsigned start_beats;
   int unsigned pair_seen[KINDS][KINDS];
 
@@ -675,6 +685,13 @@ module egq_wide_bench
     endcase
     first_sop_cycle[tlp.id] = cycle;
     first_sop_half[tlp.id] = h;
+
+    // the hardest cut-through case: in the high half, out in the low half, granted (two
+    // cycles before the pins) while its last half had not yet been written
+    if ((tlp.kind == K_FP || tlp.kind == K_FC) && tlp.beats.size() > 1 && h == 0 &&
+        arrival_lane.exists(tlp.id) && arrival_lane[tlp.id] == 1 &&
+        last_half_cycle[tlp.id] >= cycle - 2)
+      high_to_low_cut++;
   endtask
 
   task automatic pin_eop(egq_tlp tlp, int unsigned h);
@@ -965,6 +982,8 @@ module egq_wide_bench
     $display("%0d TLPs sent and checked on TX (FP %0d, LP %0d, NP %0d, FC %0d, LC %0d)",
              seen_count, next_seq[K_FP], next_seq[K_LP], next_seq[K_NP], next_seq[K_FC],
              next_seq[K_LC]);
+    $display("%0d beats with two starts, %0d TLPs in the high half out in the low half while still arriving",
+             two_start_beats, high_to_low_cut);
     nk_report::finish();
     $finish;
   endtask

@@ -74,7 +74,35 @@ task automatic test_cut_through();
     end
   end
 
-  // behind a TLP on the port, ending in either half
+  // A write that arrives in the high half behind a completion that holds the port, with the
+  // completion's credit given at each offset from the write's arrival: once the port frees
+  // and its second half is in, the write starts in the low half while its tail still arrives.
+  begin
+    int unsigned reached_before;
+    reached_before = high_to_low_cut;
+    for (int halves = 3; halves <= 9; halves++) begin
+      for (int offset = 0; offset < 10; offset++) begin
+        egq_tlp blocker;
+        egq_tlp second;
+        blocker = new_tlp(K_FC, 12 + 16 * 9);
+        send(blocker, 0);
+        wait_written(blocker);
+        second = new_tlp(K_FP, 12 + 16 * (halves - 1));
+        give(0, 1, credits_of(second.payload_dw));
+        wait_cycles(8);
+        give(2, 1, credits_of(blocker.payload_dw));
+        wait_cycles(offset);
+        send(second, 1);
+        wait_sent();
+      end
+    end
+    $display("cut_through: %0d of 70 writes left in the low half while still arriving",
+             high_to_low_cut - reached_before);
+    if (high_to_low_cut - reached_before < 5)
+      nk_report::error("tb", "the high-in, low-out case while arriving was hardly reached");
+  end
+
+  // behind TLPs on the port, ending in either half
   give_all(200, 4000);
   for (int i = 0; i < 200; i++) begin
     egq_tlp tlp;
@@ -82,6 +110,51 @@ task automatic test_cut_through();
     send(tlp, $urandom_range(1) ? 1 : -1);
   end
   wait_sent();
+  if (high_to_low_cut == 0)
+    nk_report::error("tb", "no TLP arriving in the high half left in the low half while arriving");
+endtask
+
+// Long writes and completions with credit trickled in and withheld, so that the queues fill,
+// TLPs spill into the banks while they arrive, and start from there with their tails still
+// coming in.
+bit sending;
+
+task automatic test_backlog();
+  int unsigned count;
+  if (!$value$plusargs("count=%d", count)) count = 600;
+  return_credits = 1'b0;
+  sending = 1'b1;
+  fork
+    begin
+      for (int i = 0; i < count; i++) begin
+        kind_e kind;
+        egq_tlp tlp;
+        kind = $urandom_range(3) == 0 ? K_FC : K_FP;
+        tlp = new_tlp(kind, $urandom_range(3) == 0 ? $urandom_range(1, 12) :
+                      $urandom_range(13, 256), $urandom_range(15) == 0);
+        send(tlp, $urandom_range(2) == 0 ? -1 : int'($urandom_range(1)));
+        if ($urandom_range(7) == 0) wait_cycles($urandom_range(1, 6));
+      end
+      sending = 1'b0;
+    end
+    begin
+      // the controller holds no more than 2,000 data credits of a type
+      while (sending || seen_count < sent_count || ingress.size() > 0) begin
+        if ($urandom_range(9) == 0) begin
+          wait_cycles($urandom_range(20, 120));
+        end else begin
+          for (int t = 0; t < 3; t += 2) begin
+            give(t, (avail_hdr[t] + pend_hdr[t] < 100) ? 1 : 0,
+                 (avail_data[t] + pend_data[t] < 2000) ? $urandom_range(1, 64) : 0);
+          end
+          wait_cycles($urandom_range(0, 6));
+        end
+      end
+    end
+  join
+  wait_sent(200000);
+  $display("backlog: %0d TLPs left the port in the low half after arriving in the high half, still arriving",
+           high_to_low_cut);
 endtask
 
 // single-half writes and completions offered at two per beat leave at two per beat
@@ -540,6 +613,7 @@ task automatic run_test(string name);
     "link_down": test_link_down();
     "containment_peer": test_containment_peer();
     "length_mismatch": test_length_mismatch();
+    "backlog": test_backlog();
     default: nk_report::fatal("tb", {"no x16 test ", name});
   endcase
 endtask
