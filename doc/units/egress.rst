@@ -488,12 +488,26 @@ Starting a TLP
 RX can deliver a TLP starting in the high half, whose second half then comes a beat later,
 while TX may want to start it in the low half, where its first two halves leave together. So
 a head may start only if the halves it needs in this beat are at the head already: two for a
-TLP of two or more halves starting in the low half, one otherwise. Later halves must also
-keep up, and that holds in three cases: the TLP is one half long; the queue's banks are idle,
-so every later half comes through the bypass a cycle after it is written, which is no later
-than the first beat's halves show; or the TLP is written whole and its first four halves or
-its last half are at the head, from where the banks keep up at two halves per cycle. A TLP
-that went partly into the banks and is still arriving waits until its last half is in.
+TLP of two or more halves starting in the low half, one otherwise. Its later halves must also
+keep up, and that holds in three cases:
+
+* the TLP is one half long;
+* the TLP is written whole and its first four halves or its last half are at the head, since
+  the banks then keep up at two halves per cycle;
+* nothing is in the banks, on its way out of them, or going into them in this cycle. Every
+  later half then comes through the bypass a cycle after it is written, which is no later
+  than it is due once the first beat's halves are at the head, and the buffer does not fill
+  again behind the TLP because both ends move two halves per beat. A TLP that starts in the
+  high half behind another queue's TLP takes only one half of its own queue in that beat, so
+  it also needs a free buffer place after this cycle's pushes.
+
+A TLP that is still arriving while some of its halves sit in the banks waits until its last
+half is in. The third case has to look at this cycle's pushes, not only at the registered
+bank count. For example, a 9-half write that waits with five halves in the buffer and starts
+in the very cycle in which its seventh half goes into the banks finds that half at the head
+in time, but its eighth half has only five halves ahead of it and would be due a cycle
+before the banks deliver it. ``egress_q/x16_cut_through`` builds that case and the one with
+the buffer place, and fails without either condition.
 
 For example, a 9-half write arrives starting in the high half of cycle 20, into an idle port
 with credit. In cycle 21 only its first half is at the head, so it cannot start in the low
@@ -584,8 +598,13 @@ the controller's credits and every release. ``nk_egress_wide_chk``,
        either half, and the same for NP, LC and LP
    * - x16_cut_through, x16_cut_through_c
      - writes and completions of 2 to 10 halves arriving in either half get their credit
-       at each cycle of their arrival, then 200 more behind one another, a random share
-       starting in the high half
+       at each cycle of their arrival; 200 writes of 3 to 12 halves behind a completion that
+       ends in either half, freed at each offset from their arrival (at least 5 must leave in
+       the low half after arriving in the high half, while still arriving); then 200 more
+       behind one another, a random share starting in the high half
+   * - x16_backlog, x16_backlog_b, x16_backlog_c
+     - long writes and completions with credit trickled in and withheld, so that the queues
+       fill and TLPs go into the banks while they arrive
    * - x16_two_starts
      - 2,000 single-half writes and then completions offered at two per beat leave at two
        per beat

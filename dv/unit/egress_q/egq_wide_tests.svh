@@ -74,29 +74,33 @@ task automatic test_cut_through();
     end
   end
 
-  // A write that arrives in the high half behind a completion that holds the port, with the
-  // completion's credit given at each offset from the write's arrival: once the port frees
-  // and its second half is in, the write starts in the low half while its tail still arrives.
+  // A write behind a completion that holds the port and ends in either half, with the
+  // completion's credit given at each offset from the write's arrival. Arriving in the high
+  // half, the write starts in the low half once the port frees and its second half is in,
+  // while its tail still arrives. Behind a completion that ends in the low half it may start
+  // in the high half with several of its halves waiting.
   begin
     int unsigned reached_before;
     reached_before = high_to_low_cut;
-    for (int halves = 3; halves <= 9; halves++) begin
-      for (int offset = 0; offset < 10; offset++) begin
-        egq_tlp blocker;
-        egq_tlp second;
-        blocker = new_tlp(K_FC, 12 + 16 * 9);
-        send(blocker, 0);
-        wait_written(blocker);
-        second = new_tlp(K_FP, 12 + 16 * (halves - 1));
-        give(0, 1, credits_of(second.payload_dw));
-        wait_cycles(8);
-        give(2, 1, credits_of(blocker.payload_dw));
-        wait_cycles(offset);
-        send(second, 1);
-        wait_sent();
+    for (int blocker_halves = 9; blocker_halves <= 10; blocker_halves++) begin
+      for (int halves = 3; halves <= 12; halves++) begin
+        for (int offset = 0; offset < 10; offset++) begin
+          egq_tlp blocker;
+          egq_tlp second;
+          blocker = new_tlp(K_FC, 12 + 16 * (blocker_halves - 1));
+          send(blocker, 0);
+          wait_written(blocker);
+          second = new_tlp(K_FP, 12 + 16 * (halves - 1));
+          give(0, 1, credits_of(second.payload_dw));
+          wait_cycles(8);
+          give(2, 1, credits_of(blocker.payload_dw));
+          wait_cycles(offset);
+          send(second, offset % 2);
+          wait_sent();
+        end
       end
     end
-    $display("cut_through: %0d of 70 writes left in the low half while still arriving",
+    $display("cut_through: %0d of 200 writes left in the low half while still arriving",
              high_to_low_cut - reached_before);
     if (high_to_low_cut - reached_before < 5)
       nk_report::error("tb", "the high-in, low-out case while arriving was hardly reached");
