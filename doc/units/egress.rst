@@ -607,7 +607,8 @@ the controller's credits and every release. ``nk_egress_wide_chk``,
        fill and TLPs go into the banks while they arrive
    * - x16_two_starts
      - 2,000 single-half writes and then completions offered at two per beat leave at two
-       per beat
+       per beat, and 400 writes and then completions of 512 bytes (nine halves) offered back
+       to back leave back to back
    * - x16_pairs, x16_pairs_c
      - every pair of queues starts in one beat, and NP, LP and LC never twice
    * - x16_credit_one
@@ -648,6 +649,10 @@ the controller's credits and every release. ``nk_egress_wide_chk``,
      - 99%
      - ``make test`` (``egress_q/x16_two_starts``)
    * - single-half completions at two per beat
+     - 100%
+     - 99%
+     - ``make test`` (``egress_q/x16_two_starts``)
+   * - 512-byte writes, and completions, back to back (halves sent per half offered)
      - 100%
      - 99%
      - ``make test`` (``egress_q/x16_two_starts``)

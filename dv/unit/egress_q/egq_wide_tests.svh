@@ -181,11 +181,37 @@ task automatic measure_two_starts(kind_e kind, string name);
   $display("TARGET %s %0.4f 0.99 %s", name, rate, rate >= 0.99 ? "PASS" : "MISS");
 endtask
 
+// 512-byte TLPs of nine halves back to back leave back to back, each starting in the half
+// that the one before it frees
+task automatic measure_stream(kind_e kind, string name);
+  int unsigned count;
+  int unsigned first_cycle;
+  int unsigned last_cycle;
+  real rate;
+  egq_tlp tlps[$];
+  count = 400;
+  idle_percent = 0;
+  for (int i = 0; i < count; i++) begin
+    tlps.push_back(new_tlp(kind, 128));
+    send(tlps[$]);
+  end
+  wait_sent();
+  first_cycle = first_sop_cycle[tlps[0].id];
+  last_cycle = first_sop_cycle[tlps[$].id];
+  // halves sent over the halves that passed from the first start to the last
+  rate = real'(9 * (count - 1)) / (2.0 * real'(last_cycle - first_cycle) +
+                                   real'(first_sop_half[tlps[$].id]) -
+                                   real'(first_sop_half[tlps[0].id]));
+  $display("TARGET %s %0.4f 0.99 %s", name, rate, rate >= 0.99 ? "PASS" : "MISS");
+endtask
+
 task automatic test_two_starts();
   set_infinite(1'b1, 1'b1);
   wait_cycles(10);
   measure_two_starts(K_FP, "egq_x16_two_starts_fp_rate");
   measure_two_starts(K_FC, "egq_x16_two_starts_fc_rate");
+  measure_stream(K_FP, "egq_x16_stream_512b_fp_rate");
+  measure_stream(K_FC, "egq_x16_stream_512b_fc_rate");
 endtask
 
 // Single-half TLPs of two kinds at a time, with infinite credit: every pair of queues that
