@@ -339,19 +339,35 @@ module nk_egress_wide_arb
 
   assign dropping = (half_used[0] && half_drop[0]) || (half_used[1] && half_drop[1]);
 
-  // charges of the beat by type
+  // Charges of the beat by type. Like the credits left below, the sums of every pair of starts
+  // are formed before the grant, which only selects, because an adder behind the beat select
+  // was the unit's slowest path.
+  logic [NUM_QUEUES-1:0][NUM_QUEUES-1:0][SUM_W-1:0] pair_need;
   logic [NUM_CR_TYPES-1:0][1:0] charge_count;
   logic [NUM_CR_TYPES-1:0][SUM_W-1:0] charge_sum;
 
   always_comb begin
-    charge_count = '0;
-    charge_sum = '0;
-    for (int h = 0; h < 2; h++) begin
-      for (int t = 0; t < NUM_CR_TYPES; t++) begin
-        if (slot_start[h] && !slot_drop[h] && out_cr_type[h] == 2'(t)) begin
-          charge_count[t] += 2'd1;
-          charge_sum[t] += SUM_W'(out_half[h].need);
+    for (int x = 0; x < NUM_QUEUES; x++) begin
+      for (int q = 0; q < NUM_QUEUES; q++) begin
+        int unsigned position;
+        position = (q == x) ? 1 : 0;
+        pair_need[x][q] = SUM_W'(head[x][0].need) + SUM_W'(head[q][position].need);
+      end
+    end
+    for (int t = 0; t < NUM_CR_TYPES; t++) begin
+      logic [1:0] charged;
+      for (int h = 0; h < 2; h++) begin
+        charged[h] = slot_start[h] && !slot_drop[h] &&
+            queue_cr_type(queue_index(slot_queue[h])) == 2'(t);
+      end
+      charge_count[t] = 2'(charged[0]) + 2'(charged[1]);
+      charge_sum[t] = '0;
+      for (int x = 0; x < NUM_QUEUES; x++) begin
+        for (int q = 0; q < NUM_QUEUES; q++) begin
+          if (charged == 2'b11 && slot_queue[0][x] && slot_queue[1][q]) charge_sum[t] = pair_need[x][q];
         end
+        if (charged == 2'b01 && slot_queue[0][x]) charge_sum[t] = SUM_W'(head[x][0].need);
+        if (charged == 2'b10 && slot_queue[1][x]) charge_sum[t] = SUM_W'(head[x][slot_position[1]].need);
       end
     end
   end
