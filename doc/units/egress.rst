@@ -474,13 +474,14 @@ TLP keeps its layout: its first half carries the header, and TX places whole que
 into output halves. NP holds 64 headers in two banks of 32, LC stays a four-entry FIFO, and
 C TX's LP stays four one-half messages in flops.
 
-``nk_egress_half_q`` works like the x8 RAM queue with every count doubled. A push into an
+``nk_egress_half_q`` works like the 512-bit RAM queue with every count doubled. A push into an
 empty queue goes straight into the six-entry output buffer and is at the head in the next
 cycle. When the buffer would be full without a pop, the push goes to the banks, and so does
-every later push until the banks have drained, so a half only goes to the banks with six
-halves ahead of it. Those six leave in three beats at the most, which is as long as the
-banks take to bring it to the head (write in n, read in n + 1, at the head in n + 3). The
-arbiter sees the first two halves of every queue, and the start test below looks at four.
+every later push until the banks have drained. So the first half to go to the banks has six
+halves ahead of it, which leave in three beats at the most, as long as the banks take to
+bring it to the head (write in n, read in n + 1, at the head in n + 3). Halves that follow it
+into the banks can have fewer ahead, which the start test below allows for. The arbiter sees
+the first two halves of every queue, and the start test looks at four.
 
 Starting a TLP
 ~~~~~~~~~~~~~~
@@ -501,14 +502,6 @@ keep up, and that holds in three cases:
   high half behind another queue's TLP takes only one half of its own queue in that beat, so
   it also needs a free buffer place after this cycle's pushes.
 
-A TLP that is still arriving while some of its halves sit in the banks waits until its last
-half is in. The third case has to look at this cycle's pushes, not only at the registered
-bank count. For example, a 9-half write that waits with five halves in the buffer and starts
-in the very cycle in which its seventh half goes into the banks finds that half at the head
-in time, but its eighth half has only five halves ahead of it and would be due a cycle
-before the banks deliver it. ``egress_q/x16_cut_through`` builds that case and the one with
-the buffer place, and fails without either condition.
-
 For example, a 9-half write arrives starting in the high half of cycle 20, into an idle port
 with credit. In cycle 21 only its first half is at the head, so it cannot start in the low
 half. It starts in the high half of that beat and leaves the low half idle, and every later
@@ -516,8 +509,16 @@ half reaches the head one cycle before it is due. The same write arriving in the
 starts in the low half of cycle 21. Either way the first half is on the pins in cycle 23,
 three cycles after the queue input, as in the 512-bit build. ``egress_q/x16_latency``
 measures 3 cycles for every queue and both halves, so the x16 build needs no alignment cycle
-in the egress queues. If the same high-half write had to wait, behind another TLP on the
+in the egress queues. If the same high-half write has to wait behind another TLP on the
 port, it starts in the low half as soon as its second half is at the head.
+
+A TLP that is still arriving while some of its halves sit in the banks waits until its last
+half is in. The third case has to look at this cycle's pushes, not only at the registered
+bank count. Take a 9-half write that waits with five halves in the buffer and starts in the
+very cycle in which its seventh half goes into the banks. That half reaches the head in time,
+but the eighth has only five halves ahead of it and would be due a cycle before the banks
+deliver it. ``egress_q/x16_cut_through`` builds this case and the one that needs the free
+buffer place, and fails without either condition.
 
 Arbitration
 ~~~~~~~~~~~
@@ -525,7 +526,7 @@ Arbitration
 A TLP in progress takes the halves it still needs, beginning with the low half. Every half
 that is free because the TLP before it ended can take a start:
 
-* In a free beat the first winner is picked in round robin, as in the x8 arbiter, among the
+* In a free beat the first winner is picked in round robin, as in the 512-bit arbiter, among the
   heads that can start in either half. It goes into the low half, or into the high half when
   it can only start there.
 * When the first winner or the TLP in progress ends in the low half, a second winner takes
@@ -538,7 +539,7 @@ The second pick is computed for each of the five possible first queues in parall
 selected, so it is no longer a chain behind the first. One header credit check per type
 (``hdr_ok`` bit 0 for one, bit 1 for two) and one data credit check of the summed needs cover
 both TLPs of a beat when they are of one type. When credit covers only the first, only the
-first goes, and a candidate without credit is skipped as in the x8 arbiter.
+first goes, and a candidate without credit is skipped as in the 512-bit arbiter.
 
 Eligibility comes from the stamp flags, which are registered from the read counts at the
 start of the beat. So an NP, FC, LC or LP entry that waits for a posted write granted in the
@@ -550,7 +551,7 @@ Stamps
 The lanes of one beat come from one RX port in ingress order, so an NP or FC entry written
 from lane 1 is stamped with the FP writes of lane 0 and lane 1 of its beat, and one from lane
 0 with those of lane 0. LP and LC entries count every FP write of their cycle, and LC every
-FC write, as in the x8 queues. The read counts now move by up to two per cycle, so
+FC write, as in the 512-bit queues. The read counts now move by up to two per cycle, so
 ``nk_egress_wide_stamps`` tests whether a read count is at or past a stamp (the difference
 is below half the counter range) rather than equal to it, and keeps a sticky flag per entry
 as before. The step of the current cycle only selects among precomputed compares.
@@ -563,14 +564,14 @@ TX framing
 credit and two header credits left after the charges on ``nk_tx_if`` in the cycle, from
 registered compares of the count with 1 to 4. Up to two nullified TLPs per beat get their
 credits back. The arbiter forms what each start and each pair of starts of one type would
-leave of ``data_next`` before the grant is known, as in the x8 arbiter. On the pins each
+leave of ``data_next`` before the grant is known, as in the 512-bit arbiter. On the pins each
 half has its own valid, sop, eop, dword count, nullify and prefix, and a TLP cut off by link
 down stays cut off in both halves.
 
 Containment and releases
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
-The flush works as in the x8 queues, half by half: a flushed TLP holds its halves and leaves
+The flush works as in the 512-bit queues, half by half: a flushed TLP holds its halves and leaves
 them idle on ``nk_tx_if``. Up to two TLPs leave FP and FC per beat, so ``cr_rel.p_hdr`` and
 ``cr_rel.cpl_hdr`` can be 2, and the data credits of both are summed into the same
 release, at most 127 per cycle with the rest following. Reports of flushed writes and reads
