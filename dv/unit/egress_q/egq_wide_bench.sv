@@ -28,15 +28,17 @@ module egq_wide_bench
   always @(posedge clk) cycle <= cycle + 1;
 
   // ---------------------------------------------------------------- ports
-  nk_qwr_if #(.LANES(LANES)) fp[2] ();
-  nk_qwr_if #(.LANES(LANES)) fc[2] ();
-  nk_qwr_if #(.LANES(1)) lp_log[2] ();
-  nk_qwr_if #(.LANES(1)) lp_msg[2] ();
-  nk_npwr_if #(.LANES(LANES)) np[2] ();
-  nk_lcwr_if lc[2] ();
-  nk_tag_if tag[2] ();
-  nk_tx_if #(.LANES(LANES)) tx[2] ();
-  nk_refuse_if refuse[2] ();
+  // Named apart from the 512-bit bench's interface arrays, because Verilator 5.052 aborts on
+  // interface arrays of one name in a module and in a module placed inside it.
+  nk_qwr_if #(.LANES(LANES)) fp_port[2] ();
+  nk_qwr_if #(.LANES(LANES)) fc_port[2] ();
+  nk_qwr_if #(.LANES(1)) log_port[2] ();
+  nk_qwr_if #(.LANES(1)) msg_port[2] ();
+  nk_npwr_if #(.LANES(LANES)) np_port[2] ();
+  nk_lcwr_if lc_port[2] ();
+  nk_tag_if tag_port[2] ();
+  nk_tx_if #(.LANES(LANES)) tx_port[2] ();
+  nk_refuse_if refuse_port[2] ();
 
   // bench side of the port under test; the other port stays idle
   logic [LANES-1:0] fp_valid;
@@ -115,54 +117,54 @@ module egq_wide_bench
 
     assign here = side == s;
 
-    assign fp[s].valid = here ? fp_valid : '0;
-    assign fp[s].sop = fp_sop;
-    assign fp[s].eop = fp_eop;
-    assign fp[s].data = fp_data;
-    assign fp[s].dw_count = fp_dw_count;
-    assign fp[s].payload_dw = fp_payload_dw;
-    assign fp[s].bad = fp_bad;
-    assign fp[s].tracked = fp_tracked;
-    assign fp[s].pfx = fp_pfx;
-    assign fc[s].valid = here ? fc_valid : '0;
-    assign fc[s].sop = fc_sop;
-    assign fc[s].eop = fc_eop;
-    assign fc[s].data = fc_data;
-    assign fc[s].dw_count = fc_dw_count;
-    assign fc[s].payload_dw = fc_payload_dw;
-    assign fc[s].bad = fc_bad;
-    assign fc[s].tracked = '0;
-    assign fc[s].pfx = {LANES{pfx_t'('1)}};
-    assign np[s].valid = here ? np_valid : '0;
-    assign np[s].hdr = np_hdr;
-    assign np[s].orig_req_id = np_req_id;
-    assign np[s].orig_tag = np_tag;
-    assign np[s].pfx = np_pfx;
-    assign lp_log[s].valid[0] = here && log_valid;
-    assign lp_log[s].sop[0] = log_sop;
-    assign lp_log[s].eop[0] = log_eop;
-    assign lp_log[s].data[0] = log_data;
-    assign lp_log[s].dw_count[0] = log_dw_count;
-    assign lp_log[s].payload_dw[0] = log_payload_dw;
-    assign lp_log[s].bad[0] = 1'b0;
-    assign lp_log[s].tracked[0] = 1'b0;
-    assign lp_log[s].pfx[0] = pfx_t'('1);
-    assign lp_msg[s].valid[0] = here && msg_valid;
-    assign lp_msg[s].sop[0] = 1'b1;
-    assign lp_msg[s].eop[0] = 1'b1;
-    assign lp_msg[s].data[0] = msg_data;
-    assign lp_msg[s].dw_count[0] = msg_dw_count;
-    assign lp_msg[s].payload_dw[0] = msg_payload_dw;
-    assign lp_msg[s].bad[0] = 1'b0;
-    assign lp_msg[s].tracked[0] = 1'b0;
-    assign lp_msg[s].pfx[0] = '0;
-    assign lc[s].valid = here && lc_valid;
-    assign lc[s].hdr = lc_hdr;
-    assign lc[s].data = lc_data;
-    assign lc[s].data_dw = lc_data_dw;
-    assign tag[s].avail = here && tag_avail;
-    assign tag[s].tag = tag_value;
-    assign refuse[s].ready = 1'b1;
+    assign fp_port[s].valid = here ? fp_valid : '0;
+    assign fp_port[s].sop = fp_sop;
+    assign fp_port[s].eop = fp_eop;
+    assign fp_port[s].data = fp_data;
+    assign fp_port[s].dw_count = fp_dw_count;
+    assign fp_port[s].payload_dw = fp_payload_dw;
+    assign fp_port[s].bad = fp_bad;
+    assign fp_port[s].tracked = fp_tracked;
+    assign fp_port[s].pfx = fp_pfx;
+    assign fc_port[s].valid = here ? fc_valid : '0;
+    assign fc_port[s].sop = fc_sop;
+    assign fc_port[s].eop = fc_eop;
+    assign fc_port[s].data = fc_data;
+    assign fc_port[s].dw_count = fc_dw_count;
+    assign fc_port[s].payload_dw = fc_payload_dw;
+    assign fc_port[s].bad = fc_bad;
+    assign fc_port[s].tracked = '0;
+    assign fc_port[s].pfx = {LANES{pfx_t'('1)}};
+    assign np_port[s].valid = here ? np_valid : '0;
+    assign np_port[s].hdr = np_hdr;
+    assign np_port[s].orig_req_id = np_req_id;
+    assign np_port[s].orig_tag = np_tag;
+    assign np_port[s].pfx = np_pfx;
+    assign log_port[s].valid[0] = here && log_valid;
+    assign log_port[s].sop[0] = log_sop;
+    assign log_port[s].eop[0] = log_eop;
+    assign log_port[s].data[0] = log_data;
+    assign log_port[s].dw_count[0] = log_dw_count;
+    assign log_port[s].payload_dw[0] = log_payload_dw;
+    assign log_port[s].bad[0] = 1'b0;
+    assign log_port[s].tracked[0] = 1'b0;
+    assign log_port[s].pfx[0] = pfx_t'('1);
+    assign msg_port[s].valid[0] = here && msg_valid;
+    assign msg_port[s].sop[0] = 1'b1;
+    assign msg_port[s].eop[0] = 1'b1;
+    assign msg_port[s].data[0] = msg_data;
+    assign msg_port[s].dw_count[0] = msg_dw_count;
+    assign msg_port[s].payload_dw[0] = msg_payload_dw;
+    assign msg_port[s].bad[0] = 1'b0;
+    assign msg_port[s].tracked[0] = 1'b0;
+    assign msg_port[s].pfx[0] = '0;
+    assign lc_port[s].valid = here && lc_valid;
+    assign lc_port[s].hdr = lc_hdr;
+    assign lc_port[s].data = lc_data;
+    assign lc_port[s].data_dw = lc_data_dw;
+    assign tag_port[s].avail = here && tag_avail;
+    assign tag_port[s].tag = tag_value;
+    assign refuse_port[s].ready = 1'b1;
 
     nk_egress_wide #(
         .SIDE  (s == 0 ? SIDE_H : SIDE_C),
@@ -171,18 +173,18 @@ module egq_wide_bench
     ) u_egq (
         .clk(clk),
         .rst_n(rst_n),
-        .fp(fp[s]),
-        .np(np[s]),
-        .fc(fc[s]),
-        .lp_log(lp_log[s]),
-        .lp_msg(lp_msg[s]),
-        .lc(lc[s]),
-        .tag(tag[s]),
-        .tx(tx[s]),
+        .fp(fp_port[s]),
+        .np(np_port[s]),
+        .fc(fc_port[s]),
+        .lp_log(log_port[s]),
+        .lp_msg(msg_port[s]),
+        .lc(lc_port[s]),
+        .tag(tag_port[s]),
+        .tx(tx_port[s]),
         .contained(contained[s]),
         .peer_contained(peer_contained[s]),
         .link_up(link_up[s]),
-        .refuse(refuse[s]),
+        .refuse(refuse_port[s]),
         .cr_rel(cr_rel[s]),
         .trk_fp_left(trk_fp_left[s]),
         .err(err[s]),
@@ -198,7 +200,7 @@ module egq_wide_bench
         .clk(clk),
         .rst_n(rst_n),
         .link_up(link_up[s]),
-        .tx(tx[s]),
+        .tx(tx_port[s]),
         .tx_valid(tx_valid[s]),
         .tx_sop(tx_sop[s]),
         .tx_eop(tx_eop[s]),
@@ -222,15 +224,15 @@ module egq_wide_bench
     );
   end
 
-  assign log_ready = side ? lp_log[1].ready : lp_log[0].ready;
-  assign msg_ready = side ? lp_msg[1].ready : lp_msg[0].ready;
-  assign lc_ready = side ? lc[1].ready : lc[0].ready;
-  assign tag_take = side ? tag[1].take : tag[0].take;
-  assign tag_hdr = side ? tag[1].hdr : tag[0].hdr;
-  assign tag_req_id = side ? tag[1].orig_req_id : tag[0].orig_req_id;
-  assign tag_orig = side ? tag[1].orig_tag : tag[0].orig_tag;
-  assign refuse_valid = side ? refuse[1].valid : refuse[0].valid;
-  assign refuse_hdr = side ? refuse[1].hdr : refuse[0].hdr;
+  assign log_ready = side ? log_port[1].ready : log_port[0].ready;
+  assign msg_ready = side ? msg_port[1].ready : msg_port[0].ready;
+  assign lc_ready = side ? lc_port[1].ready : lc_port[0].ready;
+  assign tag_take = side ? tag_port[1].take : tag_port[0].take;
+  assign tag_hdr = side ? tag_port[1].hdr : tag_port[0].hdr;
+  assign tag_req_id = side ? tag_port[1].orig_req_id : tag_port[0].orig_req_id;
+  assign tag_orig = side ? tag_port[1].orig_tag : tag_port[0].orig_tag;
+  assign refuse_valid = side ? refuse_port[1].valid : refuse_port[0].valid;
+  assign refuse_hdr = side ? refuse_port[1].hdr : refuse_port[0].hdr;
 
   // ---------------------------------------------------------------- expectations
   egq_tlp expected[int unsigned];
