@@ -625,6 +625,9 @@ the controller's credits and every release. ``nk_egress_wide_chk``,
        back (eight rounds)
    * - x16_containment_peer
      - reads written two per beat and dropped without an answer when the peer is contained
+   * - x16_containment_local, x16_containment_local_c
+     - LC completions and LP writes waiting at containment are dropped (LP ones counted on
+       ``lp_drop_log`` and ``lp_drop_msg``), and those made afterwards leave with credit
    * - x16_link_down, x16_link_down_c
      - link down in a TLP that started in either half
    * - x16_length_mismatch, x16_length_mismatch_c

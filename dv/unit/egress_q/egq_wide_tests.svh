@@ -563,6 +563,43 @@ task automatic test_containment_peer();
   wait_sent();
 endtask
 
+// The bridge's own completions and writes that wait when containment begins are dropped, and
+// counted for LP, while those made afterwards leave once there is credit.
+task automatic test_containment_local();
+  egq_tlp waiting[$];
+  egq_tlp later[$];
+  int unsigned lp_drops;
+  tag_avail <= 1'b0;
+  give(1, 10, 0);
+  wait_cycles(10);
+  for (int i = 0; i < 3; i++) waiting.push_back(new_tlp(K_LC, i));
+  for (int i = 0; i < 3; i++) waiting.push_back(new_tlp(K_LP, side == 1 ? 1 : 1 + 20 * i));
+  foreach (waiting[i]) send(waiting[i]);
+  wait_cycles(60);
+  expect_none_sent("nothing had credit");
+  @(negedge clk);
+  contained[side] = 1'b1;
+  lp_drops = 0;
+  for (int i = 0; i < 80; i++) begin
+    @(posedge clk);
+    lp_drops += lp_drop_log[side] + lp_drop_msg[side];
+  end
+  if (flush_busy[side]) nk_report::error("tb", "flush still busy with nothing left");
+  expect_none_sent("the waiting entries were flushed");
+  foreach (waiting[i]) flushed(waiting[i]);
+  if (lp_drops != 3) nk_report::error("tb", $sformatf("%0d LP drops counted, expected 3", lp_drops));
+  for (int i = 0; i < 2; i++) later.push_back(new_tlp(K_LC, i + 1));
+  later.push_back(new_tlp(K_LP, 2));
+  foreach (later[i]) send(later[i]);
+  wait_cycles(20);
+  give(2, 4, 10);
+  give(0, 2, 10);
+  wait_sent();
+  @(negedge clk);
+  contained[side] = 1'b0;
+  tag_avail <= 1'b1;
+endtask
+
 // A TLP with more halves than its Length allows is closed and nullified at the last half the
 // Length allows, wherever it starts; its extra halves never reach TX. A shorter one is carried
 // as it is and nullified at its own last half.
@@ -644,6 +681,7 @@ task automatic run_test(string name);
     "containment_peer": test_containment_peer();
     "length_mismatch": test_length_mismatch();
     "backlog": test_backlog();
+    "containment_local": test_containment_local();
     default: nk_report::fatal("tb", {"no x16 test ", name});
   endcase
 endtask
