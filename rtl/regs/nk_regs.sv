@@ -1,12 +1,14 @@
-// Register block for both BARs. Each side's access is decoded in the cycle it is applied and
-// handed on in that same cycle to the unit that owns the offset, on the channel of the side it
-// came from. The owner answers a read one cycle later and we pick its data by the route kept
-// from the access cycle. We hold the identity, build and status registers and the counters.
+// Register block for both BARs. Each access is decoded in the cycle it is applied and handed
+// on in that same cycle to the unit that owns the offset, on the channel of the side and lane
+// it came from (side * LANES + lane). The owner answers a read one cycle later and we pick its
+// data by the route kept from the access cycle. We hold the identity, build and status
+// registers and the counters, and apply the channels to them in channel order.
 module nk_regs
   import nk_pkg::*;
 #(
     parameter bit TRACKER_EN = 1'b1,
-    parameter bit SEGMENT_EN = 1'b1
+    parameter bit SEGMENT_EN = 1'b1,
+    parameter int unsigned LANES = 1
 ) (
     input logic clk,
     input logic rst_n,
@@ -17,8 +19,8 @@ module nk_regs
     input cfg_side_t cfg_h,
     input cfg_side_t cfg_c,
     /* verilator lint_on UNUSEDSIGNAL */
-    input cnt_event_t cnt_h,
-    input cnt_event_t cnt_c,
+    input cnt_event_t [LANES-1:0] cnt_h,
+    input cnt_event_t [LANES-1:0] cnt_c,
     input logic [NUM_SIDES-1:0] lp_drop_log,
     input logic [NUM_SIDES-1:0] lp_drop_msg,
     nk_csr_if.master csr_xlat_h,
@@ -36,6 +38,12 @@ module nk_regs
 
   localparam logic [31:0] ID_VALUE = 32'h4E4B_0101;
   localparam int unsigned NUM_CNT = 8;
+  localparam int unsigned CHANNELS = NUM_SIDES * LANES;
+  localparam int unsigned CNT_ADD_W = $clog2(LANES + 1);
+
+  // A read sees the writes of lower channels in its cycle only in the x16 build. With one
+  // lane a read returns the registers as they were before the cycle's writes, as in 1.1.
+  localparam bit FORWARD = LANES > 1;
 
   // quadword addresses of our own registers
   localparam logic [CSR_QW_ADDR_W-1:0] QW_ID_BUILD = CSR_QW_ADDR_W'(16'h0000 >> 3);
@@ -102,35 +110,44 @@ module nk_regs
     return ROUTE_NONE;
   endfunction
 
-  // accesses by side
-  logic [NUM_SIDES-1:0] acc_valid;
-  logic [NUM_SIDES-1:0] acc_write;
-  logic [NUM_SIDES-1:0][CSR_QW_ADDR_W-1:0] acc_addr;
-  logic [NUM_SIDES-1:0][7:0] acc_strb;
-  logic [NUM_SIDES-1:0][63:0] acc_wdata;
-  logic [NUM_SIDES-1:0][63:0] rdata;
+  // accesses by channel
+  logic [CHANNELS-1:0] acc_valid;
+  logic [CHANNELS-1:0] acc_write;
+  logic [CHANNELS-1:0][CSR_QW_ADDR_W-1:0] acc_addr;
+  logic [CHANNELS-1:0][7:0] acc_strb;
+  logic [CHANNELS-1:0][63:0] acc_wdata;
+  logic [CHANNELS-1:0][63:0] rdata;
 
-  assign acc_valid[SIDE_H] = reg_h.valid[0];
-  assign acc_write[SIDE_H] = reg_h.write[0];
-  assign acc_addr[SIDE_H] = reg_h.addr[0];
-  assign acc_strb[SIDE_H] = reg_h.strb[0];
-  assign acc_wdata[SIDE_H] = reg_h.wdata[0];
-  assign acc_valid[SIDE_C] = reg_c.valid[0];
-  assign acc_write[SIDE_C] = reg_c.write[0];
-  assign acc_addr[SIDE_C] = reg_c.addr[0];
-  assign acc_strb[SIDE_C] = reg_c.strb[0];
-  assign acc_wdata[SIDE_C] = reg_c.wdata[0];
-  assign reg_h.rdata[0] = rdata[SIDE_H];
-  assign reg_c.rdata[0] = rdata[SIDE_C];
+  function automatic int unsigned side_of(input int unsigned channel);
+    return channel / LANES;
+  endfunction
+
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
+    localparam int unsigned CH_H = int'(SIDE_H) * LANES + lane;
+    localparam int unsigned CH_C = int'(SIDE_C) * LANES + lane;
+
+    assign acc_valid[CH_H] = reg_h.valid[lane];
+    assign acc_write[CH_H] = reg_h.write[lane];
+    assign acc_addr[CH_H] = reg_h.addr[lane];
+    assign acc_strb[CH_H] = reg_h.strb[lane];
+    assign acc_wdata[CH_H] = reg_h.wdata[lane];
+    assign acc_valid[CH_C] = reg_c.valid[lane];
+    assign acc_write[CH_C] = reg_c.write[lane];
+    assign acc_addr[CH_C] = reg_c.addr[lane];
+    assign acc_strb[CH_C] = reg_c.strb[lane];
+    assign acc_wdata[CH_C] = reg_c.wdata[lane];
+    assign reg_h.rdata[lane] = rdata[CH_H];
+    assign reg_c.rdata[lane] = rdata[CH_C];
+  end
 
   // decode
-  route_e route[NUM_SIDES];
-  logic [NUM_SIDES-1:0] status_read;
-  logic [NUM_SIDES-1:0][CSR_QW_ADDR_W-1:0] db_addr;
-  logic [NUM_SIDES-1:0][CSR_QW_ADDR_W-1:0] err_addr;
+  route_e route[CHANNELS];
+  logic [CHANNELS-1:0] status_read;
+  logic [CHANNELS-1:0][CSR_QW_ADDR_W-1:0] db_addr;
+  logic [CHANNELS-1:0][CSR_QW_ADDR_W-1:0] err_addr;
 
   always_comb begin
-    for (int s = 0; s < NUM_SIDES; s++) begin
+    for (int s = 0; s < CHANNELS; s++) begin
       logic [REG_ADDR_W-1:0] offset;
       offset = {acc_addr[s], 3'b000};
       route[s] = decode(offset);
@@ -147,18 +164,20 @@ module nk_regs
   end
 
   // requests per owner and channel
-  logic [NUM_SIDES-1:0] to_xlat_h;
-  logic [NUM_SIDES-1:0] to_xlat_c;
-  logic [NUM_SIDES-1:0] to_npt_h;
-  logic [NUM_SIDES-1:0] to_npt_c;
-  logic [NUM_SIDES-1:0] to_err;
-  logic [NUM_SIDES-1:0] to_trk;
-  logic [NUM_SIDES-1:0] to_db_h;
-  logic [NUM_SIDES-1:0] to_db_c;
-  logic [NUM_SIDES-1:0] to_msix;
+  logic [CHANNELS-1:0] to_xlat_h;
+  logic [CHANNELS-1:0] to_xlat_c;
+  logic [CHANNELS-1:0] to_npt_h;
+  logic [CHANNELS-1:0] to_npt_c;
+  logic [CHANNELS-1:0] to_err;
+  logic [CHANNELS-1:0] to_trk;
+  logic [CHANNELS-1:0] to_db_h;
+  logic [CHANNELS-1:0] to_db_c;
+  logic [CHANNELS-1:0] to_msix;
 
   always_comb begin
-    for (int s = 0; s < NUM_SIDES; s++) begin
+    for (int s = 0; s < CHANNELS; s++) begin
+      logic own_h;
+      own_h = side_of(s) == int'(SIDE_H);
       to_xlat_h[s] = acc_valid[s] && route[s] == ROUTE_XLAT_H;
       to_xlat_c[s] = acc_valid[s] && route[s] == ROUTE_XLAT_C;
       to_npt_h[s] = acc_valid[s] && route[s] == ROUTE_NPT_H;
@@ -166,11 +185,9 @@ module nk_regs
       to_err[s] = (acc_valid[s] && route[s] == ROUTE_ERR) || status_read[s];
       to_trk[s] = acc_valid[s] && route[s] == ROUTE_TRK;
       to_msix[s] = acc_valid[s] && route[s] == ROUTE_MSIX;
+      to_db_h[s] = acc_valid[s] && route[s] == (own_h ? ROUTE_DB_OWN : ROUTE_DB_PEER);
+      to_db_c[s] = acc_valid[s] && route[s] == (own_h ? ROUTE_DB_PEER : ROUTE_DB_OWN);
     end
-    to_db_h[SIDE_H] = acc_valid[SIDE_H] && route[SIDE_H] == ROUTE_DB_OWN;
-    to_db_h[SIDE_C] = acc_valid[SIDE_C] && route[SIDE_C] == ROUTE_DB_PEER;
-    to_db_c[SIDE_C] = acc_valid[SIDE_C] && route[SIDE_C] == ROUTE_DB_OWN;
-    to_db_c[SIDE_H] = acc_valid[SIDE_H] && route[SIDE_H] == ROUTE_DB_PEER;
   end
 
   // owner channels
@@ -203,7 +220,7 @@ module nk_regs
   assign csr_err.addr = err_addr;
   assign csr_err.wdata = acc_wdata;
   always_comb begin
-    for (int s = 0; s < NUM_SIDES; s++) begin
+    for (int s = 0; s < CHANNELS; s++) begin
       csr_err.strb[s] = status_read[s] ? 8'h0F : acc_strb[s];
     end
   end
@@ -227,13 +244,19 @@ module nk_regs
   assign csr_db_c.wdata = acc_wdata;
 
   // each MSI-X instance sees its own side only
-  assign csr_msix_h.req = {1'b0, to_msix[SIDE_H]};
+  logic [CHANNELS-1:0] channel_of_h;
+
+  always_comb begin
+    for (int s = 0; s < CHANNELS; s++) channel_of_h[s] = side_of(s) == int'(SIDE_H);
+  end
+
+  assign csr_msix_h.req = to_msix & channel_of_h;
   assign csr_msix_h.write = acc_write;
   assign csr_msix_h.addr = acc_addr;
   assign csr_msix_h.strb = acc_strb;
   assign csr_msix_h.wdata = acc_wdata;
 
-  assign csr_msix_c.req = {to_msix[SIDE_C], 1'b0};
+  assign csr_msix_c.req = to_msix & ~channel_of_h;
   assign csr_msix_c.write = acc_write;
   assign csr_msix_c.addr = acc_addr;
   assign csr_msix_c.strb = acc_strb;
@@ -288,19 +311,36 @@ module nk_regs
   endfunction
 
   logic [NUM_SIDES-1:0][NUM_CNT-1:0][31:0] counter;
-  logic [NUM_SIDES-1:0][NUM_CNT-1:0] counter_inc;
+  logic [NUM_SIDES-1:0][NUM_CNT-1:0][CNT_ADD_W-1:0] counter_inc;
   logic [NUM_SIDES-1:0][NUM_CNT-1:0] counter_clear;
 
-  assign counter_inc[SIDE_H] = flip_order(cnt_h);
-  assign counter_inc[SIDE_C] = flip_order(cnt_c);
+  // each lane counts one
+  always_comb begin
+    counter_inc = '0;
+    for (int lane = 0; lane < LANES; lane++) begin
+      logic [NUM_CNT-1:0] h_events;
+      logic [NUM_CNT-1:0] c_events;
+      h_events = flip_order(cnt_h[lane]);
+      c_events = flip_order(cnt_c[lane]);
+      for (int k = 0; k < NUM_CNT; k++) begin
+        counter_inc[SIDE_H][k] += CNT_ADD_W'(h_events[k]);
+        counter_inc[SIDE_C][k] += CNT_ADD_W'(c_events[k]);
+      end
+    end
+  end
+
+  function automatic logic [CSR_QW_ADDR_W-1:0] counter_qword(input int bank,
+                                                             input logic [CSR_QW_ADDR_W-1:0] q);
+    return ((bank == int'(SIDE_H)) ? QW_CNT_H : QW_CNT_C) + q;
+  endfunction
 
   always_comb begin
     counter_clear = '0;
-    for (int s = 0; s < NUM_SIDES; s++) begin
+    for (int s = 0; s < CHANNELS; s++) begin
       for (int bank = 0; bank < NUM_SIDES; bank++) begin
         for (int q = 0; q < CNT_QWORDS; q++) begin
           logic [CSR_QW_ADDR_W-1:0] qword;
-          qword = ((bank == int'(SIDE_H)) ? QW_CNT_H : QW_CNT_C) + CSR_QW_ADDR_W'(q);
+          qword = counter_qword(bank, CSR_QW_ADDR_W'(q));
           if (acc_valid[s] && acc_write[s] && acc_addr[s] == qword) begin
             if (|acc_strb[s][3:0]) counter_clear[bank][2*q] = 1'b1;
             if (|acc_strb[s][7:4]) counter_clear[bank][2*q+1] = 1'b1;
@@ -332,7 +372,7 @@ module nk_regs
     drop_clear = '0;
     for (int bank = 0; bank < NUM_SIDES; bank++) begin
       drop_inc[bank] = {lp_drop_msg[bank], lp_drop_log[bank]};
-      for (int s = 0; s < NUM_SIDES; s++) begin
+      for (int s = 0; s < CHANNELS; s++) begin
         if (acc_valid[s] && acc_write[s] &&
             acc_addr[s] == ((bank == int'(SIDE_H)) ? QW_CDROP_H : QW_CDROP_C)) begin
           if (|acc_strb[s][3:0]) drop_clear[bank][0] = 1'b1;
@@ -379,32 +419,61 @@ module nk_regs
     return 64'd0;
   endfunction
 
-  route_e route_q[NUM_SIDES];
-  logic [NUM_SIDES-1:0] status_read_q;
-  logic [NUM_SIDES-1:0][63:0] local_rdata_q;
+  function automatic logic counter_like(input logic [CSR_QW_ADDR_W-1:0] qword);
+    if (qword == QW_CDROP_H || qword == QW_CDROP_C) return 1'b1;
+    for (int bank = 0; bank < NUM_SIDES; bank++) begin
+      for (int q = 0; q < CNT_QWORDS; q++) begin
+        if (qword == counter_qword(bank, CSR_QW_ADDR_W'(q))) return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  // Counters cleared by a lower channel of the same cycle read 0. The compare runs beside
+  // the read select and only masks its result, so no write merge sits in front of it.
+  logic [CHANNELS-1:0][63:0] cleared_bytes;
+
+  always_comb begin
+    cleared_bytes = '0;
+    if (FORWARD) begin
+      for (int s = 0; s < CHANNELS; s++) begin
+        for (int j = 0; j < s; j++) begin
+          if (acc_valid[j] && acc_write[j] && acc_addr[j] == acc_addr[s] &&
+              counter_like(acc_addr[s])) begin
+            if (|acc_strb[j][3:0]) cleared_bytes[s][31:0] = '1;
+            if (|acc_strb[j][7:4]) cleared_bytes[s][63:32] = '1;
+          end
+        end
+      end
+    end
+  end
+
+  route_e route_q[CHANNELS];
+  logic [CHANNELS-1:0] status_read_q;
+  logic [CHANNELS-1:0][63:0] local_rdata_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      for (int s = 0; s < NUM_SIDES; s++) route_q[s] <= ROUTE_NONE;
+      for (int s = 0; s < CHANNELS; s++) route_q[s] <= ROUTE_NONE;
       status_read_q <= '0;
       local_rdata_q <= '0;
     end else begin
-      for (int s = 0; s < NUM_SIDES; s++) begin
+      for (int s = 0; s < CHANNELS; s++) begin
         route_q[s] <= (acc_valid[s] && !acc_write[s]) ? route[s] : ROUTE_NONE;
         status_read_q[s] <= status_read[s];
         if (acc_valid[s] && !acc_write[s] && route[s] == ROUTE_LOCAL) begin
           local_rdata_q[s] <= local_read(acc_addr[s], status_word, build_word, counter,
-                                         drop_counter);
+                                         drop_counter) & ~cleared_bytes[s];
         end
       end
     end
   end
 
   // read data select
-  logic [NUM_SIDES-1:0][63:0] contain_bits;
+  logic [CHANNELS-1:0][63:0] contain_bits;
 
   always_comb begin
-    for (int s = 0; s < NUM_SIDES; s++) begin
+    for (int s = 0; s < CHANNELS; s++) begin
       contain_bits[s] = '0;
       if (status_read_q[s]) begin
         contain_bits[s][STATUS_CONTAIN_LSB+:NUM_SIDES] = csr_err.rdata[s][NUM_SIDES-1:0];
@@ -413,7 +482,9 @@ module nk_regs
   end
 
   always_comb begin
-    for (int s = 0; s < NUM_SIDES; s++) begin
+    for (int s = 0; s < CHANNELS; s++) begin
+      logic own_h;
+      own_h = side_of(s) == int'(SIDE_H);
       case (route_q[s])
         ROUTE_LOCAL: rdata[s] = local_rdata_q[s] | contain_bits[s];
         ROUTE_XLAT_H: rdata[s] = csr_xlat_h.rdata[s];
@@ -422,9 +493,9 @@ module nk_regs
         ROUTE_NPT_C: rdata[s] = csr_npt_c.rdata[s];
         ROUTE_ERR: rdata[s] = csr_err.rdata[s];
         ROUTE_TRK: rdata[s] = csr_trk.rdata[s];
-        ROUTE_DB_OWN: rdata[s] = (s == int'(SIDE_H)) ? csr_db_h.rdata[s] : csr_db_c.rdata[s];
-        ROUTE_DB_PEER: rdata[s] = (s == int'(SIDE_H)) ? csr_db_c.rdata[s] : csr_db_h.rdata[s];
-        ROUTE_MSIX: rdata[s] = (s == int'(SIDE_H)) ? csr_msix_h.rdata[s] : csr_msix_c.rdata[s];
+        ROUTE_DB_OWN: rdata[s] = own_h ? csr_db_h.rdata[s] : csr_db_c.rdata[s];
+        ROUTE_DB_PEER: rdata[s] = own_h ? csr_db_c.rdata[s] : csr_db_h.rdata[s];
+        ROUTE_MSIX: rdata[s] = own_h ? csr_msix_h.rdata[s] : csr_msix_c.rdata[s];
         default: rdata[s] = 64'd0;
       endcase
     end
