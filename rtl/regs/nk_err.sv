@@ -1,15 +1,17 @@
 // Error status, masks, counters and first-error log, error pulses toward each controller,
-// and the containment state of both sides. Events are sorted by type and side in a first
-// stage and applied to the registers in the second, so a report shows up in the registers
-// and on the pulse outputs two cycles after it arrives. Link down is detected here from the
+// and the containment state of both sides. Events (up to one per source and lane) are sorted
+// by type and side in a first stage and applied to the registers in the second, so a report
+// shows up in the registers and on the pulse outputs two cycles after it arrives. Link down is detected here from the
 // configuration sideband and treated as one more source behind the external ones. A software
 // exit from containment waits until the side's flush is over.
 module nk_err
   import nk_pkg::*;
-(
+#(
+    parameter int unsigned LANES = 1
+) (
     input logic clk,
     input logic rst_n,
-    input err_event_t [NUM_ERR_SRC-1:0] events,
+    input err_event_t [NUM_ERR_SRC-1:0][LANES-1:0] events,
     nk_csr_if.slave csr,
     // only link_up is used here
     /* verilator lint_off UNUSEDSIGNAL */
@@ -28,7 +30,14 @@ module nk_err
     output logic c_err_fatal
 );
 
-  localparam int unsigned NUM_IN = NUM_ERR_SRC + NUM_SIDES;
+  localparam int unsigned NUM_EXT = NUM_ERR_SRC * LANES;
+  localparam int unsigned NUM_IN = NUM_EXT + NUM_SIDES;
+  localparam int unsigned CHANNELS = NUM_SIDES * LANES;
+  // the register block reports on its lane 0
+  localparam int unsigned REGS_IN = ERR_SRC_REGS * LANES;
+
+  // a read sees the writes of lower channels in its cycle in the x16 build only
+  localparam bit FORWARD = LANES > 1;
   localparam int unsigned EVENT_CNT_W = $clog2(NUM_IN + 1);
   localparam int unsigned TYPE_W = $bits(err_type_e);
   localparam int unsigned PICK_W = $clog2(NUM_IN);
@@ -84,10 +93,11 @@ module nk_err
     end
   end
 
+  // source by source, lane 0 first, which is also the order of the first-error pick
   always_comb begin
-    inputs[NUM_ERR_SRC-1:0] = events;
+    inputs[NUM_EXT-1:0] = events;
     for (int s = 0; s < NUM_SIDES; s++) begin
-      inputs[NUM_ERR_SRC+s] = '{
+      inputs[NUM_EXT+s] = '{
           valid: link_down[s],
           etype: ERR_LINK_DOWN,
           side: side_e'(s),
@@ -153,7 +163,7 @@ module nk_err
 
     // The configuration mismatch concerns both sides, so its one report pulses and
     // interrupts both. Only the register block reports it.
-    if (unmasked[ERR_SRC_REGS] && inputs[ERR_SRC_REGS].etype == ERR_CFG_MISMATCH) begin
+    if (unmasked[REGS_IN] && inputs[REGS_IN].etype == ERR_CFG_MISMATCH) begin
       side_any = '1;
       for (int s = 0; s < NUM_SIDES; s++) side_sev[s][0] = 1'b1;
     end
@@ -204,7 +214,7 @@ module nk_err
     end
   end
 
-  // software writes, host channel first
+  // software writes in channel order
   logic [NUM_ERR_TYPES-1:0] status_clear;
   logic [NUM_ERR_TYPES-1:0] mask_next;
   logic [2*ERR_CNT_QWORDS-1:0] count_clear;
@@ -234,7 +244,7 @@ module nk_err
     contain_write = '0;
     contain_value = '0;
     fatal_en_next = fatal_contain_en;
-    for (int s = 0; s < NUM_SIDES; s++) begin
+    for (int s = 0; s < CHANNELS; s++) begin
       logic [31:0] low;
       logic [31:0] high;
       logic [ 3:0] low_strb;
@@ -388,11 +398,48 @@ module nk_err
     return (index < NUM_ERR_TYPES) ? counts[index] : 32'd0;
   endfunction
 
+  function automatic logic first_log_qword(input logic [CSR_QW_ADDR_W-1:0] qword);
+    return qword == QW_FIRST_INFO || qword == QW_FIRST_HDR || qword == QW_FIRST_HDR + 1'b1 ||
+        qword == QW_FIRST_PFX;
+  endfunction
+
+  // A lower channel's write as a read of the same cycle sees it, applied to the word read
+  // from the registers. Hardware events of the cycle stay out, as they do for a write.
+  function automatic logic [63:0] seen_write(
+      input logic [63:0] word, input logic [CSR_QW_ADDR_W-1:0] qword,
+      input logic [CSR_QW_ADDR_W-1:0] write_qword, input logic [63:0] data,
+      input logic [7:0] strb, input logic [NUM_SIDES-1:0] exit_allowed);
+    logic [63:0] result;
+    logic [63:0] bytes;
+    result = word;
+    bytes  = {byte_mask(strb[7:4]), byte_mask(strb[3:0])};
+    if (first_log_qword(qword) && write_qword == QW_FIRST_INFO && strb[3] &&
+        data[INFO_VALID_BIT]) begin
+      result = '0;
+    end
+    if (qword == write_qword) begin
+      if (qword == QW_STATUS_MASK) begin
+        result[31:0] = word[31:0] & ~(data[31:0] & bytes[31:0]);
+        result[63:32] = 32'(NUM_ERR_TYPES'(merge(word[63:32], data[63:32], strb[7:4])));
+      end
+      for (int q = 0; q < ERR_CNT_QWORDS; q++) begin
+        if (qword == QW_ERR_CNT + CSR_QW_ADDR_W'(q)) result = word & ~bytes;
+      end
+      if (qword == QW_CONTAIN && strb[0]) begin
+        for (int side = 0; side < NUM_SIDES; side++) begin
+          result[side] = data[side] || (word[side] && !exit_allowed[side]);
+        end
+        result[CONTAIN_FATAL_LSB+:NUM_SIDES] = data[CONTAIN_FATAL_LSB+:NUM_SIDES];
+      end
+    end
+    return result;
+  endfunction
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       csr.rdata <= '0;
     end else begin
-      for (int s = 0; s < NUM_SIDES; s++) begin
+      for (int s = 0; s < CHANNELS; s++) begin
         logic [63:0] word;
         word = '0;
         if (csr.addr[s] == QW_STATUS_MASK) word = {32'(err_mask), 32'(err_status)};
@@ -406,6 +453,14 @@ module nk_err
           end
         end
         if (csr.addr[s] == QW_CONTAIN) word = {32'd0, contain_word};
+        if (FORWARD) begin
+          for (int j = 0; j < s; j++) begin
+            if (csr.req[j] && csr.write[j]) begin
+              word = seen_write(word, csr.addr[s], csr.addr[j], csr.wdata[j], csr.strb[j],
+                                exit_ready & contained);
+            end
+          end
+        end
         csr.rdata[s] <= (csr.req[s] && !csr.write[s]) ? word : 64'd0;
       end
     end

@@ -119,7 +119,7 @@ bind nk_err nk_err_chk #(
     .flush_busy(flush_busy),
     .side_sev_q(side_sev_q),
     .side_any_q(side_any_q),
-    .mismatch_unmasked(unmasked[ERR_SRC_REGS] && inputs[ERR_SRC_REGS].etype == ERR_CFG_MISMATCH),
+    .mismatch_unmasked(unmasked[REGS_IN] && inputs[REGS_IN].etype == ERR_CFG_MISMATCH),
     .fatal_contain_en(fatal_contain_en),
     .err_status(err_status),
     .status_clear(status_clear[NUM_ERR_TYPES-1:0]),
