@@ -1,10 +1,12 @@
-// Doorbells and scratchpads of one side. Our own side's channel reaches DB_STATUS, DB_MASK
-// and the scratchpads; the peer's channel carries only its rings and its accesses to our
-// scratchpads, which the register block has already mapped onto the SPAD_OWN offsets.
+// Doorbells and scratchpads of one side. Our own side's channels reach DB_STATUS, DB_MASK
+// and the scratchpads; the peer's channels carry only its rings and its accesses to our
+// scratchpads, which the register block has already mapped onto the SPAD_OWN offsets. A
+// ring wins over a clear of the same bit in one cycle, whatever their channels.
 module nk_doorbell
   import nk_pkg::*;
 #(
-    parameter side_e SIDE = SIDE_H
+    parameter side_e SIDE = SIDE_H,
+    parameter int unsigned LANES = 1
 ) (
     input logic clk,
     input logic rst_n,
@@ -15,6 +17,10 @@ module nk_doorbell
   localparam int unsigned OWN = int'(SIDE);
   localparam int unsigned PEER = 1 - int'(SIDE);
   localparam int unsigned SPAD_QWORDS = NUM_SPAD / 2;
+  localparam int unsigned CHANNELS = NUM_SIDES * LANES;
+
+  // a read sees the writes of lower channels in its cycle in the x16 build only
+  localparam bit FORWARD = LANES > 1;
 
   localparam logic [CSR_QW_ADDR_W-1:0] QW_STATUS_MASK = CSR_QW_ADDR_W'(RB_DOORBELL >> 3);
   localparam logic [CSR_QW_ADDR_W-1:0] QW_RING = CSR_QW_ADDR_W'((RB_DOORBELL + 16'h0008) >> 3);
@@ -34,31 +40,40 @@ module nk_doorbell
     return {byte_mask(strb[7:4]), byte_mask(strb[3:0])};
   endfunction
 
-  // own channel: clear and mask
-  logic own_write;
-  logic [63:0] own_bytes;
+  function automatic logic own_channel(input int unsigned channel);
+    return channel / LANES == OWN;
+  endfunction
+
+  // own channels: clear and mask, lane 0 first
   logic [NUM_DOORBELL-1:0] clear;
   logic [NUM_DOORBELL-1:0] mask_next;
-
-  assign own_write = csr.req[OWN] && csr.write[OWN];
-  assign own_bytes = qword_mask(csr.strb[OWN]);
 
   always_comb begin
     clear = '0;
     mask_next = db_mask;
-    if (own_write && csr.addr[OWN] == QW_STATUS_MASK) begin
-      clear = csr.wdata[OWN][31:0] & own_bytes[31:0];
-      mask_next = (db_mask & ~own_bytes[63:32]) | (csr.wdata[OWN][63:32] & own_bytes[63:32]);
+    for (int lane = 0; lane < LANES; lane++) begin
+      int unsigned own;
+      logic [63:0] own_bytes;
+      own = OWN * LANES + lane;
+      own_bytes = qword_mask(csr.strb[own]);
+      if (csr.req[own] && csr.write[own] && csr.addr[own] == QW_STATUS_MASK) begin
+        clear |= csr.wdata[own][31:0] & own_bytes[31:0];
+        mask_next = (mask_next & ~own_bytes[63:32]) | (csr.wdata[own][63:32] & own_bytes[63:32]);
+      end
     end
   end
 
-  // peer channel: ring
+  // peer channels: rings
   logic [NUM_DOORBELL-1:0] ring;
 
   always_comb begin
     ring = '0;
-    if (csr.req[PEER] && csr.write[PEER] && csr.addr[PEER] == QW_RING) begin
-      ring = csr.wdata[PEER][31:0] & byte_mask(csr.strb[PEER][3:0]);
+    for (int lane = 0; lane < LANES; lane++) begin
+      int unsigned peer;
+      peer = PEER * LANES + lane;
+      if (csr.req[peer] && csr.write[peer] && csr.addr[peer] == QW_RING) begin
+        ring |= csr.wdata[peer][31:0] & byte_mask(csr.strb[peer][3:0]);
+      end
     end
   end
 
@@ -84,12 +99,12 @@ module nk_doorbell
     end
   end
 
-  // scratchpads, host channel first
+  // scratchpads in channel order
   logic [NUM_SPAD-1:0][31:0] spad_next;
 
   always_comb begin
     spad_next = spad;
-    for (int s = 0; s < NUM_SIDES; s++) begin
+    for (int s = 0; s < CHANNELS; s++) begin
       logic [63:0] bytes;
       bytes = qword_mask(csr.strb[s]);
       for (int q = 0; q < SPAD_QWORDS; q++) begin
@@ -109,17 +124,70 @@ module nk_doorbell
     end
   end
 
+  // A read sees the writes of lower channels in its cycle: the own side's clears and mask
+  // writes, the peer's rings and both sides' scratchpad writes, applied after the read select.
+  function automatic logic [63:0] seen_write(input logic [63:0] word, input logic own_read,
+                                             input logic [CSR_QW_ADDR_W-1:0] qword,
+                                             input logic own_write,
+                                             input logic [CSR_QW_ADDR_W-1:0] write_qword,
+                                             input logic [63:0] data, input logic [7:0] strb);
+    logic [63:0] result;
+    logic [63:0] bytes;
+    result = word;
+    bytes  = qword_mask(strb);
+    if (own_read && qword == QW_STATUS_MASK) begin
+      if (own_write && write_qword == QW_STATUS_MASK) begin
+        result[31:0]  = word[31:0] & ~(data[31:0] & bytes[31:0]);
+        result[63:32] = (word[63:32] & ~bytes[63:32]) | (data[63:32] & bytes[63:32]);
+      end
+      if (!own_write && write_qword == QW_RING) begin
+        result[31:0] = word[31:0] | (data[31:0] & bytes[31:0]);
+      end
+    end
+    for (int q = 0; q < SPAD_QWORDS; q++) begin
+      if (qword == QW_SPAD + CSR_QW_ADDR_W'(q) && write_qword == qword) begin
+        result = (word & ~bytes) | (data & bytes);
+      end
+    end
+    return result;
+  endfunction
+
+  // a ring that a later channel's clear meets still reads set
+  logic [CHANNELS-1:0][NUM_DOORBELL-1:0] rung_before;
+
+  always_comb begin
+    rung_before = '0;
+    if (FORWARD) begin
+      for (int s = 0; s < CHANNELS; s++) begin
+        for (int j = 0; j < s; j++) begin
+          if (!own_channel(j) && csr.req[j] && csr.write[j] && csr.addr[j] == QW_RING) begin
+            rung_before[s] |= csr.wdata[j][31:0] & byte_mask(csr.strb[j][3:0]);
+          end
+        end
+      end
+    end
+  end
+
   // read data, taken before this cycle's writes
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       csr.rdata <= '0;
     end else begin
-      for (int s = 0; s < NUM_SIDES; s++) begin
+      for (int s = 0; s < CHANNELS; s++) begin
         logic [63:0] word;
         word = '0;
-        if (s == OWN && csr.addr[s] == QW_STATUS_MASK) word = {db_mask, db_status};
+        if (own_channel(s) && csr.addr[s] == QW_STATUS_MASK) word = {db_mask, db_status};
         for (int q = 0; q < SPAD_QWORDS; q++) begin
           if (csr.addr[s] == QW_SPAD + CSR_QW_ADDR_W'(q)) word = {spad[2*q+1], spad[2*q]};
+        end
+        if (FORWARD) begin
+          for (int j = 0; j < s; j++) begin
+            if (csr.req[j] && csr.write[j]) begin
+              word = seen_write(word, own_channel(s), csr.addr[s], own_channel(j), csr.addr[j],
+                                csr.wdata[j], csr.strb[j]);
+            end
+          end
+          if (own_channel(s) && csr.addr[s] == QW_STATUS_MASK) word[31:0] |= rung_before[s];
         end
         csr.rdata[s] <= (csr.req[s] && !csr.write[s]) ? word : 64'd0;
       end
