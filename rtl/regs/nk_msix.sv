@@ -6,7 +6,8 @@
 module nk_msix
   import nk_pkg::*;
 #(
-    parameter side_e SIDE = SIDE_H
+    parameter side_e SIDE = SIDE_H,
+    parameter int unsigned LANES = 1
 ) (
     input logic clk,
     input logic rst_n,
@@ -24,6 +25,9 @@ module nk_msix
   localparam int unsigned SRC_MAP_QWORDS = (NUM_IRQ_SRC + 1) / 2;
   localparam int unsigned DB_MAP_QWORDS = NUM_DOORBELL / 2;
   localparam int unsigned MSG_HDR_DW = 4;
+
+  // a read sees the writes of lower channels in its cycle in the x16 build only
+  localparam bit FORWARD = LANES > 1;
 
   localparam logic [CSR_QW_ADDR_W-1:0] QW_TABLE = CSR_QW_ADDR_W'(RB_MSIX_TABLE >> 3);
   localparam logic [CSR_QW_ADDR_W-1:0] QW_PBA = CSR_QW_ADDR_W'(RB_MSIX_PBA >> 3);
@@ -49,20 +53,80 @@ module nk_msix
     return (old & ~byte_mask(strb)) | (data & byte_mask(strb));
   endfunction
 
-  // register writes
-  logic write_en;
-  logic [CSR_QW_ADDR_W-1:0] write_qword;
-  logic [31:0] write_low;
-  logic [31:0] write_high;
-  logic [3:0] low_strb;
-  logic [3:0] high_strb;
+  // register writes from the own side's lanes, lane 0 first
+  logic [LANES-1:0] write_en;
+  logic [LANES-1:0][CSR_QW_ADDR_W-1:0] write_qword;
+  logic [LANES-1:0][31:0] write_low;
+  logic [LANES-1:0][31:0] write_high;
+  logic [LANES-1:0][3:0] low_strb;
+  logic [LANES-1:0][3:0] high_strb;
 
-  assign write_en = csr.req[OWN] && csr.write[OWN];
-  assign write_qword = csr.addr[OWN];
-  assign write_low = csr.wdata[OWN][31:0];
-  assign write_high = csr.wdata[OWN][63:32];
-  assign low_strb = csr.strb[OWN][3:0];
-  assign high_strb = csr.strb[OWN][7:4];
+  always_comb begin
+    for (int lane = 0; lane < LANES; lane++) begin
+      write_en[lane] = csr.req[OWN*LANES+lane] && csr.write[OWN*LANES+lane];
+      write_qword[lane] = csr.addr[OWN*LANES+lane];
+      write_low[lane] = csr.wdata[OWN*LANES+lane][31:0];
+      write_high[lane] = csr.wdata[OWN*LANES+lane][63:32];
+      low_strb[lane] = csr.strb[OWN*LANES+lane][3:0];
+      high_strb[lane] = csr.strb[OWN*LANES+lane][7:4];
+    end
+  end
+
+  // read by the bound checker
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic table_write;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always_comb begin
+    table_write = 1'b0;
+    for (int lane = 0; lane < LANES; lane++) begin
+      if (write_en[lane] && write_qword[lane] >= QW_TABLE && write_qword[lane] < QW_PBA) begin
+        table_write = 1'b1;
+      end
+    end
+  end
+
+  logic [NUM_VEC-1:0][31:2] addr_lo_next;
+  logic [NUM_VEC-1:0][31:0] addr_hi_next;
+  logic [NUM_VEC-1:0][31:0] msg_data_next;
+  logic [2*SRC_MAP_QWORDS-1:0][VEC_W-1:0] src_map_next;
+  logic [NUM_DOORBELL-1:0][VEC_W-1:0] db_map_next;
+
+  always_comb begin
+    addr_lo_next = addr_lo;
+    addr_hi_next = addr_hi;
+    msg_data_next = msg_data;
+    src_map_next = src_map;
+    db_map_next = db_map;
+    for (int lane = 0; lane < LANES; lane++) begin
+      if (write_en[lane]) begin
+        for (int v = 0; v < NUM_VEC; v++) begin
+          if (write_qword[lane] == QW_TABLE + CSR_QW_ADDR_W'(2 * v)) begin
+            addr_lo_next[v] = 30'(merge({addr_lo_next[v], 2'b00}, write_low[lane],
+                                        low_strb[lane]) >> 2);
+            addr_hi_next[v] = merge(addr_hi_next[v], write_high[lane], high_strb[lane]);
+          end
+          if (write_qword[lane] == QW_TABLE + CSR_QW_ADDR_W'(2 * v + 1)) begin
+            msg_data_next[v] = merge(msg_data_next[v], write_low[lane], low_strb[lane]);
+          end
+        end
+        for (int q = 0; q < SRC_MAP_QWORDS; q++) begin
+          if (write_qword[lane] == QW_SRC_MAP + CSR_QW_ADDR_W'(q)) begin
+            if (low_strb[lane][0]) src_map_next[2*q] = write_low[lane][VEC_W-1:0];
+            if (high_strb[lane][0] && 2 * q + 1 < NUM_IRQ_SRC) begin
+              src_map_next[2*q+1] = write_high[lane][VEC_W-1:0];
+            end
+          end
+        end
+        for (int q = 0; q < DB_MAP_QWORDS; q++) begin
+          if (write_qword[lane] == QW_DB_MAP + CSR_QW_ADDR_W'(q)) begin
+            if (low_strb[lane][0]) db_map_next[2*q] = write_low[lane][VEC_W-1:0];
+            if (high_strb[lane][0]) db_map_next[2*q+1] = write_high[lane][VEC_W-1:0];
+          end
+        end
+      end
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -74,28 +138,12 @@ module nk_msix
         src_map[s] <= (s < NUM_IRQ_SRC) ? VEC_W'(s) : '0;
       end
       for (int i = 0; i < NUM_DOORBELL; i++) db_map[i] <= VEC_W'(i);
-    end else if (write_en) begin
-      for (int v = 0; v < NUM_VEC; v++) begin
-        if (write_qword == QW_TABLE + CSR_QW_ADDR_W'(2 * v)) begin
-          addr_lo[v] <= 30'(merge({addr_lo[v], 2'b00}, write_low, low_strb) >> 2);
-          addr_hi[v] <= merge(addr_hi[v], write_high, high_strb);
-        end
-        if (write_qword == QW_TABLE + CSR_QW_ADDR_W'(2 * v + 1)) begin
-          msg_data[v] <= merge(msg_data[v], write_low, low_strb);
-        end
-      end
-      for (int q = 0; q < SRC_MAP_QWORDS; q++) begin
-        if (write_qword == QW_SRC_MAP + CSR_QW_ADDR_W'(q)) begin
-          if (low_strb[0]) src_map[2*q] <= write_low[VEC_W-1:0];
-          if (high_strb[0] && 2 * q + 1 < NUM_IRQ_SRC) src_map[2*q+1] <= write_high[VEC_W-1:0];
-        end
-      end
-      for (int q = 0; q < DB_MAP_QWORDS; q++) begin
-        if (write_qword == QW_DB_MAP + CSR_QW_ADDR_W'(q)) begin
-          if (low_strb[0]) db_map[2*q] <= write_low[VEC_W-1:0];
-          if (high_strb[0]) db_map[2*q+1] <= write_high[VEC_W-1:0];
-        end
-      end
+    end else begin
+      addr_lo <= addr_lo_next;
+      addr_hi <= addr_hi_next;
+      msg_data <= msg_data_next;
+      src_map <= src_map_next;
+      db_map <= db_map_next;
     end
   end
 
@@ -124,9 +172,12 @@ module nk_msix
 
   always_comb begin
     vec_mask_next = vec_mask;
-    for (int v = 0; v < NUM_VEC; v++) begin
-      if (write_en && high_strb[0] && write_qword == QW_TABLE + CSR_QW_ADDR_W'(2 * v + 1)) begin
-        vec_mask_next[v] = write_high[0];
+    for (int lane = 0; lane < LANES; lane++) begin
+      for (int v = 0; v < NUM_VEC; v++) begin
+        if (write_en[lane] && high_strb[lane][0] &&
+            write_qword[lane] == QW_TABLE + CSR_QW_ADDR_W'(2 * v + 1)) begin
+          vec_mask_next[v] = write_high[lane][0];
+        end
       end
     end
   end
@@ -302,35 +353,99 @@ module nk_msix
 
   assign pending = (owed | held | returned) & ~vec_open;
 
+  // A read sees the writes of lower lanes in its cycle, applied after the read select. The
+  // PBA takes the vector masks as those writes leave them.
+  function automatic logic [63:0] seen_write(input logic [63:0] word,
+                                             input logic [CSR_QW_ADDR_W-1:0] qword,
+                                             input logic [CSR_QW_ADDR_W-1:0] written,
+                                             input logic [31:0] low, input logic [31:0] high,
+                                             input logic [3:0] lstrb, input logic [3:0] hstrb);
+    logic [63:0] result;
+    result = word;
+    if (qword == written) begin
+      if (qword >= QW_TABLE && qword < QW_TABLE + CSR_QW_ADDR_W'(2 * NUM_VEC)) begin
+        result[31:0] = merge(word[31:0], low, lstrb);
+        if (!qword[0]) begin
+          result[1:0] = 2'b00;
+          result[63:32] = merge(word[63:32], high, hstrb);
+        end else if (hstrb[0]) begin
+          result[32] = high[0];
+        end
+      end
+      if ((qword >= QW_SRC_MAP && qword < QW_SRC_MAP + CSR_QW_ADDR_W'(SRC_MAP_QWORDS)) ||
+          (qword >= QW_DB_MAP && qword < QW_DB_MAP + CSR_QW_ADDR_W'(DB_MAP_QWORDS))) begin
+        if (lstrb[0]) result[VEC_W-1:0] = low[VEC_W-1:0];
+        if (hstrb[0] && (qword != QW_SRC_MAP + CSR_QW_ADDR_W'(SRC_MAP_QWORDS - 1) ||
+                         NUM_IRQ_SRC % 2 == 0)) begin
+          result[32+:VEC_W] = high[VEC_W-1:0];
+        end
+      end
+    end
+    return result;
+  endfunction
+
+  logic [LANES-1:0][NUM_VEC-1:0] pending_seen;
+
+  always_comb begin
+    for (int lane = 0; lane < LANES; lane++) begin
+      logic [NUM_VEC-1:0] mask_seen;
+      mask_seen = vec_mask;
+      if (FORWARD) begin
+        for (int j = 0; j < lane; j++) begin
+          for (int v = 0; v < NUM_VEC; v++) begin
+            if (write_en[j] && high_strb[j][0] &&
+                write_qword[j] == QW_TABLE + CSR_QW_ADDR_W'(2 * v + 1)) begin
+              mask_seen[v] = write_high[j][0];
+            end
+          end
+        end
+      end
+      pending_seen[lane] = (lane == 0) ? pending :
+          (owed | held | returned) & ~(function_open ? ~mask_seen : '0);
+    end
+  end
+
   // read data, taken before this cycle's writes
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       csr.rdata <= '0;
     end else begin
       csr.rdata <= '0;
-      if (csr.req[OWN] && !csr.write[OWN]) begin
-        logic [63:0] word;
-        word = '0;
-        for (int v = 0; v < NUM_VEC; v++) begin
-          if (csr.addr[OWN] == QW_TABLE + CSR_QW_ADDR_W'(2 * v)) begin
-            word = {addr_hi[v], addr_lo[v], 2'b00};
+      for (int lane = 0; lane < LANES; lane++) begin
+        int unsigned own;
+        own = OWN * LANES + lane;
+        if (csr.req[own] && !csr.write[own]) begin
+          logic [63:0] word;
+          word = '0;
+          for (int v = 0; v < NUM_VEC; v++) begin
+            if (csr.addr[own] == QW_TABLE + CSR_QW_ADDR_W'(2 * v)) begin
+              word = {addr_hi[v], addr_lo[v], 2'b00};
+            end
+            if (csr.addr[own] == QW_TABLE + CSR_QW_ADDR_W'(2 * v + 1)) begin
+              word = {31'd0, vec_mask[v], msg_data[v]};
+            end
           end
-          if (csr.addr[OWN] == QW_TABLE + CSR_QW_ADDR_W'(2 * v + 1)) begin
-            word = {31'd0, vec_mask[v], msg_data[v]};
+          if (csr.addr[own] == QW_PBA) word = {32'd0, pending_seen[lane]};
+          for (int q = 0; q < SRC_MAP_QWORDS; q++) begin
+            if (csr.addr[own] == QW_SRC_MAP + CSR_QW_ADDR_W'(q)) begin
+              word = {27'd0, src_map[2*q+1], 27'd0, src_map[2*q]};
+            end
           end
+          for (int q = 0; q < DB_MAP_QWORDS; q++) begin
+            if (csr.addr[own] == QW_DB_MAP + CSR_QW_ADDR_W'(q)) begin
+              word = {27'd0, db_map[2*q+1], 27'd0, db_map[2*q]};
+            end
+          end
+          if (FORWARD) begin
+            for (int j = 0; j < lane; j++) begin
+              if (write_en[j]) begin
+                word = seen_write(word, csr.addr[own], write_qword[j], write_low[j],
+                                  write_high[j], low_strb[j], high_strb[j]);
+              end
+            end
+          end
+          csr.rdata[own] <= word;
         end
-        if (csr.addr[OWN] == QW_PBA) word = {32'd0, pending};
-        for (int q = 0; q < SRC_MAP_QWORDS; q++) begin
-          if (csr.addr[OWN] == QW_SRC_MAP + CSR_QW_ADDR_W'(q)) begin
-            word = {27'd0, src_map[2*q+1], 27'd0, src_map[2*q]};
-          end
-        end
-        for (int q = 0; q < DB_MAP_QWORDS; q++) begin
-          if (csr.addr[OWN] == QW_DB_MAP + CSR_QW_ADDR_W'(q)) begin
-            word = {27'd0, db_map[2*q+1], 27'd0, db_map[2*q]};
-          end
-        end
-        csr.rdata[OWN] <= word;
       end
     end
   end

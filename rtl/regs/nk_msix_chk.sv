@@ -76,5 +76,5 @@ bind nk_msix nk_msix_chk u_chk (
     .lp_valid(lp.valid[0]),
     .lp_ready(lp.ready),
     .lp_beat(lp.data[0][HDR_W+31:0]),
-    .table_write(write_en && write_qword >= QW_TABLE && write_qword < QW_PBA)
+    .table_write(table_write)
 );
