@@ -1,16 +1,18 @@
-// Completions made by the bridge for one RX port. Requests answered locally are held for one
-// cycle so that a register read's data can join them, then queued in arrival order. The queue
-// head shares the LC write port round robin with the non-posted tracker's timeout requests and
-// the reads refused by an egress flush, and every completion written from the queue releases
-// one NP header credit. When the side enters containment, the requests queued at that moment
-// are dropped with their credits.
+// Completions made by the bridge for one RX port. Requests answered locally (up to one per
+// lane and cycle) are held for one cycle so that a register read's data can join them, then
+// queued in arrival order, lane 0 first. The queue head shares the LC write port round robin
+// with the non-posted tracker's timeout requests and the reads refused by an egress flush,
+// and every completion written from the queue releases one NP header credit. When the side
+// enters containment, the requests queued at that moment are dropped with their credits.
 module nk_local_req
   import nk_pkg::*;
-(
+#(
+    parameter int unsigned LANES = 1
+) (
     input logic clk,
     input logic rst_n,
     nk_lreq_if.dst lreq,
-    input logic [63:0] reg_rdata,
+    input logic [LANES-1:0][63:0] reg_rdata,
     nk_tmo_if.dst tmo,
     nk_refuse_if.dst refuse,
     input logic contained,
@@ -26,6 +28,12 @@ module nk_local_req
   localparam logic [4:0] TYPE_FETCHADD = 5'h0C;
   localparam logic [4:0] TYPE_SWAP = 5'h0D;
   localparam logic [4:0] TYPE_CAS = 5'h0E;
+
+  // The queue has one bank of LOCAL_REQ_ENTRIES per lane, filled and emptied in turn, so two
+  // entries can go in or out in one cycle and each bank stays a small flop array.
+  localparam int unsigned CAPACITY = LANES * LOCAL_REQ_ENTRIES;
+  localparam int unsigned COUNT_W = $clog2(CAPACITY + 1);
+  localparam int unsigned MOVE_W = $clog2(LANES + 1);
 
   typedef struct packed {
     logic with_data;
@@ -96,78 +104,159 @@ module nk_local_req
   endfunction
 
   // capture stage, waiting one cycle for register read data
-  logic stage_valid;
-  cpl_fields_t stage_fields;
-  logic stage_upper_dw;
+  logic [LANES-1:0] stage_valid;
+  cpl_fields_t [LANES-1:0] stage_fields;
+  logic [LANES-1:0] stage_upper_dw;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      stage_valid <= 1'b0;
+      stage_valid <= '0;
       stage_fields <= '0;
-      stage_upper_dw <= 1'b0;
+      stage_upper_dw <= '0;
     end else begin
-      stage_valid <= lreq.valid[0];
-      if (lreq.valid[0]) begin
-        stage_fields.with_data <= lreq.reg_read[0];
-        stage_fields.status <= lreq.reg_read[0] ? CPL_SC : lreq.status[0];
-        stage_fields.req_id <= lreq.hdr[0].req_id;
-        stage_fields.tag <= lreq.hdr[0].tag;
-        stage_fields.tc <= lreq.hdr[0].tc;
-        stage_fields.attr <= lreq.hdr[0].attr;
-        stage_fields.byte_count <= request_byte_count(
-            lreq.hdr[0].fmt_type, lreq.hdr[0].length, lreq.hdr[0].first_be, lreq.hdr[0].last_be
-        );
-        stage_fields.lower_addr <= request_lower_addr(
-            lreq.hdr[0].fmt_type, lreq.hdr[0].addr[6:2], lreq.hdr[0].first_be
-        );
-        stage_fields.data_dw <= !lreq.reg_read[0] ? 2'd0 : (lreq.hdr[0].length == 10'd2) ? 2'd2 : 2'd1;
-        stage_upper_dw <= lreq.hdr[0].addr[2];
+      stage_valid <= lreq.valid;
+      for (int lane = 0; lane < LANES; lane++) begin
+        if (lreq.valid[lane]) begin
+          stage_fields[lane].with_data <= lreq.reg_read[lane];
+          stage_fields[lane].status <= lreq.reg_read[lane] ? CPL_SC : lreq.status[lane];
+          stage_fields[lane].req_id <= lreq.hdr[lane].req_id;
+          stage_fields[lane].tag <= lreq.hdr[lane].tag;
+          stage_fields[lane].tc <= lreq.hdr[lane].tc;
+          stage_fields[lane].attr <= lreq.hdr[lane].attr;
+          stage_fields[lane].byte_count <= request_byte_count(
+              lreq.hdr[lane].fmt_type,
+              lreq.hdr[lane].length,
+              lreq.hdr[lane].first_be,
+              lreq.hdr[lane].last_be
+          );
+          stage_fields[lane].lower_addr <= request_lower_addr(
+              lreq.hdr[lane].fmt_type, lreq.hdr[lane].addr[6:2], lreq.hdr[lane].first_be
+          );
+          stage_fields[lane].data_dw <= !lreq.reg_read[lane] ? 2'd0 :
+              (lreq.hdr[lane].length == 10'd2) ? 2'd2 : 2'd1;
+          stage_upper_dw[lane] <= lreq.hdr[lane].addr[2];
+        end
       end
     end
   end
 
   // request queue
-  entry_t push_entry;
+  entry_t [LANES-1:0] stage_entry;
   entry_t head;
   logic queue_empty;
-  logic pop;
   // read by the bound checker
   /* verilator lint_off UNUSEDSIGNAL */
   logic queue_full;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic [$clog2(LOCAL_REQ_ENTRIES+1)-1:0] queue_count;
+  logic [COUNT_W-1:0] queue_count;
+  logic [MOVE_W-1:0] push_count;
+  logic [MOVE_W-1:0] pop_count;
+  // read by the bound checker
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic pop;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   always_comb begin
-    push_entry.fields = stage_fields;
-    case (stage_fields.data_dw)
-      2'd2: push_entry.data = reg_rdata;
-      2'd1: push_entry.data = {32'd0, stage_upper_dw ? reg_rdata[63:32] : reg_rdata[31:0]};
-      default: push_entry.data = '0;
-    endcase
+    for (int lane = 0; lane < LANES; lane++) begin
+      stage_entry[lane].fields = stage_fields[lane];
+      case (stage_fields[lane].data_dw)
+        2'd2: stage_entry[lane].data = reg_rdata[lane];
+        2'd1: begin
+          stage_entry[lane].data = {
+            32'd0, stage_upper_dw[lane] ? reg_rdata[lane][63:32] : reg_rdata[lane][31:0]
+          };
+        end
+        default: stage_entry[lane].data = '0;
+      endcase
+    end
   end
 
-  nk_fifo #(
-      .WIDTH($bits(entry_t)),
-      .DEPTH(LOCAL_REQ_ENTRIES)
-  ) u_queue (
-      .clk(clk),
-      .rst_n(rst_n),
-      .push(stage_valid),
-      .push_data(push_entry),
-      .pop(pop),
-      .head(head),
-      .empty(queue_empty),
-      .full(queue_full),
-      .count(queue_count)
-  );
+  // Banks in turn. The first entry of a cycle goes to the write bank and a second one to the
+  // other, and pops take the read bank first in the same way.
+  logic [LANES-1:0] bank_push;
+  entry_t [LANES-1:0] bank_push_entry;
+  logic [LANES-1:0] bank_pop;
+  entry_t [LANES-1:0] bank_head;
+  logic [LANES-1:0] bank_empty;
+  // read by the bound checker
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [LANES-1:0] bank_full;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [LANES-1:0][$clog2(LOCAL_REQ_ENTRIES+1)-1:0] bank_count;
+  logic write_bank;
+  logic read_bank;
+
+  always_comb begin
+    push_count = '0;
+    for (int lane = 0; lane < LANES; lane++) push_count += MOVE_W'(stage_valid[lane]);
+    bank_push = '0;
+    bank_push_entry = '0;
+    bank_pop = '0;
+    if (LANES == 1) begin
+      bank_push[0] = stage_valid[0];
+      bank_push_entry[0] = stage_entry[0];
+      bank_pop[0] = pop_count != '0;
+    end else begin
+      bank_push[write_bank] = push_count != '0;
+      bank_push_entry[write_bank] = stage_valid[0] ? stage_entry[0] : stage_entry[LANES-1];
+      bank_push[!write_bank] = push_count == MOVE_W'(2);
+      bank_push_entry[!write_bank] = stage_entry[LANES-1];
+      bank_pop[read_bank] = pop_count != '0;
+      bank_pop[!read_bank] = pop_count == MOVE_W'(2);
+    end
+  end
+
+  for (genvar bank = 0; bank < LANES; bank++) begin : g_bank
+    nk_fifo #(
+        .WIDTH($bits(entry_t)),
+        .DEPTH(LOCAL_REQ_ENTRIES)
+    ) u_queue (
+        .clk(clk),
+        .rst_n(rst_n),
+        .push(bank_push[bank]),
+        .push_data(bank_push_entry[bank]),
+        .pop(bank_pop[bank]),
+        .head(bank_head[bank]),
+        .empty(bank_empty[bank]),
+        .full(bank_full[bank]),
+        .count(bank_count[bank])
+    );
+  end
+
+  if (LANES == 1) begin : g_one_bank
+    assign write_bank = 1'b0;
+    assign read_bank  = 1'b0;
+  end else begin : g_two_banks
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        write_bank <= 1'b0;
+        read_bank  <= 1'b0;
+      end else begin
+        write_bank <= write_bank ^ (push_count == MOVE_W'(1));
+        read_bank  <= read_bank ^ (pop_count == MOVE_W'(1));
+      end
+    end
+  end
+
+  always_comb begin
+    queue_count = '0;
+    for (int bank = 0; bank < LANES; bank++) queue_count += COUNT_W'(bank_count[bank]);
+  end
+
+  assign head = bank_head[read_bank];
+  assign queue_empty = bank_empty[read_bank];
+  assign queue_full = queue_count == COUNT_W'(CAPACITY);
 
   // Requests queued when containment begins are dropped from the head, one a cycle. Those
   // that arrive later are register accesses of the side itself and are answered.
+  // In the x16 build they are dropped two a cycle.
   logic contained_q;
   logic [$bits(queue_count)-1:0] discard_count;
   logic discard;
+  logic [MOVE_W-1:0] discard_pops;
 
   assign discard = discard_count != '0;
+  assign discard_pops = (discard_count >= COUNT_W'(LANES)) ? MOVE_W'(LANES) : MOVE_W'(discard_count);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -176,9 +265,9 @@ module nk_local_req
     end else begin
       contained_q <= contained;
       if (contained && !contained_q) begin
-        discard_count <= queue_count + $bits(queue_count)'(stage_valid) - $bits(queue_count)'(pop);
+        discard_count <= queue_count + COUNT_W'(push_count) - COUNT_W'(pop_count);
       end else if (discard) begin
-        discard_count <= discard_count - 1'b1;
+        discard_count <= discard_count - COUNT_W'(discard_pops);
       end
     end
   end
@@ -256,6 +345,7 @@ module nk_local_req
   assign take_refuse = side_turn && !tmo.valid && refuse_held;
   assign take_queue = out_free && queue_ready && (!timeout_turn || (!tmo.valid && !refuse_held));
   assign pop = take_queue || discard;
+  assign pop_count = discard ? discard_pops : MOVE_W'(take_queue);
 
   always_comb begin
     timeout_fields = '0;
@@ -323,7 +413,7 @@ module nk_local_req
       cr_rel <= CR_REL_NONE;
     end else begin
       cr_rel <= CR_REL_NONE;
-      cr_rel.np_hdr <= 2'(lc.valid && lc.ready && out_from_queue) + 2'(discard);
+      cr_rel.np_hdr <= 2'(lc.valid && lc.ready && out_from_queue) + 2'(discard_pops);
     end
   end
 

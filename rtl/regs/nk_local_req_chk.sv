@@ -1,14 +1,26 @@
 // Assertions for nk_local_req
 module nk_local_req_chk
   import nk_pkg::*;
-(
+#(
+    parameter int unsigned LANES = 1,
+    localparam int unsigned CAPACITY = LANES * LOCAL_REQ_ENTRIES,
+    localparam int unsigned COUNT_W = $clog2(CAPACITY + 1),
+    localparam int unsigned MOVE_W = $clog2(LANES + 1)
+) (
     input logic clk,
     input logic rst_n,
-    input logic stage_valid,
+    input logic [LANES-1:0] lreq_valid,
+    input logic [LANES-1:0] stage_valid,
     input logic pop,
+    input logic [MOVE_W-1:0] push_count,
+    input logic [MOVE_W-1:0] pop_count,
+    input logic [LANES-1:0] bank_push,
+    input logic [LANES-1:0] bank_pop,
+    input logic [LANES-1:0] bank_full,
+    input logic [LANES-1:0] bank_empty,
     input logic queue_full,
     input logic queue_empty,
-    input logic [$clog2(LOCAL_REQ_ENTRIES+1)-1:0] queue_count,
+    input logic [COUNT_W-1:0] queue_count,
     input logic lc_valid,
     input logic lc_ready,
     input logic out_free,
@@ -28,10 +40,51 @@ module nk_local_req_chk
 
   // the queue covers every NP header credit
   a_no_overflow :
-  assert property (@(posedge clk) disable iff (!rst_n) stage_valid && queue_full |-> pop);
+  assert property (@(posedge clk) disable iff (!rst_n) stage_valid != '0 && queue_full |-> pop);
 
   a_count_range :
-  assert property (@(posedge clk) disable iff (!rst_n) queue_count <= LOCAL_REQ_ENTRIES);
+  assert property (@(posedge clk) disable iff (!rst_n) queue_count <= CAPACITY);
+
+  a_room :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      int'(queue_count) + int'(push_count) - int'(pop_count) <= CAPACITY);
+
+  // each bank takes and gives at most one entry a cycle, and never past its ends
+  for (genvar bank = 0; bank < LANES; bank++) begin : g_bank
+    a_bank_room :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        bank_push[bank] && bank_full[bank] |-> bank_pop[bank]);
+
+    a_bank_filled :
+    assert property (@(posedge clk) disable iff (!rst_n) bank_pop[bank] |-> !bank_empty[bank]);
+  end
+
+  // two entries in a cycle land in both banks, and the banks move in turn
+  a_moves_per_cycle :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      $countones(bank_push) == int'(push_count) && $countones(bank_pop) == int'(pop_count));
+
+  a_push_count :
+  assert property (@(posedge clk) disable iff (!rst_n) int'(push_count) == $countones(stage_valid));
+
+  // Credit ledger: every request held in the capture stage or the queue is covered by an NP
+  // header credit not yet released, and no more are out than the queue holds.
+  int credits_out;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) credits_out <= 0;
+    else credits_out <= credits_out + $countones(lreq_valid) - int'(cr_np_hdr);
+  end
+
+  a_credit_covers :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      int'(queue_count) + $countones(stage_valid) <= credits_out)
+  else $error("local request queue holds %0d with %0d credits out",
+              int'(queue_count) + $countones(stage_valid), credits_out);
+
+  a_credit_limit :
+  assert property (@(posedge clk) disable iff (!rst_n) credits_out <= CAPACITY)
+  else $error("local requests beyond the %0d NP header credits", CAPACITY);
 
   a_no_underflow :
   assert property (@(posedge clk) disable iff (!rst_n) pop |-> !queue_empty);
@@ -83,11 +136,20 @@ module nk_local_req_chk
 
 endmodule
 
-bind nk_local_req nk_local_req_chk u_chk (
+bind nk_local_req nk_local_req_chk #(
+    .LANES(LANES)
+) u_chk (
     .clk(clk),
     .rst_n(rst_n),
+    .lreq_valid(lreq.valid),
     .stage_valid(stage_valid),
     .pop(pop),
+    .push_count(push_count),
+    .pop_count(pop_count),
+    .bank_push(bank_push),
+    .bank_pop(bank_pop),
+    .bank_full(bank_full),
+    .bank_empty(bank_empty),
     .queue_full(queue_full),
     .queue_empty(queue_empty),
     .queue_count(queue_count),
