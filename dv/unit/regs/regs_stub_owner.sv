@@ -3,32 +3,37 @@
 module regs_stub_owner
   import nk_pkg::*;
 #(
-    parameter logic [7:0] BLOCK = 8'h00
+    parameter logic [7:0] BLOCK = 8'h00,
+    parameter int unsigned LANES = 1
 ) (
     input logic clk,
     input logic rst_n,
     nk_csr_if.slave csr
 );
 
-  logic [NUM_SIDES-1:0][CSR_QW_ADDR_W-1:0] last_addr;
-  logic [NUM_SIDES-1:0][63:0] last_wdata;
-  logic [NUM_SIDES-1:0][7:0] last_strb;
-  int unsigned writes[NUM_SIDES];
-  int unsigned reads[NUM_SIDES];
+  localparam int unsigned CHANNELS = NUM_SIDES * LANES;
 
-  function automatic logic [63:0] signature(input int side, input logic [CSR_QW_ADDR_W-1:0] addr);
-    return {BLOCK, 8'(side), 16'h5A5A, 19'd0, addr};
+  logic [CHANNELS-1:0][CSR_QW_ADDR_W-1:0] last_addr;
+  logic [CHANNELS-1:0][63:0] last_wdata;
+  logic [CHANNELS-1:0][7:0] last_strb;
+  int unsigned writes[CHANNELS];
+  int unsigned reads[CHANNELS];
+
+  // the lane shows in the top nibble of the marker, which reads 0x5A5A for lane 0
+  function automatic logic [63:0] signature(input int channel,
+                                            input logic [CSR_QW_ADDR_W-1:0] addr);
+    return {BLOCK, 8'(channel / LANES), 4'(5 + channel % LANES), 12'hA5A, 19'd0, addr};
   endfunction
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       csr.rdata <= '0;
-      for (int s = 0; s < NUM_SIDES; s++) begin
+      for (int s = 0; s < CHANNELS; s++) begin
         writes[s] <= 0;
         reads[s]  <= 0;
       end
     end else begin
-      for (int s = 0; s < NUM_SIDES; s++) begin
+      for (int s = 0; s < CHANNELS; s++) begin
         csr.rdata[s] <= '0;
         if (csr.req[s]) begin
           last_addr[s] <= csr.addr[s];

@@ -1,6 +1,11 @@
 // Unit testbench for the register block, doorbells, MSI-X, errors and local completions
-module tb;
+module tb
   import nk_pkg::*;
+#(
+    parameter bit X16_EN = 1'b0
+);
+  localparam int unsigned LANES = X16_EN ? 2 : 1;
+  localparam int unsigned CHANNELS = NUM_SIDES * LANES;
 
   import "DPI-C" function int unsigned nk_hdr(input string name);
   import "DPI-C" function int unsigned nk_hdr_at(
@@ -39,11 +44,11 @@ module tb;
   // stimulus and connections
   cfg_side_t cfg_h;
   cfg_side_t cfg_c;
-  cnt_event_t cnt_h;
-  cnt_event_t cnt_c;
+  cnt_event_t [LANES-1:0] cnt_h;
+  cnt_event_t [LANES-1:0] cnt_c;
   err_event_t regs_err;
-  err_event_t [NUM_ERR_SRC-1:0] tb_events;
-  err_event_t [NUM_ERR_SRC-1:0] events;
+  err_event_t [NUM_ERR_SRC-1:0][LANES-1:0] tb_events;
+  err_event_t [NUM_ERR_SRC-1:0][LANES-1:0] events;
   logic [NUM_SIDES-1:0] contained;
   logic [NUM_SIDES-1:0] flush_busy;
   logic lreq_contained;
@@ -65,24 +70,24 @@ module tb;
 
   always_comb begin
     events = tb_events;
-    events[ERR_SRC_REGS] = regs_err;
+    events[ERR_SRC_REGS][0] = regs_err;
   end
 
-  nk_reg_if reg_h ();
-  nk_reg_if reg_c ();
-  nk_csr_if csr_xlat_h ();
-  nk_csr_if csr_xlat_c ();
-  nk_csr_if csr_npt_h ();
-  nk_csr_if csr_npt_c ();
-  nk_csr_if csr_err ();
-  nk_csr_if csr_trk ();
-  nk_csr_if csr_db_h ();
-  nk_csr_if csr_db_c ();
-  nk_csr_if csr_msix_h ();
-  nk_csr_if csr_msix_c ();
+  nk_reg_if #(.LANES(LANES)) reg_h ();
+  nk_reg_if #(.LANES(LANES)) reg_c ();
+  nk_csr_if #(.LANES(LANES)) csr_xlat_h ();
+  nk_csr_if #(.LANES(LANES)) csr_xlat_c ();
+  nk_csr_if #(.LANES(LANES)) csr_npt_h ();
+  nk_csr_if #(.LANES(LANES)) csr_npt_c ();
+  nk_csr_if #(.LANES(LANES)) csr_err ();
+  nk_csr_if #(.LANES(LANES)) csr_trk ();
+  nk_csr_if #(.LANES(LANES)) csr_db_h ();
+  nk_csr_if #(.LANES(LANES)) csr_db_c ();
+  nk_csr_if #(.LANES(LANES)) csr_msix_h ();
+  nk_csr_if #(.LANES(LANES)) csr_msix_c ();
   nk_qwr_if lp_h ();
   nk_qwr_if lp_c ();
-  nk_lreq_if lreq_h ();
+  nk_lreq_if #(.LANES(LANES)) lreq_h ();
   nk_tmo_if tmo_h ();
   nk_lcwr_if lc_h ();
   nk_refuse_if refuse_h ();
@@ -90,7 +95,8 @@ module tb;
   // units under test, wired as at the top level
   nk_regs #(
       .TRACKER_EN(1'b1),
-      .SEGMENT_EN(1'b1)
+      .SEGMENT_EN(1'b1),
+      .LANES(LANES)
   ) u_regs (
       .clk(clk),
       .rst_n(rst_n),
@@ -116,7 +122,8 @@ module tb;
   );
 
   nk_doorbell #(
-      .SIDE(SIDE_H)
+      .SIDE(SIDE_H),
+      .LANES(LANES)
   ) u_db_h (
       .clk(clk),
       .rst_n(rst_n),
@@ -125,7 +132,8 @@ module tb;
   );
 
   nk_doorbell #(
-      .SIDE(SIDE_C)
+      .SIDE(SIDE_C),
+      .LANES(LANES)
   ) u_db_c (
       .clk(clk),
       .rst_n(rst_n),
@@ -134,7 +142,8 @@ module tb;
   );
 
   nk_msix #(
-      .SIDE(SIDE_H)
+      .SIDE(SIDE_H),
+      .LANES(LANES)
   ) u_msix_h (
       .clk(clk),
       .rst_n(rst_n),
@@ -146,7 +155,8 @@ module tb;
   );
 
   nk_msix #(
-      .SIDE(SIDE_C)
+      .SIDE(SIDE_C),
+      .LANES(LANES)
   ) u_msix_c (
       .clk(clk),
       .rst_n(rst_n),
@@ -157,7 +167,9 @@ module tb;
       .lp(lp_c)
   );
 
-  nk_err u_err (
+  nk_err #(
+      .LANES(LANES)
+  ) u_err (
       .clk(clk),
       .rst_n(rst_n),
       .events(events),
@@ -176,11 +188,13 @@ module tb;
       .c_err_fatal(c_err_fatal)
   );
 
-  nk_local_req u_lreq_h (
+  nk_local_req #(
+      .LANES(LANES)
+  ) u_lreq_h (
       .clk(clk),
       .rst_n(rst_n),
       .lreq(lreq_h),
-      .reg_rdata(reg_h.rdata[0]),
+      .reg_rdata(reg_h.rdata),
       .tmo(tmo_h),
       .refuse(refuse_h),
       .contained(lreq_contained),
@@ -192,7 +206,8 @@ module tb;
 
   // stand-ins for the other register owners
   regs_stub_owner #(
-      .BLOCK(8'h41)
+      .BLOCK(8'h41),
+      .LANES(LANES)
   ) u_stub_xlat_h (
       .clk  (clk),
       .rst_n(rst_n),
@@ -200,7 +215,8 @@ module tb;
   );
 
   regs_stub_owner #(
-      .BLOCK(8'h42)
+      .BLOCK(8'h42),
+      .LANES(LANES)
   ) u_stub_xlat_c (
       .clk  (clk),
       .rst_n(rst_n),
@@ -208,7 +224,8 @@ module tb;
   );
 
   regs_stub_owner #(
-      .BLOCK(8'h43)
+      .BLOCK(8'h43),
+      .LANES(LANES)
   ) u_stub_npt_h (
       .clk  (clk),
       .rst_n(rst_n),
@@ -216,7 +233,8 @@ module tb;
   );
 
   regs_stub_owner #(
-      .BLOCK(8'h44)
+      .BLOCK(8'h44),
+      .LANES(LANES)
   ) u_stub_npt_c (
       .clk  (clk),
       .rst_n(rst_n),
@@ -224,7 +242,8 @@ module tb;
   );
 
   regs_stub_owner #(
-      .BLOCK(8'h45)
+      .BLOCK(8'h45),
+      .LANES(LANES)
   ) u_stub_trk (
       .clk  (clk),
       .rst_n(rst_n),
@@ -232,23 +251,24 @@ module tb;
   );
 
   // the build without tracker and segment table, register block alone
-  nk_reg_if lite_reg_h ();
-  nk_reg_if lite_reg_c ();
-  nk_csr_if lite_csr_xlat_h ();
-  nk_csr_if lite_csr_xlat_c ();
-  nk_csr_if lite_csr_npt_h ();
-  nk_csr_if lite_csr_npt_c ();
-  nk_csr_if lite_csr_err ();
-  nk_csr_if lite_csr_trk ();
-  nk_csr_if lite_csr_db_h ();
-  nk_csr_if lite_csr_db_c ();
-  nk_csr_if lite_csr_msix_h ();
-  nk_csr_if lite_csr_msix_c ();
+  nk_reg_if #(.LANES(LANES)) lite_reg_h ();
+  nk_reg_if #(.LANES(LANES)) lite_reg_c ();
+  nk_csr_if #(.LANES(LANES)) lite_csr_xlat_h ();
+  nk_csr_if #(.LANES(LANES)) lite_csr_xlat_c ();
+  nk_csr_if #(.LANES(LANES)) lite_csr_npt_h ();
+  nk_csr_if #(.LANES(LANES)) lite_csr_npt_c ();
+  nk_csr_if #(.LANES(LANES)) lite_csr_err ();
+  nk_csr_if #(.LANES(LANES)) lite_csr_trk ();
+  nk_csr_if #(.LANES(LANES)) lite_csr_db_h ();
+  nk_csr_if #(.LANES(LANES)) lite_csr_db_c ();
+  nk_csr_if #(.LANES(LANES)) lite_csr_msix_h ();
+  nk_csr_if #(.LANES(LANES)) lite_csr_msix_c ();
   err_event_t lite_err;
 
   nk_regs #(
       .TRACKER_EN(1'b0),
-      .SEGMENT_EN(1'b0)
+      .SEGMENT_EN(1'b0),
+      .LANES(LANES)
   ) u_regs_lite (
       .clk(clk),
       .rst_n(rst_n),
@@ -277,63 +297,72 @@ module tb;
   assign lite_csr_trk.rdata = '0;
 
   regs_stub_owner #(
-      .BLOCK(8'h51)
+      .BLOCK(8'h51),
+      .LANES(LANES)
   ) u_lite_xlat_h (
       .clk  (clk),
       .rst_n(rst_n),
       .csr  (lite_csr_xlat_h)
   );
   regs_stub_owner #(
-      .BLOCK(8'h52)
+      .BLOCK(8'h52),
+      .LANES(LANES)
   ) u_lite_xlat_c (
       .clk  (clk),
       .rst_n(rst_n),
       .csr  (lite_csr_xlat_c)
   );
   regs_stub_owner #(
-      .BLOCK(8'h53)
+      .BLOCK(8'h53),
+      .LANES(LANES)
   ) u_lite_npt_h (
       .clk  (clk),
       .rst_n(rst_n),
       .csr  (lite_csr_npt_h)
   );
   regs_stub_owner #(
-      .BLOCK(8'h54)
+      .BLOCK(8'h54),
+      .LANES(LANES)
   ) u_lite_npt_c (
       .clk  (clk),
       .rst_n(rst_n),
       .csr  (lite_csr_npt_c)
   );
   regs_stub_owner #(
-      .BLOCK(8'h56)
+      .BLOCK(8'h56),
+      .LANES(LANES)
   ) u_lite_err (
       .clk  (clk),
       .rst_n(rst_n),
       .csr  (lite_csr_err)
   );
   regs_stub_owner #(
-      .BLOCK(8'h57)
+      .BLOCK(8'h57),
+      .LANES(LANES)
   ) u_lite_db_h (
       .clk  (clk),
       .rst_n(rst_n),
       .csr  (lite_csr_db_h)
   );
   regs_stub_owner #(
-      .BLOCK(8'h58)
+      .BLOCK(8'h58),
+      .LANES(LANES)
   ) u_lite_db_c (
       .clk  (clk),
       .rst_n(rst_n),
       .csr  (lite_csr_db_c)
   );
   regs_stub_owner #(
-      .BLOCK(8'h59)
+      .BLOCK(8'h59),
+      .LANES(LANES)
   ) u_lite_msix_h (
       .clk  (clk),
       .rst_n(rst_n),
       .csr  (lite_csr_msix_h)
   );
   regs_stub_owner #(
-      .BLOCK(8'h5A)
+      .BLOCK(8'h5A),
+      .LANES(LANES)
   ) u_lite_msix_c (
       .clk  (clk),
       .rst_n(rst_n),
@@ -528,30 +557,30 @@ module tb;
     cnt_h = '0;
     cnt_c = '0;
     tb_events = '0;
-    reg_h.valid[0] = 1'b0;
-    reg_c.valid[0] = 1'b0;
-    reg_h.write[0] = 1'b0;
-    reg_c.write[0] = 1'b0;
-    reg_h.addr[0] = '0;
-    reg_c.addr[0] = '0;
-    reg_h.strb[0] = '0;
-    reg_c.strb[0] = '0;
-    reg_h.wdata[0] = '0;
-    reg_c.wdata[0] = '0;
-    lite_reg_h.valid[0] = 1'b0;
-    lite_reg_c.valid[0] = 1'b0;
-    lite_reg_h.write[0] = 1'b0;
-    lite_reg_c.write[0] = 1'b0;
-    lite_reg_h.addr[0] = '0;
-    lite_reg_c.addr[0] = '0;
-    lite_reg_h.strb[0] = '0;
-    lite_reg_c.strb[0] = '0;
-    lite_reg_h.wdata[0] = '0;
-    lite_reg_c.wdata[0] = '0;
-    lreq_h.valid[0] = 1'b0;
-    lreq_h.reg_read[0] = 1'b0;
-    lreq_h.status[0] = '0;
-    lreq_h.hdr[0] = '0;
+    reg_h.valid = '0;
+    reg_c.valid = '0;
+    reg_h.write = '0;
+    reg_c.write = '0;
+    reg_h.addr = '0;
+    reg_c.addr = '0;
+    reg_h.strb = '0;
+    reg_c.strb = '0;
+    reg_h.wdata = '0;
+    reg_c.wdata = '0;
+    lite_reg_h.valid = '0;
+    lite_reg_c.valid = '0;
+    lite_reg_h.write = '0;
+    lite_reg_c.write = '0;
+    lite_reg_h.addr = '0;
+    lite_reg_c.addr = '0;
+    lite_reg_h.strb = '0;
+    lite_reg_c.strb = '0;
+    lite_reg_h.wdata = '0;
+    lite_reg_c.wdata = '0;
+    lreq_h.valid = '0;
+    lreq_h.reg_read = '0;
+    lreq_h.status = '0;
+    lreq_h.hdr = '0;
     flush_busy = '0;
     lreq_contained = 1'b0;
     refuse_h.valid = 1'b0;
@@ -578,6 +607,7 @@ module tb;
   endtask
 
   `include "tb_checks.svh"
+  `include "tb_checks_x16.svh"
 
   initial begin
     errors = 0;
@@ -602,6 +632,11 @@ module tb;
       "contain_exit": test_contain_exit();
       "lreq_contain": test_lreq_contain();
       "random": test_random();
+      "x16_order": test_x16_order();
+      "x16_same_reg": test_x16_same_reg();
+      "x16_spad_ring": test_x16_spad_ring();
+      "x16_lreq": test_x16_lreq();
+      "x16_errors": test_x16_errors();
       default: check(1'b0, {"unknown test ", test_name});
     endcase
     idle(4);

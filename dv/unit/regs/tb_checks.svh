@@ -187,8 +187,8 @@ task automatic test_reset();
     @(negedge clk);
     reg_h.valid = 1'b0;
     reg_c.valid = 1'b0;
-    check(reg_h.rdata[31:0] == 0, "scratchpad after mid-traffic reset");
-    check(reg_c.rdata[31:0] == 0, "doorbells after mid-traffic reset");
+    check(reg_h.rdata[0][31:0] == 0, "scratchpad after mid-traffic reset");
+    check(reg_c.rdata[0][31:0] == 0, "doorbells after mid-traffic reset");
   end
   check_reset_values(H);
   check_reset_values(C);
@@ -353,48 +353,48 @@ endtask
 
 function automatic int unsigned stub_writes(input int stub, input int side);
   case (stub)
-    0: return u_stub_xlat_h.writes[side];
-    1: return u_stub_xlat_c.writes[side];
-    2: return u_stub_npt_h.writes[side];
-    3: return u_stub_npt_c.writes[side];
-    default: return u_stub_trk.writes[side];
+    0: return u_stub_xlat_h.writes[side * LANES];
+    1: return u_stub_xlat_c.writes[side * LANES];
+    2: return u_stub_npt_h.writes[side * LANES];
+    3: return u_stub_npt_c.writes[side * LANES];
+    default: return u_stub_trk.writes[side * LANES];
   endcase
 endfunction
 
 function automatic logic [12:0] stub_last_addr(input int stub, input int side);
   case (stub)
-    0: return u_stub_xlat_h.last_addr[side];
-    1: return u_stub_xlat_c.last_addr[side];
-    2: return u_stub_npt_h.last_addr[side];
-    3: return u_stub_npt_c.last_addr[side];
-    default: return u_stub_trk.last_addr[side];
+    0: return u_stub_xlat_h.last_addr[side * LANES];
+    1: return u_stub_xlat_c.last_addr[side * LANES];
+    2: return u_stub_npt_h.last_addr[side * LANES];
+    3: return u_stub_npt_c.last_addr[side * LANES];
+    default: return u_stub_trk.last_addr[side * LANES];
   endcase
 endfunction
 
 function automatic logic [63:0] stub_last_wdata(input int stub, input int side);
   case (stub)
-    0: return u_stub_xlat_h.last_wdata[side];
-    1: return u_stub_xlat_c.last_wdata[side];
-    2: return u_stub_npt_h.last_wdata[side];
-    3: return u_stub_npt_c.last_wdata[side];
-    default: return u_stub_trk.last_wdata[side];
+    0: return u_stub_xlat_h.last_wdata[side * LANES];
+    1: return u_stub_xlat_c.last_wdata[side * LANES];
+    2: return u_stub_npt_h.last_wdata[side * LANES];
+    3: return u_stub_npt_c.last_wdata[side * LANES];
+    default: return u_stub_trk.last_wdata[side * LANES];
   endcase
 endfunction
 
 function automatic logic [7:0] stub_last_strb(input int stub, input int side);
   case (stub)
-    0: return u_stub_xlat_h.last_strb[side];
-    1: return u_stub_xlat_c.last_strb[side];
-    2: return u_stub_npt_h.last_strb[side];
-    3: return u_stub_npt_c.last_strb[side];
-    default: return u_stub_trk.last_strb[side];
+    0: return u_stub_xlat_h.last_strb[side * LANES];
+    1: return u_stub_xlat_c.last_strb[side * LANES];
+    2: return u_stub_npt_h.last_strb[side * LANES];
+    3: return u_stub_npt_c.last_strb[side * LANES];
+    default: return u_stub_trk.last_strb[side * LANES];
   endcase
 endfunction
 
 function automatic int unsigned stub_total();
   int unsigned total;
   total = 0;
-  for (int s = 0; s < 2; s++) begin
+  for (int s = 0; s < CHANNELS; s++) begin
     total += u_stub_xlat_h.writes[s] + u_stub_xlat_h.reads[s];
     total += u_stub_xlat_c.writes[s] + u_stub_xlat_c.reads[s];
     total += u_stub_npt_h.writes[s] + u_stub_npt_h.reads[s];
@@ -472,9 +472,9 @@ task automatic test_counters();
   end
   // named counters
   @(negedge clk);
-  cnt_c.local_cpl = 1'b1;
+  cnt_c[0].local_cpl = 1'b1;
   @(negedge clk);
-  cnt_c.local_cpl = 1'b0;
+  cnt_c[0].local_cpl = 1'b0;
   expect32(H, nk_hdr_at("NK_CNT_C", nk_hdr("NK_CNT_LOCAL_CPL")), expected[C][7] + 1, "LOCAL_CPL");
   // a write clears only the counter written, from either side
   write32(C, nk_hdr_at("NK_CNT_H", 2), 32'h1234);
@@ -487,8 +487,8 @@ task automatic test_counters();
   reg_h.addr   = 13'(nk_hdr_at("NK_CNT_H", 0) >> 3);
   reg_h.strb   = 8'hFF;
   reg_h.wdata  = '0;
-  cnt_h.fwd_p  = 1'b1;
-  cnt_h.fwd_np = 1'b1;
+  cnt_h[0].fwd_p  = 1'b1;
+  cnt_h[0].fwd_np = 1'b1;
   @(negedge clk);
   reg_h.valid = 1'b0;
   cnt_h = '0;
@@ -498,7 +498,7 @@ task automatic test_counters();
   force u_regs.counter[1][5] = 32'hFFFF_FFFF;
   @(negedge clk);
   release u_regs.counter[1][5];
-  cnt_c.drop_cpl = 1'b1;
+  cnt_c[0].drop_cpl = 1'b1;
   @(negedge clk);
   cnt_c = '0;
   expect32(C, nk_hdr_at("NK_CNT_C", 5), 0, "counter wraps");
@@ -568,12 +568,12 @@ endfunction
 
 task automatic inject(input int source, input int t, input int side, input logic [127:0] hdr);
   @(negedge clk);
-  tb_events[source].valid = 1'b1;
-  tb_events[source].etype = err_type_e'(t);
-  tb_events[source].side  = side_e'(side);
-  tb_events[source].hdr   = hdr;
+  tb_events[source][0].valid = 1'b1;
+  tb_events[source][0].etype = err_type_e'(t);
+  tb_events[source][0].side  = side_e'(side);
+  tb_events[source][0].hdr   = hdr;
   @(negedge clk);
-  tb_events[source] = '0;
+  tb_events[source][0] = '0;
 endtask
 
 task automatic test_errors();
@@ -611,9 +611,9 @@ task automatic test_errors();
   expect32(H, nk_hdr("NK_ERR_FIRST_INFO"), 0, "first error cleared");
   expect32(H, nk_hdr_at("NK_ERR_FIRST_HDR", 0), 0, "first header cleared");
   @(negedge clk);
-  tb_events[ERR_SRC_NPT_IN] = '{valid: 1'b1, etype: ERR_CPL_LATE, side: SIDE_C, hdr: '1, default: '0};
-  tb_events[ERR_SRC_XLAT_C] = '{valid: 1'b1, etype: ERR_UR_RID, side: SIDE_C, hdr: 128'h77, default: '0};
-  tb_events[ERR_SRC_EGR_C]  = '{valid: 1'b1, etype: ERR_UR_RID, side: SIDE_H, hdr: 128'h88, default: '0};
+  tb_events[ERR_SRC_NPT_IN][0] = '{valid: 1'b1, etype: ERR_CPL_LATE, side: SIDE_C, hdr: '1, default: '0};
+  tb_events[ERR_SRC_XLAT_C][0] = '{valid: 1'b1, etype: ERR_UR_RID, side: SIDE_C, hdr: 128'h77, default: '0};
+  tb_events[ERR_SRC_EGR_C][0]  = '{valid: 1'b1, etype: ERR_UR_RID, side: SIDE_H, hdr: 128'h88, default: '0};
   @(negedge clk);
   tb_events = '0;
   idle(3);
@@ -623,7 +623,7 @@ task automatic test_errors();
 
   // a clear in the cycle in which a report reaches the registers keeps that report
   @(negedge clk);
-  tb_events[ERR_SRC_EGR_H] = '{valid: 1'b1, etype: ERR_BME_DROP, side: SIDE_H, hdr: 128'h99, default: '0};
+  tb_events[ERR_SRC_EGR_H][0] = '{valid: 1'b1, etype: ERR_BME_DROP, side: SIDE_H, hdr: 128'h99, default: '0};
   @(negedge clk);
   tb_events   = '0;
   reg_c.valid = 1'b1;
@@ -1051,7 +1051,7 @@ task automatic test_msix();
   fork
     for (int k = 0; k < 40; k++) begin
       @(negedge clk);
-      tb_events[ERR_SRC_RX_C] = '{valid: 1'b1, etype: ERR_UR_WIN_MISS, side: SIDE_C, hdr: '0, default: '0};
+      tb_events[ERR_SRC_RX_C][0] = '{valid: 1'b1, etype: ERR_UR_WIN_MISS, side: SIDE_C, hdr: '0, default: '0};
     end
     begin
       idle(10);
@@ -1266,18 +1266,18 @@ task automatic send_lreq(input bit reg_read, input logic [2:0] status, input log
   lreq_h.reg_read = reg_read;
   lreq_h.status = status;
   lreq_h.hdr = '0;
-  lreq_h.hdr.kind = TK_MRD;
-  lreq_h.hdr.fmt_type = fmt_type;
-  lreq_h.hdr.is_4dw = fmt_type[5];
-  lreq_h.hdr.has_data = fmt_type[6];
-  lreq_h.hdr.length = length;
-  lreq_h.hdr.first_be = first_be;
-  lreq_h.hdr.last_be = last_be;
-  lreq_h.hdr.addr = addr;
-  lreq_h.hdr.req_id = req_id;
-  lreq_h.hdr.tag = tag;
-  lreq_h.hdr.tc = tc;
-  lreq_h.hdr.attr = attr;
+  lreq_h.hdr[0].kind = TK_MRD;
+  lreq_h.hdr[0].fmt_type = fmt_type;
+  lreq_h.hdr[0].is_4dw = fmt_type[5];
+  lreq_h.hdr[0].has_data = fmt_type[6];
+  lreq_h.hdr[0].length = length;
+  lreq_h.hdr[0].first_be = first_be;
+  lreq_h.hdr[0].last_be = last_be;
+  lreq_h.hdr[0].addr = addr;
+  lreq_h.hdr[0].req_id = req_id;
+  lreq_h.hdr[0].tag = tag;
+  lreq_h.hdr[0].tc = tc;
+  lreq_h.hdr[0].attr = attr;
   if (reg_read) begin
     // the register access goes in the same cycle
     reg_h.valid = 1'b1;

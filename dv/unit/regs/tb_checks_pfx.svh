@@ -9,7 +9,7 @@ localparam int TYPE_UR_PREFIX = 18;
 task automatic inject_pfx(input int source, input int t, input int side, input logic [127:0] hdr,
                           input logic pfx_valid, input logic [31:0] pfx);
   @(negedge clk);
-  tb_events[source] = '{
+  tb_events[source][0] = '{
       valid: 1'b1,
       etype: err_type_e'(t),
       side: side_e'(side),
@@ -18,7 +18,7 @@ task automatic inject_pfx(input int source, input int t, input int side, input l
       pfx: pfx
   };
   @(negedge clk);
-  tb_events[source] = '0;
+  tb_events[source][0] = '0;
 endtask
 
 function automatic logic [31:0] info_word(input int t, input int side, input bit pfx_valid);
@@ -90,7 +90,7 @@ task automatic test_first_pfx();
 
   // among reports of one cycle the lowest source is logged with its own prefix
   @(negedge clk);
-  tb_events[ERR_SRC_RX_C] = '{
+  tb_events[ERR_SRC_RX_C][0] = '{
       valid: 1'b1,
       etype: ERR_UR_WIN_MISS,
       side: SIDE_C,
@@ -98,7 +98,7 @@ task automatic test_first_pfx();
       pfx_valid: 1'b0,
       pfx: '0
   };
-  tb_events[ERR_SRC_XLAT_H] = '{
+  tb_events[ERR_SRC_XLAT_H][0] = '{
       valid: 1'b1,
       etype: ERR_UR_PASID,
       side: SIDE_H,
@@ -115,7 +115,7 @@ task automatic test_first_pfx();
   clear_first_error();
 
   @(negedge clk);
-  tb_events[ERR_SRC_RX_H] = '{
+  tb_events[ERR_SRC_RX_H][0] = '{
       valid: 1'b1,
       etype: ERR_UR_PASID,
       side: SIDE_H,
@@ -123,7 +123,7 @@ task automatic test_first_pfx();
       pfx_valid: 1'b1,
       pfx: other_pfx
   };
-  tb_events[ERR_SRC_EGR_C] = '{
+  tb_events[ERR_SRC_EGR_C][0] = '{
       valid: 1'b1,
       etype: ERR_CONTAINED_DROP,
       side: SIDE_H,
@@ -140,7 +140,7 @@ task automatic test_first_pfx();
 
   // a clear in the cycle in which a tagged report reaches the registers keeps that report
   @(negedge clk);
-  tb_events[ERR_SRC_EGR_H] = '{
+  tb_events[ERR_SRC_EGR_H][0] = '{
       valid: 1'b1,
       etype: ERR_CONTAINED_DROP,
       side: SIDE_C,
