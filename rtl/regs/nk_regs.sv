@@ -350,6 +350,23 @@ module nk_regs
     end
   end
 
+  // The sums for every possible count are formed from the counter alone, and the events and
+  // the clear decode only pick one, which keeps them out of the carry chain.
+  logic [NUM_SIDES-1:0][NUM_CNT-1:0][31:0] counter_next;
+
+  always_comb begin
+    for (int bank = 0; bank < NUM_SIDES; bank++) begin
+      for (int k = 0; k < NUM_CNT; k++) begin
+        counter_next[bank][k] = counter[bank][k];
+        for (int add = 1; add <= LANES; add++) begin
+          if (counter_inc[bank][k] == CNT_ADD_W'(add)) begin
+            counter_next[bank][k] = counter[bank][k] + 32'(add);
+          end
+        end
+      end
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       counter <= '0;
@@ -357,7 +374,7 @@ module nk_regs
       for (int bank = 0; bank < NUM_SIDES; bank++) begin
         for (int k = 0; k < NUM_CNT; k++) begin
           counter[bank][k] <= counter_clear[bank][k] ? 32'(counter_inc[bank][k]) :
-              counter[bank][k] + 32'(counter_inc[bank][k]);
+              counter_next[bank][k];
         end
       end
     end
@@ -389,7 +406,7 @@ module nk_regs
       for (int bank = 0; bank < NUM_SIDES; bank++) begin
         for (int k = 0; k < 2; k++) begin
           drop_counter[bank][k] <= drop_clear[bank][k] ? 32'(drop_inc[bank][k]) :
-              drop_counter[bank][k] + 32'(drop_inc[bank][k]);
+              drop_inc[bank][k] ? drop_counter[bank][k] + 32'd1 : drop_counter[bank][k];
         end
       end
     end
