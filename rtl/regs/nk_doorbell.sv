@@ -22,6 +22,11 @@ module nk_doorbell
   // a read sees the writes of lower channels in its cycle in the x16 build only
   localparam bit FORWARD = LANES > 1;
 
+  // an interface built for another lane count would drop channels without a word
+  if (csr.CHANNELS != CHANNELS) begin : g_csr_lanes
+    $error("nk_doorbell: csr carries %0d channels, LANES gives %0d", csr.CHANNELS, CHANNELS);
+  end
+
   localparam logic [CSR_QW_ADDR_W-1:0] QW_STATUS_MASK = CSR_QW_ADDR_W'(RB_DOORBELL >> 3);
   localparam logic [CSR_QW_ADDR_W-1:0] QW_RING = CSR_QW_ADDR_W'((RB_DOORBELL + 16'h0008) >> 3);
   localparam logic [CSR_QW_ADDR_W-1:0] QW_SPAD = CSR_QW_ADDR_W'((RB_DOORBELL + 16'h0020) >> 3);

@@ -38,6 +38,12 @@ module nk_err
 
   // a read sees the writes of lower channels in its cycle in the x16 build only
   localparam bit FORWARD = LANES > 1;
+
+  // an interface built for another lane count would drop channels without a word
+  if (csr.CHANNELS != CHANNELS) begin : g_csr_lanes
+    $error("nk_err: csr carries %0d channels, LANES gives %0d", csr.CHANNELS, CHANNELS);
+  end
+
   localparam int unsigned EVENT_CNT_W = $clog2(NUM_IN + 1);
   localparam int unsigned TYPE_W = $bits(err_type_e);
   localparam int unsigned PICK_W = $clog2(NUM_IN);

@@ -35,6 +35,11 @@ module nk_local_req
   localparam int unsigned COUNT_W = $clog2(CAPACITY + 1);
   localparam int unsigned MOVE_W = $clog2(LANES + 1);
 
+  // an interface built for another lane count would drop requests without a word
+  if (lreq.LANES != LANES) begin : g_lreq_lanes
+    $error("nk_local_req: lreq carries %0d lanes, LANES is %0d", lreq.LANES, LANES);
+  end
+
   typedef struct packed {
     logic with_data;
     logic [2:0] status;
@@ -225,8 +230,13 @@ module nk_local_req
 
   if (LANES == 1) begin : g_one_bank
     assign write_bank = 1'b0;
-    assign read_bank  = 1'b0;
+    assign read_bank = 1'b0;
+    assign head = bank_head[0];
+    assign queue_empty = bank_empty[0];
   end else begin : g_two_banks
+    assign head = bank_head[read_bank];
+    assign queue_empty = bank_empty[read_bank];
+
     always_ff @(posedge clk) begin
       if (!rst_n) begin
         write_bank <= 1'b0;
@@ -243,13 +253,10 @@ module nk_local_req
     for (int bank = 0; bank < LANES; bank++) queue_count += COUNT_W'(bank_count[bank]);
   end
 
-  assign head = bank_head[read_bank];
-  assign queue_empty = bank_empty[read_bank];
   assign queue_full = queue_count == COUNT_W'(CAPACITY);
 
-  // Requests queued when containment begins are dropped from the head, one a cycle. Those
-  // that arrive later are register accesses of the side itself and are answered.
-  // In the x16 build they are dropped two a cycle.
+  // Requests queued when containment begins are dropped from the head, one a cycle per lane.
+  // Those that arrive later are register accesses of the side itself and are answered.
   logic contained_q;
   logic [$bits(queue_count)-1:0] discard_count;
   logic discard;

@@ -29,6 +29,12 @@ module nk_msix
   // a read sees the writes of lower channels in its cycle in the x16 build only
   localparam bit FORWARD = LANES > 1;
 
+  // an interface built for another lane count would drop channels without a word
+  if (csr.CHANNELS != NUM_SIDES * LANES) begin : g_csr_lanes
+    $error("nk_msix: csr carries %0d channels, LANES gives %0d", csr.CHANNELS,
+           NUM_SIDES * LANES);
+  end
+
   localparam logic [CSR_QW_ADDR_W-1:0] QW_TABLE = CSR_QW_ADDR_W'(RB_MSIX_TABLE >> 3);
   localparam logic [CSR_QW_ADDR_W-1:0] QW_PBA = CSR_QW_ADDR_W'(RB_MSIX_PBA >> 3);
   localparam logic [CSR_QW_ADDR_W-1:0] QW_SRC_MAP = CSR_QW_ADDR_W'(RB_MSIX_VECMAP >> 3);

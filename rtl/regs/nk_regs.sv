@@ -45,6 +45,16 @@ module nk_regs
   // lane a read returns the registers as they were before the cycle's writes, as in 1.1.
   localparam bit FORWARD = LANES > 1;
 
+  // an interface built for another lane count would drop channels without a word
+  if (csr_xlat_h.CHANNELS != CHANNELS || csr_xlat_c.CHANNELS != CHANNELS ||
+      csr_npt_h.CHANNELS != CHANNELS || csr_npt_c.CHANNELS != CHANNELS ||
+      csr_err.CHANNELS != CHANNELS || csr_trk.CHANNELS != CHANNELS ||
+      csr_db_h.CHANNELS != CHANNELS || csr_db_c.CHANNELS != CHANNELS ||
+      csr_msix_h.CHANNELS != CHANNELS || csr_msix_c.CHANNELS != CHANNELS ||
+      reg_h.LANES != LANES || reg_c.LANES != LANES) begin : g_csr_lanes
+    $error("nk_regs: a register interface is not built for LANES %0d", LANES);
+  end
+
   // quadword addresses of our own registers
   localparam logic [CSR_QW_ADDR_W-1:0] QW_ID_BUILD = CSR_QW_ADDR_W'(16'h0000 >> 3);
   localparam logic [CSR_QW_ADDR_W-1:0] QW_STATUS = CSR_QW_ADDR_W'(16'h0008 >> 3);
