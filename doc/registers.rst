@@ -33,6 +33,21 @@ A register write is visible to an access in the next cycle. Hardware events (an 
 counter event, a ring) that fall in the same cycle as a write to the same register are
 applied after the write, so a counter cleared in the cycle of an event reads 1 afterwards.
 
+In the x16 build each side can make two accesses per cycle, one from each half of a beat,
+so up to four accesses meet in one cycle. They are applied in the order host low half,
+host high half, chassis low half, chassis high half, and then:
+
+- a write of a byte that an earlier access of the cycle also wrote leaves the later value;
+- a read returns the register as the earlier writes of the cycle leave it, and as it was
+  before the later ones. A counter that an earlier access cleared reads 0, and a
+  DB_STATUS read sees the earlier rings and clears;
+- write-1-to-clear and ring writes of one cycle add up, and a doorbell bit that is rung
+  and cleared in the same cycle stays set, whichever access comes first.
+
+For example, a chassis write of SPAD_PEER[0] in the low half and a DB_RING write in the
+high half of one beat are both seen by a host read in the next beat, and by neither host
+read in the same beat.
+
 Access types
 ------------
 
@@ -87,7 +102,8 @@ Ingress counters
 ----------------
 
 Each side has eight 32-bit wrapping counters of the decisions made on TLPs that arrived
-on it, the host's at 0x100 and the chassis's at 0x140. All are RC with reset 0.
+on it, the host's at 0x100 and the chassis's at 0x140. All are RC with reset 0. In the x16
+build a counter can count two in one cycle, one for each TLP that starts in a beat.
 
 .. csv-table::
    :header: "Offset in bank", "Name", "Counts"
@@ -220,7 +236,9 @@ The first-error log takes the first unmasked report after it was armed. Among re
 one cycle the lowest source wins, in this order: H RX framing, C RX framing, H
 translation, C translation, the completion checks and then the timeouts of the tracker of
 requests leaving H TX, the same two of the tracker of requests leaving C TX, the register
-block, H egress, C egress, then link down of H and of C. A tracker's completion checks and
+block, H egress, C egress, then link down of H and of C. In the x16 build a unit can
+report once for each half of a beat, and among the reports of one source the low half's
+comes first. A tracker's completion checks and
 its timeouts report on separate inputs, so each can report in every cycle and no report
 waits or is lost. A report raised in cycle e is seen by a read applied in cycle e+2. A
 clear of FIRST_INFO applied in cycle e+1 still leaves that report logged.

@@ -2,11 +2,13 @@ Register block, errors, doorbells, MSI-X and local completions
 ==============================================================
 
 These five units sit beside the forwarding path. ``nk_regs`` takes one register access per
-side per cycle from translation, in cycle 7, and hands it on in the same cycle to the unit
-that owns the offset. Every owner gets an ``nk_csr_if`` with one channel per side, applies
-the host channel before the chassis channel, and returns read data one cycle later from a
-register. ``nk_regs`` keeps the route of each read for a cycle and picks the owner's data,
-so a read costs no extra cycle and the owner's flop drives the read data path.
+side and lane per cycle from translation, in cycle 7, and hands it on in the same cycle to
+the unit that owns the offset. Every owner gets an ``nk_csr_if`` with one channel per side
+and lane, numbered side * LANES + lane, applies the channels in that order, and returns
+read data one cycle later from a register. ``nk_regs`` keeps the route of each read for a
+cycle and picks the owner's data, so a read costs no extra cycle and the owner's flop
+drives the read data path. The default build has one lane, so the channels are simply host
+and chassis. The x16 build and what changes in it are described at the end.
 
 Routing
 -------
@@ -25,11 +27,11 @@ Routing
    "0x4000-0x4FFF", "the own side's ``nk_msix``"
 
 The trick with the doorbells is that the register block does the crossing. A host access
-to SPAD_PEER[i] arrives at the chassis doorbell unit on channel H at the SPAD_OWN[i]
-offset, and a host ring arrives there as a DB_RING write on channel H. So each doorbell
-unit only has to know which channel is its own: on its own channel it serves everything,
-on the peer channel only the ring and the scratchpads. The two instances need no wires
-between them.
+to SPAD_PEER[i] arrives at the chassis doorbell unit on a host channel at the SPAD_OWN[i]
+offset, and a host ring arrives there as a DB_RING write on a host channel. So each
+doorbell unit only has to know which channels are its own: on its own channels it serves
+everything, on the peer's only the ring and the scratchpads. The two instances need no
+wires between them.
 
 STATUS bits 4 and 5 live in the error block. A STATUS read also sends a plain read of
 CONTAIN on ``csr_err`` in the same cycle, and the two contained bits are merged into the
@@ -174,11 +176,113 @@ queue at that moment are dropped from the head, one per cycle, each giving its N
 back. A completion already in the LC output register is not withdrawn. Requests that
 arrive later are the side's own register accesses and are answered as usual.
 
+The x16 build
+-------------
+
+With X16_EN set, every unit here takes LANES = 2. A beat carries two halves, and both
+register accesses of a beat from each BAR are applied in cycle 7 of that beat, so up to
+four accesses meet in one cycle. There is no queue for a second access (design review
+DR33). The four channels are applied in the order host low, host high, chassis low,
+chassis high, and a read sees every write of a lower channel in its cycle. For example,
+when the chassis writes SPAD_PEER[0] in the low half and reads it in the high half, the
+read returns the new value, and a host read in the same beat returns the old one.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - x16 change
+   * - ``nk_regs``
+     - four channels, read data per lane on ``reg_if.rdata[lane]``, counter events
+       ``cnt_event_t [LANES-1:0]`` per side, each lane counting one
+   * - ``nk_err``
+     - ``err_event_t [NUM_ERR_SRC-1:0][LANES-1:0]`` input, counters that grow by up to 24 a
+       cycle, first-error pick over source by source and lane 0 first
+   * - ``nk_doorbell``, ``nk_msix``
+     - all four channels, or the own side's two for MSI-X, applied in one cycle. MSI-X
+       messages still leave one per cycle on a one-lane ``nk_qwr_if``
+   * - ``nk_local_req``
+     - two requests a cycle into a queue of 64 entries, one answer a cycle as before
+
+Side effects of two writes in one cycle combine as they would one cycle apart. Two rings
+or two clears of DB_STATUS add up, two writes of one byte leave the later channel's value,
+two ERR_STATUS clears clear both sets of bits, and two VCTRL writes leave the later mask.
+One exception is kept from the default build: a ring and a clear of the same doorbell bit
+in one cycle leave the bit set, whatever their channels, and the ring raises its interrupt.
+Otherwise the outcome would depend on which side's channel is lower, and the chassis could
+lose a host ring that its own clear meets. Two CONTAIN writes in one cycle write the later
+value, as two writes of any RW register do.
+
+Read forwarding
+~~~~~~~~~~~~~~~
+
+The obvious way to let a read see lower channels' writes is to merge the writes into the
+registers and read the merged copy, but that puts a chain of up to three write merges in
+front of the read select of every register, including the MSI-X table with 32 entries. We
+do the opposite. Each owner reads its registers as they were at the start of the cycle,
+exactly as in the default build, and in parallel compares the read's quadword address
+with the lower channels' write addresses. The few bytes that a lower write touched are
+then replaced after the read select, just before the read data flop. How a write shows
+depends on the register type:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Register
+     - What a higher read sees
+   * - RW (scratchpads, DB_MASK, ERR_MASK, the MSI-X table and maps)
+     - the written bytes, the highest lower channel's where several wrote
+   * - RW1C (DB_STATUS, ERR_STATUS)
+     - the bits cleared, and on DB_STATUS the bits rung by the peer, a ring winning
+   * - RC counters (ingress, drop and error counters)
+     - 0 in each dword that a lower channel wrote
+   * - FIRST_INFO, FIRST_HDR0 to 3, FIRST_PFX
+     - 0 after a lower channel's clear of the log
+   * - CONTAIN
+     - the written enables, and the contained bits as the write leaves them before any
+       hardware entry of the cycle
+   * - PBA
+     - the owed bits under the vector masks as lower VCTRL writes leave them
+
+Hardware events of the cycle (error reports, counter events, doorbell interrupts) are not
+seen by a read of the same cycle, as in the default build. The forwarding is built only
+when LANES is 2. With one lane a read returns the registers as they were before the
+cycle's writes, which is the release 1.1 rule and the one that the default build keeps.
+
+The counters were the tightest paths once four channels could clear them, because the
+clear decode and the events used to feed the add. The sums for every possible count are
+now formed from the counter alone, and the events and clears only select one.
+
+Local request queue
+~~~~~~~~~~~~~~~~~~~
+
+The queue is two ``nk_fifo`` banks of 32 entries, written and read in turn. The first
+request of a cycle goes to the write bank and a second to the other, and the write bank
+moves on when one request came. Reads work the same way, so the oldest entry is always
+at the head of the read bank and two entries can enter or leave in one cycle. Each bank
+is 3,872 bits of flops, under the limit above which an array goes behind the RAM
+wrapper. Register read data is taken from ``reg_rdata[lane]`` of the request's own lane.
+The unit still writes one completion a cycle into LC. On containment it drops two queued
+requests a cycle, and ``cr_rel.np_hdr`` then releases up to three credits a cycle (two
+dropped, one completion sent), which its two bits hold.
+
+Every unit checks at elaboration that its interfaces were built with its own LANES,
+because an interface with fewer channels would leave the high channels unconnected
+without a warning.
+
 Limitations
 -----------
 
 The configuration mismatch report always names the host side in the first-error log,
 because no TLP is behind it.
+
+In the x16 build a chassis read sees a host write of the same cycle, whereas in the default
+build it does not. Tests that check the default rule across sides (banks and random) are
+therefore not run in the x16 build, and x16_order checks the x16 rule instead.
+
+An unmask and a mask of a set doorbell bit in one beat raise no doorbell interrupt, because
+the interrupt is taken from the masks as the beat leaves them. One beat apart they would
+raise one.
 
 Checks
 ------
@@ -188,18 +292,29 @@ channel idle without the tracker, containment entry and exit causes, first-error
 stability, status bits rising only with events, rings always landing, doorbell interrupts
 only for set and unmasked bits, one MSI-X pick per cycle and only of an open vector, no
 MSI-X message taken for a masked vector, a message withdrawn only when masked and then
-owed again, LC holding its beat until ready, no local queue overflow, both local sources served
-within two free cycles, no containment exit while ``flush_busy`` is high, and a credit for
-every dropped local request.
+owed again, LC holding its beat until ready, no local queue overflow, both local sources
+served within two free cycles, no containment exit while ``flush_busy`` is high, and a
+credit for every dropped local request. For the channels, the register block checks that
+each channel carries only its own side and lane's access, that each MSI-X unit sees only
+its own side, and that the error, doorbell and MSI-X units answer a read with data only
+in the cycle after it and only on its channel. In the x16 build the doorbell checker
+compares every byte of a scratchpad read with the highest lower channel that wrote it in
+the same cycle. The local request checker keeps a ledger of NP credits (requests taken
+minus credits released) and checks that the capture stage and the queue never hold more
+than it and that it never exceeds 64. It also checks that each bank takes and gives at
+most one entry a cycle and never past its ends.
 
 The unit testbench in ``dv/unit/regs`` compiles ``sw/nk_ntb_regs.h`` through DPI-C and
 reaches every register through the header's offsets and masks, with expectations typed in
 from the register reference. Other register owners are replaced by stand-ins that answer
-with a tag of their block, channel and address. An MSI-X reference in the testbench
+with a tag of their block, side, lane and address. An MSI-X reference in the testbench
 follows the table and the masks from the register writes and the sideband, one cycle late
 because a message carries its entry as it was in the cycle before LP takes it, and checks
 that every message LP takes is the entry of a vector that can send. The build without tracker
-and segment table is checked by a second register block in the same testbench.
+and segment table is checked by a second register block in the same testbench. The bench
+takes X16_EN and derives LANES from it, and tests named after the x16 build in
+``tests.txt`` run with X16_EN set. Their reference model applies the four channels of a
+cycle in order and follows the rules above.
 
 .. csv-table::
    :header: "Test", "What it checks"
@@ -222,3 +337,9 @@ and segment table is checked by a second register block in the same testbench.
    "errors_prefix", "the errors test over all 19 types, with the prefix types ERR_UR_PASID and ERR_UR_PREFIX"
    "first_pfx", "FIRST_INFO bit9 and FIRST_PFX of the first error with and without a prefix, kept until the log is cleared, and cleared with it"
    "\*_x", "the reset, errors, msix, msix_mask and lreq tests started from a random state of one unit"
+   "x16_order", "x16: directed cycles of four accesses with reads after writes of lower channels on scratchpads, masks, the MSI-X table and doorbells, then 4,000 random cycles of four accesses over a small address set against the reference model"
+   "x16_same_reg", "x16: two and four writes to one scratchpad, byte enables of two lanes merged, two rings, two clears, a ring and a clear of one bit in either channel order, two ERR_STATUS clears, two DATA and two VCTRL writes of one vector, counter events on both lanes, and a counter read after a lower channel's clear"
+   "x16_spad_ring", "x16: a scratchpad write and a doorbell ring in one beat from each side, the other side's reads in the same beat (before or after by channel) and in the next one, and the doorbell's MSI-X message"
+   "x16_lreq", "x16: 64 local requests at two per cycle behind a stalled LC, register data per lane, then drained under random backpressure in order, twice (all pairs, then a mix with lone low and high requests), with one NP credit per request"
+   "x16_errors", "x16: two events of one source, a lower source's high half before a higher source's low half, all 22 source lanes in one cycle, two a cycle for two cycles, a masked low half, and a read of the log after a lower channel's clear"
+   "\*_x16", "header, reset, access, route, counters, drop_counters, errors (all types), msix, msix_mask, lreq, contain_exit, lreq_contain and first_pfx in the x16 build with the high lanes idle"
