@@ -295,6 +295,28 @@ task automatic test_x16_same_reg();
   expect32(H, nk_hdr_at("NK_MSIX_ENTRY", 9) + nk_hdr("NK_MSIX_DATA"), 32'h0,
            "the other side's table untouched");
 
+  // an unmask in the low half is seen by a PBA read in the high half
+  @(negedge clk);
+  cfg_h.msix_en = 1'b1;
+  write32(H, nk_hdr_at("NK_MSIX_ENTRY", 12) + nk_hdr("NK_MSIX_VCTRL"), 32'h1);
+  write32(H, nk_hdr_at("NK_MSIX_DB_VEC", 12), 12);
+  write32(C, nk_hdr("NK_DB_RING"), 32'h0000_1000);
+  idle(5);
+  begin
+    logic [31:0] pba;
+    read32(H, nk_hdr("NK_MSIX_PBA"), pba);
+    check(pba[12], "vector 12 owed while masked");
+  end
+  idle4(a);
+  a[CH_H_LOW] = dword_access(1'b1, 16'(nk_hdr_at("NK_MSIX_ENTRY", 12) + nk_hdr("NK_MSIX_VCTRL")),
+                             32'h0);
+  a[CH_H_HIGH] = dword_access(1'b0, 16'(nk_hdr("NK_MSIX_PBA")), 0);
+  apply4(a, rd);
+  check(!rd[CH_H_HIGH][12], $sformatf("PBA after a lower unmask: %h", rd[CH_H_HIGH][31:0]));
+  idle(8);
+  check(msg_h.size() == 1, $sformatf("%0d messages after the unmask", msg_h.size()));
+  clear_monitors();
+
   // both counter lanes count, and two clears of one counter in a cycle leave that cycle's events
   for (int k = 0; k < 8; k++) begin
     write32(H, nk_hdr_at("NK_CNT_H", k), 0);
@@ -519,6 +541,47 @@ task automatic test_x16_lreq();
     sent.delete();
     clear_monitors();
   end
+
+  // 40 requests behind a stalled LC, then containment: the 39 queued are dropped two a
+  // cycle with their credits, and the one in LC is still sent
+  lc_ready = 1'b0;
+  for (int k = 0; k < 20; k++) begin
+    bit valid[2];
+    bit reg_read[2];
+    logic [63:0] addr[2];
+    logic [15:0] req_id[2];
+    logic [9:0] tag[2];
+    for (int lane = 0; lane < 2; lane++) begin
+      valid[lane] = 1'b1;
+      reg_read[lane] = 1'b0;
+      addr[lane] = 64'h4000_0000;
+      req_id[lane] = 16'h0F00 + 16'(2 * k + lane);
+      tag[lane] = 10'(2 * k + lane);
+    end
+    send_lreq2(valid, reg_read, addr, req_id, tag);
+  end
+  idle(2);
+  check(u_lreq_h.queue_count == 39, $sformatf("%0d queued before containment",
+                                              u_lreq_h.queue_count));
+  @(negedge clk);
+  lreq_contained = 1'b1;
+  idle(2);
+  check(lreq_flush_busy, "discard busy with requests queued");
+  idle(19);
+  check(!lreq_flush_busy, "39 requests dropped within 21 cycles");
+  // each credit is released in the cycle after its drop
+  idle(1);
+  check(np_credits == 39, $sformatf("%0d credits for 39 dropped requests", np_credits));
+  @(negedge clk);
+  lc_ready = 1'b1;
+  idle(4);
+  check(cpl_hdr.size() == 1, $sformatf("%0d completions after containment, expected 1",
+                                       cpl_hdr.size()));
+  expect_cpl(expected_cpl(0, CPL_UR, 16'h0F00, 10'h000, 3'd0, 3'd0, 4, 7'h00, 0), '0, 0,
+             "completion offered before containment");
+  check(np_credits == 40, "credit of the completion offered before containment");
+  @(negedge clk);
+  lreq_contained = 1'b0;
 endtask
 
 // Two error events per source per cycle: the first-error log takes the low half of the lowest
@@ -608,7 +671,62 @@ task automatic test_x16_errors();
   idle(3);
   expect32(H, nk_hdr_at("NK_ERR_FIRST_HDR", 0), 32'h62, "masked low half skipped");
 
+  // status and counter clears, and a CONTAIN write, seen by higher channels of their cycle
+  begin
+    access_t a[4];
+    logic [63:0] rd[4];
+    write32(H, nk_hdr("NK_ERR_MASK"), 0);
+    write32(H, nk_hdr_at("NK_ERR_CNT", 0), 0);
+    write32(H, nk_hdr_at("NK_ERR_CNT", 1), 0);
+    @(negedge clk);
+    tb_events[ERR_SRC_RX_H][0] = '{valid: 1'b1, etype: ERR_UR_WIN_MISS, side: SIDE_H,
+                                   hdr: '0, default: '0};
+    tb_events[ERR_SRC_RX_H][1] = '{valid: 1'b1, etype: ERR_UR_RID, side: SIDE_H,
+                                   hdr: '0, default: '0};
+    @(negedge clk);
+    tb_events = '0;
+    idle(3);
+    idle4(a);
+    a[CH_H_LOW] = dword_access(1'b1, 16'(nk_hdr("NK_ERR_STATUS")), 32'h1);
+    a[CH_H_HIGH] = dword_access(1'b0, 16'(nk_hdr("NK_ERR_STATUS")), 0);
+    a[CH_C_LOW] = dword_access(1'b1, 16'(nk_hdr_at("NK_ERR_CNT", 1)), 0);
+    a[CH_C_HIGH] = dword_access(1'b0, 16'(nk_hdr_at("NK_ERR_CNT", 1)), 0);
+    apply4(a, rd);
+    check(rd[CH_H_HIGH][1:0] == 2'b10, $sformatf("ERR_STATUS after a lower clear: %b",
+                                                 rd[CH_H_HIGH][1:0]));
+    check(rd[CH_C_HIGH][63:32] == 0, "ERR_CNT after a lower clear");
+    expect32(H, nk_hdr_at("NK_ERR_CNT", 0), 1, "the other counter of the qword kept");
+
+    idle4(a);
+    a[CH_H_LOW] = dword_access(1'b0, 16'(nk_hdr("NK_STATUS")), 0);
+    a[CH_H_HIGH] = dword_access(1'b1, 16'(nk_hdr("NK_ERR_CONTAIN")),
+                                nk_hdr("NK_ERR_CONTAIN_C_MASK"));
+    a[CH_C_LOW] = dword_access(1'b0, 16'(nk_hdr("NK_STATUS")), 0);
+    a[CH_C_HIGH] = dword_access(1'b0, 16'(nk_hdr("NK_ERR_CONTAIN")), 0);
+    apply4(a, rd);
+    check((rd[CH_H_LOW][31:0] & nk_hdr("NK_STATUS_C_CONTAINED_MASK")) == 0,
+          "STATUS before the CONTAIN write");
+    check((rd[CH_C_LOW][31:0] & nk_hdr("NK_STATUS_C_CONTAINED_MASK")) != 0,
+          "STATUS after a lower CONTAIN write");
+    check(rd[CH_C_HIGH][31:0] == nk_hdr("NK_ERR_CONTAIN_C_MASK"),
+          $sformatf("CONTAIN after a lower write: %h", rd[CH_C_HIGH][31:0]));
+    expect32(H, nk_hdr("NK_ERR_CONTAIN"), nk_hdr("NK_ERR_CONTAIN_C_MASK"), "C contained");
+    flush_busy = '0;
+    idle(16);
+    write32(H, nk_hdr("NK_ERR_CONTAIN"), 0);
+    idle(2);
+    expect32(H, nk_hdr("NK_ERR_CONTAIN"), 0, "C released");
+  end
+
   // a clear of the log in a low channel, and a read of it in a high one of the same cycle
+  write32(H, nk_hdr("NK_ERR_FIRST_INFO"), 32'h8000_0000);
+  @(negedge clk);
+  tb_events[ERR_SRC_EGR_H][0] = '{valid: 1'b1, etype: ERR_BME_DROP, side: SIDE_H,
+                                  hdr: 128'h71, default: '0};
+  @(negedge clk);
+  tb_events = '0;
+  idle(3);
+  expect32(H, nk_hdr_at("NK_ERR_FIRST_HDR", 0), 32'h71, "logged before the clear");
   begin
     access_t a[4];
     logic [63:0] rd[4];
