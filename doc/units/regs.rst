@@ -196,7 +196,7 @@ read returns the new value, and a host read in the same beat returns the old one
      - four channels, read data per lane on ``reg_if.rdata[lane]``, counter events
        ``cnt_event_t [LANES-1:0]`` per side, each lane counting one
    * - ``nk_err``
-     - ``err_event_t [NUM_ERR_SRC-1:0][LANES-1:0]`` input, counters that grow by up to 24 a
+     - ``err_event_t [NUM_ERR_SRC-1:0][LANES-1:0]`` input, counters that grow by up to 22 a
        cycle, first-error pick over source by source and lane 0 first
    * - ``nk_doorbell``, ``nk_msix``
      - all four channels, or the own side's two for MSI-X, applied in one cycle. MSI-X
