@@ -2,10 +2,19 @@
 module nk_err_chk
   import nk_pkg::*;
 #(
-    parameter int unsigned COUNT_W = 4
+    parameter int unsigned COUNT_W = 4,
+    parameter int unsigned LANES = 1,
+    parameter int unsigned CHANNELS = NUM_SIDES * LANES,
+    parameter logic [CSR_QW_ADDR_W-1:0] QW_STATUS_MASK = '0
 ) (
     input logic clk,
     input logic rst_n,
+    input logic [CHANNELS-1:0] req,
+    input logic [CHANNELS-1:0] write,
+    input logic [CHANNELS-1:0][CSR_QW_ADDR_W-1:0] addr,
+    input logic [CHANNELS-1:0][7:0] strb,
+    input logic [CHANNELS-1:0][63:0] wdata,
+    input logic [CHANNELS-1:0][63:0] rdata,
     input logic [NUM_SIDES-1:0] contained,
     input logic [NUM_SIDES-1:0] link_down,
     input logic [NUM_SIDES-1:0] contain_write,
@@ -101,16 +110,57 @@ module nk_err_chk
   assert property (@(posedge clk) disable iff (!rst_n) first_pfx_valid |-> first_valid)
   else $error("first-error prefix valid without a logged error");
 
+  // In the x16 build an ERR_MASK read returns every mask byte that a lower channel of its
+  // cycle wrote, the highest such channel's where several wrote it.
+  if (LANES > 1) begin : g_order
+    localparam logic [31:0] TYPE_BITS = 32'((64'd1 << NUM_ERR_TYPES) - 1);
+
+    for (genvar k = 1; k < CHANNELS; k++) begin : g_read
+      logic [31:0] seen_mask;
+      logic [31:0] seen_data;
+
+      always_comb begin
+        seen_mask = '0;
+        seen_data = '0;
+        for (int j = 0; j < k; j++) begin
+          if (req[j] && write[j] && addr[j] == QW_STATUS_MASK) begin
+            for (int b = 0; b < 4; b++) begin
+              if (strb[j][4+b]) begin
+                seen_mask[8*b+:8] = '1;
+                seen_data[8*b+:8] = wdata[j][32+8*b+:8];
+              end
+            end
+          end
+        end
+      end
+
+      a_mask_read_after_write :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          req[k] && !write[k] && addr[k] == QW_STATUS_MASK |=>
+          (rdata[k][63:32] & $past(seen_mask) & TYPE_BITS) ==
+          ($past(seen_data) & $past(seen_mask) & TYPE_BITS))
+      else $error("channel %0d read missed a lower channel's ERR_MASK write", k);
+    end
+  end
+
   a_first_taken :
   assert property (@(posedge clk) disable iff (!rst_n) pick_valid_q |=> first_valid);
 
 endmodule
 
 bind nk_err nk_err_chk #(
-    .COUNT_W(EVENT_CNT_W)
+    .COUNT_W(EVENT_CNT_W),
+    .LANES(LANES),
+    .QW_STATUS_MASK(QW_STATUS_MASK)
 ) u_chk (
     .clk(clk),
     .rst_n(rst_n),
+    .req(csr.req),
+    .write(csr.write),
+    .addr(csr.addr),
+    .strb(csr.strb),
+    .wdata(csr.wdata),
+    .rdata(csr.rdata),
     .contained(contained),
     .link_down(link_down),
     .contain_write(contain_write),
