@@ -299,7 +299,7 @@ each channel carries only its own side and lane's access, that each MSI-X unit s
 its own side, and that the error, doorbell and MSI-X units answer a read with data only
 in the cycle after it and only on its channel. In the x16 build the doorbell checker
 compares every byte of a scratchpad read with the highest lower channel that wrote it in
-the same cycle. The local request checker keeps a ledger of NP credits (requests taken
+the same cycle, and the error checker does the same for ERR_MASK. The local request checker keeps a ledger of NP credits (requests taken
 minus credits released) and checks that the capture stage and the queue never hold more
 than it and that it never exceeds 64. It also checks that each bank takes and gives at
 most one entry a cycle and never past its ends.
