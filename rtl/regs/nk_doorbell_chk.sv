@@ -59,10 +59,21 @@ module nk_doorbell_chk
         end
       end
 
+      // The expectation is kept in flops rather than taken with $past, because Verilator
+      // reported the $past form failing on reads whose data was right.
+      logic check_q;
+      logic [63:0] seen_mask_q;
+      logic [63:0] seen_data_q;
+
+      always_ff @(posedge clk) begin
+        check_q <= rst_n && req[k] && !write[k] && spad_qword(addr[k]);
+        seen_mask_q <= seen_mask;
+        seen_data_q <= seen_data;
+      end
+
       a_read_after_write :
       assert property (@(posedge clk) disable iff (!rst_n)
-          req[k] && !write[k] && spad_qword(addr[k]) |=>
-          (rdata[k] & $past(seen_mask)) == $past(seen_data))
+          check_q |-> (rdata[k] & seen_mask_q) == seen_data_q)
       else $error("channel %0d read missed a lower channel's scratchpad write", k);
     end
   end

@@ -134,11 +134,20 @@ module nk_err_chk
         end
       end
 
+      // kept in flops for Verilator, as in the doorbell checker
+      logic check_q;
+      logic [31:0] seen_mask_q;
+      logic [31:0] seen_data_q;
+
+      always_ff @(posedge clk) begin
+        check_q <= rst_n && req[k] && !write[k] && addr[k] == QW_STATUS_MASK;
+        seen_mask_q <= seen_mask & TYPE_BITS;
+        seen_data_q <= seen_data & seen_mask & TYPE_BITS;
+      end
+
       a_mask_read_after_write :
       assert property (@(posedge clk) disable iff (!rst_n)
-          req[k] && !write[k] && addr[k] == QW_STATUS_MASK |=>
-          (rdata[k][63:32] & $past(seen_mask) & TYPE_BITS) ==
-          ($past(seen_data) & $past(seen_mask) & TYPE_BITS))
+          check_q |-> (rdata[k][63:32] & seen_mask_q) == seen_data_q)
       else $error("channel %0d read missed a lower channel's ERR_MASK write", k);
     end
   end

@@ -452,14 +452,16 @@ task automatic send_lreq2(input bit valid[2], input bit reg_read[2], input logic
   reg_h.valid  = '0;
 endtask
 
+// one request of the x16 local request test
+typedef struct {
+  bit reg_read;
+  logic [15:0] req_id;
+  logic [9:0] tag;
+  logic [63:0] addr;
+  logic [31:0] data;
+} sent_t;
+
 task automatic test_x16_lreq();
-  typedef struct {
-    bit reg_read;
-    logic [15:0] req_id;
-    logic [9:0] tag;
-    logic [63:0] addr;
-    logic [31:0] data;
-  } sent_t;
   sent_t sent[$];
   logic [63:0] bar;
   logic [31:0] pads[8];
