@@ -339,7 +339,7 @@ cycle in order and follows the rules above.
    "\*_x", "the reset, errors, msix, msix_mask and lreq tests started from a random state of one unit"
    "x16_order", "x16: directed cycles of four accesses with reads after writes of lower channels on scratchpads, masks, the MSI-X table and doorbells, then 4,000 random cycles of four accesses over a small address set against the reference model"
    "x16_same_reg", "x16: two and four writes to one scratchpad, byte enables of two lanes merged, two rings, two clears, a ring and a clear of one bit in either channel order, two ERR_STATUS clears, two DATA and two VCTRL writes of one vector, a PBA read after a lower channel's unmask, counter events on both lanes, and a counter read after a lower channel's clear"
-   "x16_spad_ring", "x16: a scratchpad write and a doorbell ring in one beat from each side, the other side's reads in the same beat (before or after by channel) and in the next one, and the doorbell's MSI-X message"
+   "x16_spad_ring", "x16: a scratchpad write and a doorbell ring in one beat from each side, the other side's reads in the same beat (before or after by channel) and in the next one, the doorbell's MSI-X message, and two rings from both lanes of a beat with one message for each"
    "x16_lreq", "x16: 64 local requests at two per cycle behind a stalled LC, register data per lane, then drained under random backpressure in order, twice (all pairs, then a mix with lone low and high requests), with one NP credit per request, and 39 queued requests dropped two a cycle at containment with their credits"
    "x16_errors", "x16: two events of one source, a lower source's high half before a higher source's low half, all 22 source lanes in one cycle, two a cycle for two cycles, a masked low half, ERR_STATUS, ERR_CNT, STATUS and CONTAIN read after lower channels' clears and CONTAIN write, and a read of the log after a lower channel's clear"
    "\*_x16", "header, reset, access, route, counters, drop_counters, errors (all types), msix, msix_mask, lreq, contain_exit, lreq_contain and first_pfx in the x16 build with the high lanes idle"

@@ -416,6 +416,32 @@ task automatic test_x16_spad_ring();
   check(rd[CH_C_LOW][31:0] == 32'h8000_0000, "chassis doorbell read after the host's ring");
   check(rd[CH_C_HIGH][63:32] == 32'h7777_0007, "chassis pad read after the host's write");
 
+  // two rings of the chassis's doorbells from both host lanes in one beat, each bit with its
+  // own open vector: two messages, one per vector, in either order
+  program_vector(C, 2, 64'h0000_0000_C000_0020, 32'h0000_C002, 1'b0);
+  program_vector(C, 9, 64'h0000_0001_C000_0090, 32'h0000_C009, 1'b0);
+  write32(C, nk_hdr_at("NK_MSIX_DB_VEC", 17), 9);
+  msg_c.delete();
+  idle4(a);
+  a[CH_H_LOW] = dword_access(1'b1, 16'(nk_hdr("NK_DB_RING")), 32'h0000_0004);
+  a[CH_H_HIGH] = dword_access(1'b1, 16'(nk_hdr("NK_DB_RING")), 32'h0002_0000);
+  apply4(a, rd);
+  idle(10);
+  begin
+    logic [511:0] first;
+    logic [511:0] second;
+    first = expected_msg(BDF_C, 64'h0000_0000_C000_0020, 32'h0000_C002);
+    second = expected_msg(BDF_C, 64'h0000_0001_C000_0090, 32'h0000_C009);
+    check(msg_c.size() == 2, $sformatf("%0d chassis messages for two rings in one beat",
+                                       msg_c.size()));
+    if (msg_c.size() == 2) begin
+      check((msg_c[0] == first && msg_c[1] == second) ||
+            (msg_c[0] == second && msg_c[1] == first), "the two rings' messages");
+    end
+    msg_c.delete();
+  end
+  expect32(C, nk_hdr("NK_DB_STATUS"), 32'h8002_0004, "chassis doorbells of both rings");
+
   // a ring and a pad write from the two lanes of one side, reversed: ring low, pad high
   idle4(a);
   a[CH_C_LOW] = dword_access(1'b1, 16'(nk_hdr("NK_DB_RING")), 32'h0000_0001);
