@@ -255,9 +255,9 @@ module tb;
       if (!scratch.map.exists(key) && scratch.find_slot(key) >= 0) begin
         desc_t d;
         bit allocated;
-        d.key[0] = key;
-        d.page[0] = 0;
-        d.parity[0] = 0;
+        d.key = key;
+        d.page = 0;
+        d.parity = 0;
         void'(scratch.set_page(d, allocated));
         keys.push_back(key);
       end
