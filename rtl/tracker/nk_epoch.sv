@@ -3,12 +3,13 @@
 // in which case that guest alone refuses the cut as an overrun. Each guest keeps one pending
 // count per parity and reports its drain finished once its old half is empty, nothing of its
 // old epoch is pending or in the drain or log writer, and the chassis ingress pipeline holds
-// no TLP of it.
+// no TLP of it. Pending events come one per lane, so a count can move by two each way.
 module nk_epoch
   import nk_pkg::*;
 #(
     parameter int unsigned GUESTS = MAX_GUESTS,
-    parameter int unsigned PEND_W = 8
+    parameter int unsigned PEND_W = 8,
+    parameter int unsigned LANES = 1
 ) (
     input logic clk,
     input logic rst_n,
@@ -20,12 +21,12 @@ module nk_epoch
     input logic [TIME_W-1:0] timer,
 
     // pending writes
-    input logic pend_inc,
-    input logic [GUEST_W-1:0] pend_inc_guest,
-    input logic pend_inc_parity,
-    input logic pend_drop,
-    input logic [GUEST_W-1:0] pend_drop_guest,
-    input logic pend_drop_parity,
+    input logic [LANES-1:0] pend_inc,
+    input logic [LANES-1:0][GUEST_W-1:0] pend_inc_guest,
+    input logic [LANES-1:0] pend_inc_parity,
+    input logic [LANES-1:0] pend_drop,
+    input logic [LANES-1:0][GUEST_W-1:0] pend_drop_guest,
+    input logic [LANES-1:0] pend_drop_parity,
     input logic bit_set,
     input logic [GUEST_W-1:0] bit_set_guest,
     input logic bit_set_parity,
@@ -95,14 +96,29 @@ module nk_epoch
 
       // pending counts
       for (genvar p = 0; p < 2; p++) begin : g_pending
-        logic up;
-        logic [1:0] down;
+        logic [LANES-1:0] inc_here;
+        logic [LANES-1:0] drop_here;
+        logic [1:0] up;
+        logic [2:0] down;
 
-        assign up = pend_inc && (pend_inc_guest == GUEST_W'(g)) && (pend_inc_parity == p[0]);
-        assign down = 2'(pend_drop && (pend_drop_guest == GUEST_W'(g))
-            && (pend_drop_parity == p[0]))
-            + 2'(bit_set && (bit_set_guest == GUEST_W'(g)) && (bit_set_parity == p[0]))
-            + 2'(discard && (discard_guest == GUEST_W'(g)) && (discard_parity == p[0]));
+        for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
+          assign inc_here[lane] = pend_inc[lane] && (pend_inc_guest[lane] == GUEST_W'(g))
+              && (pend_inc_parity[lane] == p[0]);
+          assign drop_here[lane] = pend_drop[lane] && (pend_drop_guest[lane] == GUEST_W'(g))
+              && (pend_drop_parity[lane] == p[0]);
+        end
+
+        if (LANES == 1) begin : g_one_lane
+          assign up = 2'(inc_here);
+          assign down = 3'(drop_here)
+              + 3'(bit_set && (bit_set_guest == GUEST_W'(g)) && (bit_set_parity == p[0]))
+              + 3'(discard && (discard_guest == GUEST_W'(g)) && (discard_parity == p[0]));
+        end else begin : g_two_lanes
+          assign up = 2'(inc_here[0]) + 2'(inc_here[1]);
+          assign down = 3'(drop_here[0]) + 3'(drop_here[1])
+              + 3'(bit_set && (bit_set_guest == GUEST_W'(g)) && (bit_set_parity == p[0]))
+              + 3'(discard && (discard_guest == GUEST_W'(g)) && (discard_parity == p[0]));
+        end
 
         always_ff @(posedge clk) begin
           if (!rst_n) begin

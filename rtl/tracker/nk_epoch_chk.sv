@@ -3,11 +3,24 @@ module nk_epoch_chk
   import nk_pkg::*;
 #(
     parameter int unsigned GUESTS = MAX_GUESTS,
-    parameter int unsigned PEND_W = 8
+    parameter int unsigned PEND_W = 8,
+    parameter int unsigned LANES = 1
 ) (
     input logic clk,
     input logic rst_n,
     input logic [MAX_GUESTS-1:0] cut_fire,
+    input logic [LANES-1:0] pend_inc,
+    input logic [LANES-1:0][GUEST_W-1:0] pend_inc_guest,
+    input logic [LANES-1:0] pend_inc_parity,
+    input logic [LANES-1:0] pend_drop,
+    input logic [LANES-1:0][GUEST_W-1:0] pend_drop_guest,
+    input logic [LANES-1:0] pend_drop_parity,
+    input logic bit_set,
+    input logic [GUEST_W-1:0] bit_set_guest,
+    input logic bit_set_parity,
+    input logic discard,
+    input logic [GUEST_W-1:0] discard_guest,
+    input logic discard_parity,
     input logic [MAX_GUESTS-1:0] cut,
     input logic [MAX_GUESTS-1:0] draining,
     input logic [MAX_GUESTS-1:0] epoch_done,
@@ -94,12 +107,40 @@ module nk_epoch_chk
         old_parity[g]
     ));
 
-    // a wrap means a lost or doubled pending event
+    // Pending counts against a wide shadow that sums every lane's events in the cycle, so
+    // two increments or two drops of one guest and parity must both count. A negative
+    // shadow means a drop or bit set without its increment.
     for (genvar p = 0; p < 2; p++) begin : g_pending
+      int shadow;
+      int step;
+
+      always_comb begin
+        step = 0;
+        for (int lane = 0; lane < LANES; lane++) begin
+          if (pend_inc[lane] && pend_inc_guest[lane] == GUEST_W'(g) && pend_inc_parity[lane] == p[0])
+            step++;
+          if (pend_drop[lane] && pend_drop_guest[lane] == GUEST_W'(g)
+              && pend_drop_parity[lane] == p[0])
+            step--;
+        end
+        if (bit_set && bit_set_guest == GUEST_W'(g) && bit_set_parity == p[0]) step--;
+        if (discard && discard_guest == GUEST_W'(g) && discard_parity == p[0]) step--;
+      end
+
+      always_ff @(posedge clk) begin
+        if (!rst_n) shadow <= 0;
+        else shadow <= shadow + step;
+      end
+
       a_no_wrap :
       assert property (@(posedge clk) disable iff (!rst_n) !(pending[g][p] == '1 && $past(
           pending[g][p]
       ) == '0));
+
+      a_pending_shadow :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          shadow >= 0 && shadow < (1 << PEND_W) && 32'(pending[g][p]) == shadow)
+      else $error("guest %0d parity %0d pending %0d, events sum to %0d", g, p, pending[g][p], shadow);
     end
   end
 
@@ -107,5 +148,6 @@ endmodule
 
 bind nk_epoch nk_epoch_chk #(
     .GUESTS(GUESTS),
-    .PEND_W(PEND_W)
+    .PEND_W(PEND_W),
+    .LANES(LANES)
 ) u_chk (.*);

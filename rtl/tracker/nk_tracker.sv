@@ -3,7 +3,8 @@
 module nk_tracker
   import nk_pkg::*;
 #(
-    parameter int unsigned GUESTS = MAX_GUESTS
+    parameter int unsigned GUESTS = MAX_GUESTS,
+    parameter int unsigned LANES = 1
 ) (
     input logic clk,
     input logic rst_n,
@@ -32,7 +33,8 @@ module nk_tracker
   nk_trk_if trk ();
 
   nk_trk_core #(
-      .GUESTS(GUESTS)
+      .GUESTS(GUESTS),
+      .LANES (LANES)
   ) u_core (
       .clk(clk),
       .rst_n(rst_n),
@@ -52,7 +54,11 @@ module nk_tracker
   logic [MAX_GUESTS-1:0][RING_IDX_W-1:0] ring_prod;
   logic [MAX_GUESTS-1:0][ADDR_W-1:2] crec_addr;
   logic [MAX_GUESTS-1:0][ADDR_W-1:2] pidx_addr;
+  logic [MAX_GUESTS-1:0][ADDR_W-1:4] cut_ring_base;
+  logic [MAX_GUESTS-1:0][ADDR_W-1:2] cut_crec_addr;
+  logic [MAX_GUESTS-1:0][ADDR_W-1:2] cut_pidx_addr;
   logic [MAX_GUESTS-1:0] cut_write;
+  logic [MAX_GUESTS-1:0] cut_again;
   logic timer_load;
   logic [TIME_W-1:0] timer_load_value;
   logic cmp_write;
@@ -106,9 +112,21 @@ module nk_tracker
   assign epoch_parity = parity;
   assign track_enable = guest_enable;
 
+  // a second cut of a guest from one side's two lanes, refused a cycle later like nk_epoch's
+  logic [MAX_GUESTS-1:0] cut_again_q;
+  logic [MAX_GUESTS-1:0] overrun_any;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) cut_again_q <= '0;
+    else cut_again_q <= cut_again;
+  end
+
+  assign overrun_any = overrun | cut_again_q;
+
   nk_trk_regs #(
       .GUESTS(GUESTS),
-      .RING_IDX_W(RING_IDX_W)
+      .RING_IDX_W(RING_IDX_W),
+      .LANES(LANES)
   ) u_regs (
       .clk(clk),
       .rst_n(rst_n),
@@ -122,7 +140,11 @@ module nk_tracker
       .ring_cons(ring_cons),
       .crec_addr(crec_addr),
       .pidx_addr(pidx_addr),
+      .cut_ring_base(cut_ring_base),
+      .cut_crec_addr(cut_crec_addr),
+      .cut_pidx_addr(cut_pidx_addr),
       .cut_write(cut_write),
+      .cut_again(cut_again),
       .timer_load(timer_load),
       .timer_load_value(timer_load_value),
       .cmp_write(cmp_write),
@@ -139,7 +161,7 @@ module nk_tracker
       .cmp(cmp),
       .ovf_parity(ovf_parity),
       .ovf_set(ovf_set),
-      .overrun_set(overrun),
+      .overrun_set(overrun_any),
       .records_written(records_written),
       .records_guest(records_guest),
       .epoch_done(epoch_done),
@@ -165,7 +187,8 @@ module nk_tracker
   );
 
   nk_epoch #(
-      .GUESTS(GUESTS)
+      .GUESTS(GUESTS),
+      .LANES (LANES)
   ) u_epoch (
       .clk(clk),
       .rst_n(rst_n),
@@ -173,12 +196,12 @@ module nk_tracker
       .timer_fire(timer_fire),
       .timer_guests(timer_guests),
       .timer(timer),
-      .pend_inc(desc.pend_inc[0]),
-      .pend_inc_guest(desc.pend_inc_guest[0]),
-      .pend_inc_parity(desc.pend_inc_parity[0]),
-      .pend_drop(desc.pend_drop[0]),
-      .pend_drop_guest(desc.pend_drop_guest[0]),
-      .pend_drop_parity(desc.pend_drop_parity[0]),
+      .pend_inc(desc.pend_inc),
+      .pend_inc_guest(desc.pend_inc_guest),
+      .pend_inc_parity(desc.pend_inc_parity),
+      .pend_drop(desc.pend_drop),
+      .pend_drop_guest(desc.pend_drop_guest),
+      .pend_drop_parity(desc.pend_drop_parity),
       .bit_set(trk.bit_set),
       .bit_set_guest(bit_set_guest),
       .bit_set_parity(trk.bit_set_parity),
@@ -205,6 +228,8 @@ module nk_tracker
   // Log addresses of each guest's closing epoch. They follow the registers while the guest
   // is not draining and hold from its cut to the end of its drain, so a register write
   // during a drain never reaches the epoch's records, producer index or completion record.
+  // A cut from a high lane alone takes the addresses that its side's low lane wrote in the
+  // same cycle, and a timer cut the registers.
   logic [MAX_GUESTS-1:0][ADDR_W-1:4] drain_ring_base;
   logic [MAX_GUESTS-1:0][ADDR_W-1:2] drain_crec_addr;
   logic [MAX_GUESTS-1:0][ADDR_W-1:2] drain_pidx_addr;
@@ -216,10 +241,14 @@ module nk_tracker
       drain_pidx_addr <= '0;
     end else begin
       for (int g = 0; g < MAX_GUESTS; g++) begin
-        if (!draining[g]) begin
+        if (!draining[g] && timer_fire && timer_guests[g]) begin
           drain_ring_base[g] <= ring_base[g];
           drain_crec_addr[g] <= crec_addr[g];
           drain_pidx_addr[g] <= pidx_addr[g];
+        end else if (!draining[g]) begin
+          drain_ring_base[g] <= cut_ring_base[g];
+          drain_crec_addr[g] <= cut_crec_addr[g];
+          drain_pidx_addr[g] <= cut_pidx_addr[g];
         end
       end
     end
@@ -333,7 +362,7 @@ module nk_tracker
       irq[int'(IRQ_EPOCH)] <= epoch_done[0];
       irq[int'(IRQ_OVERFLOW)] <= ovf_irq;
       irq[int'(IRQ_POOL_FULL)] <= trk.park_start;
-      irq[int'(IRQ_CUT_OVERRUN)] <= overrun != '0;
+      irq[int'(IRQ_CUT_OVERRUN)] <= overrun_any != '0;
       for (int g = 1; g < MAX_GUESTS; g++) begin
         irq[int'(IRQ_EPOCH_G1)+g-1] <= epoch_done[g];
       end

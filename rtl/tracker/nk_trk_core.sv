@@ -8,7 +8,8 @@ module nk_trk_core #(
     parameter int unsigned NUM_SUBTABLES = nk_pkg::NUM_SUBTABLES,
     parameter int unsigned SUBTABLE_DEPTH = nk_pkg::SUBTABLE_DEPTH,
     parameter int unsigned STASH_ENTRIES = nk_pkg::STASH_ENTRIES,
-    parameter int unsigned DESC_FIFO_DEPTH = nk_pkg::DESC_FIFO_DEPTH
+    parameter int unsigned DESC_FIFO_DEPTH = nk_pkg::DESC_FIFO_DEPTH,
+    parameter int unsigned LANES = 1
 ) (
     input logic clk,
     input logic rst_n,
@@ -85,14 +86,24 @@ module nk_trk_core #(
   logic [nk_pkg::PAGE_IDX_W-1:0] desc_page;
   logic desc_parity;
 
+  // one descriptor per lane and cycle, held as long as P header credits allow
+  logic [LANES-1:0][DESC_W-1:0] push_data;
+
+  always_comb begin
+    for (int lane = 0; lane < LANES; lane++) begin
+      push_data[lane] = {desc.guest[lane], desc.key[lane], desc.page[lane], desc.parity[lane]};
+    end
+  end
+
   nk_desc_fifo #(
       .WIDTH(DESC_W),
-      .DEPTH(DESC_FIFO_DEPTH)
+      .DEPTH(LANES * DESC_FIFO_DEPTH),
+      .LANES(LANES)
   ) u_fifo (
       .clk(clk),
       .rst_n(rst_n),
-      .push(desc.valid[0]),
-      .push_data({desc.guest[0], desc.key[0], desc.page[0], desc.parity[0]}),
+      .push(desc.valid),
+      .push_data(push_data),
       .issue(fifo_issue),
       .issue_valid(fifo_valid),
       .issue_data(fifo_data),

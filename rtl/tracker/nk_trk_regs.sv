@@ -1,15 +1,18 @@
 // Tracker registers: one bank per guest at RB_TRACKER + 0x100 * g and the guest set registers
-// at 0x2800. Bank 0 holds the shared registers as well, which read 0 in the other banks. Both
-// register channels can write in one cycle, and a byte that both write takes the chassis
-// channel's value, as if the host's write came first. Reads return the state before the
-// cycle's writes. Writes to the timer registers reach the cut timer one cycle after they are
-// applied, from registers, because the write decode arrives too late in the cycle for the
-// timer's adders. The ring masks follow a RING_SIZE write one cycle later for the same reason.
+// at 0x2800. Bank 0 holds the shared registers as well, which read 0 in the other banks. Every
+// register channel can write in one cycle, and a byte written by several takes the value of
+// the highest channel, as if the writes came in channel order. The two lanes of one side act
+// as if one cycle apart: a high-lane read sees the low lane's write, and a second cut of a
+// guest is refused. Between the sides, and for a low-lane read, the 1.1 rules hold.
+// Writes to the timer registers reach the cut timer one cycle after they are applied, from
+// registers, because the write decode arrives too late in the cycle for the timer's adders.
+// The ring masks follow a RING_SIZE write one cycle later for the same reason.
 module nk_trk_regs
   import nk_pkg::*;
 #(
     parameter int unsigned GUESTS = MAX_GUESTS,
-    parameter int unsigned RING_IDX_W = 20
+    parameter int unsigned RING_IDX_W = 20,
+    parameter int unsigned LANES = 1
 ) (
     input logic clk,
     input logic rst_n,
@@ -29,8 +32,15 @@ module nk_trk_regs
     output logic [MAX_GUESTS-1:0][ADDR_W-1:2] crec_addr,
     output logic [MAX_GUESTS-1:0][ADDR_W-1:2] pidx_addr,
 
+    // log addresses that a cut of this cycle takes
+    output logic [MAX_GUESTS-1:0][ADDR_W-1:4] cut_ring_base,
+    output logic [MAX_GUESTS-1:0][ADDR_W-1:2] cut_crec_addr,
+    output logic [MAX_GUESTS-1:0][ADDR_W-1:2] cut_pidx_addr,
+
     // cuts, including own-enable clears, and timer controls
     output logic [MAX_GUESTS-1:0] cut_write,
+    // a second cut of a guest from one side in one cycle, refused as an overrun
+    output logic [MAX_GUESTS-1:0] cut_again,
     output logic timer_load,
     output logic [TIME_W-1:0] timer_load_value,
     output logic cmp_write,
@@ -98,17 +108,10 @@ module nk_trk_regs
   localparam logic [MAX_GUESTS-1:0] GUEST_EN_RESET = MAX_GUESTS'(1);
   localparam logic [MAX_GUESTS-1:0] TIMER_GUESTS_RESET = MAX_GUESTS'(1);
 
-  // per byte, the chassis channel's byte wins over the host's, which wins over the old one
-  function automatic logic [31:0] pick_dw(
-      input logic [31:0] old, input logic [31:0] host_data, input logic [3:0] host_strb,
-      input logic [31:0] chassis_data, input logic [3:0] chassis_strb);
-    logic [31:0] result;
-    for (int b = 0; b < 4; b++) begin
-      result[8*b+:8] = chassis_strb[b] ? chassis_data[8*b+:8] :
-          host_strb[b] ? host_data[8*b+:8] : old[8*b+:8];
-    end
-    return result;
-  endfunction
+  localparam int unsigned CHANNELS = NUM_SIDES * LANES;
+
+  typedef logic [CHANNELS-1:0] chan_mask_t;
+  localparam chan_mask_t ALL_CHANNELS = '1;
 
   // shared register state
   logic [TIME_W-1:0] load_q;
@@ -140,74 +143,133 @@ module nk_trk_regs
   assign cmp_reg = cmp_pending ? cmp_written : cmp;
 
   // Write decode. Each channel's qword is decoded on its own, and every register picks its
-  // bytes from both channels at once, the chassis byte over the host byte. The strobes are
+  // bytes from all channels at once, the highest channel's byte first. The strobes are
   // gated per register rather than once per channel, which keeps each decode net small.
-  logic [NUM_SIDES-1:0][MAX_GUESTS-1:0][NUM_QW-1:0] write_qw;
-  logic [NUM_SIDES-1:0][MAX_GUESTS-1:0][NUM_QW-1:0][3:0] strb_lo;
-  logic [NUM_SIDES-1:0][MAX_GUESTS-1:0][NUM_QW-1:0][3:0] strb_hi;
-  logic [NUM_SIDES-1:0][NUM_GLOBAL_QW-1:0][3:0] gstrb_lo;
-  logic [NUM_SIDES-1:0][NUM_GLOBAL_QW-1:0][3:0] gstrb_hi;
-  logic [NUM_SIDES-1:0][31:0] data_lo;
-  logic [NUM_SIDES-1:0][31:0] data_hi;
+  logic [CHANNELS-1:0][MAX_GUESTS-1:0][NUM_QW-1:0] write_qw;
+  logic [CHANNELS-1:0][MAX_GUESTS-1:0][NUM_QW-1:0][3:0] strb_lo;
+  logic [CHANNELS-1:0][MAX_GUESTS-1:0][NUM_QW-1:0][3:0] strb_hi;
+  logic [CHANNELS-1:0][NUM_GLOBAL_QW-1:0][3:0] gstrb_lo;
+  logic [CHANNELS-1:0][NUM_GLOBAL_QW-1:0][3:0] gstrb_hi;
+  logic [CHANNELS-1:0][31:0] data_lo;
+  logic [CHANNELS-1:0][31:0] data_hi;
 
   always_comb begin
-    for (int side = 0; side < NUM_SIDES; side++) begin
+    for (int chan = 0; chan < CHANNELS; chan++) begin
       logic bank_hit;
       logic global_hit;
-      bank_hit = csr.req[side] && csr.write[side]
-          && (csr.addr[side][CSR_QW_ADDR_W-1:BANK_QW_W] == BLOCK_QW[CSR_QW_ADDR_W-1:BANK_QW_W]);
-      global_hit = csr.req[side] && csr.write[side]
-          && (csr.addr[side][CSR_QW_ADDR_W-1:GLOBAL_QW_W]
+      bank_hit = csr.req[chan] && csr.write[chan]
+          && (csr.addr[chan][CSR_QW_ADDR_W-1:BANK_QW_W] == BLOCK_QW[CSR_QW_ADDR_W-1:BANK_QW_W]);
+      global_hit = csr.req[chan] && csr.write[chan]
+          && (csr.addr[chan][CSR_QW_ADDR_W-1:GLOBAL_QW_W]
               == GLOBAL_QW[CSR_QW_ADDR_W-1:GLOBAL_QW_W]);
       for (int g = 0; g < MAX_GUESTS; g++) begin
         for (int q = 0; q < NUM_QW; q++) begin
-          write_qw[side][g][q] = bank_hit && (g < GUESTS)
-              && csr.addr[side][BANK_QW_W-1:QW_W] == GUEST_W'(g)
-              && csr.addr[side][QW_W-1:0] == QW_W'(q);
-          strb_lo[side][g][q] = {4{write_qw[side][g][q]}} & csr.strb[side][3:0];
-          strb_hi[side][g][q] = {4{write_qw[side][g][q]}} & csr.strb[side][7:4];
+          write_qw[chan][g][q] = bank_hit && (g < GUESTS)
+              && csr.addr[chan][BANK_QW_W-1:QW_W] == GUEST_W'(g)
+              && csr.addr[chan][QW_W-1:0] == QW_W'(q);
+          strb_lo[chan][g][q] = {4{write_qw[chan][g][q]}} & csr.strb[chan][3:0];
+          strb_hi[chan][g][q] = {4{write_qw[chan][g][q]}} & csr.strb[chan][7:4];
         end
       end
       for (int q = 0; q < NUM_GLOBAL_QW; q++) begin
         logic hit;
-        hit = global_hit && csr.addr[side][QW_W-1:0] == QW_W'(q);
-        gstrb_lo[side][q] = {4{hit}} & csr.strb[side][3:0];
-        gstrb_hi[side][q] = {4{hit}} & csr.strb[side][7:4];
+        hit = global_hit && csr.addr[chan][QW_W-1:0] == QW_W'(q);
+        gstrb_lo[chan][q] = {4{hit}} & csr.strb[chan][3:0];
+        gstrb_hi[chan][q] = {4{hit}} & csr.strb[chan][7:4];
       end
-      data_lo[side] = csr.wdata[side][31:0];
-      data_hi[side] = csr.wdata[side][63:32];
+      data_lo[chan] = csr.wdata[chan][31:0];
+      data_hi[chan] = csr.wdata[chan][63:32];
     end
   end
 
-  // one dword of register q of bank g, low or high half of the qword
+  // One dword of register q of bank g, low or high half of the qword, after the writes of the
+  // channels in the mask. A later channel's byte wins.
   function automatic logic [31:0] pick_lo(input logic [31:0] old, input int unsigned g,
-                                          input logic [QW_W-1:0] q);
-    return pick_dw(old, data_lo[SIDE_H], strb_lo[SIDE_H][g][q], data_lo[SIDE_C],
-                   strb_lo[SIDE_C][g][q]);
+                                          input logic [QW_W-1:0] q,
+                                          input chan_mask_t mask = ALL_CHANNELS);
+    logic [31:0] result;
+    result = old;
+    for (int chan = 0; chan < CHANNELS; chan++) begin
+      for (int b = 0; b < 4; b++) begin
+        if (mask[chan] && strb_lo[chan][g][q][b]) result[8*b+:8] = data_lo[chan][8*b+:8];
+      end
+    end
+    return result;
   endfunction
 
   function automatic logic [31:0] pick_hi(input logic [31:0] old, input int unsigned g,
-                                          input logic [QW_W-1:0] q);
-    return pick_dw(old, data_hi[SIDE_H], strb_hi[SIDE_H][g][q], data_hi[SIDE_C],
-                   strb_hi[SIDE_C][g][q]);
+                                          input logic [QW_W-1:0] q,
+                                          input chan_mask_t mask = ALL_CHANNELS);
+    logic [31:0] result;
+    result = old;
+    for (int chan = 0; chan < CHANNELS; chan++) begin
+      for (int b = 0; b < 4; b++) begin
+        if (mask[chan] && strb_hi[chan][g][q][b]) result[8*b+:8] = data_hi[chan][8*b+:8];
+      end
+    end
+    return result;
   endfunction
 
   // one bit of the low half of a bank register
   function automatic logic pick_bit(input logic old, input int unsigned g, input logic [QW_W-1:0] q,
-                                    input int unsigned bit_idx);
-    if (strb_lo[SIDE_C][g][q][bit_idx/8]) return data_lo[SIDE_C][bit_idx];
-    if (strb_lo[SIDE_H][g][q][bit_idx/8]) return data_lo[SIDE_H][bit_idx];
-    return old;
+                                    input int unsigned bit_idx,
+                                    input chan_mask_t mask = ALL_CHANNELS);
+    logic result;
+    result = old;
+    for (int chan = 0; chan < CHANNELS; chan++) begin
+      if (mask[chan] && strb_lo[chan][g][q][bit_idx/8]) result = data_lo[chan][bit_idx];
+    end
+    return result;
   endfunction
 
   // guest set register bits, all in byte 0 of the low dword
   function automatic logic [MAX_GUESTS-1:0] pick_guests_lo(input logic [MAX_GUESTS-1:0] old,
-                                                           input logic [QW_W-1:0] q);
+                                                           input logic [QW_W-1:0] q,
+                                                           input chan_mask_t mask = ALL_CHANNELS);
     logic [MAX_GUESTS-1:0] merged;
     merged = old;
-    if (gstrb_lo[SIDE_H][q][0]) merged = data_lo[SIDE_H][MAX_GUESTS-1:0];
-    if (gstrb_lo[SIDE_C][q][0]) merged = data_lo[SIDE_C][MAX_GUESTS-1:0];
+    for (int chan = 0; chan < CHANNELS; chan++) begin
+      if (mask[chan] && gstrb_lo[chan][q][0]) merged = data_lo[chan][MAX_GUESTS-1:0];
+    end
     return merged & GUESTS_USED;
+  endfunction
+
+  // any byte of register q of bank g written by a channel of the mask
+  function automatic logic any_lo(input int unsigned g, input logic [QW_W-1:0] q,
+                                  input chan_mask_t mask = ALL_CHANNELS);
+    logic hit;
+    hit = 1'b0;
+    for (int chan = 0; chan < CHANNELS; chan++) begin
+      if (mask[chan] && strb_lo[chan][g][q] != '0) hit = 1'b1;
+    end
+    return hit;
+  endfunction
+
+  function automatic logic any_hi(input int unsigned g, input logic [QW_W-1:0] q,
+                                  input chan_mask_t mask = ALL_CHANNELS);
+    logic hit;
+    hit = 1'b0;
+    for (int chan = 0; chan < CHANNELS; chan++) begin
+      if (mask[chan] && strb_hi[chan][g][q] != '0) hit = 1'b1;
+    end
+    return hit;
+  endfunction
+
+  // a write of 1 to bit_idx of the high dword of register q of bank g, a W1C
+  function automatic logic one_hi(input int unsigned g, input logic [QW_W-1:0] q,
+                                  input int unsigned bit_idx,
+                                  input chan_mask_t mask = ALL_CHANNELS);
+    logic hit;
+    hit = 1'b0;
+    for (int chan = 0; chan < CHANNELS; chan++) begin
+      if (mask[chan] && strb_hi[chan][g][q][bit_idx/8] && data_hi[chan][bit_idx]) hit = 1'b1;
+    end
+    return hit;
+  endfunction
+
+  // the low lane of a side, whose write a high-lane read of that side sees
+  function automatic chan_mask_t low_lane(input int unsigned side);
+    return chan_mask_t'(1) << (side * LANES);
   endfunction
 
   // shared settings, in bank 0
@@ -229,14 +291,9 @@ module nk_trk_regs
     period_n = pick_hi(period, 0, Q_TCTRL_PERIOD);
     stall_limit_n = pick_lo(stall_limit, 0, Q_STALL_OVF);
 
-    load_write = 1'b0;
-    cmp_update = 1'b0;
-    poolfull_clear = 1'b0;
-    for (int side = 0; side < NUM_SIDES; side++) begin
-      if (strb_hi[side][0][Q_TIMER_LOAD] != '0) load_write = 1'b1;
-      if ((strb_lo[side][0][Q_CMP] | strb_hi[side][0][Q_CMP]) != '0) cmp_update = 1'b1;
-      if (strb_lo[side][0][Q_CNT_POOL_DISCARD] != '0) poolfull_clear = 1'b1;
-    end
+    load_write = any_hi(0, Q_TIMER_LOAD);
+    cmp_update = any_lo(0, Q_CMP) || any_hi(0, Q_CMP);
+    poolfull_clear = any_lo(0, Q_CNT_POOL_DISCARD);
   end
 
   always_ff @(posedge clk) begin
@@ -265,21 +322,73 @@ module nk_trk_regs
 
   // Guest set registers. Clearing an own enable cuts the guest, and while the guest drains
   // the clear is refused and the bit stays set, as nk_epoch refuses the cut in that cycle.
-  logic [MAX_GUESTS-1:0] guest_en_written;
-  logic [MAX_GUESTS-1:0] guest_cut_written;
+  // The lanes of a side are taken in order, so a clear after the low lane's cut of the same
+  // guest is refused like a clear during a drain. When the chassis writes GUEST_EN, the
+  // host's GUEST_EN writes of the cycle have no effect, as in 1.1.
+  logic [NUM_SIDES-1:0][LANES:0][MAX_GUESTS-1:0] en_seq;
+  logic [NUM_SIDES-1:0][LANES-1:0][MAX_GUESTS-1:0] en_clear;
+  logic [NUM_SIDES-1:0][LANES-1:0][MAX_GUESTS-1:0] lane_cut;
+  logic [NUM_SIDES-1:0][LANES-1:0][MAX_GUESTS-1:0] attempt;
+  logic chassis_en_write;
+  logic [MAX_GUESTS-1:0] bank_cut[CHANNELS];
   logic [MAX_GUESTS-1:0] enable_clear;
   logic [MAX_GUESTS-1:0] timer_guests_n;
 
-  assign enable_clear = guest_enable & ~guest_en_written;
-
   always_comb begin
-    guest_en_written = pick_guests_lo(guest_enable, G_EN_CUT);
-    timer_guests_n = pick_guests_lo(timer_guests, G_TIMER_OVF);
-    guest_cut_written = '0;
-    for (int side = 0; side < NUM_SIDES; side++) begin
-      if (gstrb_hi[side][G_EN_CUT][0]) begin
-        guest_cut_written = guest_cut_written | (data_hi[side][MAX_GUESTS-1:0] & GUESTS_USED);
+    for (int chan = 0; chan < CHANNELS; chan++) begin
+      for (int g = 0; g < MAX_GUESTS; g++) begin
+        bank_cut[chan][g] = strb_lo[chan][g][Q_CUT_EPOCH][0] && data_lo[chan][0];
       end
+    end
+
+    chassis_en_write = 1'b0;
+    for (int side = 0; side < NUM_SIDES; side++) begin
+      logic [MAX_GUESTS-1:0] cut_so_far;
+      en_seq[side][0] = guest_enable;
+      cut_so_far = '0;
+      for (int lane = 0; lane < LANES; lane++) begin
+        int chan;
+        logic [MAX_GUESTS-1:0] value;
+        chan = side * LANES + lane;
+        value = data_lo[chan][MAX_GUESTS-1:0] & GUESTS_USED;
+        en_clear[side][lane] = '0;
+        en_seq[side][lane+1] = en_seq[side][lane];
+        if (gstrb_lo[chan][G_EN_CUT][0]) begin
+          en_clear[side][lane] = en_seq[side][lane] & ~value;
+          en_seq[side][lane+1] = value | (en_clear[side][lane] & (draining | cut_so_far));
+          if (side == int'(SIDE_C)) chassis_en_write = 1'b1;
+        end
+        lane_cut[side][lane] = bank_cut[chan];
+        if (gstrb_hi[chan][G_EN_CUT][0]) begin
+          lane_cut[side][lane] = lane_cut[side][lane] | (data_hi[chan][MAX_GUESTS-1:0] & GUESTS_USED);
+        end
+        cut_so_far = cut_so_far | lane_cut[side][lane] | en_clear[side][lane];
+      end
+    end
+
+    enable_clear = '0;
+    for (int side = 0; side < NUM_SIDES; side++) begin
+      for (int lane = 0; lane < LANES; lane++) begin
+        attempt[side][lane] = lane_cut[side][lane];
+        if (side != int'(SIDE_H) || !chassis_en_write) begin
+          attempt[side][lane] = attempt[side][lane] | en_clear[side][lane];
+          enable_clear = enable_clear | en_clear[side][lane];
+        end
+      end
+    end
+
+    timer_guests_n = pick_guests_lo(timer_guests, G_TIMER_OVF);
+  end
+
+  // a cut from either lane of either side is one cut; a second from the same side is refused
+  always_comb begin
+    cut_write = '0;
+    cut_again = '0;
+    for (int side = 0; side < NUM_SIDES; side++) begin
+      for (int lane = 0; lane < LANES; lane++) begin
+        cut_write = cut_write | attempt[side][lane];
+      end
+      if (LANES > 1) cut_again = cut_again | (attempt[side][0] & attempt[side][LANES-1]);
     end
   end
 
@@ -288,7 +397,7 @@ module nk_trk_regs
       guest_enable <= GUEST_EN_RESET;
       timer_guests <= TIMER_GUESTS_RESET;
     end else begin
-      guest_enable <= guest_en_written | (enable_clear & draining);
+      guest_enable <= chassis_en_write ? en_seq[SIDE_C][LANES] : en_seq[SIDE_H][LANES];
       timer_guests <= timer_guests_n;
     end
   end
@@ -313,9 +422,37 @@ module nk_trk_regs
   // into one slow incrementer, which is why the carry waits in a register.
   localparam int unsigned REC_LO_W = 3;
 
+  // A high-lane read sees the state that its side's low-lane write leaves, without the
+  // hardware events and other writes of the cycle. Views 1 and 2 are those states for the
+  // host and chassis, and view 0 is the next state of every register.
+  localparam int unsigned VIEWS = (LANES > 1) ? NUM_SIDES + 1 : 1;
+
+  logic [VIEWS-1:0][MAX_GUESTS-1:0][ADDR_W-1:4] ring_base_after;
+  logic [VIEWS-1:0][MAX_GUESTS-1:0][RING_SIZE_W-1:0] ring_size_after;
+  logic [VIEWS-1:0][MAX_GUESTS-1:0][RING_IDX_W-1:0] ring_cons_after;
+  logic [VIEWS-1:0][MAX_GUESTS-1:0][ADDR_W-1:0] crec_after;
+  logic [VIEWS-1:0][MAX_GUESTS-1:0][ADDR_W-1:0] pidx_after;
+  logic [VIEWS-1:0][MAX_GUESTS-1:0] ovf_clear_by;
+  logic [VIEWS-1:0][MAX_GUESTS-1:0] overrun_clear_by;
+  logic [VIEWS-1:0][MAX_GUESTS-1:0][2:0] cnt_clear_by;
+  logic [VIEWS-1:0][MAX_GUESTS-1:0] cut_by;
+
+  function automatic chan_mask_t view_mask(input int unsigned view);
+    return (view == 0) ? ALL_CHANNELS : low_lane(view - 1);
+  endfunction
+
+  function automatic logic wrote_qw(input int unsigned g, input logic [QW_W-1:0] q,
+                                    input chan_mask_t mask);
+    logic hit;
+    hit = 1'b0;
+    for (int chan = 0; chan < CHANNELS; chan++) begin
+      if (mask[chan] && write_qw[chan][g][int'(q)]) hit = 1'b1;
+    end
+    return hit;
+  endfunction
+
   for (genvar g = 0; g < MAX_GUESTS; g++) begin : g_bank
     if (g < GUESTS) begin : g_used
-      logic cut_bit;
       logic ovf_clear;
       logic overrun_clear;
       logic [2:0] cnt_clear;
@@ -331,38 +468,56 @@ module nk_trk_regs
       logic records_carry;
       logic [REC_LO_W:0] records_lo_sum;
 
-      always_comb begin
-        ring_base_n[31:4] = 28'(pick_lo({ring_base[g][31:4], 4'd0}, g, Q_RING_BASE) >> 4);
-        ring_base_n[63:32] = pick_hi(ring_base[g][63:32], g, Q_RING_BASE);
-        ring_size_n = RING_SIZE_W'(pick_lo(32'(ring_size[g]), g, Q_SIZE_CONS));
-        ring_cons_n = RING_IDX_W'(pick_hi(32'(ring_cons[g]), g, Q_SIZE_CONS));
+      for (genvar view = 0; view < VIEWS; view++) begin : g_view
+        always_comb begin
+          chan_mask_t mask;
+          mask = view_mask(view);
+          ring_base_after[view][g][31:4] = 28'(pick_lo(
+              {ring_base[g][31:4], 4'd0}, g, Q_RING_BASE, mask) >> 4);
+          ring_base_after[view][g][63:32] = pick_hi(ring_base[g][63:32], g, Q_RING_BASE, mask);
+          ring_size_after[view][g] = RING_SIZE_W'(pick_lo(32'(ring_size[g]), g, Q_SIZE_CONS, mask));
+          ring_cons_after[view][g] = RING_IDX_W'(pick_hi(32'(ring_cons[g]), g, Q_SIZE_CONS, mask));
 
-        crec_n = crec_q[g];
-        if (write_qw[SIDE_H][g][int'(Q_CREC)] || write_qw[SIDE_C][g][int'(Q_CREC)]) begin
-          crec_n[31:0]  = pick_lo(crec_q[g][31:0], g, Q_CREC) & 32'hFFFF_FFE0;
-          crec_n[63:32] = pick_hi(crec_q[g][63:32], g, Q_CREC);
-        end
-        pidx_n = pidx_q[g];
-        if (write_qw[SIDE_H][g][int'(Q_PIDX)] || write_qw[SIDE_C][g][int'(Q_PIDX)]) begin
-          pidx_n[31:0]  = pick_lo(pidx_q[g][31:0], g, Q_PIDX) & 32'hFFFF_FFFC;
-          pidx_n[63:32] = pick_hi(pidx_q[g][63:32], g, Q_PIDX);
-        end
+          crec_after[view][g] = crec_q[g];
+          if (wrote_qw(g, Q_CREC, mask)) begin
+            crec_after[view][g][31:0]  = pick_lo(crec_q[g][31:0], g, Q_CREC, mask) & 32'hFFFF_FFE0;
+            crec_after[view][g][63:32] = pick_hi(crec_q[g][63:32], g, Q_CREC, mask);
+          end
+          pidx_after[view][g] = pidx_q[g];
+          if (wrote_qw(g, Q_PIDX, mask)) begin
+            pidx_after[view][g][31:0]  = pick_lo(pidx_q[g][31:0], g, Q_PIDX, mask) & 32'hFFFF_FFFC;
+            pidx_after[view][g][63:32] = pick_hi(pidx_q[g][63:32], g, Q_PIDX, mask);
+          end
 
-        cut_bit = 1'b0;
-        ovf_clear = 1'b0;
-        overrun_clear = 1'b0;
-        cnt_clear = '0;
-        for (int side = 0; side < NUM_SIDES; side++) begin
-          if (strb_lo[side][g][Q_CUT_EPOCH][0] && data_lo[side][0]) cut_bit = 1'b1;
-          if (strb_hi[side][g][Q_STALL_OVF][0] && data_hi[side][0]) ovf_clear = 1'b1;
-          if (strb_hi[side][g][Q_STALL_OVF][0] && data_hi[side][1]) overrun_clear = 1'b1;
-          if (strb_lo[side][g][Q_CNT_RECORDS_EPOCHS] != '0) cnt_clear[0] = 1'b1;
-          if (strb_hi[side][g][Q_CNT_RECORDS_EPOCHS] != '0) cnt_clear[1] = 1'b1;
-          if (strb_hi[side][g][Q_CNT_POOL_DISCARD] != '0) cnt_clear[2] = 1'b1;
+          ovf_clear_by[view][g] = one_hi(g, Q_STALL_OVF, 0, mask);
+          overrun_clear_by[view][g] = one_hi(g, Q_STALL_OVF, 1, mask);
+          cnt_clear_by[view][g] = {
+            any_hi(g, Q_CNT_POOL_DISCARD, mask),
+            any_hi(g, Q_CNT_RECORDS_EPOCHS, mask),
+            any_lo(g, Q_CNT_RECORDS_EPOCHS, mask)
+          };
         end
       end
 
-      assign cut_write[g] = cut_bit || guest_cut_written[g] || enable_clear[g];
+      always_comb begin
+        ring_base_n = ring_base_after[0][g];
+        ring_size_n = ring_size_after[0][g];
+        ring_cons_n = ring_cons_after[0][g];
+        crec_n = crec_after[0][g];
+        pidx_n = pidx_after[0][g];
+
+        ovf_clear = 1'b0;
+        overrun_clear = 1'b0;
+        cnt_clear = '0;
+        for (int chan = 0; chan < CHANNELS; chan++) begin
+          if (strb_hi[chan][g][Q_STALL_OVF][0] && data_hi[chan][0]) ovf_clear = 1'b1;
+          if (strb_hi[chan][g][Q_STALL_OVF][0] && data_hi[chan][1]) overrun_clear = 1'b1;
+          if (strb_lo[chan][g][Q_CNT_RECORDS_EPOCHS] != '0) cnt_clear[0] = 1'b1;
+          if (strb_hi[chan][g][Q_CNT_RECORDS_EPOCHS] != '0) cnt_clear[1] = 1'b1;
+          if (strb_hi[chan][g][Q_CNT_POOL_DISCARD] != '0) cnt_clear[2] = 1'b1;
+        end
+      end
+
       assign crec_addr[g] = {crec_q[g][ADDR_W-1:5], 3'd0};
       assign pidx_addr[g] = pidx_q[g][ADDR_W-1:2];
 
@@ -423,7 +578,16 @@ module nk_trk_regs
         end
       end
     end else begin : g_unused
-      assign cut_write[g] = 1'b0;
+      for (genvar view = 0; view < VIEWS; view++) begin : g_view
+        assign ring_base_after[view][g] = '0;
+        assign ring_size_after[view][g] = RING_SIZE_RESET;
+        assign ring_cons_after[view][g] = '0;
+        assign crec_after[view][g] = '0;
+        assign pidx_after[view][g] = '0;
+        assign ovf_clear_by[view][g] = 1'b0;
+        assign overrun_clear_by[view][g] = 1'b0;
+        assign cnt_clear_by[view][g] = '0;
+      end
       assign ring_base[g] = '0;
       assign ring_size[g] = RING_SIZE_RESET;
       assign ring_mask[g] = RING_IDX_W'(RING_SIZE_RESET - 1'b1);
@@ -440,64 +604,181 @@ module nk_trk_regs
     end
   end
 
-  // reads
-  function automatic logic [63:0] read_bank(input logic [GUEST_W-1:0] g, input logic [QW_W-1:0] qw);
+  // shared registers and guest state as a high-lane read sees them
+  logic [VIEWS-1:0] enable_view;
+  logic [VIEWS-1:0][31:0] stall_limit_view;
+  logic [VIEWS-1:0][TIME_W-1:0] load_view;
+  logic [VIEWS-1:0][TIME_W-1:0] cmp_view;
+  logic [VIEWS-1:0][31:0] period_view;
+  logic [VIEWS-1:0] cmp_enable_view;
+  logic [VIEWS-1:0][31:0] poolfull_view;
+  logic [VIEWS-1:0][MAX_GUESTS-1:0] timer_guests_view;
+  logic [VIEWS-1:0][MAX_GUESTS-1:0] guest_enable_view;
+  logic [VIEWS-1:0][MAX_GUESTS-1:0] draining_view;
+  logic [VIEWS-1:0][MAX_GUESTS-1:0] parity_view;
+  logic [VIEWS-1:0][MAX_GUESTS-1:0][EPOCH_W-1:0] epoch_view;
+  logic [VIEWS-1:0][MAX_GUESTS-1:0] ovf_view;
+  logic [VIEWS-1:0][MAX_GUESTS-1:0] overrun_view;
+
+  always_comb begin
+    enable_view[0] = enable;
+    stall_limit_view[0] = stall_limit;
+    load_view[0] = load_q;
+    cmp_view[0] = cmp_reg;
+    period_view[0] = period;
+    cmp_enable_view[0] = cmp_enable;
+    poolfull_view[0] = poolfull_cnt;
+    timer_guests_view[0] = timer_guests;
+    guest_enable_view[0] = guest_enable;
+    draining_view[0] = draining & GUESTS_USED;
+    parity_view[0] = parity;
+    epoch_view[0] = epoch;
+    ovf_view[0] = ovf_sticky;
+    overrun_view[0] = overrun_sticky;
+    for (int view = 1; view < VIEWS; view++) begin
+      chan_mask_t mask;
+      logic [MAX_GUESTS-1:0] taken;
+      mask = view_mask(view);
+      enable_view[view] = pick_bit(enable, 0, Q_CTRL_STATUS, 0, mask);
+      stall_limit_view[view] = pick_lo(stall_limit, 0, Q_STALL_OVF, mask);
+      load_view[view] = {
+        pick_hi(load_q[63:32], 0, Q_TIMER_LOAD, mask), pick_lo(load_q[31:0], 0, Q_TIMER_LOAD, mask)
+      };
+      cmp_view[view] = {
+        pick_hi(cmp_reg[63:32], 0, Q_CMP, mask), pick_lo(cmp_reg[31:0], 0, Q_CMP, mask)
+      };
+      period_view[view] = pick_hi(period, 0, Q_TCTRL_PERIOD, mask);
+      cmp_enable_view[view] = pick_bit(cmp_enable, 0, Q_TCTRL_PERIOD, 0, mask);
+      poolfull_view[view] = any_lo(0, Q_CNT_POOL_DISCARD, mask) ? 32'd0 : poolfull_cnt;
+      timer_guests_view[view] = pick_guests_lo(timer_guests, G_TIMER_OVF, mask);
+
+      // the low lane's cut, taken unless the guest drains
+      guest_enable_view[view] = en_seq[view-1][1];
+      cut_by[view] = lane_cut[view-1][0] | en_clear[view-1][0];
+      taken = cut_by[view] & ~draining;
+      draining_view[view] = (draining | cut_by[view]) & GUESTS_USED;
+      parity_view[view] = parity ^ taken;
+      for (int g = 0; g < MAX_GUESTS; g++) begin
+        epoch_view[view][g] = epoch[g] + EPOCH_W'(taken[g]);
+      end
+      ovf_view[view] = ovf_sticky & ~ovf_clear_by[view];
+      overrun_view[view] = (overrun_sticky & ~overrun_clear_by[view]) | (cut_by[view] & draining);
+    end
+    cut_by[0] = '0;
+  end
+
+  // log addresses for a cut: those of the first cutting channel's read
+  always_comb begin
+    cut_ring_base = ring_base;
+    cut_crec_addr = crec_addr;
+    cut_pidx_addr = pidx_addr;
+    for (int g = 0; g < MAX_GUESTS; g++) begin
+      for (int side = NUM_SIDES - 1; side >= 0; side--) begin
+        if (LANES > 1 && attempt[side][0][g]) begin
+          cut_ring_base[g] = ring_base[g];
+          cut_crec_addr[g] = crec_addr[g];
+          cut_pidx_addr[g] = pidx_addr[g];
+        end else if (LANES > 1 && attempt[side][LANES-1][g]) begin
+          cut_ring_base[g] = ring_base_after[side+1][g];
+          cut_crec_addr[g] = {crec_after[side+1][g][ADDR_W-1:5], 3'd0};
+          cut_pidx_addr[g] = pidx_after[side+1][g][ADDR_W-1:2];
+        end
+      end
+    end
+  end
+
+  // reads; view 0 is the state now, and a high lane reads its side's view
+  function automatic logic [63:0] read_bank(input logic [GUEST_W-1:0] g, input logic [QW_W-1:0] qw,
+                                            input int unsigned view);
     logic shared;
     logic [31:0] status;
+    logic [ADDR_W-1:4] base;
+    logic [RING_SIZE_W-1:0] size;
+    logic [RING_IDX_W-1:0] cons;
+    logic [ADDR_W-1:0] crec;
+    logic [ADDR_W-1:0] pidx;
+    logic [31:0] records;
+    logic [31:0] epochs;
+    logic [31:0] discards;
     shared = (g == '0);
-    status = {28'd0, pool_full, parity[g], draining[g], init_done};
+    if (view == 0) begin
+      base = ring_base[g];
+      size = ring_size[g];
+      cons = ring_cons[g];
+      crec = crec_q[g];
+      pidx = pidx_q[g];
+      records = records_cnt[g];
+      epochs = epochs_cnt[g];
+      discards = discard_cnt[g];
+    end else begin
+      base = ring_base_after[view][g];
+      size = ring_size_after[view][g];
+      cons = ring_cons_after[view][g];
+      crec = crec_after[view][g];
+      pidx = pidx_after[view][g];
+      records = cnt_clear_by[view][g][0] ? 32'd0 : records_cnt[g];
+      epochs = cnt_clear_by[view][g][1] ? 32'd0 : epochs_cnt[g];
+      discards = cnt_clear_by[view][g][2] ? 32'd0 : discard_cnt[g];
+    end
+    status = {28'd0, pool_full, parity_view[view][g], draining_view[view][g], init_done};
     case (qw)
-      Q_CTRL_STATUS: return {status, 31'd0, shared && enable};
-      Q_RING_BASE: return {ring_base[g], 4'd0};
-      Q_SIZE_CONS: return {32'(ring_cons[g]), 32'(ring_size[g])};
+      Q_CTRL_STATUS: return {status, 31'd0, shared && enable_view[view]};
+      Q_RING_BASE: return {base, 4'd0};
+      Q_SIZE_CONS: return {32'(cons), 32'(size)};
       Q_PROD: return {32'd0, 32'(ring_prod[g])};
-      Q_CREC: return crec_q[g];
-      Q_PIDX: return pidx_q[g];
-      Q_CUT_EPOCH: return {epoch[g], 32'd0};
+      Q_CREC: return crec;
+      Q_PIDX: return pidx;
+      Q_CUT_EPOCH: return {epoch_view[view][g], 32'd0};
       Q_TIMER: return shared ? timer : '0;
-      Q_TIMER_LOAD: return shared ? load_q : '0;
-      Q_CMP: return shared ? cmp_reg : '0;
-      Q_TCTRL_PERIOD: return shared ? {period, 31'd0, cmp_enable} : '0;
+      Q_TIMER_LOAD: return shared ? load_view[view] : '0;
+      Q_CMP: return shared ? cmp_view[view] : '0;
+      Q_TCTRL_PERIOD: return shared ? {period_view[view], 31'd0, cmp_enable_view[view]} : '0;
       Q_STALL_OVF: begin
         return {
-          28'd0, ovf_parity[g], overrun_sticky[g], ovf_sticky[g], shared ? stall_limit : 32'd0
+          28'd0,
+          ovf_parity[g],
+          overrun_view[view][g],
+          ovf_view[view][g],
+          shared ? stall_limit_view[view] : 32'd0
         };
       end
-      Q_CNT_RECORDS_EPOCHS: return {epochs_cnt[g], records_cnt[g]};
-      Q_CNT_POOL_DISCARD: return {discard_cnt[g], shared ? poolfull_cnt : 32'd0};
+      Q_CNT_RECORDS_EPOCHS: return {epochs, records};
+      Q_CNT_POOL_DISCARD: return {discards, shared ? poolfull_view[view] : 32'd0};
       default: return '0;
     endcase
   endfunction
 
-  function automatic logic [63:0] read_global(input logic [QW_W-1:0] qw);
+  function automatic logic [63:0] read_global(input logic [QW_W-1:0] qw, input int unsigned view);
     case (qw)
-      G_EN_CUT: return {32'd0, 24'd0, guest_enable};
-      G_TIMER_OVF: return {24'd0, ovf_sticky, 24'd0, timer_guests};
-      G_OVERRUN_DRAINING: return {24'd0, draining & GUESTS_USED, 24'd0, overrun_sticky};
+      G_EN_CUT: return {32'd0, 24'd0, guest_enable_view[view]};
+      G_TIMER_OVF: return {24'd0, ovf_view[view], 24'd0, timer_guests_view[view]};
+      G_OVERRUN_DRAINING: return {24'd0, draining_view[view], 24'd0, overrun_view[view]};
       default: return '0;
     endcase
   endfunction
 
-  for (genvar side = 0; side < NUM_SIDES; side++) begin : g_read
+  for (genvar chan = 0; chan < CHANNELS; chan++) begin : g_read
+    localparam int unsigned VIEW = (chan % LANES == 0) ? 0 : chan / LANES + 1;
+
     logic bank_read;
     logic global_read;
     logic [GUEST_W-1:0] bank;
 
-    assign bank = csr.addr[side][BANK_QW_W-1:QW_W];
-    assign bank_read = csr.req[side] && !csr.write[side] && (32'(bank) < GUESTS)
-        && (csr.addr[side][CSR_QW_ADDR_W-1:BANK_QW_W] == BLOCK_QW[CSR_QW_ADDR_W-1:BANK_QW_W]);
-    assign global_read = csr.req[side] && !csr.write[side]
-        && (csr.addr[side][CSR_QW_ADDR_W-1:GLOBAL_QW_W] == GLOBAL_QW[CSR_QW_ADDR_W-1:GLOBAL_QW_W]);
+    assign bank = csr.addr[chan][BANK_QW_W-1:QW_W];
+    assign bank_read = csr.req[chan] && !csr.write[chan] && (32'(bank) < GUESTS)
+        && (csr.addr[chan][CSR_QW_ADDR_W-1:BANK_QW_W] == BLOCK_QW[CSR_QW_ADDR_W-1:BANK_QW_W]);
+    assign global_read = csr.req[chan] && !csr.write[chan]
+        && (csr.addr[chan][CSR_QW_ADDR_W-1:GLOBAL_QW_W] == GLOBAL_QW[CSR_QW_ADDR_W-1:GLOBAL_QW_W]);
 
     always_ff @(posedge clk) begin
       if (!rst_n) begin
-        csr.rdata[side] <= '0;
+        csr.rdata[chan] <= '0;
       end else if (bank_read) begin
-        csr.rdata[side] <= read_bank(bank, csr.addr[side][QW_W-1:0]);
+        csr.rdata[chan] <= read_bank(bank, csr.addr[chan][QW_W-1:0], VIEW);
       end else if (global_read) begin
-        csr.rdata[side] <= read_global(csr.addr[side][QW_W-1:0]);
+        csr.rdata[chan] <= read_global(csr.addr[chan][QW_W-1:0], VIEW);
       end else begin
-        csr.rdata[side] <= '0;
+        csr.rdata[chan] <= '0;
       end
     end
   end

@@ -2,7 +2,8 @@
 module nk_trk_regs_chk
   import nk_pkg::*;
 #(
-    parameter int unsigned GUESTS = MAX_GUESTS
+    parameter int unsigned GUESTS = MAX_GUESTS,
+    parameter int unsigned LANES = 1
 ) (
     input logic clk,
     input logic rst_n,
@@ -19,15 +20,16 @@ module nk_trk_regs_chk
     input logic [MAX_GUESTS-1:0] timer_guests,
     input logic [MAX_GUESTS-1:0] enable_clear,
     input logic [MAX_GUESTS-1:0] draining,
-    input logic [MAX_GUESTS-1:0] cut_write
+    input logic [MAX_GUESTS-1:0] cut_write,
+    input logic [MAX_GUESTS-1:0] cut_again
 );
 
   localparam logic [MAX_GUESTS-1:0] GUESTS_USED = MAX_GUESTS'((1 << GUESTS) - 1);
 
-  for (genvar side = 0; side < NUM_SIDES; side++) begin : g_side
+  for (genvar chan = 0; chan < NUM_SIDES * LANES; chan++) begin : g_chan
     a_read_quiet :
     assert property (@(posedge clk) disable iff (!rst_n)
-        rst_n && !(csr.req[side] && !csr.write[side]) |=> csr.rdata[side] == '0);
+        rst_n && !(csr.req[chan] && !csr.write[chan]) |=> csr.rdata[chan] == '0);
   end
 
   a_overflow_irq :
@@ -69,15 +71,27 @@ module nk_trk_regs_chk
     assert property (@(posedge clk) disable iff (!rst_n)
         rst_n && enable_clear[g] && draining[g] |=> guest_enable[g]);
 
-    a_enable_clear_taken :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        rst_n && enable_clear[g] && !draining[g] |=> !guest_enable[g]);
+    // with two lanes a later lane of the side may set the bit again
+    if (LANES == 1) begin : g_one_lane
+      a_enable_clear_taken :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          rst_n && enable_clear[g] && !draining[g] |=> !guest_enable[g]);
+    end
+
+    a_cut_again_with_cut :
+    assert property (@(posedge clk) disable iff (!rst_n) cut_again[g] |-> cut_write[g]);
+  end
+
+  if (LANES == 1) begin : g_no_second_cut
+    a_no_cut_again :
+    assert property (@(posedge clk) disable iff (!rst_n) cut_again == '0);
   end
 
 endmodule
 
 bind nk_trk_regs nk_trk_regs_chk #(
-    .GUESTS(GUESTS)
+    .GUESTS(GUESTS),
+    .LANES (LANES)
 ) u_chk (
     .clk(clk),
     .rst_n(rst_n),
@@ -94,5 +108,6 @@ bind nk_trk_regs nk_trk_regs_chk #(
     .timer_guests(timer_guests),
     .enable_clear(enable_clear),
     .draining(draining),
-    .cut_write(cut_write)
+    .cut_write(cut_write),
+    .cut_again(cut_again)
 );

@@ -6,8 +6,9 @@ module nk_trk_core
 #(
     // the guests are the testbench's to drive, so the count is not used here
     /* verilator lint_off UNUSEDPARAM */
-    parameter int unsigned GUESTS = MAX_GUESTS
+    parameter int unsigned GUESTS = MAX_GUESTS,
     /* verilator lint_on UNUSEDPARAM */
+    parameter int unsigned LANES = 1
 ) (
     input logic clk,
     input logic rst_n,
@@ -194,15 +195,17 @@ module nk_trk_core
       end
       trk.free_ready <= ($urandom_range(99) < free_ready_pct);
 
-      // descriptors
-      if (desc.valid[0]) begin
-        desc_t d;
-        d.key = {desc.guest[0], desc.key[0]};
-        d.guest = desc.guest[0];
-        d.page = desc.page[0];
-        d.parity = desc.parity[0];
-        d.ready_at = cycle + lookup_latency;
-        queue.push_back(d);
+      // descriptors, lane 0 first
+      for (int lane = 0; lane < LANES; lane++) begin
+        if (desc.valid[lane]) begin
+          desc_t d;
+          d.key = {desc.guest[lane], desc.key[lane]};
+          d.guest = desc.guest[lane];
+          d.page = desc.page[lane];
+          d.parity = desc.parity[lane];
+          d.ready_at = cycle + lookup_latency;
+          queue.push_back(d);
+        end
       end
       if (queue.size() > 0 && queue[0].ready_at <= cycle && trk.init_done) begin
         desc_t d;
