@@ -1,9 +1,14 @@
 // Unit testbench of the tracker control, with the guest core and drain stand-ins behind
 // nk_trk_if
 `timescale 1ns / 1ps
-module tb;
+module tb #(
+    parameter bit X16_EN = 0
+);
   import nk_pkg::*;
   import tb_trk_model_pkg::*;
+
+  localparam int unsigned LANES = X16_EN ? 2 : 1;
+  localparam int unsigned CHANNELS = NUM_SIDES * LANES;
 
   localparam int unsigned PIPE_FP_CYCLE = 6;
   localparam int unsigned PIPE_PEND_CYCLE = 4;
@@ -64,11 +69,13 @@ module tb;
   logic desc_left;
   logic [NUM_IRQ_SRC-1:0] irq;
 
-  nk_desc_if desc ();
-  nk_csr_if csr ();
+  nk_desc_if #(.LANES(LANES)) desc ();
+  nk_csr_if #(.LANES(LANES)) csr ();
   nk_qwr_if lp ();
 
-  nk_tracker dut (
+  nk_tracker #(
+      .LANES(LANES)
+  ) dut (
       .clk(clk),
       .rst_n(rst_n),
       .desc(desc),
@@ -130,41 +137,48 @@ module tb;
     longint unsigned at_timer;
   } csr_op_t;
 
-  csr_op_t csr_queue[2][$];
-  bit [1:0] read_issued;
-  bit [1:0] read_returning;
-  bit [31:0] read_result[2][$];
-  bit [1:0] read_hi;
-  bit [1:0] read_hi_q;
+  // One queue per register channel, side * LANES + lane. The tasks below that name a side
+  // use its low lane, and the queues of one side's two lanes are popped in the same cycle,
+  // so two operations posted together reach the tracker in one cycle.
+  csr_op_t csr_queue[CHANNELS][$];
+  bit [CHANNELS-1:0] read_issued;
+  bit [CHANNELS-1:0] read_returning;
+  bit [31:0] read_result[CHANNELS][$];
+  bit [CHANNELS-1:0] read_hi;
+  bit [CHANNELS-1:0] read_hi_q;
+
+  function automatic int chan_of(int side, int lane = 0);
+    return side * LANES + lane;
+  endfunction
 
   // called at each edge after the model step, so model.timer is the coming cycle's timer
   task automatic csr_drive();
-    for (int side = 0; side < 2; side++) begin
-      csr.req[side] <= 1'b0;
-      csr.write[side] <= 1'b0;
-      read_issued[side] <= 1'b0;
-      read_returning[side] <= read_issued[side];
-      if (read_returning[side]) begin
-        read_result[side].push_back(
-            read_hi_q[side] ? csr.rdata[side][63:32] : csr.rdata[side][31:0]);
+    for (int chan = 0; chan < CHANNELS; chan++) begin
+      csr.req[chan] <= 1'b0;
+      csr.write[chan] <= 1'b0;
+      read_issued[chan] <= 1'b0;
+      read_returning[chan] <= read_issued[chan];
+      if (read_returning[chan]) begin
+        read_result[chan].push_back(
+            read_hi_q[chan] ? csr.rdata[chan][63:32] : csr.rdata[chan][31:0]);
       end
-      read_hi_q[side] <= read_hi[side];
-      if (rst_n && csr_queue[side].size() > 0
-          && (!csr_queue[side][0].timed || csr_queue[side][0].at_timer == model.timer)) begin
+      read_hi_q[chan] <= read_hi[chan];
+      if (rst_n && csr_queue[chan].size() > 0
+          && (!csr_queue[chan][0].timed || csr_queue[chan][0].at_timer == model.timer)) begin
         csr_op_t op;
-        op = csr_queue[side].pop_front();
-        csr.req[side] <= 1'b1;
-        csr.write[side] <= op.write;
-        csr.addr[side] <= CSR_QW_ADDR_W'((RB_TRACKER + op.offset) >> 3);
+        op = csr_queue[chan].pop_front();
+        csr.req[chan] <= 1'b1;
+        csr.write[chan] <= op.write;
+        csr.addr[chan] <= CSR_QW_ADDR_W'((RB_TRACKER + op.offset) >> 3);
         if (op.wide) begin
-          csr.strb[side]  <= 8'hFF;
-          csr.wdata[side] <= op.data;
+          csr.strb[chan]  <= 8'hFF;
+          csr.wdata[chan] <= op.data;
         end else begin
-          csr.strb[side]  <= op.offset[2] ? 8'hF0 : 8'h0F;
-          csr.wdata[side] <= op.offset[2] ? {op.data[31:0], 32'h0} : {32'h0, op.data[31:0]};
+          csr.strb[chan]  <= op.offset[2] ? 8'hF0 : 8'h0F;
+          csr.wdata[chan] <= op.offset[2] ? {op.data[31:0], 32'h0} : {32'h0, op.data[31:0]};
         end
-        read_issued[side] <= !op.write;
-        read_hi[side] <= op.offset[2];
+        read_issued[chan] <= !op.write;
+        read_hi[chan] <= op.offset[2];
       end
     end
   endtask
@@ -176,8 +190,8 @@ module tb;
     op.data   = data;
     op.wide   = 0;
     op.timed  = 0;
-    csr_queue[side].push_back(op);
-    while (csr_queue[side].size() != 0) @(posedge clk);
+    csr_queue[chan_of(side)].push_back(op);
+    while (csr_queue[chan_of(side)].size() != 0) @(posedge clk);
     repeat (2) @(posedge clk);
   endtask
 
@@ -191,13 +205,14 @@ module tb;
     op.wide = 0;
     op.timed = 1;
     op.at_timer = at_timer;
-    csr_queue[side].push_back(op);
-    while (csr_queue[side].size() != 0) @(posedge clk);
+    csr_queue[chan_of(side)].push_back(op);
+    while (csr_queue[chan_of(side)].size() != 0) @(posedge clk);
     repeat (2) @(posedge clk);
   endtask
 
   // a write queued without waiting, of one dword or of the whole quadword
-  function automatic void csr_post(int side, int unsigned offset, bit [63:0] data, bit wide);
+  function automatic void csr_post(int side, int unsigned offset, bit [63:0] data, bit wide,
+                                   int lane = 0);
     csr_op_t op;
     if (wide && offset[2]) fail("64-bit write to an odd dword");
     op.write  = 1;
@@ -205,7 +220,19 @@ module tb;
     op.data   = data;
     op.wide   = wide;
     op.timed  = 0;
-    csr_queue[side].push_back(op);
+    csr_queue[chan_of(side, lane)].push_back(op);
+  endfunction
+
+  // a read queued without waiting, whose result read_result keeps
+  function automatic void csr_post_read(int side, int unsigned offset, int lane = 0);
+    csr_op_t op;
+    op.write  = 0;
+    op.offset = offset;
+    op.data   = 0;
+    op.wide   = 0;
+    op.timed  = 0;
+    read_result[chan_of(side, lane)].delete();
+    csr_queue[chan_of(side, lane)].push_back(op);
   endfunction
 
   task automatic csr_read(int side, int unsigned offset, output bit [31:0] data);
@@ -215,16 +242,18 @@ module tb;
     op.data   = 0;
     op.wide   = 0;
     op.timed  = 0;
-    read_result[side].delete();
-    csr_queue[side].push_back(op);
-    while (read_result[side].size() == 0) @(posedge clk);
-    data = read_result[side].pop_front();
+    read_result[chan_of(side)].delete();
+    csr_queue[chan_of(side)].push_back(op);
+    while (read_result[chan_of(side)].size() == 0) @(posedge clk);
+    data = read_result[chan_of(side)].pop_front();
   endtask
 
   // ---------------------------------------------------------------------------------------
   // chassis ingress pipeline model
   typedef struct {
     int unsigned decode;
+    int unsigned first_half;
+    int unsigned lane;
     int unsigned beats;
     int unsigned guest;
     int unsigned epoch;
@@ -239,6 +268,10 @@ module tb;
   int unsigned queued_descs;
   int unsigned next_decode;
   int unsigned tlps_sent;
+  // cycles with both lanes' events for one guest and parity
+  int unsigned pairs_inc;
+  int unsigned pairs_drop;
+  int unsigned pairs_desc;
 
   function automatic bit [KEY_W-1:0] random_key();
     return {3'($urandom_range(7)), 11'($urandom), 32'($urandom)};
@@ -255,85 +288,145 @@ module tb;
   // pages that must be written, one single-beat TLP each, ahead of random traffic
   bit [GUEST_W+KEY_W+PAGE_IDX_W-1:0] forced_pages[$];
 
+  // In the x16 build a TLP starts in either half of a beat and takes `beats` halves. Both
+  // halves of a beat take the parity snapshot of that beat's decode cycle. Events of a TLP
+  // go out in the lane of its first half (pending increment) or of its last half (the
+  // descriptor or the pending drop).
+  function automatic int unsigned eop_cycle(tlp_t t);
+    return (t.first_half + t.beats - 1) / LANES + PIPE_FP_CYCLE;
+  endfunction
+
+  function automatic int unsigned eop_lane(tlp_t t);
+    return (t.first_half + t.beats - 1) % LANES;
+  endfunction
+
   task automatic traffic();
     bit [MAX_GUESTS-1:0][1:0] busy;
-    desc.valid[0] <= 1'b0;
-    desc.pend_inc[0] <= 1'b0;
-    desc.pend_drop[0] <= 1'b0;
+    for (int lane = 0; lane < LANES; lane++) begin
+      desc.valid[lane] <= 1'b0;
+      desc.pend_inc[lane] <= 1'b0;
+      desc.pend_drop[lane] <= 1'b0;
+    end
     if (!rst_n) begin
       inflight.delete();
       queued_descs = 0;
       next_decode  = 0;
       desc.pipe_busy <= '0;
     end else begin
+      bit [LANES-1:0] inc;
+      bit [LANES-1:0] drop;
+      bit [LANES-1:0] put;
+      int unsigned inc_guest[LANES];
+      int unsigned drop_guest[LANES];
+      int unsigned put_guest[LANES];
+      bit inc_parity[LANES];
+      bit drop_parity[LANES];
+      bit put_parity[LANES];
+
       // posted header credits cover the pipeline and the descriptor queue
-      if (desc.valid[0]) queued_descs++;
+      for (int lane = 0; lane < LANES; lane++) if (desc.valid[lane]) queued_descs++;
       if (desc_left) queued_descs--;
 
-      // a TLP decoded in the cycle that ends now
-      if (cycle >= next_decode && inflight.size() + queued_descs < RX_P_HDR_CREDITS
-          && (forced_pages.size() > 0 || (traffic_on && regions.size() > 0
-          && $urandom_range(
-              99
-          ) < load_pct))) begin
-        tlp_t t;
-        bit [GUEST_W-1:0] guest;
-        bit [PAGE_IDX_W-1:0] page;
-        t.decode = cycle;
-        if (forced_pages.size() > 0) begin
-          {guest, t.key, page} = forced_pages.pop_front();
-          t.page = page;
-          t.beats = 1;
-          t.bad = 0;
-        end else begin
-          t.beats = $urandom_range(max_beats, 1);
-          {guest, t.key} = regions[$urandom_range(regions.size()-1)];
-          t.page = pick_page(t.key);
-          t.bad = ($urandom_range(99) < bad_pct);
+      // TLPs decoded in the cycle that ends now, low half first
+      for (int lane = 0; lane < LANES; lane++) begin
+        int unsigned half;
+        half = cycle * LANES + lane;
+        if (half >= next_decode && inflight.size() + queued_descs < RX_P_HDR_CREDITS * LANES
+            && (forced_pages.size() > 0 || (traffic_on && regions.size() > 0
+            && $urandom_range(
+                99
+            ) < load_pct))) begin
+          tlp_t t;
+          bit [GUEST_W-1:0] guest;
+          bit [PAGE_IDX_W-1:0] page;
+          t.decode = cycle;
+          t.first_half = half;
+          t.lane = lane;
+          if (forced_pages.size() > 0) begin
+            {guest, t.key, page} = forced_pages.pop_front();
+            t.page = page;
+            t.beats = 1;
+            t.bad = 0;
+          end else begin
+            t.beats = $urandom_range(max_beats, 1);
+            {guest, t.key} = regions[$urandom_range(regions.size()-1)];
+            t.page = pick_page(t.key);
+            t.bad = ($urandom_range(99) < bad_pct);
+          end
+          t.guest   = guest;
+          t.epoch   = model.guests[guest].epoch;
+          t.parity  = epoch_parity[guest];
+          t.tracked = track_enable[guest];
+          if (epoch_parity[guest] !== model.guests[guest].parity())
+            fail($sformatf("epoch parity of guest %0d differs from the model", guest));
+          inflight.push_back(t);
+          next_decode = half + t.beats;
+          tlps_sent++;
         end
-        t.guest   = guest;
-        t.epoch   = model.guests[guest].epoch;
-        t.parity  = epoch_parity[guest];
-        t.tracked = track_enable[guest];
-        if (epoch_parity[guest] !== model.guests[guest].parity())
-          fail($sformatf("epoch parity of guest %0d differs from the model", guest));
-        inflight.push_back(t);
-        next_decode = cycle + t.beats;
-        tlps_sent++;
       end
 
       // events in the coming cycle
       busy = '0;
+      inc  = '0;
+      drop = '0;
+      put  = '0;
       foreach (inflight[i]) begin
         int unsigned d;
         d = inflight[i].decode;
         if (cycle + 1 == d + PIPE_PEND_CYCLE && inflight[i].tracked) begin
-          desc.pend_inc[0] <= 1'b1;
-          desc.pend_inc_guest[0] <= GUEST_W'(inflight[i].guest);
-          desc.pend_inc_parity[0] <= inflight[i].parity;
+          inc[inflight[i].lane] = 1'b1;
+          inc_guest[inflight[i].lane] = inflight[i].guest;
+          inc_parity[inflight[i].lane] = inflight[i].parity;
         end
         if (cycle + 1 > d && cycle + 1 <= d + PIPE_FP_CYCLE) begin
           busy[inflight[i].guest][inflight[i].parity] = 1'b1;
         end
-        if (cycle + 1 == d + inflight[i].beats - 1 + PIPE_FP_CYCLE && inflight[i].tracked) begin
+        if (cycle + 1 == eop_cycle(inflight[i]) && inflight[i].tracked) begin
+          int unsigned lane;
+          lane = eop_lane(inflight[i]);
           if (inflight[i].bad) begin
-            desc.pend_drop[0] <= 1'b1;
-            desc.pend_drop_guest[0] <= GUEST_W'(inflight[i].guest);
-            desc.pend_drop_parity[0] <= inflight[i].parity;
+            drop[lane] = 1'b1;
+            drop_guest[lane] = inflight[i].guest;
+            drop_parity[lane] = inflight[i].parity;
           end else begin
-            desc.valid[0] <= 1'b1;
-            desc.guest[0] <= GUEST_W'(inflight[i].guest);
-            desc.key[0] <= inflight[i].key;
-            desc.page[0] <= PAGE_IDX_W'(inflight[i].page);
-            desc.parity[0] <= inflight[i].parity;
+            put[lane] = 1'b1;
+            put_guest[lane] = inflight[i].guest;
+            put_parity[lane] = inflight[i].parity;
+            desc.guest[lane] <= GUEST_W'(inflight[i].guest);
+            desc.key[lane] <= inflight[i].key;
+            desc.page[lane] <= PAGE_IDX_W'(inflight[i].page);
+            desc.parity[lane] <= inflight[i].parity;
             model.guests[inflight[i].guest].add_page(inflight[i].epoch, inflight[i].key,
                                                      inflight[i].page);
           end
         end
       end
+      for (int lane = 0; lane < LANES; lane++) begin
+        desc.valid[lane] <= put[lane];
+        desc.pend_inc[lane] <= inc[lane];
+        desc.pend_drop[lane] <= drop[lane];
+        if (inc[lane]) begin
+          desc.pend_inc_guest[lane] <= GUEST_W'(inc_guest[lane]);
+          desc.pend_inc_parity[lane] <= inc_parity[lane];
+        end
+        if (drop[lane]) begin
+          desc.pend_drop_guest[lane] <= GUEST_W'(drop_guest[lane]);
+          desc.pend_drop_parity[lane] <= drop_parity[lane];
+        end
+      end
+      if (LANES > 1) begin
+        if (inc == '1 && inc_guest[0] == inc_guest[LANES-1]
+            && inc_parity[0] == inc_parity[LANES-1])
+          pairs_inc++;
+        if (drop == '1 && drop_guest[0] == drop_guest[LANES-1]
+            && drop_parity[0] == drop_parity[LANES-1])
+          pairs_drop++;
+        if (put == '1 && put_guest[0] == put_guest[LANES-1]
+            && put_parity[0] == put_parity[LANES-1])
+          pairs_desc++;
+      end
       desc.pipe_busy <= busy;
-      while (inflight.size() > 0
-             && cycle + 1 > inflight[0].decode + inflight[0].beats - 1 + PIPE_FP_CYCLE) begin
+      while (inflight.size() > 0 && cycle + 1 > eop_cycle(inflight[0])) begin
         void'(inflight.pop_front());
       end
     end
@@ -366,6 +459,8 @@ module tb;
   int unsigned overrun_expected[$];
   int unsigned overrun_seen;
   int unsigned guest_overruns[MAX_GUESTS];
+  // cuts refused because the same side's other lane cut the guest in that cycle
+  int unsigned second_cuts;
 
   // RING_BASE, CREC_ADDR and PIDX_ADDR writes, per cycle and per guest
   typedef struct {
@@ -373,6 +468,7 @@ module tb;
     log_address_e which;
     bit high;
     bit [31:0] data;
+    int chan;
   } address_write_t;
 
   typedef struct {
@@ -418,8 +514,13 @@ module tb;
       cycle <= 0;
     end else begin
       bit [MAX_GUESTS-1:0] cut_write;
-      bit [MAX_GUESTS-1:0] enables_written;
-      bit [MAX_GUESTS-1:0] enable_clear;
+      bit [MAX_GUESTS-1:0] cut_twice;
+      bit [MAX_GUESTS-1:0] side_enables[2];
+      bit en_written[2];
+      bit [MAX_GUESTS-1:0] lane_cuts[2][LANES];
+      bit [MAX_GUESTS-1:0] lane_clears[2][LANES];
+      bit [MAX_GUESTS-1:0] lane_attempts[2][LANES];
+      bit timer_fires;
       bit [MAX_GUESTS-1:0] timer_guests_next;
       bit [MAX_GUESTS-1:0] draining_before;
       bit load;
@@ -451,58 +552,118 @@ module tb;
         end
       end
 
-      cut_write = '0;
+      // Register channels in order. The lanes of one side act as if one cycle apart: a
+      // GUEST_EN clear after a cut of the same guest by the side's low lane is refused, and
+      // a second cut of a guest from one side is refused as an overrun. Between the sides
+      // the release 1.1 rules hold: the chassis's GUEST_EN value replaces the host's, and
+      // cuts of both sides are one cut.
       load = 0;
       cmp_write = 0;
       cmp_value = cmp_write_late ? cmp_value_late : model.cmp;
-      enables_written = enables;
       timer_guests_next = timer_guests;
       address_writes.delete();
       for (int side = 0; side < 2; side++) begin
-        for (int half = 0; half < 2; half++) begin
-          int unsigned offset;
-          int unsigned g;
-          bit [31:0] data;
-          log_address_e which;
-          if (!csr.req[side] || !csr.write[side] || !csr.strb[side][4*half]) continue;
-          offset = (int'(csr.addr[side]) << 3) - RB_TRACKER + 4 * half;
-          data = csr.wdata[side][32*half+:32];
-          g = offset / BANK_STRIDE;
-          if (offset >= R_GUEST_EN) begin
-            case (offset)
-              R_GUEST_EN: enables_written = data[MAX_GUESTS-1:0];
-              R_GUEST_CUT: cut_write |= data[MAX_GUESTS-1:0];
-              R_TIMER_GUESTS: timer_guests_next = data[MAX_GUESTS-1:0];
-              default: ;
-            endcase
-          end else if (offset % BANK_STRIDE == R_CUT) begin
-            if (data[0]) cut_write[g] = 1;
-          end else if (address_register(offset % BANK_STRIDE, which)) begin
-            address_writes.push_back('{guest: g, which: which, high: offset[2], data: data});
-          end else if (g == 0) begin
-            case (offset)
-              R_LOAD_LO: load_lo_shadow = data;
-              R_LOAD_HI: begin
-                load_hi_shadow = data;
-                load = 1;
-              end
-              R_CMP_LO: begin
-                cmp_value[31:0] = data;
-                cmp_write = 1;
-              end
-              R_CMP_HI: begin
-                cmp_value[63:32] = data;
-                cmp_write = 1;
-              end
-              R_TCTRL:   cmp_enable_shadow = data[0];
-              R_PERIOD:  period_shadow = data;
-              default:   ;
-            endcase
+        bit [MAX_GUESTS-1:0] so_far;
+        side_enables[side] = enables;
+        en_written[side] = 0;
+        so_far = '0;
+        for (int lane = 0; lane < LANES; lane++) begin
+          int chan;
+          chan = chan_of(side, lane);
+          lane_cuts[side][lane] = '0;
+          lane_clears[side][lane] = '0;
+          for (int half = 0; half < 2; half++) begin
+            int unsigned offset;
+            int unsigned g;
+            bit [31:0] data;
+            log_address_e which;
+            if (!csr.req[chan] || !csr.write[chan] || !csr.strb[chan][4*half]) continue;
+            offset = (int'(csr.addr[chan]) << 3) - RB_TRACKER + 4 * half;
+            data = csr.wdata[chan][32*half+:32];
+            g = offset / BANK_STRIDE;
+            if (offset >= R_GUEST_EN) begin
+              case (offset)
+                R_GUEST_EN: begin
+                  bit [MAX_GUESTS-1:0] value;
+                  value = data[MAX_GUESTS-1:0];
+                  lane_clears[side][lane] = side_enables[side] & ~value;
+                  side_enables[side] = value |
+                      (lane_clears[side][lane] & (draining_before | so_far));
+                  en_written[side] = 1;
+                end
+                R_GUEST_CUT: lane_cuts[side][lane] |= data[MAX_GUESTS-1:0];
+                R_TIMER_GUESTS: timer_guests_next = data[MAX_GUESTS-1:0];
+                default: ;
+              endcase
+            end else if (offset % BANK_STRIDE == R_CUT) begin
+              if (data[0]) lane_cuts[side][lane][g] = 1;
+            end else if (address_register(offset % BANK_STRIDE, which)) begin
+              address_writes.push_back('{guest: g, which: which, high: offset[2], data: data,
+                                         chan: chan});
+            end else if (g == 0) begin
+              case (offset)
+                R_LOAD_LO: load_lo_shadow = data;
+                R_LOAD_HI: begin
+                  load_hi_shadow = data;
+                  load = 1;
+                end
+                R_CMP_LO: begin
+                  cmp_value[31:0] = data;
+                  cmp_write = 1;
+                end
+                R_CMP_HI: begin
+                  cmp_value[63:32] = data;
+                  cmp_write = 1;
+                end
+                R_TCTRL:   cmp_enable_shadow = data[0];
+                R_PERIOD:  period_shadow = data;
+                default:   ;
+              endcase
+            end
+          end
+          so_far |= lane_cuts[side][lane] | lane_clears[side][lane];
+        end
+      end
+
+      // the host's clears count only when the chassis leaves GUEST_EN alone
+      cut_write = '0;
+      cut_twice = '0;
+      for (int side = 0; side < 2; side++) begin
+        for (int lane = 0; lane < LANES; lane++) begin
+          lane_attempts[side][lane] = lane_cuts[side][lane];
+          if (side == SIDE_C || !en_written[SIDE_C])
+            lane_attempts[side][lane] |= lane_clears[side][lane];
+          cut_write |= lane_attempts[side][lane];
+        end
+        if (LANES > 1) cut_twice |= lane_attempts[side][0] & lane_attempts[side][LANES-1];
+      end
+
+      // A cut that only a high lane makes takes the log addresses that its side's low lane
+      // wrote in the same cycle, as a read in that lane would see them. A timer cut of the
+      // guest takes the addresses before the cycle's writes.
+      timer_fires = model.cmp_enable && model.timer == model.cmp;
+      for (int g = 0; g < GUESTS; g++) begin
+        int first_side;
+        int first_lane;
+        first_side = -1;
+        first_lane = 0;
+        for (int side = 0; side < 2 && first_side < 0; side++) begin
+          for (int lane = 0; lane < LANES && first_side < 0; lane++) begin
+            if (lane_attempts[side][lane][g]) begin
+              first_side = side;
+              first_lane = lane;
+            end
+          end
+        end
+        if (first_side < 0 || first_lane == 0 || (timer_fires && timer_guests[g])) continue;
+        foreach (address_writes[i]) begin
+          if (address_writes[i].guest == g && address_writes[i].chan == chan_of(first_side)) begin
+            model.guests[g].write_address(address_writes[i].which, address_writes[i].high,
+                                          address_writes[i].data);
           end
         end
       end
-      enable_clear = enables & ~enables_written;
-      cut_write |= enable_clear;
+
       model.step(cut_write, timer_guests, load_late, load_value_late, cmp_write_late,
                  cmp_value_late, cmp_enable_late, period_late, cycle, result);
 
@@ -515,7 +676,7 @@ module tb;
             || address_log[w.guest][$].which != w.which)
           address_log[w.guest].push_back('{cycle: cycle, which: w.which});
       end
-      enables = enables_written | (enable_clear & draining_before);
+      enables = en_written[SIDE_C] ? side_enables[SIDE_C] : side_enables[SIDE_H];
       timer_guests = timer_guests_next;
       load_late = load;
       load_value_late = {load_hi_shadow, load_lo_shadow};
@@ -525,9 +686,13 @@ module tb;
       period_late = period_shadow;
       refused = 0;
       foreach (result[g]) begin
-        if (result[g] == 2) begin
+        if (result[g] == 2 || (result[g] == 1 && cut_twice[g])) begin
           refused = 1;
           guest_overruns[g]++;
+        end
+        if (result[g] == 1 && cut_twice[g]) begin
+          model.guests[g].overruns++;
+          second_cuts++;
         end
       end
       if (refused) overrun_expected.push_back(cycle);
@@ -751,8 +916,8 @@ module tb;
     csr_post(side, bank(g, R_BASE_LO), base, 1);
     if (!pidx_first) csr_post(side, bank(g, R_PIDX_LO), pidx, 1);
     csr_post(1 - side, bank(g, R_CREC_LO), crec, 1);
-    queued = csr_queue[SIDE_H].size();
-    if (csr_queue[SIDE_C].size() > queued) queued = csr_queue[SIDE_C].size();
+    queued = csr_queue[chan_of(SIDE_H)].size();
+    if (csr_queue[chan_of(SIDE_C)].size() > queued) queued = csr_queue[chan_of(SIDE_C)].size();
     if (cycle + queued + 1 > lp_hold_until) lp_hold_until = cycle + queued + 1;
   endfunction
 
@@ -928,8 +1093,8 @@ module tb;
     sort_address_writes(g, ep, expected.cut_cycle);
     gm.next_to_close++;
     if (consume)
-      csr_queue[SIDE_C].push_back('{write: 1, offset: bank(g, R_CONS), data: prod, wide: 0,
-                                  timed: 0, at_timer: 0});
+      csr_queue[chan_of(SIDE_C)].push_back('{write: 1, offset: bank(g, R_CONS), data: prod,
+                                            wide: 0, timed: 0, at_timer: 0});
   endtask
 
   // ---------------------------------------------------------------------------------------
@@ -1518,7 +1683,9 @@ module tb;
   // RING_BASE, CREC_ADDR and PIDX_ADDR written while guests 7 and 2 drain
 
   task automatic wait_posted();
-    while (csr_queue[SIDE_H].size() != 0 || csr_queue[SIDE_C].size() != 0) @(posedge clk);
+    for (int chan = 0; chan < CHANNELS; chan++) begin
+      while (csr_queue[chan].size() != 0) @(posedge clk);
+    end
     wait_cycles(2);
   endtask
 
@@ -1602,6 +1769,185 @@ module tb;
   endtask
 
   // every register in each point asked for was written there at least once
+  // ---------------------------------------------------------------------------------------
+  // x16 build: two lanes per side
+
+  function automatic void need_x16();
+    if (LANES < 2) fail($sformatf("test %s needs the x16 build", test_name));
+  endfunction
+
+  // Single-half writes of one guest at up to two per beat, a quarter of them bad, so both
+  // lanes raise and drop pending counts of one guest and parity in one cycle. The pages of
+  // every epoch come from the model, and a count that missed an event of the second lane
+  // ends a drain early (pages lost) or never (watchdog).
+  task automatic test_x16_pend();
+    need_x16();
+    max_beats = 1;
+    bad_pct = 25;
+    load_pct = 100;
+    make_regions(6);
+    traffic_on = 1;
+    repeat (12) begin
+      wait_cycles($urandom_range(900, 200));
+      cut_now();
+      if ($urandom_range(1)) begin
+        // a cut right after the last one's drain, with writes of both parities in flight
+        wait_closed();
+        cut_now();
+      end
+    end
+    traffic_on = 0;
+    wait_closed();
+    $display("both lanes in one cycle, one guest and parity: %0d increments, %0d drops, %0d descriptors",
+             pairs_inc, pairs_drop, pairs_desc);
+    if (pairs_inc == 0 || pairs_drop == 0 || pairs_desc == 0)
+      fail("the traffic never put both lanes' events of one guest and parity in one cycle");
+  endtask
+
+  // the state of guest g's own registers as the model has it, compared through reads
+  task automatic check_guest(int unsigned g, int unsigned overruns_before, string what);
+    bit [31:0] value;
+    csr_read(SIDE_H, bank(g, R_EPOCH), value);
+    if (value != model.guests[g].epoch)
+      fail($sformatf("%s: guest %0d EPOCH %0d, expected %0d", what, g, value,
+                     model.guests[g].epoch));
+    csr_read(SIDE_C, bank(g, R_OVF), value);
+    if (value[1] != (guest_overruns[g] != overruns_before))
+      fail($sformatf("%s: guest %0d cut overrun %0d, expected %0d", what, g, value[1],
+                     guest_overruns[g] != overruns_before));
+    csr_read(SIDE_H, R_GUEST_EN, value);
+    if (value != 32'(enables))
+      fail($sformatf("%s: GUEST_EN %h, expected %h", what, value, enables));
+    if (value[1]) csr_write(SIDE_C, bank(g, R_OVF), 2);
+  endtask
+
+  // two operations on two channels in one cycle
+  task automatic post_pair(int side0, int lane0, int unsigned offset0, bit [31:0] data0,
+                           int side1, int lane1, int unsigned offset1, bit [31:0] data1);
+    csr_post(side0, offset0, 32'(data0), 0, lane0);
+    csr_post(side1, offset1, 32'(data1), 0, lane1);
+    wait_posted();
+  endtask
+
+  // Two register writes per cycle, with the expected state from the model: two cuts, a cut
+  // and an own-enable change, a cut and a ring address write, a cut and a write outside the
+  // tracker, and high-lane reads that see the low lane's write.
+  task automatic test_x16_regs();
+    int unsigned prior;
+    int unsigned cuts;
+    int unsigned seconds;
+    bit [31:0] value;
+    bit [63:0] base;
+    need_x16();
+    make_regions(40);
+    traffic_on = 1;
+    wait_cycles(400);
+
+    // two cuts of guest 1 from the host's lanes: one cut, the second refused
+    wait_closed();
+    prior = guest_overruns[1];
+    cuts = model.guests[1].cuts;
+    seconds = second_cuts;
+    post_pair(SIDE_H, 0, bank(1, R_CUT), 1, SIDE_H, 1, bank(1, R_CUT), 1);
+    if (model.guests[1].cuts != cuts + 1 || second_cuts != seconds + 1)
+      fail("two cuts from the host's lanes were not one cut and one overrun in the model");
+    check_guest(1, prior, "two host cuts");
+
+    // GUEST_CUT in the chassis's low lane and guest 2's CUT in its high lane
+    wait_closed();
+    prior = guest_overruns[2];
+    post_pair(SIDE_C, 0, R_GUEST_CUT, 32'h04, SIDE_C, 1, bank(2, R_CUT), 1);
+    check_guest(2, prior, "GUEST_CUT and CUT from the chassis");
+
+    // both sides' low lanes cut guest 3: one cut, as in release 1.1
+    wait_closed();
+    prior = guest_overruns[3];
+    post_pair(SIDE_H, 0, bank(3, R_CUT), 1, SIDE_C, 0, bank(3, R_CUT), 1);
+    if (guest_overruns[3] != prior) fail("cuts from both sides were refused in the model");
+    check_guest(3, prior, "one cut from each side");
+
+    // a cut, then a clear of the same guest's own enable: refused, the bit stays set
+    wait_closed();
+    prior = guest_overruns[4];
+    post_pair(SIDE_C, 0, bank(4, R_CUT), 1, SIDE_C, 1, R_GUEST_EN, 32'(enables & ~8'h10));
+    if (!enables[4]) fail("the model took an enable clear after a cut of the same cycle");
+    check_guest(4, prior, "cut then enable clear");
+
+    // a clear, then the bit set again: one cut, tracking on
+    wait_closed();
+    prior = guest_overruns[5];
+    cuts = model.guests[5].cuts;
+    post_pair(SIDE_C, 0, R_GUEST_EN, 32'(enables & ~8'h20), SIDE_C, 1, R_GUEST_EN,
+              32'(enables));
+    if (model.guests[5].cuts != cuts + 1 || !enables[5])
+      fail("the model did not cut guest 5 and keep it enabled");
+    check_guest(5, prior, "enable clear then set");
+
+    // a clear, then a cut of the same guest: the clear cuts, the cut is refused
+    wait_closed();
+    prior = guest_overruns[6];
+    post_pair(SIDE_H, 0, R_GUEST_EN, 32'(enables & ~8'h40), SIDE_H, 1, bank(6, R_CUT), 1);
+    check_guest(6, prior, "enable clear then cut");
+    csr_write(SIDE_H, R_GUEST_EN, 32'(enables | 8'h40));
+
+    // a ring base written in the low lane and a cut in the high lane: the closing epoch
+    // uses the new base; the other way round it keeps the old one
+    wait_closed();
+    base = model.guests[7].ring_base ^ 64'h0010_0000;
+    post_pair(SIDE_H, 0, bank(7, R_BASE_LO), base[31:0], SIDE_H, 1, bank(7, R_CUT), 1);
+    if (model.guests[7].open_epochs[model.guests[7].epoch - 1].ring_base != base)
+      fail("the model's closing epoch of guest 7 did not take the new ring base");
+    wait_closed();
+    base = model.guests[7].ring_base ^ 64'h0020_0000;
+    post_pair(SIDE_C, 0, bank(7, R_CUT), 1, SIDE_C, 1, bank(7, R_BASE_LO), base[31:0]);
+    if (model.guests[7].open_epochs[model.guests[7].epoch - 1].ring_base == base)
+      fail("the model's closing epoch of guest 7 took a base written after its cut");
+    wait_closed();
+
+    // a cut and a write outside the tracker, standing in for a window commit
+    prior = guest_overruns[0];
+    post_pair(SIDE_C, 0, R_CUT, 1, SIDE_C, 1, 32'(RB_XLAT_C) - 32'(RB_TRACKER) + 'h18,
+              32'h1);
+    check_guest(0, prior, "cut and a window commit");
+
+    // high-lane reads in the cycle of a low-lane write of the same side
+    wait_closed();
+    csr_post(SIDE_H, R_STALL, 32'h0000_0123, 0, 0);
+    csr_post_read(SIDE_H, R_STALL, 1);
+    csr_post_read(SIDE_C, R_STALL, 0);
+    wait_posted();
+    while (read_result[chan_of(SIDE_H, 1)].size() == 0 || read_result[chan_of(SIDE_C)].size() == 0)
+      @(posedge clk);
+    value = read_result[chan_of(SIDE_H, 1)].pop_front();
+    if (value != 32'h123) fail($sformatf("host high lane read STALL %h, expected 123", value));
+    value = read_result[chan_of(SIDE_C)].pop_front();
+    if (value != 0) fail($sformatf("chassis read STALL %h in the host's write cycle, expected 0",
+                                   value));
+    csr_write(SIDE_H, R_STALL, 0);
+
+    csr_post(SIDE_C, bank(2, R_CUT), 1, 0, 0);
+    csr_post_read(SIDE_C, bank(2, R_EPOCH), 1);
+    wait_posted();
+    while (read_result[chan_of(SIDE_C, 1)].size() == 0) @(posedge clk);
+    value = read_result[chan_of(SIDE_C, 1)].pop_front();
+    if (value != model.guests[2].epoch)
+      fail($sformatf("chassis high lane read EPOCH %0d after the low lane's cut, expected %0d",
+                     value, model.guests[2].epoch));
+
+    wait_closed();
+    csr_post(SIDE_H, R_GUEST_EN, 32'(enables & ~8'h80), 0, 0);
+    csr_post_read(SIDE_H, R_GUEST_EN, 1);
+    wait_posted();
+    while (read_result[chan_of(SIDE_H, 1)].size() == 0) @(posedge clk);
+    value = read_result[chan_of(SIDE_H, 1)].pop_front();
+    if (value != 32'(enables))
+      fail($sformatf("host high lane read GUEST_EN %h after the low lane's clear, expected %h",
+                     value, enables));
+    csr_write(SIDE_H, R_GUEST_EN, 32'(enables | 8'h80));
+    wait_closed();
+    $display("%0d second cuts refused", second_cuts);
+  endtask
+
   task automatic check_points(int unsigned g, bit [2:0] wanted[POINT_WITH_CLOSE+1]);
     foreach (wanted[p]) begin
       drain_point_e point;
@@ -1670,6 +2016,8 @@ module tb;
       "guests_timer": test_guests_timer();
       "guests_random": test_guests_random();
       "ring_base_in_drain": test_ring_base_in_drain();
+      "x16_pend": test_x16_pend();
+      "x16_regs": test_x16_regs();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
 
