@@ -34,7 +34,9 @@ package binmap_tb_pkg;
     static int unsigned subtables = NUM_SUBTABLES;
     static int unsigned depth = SUBTABLE_DEPTH;
     static int unsigned stash = STASH_ENTRIES;
+    // descriptor FIFO depth per lane, and the lanes that push each cycle
     static int unsigned fifo_depth = DESC_FIFO_DEPTH;
+    static int unsigned lanes = 1;
 
     static function int unsigned width(input int unsigned count);
       return (count > 1) ? $clog2(count) : 1;
@@ -350,10 +352,10 @@ package binmap_tb_pkg;
   } sample_t;
 
   typedef struct {
-    bit desc_valid;
-    key_t desc_key;
-    bit [PAGE_IDX_W-1:0] desc_page;
-    bit desc_parity;
+    bit [MAX_LANES-1:0] desc_valid;
+    key_t [MAX_LANES-1:0] desc_key;
+    bit [MAX_LANES-1:0][PAGE_IDX_W-1:0] desc_page;
+    bit [MAX_LANES-1:0] desc_parity;
     bit enable;
     bit [MAX_GUESTS-1:0] ovf_sticky;
     bit [31:0] stall_limit;
@@ -523,6 +525,9 @@ package binmap_tb_pkg;
     int unsigned stat_hold_discards;
     int unsigned stat_owner_moves[2];
     int unsigned stat_clear_wait_max;
+    // cycles with a descriptor in every lane, and with all credits taken
+    int unsigned stat_lane_pairs;
+    int unsigned stat_credits_out;
     int prev_owner[int unsigned];
     bit prev_parity[int unsigned];
     int unsigned clear_taken;
@@ -538,7 +543,7 @@ package binmap_tb_pkg;
     function void reset();
       model.reset();
       cycle   = 0;
-      credits = binmap_size::fifo_depth;
+      credits = binmap_size::fifo_depth * binmap_size::lanes;
       pending.delete();
       foreach (unresolved[g]) unresolved[g] = '{0, 0};
       foreach (late_until[g]) late_until[g] = 0;
@@ -571,7 +576,7 @@ package binmap_tb_pkg;
     endfunction
 
     function bit idle();
-      return desc_sent >= desc_total && desc_plan.size() == 0 && !drive.desc_valid &&
+      return desc_sent >= desc_total && desc_plan.size() == 0 && drive.desc_valid == '0 &&
           pending.size() == 0 &&
           draining == '0 && drain_state == DRAIN_IDLE && free_queue.size() == 0 &&
           free_expect.size() == 0 && reads.size() == 0 && visit_plan.size() == 0 &&
@@ -892,14 +897,16 @@ package binmap_tb_pkg;
     // handshakes of the cycle that just ended
 
     function void handshakes(input sample_t s);
-      if (drive.desc_valid) begin
-        desc_t d;
-        d.key = drive.desc_key;
-        d.page = drive.desc_page;
-        d.parity = drive.desc_parity;
-        d.sent = cycle;
-        pending.push_back(d);
-        unresolved[guest_of(d.key)][d.parity]++;
+      for (int lane = 0; lane < binmap_size::lanes; lane++) begin
+        if (drive.desc_valid[lane]) begin
+          desc_t d;
+          d.key = drive.desc_key[lane];
+          d.page = drive.desc_page[lane];
+          d.parity = drive.desc_parity[lane];
+          d.sent = cycle;
+          pending.push_back(d);
+          unresolved[guest_of(d.key)][d.parity]++;
+        end
       end
       if (s.desc_left) credits++;
       if (drive.free_valid && s.free_ready) begin
@@ -1059,7 +1066,7 @@ package binmap_tb_pkg;
     // inputs of the next cycle
 
     function void choose(input sample_t s);
-      drive.desc_valid = 0;
+      drive.desc_valid = '0;
       drive.rd_valid = 0;
       drive.enable = enable;
       drive.ovf_sticky = ovf_sticky;
@@ -1070,8 +1077,8 @@ package binmap_tb_pkg;
         drive.old_pending[g] = draining[g] && unresolved[g][old_parity[g]] != 0;
       end
 
-      // descriptors, planned ones first
-      if (credits != 0) begin
+      // descriptors, planned ones first, up to one per lane
+      for (int lane = 0; lane < binmap_size::lanes && credits != 0; lane++) begin
         desc_t d;
         bit have = 0;
         if (desc_plan.size() != 0 && desc_plan[0].cycle <= cycle) begin
@@ -1095,13 +1102,16 @@ package binmap_tb_pkg;
           have = 1;
         end
         if (have) begin
-          drive.desc_valid = 1;
-          drive.desc_key = d.key;
-          drive.desc_page = d.page;
-          drive.desc_parity = d.parity;
+          drive.desc_valid[lane] = 1;
+          drive.desc_key[lane] = d.key;
+          drive.desc_page[lane] = d.page;
+          drive.desc_parity[lane] = d.parity;
           credits--;
         end
       end
+
+      if (drive.desc_valid == '1 && binmap_size::lanes > 1) stat_lane_pairs++;
+      if (credits == 0) stat_credits_out++;
 
       // drain reads and clears, once the sweep is over
       if (s.init_done && drain_state == DRAIN_IDLE) begin
@@ -1162,6 +1172,8 @@ package binmap_tb_pkg;
           "%s: %0d descriptors, %0d sets, %0d allocations, %0d discards, %0d parks, %0d reads, %0d clears, %0d frees taken, %0d dropped, %0d epochs",
           name, lefts, stat_sets, stat_allocs, stat_discards, stat_parks, stat_reads, stat_clears,
           stat_frees_taken, stat_frees_dropped, epochs);
+      $display("%s: %0d cycles with a descriptor in each lane, %0d with no credit left", name,
+               stat_lane_pairs, stat_credits_out);
     endfunction
   endclass
 

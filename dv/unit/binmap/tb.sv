@@ -1,7 +1,11 @@
 // Unit testbench of the tracker core
-module tb;
+module tb #(
+    parameter bit X16_EN = 0
+);
   import nk_pkg::*;
   import binmap_tb_pkg::*;
+
+  localparam int unsigned LANES = X16_EN ? 2 : 1;
 
   localparam int unsigned WATCHDOG_CYCLES = 1500000;
   localparam int unsigned RESET_CYCLES = 8;
@@ -30,12 +34,14 @@ module tb;
   logic small_build;
   logic desc_left_small;
 
-  nk_desc_if desc ();
+  nk_desc_if #(.LANES(LANES)) desc ();
   nk_trk_if trk ();
-  nk_desc_if desc_small ();
+  nk_desc_if #(.LANES(LANES)) desc_small ();
   nk_trk_if trk_small ();
 
-  nk_trk_core u_dut (
+  nk_trk_core #(
+      .LANES(LANES)
+  ) u_dut (
       .clk(clk),
       .rst_n(rst_n),
       .desc(desc),
@@ -48,7 +54,8 @@ module tb;
       .NUM_SUBTABLES(SMALL_SUBTABLES),
       .SUBTABLE_DEPTH(SMALL_DEPTH),
       .STASH_ENTRIES(SMALL_STASH),
-      .DESC_FIFO_DEPTH(SMALL_FIFO)
+      .DESC_FIFO_DEPTH(SMALL_FIFO),
+      .LANES(LANES)
   ) u_small (
       .clk(clk),
       .rst_n(rst_n),
@@ -58,18 +65,21 @@ module tb;
   );
 
   // inputs from the environment, to the core under test only
-  function automatic void apply(virtual nk_desc_if d, virtual nk_trk_if t, input drive_t v);
-    d.valid[0] = v.desc_valid;
-    d.guest[0] = guest_of(v.desc_key);
-    d.key[0] = v.desc_key[KEY_W-1:0];
-    d.page[0] = v.desc_page;
-    d.parity[0] = v.desc_parity;
-    d.pend_inc[0] = 1'b0;
-    d.pend_inc_guest[0] = '0;
-    d.pend_inc_parity[0] = 1'b0;
-    d.pend_drop[0] = 1'b0;
-    d.pend_drop_guest[0] = '0;
-    d.pend_drop_parity[0] = 1'b0;
+  function automatic void apply(virtual nk_desc_if #(.LANES(LANES)) d, virtual nk_trk_if t,
+                               input drive_t v);
+    for (int lane = 0; lane < LANES; lane++) begin
+      d.valid[lane] = v.desc_valid[lane];
+      d.guest[lane] = guest_of(v.desc_key[lane]);
+      d.key[lane] = v.desc_key[lane][KEY_W-1:0];
+      d.page[lane] = v.desc_page[lane];
+      d.parity[lane] = v.desc_parity[lane];
+      d.pend_inc[lane] = 1'b0;
+      d.pend_inc_guest[lane] = '0;
+      d.pend_inc_parity[lane] = 1'b0;
+      d.pend_drop[lane] = 1'b0;
+      d.pend_drop_guest[lane] = '0;
+      d.pend_drop_parity[lane] = 1'b0;
+    end
     d.pipe_busy = '0;
     t.enable = v.enable;
     t.ovf_sticky = v.ovf_sticky;
@@ -298,6 +308,14 @@ module tb;
     flush();
   endtask
 
+  // With two lanes the FIFO must have taken descriptors in both lanes of a cycle and run out
+  // of credits, which is what parks and replays at two pushes per cycle need.
+  function automatic void expect_lanes_filled();
+    if (LANES < 2) return;
+    if (env.stat_lane_pairs == 0) env.error("no cycle pushed a descriptor in each lane");
+    if (env.stat_credits_out == 0) env.error("the descriptor FIFO never took every credit");
+  endfunction
+
   // hits at full rate: one lookup leaves every cycle
   task automatic test_rate();
     key_t keys [$];
@@ -312,6 +330,29 @@ module tb;
     wait_idle();
     rate = real'(env.lefts - 1) / real'(env.last_left - env.first_left);
     $display("TARGET binmap_lookup_rate %0.3f 1.000 %s", rate, (rate >= 1.0) ? "PASS" : "MISS");
+    expect_lanes_filled();
+    flush();
+  endtask
+
+  // Writes of one half each over 200 regions at two per cycle, with a cut every 16,384
+  // cycles. The lookups that leave per cycle bound the core's share of the small tracked
+  // write rate, which the top level measures.
+  task automatic test_small_writes();
+    key_t keys[$];
+    real rate;
+    fill_pool(200, keys);
+    env.key_pool = keys;
+    env.desc_total = 60000;
+    env.desc_rate = 100;
+    env.cut_period = 16384;
+    env.late_cycles = 8;
+    env.lefts = 0;
+    wait_idle();
+    rate = real'(env.lefts - 1) / real'(env.last_left - env.first_left);
+    $display("TARGET binmap_small_write_rate %0.3f 0.970 %s", rate,
+             (rate >= 0.97) ? "PASS" : "MISS");
+    env.cut_period = 0;
+    expect_lanes_filled();
     flush();
   endtask
 
@@ -386,6 +427,7 @@ module tb;
     env.cut_period = 0;
     flush();
     if (env.stat_parks == 0) env.error("pool never filled");
+    expect_lanes_filled();
   endtask
 
   // late writes bring the drain back to bins it already sent free requests for
@@ -843,6 +885,7 @@ module tb;
   // -------------------------------------------------------------------------------------------
 
   initial begin
+    binmap_size::lanes = LANES;
     small_build = $test$plusargs("small");
     if (small_build) begin
       binmap_size::bin_count = SMALL_BINS;
@@ -889,6 +932,7 @@ module tb;
       "clear_bubble": test_clear_bubble();
       "hold_discard": test_hold_discard();
       "region_runs": test_region_runs();
+      "small_writes": test_small_writes();
       default: env.error($sformatf("unknown test %s", test_name));
     endcase
     env.report(test_name);
