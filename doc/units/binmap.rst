@@ -22,7 +22,7 @@ a bin freed by one guest can next hold pages of another.
    * - ``nk_trk_core``
      - joins the parts below, runs the initialization sweep
    * - ``nk_desc_fifo``
-     - 32 descriptors in flops, with a committed and a speculative read pointer
+     - 32 descriptors per lane in flops, with a committed and a speculative read pointer
    * - ``nk_binmap``
      - issue, stages T0 to T3, parking, the four sub-tables, the reverse table
    * - ``nk_binmap_hash``
@@ -37,7 +37,8 @@ a bin freed by one guest can next hold pages of another.
 
 Every size is a parameter with the package's value as default (``GUESTS``, ``NUM_BINS``,
 ``NUM_SUBTABLES``, ``SUBTABLE_DEPTH``, ``STASH_ENTRIES``, ``DESC_FIFO_DEPTH``), so the core
-can be built at two guests, eight bins and two sub-tables for proofs. At smaller sizes the bin and slot
+can be built at two guests, eight bins and two sub-tables for proofs. ``LANES`` (1, or 2 in
+the x16 build) sets the descriptor lanes of ``desc`` and multiplies the FIFO depth. At smaller sizes the bin and slot
 fields use the low bits of the ``nk_trk_if`` fields.
 
 Lookup pipeline
@@ -243,6 +244,28 @@ discarded at T2 if it still cannot allocate. Every discard reports the guest and
 the discarded write on ``discard_guest`` and ``discard_parity``. The guest and parity of a
 parked lookup are kept in registers at the park, so the waiting discards need no read of the
 FIFO.
+
+Two descriptors per cycle
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+In the x16 build ``desc`` has two lanes, and the FIFO holds ``2 * DESC_FIFO_DEPTH`` (64)
+entries, one per P header credit of the x16 build. Lane 0 goes in at the write pointer and
+lane 1 behind it, or at the write pointer when lane 0 is idle, so the FIFO keeps ingress
+order. Only the write side is doubled. Issue, commit and rewind still move one entry per
+cycle, the speculative pointer and the count of lookups in flight work as before, and
+``desc_left`` still pulses at most once per cycle. A replay after a park rewinds to the
+oldest entry whichever lane wrote it.
+
+The bin map keeps one lookup per cycle. A tracked write of 64 bytes or more takes two
+halves or more, so such writes never start more than once per beat. One-half tracked
+writes at two per beat fill the FIFO, which holds back P header credits, and then run at
+one per cycle. A second lookup lane would double the sub-table reads, the stash compare and
+the allocation for writes of 48 bytes or less, which no target needs.
+
+The count and write pointer after two pushes are picked from sums of the registers (count
+plus one and plus two, pointer plus one and plus two), so the second push adds a select
+and no carry chain behind the push strobes. The flops of an entry take their write enable
+from either lane's pointer compare.
 
 Hold discard
 ~~~~~~~~~~~~
@@ -453,7 +476,10 @@ The checkers are ``nk_desc_fifo_chk``, ``nk_binmap_chk``, ``nk_bitmap_chk`` and
 T3.
 
 * The FIFO is never pushed when full, so it never holds more than the credits allow, and it
-  never commits, issues or rewinds past its contents.
+  never commits, issues or rewinds past its contents. With two lanes the second push of a
+  cycle must also fit. A shadow queue takes each cycle's pushes lane 0 first, its size
+  must equal the FIFO count, and every issue must read the shadow entry that follows the
+  lookups in flight, so two pushes per cycle keep ingress order through parks and replays.
 * An allocated key is not in any of its other slots, goes into one of its hashed rows or
   the stash, into an empty slot, with a bin that no slot owns and that is not on the free
   list. A freed slot held the key and bin of the request. The free list never hands out a
@@ -589,6 +615,35 @@ after the DR31 hash change, and ``rate`` measured one lookup per cycle
 (``binmap_lookup_rate`` 1.000). In ``guest_soak`` the longest clear took seven cycles from
 being taken to ``clr_done``, the bound, and bins passed between the guests 926 times with
 equal parities and 1,061 times with different ones.
+
+The bench takes ``X16_EN`` and derives ``LANES``. A test line that names the x16 build after
+its seed runs the core with two descriptor lanes, and the environment then offers up to one
+descriptor per lane and cycle within the 64 credits, planned ones first, lane 0 older.
+These tests run in that build:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test
+     - Case
+   * - ``x16_smoke``, ``x16_pool_full``, ``x16_park_squash``, ``x16_soak300``,
+       ``x16_guest_soak8``, ``x16_hold_discard``, ``x16_stall_limit``
+     - the tests of those names with two descriptors per cycle. ``x16_pool_full`` and
+       ``x16_park_squash`` fail unless some cycle pushed a descriptor in each lane and
+       some cycle took every credit, so the FIFO fills with parks and replays
+   * - ``x16_small_soak``, ``x16_small_random_init``
+     - the small build with 16 FIFO entries, also from a random start state
+   * - ``x16_rate``
+     - hits offered at two per cycle; ``binmap_lookup_rate`` must stay at one per cycle
+   * - ``x16_small_writes``
+     - one-half writes over 200 regions at two per cycle with a cut every 16,384 cycles;
+       ``binmap_small_write_rate`` is the lookups per cycle from the first descriptor out
+       to the last, against 0.97
+
+In ``make test`` the x16 tests gave one lookup per cycle in ``x16_rate`` and 0.998 in
+``x16_small_writes``. In ``x16_soak300`` 1,319 cycles pushed two descriptors while 1,676
+lookups parked.
 
 The proof harness in ``formal/binmap`` builds the core at two guests, eight bins, two
 sub-tables of four rows and a two-entry stash, with any descriptor of either guest and any

@@ -33,9 +33,10 @@ halves meet only at ``nk_trk_if``, which control uses through its ``ctl`` modpor
 Ports
 -----
 
-``nk_tracker`` has the port list fixed by the top level and one parameter, ``GUESTS`` (1 to
-8, default 8). Vectors are ``MAX_GUESTS`` wide, and the bits of guests at or above
-``GUESTS`` read 0.
+``nk_tracker`` has the port list fixed by the top level and two parameters, ``GUESTS`` (1 to
+8, default 8) and ``LANES`` (1, or 2 in the x16 build). Vectors are ``MAX_GUESTS`` wide, and
+the bits of guests at or above ``GUESTS`` read 0. ``desc`` and ``csr`` are instances with the
+same ``LANES``, and ``lp`` always has one lane.
 
 .. list-table::
    :header-rows: 1
@@ -46,7 +47,8 @@ Ports
      - Meaning
    * - ``desc``
      - in
-     - descriptors, pending-count events and ``pipe_busy`` from the chassis ingress pipeline
+     - descriptors and pending-count events, one of each per lane, and ``pipe_busy`` per
+       beat, from the chassis ingress pipeline
    * - ``epoch_parity``
      - out
      - current parity of every guest, flop outputs, sampled by C RX framing in cycle 1
@@ -58,7 +60,8 @@ Ports
      - from the core, a descriptor left the queue
    * - ``csr``
      - in/out
-     - register channel of both sides
+     - register channels, one per side and lane (host low, host high, chassis low, chassis
+       high)
    * - ``cfg_h``
      - in
      - host bus/device/function and max payload size (other fields unused)
@@ -99,8 +102,8 @@ same ``draining`` flop, so the two always agree. The master enable (TRK_CTRL bit
 the core only, with its 1.0 timing.
 
 For each guest and parity we count pending tracked writes: up on ``desc.pend_inc``, down on
-``desc.pend_drop``, ``trk.bit_set`` and ``trk.discard``, each with its guest, up to three
-downs a cycle. A guest's drain is done when, all in one registered snapshot, the drain
+``desc.pend_drop``, ``trk.bit_set`` and ``trk.discard``, each with its guest. With two lanes
+a count can go up by two and down by four in one cycle. A guest's drain is done when, all in one registered snapshot, the drain
 reports ``old_clear`` and ``work_idle`` for it, the log writer holds none of its records
 (``rec_busy`` low), its old parity's pending count is zero and its ``desc.pipe_busy`` bit of
 the old parity is low. No condition looks at another guest, so a guest never waits for the
@@ -294,7 +297,8 @@ Registers
 
 The map and reset values are in the register reference. Points that it leaves open:
 
-* A read returns the state before the writes of its own cycle.
+* A read returns the state before the writes of its own cycle, except that a high-lane read
+  sees its side's low-lane write (see The x16 build).
 * CUT, TIMER_LOAD_HI, CMP and the counters act on a write with any byte strobe of their
   dword, CUT and the TRK_OVF clears only with byte 0.
 * A counter write clears it, and an event of the same cycle is counted after the clear.
@@ -305,6 +309,125 @@ The map and reset values are in the register reference. Points that it leaves op
   above ``GUESTS`` reads 0 and ignores writes. The shared registers are kept once and act
   only through bank 0.
 * GUEST_EN, GUEST_CUT and TIMER_GUESTS use byte 0 only.
+
+The x16 build
+-------------
+
+With ``LANES`` at 2 the chassis sends up to two TLPs per beat, and the tracker takes what
+they bring in one cycle: two descriptors, two pending increments and two pending drops, and
+up to four register accesses. Everything after the descriptor queue keeps one operation
+per cycle. The bin map does one lookup per cycle, the drain reads one bin per cycle and the
+log writer puts one half into LP per cycle, on a one-lane ``nk_qwr_if``. With ``LANES`` at 1
+every module is the release 1.1 logic.
+
+Descriptors and pending counts
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Lane 0 of ``desc`` is the older in ingress order. The core's descriptor queue takes both
+lanes in one cycle, lane 0 first, and holds ``LANES * DESC_FIFO_DEPTH`` entries (64), one
+per P header credit. ``desc_left`` still pulses at most once per cycle. A stream of
+one-half tracked writes at two per beat therefore fills the queue, which holds back P
+header credits, and settles at one write per cycle. The tracker core notes describe the
+queue.
+
+Each pending count adds the increments of both lanes and subtracts the drops of both lanes
+with ``bit_set`` and ``discard``, so two TLPs of one guest and parity in one beat count
+twice. The checker keeps a wide shadow of every count from the same events and fails when
+the two differ or the shadow goes negative.
+
+``pipe_busy`` stays one bit per guest and parity for the whole beat, and translation sets
+it for a posted write in either half. Both halves of a beat take their parity from the
+snapshot of the beat's decode cycle, so a cut still falls between two beats and nothing in
+the cut timing changes. The drain's last condition is that ``pipe_busy`` of the old parity
+is low once the first three cycles after the cut have passed. It still holds with two TLPs
+per beat, as long as translation keeps the bit set for every posted write of either half
+from its decode until its FP write, with no more than three cycles from the decode to the
+first cycle in which the bit is set. A TLP in the high half is then covered exactly like
+one in the low half. Its descriptor or pending drop may come after its FP write (a TLP of
+several halves), but its pending increment comes before, so the pending count covers the
+gap.
+
+Registers
+~~~~~~~~~
+
+The four channels are applied in the order host low, host high, chassis low, chassis high.
+A byte written by more than one channel takes the value of the last. The side effects
+follow one rule: the two lanes of one side act as if the high lane's access came one cycle
+after the low lane's, and between the two sides the release 1.1 rules stay. For example,
+two cuts of guest 1 from the host's lanes are one cut and an overrun, but a cut of guest 1
+from each side's low lane is one cut, as it was in 1.1.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 42 58
+
+   * - Accesses in one cycle
+     - Outcome
+   * - two cuts of a guest from the two lanes of one side (CUT, GUEST_CUT or an own-enable
+       clear in each)
+     - one cut, and the second is refused as an overrun, as a cut during the drain would
+       be one cycle later
+   * - cuts of a guest from both sides, or from a register and the timer
+     - one cut, as in 1.1
+   * - a cut in the low lane and a GUEST_EN write clearing the guest's bit in the high lane
+     - the cut is taken, the clear is refused as an overrun and the bit stays set
+   * - a GUEST_EN clear in the low lane and the bit set again in the high lane
+     - one cut, and the bit reads 1 afterwards
+   * - a GUEST_EN clear in the low lane and a cut of the guest in the high lane
+     - the clear cuts and the bit is cleared, the cut is refused as an overrun
+   * - GUEST_EN written by both sides
+     - the chassis's writes decide and the host's have no effect, as in 1.1. The chassis's
+       two lanes are taken in order
+   * - RING_BASE, CREC_ADDR or PIDX_ADDR written in the low lane and a cut of the guest in
+       the high lane of the same side
+     - the closing epoch takes the newly written address
+   * - a cut in the low lane and an address write in the high lane, or the two from
+       different sides
+     - the closing epoch keeps the address of before the cycle, as in 1.1
+   * - a cut and a write of another unit's register (a window commit)
+     - the cut is taken; the other write is not the tracker's
+   * - a write in the low lane and a read in the high lane of one side
+     - the read returns the register as the low lane's write leaves it
+   * - a write on one side and a read on the other, or a read in a low lane
+     - the read returns the value before the cycle's writes, as in 1.1
+
+The address a cut takes is the one a read in the cut's own channel would return. When
+several channels cut a guest, the first in channel order decides, and a timer cut takes
+the registers as they were before the cycle. A high-lane read sees the cuts, own-enable
+changes, clears and writes of its side's low lane (EPOCH, the draining and parity bits,
+TRK_OVF, GUEST_EN and the counters included), but not the hardware events of the cycle.
+
+``nk_trk_regs`` computes every register's next value from all channels, and for each side a
+second view from that side's low lane alone, which only the high-lane reads and the cut
+addresses use. A second cut of a guest from one side leaves the register block as
+``cut_again`` and joins ``nk_epoch``'s overrun one cycle later in ``nk_tracker``, so the
+overrun status and interrupt keep their 1.1 timing. The lane order adds two AND-OR levels
+on eight bits to the GUEST_EN path, and every other register picks its bytes with one
+priority select over the four channels.
+
+Targets
+~~~~~~~
+
+Two x16 targets depend on the tracker and are measured at the top level. The unit figures
+below say why the tracker should meet them, not that the top level does.
+
+The drain target is 1,500 cycles for 256 dirty bins with host data at 64 bytes per cycle,
+for one guest and for a cut of eight. The drain reads one bin per cycle, and the log writer
+emits one half of record data per cycle, which is all the LP queue takes per cycle. With
+host data at half of the x16 port, H TX still has about one half per cycle left for LP, so
+the log writer is not held back more than in the unit bench, whose LP is ready half of the
+cycles. ``make test`` gives 823 and 832 cycles for 256 dense bins (x16_dense256) and 876
+and 884 for eight guests (x16_guests_dense256), from the cut to the completion record at
+the LP port.
+
+The small tracked-write target is 0.97 writes per cycle, for 32-byte writes offered at two
+per beat over 200 regions. Each is a one-half write, so after the queue fills the rate is
+the bin map's lookup rate. 200 regions fit the 256 bins, so after the first allocations
+nothing parks, and a cut every 16,384 cycles costs a few free requests and clear bubbles.
+The core bench measures 0.998 lookups per cycle in this case (binmap/x16_small_writes). The
+top level must also keep the P header credit loop, from a descriptor leaving the queue to
+the next descriptor arriving, shorter than the 64 credits cover. That loop lies outside the
+tracker and is not measured here.
 
 Assumptions about the core
 --------------------------
@@ -402,8 +525,32 @@ tested by the bin map's unit bench and in the top-level tests.
      - RING_BASE (both halves), CREC_ADDR and PIDX_ADDR of guests 7 and 2 written while
        they drain 32 short records each, at every point of the drain listed below, and
        guest 2's written while only guest 7 drains
+   * - x16_basic, x16_guests_random, x16_guests_enable, x16_ring_base_in_drain,
+       x16_dense256, x16_guests_dense256
+     - the tests of those names in the x16 build, with TLPs of one to five halves starting
+       in either half of a beat
+   * - x16_pend, x16_pend_small_ring
+     - one-half writes of one guest at up to two per beat, a quarter of them bad, so that
+       both lanes raise and drop the same guest's and parity's count in one cycle, with
+       cuts at random and right after a drain ends; the bench fails unless it saw both
+       lanes' increments, drops and descriptors of one guest and parity in one cycle
+   * - x16_regs, x16_regs_2
+     - each row of the table in Registers of the x16 build but the timer cut, every state
+       checked against the model and through reads, with traffic on eight guests
+   * - x16_timer, x16_guests_timer
+     - the timer tests in the x16 build, with register cuts in the compare cycle
 
-All twenty-eight run with the stand-in core and the product's drain in ``make test``.
+The bench takes ``X16_EN`` and derives ``LANES``, and a test line that names the x16 build
+after its seed runs it with two lanes. All forty run with the stand-in core and the
+product's drain in ``make test``.
+
+In the x16 build the chassis model starts up to two TLPs per beat, one per half, and a TLP
+takes as many halves as it took beats in x8. Its pending increment goes out in the lane of
+its first half and its descriptor or drop in the lane of its last. The model decodes the
+four register channels with the rules of the x16 build on its own, in channel order: per
+side it runs the GUEST_EN sequence lane by lane, refuses a second cut of a guest from one
+side, and copies the low lane's address writes into a guest's closing epoch when only the
+high lane cuts it.
 
 ring_base_in_drain writes each address as one 64-bit write, so both halves change in one
 cycle, and every new set moves all three addresses (guest 7's ring base goes from

@@ -1904,6 +1904,23 @@ module tb #(
       fail("the model's closing epoch of guest 7 took a base written after its cut");
     wait_closed();
 
+    // an address write and a cut from different sides: the closing epoch keeps the old base
+    wait_closed();
+    base = model.guests[5].ring_base ^ 64'h0010_0000;
+    post_pair(SIDE_H, 0, bank(5, R_BASE_LO), base[31:0], SIDE_C, 1, bank(5, R_CUT), 1);
+    if (model.guests[5].open_epochs[model.guests[5].epoch - 1].ring_base == base)
+      fail("the model's closing epoch of guest 5 took a base written by the other side");
+
+    // GUEST_EN from both sides: the chassis's value decides, the host's clear does nothing
+    wait_closed();
+    prior = guest_overruns[1];
+    cuts = model.guests[1].cuts;
+    post_pair(SIDE_H, 0, R_GUEST_EN, 32'(enables & ~8'h02), SIDE_C, 1, R_GUEST_EN,
+              32'(enables));
+    if (model.guests[1].cuts != cuts || !enables[1])
+      fail("the model took the host's GUEST_EN clear beside a chassis GUEST_EN write");
+    check_guest(1, prior, "GUEST_EN from both sides");
+
     // a cut and a write outside the tracker, standing in for a window commit
     prior = guest_overruns[0];
     post_pair(SIDE_C, 0, R_CUT, 1, SIDE_C, 1, 32'(RB_XLAT_C) - 32'(RB_TRACKER) + 'h18,
