@@ -619,6 +619,12 @@ module nk_trk_regs
   logic [VIEWS-1:0][MAX_GUESTS-1:0][EPOCH_W-1:0] epoch_view;
   logic [VIEWS-1:0][MAX_GUESTS-1:0] ovf_view;
   logic [VIEWS-1:0][MAX_GUESTS-1:0] overrun_view;
+  // the epoch after a cut, added from the flops so that no adder follows the write decode
+  logic [MAX_GUESTS-1:0][EPOCH_W-1:0] epoch_next;
+
+  always_comb begin
+    for (int g = 0; g < MAX_GUESTS; g++) epoch_next[g] = epoch[g] + 1'b1;
+  end
 
   always_comb begin
     enable_view[0] = enable;
@@ -659,7 +665,7 @@ module nk_trk_regs
       draining_view[view] = (draining | cut_by[view]) & GUESTS_USED;
       parity_view[view] = parity ^ taken;
       for (int g = 0; g < MAX_GUESTS; g++) begin
-        epoch_view[view][g] = epoch[g] + EPOCH_W'(taken[g]);
+        epoch_view[view][g] = taken[g] ? epoch_next[g] : epoch[g];
       end
       ovf_view[view] = ovf_sticky & ~ovf_clear_by[view];
       overrun_view[view] = (overrun_sticky & ~overrun_clear_by[view]) | (cut_by[view] & draining);
