@@ -383,13 +383,22 @@ module nk_trk_regs
   // a cut from either lane of either side is one cut; a second from the same side is refused
   always_comb begin
     cut_write = '0;
-    cut_again = '0;
     for (int side = 0; side < NUM_SIDES; side++) begin
       for (int lane = 0; lane < LANES; lane++) begin
         cut_write = cut_write | attempt[side][lane];
       end
-      if (LANES > 1) cut_again = cut_again | (attempt[side][0] & attempt[side][LANES-1]);
     end
+  end
+
+  if (LANES > 1) begin : g_cut_again
+    always_comb begin
+      cut_again = '0;
+      for (int side = 0; side < NUM_SIDES; side++) begin
+        cut_again = cut_again | (attempt[side][0] & attempt[side][LANES-1]);
+      end
+    end
+  end else begin : g_cut_once
+    assign cut_again = '0;
   end
 
   always_ff @(posedge clk) begin
@@ -432,10 +441,6 @@ module nk_trk_regs
   logic [VIEWS-1:0][MAX_GUESTS-1:0][RING_IDX_W-1:0] ring_cons_after;
   logic [VIEWS-1:0][MAX_GUESTS-1:0][ADDR_W-1:0] crec_after;
   logic [VIEWS-1:0][MAX_GUESTS-1:0][ADDR_W-1:0] pidx_after;
-  logic [VIEWS-1:0][MAX_GUESTS-1:0] ovf_clear_by;
-  logic [VIEWS-1:0][MAX_GUESTS-1:0] overrun_clear_by;
-  logic [VIEWS-1:0][MAX_GUESTS-1:0][2:0] cnt_clear_by;
-  logic [VIEWS-1:0][MAX_GUESTS-1:0] cut_by;
 
   function automatic chan_mask_t view_mask(input int unsigned view);
     return (view == 0) ? ALL_CHANNELS : low_lane(view - 1);
@@ -489,13 +494,6 @@ module nk_trk_regs
             pidx_after[view][g][63:32] = pick_hi(pidx_q[g][63:32], g, Q_PIDX, mask);
           end
 
-          ovf_clear_by[view][g] = one_hi(g, Q_STALL_OVF, 0, mask);
-          overrun_clear_by[view][g] = one_hi(g, Q_STALL_OVF, 1, mask);
-          cnt_clear_by[view][g] = {
-            any_hi(g, Q_CNT_POOL_DISCARD, mask),
-            any_hi(g, Q_CNT_RECORDS_EPOCHS, mask),
-            any_lo(g, Q_CNT_RECORDS_EPOCHS, mask)
-          };
         end
       end
 
@@ -584,9 +582,6 @@ module nk_trk_regs
         assign ring_cons_after[view][g] = '0;
         assign crec_after[view][g] = '0;
         assign pidx_after[view][g] = '0;
-        assign ovf_clear_by[view][g] = 1'b0;
-        assign overrun_clear_by[view][g] = 1'b0;
-        assign cnt_clear_by[view][g] = '0;
       end
       assign ring_base[g] = '0;
       assign ring_size[g] = RING_SIZE_RESET;
@@ -619,14 +614,24 @@ module nk_trk_regs
   logic [VIEWS-1:0][MAX_GUESTS-1:0][EPOCH_W-1:0] epoch_view;
   logic [VIEWS-1:0][MAX_GUESTS-1:0] ovf_view;
   logic [VIEWS-1:0][MAX_GUESTS-1:0] overrun_view;
-  // the epoch after a cut, added from the flops so that no adder follows the write decode
-  logic [MAX_GUESTS-1:0][EPOCH_W-1:0] epoch_next;
+  logic [VIEWS-1:0][MAX_GUESTS-1:0][ADDR_W-1:4] ring_base_view;
+  logic [VIEWS-1:0][MAX_GUESTS-1:0][RING_SIZE_W-1:0] ring_size_view;
+  logic [VIEWS-1:0][MAX_GUESTS-1:0][RING_IDX_W-1:0] ring_cons_view;
+  logic [VIEWS-1:0][MAX_GUESTS-1:0][ADDR_W-1:0] crec_view;
+  logic [VIEWS-1:0][MAX_GUESTS-1:0][ADDR_W-1:0] pidx_view;
+  logic [VIEWS-1:0][MAX_GUESTS-1:0][31:0] records_view;
+  logic [VIEWS-1:0][MAX_GUESTS-1:0][31:0] epochs_view;
+  logic [VIEWS-1:0][MAX_GUESTS-1:0][31:0] discards_view;
 
   always_comb begin
-    for (int g = 0; g < MAX_GUESTS; g++) epoch_next[g] = epoch[g] + 1'b1;
-  end
-
-  always_comb begin
+    ring_base_view[0] = ring_base;
+    ring_size_view[0] = ring_size;
+    ring_cons_view[0] = ring_cons;
+    crec_view[0] = crec_q;
+    pidx_view[0] = pidx_q;
+    records_view[0] = records_cnt;
+    epochs_view[0] = epochs_cnt;
+    discards_view[0] = discard_cnt;
     enable_view[0] = enable;
     stall_limit_view[0] = stall_limit;
     load_view[0] = load_q;
@@ -641,56 +646,96 @@ module nk_trk_regs
     epoch_view[0] = epoch;
     ovf_view[0] = ovf_sticky;
     overrun_view[0] = overrun_sticky;
-    for (int view = 1; view < VIEWS; view++) begin
-      chan_mask_t mask;
-      logic [MAX_GUESTS-1:0] taken;
-      mask = view_mask(view);
-      enable_view[view] = pick_bit(enable, 0, Q_CTRL_STATUS, 0, mask);
-      stall_limit_view[view] = pick_lo(stall_limit, 0, Q_STALL_OVF, mask);
-      load_view[view] = {
-        pick_hi(load_q[63:32], 0, Q_TIMER_LOAD, mask), pick_lo(load_q[31:0], 0, Q_TIMER_LOAD, mask)
-      };
-      cmp_view[view] = {
-        pick_hi(cmp_reg[63:32], 0, Q_CMP, mask), pick_lo(cmp_reg[31:0], 0, Q_CMP, mask)
-      };
-      period_view[view] = pick_hi(period, 0, Q_TCTRL_PERIOD, mask);
-      cmp_enable_view[view] = pick_bit(cmp_enable, 0, Q_TCTRL_PERIOD, 0, mask);
-      poolfull_view[view] = any_lo(0, Q_CNT_POOL_DISCARD, mask) ? 32'd0 : poolfull_cnt;
-      timer_guests_view[view] = pick_guests_lo(timer_guests, G_TIMER_OVF, mask);
-
-      // the low lane's cut, taken unless the guest drains
-      guest_enable_view[view] = en_seq[view-1][1];
-      cut_by[view] = lane_cut[view-1][0] | en_clear[view-1][0];
-      taken = cut_by[view] & ~draining;
-      draining_view[view] = (draining | cut_by[view]) & GUESTS_USED;
-      parity_view[view] = parity ^ taken;
-      for (int g = 0; g < MAX_GUESTS; g++) begin
-        epoch_view[view][g] = taken[g] ? epoch_next[g] : epoch[g];
-      end
-      ovf_view[view] = ovf_sticky & ~ovf_clear_by[view];
-      overrun_view[view] = (overrun_sticky & ~overrun_clear_by[view]) | (cut_by[view] & draining);
-    end
-    cut_by[0] = '0;
   end
 
-  // log addresses for a cut: those of the first cutting channel's read
-  always_comb begin
-    cut_ring_base = ring_base;
-    cut_crec_addr = crec_addr;
-    cut_pidx_addr = pidx_addr;
-    for (int g = 0; g < MAX_GUESTS; g++) begin
-      for (int side = NUM_SIDES - 1; side >= 0; side--) begin
-        if (LANES > 1 && attempt[side][0][g]) begin
-          cut_ring_base[g] = ring_base[g];
-          cut_crec_addr[g] = crec_addr[g];
-          cut_pidx_addr[g] = pidx_addr[g];
-        end else if (LANES > 1 && attempt[side][LANES-1][g]) begin
-          cut_ring_base[g] = ring_base_after[side+1][g];
-          cut_crec_addr[g] = {crec_after[side+1][g][ADDR_W-1:5], 3'd0};
-          cut_pidx_addr[g] = pidx_after[side+1][g][ADDR_W-1:2];
+  if (LANES > 1) begin : g_views
+    // the epoch after a cut, added from the flops so that no adder follows the write decode
+    logic [MAX_GUESTS-1:0][EPOCH_W-1:0] epoch_next;
+
+    always_comb begin
+      for (int g = 0; g < MAX_GUESTS; g++) epoch_next[g] = epoch[g] + 1'b1;
+    end
+
+    for (genvar view = 1; view < VIEWS; view++) begin : g_view
+      localparam chan_mask_t MASK = view_mask(view);
+
+      logic [MAX_GUESTS-1:0] cut_by;
+      logic [MAX_GUESTS-1:0] taken;
+      logic [MAX_GUESTS-1:0] ovf_clear;
+      logic [MAX_GUESTS-1:0] overrun_clear;
+      logic [MAX_GUESTS-1:0][2:0] cnt_clear;
+
+      always_comb begin
+        enable_view[view] = pick_bit(enable, 0, Q_CTRL_STATUS, 0, MASK);
+        stall_limit_view[view] = pick_lo(stall_limit, 0, Q_STALL_OVF, MASK);
+        load_view[view] = {
+          pick_hi(load_q[63:32], 0, Q_TIMER_LOAD, MASK), pick_lo(load_q[31:0], 0, Q_TIMER_LOAD, MASK)
+        };
+        cmp_view[view] = {
+          pick_hi(cmp_reg[63:32], 0, Q_CMP, MASK), pick_lo(cmp_reg[31:0], 0, Q_CMP, MASK)
+        };
+        period_view[view] = pick_hi(period, 0, Q_TCTRL_PERIOD, MASK);
+        cmp_enable_view[view] = pick_bit(cmp_enable, 0, Q_TCTRL_PERIOD, 0, MASK);
+        poolfull_view[view] = any_lo(0, Q_CNT_POOL_DISCARD, MASK) ? 32'd0 : poolfull_cnt;
+        timer_guests_view[view] = pick_guests_lo(timer_guests, G_TIMER_OVF, MASK);
+
+        // the low lane's cut, taken unless the guest drains
+        guest_enable_view[view] = en_seq[view-1][1];
+        cut_by = lane_cut[view-1][0] | en_clear[view-1][0];
+        taken = cut_by & ~draining;
+        draining_view[view] = (draining | cut_by) & GUESTS_USED;
+        parity_view[view] = parity ^ taken;
+        for (int g = 0; g < MAX_GUESTS; g++) begin
+          epoch_view[view][g] = taken[g] ? epoch_next[g] : epoch[g];
+        end
+        for (int g = 0; g < MAX_GUESTS; g++) begin
+          ovf_clear[g] = one_hi(g, Q_STALL_OVF, 0, MASK);
+          overrun_clear[g] = one_hi(g, Q_STALL_OVF, 1, MASK);
+          cnt_clear[g] = {
+            any_hi(g, Q_CNT_POOL_DISCARD, MASK),
+            any_hi(g, Q_CNT_RECORDS_EPOCHS, MASK),
+            any_lo(g, Q_CNT_RECORDS_EPOCHS, MASK)
+          };
+        end
+        ovf_view[view] = ovf_sticky & ~ovf_clear;
+        overrun_view[view] = (overrun_sticky & ~overrun_clear) | (cut_by & draining);
+
+        ring_base_view[view] = ring_base_after[view];
+        ring_size_view[view] = ring_size_after[view];
+        ring_cons_view[view] = ring_cons_after[view];
+        crec_view[view] = crec_after[view];
+        pidx_view[view] = pidx_after[view];
+        for (int g = 0; g < MAX_GUESTS; g++) begin
+          records_view[view][g] = cnt_clear[g][0] ? 32'd0 : records_cnt[g];
+          epochs_view[view][g] = cnt_clear[g][1] ? 32'd0 : epochs_cnt[g];
+          discards_view[view][g] = cnt_clear[g][2] ? 32'd0 : discard_cnt[g];
         end
       end
     end
+
+    // log addresses for a cut: those of the first cutting channel's read
+    always_comb begin
+      cut_ring_base = ring_base;
+      cut_crec_addr = crec_addr;
+      cut_pidx_addr = pidx_addr;
+      for (int g = 0; g < MAX_GUESTS; g++) begin
+        for (int side = NUM_SIDES - 1; side >= 0; side--) begin
+          if (attempt[side][0][g]) begin
+            cut_ring_base[g] = ring_base[g];
+            cut_crec_addr[g] = crec_addr[g];
+            cut_pidx_addr[g] = pidx_addr[g];
+          end else if (attempt[side][LANES-1][g]) begin
+            cut_ring_base[g] = ring_base_after[side+1][g];
+            cut_crec_addr[g] = {crec_after[side+1][g][ADDR_W-1:5], 3'd0};
+            cut_pidx_addr[g] = pidx_after[side+1][g][ADDR_W-1:2];
+          end
+        end
+      end
+    end
+  end else begin : g_one_view
+    assign cut_ring_base = ring_base;
+    assign cut_crec_addr = crec_addr;
+    assign cut_pidx_addr = pidx_addr;
   end
 
   // reads; view 0 is the state now, and a high lane reads its side's view
@@ -698,42 +743,15 @@ module nk_trk_regs
                                             input int unsigned view);
     logic shared;
     logic [31:0] status;
-    logic [ADDR_W-1:4] base;
-    logic [RING_SIZE_W-1:0] size;
-    logic [RING_IDX_W-1:0] cons;
-    logic [ADDR_W-1:0] crec;
-    logic [ADDR_W-1:0] pidx;
-    logic [31:0] records;
-    logic [31:0] epochs;
-    logic [31:0] discards;
     shared = (g == '0);
-    if (view == 0) begin
-      base = ring_base[g];
-      size = ring_size[g];
-      cons = ring_cons[g];
-      crec = crec_q[g];
-      pidx = pidx_q[g];
-      records = records_cnt[g];
-      epochs = epochs_cnt[g];
-      discards = discard_cnt[g];
-    end else begin
-      base = ring_base_after[view][g];
-      size = ring_size_after[view][g];
-      cons = ring_cons_after[view][g];
-      crec = crec_after[view][g];
-      pidx = pidx_after[view][g];
-      records = cnt_clear_by[view][g][0] ? 32'd0 : records_cnt[g];
-      epochs = cnt_clear_by[view][g][1] ? 32'd0 : epochs_cnt[g];
-      discards = cnt_clear_by[view][g][2] ? 32'd0 : discard_cnt[g];
-    end
     status = {28'd0, pool_full, parity_view[view][g], draining_view[view][g], init_done};
     case (qw)
       Q_CTRL_STATUS: return {status, 31'd0, shared && enable_view[view]};
-      Q_RING_BASE: return {base, 4'd0};
-      Q_SIZE_CONS: return {32'(cons), 32'(size)};
+      Q_RING_BASE: return {ring_base_view[view][g], 4'd0};
+      Q_SIZE_CONS: return {32'(ring_cons_view[view][g]), 32'(ring_size_view[view][g])};
       Q_PROD: return {32'd0, 32'(ring_prod[g])};
-      Q_CREC: return crec;
-      Q_PIDX: return pidx;
+      Q_CREC: return crec_view[view][g];
+      Q_PIDX: return pidx_view[view][g];
       Q_CUT_EPOCH: return {epoch_view[view][g], 32'd0};
       Q_TIMER: return shared ? timer : '0;
       Q_TIMER_LOAD: return shared ? load_view[view] : '0;
@@ -748,8 +766,8 @@ module nk_trk_regs
           shared ? stall_limit_view[view] : 32'd0
         };
       end
-      Q_CNT_RECORDS_EPOCHS: return {epochs, records};
-      Q_CNT_POOL_DISCARD: return {discards, shared ? poolfull_view[view] : 32'd0};
+      Q_CNT_RECORDS_EPOCHS: return {epochs_view[view][g], records_view[view][g]};
+      Q_CNT_POOL_DISCARD: return {discards_view[view][g], shared ? poolfull_view[view] : 32'd0};
       default: return '0;
     endcase
   endfunction
