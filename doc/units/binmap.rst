@@ -635,10 +635,10 @@ These tests run in that build:
    * - ``x16_small_soak``, ``x16_small_random_init``
      - the small build with 16 FIFO entries, also from a random start state
    * - ``x16_rate``
-     - hits offered at two per cycle; ``binmap_lookup_rate`` must stay at one per cycle
+     - hits offered at two per cycle, with ``binmap_lookup_rate`` held at one per cycle
    * - ``x16_small_writes``
-     - one-half writes over 200 regions at two per cycle with a cut every 16,384 cycles;
-       ``binmap_small_write_rate`` is the lookups per cycle from the first descriptor out
+     - one-half writes over 200 regions at two per cycle with a cut every 16,384 cycles.
+       ``binmap_small_write_rate`` gives the lookups per cycle from the first descriptor out
        to the last, against 0.97
 
 In ``make test`` the x16 tests gave one lookup per cycle in ``x16_rate`` and 0.998 in

@@ -385,7 +385,7 @@ from each side's low lane is one cut, as it was in 1.1.
        different sides
      - the closing epoch keeps the address of before the cycle, as in 1.1
    * - a cut and a write of another unit's register (a window commit)
-     - the cut is taken; the other write is not the tracker's
+     - the cut is taken, and the other write is not the tracker's
    * - a write in the low lane and a read in the high lane of one side
      - the read returns the register as the low lane's write leaves it
    * - a write on one side and a read on the other, or a read in a low lane
@@ -532,7 +532,7 @@ tested by the bin map's unit bench and in the top-level tests.
    * - x16_pend, x16_pend_small_ring
      - one-half writes of one guest at up to two per beat, a quarter of them bad, so that
        both lanes raise and drop the same guest's and parity's count in one cycle, with
-       cuts at random and right after a drain ends; the bench fails unless it saw both
+       cuts at random and right after a drain ends. The bench fails unless it saw both
        lanes' increments, drops and descriptors of one guest and parity in one cycle
    * - x16_regs, x16_regs_2
      - each row of the table in Registers of the x16 build but the timer cut, every state
