@@ -84,7 +84,8 @@ nothing but the timer value. The parity is bit 0 of the epoch number, so it is a
 both reset to 0. A cut request of guest ``g`` comes from a write of bit 0 of its bank's CUT,
 from bit ``g`` of a GUEST_CUT write, from a clear of its own enable, or from the timer
 compare while TIMER_GUESTS bit ``g`` is set. All requests of one cycle make one cut of each
-guest named. When guest ``g`` is not draining its cut is taken at the end of that cycle:
+guest named, except that in the x16 build a second request from the other lane of the same
+side is refused (see The x16 build). When guest ``g`` is not draining its cut is taken at the end of that cycle:
 its epoch number goes up, its old parity and closing epoch number are latched, and its cut
 time is the timer value of the firing cycle. A TLP decoded in the firing cycle still sees
 the old parity. For example, a GUEST_CUT write of 0x05 while guest 2 drains cuts guest 0 and
