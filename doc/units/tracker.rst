@@ -319,7 +319,10 @@ they bring in one cycle: two descriptors, two pending increments and two pending
 up to four register accesses. Everything after the descriptor queue keeps one operation
 per cycle. The bin map does one lookup per cycle, the drain reads one bin per cycle and the
 log writer puts one half into LP per cycle, on a one-lane ``nk_qwr_if``. With ``LANES`` at 1
-every module is the release 1.1 logic.
+every module is the release 1.1 logic. ``make equiv EQUIV_TOP=nk_tracker`` with
+``EQUIV_NETLIST`` set to a synthesis of ``nk_tracker`` from before the x16 changes (same
+synthesis script) proved the one-lane tracker equal to that netlist, 119,027 cells in 103
+seconds.
 
 Descriptors and pending counts
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
