@@ -634,6 +634,9 @@ These tests run in that build:
        some cycle took every credit, so the FIFO fills with parks and replays
    * - ``x16_small_soak``, ``x16_small_random_init``
      - the small build with 16 FIFO entries, also from a random start state
+   * - ``x16_init_reset``
+     - reset in mid-traffic with two lanes, and a descriptor in the first cycle after
+       reset
    * - ``x16_rate``
      - hits offered at two per cycle, with ``binmap_lookup_rate`` held at one per cycle
    * - ``x16_small_writes``

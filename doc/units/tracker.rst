@@ -543,9 +543,12 @@ tested by the bin map's unit bench and in the top-level tests.
        checked against the model and through reads, with traffic on eight guests
    * - x16_timer, x16_guests_timer
      - the timer tests in the x16 build, with register cuts in the compare cycle
+   * - x16_guests_random_init
+     - guests_random in the x16 build from a random initial state of every flop in
+       ``nk_tracker``
 
 The bench takes ``X16_EN`` and derives ``LANES``, and a test line that names the x16 build
-after its seed runs it with two lanes. All forty run with the stand-in core and the
+after its seed runs it with two lanes. All forty-one run with the stand-in core and the
 product's drain in ``make test``.
 
 In the x16 build the chassis model starts up to two TLPs per beat, one per half, and a TLP
