@@ -255,18 +255,6 @@ module nk_trk_regs
     return hit;
   endfunction
 
-  // a write of 1 to bit_idx of the high dword of register q of bank g, a W1C
-  function automatic logic one_hi(input int unsigned g, input logic [QW_W-1:0] q,
-                                  input int unsigned bit_idx,
-                                  input chan_mask_t mask = ALL_CHANNELS);
-    logic hit;
-    hit = 1'b0;
-    for (int chan = 0; chan < CHANNELS; chan++) begin
-      if (mask[chan] && strb_hi[chan][g][q][bit_idx/8] && data_hi[chan][bit_idx]) hit = 1'b1;
-    end
-    return hit;
-  endfunction
-
   // the low lane of a side, whose write a high-lane read of that side sees
   function automatic chan_mask_t low_lane(input int unsigned side);
     return chan_mask_t'(1) << (side * LANES);
@@ -689,8 +677,14 @@ module nk_trk_regs
           epoch_view[view][g] = taken[g] ? epoch_next[g] : epoch[g];
         end
         for (int g = 0; g < MAX_GUESTS; g++) begin
-          ovf_clear[g] = one_hi(g, Q_STALL_OVF, 0, MASK);
-          overrun_clear[g] = one_hi(g, Q_STALL_OVF, 1, MASK);
+          ovf_clear[g] = 1'b0;
+          overrun_clear[g] = 1'b0;
+          for (int chan = 0; chan < CHANNELS; chan++) begin
+            if (MASK[chan] && strb_hi[chan][g][Q_STALL_OVF][0]) begin
+              ovf_clear[g] = ovf_clear[g] | data_hi[chan][0];
+              overrun_clear[g] = overrun_clear[g] | data_hi[chan][1];
+            end
+          end
           cnt_clear[g] = {
             any_hi(g, Q_CNT_POOL_DISCARD, MASK),
             any_hi(g, Q_CNT_RECORDS_EPOCHS, MASK),
