@@ -60,7 +60,7 @@ module nk_desc_fifo #(
     logic [PTR_W-1:0] wr_ptr_inc;
     logic [PTR_W-1:0] lane1_slot;
 
-    assign accept[1] = push[1] && (count + CNT_W'(push[0]) < CNT_W'(DEPTH));
+    assign accept[1] = push[1] && (push[0] ? count < CNT_W'(DEPTH - 1) : !full);
     assign count_inc = count + 1'b1;
     assign count_inc2 = count + CNT_W'(2);
     assign count_dec = count - 1'b1;
