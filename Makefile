@@ -28,11 +28,20 @@ notrk_CHECKERS = rtl/nk_ntb_chk.f formal/sim/formal_chk.f
 noseg_LIST = rtl/nk_ntb.f
 noseg_PARAMS = SEGMENT_EN=0
 noseg_CHECKERS = $(default_CHECKERS)
+x16_LIST = rtl/nk_ntb.f
+x16_PARAMS = X16_EN=1
+x16_CHECKERS = $(default_CHECKERS)
+x16_notrk_LIST = rtl/nk_ntb_notrk.f
+x16_notrk_PARAMS = X16_EN=1 TRACKER_EN=0
+x16_notrk_CHECKERS = $(notrk_CHECKERS)
+
+# builds the tests may name; lint and elab keep to BUILDS
+TEST_BUILDS = $(BUILDS) x16 x16_notrk
 
 RUN_TESTS = python3 dv/run_tests.py --jobs $(JOBS) --timeout $(TEST_TIMEOUT) \
   --check '$(SIM_CHECK)' --run '$(SIM_RUN)' --param '$(SIM_PARAM)' \
   --random-state '$(SIM_RANDOM_STATE)' \
-  $(foreach build,$(BUILDS),--build $(build) '$($(build)_LIST) $($(build)_CHECKERS)' '$($(build)_PARAMS)')
+  $(foreach build,$(TEST_BUILDS),--build $(build) '$($(build)_LIST) $($(build)_CHECKERS)' '$($(build)_PARAMS)')
 
 include formal/formal.mk
 include cov/coverage.mk

@@ -1,5 +1,9 @@
 // Pin-level rules of one port that hold in every test
-module nk_port_checker (
+module nk_port_checker
+  import nk_pkg::*;
+#(
+    parameter int unsigned LANES = 1
+) (
     nk_sys_if  sys,
     nk_port_if port
 );
@@ -9,25 +13,27 @@ module nk_port_checker (
 
   // reset: TX idle and no RX credits once reset has been seen for a cycle
   a_tx_idle_in_reset :
-  assert property (@(posedge sys.clk) (was_reset && !sys.rst_n) |-> !port.tx_valid);
+  assert property (@(posedge sys.clk) (was_reset && !sys.rst_n) |-> port.tx_valid[LANES-1:0] == '0);
   a_no_credit_in_reset :
   assert property (@(posedge sys.clk) (was_reset && !sys.rst_n) |->
       (port.rx_cr_p_hdr == 0 && port.rx_cr_p_data == 0 && port.rx_cr_np_hdr == 0 &&
        port.rx_cr_np_data == 0 && port.rx_cr_cpl_hdr == 0 && port.rx_cr_cpl_data == 0));
 
-  // TX stream
-  a_tx_known :
-  assert property (@(posedge sys.clk) sys.rst_n |-> !$isunknown(port.tx_valid));
-  a_tx_flags_known :
-  assert property (@(posedge sys.clk) (sys.rst_n && port.tx_valid) |-> !$isunknown(
-      {port.tx_sop, port.tx_eop, port.tx_nullify}
-  ));
-  a_nullify_at_eop :
-  assert property (@(posedge sys.clk) (sys.rst_n && port.tx_valid && port.tx_nullify) |->
-      port.tx_eop);
-  a_dw_count :
-  assert property (@(posedge sys.clk) (sys.rst_n && port.tx_valid && port.tx_eop) |->
-      (port.tx_dw_count >= 1 && port.tx_dw_count <= 16));
+  // TX stream, half by half
+  for (genvar half = 0; half < LANES; half++) begin : g_half
+    a_tx_known :
+    assert property (@(posedge sys.clk) sys.rst_n |-> !$isunknown(port.tx_valid[half]));
+    a_tx_flags_known :
+    assert property (@(posedge sys.clk) (sys.rst_n && port.tx_valid[half]) |-> !$isunknown(
+        {port.tx_sop[half], port.tx_eop[half], port.tx_nullify[half]}
+    ));
+    a_nullify_at_eop :
+    assert property (@(posedge sys.clk) (sys.rst_n && port.tx_valid[half] && port.tx_nullify[half])
+        |-> port.tx_eop[half]);
+    a_dw_count :
+    assert property (@(posedge sys.clk) (sys.rst_n && port.tx_valid[half] && port.tx_eop[half]) |->
+        (port.tx_dw_count[DW_CNT_W*half+:DW_CNT_W] >= 1 && port.tx_dw_count[DW_CNT_W*half+:DW_CNT_W] <= 16));
+  end
 
   // error pulses and credit returns are never unknown out of reset
   a_err_known :

@@ -1,20 +1,25 @@
 // Pins of one PCIe controller port of the bridge
+
+// The testbench builds it with both halves in every build, so that one virtual interface
+// type serves both. The bridge of the default build sees lane 0 alone.
 interface nk_port_if
   import nk_pkg::*;
-(
+#(
+    parameter int unsigned LANES = MAX_LANES
+) (
     input logic clk
 );
 
   logic link_up;
 
   // RX stream and credit return
-  logic rx_valid;
-  logic rx_sop;
-  logic rx_eop;
-  logic [DATA_W-1:0] rx_data;
-  logic [DW_CNT_W-1:0] rx_dw_count;
-  logic rx_prefix_valid;
-  logic [PFX_W-1:0] rx_prefix;
+  logic [LANES-1:0] rx_valid;
+  logic [LANES-1:0] rx_sop;
+  logic [LANES-1:0] rx_eop;
+  logic [LANES*DATA_W-1:0] rx_data;
+  logic [LANES*DW_CNT_W-1:0] rx_dw_count;
+  logic [LANES-1:0] rx_prefix_valid;
+  logic [LANES*PFX_W-1:0] rx_prefix;
   logic [CR_HDR_W-1:0] rx_cr_p_hdr;
   logic [CR_DATA_W-1:0] rx_cr_p_data;
   logic [CR_HDR_W-1:0] rx_cr_np_hdr;
@@ -23,14 +28,14 @@ interface nk_port_if
   logic [CR_DATA_W-1:0] rx_cr_cpl_data;
 
   // TX stream and credits
-  logic tx_valid;
-  logic tx_sop;
-  logic tx_eop;
-  logic [DATA_W-1:0] tx_data;
-  logic [DW_CNT_W-1:0] tx_dw_count;
-  logic tx_nullify;
-  logic tx_prefix_valid;
-  logic [PFX_W-1:0] tx_prefix;
+  logic [LANES-1:0] tx_valid;
+  logic [LANES-1:0] tx_sop;
+  logic [LANES-1:0] tx_eop;
+  logic [LANES*DATA_W-1:0] tx_data;
+  logic [LANES*DW_CNT_W-1:0] tx_dw_count;
+  logic [LANES-1:0] tx_nullify;
+  logic [LANES-1:0] tx_prefix_valid;
+  logic [LANES*PFX_W-1:0] tx_prefix;
   logic [CR_HDR_W-1:0] tx_cr_p_hdr;
   logic [CR_DATA_W-1:0] tx_cr_p_data;
   logic tx_cr_p_hdr_inf;

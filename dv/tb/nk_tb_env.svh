@@ -21,6 +21,8 @@ class nk_env;
   virtual nk_port_if port[2];
   bit tracker_en;
   bit segment_en;
+  // halves per beat: 2 in the x16 build
+  int unsigned lanes;
 
   nk_rx_driver driver[2];
   nk_tx_monitor monitor[2];
@@ -43,17 +45,21 @@ class nk_env;
   int unsigned pulses_seen[2][4];
 
   function new(virtual nk_sys_if sys, virtual nk_port_if h_port, virtual nk_port_if c_port,
-               bit tracker_en, bit segment_en = 1);
+               bit tracker_en, bit segment_en = 1, int unsigned lanes = 1);
     this.sys = sys;
     port[SIDE_H] = h_port;
     port[SIDE_C] = c_port;
     this.tracker_en = tracker_en;
     this.segment_en = segment_en;
+    this.lanes = lanes;
+    nk_build::lanes = lanes;
     mem[SIDE_H] = new("host memory", 8'h5A);
     mem[SIDE_C] = new("chassis memory", 8'hC3);
     for (int side = 0; side < 2; side++) begin
       driver[side]  = new({side_name(side_e'(side)), " RX"}, side_e'(side), port[side], sys);
       monitor[side] = new({side_name(side_e'(side)), " TX"}, side_e'(side), port[side], sys);
+      monitor[side].lanes = lanes;
+      if (lanes > 1) driver[side].set_lanes(lanes);
     end
     completer[SIDE_H] = new("host completer", SIDE_H, mem[SIDE_H], driver[SIDE_H], H_COMPLETER);
     completer[SIDE_C] = new("chassis completer", SIDE_C, mem[SIDE_C], driver[SIDE_C], C_COMPLETER);

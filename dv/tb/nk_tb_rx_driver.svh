@@ -32,6 +32,18 @@ class nk_rx_driver;
   bit link_state;
   nk_tlp abort_tlp;
   int unsigned abort_beat;
+  // x16 build: the link falls in the beat that would carry this half of abort_tlp, when
+  // not negative, so that half and the rest of the TLP are never sent
+  int abort_half = -1;
+
+  // x16 build: halves per beat, the chance of an idle half between two TLPs, and the
+  // groups of TLPs that must enter in chosen halves of one beat
+  int unsigned lanes = 1;
+  int unsigned idle_half_pct;
+  nk_tlp groups[$][$];
+  int unsigned group_seq[$];
+  int unsigned half_index;
+  int unsigned halves_sent;
 
   // TLPs whose first beat has been driven, taken by the environment every cycle
   nk_tlp arrivals[$];
@@ -47,20 +59,27 @@ class nk_rx_driver;
     this.sys  = sys;
   endfunction
 
+  // the bridge advertises the package's credits once per half
   static function int unsigned full_hdr(nk_cr_type_e kind);
     case (kind)
-      CR_P: return RX_P_HDR_CREDITS;
-      CR_NP: return RX_NP_HDR_CREDITS;
-      default: return RX_CPL_HDR_CREDITS;
+      CR_P: return nk_build::lanes * RX_P_HDR_CREDITS;
+      CR_NP: return nk_build::lanes * RX_NP_HDR_CREDITS;
+      default: return nk_build::lanes * RX_CPL_HDR_CREDITS;
     endcase
   endfunction
 
   static function int unsigned full_data(nk_cr_type_e kind);
     case (kind)
-      CR_P: return RX_P_DATA_CREDITS;
-      CR_NP: return RX_NP_DATA_CREDITS;
-      default: return RX_CPL_DATA_CREDITS;
+      CR_P: return nk_build::lanes * RX_P_DATA_CREDITS;
+      CR_NP: return nk_build::lanes * RX_NP_DATA_CREDITS;
+      default: return nk_build::lanes * RX_CPL_DATA_CREDITS;
     endcase
+  endfunction
+
+  // x16 build only: the driver draws a small chance of idle halves for the seed
+  function void set_lanes(int unsigned value);
+    lanes = value;
+    if (lanes > 1) idle_half_pct = $urandom_range(0, 12);
   endfunction
 
   function void send(nk_tlp tlp);
@@ -69,8 +88,42 @@ class nk_rx_driver;
     queues[tlp.cr_type()].push_back(tlp);
   endfunction
 
+  // A group enters in one beat, each TLP in the half its start_half names, or right behind
+  // the TLP before it. It waits for every TLP sent before it, and holds back every TLP sent
+  // after it, so that it takes credits for all of its TLPs at once.
+  function void send_group(nk_tlp tlps[$]);
+    if (lanes == 1)
+      nk_report::error(name, "a group of TLPs in one beat needs the x16 build");
+    foreach (tlps[i]) begin
+      tlps[i].rx_side = side;
+      tlps[i].seq = submitted;
+    end
+    group_seq.push_back(submitted++);
+    groups.push_back(tlps);
+  endfunction
+
+  // one TLP in each half of one beat; either may be null
+  function void send_beat(nk_tlp low, nk_tlp high);
+    nk_tlp tlps[$];
+    if (low != null) begin
+      low.start_half = 0;
+      if (high != null && low.halves() > 1)
+        nk_report::error(name, $sformatf("%s fills more than the low half: %s", "send_beat",
+                                         low.sprint()));
+      tlps.push_back(low);
+    end
+    if (high != null) begin
+      high.start_half = 1;
+      tlps.push_back(high);
+    end
+    send_group(tlps);
+  endfunction
+
   function int unsigned pending();
-    return queues[CR_P].size() + queues[CR_NP].size() + queues[CR_CPL].size() + (current != null);
+    int unsigned grouped;
+    foreach (groups[i]) grouped += groups[i].size();
+    return queues[CR_P].size() + queues[CR_NP].size() + queues[CR_CPL].size() + (current != null) +
+        grouped + in_group.size();
   endfunction
 
   function bit idle();
@@ -79,6 +132,9 @@ class nk_rx_driver;
 
   function void drop_all();
     foreach (queues[kind]) queues[kind].delete();
+    groups.delete();
+    group_seq.delete();
+    in_group.delete();
   endfunction
 
   // Link down or reset: the TLP on the pins is cut and the gap drawn after the last TLP is
@@ -90,6 +146,7 @@ class nk_rx_driver;
     beat_index = 0;
     last_dw_count = 0;
     gap_left = 0;
+    in_group.delete();
     clear_credits();
   endfunction
 
@@ -134,6 +191,13 @@ class nk_rx_driver;
   function nk_tlp pick();
     nk_tlp best;
     int best_kind;
+    best = choose(best_kind);
+    if (best != null) void'(queues[best_kind].pop_front());
+    return best;
+  endfunction
+
+  function nk_tlp choose(output int best_kind);
+    nk_tlp best;
     best_kind = -1;
     foreach (queues[kind]) begin
       nk_tlp head;
@@ -142,12 +206,12 @@ class nk_rx_driver;
       if (!has_credit(head)) continue;
       if (head.not_before > longint'(sys.cycle) + 1) continue;
       if (kind != CR_P && queues[CR_P].size() != 0 && queues[CR_P][0].seq < head.seq) continue;
+      if (group_seq.size() != 0 && group_seq[0] < head.seq) continue;
       if (best == null || head.seq < best.seq) begin
         best = head;
         best_kind = kind;
       end
     end
-    if (best != null) void'(queues[best_kind].pop_front());
     return best;
   endfunction
 
@@ -242,6 +306,10 @@ class nk_rx_driver;
 
   function void step();
     nk_tlp next;
+    if (lanes > 1) begin
+      step_beat();
+      return;
+    end
     if (sys.rst_n !== 1'b1) begin
       clear_link_state();
       vif.link_up <= link_target;
@@ -292,5 +360,175 @@ class nk_rx_driver;
     arrivals.push_back(current);
     tlps_sent++;
     drive_beat();
+  endfunction
+
+  // ---------------------------------------------------------------------------------------
+  // x16 build: each beat is filled half by half
+
+  // TLPs of the group being placed, and beats on the pins since the current TLP started
+  nk_tlp in_group[$];
+  int unsigned current_cycles;
+
+  function nk_beat_t junk_half();
+    nk_beat_t junk;
+    for (int i = 0; i < DATA_W / 32; i++) junk[32*i+:32] = quiet_idle ? 32'h0 : $urandom();
+    return junk;
+  endfunction
+
+  function void drive_idle_beat();
+    vif.rx_valid <= '0;
+    vif.rx_sop <= '0;
+    vif.rx_eop <= '0;
+    vif.rx_data <= {junk_half(), junk_half()};
+    vif.rx_dw_count <= quiet_idle ? '0 :
+        {DW_CNT_W'($urandom_range(0, 16)), DW_CNT_W'($urandom_range(0, 16))};
+    vif.rx_prefix_valid <= '0;
+    vif.rx_prefix <= {prefix_junk(), prefix_junk()};
+  endfunction
+
+  // idle halves after a TLP: the gap knobs count beats, and idle_half_pct adds single halves
+  function int unsigned draw_idle_halves();
+    int unsigned halves = 2 * $urandom_range(gap_min, gap_max);
+    while (halves < 64 && $urandom_range(0, 99) < idle_half_pct) halves++;
+    return halves;
+  endfunction
+
+  function bit group_ready();
+    int unsigned hdr[NUM_CR_TYPES];
+    int unsigned data[NUM_CR_TYPES];
+    if (groups.size() == 0) return 0;
+    foreach (queues[kind])
+      if (queues[kind].size() != 0 && queues[kind][0].seq < group_seq[0]) return 0;
+    for (int i = 0; i < groups[0].size(); i++) begin
+      nk_tlp tlp = groups[0][i];
+      if (tlp.not_before > longint'(sys.cycle) + 1) return 0;
+      hdr[tlp.cr_type()] += 1;
+      data[tlp.cr_type()] += tlp.data_credits();
+    end
+    foreach (hdr[kind])
+      if (avail_hdr[kind] < int'(hdr[kind]) || avail_data[kind] < int'(data[kind])) return 0;
+    return 1;
+  endfunction
+
+  function void charge(nk_tlp tlp);
+    avail_hdr[tlp.cr_type()] -= 1;
+    avail_data[tlp.cr_type()] -= tlp.data_credits();
+  endfunction
+
+  // The TLP that starts in this half, or null for an idle half. A TLP held for the other
+  // half leaves this one idle, and so does a gap, unless the next TLP is packed.
+  function nk_tlp place(int half);
+    nk_tlp next;
+    int kind;
+    if (in_group.size() == 0 && gap_left > 0) begin
+      next = choose(kind);
+      if (next != null && next.pack) gap_left = 0;
+      else if (groups.size() != 0 && groups[0][0].pack && group_ready()) gap_left = 0;
+      else begin
+        gap_left--;
+        return null;
+      end
+    end
+    if (in_group.size() == 0 && !hold && group_ready()) begin
+      in_group = groups.pop_front();
+      void'(group_seq.pop_front());
+      foreach (in_group[i]) charge(in_group[i]);
+    end
+    if (in_group.size() != 0) begin
+      if (in_group[0].start_half >= 0 && in_group[0].start_half != half) return null;
+      return in_group.pop_front();
+    end
+    if (hold) return null;
+    next = choose(kind);
+    if (next == null) return null;
+    if (next.start_half >= 0 && next.start_half != half) return null;
+    void'(queues[kind].pop_front());
+    charge(next);
+    return next;
+  endfunction
+
+  function void step_beat();
+    bit [MAX_LANES-1:0] valid;
+    bit [MAX_LANES-1:0] sop;
+    bit [MAX_LANES-1:0] eop;
+    bit [MAX_LANES-1:0] pfx_valid;
+    nk_beat_t data[MAX_LANES];
+    bit [DW_CNT_W-1:0] dw_count[MAX_LANES];
+    bit [PFX_W-1:0] pfx[MAX_LANES];
+
+    if (sys.rst_n !== 1'b1) begin
+      clear_link_state();
+      vif.link_up <= link_target;
+      link_state = link_target;
+      drive_idle_beat();
+      return;
+    end
+
+    if (link_state) collect_credits();
+    if (first_np_credit_edge < 0 && avail_hdr[CR_NP] >= 1)
+      first_np_credit_edge = longint'(sys.cycle) + 1;
+
+    // link down at a chosen half or beat of a chosen TLP, always between two beats
+    if (current != null && current == abort_tlp &&
+        (abort_half >= 0 ? beat_index >= abort_half : current_cycles >= abort_beat)) begin
+      link_target = 0;
+      abort_tlp   = null;
+      abort_half  = -1;
+    end
+    if (!link_target) begin
+      clear_link_state();
+      link_state = 0;
+      vif.link_up <= 1'b0;
+      drive_idle_beat();
+      return;
+    end
+    link_state = 1;
+    vif.link_up <= 1'b1;
+
+    if (current != null) current_cycles++;
+    for (int half = 0; half < MAX_LANES; half++) begin
+      bit first;
+      bit last;
+      data[half] = junk_half();
+      dw_count[half] = quiet_idle ? '0 : DW_CNT_W'($urandom_range(0, 16));
+      pfx[half] = prefix_junk();
+      if (current == null) begin
+        nk_tlp next = place(half);
+        if (next == null) continue;
+        current = next;
+        void'(current.to_beats(beats, last_dw_count));
+        beat_index = 0;
+        current_cycles = 1;
+        current.rx_time = longint'(sys.cycle) + 1;
+        current.rx_half = half;
+        arrivals.push_back(current);
+        tlps_sent++;
+      end
+      first = (beat_index == 0);
+      last = (beat_index == beats.size() - 1);
+      valid[half] = 1;
+      sop[half] = first;
+      eop[half] = last;
+      data[half] = beats[beat_index];
+      pfx_valid[half] = first && current.pfx_valid;
+      if (first && current.pfx_valid) pfx[half] = current.pfx;
+      if (last) dw_count[half] = DW_CNT_W'(last_dw_count);
+      beats_sent++;
+      beat_index++;
+      current.sent_beats = beat_index;
+      if (last) begin
+        current.eop_time = longint'(sys.cycle) + 1;
+        current = null;
+        gap_left = draw_idle_halves();
+      end
+    end
+
+    vif.rx_valid <= valid;
+    vif.rx_sop <= sop;
+    vif.rx_eop <= eop;
+    vif.rx_data <= {data[1], data[0]};
+    vif.rx_dw_count <= {dw_count[1], dw_count[0]};
+    vif.rx_prefix_valid <= pfx_valid;
+    vif.rx_prefix <= {pfx[1], pfx[0]};
   endfunction
 endclass

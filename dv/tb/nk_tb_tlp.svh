@@ -10,6 +10,12 @@ localparam int unsigned NUM_CR_TYPES = 3;
 
 typedef bit [DATA_W-1:0] nk_beat_t;
 
+// Halves per beat of the build under test, set once by the environment. The x16 build
+// carries two x8 beats side by side, and everything that counts beats counts halves there.
+class nk_build;
+  static int unsigned lanes = 1;
+endclass
+
 class nk_tlp;
   static int unsigned next_id;
   int unsigned id;
@@ -50,11 +56,19 @@ class nk_tlp;
 
   byte unsigned payload[$];
 
+  // placement on the RX pins in the x16 build: the half a TLP must start in (-1 lets the
+  // driver choose), and a start right behind the previous TLP with no idle half
+  int start_half = -1;
+  bit pack = 0;
+
   // life of the TLP in the testbench
   side_e rx_side;
   longint rx_time = -1;
   longint tx_time = -1;
   longint eop_time = -1;
+  // half of the first beat that carried the header, 0 in the default build
+  int unsigned rx_half;
+  int unsigned tx_half;
   bit nullified;
   bit aborted;
   int unsigned sent_beats;
@@ -172,6 +186,26 @@ class nk_tlp;
     int unsigned tail;
     tail = (payload_dw() > 12) ? payload_dw() - 12 : 0;
     return 1 + (tail + 15) / 16;
+  endfunction
+
+  // An x16 half holds what an x8 beat holds.
+  function int unsigned halves();
+    return beats();
+  endfunction
+
+  // RX cycles the TLP spans, from its first half
+  function int unsigned rx_beats();
+    if (nk_build::lanes == 1) return beats();
+    return (rx_half + halves() - 1) / 2 + 1;
+  endfunction
+
+  // ingress order across both halves: the low half of a beat comes first
+  function longint rx_order();
+    return 2 * rx_time + rx_half;
+  endfunction
+
+  function longint tx_order();
+    return 2 * tx_time + tx_half;
   endfunction
 
   // header dwords in PCIe bit numbering
@@ -333,6 +367,8 @@ class nk_tlp;
     other.payload = payload;
     other.rx_side = rx_side;
     other.note = note;
+    other.start_half = start_half;
+    other.pack = pack;
     return other;
   endfunction
 
@@ -394,7 +430,9 @@ class nk_tlp;
     text = {text, $sformatf(" tc=%0d attr=%0d ep=%0d pl=%0d", tc, attr, ep, payload.size())};
     if (pfx_valid) text = {text, $sformatf(" pfx=%08h", pfx)};
     if (rx_time >= 0) text = {text, $sformatf(" rx@%0d", rx_time)};
+    if (rx_time >= 0 && nk_build::lanes > 1) text = {text, rx_half ? "H" : "L"};
     if (tx_time >= 0) text = {text, $sformatf(" tx@%0d", tx_time)};
+    if (tx_time >= 0 && nk_build::lanes > 1) text = {text, tx_half ? "H" : "L"};
     if (nullified) text = {text, " nullified"};
     if (aborted) text = {text, " aborted"};
     return text;

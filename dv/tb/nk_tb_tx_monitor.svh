@@ -56,6 +56,14 @@ class nk_tx_monitor;
   bit beat_of_abort;
   bit abort_on_pins;
 
+  // x16 build: halves per beat, and beats that carried two starts
+  int unsigned lanes = 1;
+  longint halves_seen;
+  longint two_start_beats;
+  // every TLP taken, with its start cycle and half, while keep_history is set
+  bit keep_history;
+  nk_tlp history[$];
+
   function new(string name, side_e side, virtual nk_port_if vif, virtual nk_sys_if sys);
     this.name = name;
     this.side = side;
@@ -65,6 +73,17 @@ class nk_tx_monitor;
       init_hdr[kind]  = 64;
       init_data[kind] = 1024;
     end
+  endfunction
+
+  // Credit granted in the next cycle on top of the returns, for tests that hold back
+  // returns with withhold and then let exactly one TLP go.
+  function void grant_extra(nk_cr_type_e kind, int unsigned hdr, int unsigned data);
+    carry_hdr[kind] += hdr;
+    carry_data[kind] += data;
+  endfunction
+
+  function void grant_for(nk_tlp tlp);
+    grant_extra(tlp.cr_type(), 1, tlp.data_credits());
   endfunction
 
   function void set_infinite(bit value);
@@ -197,6 +216,10 @@ class nk_tx_monitor;
 
   function void step();
     bit valid;
+    if (lanes > 1) begin
+      step_beat();
+      return;
+    end
     valid = vif.tx_valid;
     drive_flags();
     if (sys.rst_n === 1'b1 && vif.link_up !== 1'b1 && link_was_down && valid === 1'b1 && vif.tx_sop)
@@ -303,6 +326,184 @@ class nk_tx_monitor;
       entry.data = tlp.data_credits();
       returns.push_back(entry);
     end
+    received.push_back(tlp);
+  endfunction
+
+  // ---------------------------------------------------------------------------------------
+  // x16 build: two halves per beat, each with its own sideband
+
+  int unsigned tx_half_of_tlp;
+
+  function nk_beat_t half_data(int half);
+    return vif.tx_data[DATA_W*half+:DATA_W];
+  endfunction
+
+  function bit [DW_CNT_W-1:0] half_dw_count(int half);
+    return vif.tx_dw_count[DW_CNT_W*half+:DW_CNT_W];
+  endfunction
+
+  function bit [PFX_W-1:0] half_prefix(int half);
+    return vif.tx_prefix[PFX_W*half+:PFX_W];
+  endfunction
+
+  function nk_tlp header_of(nk_beat_t first);
+    nk_tlp header_only = new();
+    bit [31:0] dw[4];
+    for (int i = 0; i < 4; i++) dw[i] = first[32*i+:32];
+    header_only.set_from_header(dw);
+    return header_only;
+  endfunction
+
+  function void step_beat();
+    bit [MAX_LANES-1:0] valid;
+    valid = vif.tx_valid;
+    drive_flags();
+    if (sys.rst_n === 1'b1 && vif.link_up !== 1'b1 && link_was_down && valid !== '0 &&
+        (valid & vif.tx_sop) != '0)
+      nk_report::error(name, "TLP started on TX while the link is down");
+    link_was_down = (vif.link_up !== 1'b1);
+    if (sys.rst_n !== 1'b1 || vif.link_up !== 1'b1) begin
+      cut_beat(valid);
+      in_tlp = 0;
+      beats.delete();
+      reset_credits();
+      drive_zero();
+      return;
+    end
+    up_cycles++;
+    collect_beat(valid);
+    grant();
+  endfunction
+
+  // The beat on the pins as the link falls is lost. Every TLP that it carries a half of,
+  // or that was in progress before it, is cut off.
+  function void cut_beat(bit [MAX_LANES-1:0] valid);
+    for (int half = 0; half < lanes; half++) begin
+      if (valid[half] !== 1'b1) continue;
+      if (vif.tx_sop[half] === 1'b1) begin
+        if (in_tlp) cut_partial(0);
+        in_tlp = 1;
+        beats.delete();
+        beats.push_back(half_data(half));
+        sop_time = longint'(sys.cycle);
+        tx_half_of_tlp = half;
+      end
+      if (in_tlp && vif.tx_eop[half] === 1'b1) begin
+        cut_partial(1);
+        in_tlp = 0;
+      end
+    end
+    if (in_tlp) cut_partial(0);
+  endfunction
+
+  function void cut_partial(bit at_last);
+    nk_tlp partial = header_of(beats[0]);
+    partial.tx_time = sop_time;
+    partial.tx_half = tx_half_of_tlp;
+    partial.cut_at_last_beat = at_last;
+    cut_off.push_back(partial);
+  endfunction
+
+  function void collect_beat(bit [MAX_LANES-1:0] valid);
+    bit any_valid;
+    bit all_abort = 1;
+    int unsigned starts;
+    for (int half = 0; half < lanes; half++) begin
+      if (valid[half] !== 1'b1) begin
+        if (valid[half] !== 1'b0)
+          nk_report::error(name, $sformatf("tx_valid of half %0d is unknown", half));
+        if (in_tlp) nk_report::error(name, $sformatf("idle half %0d inside a TLP on TX", half));
+        if (vif.tx_sop[half] === 1'b1 || vif.tx_eop[half] === 1'b1 ||
+            vif.tx_nullify[half] === 1'b1 || vif.tx_prefix_valid[half] === 1'b1)
+          nk_report::debug(name, $sformatf("sideband of idle half %0d is set", half));
+        continue;
+      end
+      any_valid = 1;
+      halves_seen++;
+      if (vif.tx_sop[half] === 1'b1) starts++;
+      collect_half(half);
+      all_abort &= abort_on_pins;
+    end
+    if (!any_valid) return;
+    beats_seen++;
+    if (starts == 2) two_start_beats++;
+    beat_edge = longint'(sys.cycle);
+    beat_of_abort = all_abort;
+  endfunction
+
+  function void collect_half(int half);
+    nk_tlp tlp;
+    string problem;
+    nk_beat_t data = half_data(half);
+    bit sop = vif.tx_sop[half];
+    bit eop = vif.tx_eop[half];
+    bit nullify = vif.tx_nullify[half];
+    if ($isunknown({vif.tx_sop[half], vif.tx_eop[half], vif.tx_nullify[half]}))
+      nk_report::error(name, $sformatf("sideband of half %0d has unknown bits", half));
+    if (sop) begin
+      nk_tlp header_only;
+      if (in_tlp)
+        nk_report::error(name, $sformatf("start of a TLP in half %0d, which is not free", half));
+      in_tlp = 1;
+      beats.delete();
+      sop_time = longint'(sys.cycle);
+      tx_half_of_tlp = half;
+      header_only = header_of(data);
+      check_credit(header_only);
+      abort_on_pins = header_only.is_cpl() && header_only.status == CPL_CA;
+      if ($isunknown(vif.tx_prefix_valid[half]) ||
+          vif.tx_prefix_valid[half] && $isunknown(half_prefix(half)))
+        nk_report::error(name, $sformatf("TX prefix of half %0d has unknown bits at a start",
+                                         half));
+      sop_pfx_valid = (vif.tx_prefix_valid[half] === 1'b1);
+      sop_pfx = half_prefix(half);
+    end else if (!in_tlp) begin
+      nk_report::error(name, $sformatf("TX half %0d outside a TLP", half));
+      return;
+    end else if (vif.tx_prefix_valid[half] !== 1'b0) begin
+      nk_report::error(name, $sformatf("tx_prefix_valid of half %0d is %b on half %0d of a TLP",
+                                       half, vif.tx_prefix_valid[half], beats.size()));
+    end
+    if ($isunknown(data)) nk_report::error(name, $sformatf("TX half %0d has unknown bits", half));
+    beats.push_back(data);
+    if (nullify && !eop) nk_report::error(name, $sformatf("nullify without eop in half %0d", half));
+    if (eop && (half_dw_count(half) < 1 || half_dw_count(half) > 16))
+      nk_report::error(name, $sformatf("dw_count %0d at the end of half %0d", half_dw_count(half),
+                                       half));
+    if (!eop) return;
+
+    in_tlp = 0;
+    tlp = new();
+    problem = tlp.from_beats(beats, half_dw_count(half));
+    tlp.tx_time = sop_time;
+    tlp.tx_half = tx_half_of_tlp;
+    tlp.eop_time = longint'(sys.cycle);
+    tlp.nullified = nullify;
+    tlp.pfx_valid = sop_pfx_valid;
+    tlp.pfx = sop_pfx_valid ? sop_pfx : 32'h0;
+    if (problem != "") begin
+      if (!tlp.nullified) nk_report::error(name, {"bad TLP on TX: ", problem});
+    end else if (!tlp.nullified) begin
+      if (!tlp.is_4dw() && beats[0][127:96] != 0)
+        nk_report::error(name, $sformatf("padding dword of a 3-DW header is %08h", beats[0][127:96]
+                         ));
+      if (tlp.payload_length_bad())
+        nk_report::error(name, {"payload does not match Length: ", tlp.sprint()});
+    end
+    if (tlp.nullified) begin
+      charged_hdr[tlp.cr_type()] -= 1;
+      charged_data[tlp.cr_type()] -= tlp.data_credits();
+      nullified_count++;
+    end else begin
+      credit_return_t entry;
+      accepted_hdr[tlp.cr_type()]++;
+      entry.due  = longint'(sys.cycle) + $urandom_range(delay_min, delay_max);
+      entry.kind = tlp.cr_type();
+      entry.hdr  = 1;
+      entry.data = tlp.data_credits();
+      returns.push_back(entry);
+    end
+    if (keep_history) history.push_back(tlp);
     received.push_back(tlp);
   endfunction
 endclass

@@ -4,8 +4,11 @@ module tb_top
   import nk_tb_pkg::*;
 #(
     parameter bit TRACKER_EN = 1'b1,
-    parameter bit SEGMENT_EN = 1'b1
+    parameter bit SEGMENT_EN = 1'b1,
+    parameter bit X16_EN = 1'b0
 );
+
+  localparam int unsigned LANES = X16_EN ? 2 : 1;
 
   logic clk;
   initial clk = 1'b0;
@@ -19,32 +22,33 @@ module tb_top
 
   nk_ntb_top #(
       .TRACKER_EN(TRACKER_EN),
-      .SEGMENT_EN(SEGMENT_EN)
+      .SEGMENT_EN(SEGMENT_EN),
+      .X16_EN(X16_EN)
   ) dut (
       .clk(clk),
       .rst_n(sys.rst_n),
       .h_link_up(h_port.link_up),
-      .h_rx_valid(h_port.rx_valid),
-      .h_rx_sop(h_port.rx_sop),
-      .h_rx_eop(h_port.rx_eop),
-      .h_rx_data(h_port.rx_data),
-      .h_rx_dw_count(h_port.rx_dw_count),
-      .h_rx_prefix_valid(h_port.rx_prefix_valid),
-      .h_rx_prefix(h_port.rx_prefix),
+      .h_rx_valid(h_port.rx_valid[LANES-1:0]),
+      .h_rx_sop(h_port.rx_sop[LANES-1:0]),
+      .h_rx_eop(h_port.rx_eop[LANES-1:0]),
+      .h_rx_data(h_port.rx_data[LANES*DATA_W-1:0]),
+      .h_rx_dw_count(h_port.rx_dw_count[LANES*DW_CNT_W-1:0]),
+      .h_rx_prefix_valid(h_port.rx_prefix_valid[LANES-1:0]),
+      .h_rx_prefix(h_port.rx_prefix[LANES*PFX_W-1:0]),
       .h_rx_cr_p_hdr(h_port.rx_cr_p_hdr),
       .h_rx_cr_p_data(h_port.rx_cr_p_data),
       .h_rx_cr_np_hdr(h_port.rx_cr_np_hdr),
       .h_rx_cr_np_data(h_port.rx_cr_np_data),
       .h_rx_cr_cpl_hdr(h_port.rx_cr_cpl_hdr),
       .h_rx_cr_cpl_data(h_port.rx_cr_cpl_data),
-      .h_tx_valid(h_port.tx_valid),
-      .h_tx_sop(h_port.tx_sop),
-      .h_tx_eop(h_port.tx_eop),
-      .h_tx_data(h_port.tx_data),
-      .h_tx_dw_count(h_port.tx_dw_count),
-      .h_tx_nullify(h_port.tx_nullify),
-      .h_tx_prefix_valid(h_port.tx_prefix_valid),
-      .h_tx_prefix(h_port.tx_prefix),
+      .h_tx_valid(h_port.tx_valid[LANES-1:0]),
+      .h_tx_sop(h_port.tx_sop[LANES-1:0]),
+      .h_tx_eop(h_port.tx_eop[LANES-1:0]),
+      .h_tx_data(h_port.tx_data[LANES*DATA_W-1:0]),
+      .h_tx_dw_count(h_port.tx_dw_count[LANES*DW_CNT_W-1:0]),
+      .h_tx_nullify(h_port.tx_nullify[LANES-1:0]),
+      .h_tx_prefix_valid(h_port.tx_prefix_valid[LANES-1:0]),
+      .h_tx_prefix(h_port.tx_prefix[LANES*PFX_W-1:0]),
       .h_tx_cr_p_hdr(h_port.tx_cr_p_hdr),
       .h_tx_cr_p_data(h_port.tx_cr_p_data),
       .h_tx_cr_p_hdr_inf(h_port.tx_cr_p_hdr_inf),
@@ -69,27 +73,27 @@ module tb_top
       .h_err_nonfatal(h_port.err_nonfatal),
       .h_err_fatal(h_port.err_fatal),
       .c_link_up(c_port.link_up),
-      .c_rx_valid(c_port.rx_valid),
-      .c_rx_sop(c_port.rx_sop),
-      .c_rx_eop(c_port.rx_eop),
-      .c_rx_data(c_port.rx_data),
-      .c_rx_dw_count(c_port.rx_dw_count),
-      .c_rx_prefix_valid(c_port.rx_prefix_valid),
-      .c_rx_prefix(c_port.rx_prefix),
+      .c_rx_valid(c_port.rx_valid[LANES-1:0]),
+      .c_rx_sop(c_port.rx_sop[LANES-1:0]),
+      .c_rx_eop(c_port.rx_eop[LANES-1:0]),
+      .c_rx_data(c_port.rx_data[LANES*DATA_W-1:0]),
+      .c_rx_dw_count(c_port.rx_dw_count[LANES*DW_CNT_W-1:0]),
+      .c_rx_prefix_valid(c_port.rx_prefix_valid[LANES-1:0]),
+      .c_rx_prefix(c_port.rx_prefix[LANES*PFX_W-1:0]),
       .c_rx_cr_p_hdr(c_port.rx_cr_p_hdr),
       .c_rx_cr_p_data(c_port.rx_cr_p_data),
       .c_rx_cr_np_hdr(c_port.rx_cr_np_hdr),
       .c_rx_cr_np_data(c_port.rx_cr_np_data),
       .c_rx_cr_cpl_hdr(c_port.rx_cr_cpl_hdr),
       .c_rx_cr_cpl_data(c_port.rx_cr_cpl_data),
-      .c_tx_valid(c_port.tx_valid),
-      .c_tx_sop(c_port.tx_sop),
-      .c_tx_eop(c_port.tx_eop),
-      .c_tx_data(c_port.tx_data),
-      .c_tx_dw_count(c_port.tx_dw_count),
-      .c_tx_nullify(c_port.tx_nullify),
-      .c_tx_prefix_valid(c_port.tx_prefix_valid),
-      .c_tx_prefix(c_port.tx_prefix),
+      .c_tx_valid(c_port.tx_valid[LANES-1:0]),
+      .c_tx_sop(c_port.tx_sop[LANES-1:0]),
+      .c_tx_eop(c_port.tx_eop[LANES-1:0]),
+      .c_tx_data(c_port.tx_data[LANES*DATA_W-1:0]),
+      .c_tx_dw_count(c_port.tx_dw_count[LANES*DW_CNT_W-1:0]),
+      .c_tx_nullify(c_port.tx_nullify[LANES-1:0]),
+      .c_tx_prefix_valid(c_port.tx_prefix_valid[LANES-1:0]),
+      .c_tx_prefix(c_port.tx_prefix[LANES*PFX_W-1:0]),
       .c_tx_cr_p_hdr(c_port.tx_cr_p_hdr),
       .c_tx_cr_p_data(c_port.tx_cr_p_data),
       .c_tx_cr_p_hdr_inf(c_port.tx_cr_p_hdr_inf),
@@ -115,11 +119,35 @@ module tb_top
       .c_err_fatal(c_port.err_fatal)
   );
 
-  nk_port_checker h_checker (
+  // the high half of TX idles in the default build
+  if (LANES < MAX_LANES) begin : g_idle_high
+    assign h_port.tx_valid[MAX_LANES-1:LANES] = '0;
+    assign h_port.tx_sop[MAX_LANES-1:LANES] = '0;
+    assign h_port.tx_eop[MAX_LANES-1:LANES] = '0;
+    assign h_port.tx_data[MAX_LANES*DATA_W-1:LANES*DATA_W] = '0;
+    assign h_port.tx_dw_count[MAX_LANES*DW_CNT_W-1:LANES*DW_CNT_W] = '0;
+    assign h_port.tx_nullify[MAX_LANES-1:LANES] = '0;
+    assign h_port.tx_prefix_valid[MAX_LANES-1:LANES] = '0;
+    assign h_port.tx_prefix[MAX_LANES*PFX_W-1:LANES*PFX_W] = '0;
+    assign c_port.tx_valid[MAX_LANES-1:LANES] = '0;
+    assign c_port.tx_sop[MAX_LANES-1:LANES] = '0;
+    assign c_port.tx_eop[MAX_LANES-1:LANES] = '0;
+    assign c_port.tx_data[MAX_LANES*DATA_W-1:LANES*DATA_W] = '0;
+    assign c_port.tx_dw_count[MAX_LANES*DW_CNT_W-1:LANES*DW_CNT_W] = '0;
+    assign c_port.tx_nullify[MAX_LANES-1:LANES] = '0;
+    assign c_port.tx_prefix_valid[MAX_LANES-1:LANES] = '0;
+    assign c_port.tx_prefix[MAX_LANES*PFX_W-1:LANES*PFX_W] = '0;
+  end
+
+  nk_port_checker #(
+      .LANES(LANES)
+  ) h_checker (
       .sys (sys),
       .port(h_port)
   );
-  nk_port_checker c_checker (
+  nk_port_checker #(
+      .LANES(LANES)
+  ) c_checker (
       .sys (sys),
       .port(c_port)
   );
@@ -129,7 +157,7 @@ module tb_top
     nk_test test;
     string  name;
     if ($test$plusargs("VERBOSE")) nk_report::verbose = 1;
-    env = new(sys, h_port, c_port, TRACKER_EN, SEGMENT_EN);
+    env = new(sys, h_port, c_port, TRACKER_EN, SEGMENT_EN, LANES);
 
     // a missing or unknown name fails rather than running some other test
     if (!$value$plusargs("TEST=%s", name)) name = "";
@@ -139,7 +167,8 @@ module tb_top
       nk_report::finish();
       $finish;
     end
-    $display("test %s, %s build", name, !TRACKER_EN ? "notrk" : !SEGMENT_EN ? "noseg" : "default");
+    $display("test %s, %s build", name, X16_EN ? (!TRACKER_EN ? "x16_notrk" : "x16") :
+             !TRACKER_EN ? "notrk" : !SEGMENT_EN ? "noseg" : "default");
     env.start();
     test.run();
     test.finish();
