@@ -1524,7 +1524,7 @@ class nk_model;
     is_last = (delivered >= state.remaining);
     remember(cpl, side, state, is_last);
     state.partial_edge = -1;
-    if (!is_last && cpl.beats() == 1) begin
+    if (!is_last && cpl.rx_beats() == 1) begin
       state.partial_edge = cpl.rx_time;
       state.partial_remaining = state.remaining;
       state.partial_lower = state.next_lower;

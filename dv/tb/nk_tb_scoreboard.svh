@@ -529,14 +529,16 @@ class nk_scoreboard;
   // ---------------------------------------------------------------------------------------
   // ordering
 
-  // No request or completion may pass a posted write that entered the queues before it.
+  // No request or completion may pass a posted write that entered the queues before it. In
+  // the x16 build a write in the low half of a beat is ahead of the high half.
   localparam int FP_ENTRY_CYCLE = 7;
 
-  function void check_posted_ahead(side_e side, longint reference, string what);
+  function void check_posted_ahead(side_e side, longint reference, string what,
+                                   int unsigned half = 0);
     for (int i = 0; i < forwarded[side][0].size(); i++) begin
       nk_expect write = forwarded[side][0][i];
       if (write.src.aborted || write.may_vanish) continue;
-      if (write.src.rx_time < reference) begin
+      if (write.src.rx_order() < 2 * reference + half) begin
         nk_report::error("ordering", $sformatf(
                          "%s passed the posted write %s that arrived %0d cycles before it",
                          what,
@@ -729,7 +731,7 @@ class nk_scoreboard;
     if (tlp.tag >= NUM_TAGS)
       nk_report::error({"TX ", side_name(side)}, {"tracker tag with upper bits set: ", tlp.sprint()
                        });
-    check_posted_ahead(side, head.src.rx_time, {"read ", head.src.sprint()});
+    check_posted_ahead(side, head.src.rx_time, {"read ", head.src.sprint()}, head.src.rx_half);
     head.tracker_tag = tlp.tag[7:0];
     ledger.take(side, tlp.tag[7:0], tlp, tlp.tx_time);
     model.tag_taken(side, tlp.tag[7:0], head, tlp.tx_time);
@@ -792,7 +794,8 @@ class nk_scoreboard;
                            forwarded[side][2][i].sprint()
                            });
       end else begin
-        check_posted_ahead(side, answer.src.rx_time, {"completion to ", answer.src.sprint()});
+        check_posted_ahead(side, answer.src.rx_time, {"completion to ", answer.src.sprint()},
+                           answer.src.rx_half);
       end
       nk_report::debug("scoreboard", {"bridge completion ", tlp.sprint()});
       problem = compare_local(answer, tlp);
@@ -837,7 +840,8 @@ class nk_scoreboard;
       sample(head, tlp);
       coverage.sample_completion(
           tlp.status, tlp.byte_count != 12'(4 * tlp.length_dw()) && tlp.has_data(), 0, 0);
-      check_posted_ahead(side, head.src.rx_time, {"completion ", head.src.sprint()});
+      check_posted_ahead(side, head.src.rx_time, {"completion ", head.src.sprint()},
+                         head.src.rx_half);
       matched[side][EXP_FWD_CPL]++;
       cpl_payload_bytes[side] += tlp.payload.size();
       request.received_bytes += head.delivered_bytes;
@@ -1046,7 +1050,7 @@ class nk_scoreboard;
                        ));
     if (triggers[side][vector][0].cause != null && !triggers[side][vector][0].maybe_covered)
       check_posted_ahead(side, triggers[side][vector][0].cause.rx_time, $sformatf(
-                         "MSI-X %0d", vector));
+                         "MSI-X %0d", vector), triggers[side][vector][0].cause.rx_half);
     // A message answers the oldest trigger. The cycle in which the bridge chose it is not
     // seen, so the other triggers before it may have coalesced into it or may owe another
     // message; only a trigger with no message at all after it is an error.
