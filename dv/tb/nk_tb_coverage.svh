@@ -194,6 +194,22 @@ class nk_coverage;
     case_posted: cross prefix_case, prefix_posted;
   endgroup
 
+  // x16 build: where TLPs start in a beat, on RX and on TX
+  side_e half_side;
+  bit half_tx;
+  int unsigned start_half;
+  int half_count;
+  bit beat_shared;
+  covergroup halves_cg;
+    coverpoint half_side;
+    coverpoint half_tx;
+    coverpoint start_half {bins low = {0}; bins high = {1};}
+    coverpoint half_count {bins one = {1}; bins two = {2}; bins more = {[3 : 17]};}
+    coverpoint beat_shared;
+    placement: cross half_tx, start_half, half_count;
+    shared: cross half_tx, start_half, beat_shared;
+  endgroup
+
   function new();
     std::process self = std::process::self();
     string state;
@@ -211,7 +227,19 @@ class nk_coverage;
     guest_record_cg = new();
     guest_event_cg = new();
     guest_write_cg = new();
+    if (nk_build::lanes > 1) halves_cg = new();
     self.set_randstate(state);
+  endfunction
+
+  function void sample_half(side_e side, bit on_tx, int unsigned half, int unsigned halves,
+                            bit shared_beat);
+    if (halves_cg == null) return;
+    half_side = side;
+    half_tx = on_tx;
+    start_half = half;
+    half_count = halves;
+    beat_shared = shared_beat;
+    halves_cg.sample();
   endfunction
 
   function void sample_forwarded(nk_expect entry, nk_tlp seen, bit rid_enabled, bit segment_mode);
@@ -320,5 +348,7 @@ class nk_coverage;
         reuse_cg.get_inst_coverage(), prefix_cg.get_inst_coverage(),
         (guest_cut_cg.get_inst_coverage() + guest_record_cg.get_inst_coverage() +
          guest_event_cg.get_inst_coverage() + guest_write_cg.get_inst_coverage()) / 4.0);
+    if (halves_cg != null)
+      $display("coverage: halves %0.1f%%", halves_cg.get_inst_coverage());
   endfunction
 endclass

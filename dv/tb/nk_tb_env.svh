@@ -158,6 +158,7 @@ class nk_env;
     for (int side = 0; side < 2; side++) begin
       while (driver[side].arrivals.size() != 0) begin
         nk_tlp tlp = driver[side].arrivals.pop_front();
+        if (lanes > 1) sample_half(side_e'(side), 0, tlp.rx_time, tlp.rx_half, tlp.halves());
         if (tlp.is_non_posted()) void'(sb.request_sent(tlp));
         model.arrive(tlp);
         last_progress = at_cycle;
@@ -169,6 +170,7 @@ class nk_env;
       sb.cut_off(side_e'(side), monitor[side].cut_off.pop_front());
       while (monitor[side].received.size() != 0) begin
         nk_tlp tlp = monitor[side].received.pop_front();
+        if (lanes > 1) sample_half(side_e'(side), 1, tlp.tx_time, tlp.tx_half, tlp.halves());
         last_progress = at_cycle;
         sb.observe(side_e'(side), tlp);
         if (tlp.nullified) continue;
@@ -197,6 +199,16 @@ class nk_env;
       nk_report::fatal("watchdog", $sformatf(
                        "nothing moved for %0d cycles in %s: %s", hang_limit, phase, busy_text()));
     if (!busy()) last_progress = at_cycle;
+  endfunction
+
+  // start cycle and half of the last TLP per side and direction, for the beat cover point
+  longint last_start[2][2] = '{'{-1, -1}, '{-1, -1}};
+
+  function void sample_half(side_e side, bit on_tx, longint start, int unsigned half,
+                            int unsigned halves);
+    bit shared_beat = half == 1 && last_start[side][on_tx] == start;
+    last_start[side][on_tx] = start;
+    sb.coverage.sample_half(side, on_tx, half, halves, shared_beat);
   endfunction
 
   function void recycle_tags();

@@ -866,6 +866,11 @@ class nk_model;
     foreach (trk.guests[g]) begin
       nk_trk_model own = trk.guests[g];
       if (!set[g] || g >= TRK_GUESTS) continue;
+      if (beat_cut[g]) begin
+        own.refuse(at_cycle, by_enable);
+        refused = 1;
+        continue;
+      end
       if (own.last_cut_edge == at_cycle) continue;
       if (g == 0) sb.coverage.sample_cut(own.draining(), from_timer);
       sb.coverage.sample_guest_cut(g, own.draining(), $countones(set) > 1, from_timer,
@@ -901,6 +906,12 @@ class nk_model;
         continue;
       end
       if (!own.own_enable) continue;
+      if (beat_cut[g]) begin
+        own.refuse(edge_now, 1);
+        refused = 1;
+        sb.coverage.sample_guest_event(nk_coverage::GUEST_ENABLE_REFUSED);
+        continue;
+      end
       // a cut of the guest in this cycle already: the clear is that cut
       if (own.last_cut_edge == edge_now) begin
         if (own.last_cut_taken) own.own_enable = 0;
@@ -2100,6 +2111,10 @@ class nk_model;
     if (inflight[i].rx_side == side && inflight[i].rx_time + 7 == at_cycle &&
             inflight[i].note == "register access")
       accesses.push_back(inflight[i]);
+    if (nk_build::lanes > 1) begin
+      register_beats(accesses, at_cycle);
+      return;
+    end
     foreach (accesses[i]) if (accesses[i].is_mem_rd()) register_read(accesses[i]);
     ring_now[SIDE_H]  = 0;
     ring_now[SIDE_C]  = 0;
@@ -2141,6 +2156,81 @@ class nk_model;
     end
   endfunction
 
+  // x16 build: up to four accesses in one cycle, host low, host high, chassis low, chassis
+  // high. A read sees the registers at the start of the cycle with the low half of its own
+  // side's beat applied. The model applies writes in channel order, so a high-half read that
+  // the other side's writes or a held window write of the cycle could reach is not vouched
+  // for.
+  bit [MAX_GUESTS-1:0] beat_cut;
+  bit read_blurred;
+
+  function void register_beats(nk_tlp accesses[$], longint at_cycle);
+    bit chassis_guest_en;
+    bit foreign;
+    foreach (accesses[i])
+      if (accesses[i].is_mem_rd() && accesses[i].rx_half == 0) register_read(accesses[i]);
+    ring_now[SIDE_H]  = 0;
+    ring_now[SIDE_C]  = 0;
+    clear_now[SIDE_H] = 0;
+    clear_now[SIDE_C] = 0;
+    foreach (accesses[i]) begin
+      if (!accesses[i].is_mem_wr()) continue;
+      for (int k = 0; k < accesses[i].length_dw_any(); k++) begin
+        bit [15:0] offset;
+        bit [31:0] value;
+        register_dword(accesses[i], k, offset, value);
+        if (offset == R_DB_RING) ring_now[other_side(accesses[i].rx_side)] |= value;
+        if (offset == R_DB_STATUS) clear_now[accesses[i].rx_side] |= value;
+      end
+    end
+    foreach (held_writes[i]) if (held_writes[i].release_edge == at_cycle) foreign = 1;
+    release_held_writes(at_cycle);
+    foreach (accesses[i]) begin
+      if (!accesses[i].is_mem_wr() || accesses[i].rx_side != SIDE_C) continue;
+      for (int k = 0; k < accesses[i].length_dw_any(); k++) begin
+        bit [15:0] offset;
+        bit [31:0] value;
+        register_dword(accesses[i], k, offset, value);
+        if (offset == R_GUEST_EN && write_enables[0]) chassis_guest_en = 1;
+      end
+    end
+
+    // A second cut of a guest from the same side's beat, by CUT, GUEST_CUT or an own-enable
+    // clear, finds the guest draining, as it would one cycle later.
+    for (int side = 0; side < 2; side++) begin
+      bit [MAX_GUESTS-1:0] cut_before;
+      bit wrote;
+      foreach (trk.guests[g]) cut_before[g] = trk.guests[g].last_cut_edge == at_cycle;
+      beat_cut = 0;
+      foreach (accesses[i]) begin
+        if (accesses[i].rx_side != side) continue;
+        if (accesses[i].is_mem_rd()) begin
+          if (accesses[i].rx_half == 0) continue;
+          read_blurred = foreign;
+          register_read(accesses[i]);
+          read_blurred = 0;
+          continue;
+        end
+        if (!accesses[i].is_mem_wr()) continue;
+        for (int k = 0; k < accesses[i].length_dw_any(); k++) begin
+          bit [15:0] offset;
+          bit [31:0] value;
+          register_dword(accesses[i], k, offset, value);
+          if (chassis_guest_en && trk.built && accesses[i].rx_side == SIDE_H &&
+              offset == R_GUEST_EN)
+            continue;
+          write_from = accesses[i].rx_side;
+          reg_write(accesses[i].rx_side, offset, value, write_enables, accesses[i]);
+          wrote = 1;
+        end
+        foreach (trk.guests[g])
+          if (trk.guests[g].last_cut_edge == at_cycle && !cut_before[g]) beat_cut[g] = 1;
+      end
+      beat_cut = 0;
+      if (wrote) foreign = 1;
+    end
+  endfunction
+
   // one dword of a register write, with the disabled bytes of the value zero
   function void register_dword(nk_tlp tlp, int k, output bit [15:0] offset,
                                output bit [31:0] value);
@@ -2159,6 +2249,7 @@ class nk_model;
       bit [31:0] value;
       probes_now.delete();
       value = reg_read(tlp.rx_side, 16'(tlp.addr[15:0] + 4 * i), known);
+      if (read_blurred) known = 0;
       for (int b = 0; b < 4; b++) cpl.payload.push_back(value[8*b+:8]);
       note_trk_read(cpl, i, 16'(tlp.addr[15:0] + 4 * i));
       sb.note_read_mask(cpl, i, known);

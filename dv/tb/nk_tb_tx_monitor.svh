@@ -404,10 +404,14 @@ class nk_tx_monitor;
     cut_off.push_back(partial);
   endfunction
 
+  // non-posted starts in the beat being collected
+  int unsigned np_starts;
+
   function void collect_beat(bit [MAX_LANES-1:0] valid);
     bit any_valid;
     bit all_abort = 1;
     int unsigned starts;
+    np_starts = 0;
     for (int half = 0; half < lanes; half++) begin
       if (valid[half] !== 1'b1) begin
         if (valid[half] !== 1'b0)
@@ -425,6 +429,7 @@ class nk_tx_monitor;
       all_abort &= abort_on_pins;
     end
     if (!any_valid) return;
+    if (np_starts > 1) nk_report::error(name, "two non-posted requests started in one beat");
     beats_seen++;
     if (starts == 2) two_start_beats++;
     beat_edge = longint'(sys.cycle);
@@ -450,6 +455,7 @@ class nk_tx_monitor;
       tx_half_of_tlp = half;
       header_only = header_of(data);
       check_credit(header_only);
+      if (header_only.cr_type() == CR_NP) np_starts++;
       abort_on_pins = header_only.is_cpl() && header_only.status == CPL_CA;
       if ($isunknown(vif.tx_prefix_valid[half]) ||
           vif.tx_prefix_valid[half] && $isunknown(half_prefix(half)))
