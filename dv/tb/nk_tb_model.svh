@@ -827,8 +827,17 @@ class nk_model;
   // Work of the cycle that ends at this edge: register accesses and cuts, then the decisions
   // on TLPs whose first beat is on the RX pins in it, because a register write applied in a
   // cycle governs those. Then timeouts.
+  // x16 build: a containment entered by the low half of a beat is not seen by its high half
+  bit beat_contained[2];
+  int beat_side;
+
+  function bit contained_at_decode(side_e side);
+    return (nk_build::lanes > 1) ? beat_contained[side] : contained[side];
+  endfunction
+
   function void advance(longint at_cycle);
     edge_now = at_cycle;
+    beat_side = -1;
     apply_link_events(at_cycle);
     register_cycle(at_cycle);
     if (trk.compare_fires(at_cycle)) begin
@@ -840,6 +849,10 @@ class nk_model;
     // guest's epoch and own enable are taken here, and the write uses its guest's.
     foreach (inflight[i]) begin
       if (inflight[i].rx_time != at_cycle) continue;
+      if (inflight[i].rx_side != beat_side) begin
+        beat_side = inflight[i].rx_side;
+        beat_contained = contained;
+      end
       if (inflight[i].rx_side == SIDE_C) begin
         inflight[i].epoch = trk.epoch;
         foreach (trk.guests[g]) inflight[i].guest_epoch[g] = trk.guests[g].epoch;
@@ -1164,7 +1177,7 @@ class nk_model;
     bit register = (tlp.is_mem_rd() || tlp.is_mem_wr()) && bar_hit(side, tlp.addr);
 
     // a contained side keeps only its own register accesses
-    if (contained[side] && !register) begin
+    if (contained_at_decode(side) && !register) begin
       error_for(tlp, ERR_CONTAINED_DROP);
       drop_counted(tlp);
       return;
@@ -1288,8 +1301,8 @@ class nk_model;
     if (tlp.is_posted() && tlp.payload_length_bad() && !tlp.is_mem_wr()) return;
 
     // egress side conditions come before the window lookup
-    if (contained[peer] || !cfg[peer].bus_master_en) begin
-      err_type_e etype = contained[peer] ? ERR_CONTAINED_DROP : ERR_BME_DROP;
+    if (contained_at_decode(peer) || !cfg[peer].bus_master_en) begin
+      err_type_e etype = contained_at_decode(peer) ? ERR_CONTAINED_DROP : ERR_BME_DROP;
       if (tlp.is_posted()) begin
         error_for(tlp, etype);
         count(side, CNT_DROP_P);
