@@ -76,10 +76,13 @@ class nk_rx_driver;
     endcase
   endfunction
 
-  // x16 build only: the driver draws a small chance of idle halves for the seed
+  // x16 build only: the driver draws a small chance of idle halves for the seed, unless
+  // +IDLE_HALF_PCT gives it
   function void set_lanes(int unsigned value);
     lanes = value;
-    if (lanes > 1) idle_half_pct = $urandom_range(0, 12);
+    if (lanes == 1) return;
+    idle_half_pct = $urandom_range(0, 12);
+    void'($value$plusargs("IDLE_HALF_PCT=%d", idle_half_pct));
   endfunction
 
   function void send(nk_tlp tlp);
