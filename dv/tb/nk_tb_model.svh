@@ -2212,7 +2212,7 @@ class nk_model;
     // clear, finds the guest draining, as it would one cycle later.
     for (int side = 0; side < 2; side++) begin
       bit [MAX_GUESTS-1:0] cut_before;
-      bit wrote;
+      bit wrote = 0;
       foreach (trk.guests[g]) cut_before[g] = trk.guests[g].last_cut_edge == at_cycle;
       beat_cut = 0;
       foreach (accesses[i]) begin
