@@ -355,11 +355,11 @@ class nk_tx_monitor;
   endfunction
 
   function void step_beat();
-    bit [MAX_LANES-1:0] valid;
+    logic [MAX_LANES-1:0] valid;
     valid = vif.tx_valid;
     drive_flags();
-    if (sys.rst_n === 1'b1 && vif.link_up !== 1'b1 && link_was_down && valid !== '0 &&
-        (valid & vif.tx_sop) != '0)
+    if (sys.rst_n === 1'b1 && vif.link_up !== 1'b1 && link_was_down &&
+        (valid & vif.tx_sop) !== '0)
       nk_report::error(name, "TLP started on TX while the link is down");
     link_was_down = (vif.link_up !== 1'b1);
     if (sys.rst_n !== 1'b1 || vif.link_up !== 1'b1) begin
@@ -377,7 +377,7 @@ class nk_tx_monitor;
 
   // The beat on the pins as the link falls is lost. Every TLP that it carries a half of,
   // or that was in progress before it, is cut off.
-  function void cut_beat(bit [MAX_LANES-1:0] valid);
+  function void cut_beat(logic [MAX_LANES-1:0] valid);
     for (int half = 0; half < lanes; half++) begin
       if (valid[half] !== 1'b1) continue;
       if (vif.tx_sop[half] === 1'b1) begin
@@ -407,7 +407,7 @@ class nk_tx_monitor;
   // non-posted starts in the beat being collected
   int unsigned np_starts;
 
-  function void collect_beat(bit [MAX_LANES-1:0] valid);
+  function void collect_beat(logic [MAX_LANES-1:0] valid);
     bit any_valid;
     bit all_abort = 1;
     int unsigned starts;
