@@ -1123,10 +1123,24 @@ class nk_model;
   endfunction
 
   // The prefix is logged as it arrived.
+  // x16 build: the TLP behind the first error's only candidate, and the one being reported
+  nk_tlp first_tlp;
+  nk_tlp reporting;
+
   function void error_for(nk_tlp tlp, err_type_e etype);
     bit [31:0] dw[4];
     tlp.header_dwords(dw);
+    reporting = tlp;
     log_error(etype, tlp.rx_side, dw, 1, edge_now, 1, tlp.pfx_valid, tlp.pfx);
+    reporting = null;
+  endfunction
+
+  // The low half's error of a beat is logged ahead of the high half's.
+  function bit behind_first_in_beat();
+    return nk_build::lanes > 1 && reporting != null && first_tlp != null &&
+        first_candidates.size() == 1 && first_edge == edge_now && reporting != first_tlp &&
+        reporting.rx_side == first_tlp.rx_side && reporting.rx_time == first_tlp.rx_time &&
+        reporting.rx_half == 1 && first_tlp.rx_half == 0;
   endfunction
 
   function void count(side_e side, int index);
@@ -1958,6 +1972,9 @@ class nk_model;
       first_edge  = at_cycle;
       first_candidates.delete();
       first_candidates.push_back(candidate);
+      first_tlp = reporting;
+    end else if (behind_first_in_beat()) begin
+      first_tlp = null;
     end else if (at_cycle - first_edge <= first_band && first_candidates.size() != 0) begin
       first_candidates.push_back(candidate);
     end
