@@ -46,6 +46,11 @@ class nk_completer;
   int fixed_delays[$];
   nk_tlp fixed_sent[$];
 
+  // While hold is set, answers that fall due wait here, and release_held sends them all at
+  // once, so that they enter back to back (two per beat in the x16 build).
+  bit hold;
+  nk_tlp held[$];
+
   nk_pending_cpl pending[$];
   longint requests_seen;
   longint completions_sent;
@@ -183,14 +188,27 @@ class nk_completer;
   function void tick(longint now);
     while (pending.size() != 0 && pending[0].due <= now) begin
       nk_pending_cpl entry = pending.pop_front();
+      if (hold) begin
+        held.push_back(entry.tlp);
+        continue;
+      end
       driver.send(entry.tlp);
       completions_sent++;
     end
   endfunction
 
+  function void release_held();
+    foreach (held[i]) begin
+      driver.send(held[i]);
+      completions_sent++;
+    end
+    held.delete();
+  endfunction
+
   function void flush();
     pending.delete();
     requests.delete();
+    held.delete();
   endfunction
 endclass
 

@@ -221,6 +221,7 @@ class nk_env;
   function bit busy();
     if (!driver[SIDE_H].idle() || !driver[SIDE_C].idle()) return 1;
     if (completer[SIDE_H].pending.size() != 0 || completer[SIDE_C].pending.size() != 0) return 1;
+    if (completer[SIDE_H].held.size() != 0 || completer[SIDE_C].held.size() != 0) return 1;
     for (int side = 0; side < 2; side++)
     for (int kind = 0; kind < 3; kind++)
     for (int i = 0; i < sb.forwarded[side][kind].size(); i++)
