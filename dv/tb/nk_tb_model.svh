@@ -2187,18 +2187,15 @@ class nk_model;
   endfunction
 
   // x16 build: up to four accesses in one cycle, host low, host high, chassis low, chassis
-  // high. A read sees the registers at the start of the cycle with the low half of its own
-  // side's beat applied. The model applies writes in channel order, so a high-half read that
-  // the other side's writes or a held window write of the cycle could reach is not vouched
-  // for.
+  // high, each seeing the writes before it. Held window writes are released ahead of them,
+  // but a read does not see a release of its own cycle, so the model does not vouch for a
+  // read of a released register in that cycle.
   bit [MAX_GUESTS-1:0] beat_cut;
   bit read_blurred;
 
   function void register_beats(nk_tlp accesses[$], longint at_cycle);
     bit chassis_guest_en;
-    bit foreign;
-    foreach (accesses[i])
-      if (accesses[i].is_mem_rd() && accesses[i].rx_half == 0) register_read(accesses[i]);
+    bit [15:0] released[$];
     ring_now[SIDE_H]  = 0;
     ring_now[SIDE_C]  = 0;
     clear_now[SIDE_H] = 0;
@@ -2211,32 +2208,25 @@ class nk_model;
         register_dword(accesses[i], k, offset, value);
         if (offset == R_DB_RING) ring_now[other_side(accesses[i].rx_side)] |= value;
         if (offset == R_DB_STATUS) clear_now[accesses[i].rx_side] |= value;
+        if (offset == R_GUEST_EN && write_enables[0] && accesses[i].rx_side == SIDE_C)
+          chassis_guest_en = 1;
       end
     end
-    foreach (held_writes[i]) if (held_writes[i].release_edge == at_cycle) foreign = 1;
+    foreach (held_writes[i])
+      if (held_writes[i].release_edge == at_cycle) released.push_back(held_writes[i].offset);
     release_held_writes(at_cycle);
-    foreach (accesses[i]) begin
-      if (!accesses[i].is_mem_wr() || accesses[i].rx_side != SIDE_C) continue;
-      for (int k = 0; k < accesses[i].length_dw_any(); k++) begin
-        bit [15:0] offset;
-        bit [31:0] value;
-        register_dword(accesses[i], k, offset, value);
-        if (offset == R_GUEST_EN && write_enables[0]) chassis_guest_en = 1;
-      end
-    end
 
     // A second cut of a guest from the same side's beat, by CUT, GUEST_CUT or an own-enable
     // clear, finds the guest draining, as it would one cycle later.
     for (int side = 0; side < 2; side++) begin
       bit [MAX_GUESTS-1:0] cut_before;
-      bit wrote = 0;
       foreach (trk.guests[g]) cut_before[g] = trk.guests[g].last_cut_edge == at_cycle;
       beat_cut = 0;
       foreach (accesses[i]) begin
         if (accesses[i].rx_side != side) continue;
         if (accesses[i].is_mem_rd()) begin
-          if (accesses[i].rx_half == 0) continue;
-          read_blurred = foreign;
+          for (int k = 0; k < accesses[i].length_dw_any(); k++)
+            if (16'(accesses[i].addr[15:0] + 4 * k) inside {released}) read_blurred = 1;
           register_read(accesses[i]);
           read_blurred = 0;
           continue;
@@ -2251,13 +2241,11 @@ class nk_model;
             continue;
           write_from = accesses[i].rx_side;
           reg_write(accesses[i].rx_side, offset, value, write_enables, accesses[i]);
-          wrote = 1;
         end
         foreach (trk.guests[g])
           if (trk.guests[g].last_cut_edge == at_cycle && !cut_before[g]) beat_cut[g] = 1;
       end
       beat_cut = 0;
-      if (wrote) foreign = 1;
     end
   endfunction
 
