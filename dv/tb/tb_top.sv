@@ -156,6 +156,7 @@ module tb_top
     nk_env  env;
     nk_test test;
     string  name;
+    string  build;
     if ($test$plusargs("VERBOSE")) nk_report::verbose = 1;
     env = new(sys, h_port, c_port, TRACKER_EN, SEGMENT_EN, LANES);
 
@@ -167,8 +168,9 @@ module tb_top
       nk_report::finish();
       $finish;
     end
-    $display("test %s, %s build", name, X16_EN ? (!TRACKER_EN ? "x16_notrk" : "x16") :
-             !TRACKER_EN ? "notrk" : !SEGMENT_EN ? "noseg" : "default");
+    build = !TRACKER_EN ? "notrk" : !SEGMENT_EN ? "noseg" : "default";
+    if (X16_EN) build = !TRACKER_EN ? "x16_notrk" : "x16";
+    $display("test %s, %s build", name, build);
     env.start();
     test.run();
     test.finish();
