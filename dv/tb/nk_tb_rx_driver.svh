@@ -42,8 +42,7 @@ class nk_rx_driver;
   int unsigned idle_half_pct;
   nk_tlp groups[$][$];
   int unsigned group_seq[$];
-  int unsigned half_index;
-  int unsigned halves_sent;
+  longint halves_sent;
 
   // TLPs whose first beat has been driven, taken by the environment every cycle
   nk_tlp arrivals[$];
@@ -516,7 +515,7 @@ class nk_rx_driver;
       pfx_valid[half] = first && current.pfx_valid;
       if (first && current.pfx_valid) pfx[half] = current.pfx;
       if (last) dw_count[half] = DW_CNT_W'(last_dw_count);
-      beats_sent++;
+      halves_sent++;
       beat_index++;
       current.sent_beats = beat_index;
       if (last) begin
@@ -526,6 +525,7 @@ class nk_rx_driver;
       end
     end
 
+    if (valid != 0) beats_sent++;
     vif.rx_valid <= valid;
     vif.rx_sop <= sop;
     vif.rx_eop <= eop;
