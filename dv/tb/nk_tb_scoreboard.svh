@@ -1149,6 +1149,7 @@ class nk_scoreboard;
       return;
     end
     log.crec_time = tlp.tx_time;
+    log.crec_order = tlp.tx_order();
     log.seen_crec = 1;
     log.completed = 1;
     log.writes_seen++;
@@ -1529,7 +1530,7 @@ class nk_scoreboard;
       epoch_vector = 1;
       foreach (trk.logs[number]) begin
         nk_epoch_log owed = trk.logs[number];
-        if (!owed.seen_crec || owed.seen_msix || owed.crec_time >= tlp.tx_time) continue;
+        if (!owed.seen_crec || owed.seen_msix || owed.crec_order >= tlp.tx_order()) continue;
         owed.msix_time = tlp.tx_time;
         owed.seen_msix = 1;
         if (log == null) log = owed;

@@ -29,6 +29,8 @@ class nk_epoch_log;
   bit declared_overflow;
   longint first_lp_time = -1;
   longint crec_time = -1;
+  // the record's place on H TX, which an x16 beat can share with the epoch interrupt
+  longint crec_order = -1;
   longint msix_time = -1;
   int unsigned record_slots;
   // its log writes were dropped by a containment flush of the host
