@@ -21,6 +21,8 @@ class nk_env;
   virtual nk_port_if port[2];
   bit tracker_en;
   bit segment_en;
+  // halves per beat: 2 in the x16 build
+  int unsigned lanes;
 
   nk_rx_driver driver[2];
   nk_tx_monitor monitor[2];
@@ -43,17 +45,21 @@ class nk_env;
   int unsigned pulses_seen[2][4];
 
   function new(virtual nk_sys_if sys, virtual nk_port_if h_port, virtual nk_port_if c_port,
-               bit tracker_en, bit segment_en = 1);
+               bit tracker_en, bit segment_en = 1, int unsigned lanes = 1);
     this.sys = sys;
     port[SIDE_H] = h_port;
     port[SIDE_C] = c_port;
     this.tracker_en = tracker_en;
     this.segment_en = segment_en;
+    this.lanes = lanes;
+    nk_build::lanes = lanes;
     mem[SIDE_H] = new("host memory", 8'h5A);
     mem[SIDE_C] = new("chassis memory", 8'hC3);
     for (int side = 0; side < 2; side++) begin
       driver[side]  = new({side_name(side_e'(side)), " RX"}, side_e'(side), port[side], sys);
       monitor[side] = new({side_name(side_e'(side)), " TX"}, side_e'(side), port[side], sys);
+      monitor[side].lanes = lanes;
+      if (lanes > 1) driver[side].set_lanes(lanes);
     end
     completer[SIDE_H] = new("host completer", SIDE_H, mem[SIDE_H], driver[SIDE_H], H_COMPLETER);
     completer[SIDE_C] = new("chassis completer", SIDE_C, mem[SIDE_C], driver[SIDE_C], C_COMPLETER);
@@ -152,6 +158,7 @@ class nk_env;
     for (int side = 0; side < 2; side++) begin
       while (driver[side].arrivals.size() != 0) begin
         nk_tlp tlp = driver[side].arrivals.pop_front();
+        if (lanes > 1) sample_half(side_e'(side), 0, tlp.rx_time, tlp.rx_half, tlp.halves());
         if (tlp.is_non_posted()) void'(sb.request_sent(tlp));
         model.arrive(tlp);
         last_progress = at_cycle;
@@ -163,6 +170,7 @@ class nk_env;
       sb.cut_off(side_e'(side), monitor[side].cut_off.pop_front());
       while (monitor[side].received.size() != 0) begin
         nk_tlp tlp = monitor[side].received.pop_front();
+        if (lanes > 1) sample_half(side_e'(side), 1, tlp.tx_time, tlp.tx_half, tlp.halves());
         last_progress = at_cycle;
         sb.observe(side_e'(side), tlp);
         if (tlp.nullified) continue;
@@ -193,6 +201,16 @@ class nk_env;
     if (!busy()) last_progress = at_cycle;
   endfunction
 
+  // start cycle and half of the last TLP per side and direction, for the beat cover point
+  longint last_start[2][2] = '{'{-1, -1}, '{-1, -1}};
+
+  function void sample_half(side_e side, bit on_tx, longint start, int unsigned half,
+                            int unsigned halves);
+    bit shared_beat = half == 1 && last_start[side][on_tx] == start;
+    last_start[side][on_tx] = start;
+    sb.coverage.sample_half(side, on_tx, half, halves, shared_beat);
+  endfunction
+
   function void recycle_tags();
     while (sb.finished.size() != 0) begin
       nk_tlp request = sb.finished.pop_front();
@@ -203,6 +221,7 @@ class nk_env;
   function bit busy();
     if (!driver[SIDE_H].idle() || !driver[SIDE_C].idle()) return 1;
     if (completer[SIDE_H].pending.size() != 0 || completer[SIDE_C].pending.size() != 0) return 1;
+    if (completer[SIDE_H].held.size() != 0 || completer[SIDE_C].held.size() != 0) return 1;
     for (int side = 0; side < 2; side++)
     for (int kind = 0; kind < 3; kind++)
     for (int i = 0; i < sb.forwarded[side][kind].size(); i++)
