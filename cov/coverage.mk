@@ -9,7 +9,7 @@ COV_TIMEOUT ?= 1200
 COV_TESTS ?= cov/tests.txt
 
 COVERAGE = python3 cov/coverage.py --out $(COV_OUT) --jobs $(COV_JOBS) --timeout $(COV_TIMEOUT) \
-  $(foreach build,$(BUILDS),--build $(build) '$($(build)_LIST) $($(build)_CHECKERS)' '$($(build)_PARAMS)')
+  $(foreach build,$(TEST_BUILDS),--build $(build) '$($(build)_LIST) $($(build)_CHECKERS)' '$($(build)_PARAMS)')
 
 .PHONY: coverage
 
