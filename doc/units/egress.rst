@@ -662,7 +662,9 @@ the controller's credits and every release. ``nk_egress_wide_chk``,
      - ``make test`` (``egress_q/x16_two_starts``)
 
 Not yet done for the x16 build: the top-level tests, the proof twins of the egress ordering
-proof (which bind to ``nk_egress_q``), lint and synthesis lint of a full x16 top, and layout.
+proof (which bind to ``nk_egress_q``), lint and synthesis lint of a full x16 top, synthesis
+by ``make synth``, layout, and line coverage by ``make coverage``, which builds the unit
+benches with the parameters of the three 512-bit builds only.
 
 Checks and tests
 ----------------
