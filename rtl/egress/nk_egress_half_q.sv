@@ -1,9 +1,9 @@
 // Queue of beat halves for the x16 build: two 1R1W banks split by half address (even, odd)
 // behind a six-entry output buffer, so it takes two halves and gives two halves per cycle at
 // any alignment. As in the x8 queue, a push into an empty queue goes straight to the buffer
-// and is at the head in the next cycle, and otherwise the banks are read ahead. A half goes
-// to the banks only with six entries ahead of it or behind others there, so it is never
-// needed before it reaches the head three cycles later.
+// and is at the head in the next cycle, and otherwise the banks are read ahead. The first half
+// to go to the banks has six entries ahead of it, and the egress queue's start test covers
+// the halves that follow it there with fewer.
 module nk_egress_half_q #(
     parameter  int unsigned WIDTH  = 64,
     parameter  int unsigned DEPTH  = 256,

@@ -1,12 +1,9 @@
 // TX arbitration of one port in the x16 build. Each beat is filled half by half: a TLP in
-// progress takes the halves it still needs, and every half that is free because the TLP
-// before it ended can take a new start. A free beat gets a first winner in round robin among
-// posted (FP and LP alternating), non-posted and completions (FC and LC alternating), and when
-// that TLP is one half long a second winner for the high half, picked with the round robin
-// already moved past the first. The second pick is made for every possible first winner in
-// parallel and then selected, so it adds no arbitration in series. One credit check covers
-// both TLPs of the beat. A first winner that can only start in the high half, because its
-// second half arrives a beat later, leaves the low half idle.
+// progress takes the halves it still needs, and every half freed by the end of the TLP before
+// it can take a new start, picked in round robin as in the x8 arbiter with one credit check for
+// both TLPs of the beat. The second pick is made for every possible first winner in parallel
+// and then selected, so it adds no arbitration in series. A first winner that can only start
+// in the high half, because its second half arrives a beat later, leaves the low half idle.
 module nk_egress_wide_arb
   import nk_pkg::*;
   import nk_egress_pkg::*;
