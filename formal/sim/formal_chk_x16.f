@@ -1,0 +1,1 @@
+formal/sim/nk_xlat_formal_chk.sv
