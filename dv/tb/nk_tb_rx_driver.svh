@@ -80,7 +80,7 @@ class nk_rx_driver;
   function void set_lanes(int unsigned value);
     lanes = value;
     if (lanes == 1) return;
-    idle_half_pct = $urandom_range(0, 12);
+    idle_half_pct = $urandom_range(0, 20);
     void'($value$plusargs("IDLE_HALF_PCT=%d", idle_half_pct));
   endfunction
 
@@ -418,14 +418,17 @@ class nk_rx_driver;
   endfunction
 
   // The TLP that starts in this half, or null for an idle half. A TLP held for the other
-  // half leaves this one idle, and so does a gap, unless the next TLP is packed.
+  // half leaves this one idle, and so does a gap, unless the next TLP is packed. The idle
+  // halves of a gap count only while a TLP is ready, so that a TLP sent to an idle port
+  // also starts in either half.
   function nk_tlp place(int half);
     nk_tlp next;
     int kind;
-    if (in_group.size() == 0 && gap_left > 0) begin
+    if (in_group.size() == 0 && gap_left > 0 && !hold) begin
+      bit group_waits = groups.size() != 0 && group_ready();
       next = choose(kind);
-      if (next != null && next.pack) gap_left = 0;
-      else if (groups.size() != 0 && groups[0][0].pack && group_ready()) gap_left = 0;
+      if (next == null && !group_waits) return null;
+      if (next != null && next.pack || next == null && groups[0][0].pack) gap_left = 0;
       else begin
         gap_left--;
         return null;
