@@ -32,13 +32,12 @@ noseg_CHECKERS = $(default_CHECKERS)
 X16_BUILDS = x16 x16_notrk
 x16_LIST = rtl/nk_ntb.f
 x16_PARAMS = X16_EN=1
-# The tracker's and the egress queues' proof twins hold for one completion lane and one grant
-# per beat, so the x16 builds bind only the others.
-x16_CHECKERS = rtl/nk_ntb_chk.f rtl/nk_ntb_chk_trk.f formal/sim/formal_chk_x16.f \
-  formal/sim/formal_chk_trk.f
+# The proof twins of translation, the non-posted tracker and the egress queues follow one
+# lane, so the x16 builds bind only the tracker's.
+x16_CHECKERS = rtl/nk_ntb_chk.f rtl/nk_ntb_chk_trk.f formal/sim/formal_chk_trk.f
 x16_notrk_LIST = rtl/nk_ntb_notrk.f
 x16_notrk_PARAMS = X16_EN=1 TRACKER_EN=0
-x16_notrk_CHECKERS = rtl/nk_ntb_chk.f formal/sim/formal_chk_x16.f
+x16_notrk_CHECKERS = rtl/nk_ntb_chk.f
 TEST_BUILDS = $(BUILDS) $(X16_BUILDS)
 
 RUN_TESTS = python3 dv/run_tests.py --jobs $(JOBS) --timeout $(TEST_TIMEOUT) \

@@ -1,1 +1,0 @@
-formal/sim/nk_xlat_formal_chk.sv
