@@ -1511,10 +1511,14 @@ the same cycle, where in the default build it returns the value before it.
      - Outcome
    * - to one register
      - the high half's bytes win
-   * - two doorbell rings, or a ring and a write-1-to-clear of another bit
+   * - two doorbell rings
      - both take effect, and each set bit that is unmasked raises its interrupt
-   * - a ring and a write-1-to-clear of the same bit
-     - the bit stays set
+   * - a write that unmasks a set doorbell bit, and a write that masks it again
+     - no interrupt is raised, where one beat apart the unmask would raise one
+   * - two CONTAIN writes
+     - the high half's value wins, so a write of 1 followed by a write of 0 in one beat
+       leaves the side as it was, where one beat apart the side would be contained until
+       its flush ends
    * - CUT, and a window commit through the window's CTRL register
      - the cut fires in that cycle and the commit starts in that cycle, in either order of
        the halves. TLPs of the next beat on are in the new epoch and use the new window
@@ -1530,6 +1534,12 @@ the same cycle, where in the default build it returns the value before it.
    * - two writes to one MSI-X table entry or mask
      - the high half's bytes win, and a message built in that cycle carries the entry as
        it was before both
+
+Between the two sides the rules of the default build stay for side effects. A ring from
+one side and a write-1-to-clear of the same bit from the other leave the bit set, and cuts
+of one guest from both sides in one cycle are one cut. A held window write that moves
+into the shadow in a cycle shows in reads from the next cycle on, also for a read of a
+higher channel in that cycle.
 
 The local request queue takes the register reads and UR and CA answers of both halves of a
 beat in one cycle, the low half's first, and answers one per cycle in that order.
