@@ -9,7 +9,7 @@ from the second and DR21 to DR28 from the review of the per-guest plan. Six more
 in the RTL: DR6b by a seed sweep of the bin map's unit tests, DR19 by reasoning about the
 non-posted tracker, DR20 by a formal proof of the egress queues, DR29 by a test of the
 PASID table, DR30 while specifying the log registers and DR31 by a top-level test of
-parked writes.
+parked writes. DR32 to DR34 come from the review of the x16 plan.
 
 The table keeps every finding, what was changed and the test or run that covers it. Tests
 are named ``suite/test`` and run under ``make test`` (``make test TESTS='top/queued_read'``
@@ -349,6 +349,38 @@ covers less than the case, the gap is stated in the row.
      - ``make test``: binmap/region_runs (the failing case's keys, then runs of 32 regions
        of eight guests, with no park allowed) and top/random_guest_park_2, both of which
        failed on the RTL before the fix.
+   * - DR32
+     - From the review of the x16 plan. 32-byte completions for tags 3 and 4 arrive in the
+       low and high halves of one beat. Both need their tag entry read in one cycle, and two
+       first completions of 48 bytes both advance their byte counts, but the entry RAM has
+       one read and one write port. The second lane runs at half rate or is checked against
+       a stale entry, so a good completion is dropped and its read ends by timeout.
+     - target missed or wrong result
+     - The fields written at allocation are kept in one 1R1W copy per completion lane,
+       besides the copy that expiries read. The byte count and next lower address move to
+       flops with two write and three read ports in the x16 build, because a live-value
+       table would need six 256-entry banks.
+     - ``make test``: np_tracker/x16_pairs (256 completions at two per beat to adjacent and
+       equal tags) and np_tracker/x16_same_tag.
+   * - DR33
+     - From the review of the x16 plan. The plan queued a second register access of a beat in
+       a FIFO. After 32 register writes at two per beat, the chassis writes scratchpad 0 in
+       the low half and a flag to host memory in the high half. The scratchpad write takes
+       effect in cycle 39 but the flag is on H TX in cycle 25, so a host read of the
+       scratchpad in cycles 26 to 31 returns the old value.
+     - wrong result
+     - No FIFO. The register block applies both accesses of a beat from each BAR in cycle 7,
+       up to four in a cycle, in the order host low, host high, chassis low, chassis high.
+     - ``make test``: regs/x16_spad_ring and regs/x16_order.
+   * - DR34
+     - From the review of the x16 plan. A completion in the low half carries the last byte of
+       tag 9 and a second completion of tag 9 is in the high half. The plan called it late,
+       but one beat later it would be unexpected, so the error type, its counter and the
+       first-error log would depend on alignment.
+     - minor
+     - The high half finds the tag as the low half left it. A released tag is not live, so
+       its completion is unexpected, and a tag quarantined by the low half makes it late.
+     - ``make test``: np_tracker/x16_dr34 (both cases in one beat and one beat apart).
 
 Every test named above passed in the full ``make test`` of ``.ci/run`` on a clean clone of
 the released RTL, and so did every formal task named above in its ``make formal``.
