@@ -108,17 +108,20 @@ model:
 	done; \
 	exit $$failed
 
-# full design for ASAP7 at the slow corner
+# full design for ASAP7 at the slow corner; SYNTH_BUILD=x16 takes the x16 build
+SYNTH_BUILD ?= default
+SYNTH_DIR = $(BUILD)/synth$(if $(filter-out default,$(SYNTH_BUILD)),-$(SYNTH_BUILD))
+
 synth:
-	rm -rf $(BUILD)/synth
-	mkdir -p $(BUILD)/synth
-	$(call synth_command,$(TOP),$(BUILD)/synth,$(default_LIST),$(default_PARAMS)) \
-	  2>&1 | tee $(BUILD)/synth/synth.log
+	rm -rf $(SYNTH_DIR)
+	mkdir -p $(SYNTH_DIR)
+	$(call synth_command,$(TOP),$(SYNTH_DIR),$($(SYNTH_BUILD)_LIST),$($(SYNTH_BUILD)_PARAMS)) \
+	  2>&1 | tee $(SYNTH_DIR)/synth.log
 	@for report in summary timing area memories; do \
-	  test -s $(BUILD)/synth/$$report.rpt || { echo "synth: no $$report report"; exit 1; }; \
+	  test -s $(SYNTH_DIR)/$$report.rpt || { echo "synth: no $$report report"; exit 1; }; \
 	done
-	@cat $(BUILD)/synth/summary.rpt
-	@slack=$$(awk '/^worst slack/ {print $$3}' $(BUILD)/synth/summary.rpt); \
+	@cat $(SYNTH_DIR)/summary.rpt
+	@slack=$$(awk '/^worst slack/ {print $$3}' $(SYNTH_DIR)/summary.rpt); \
 	if ! awk -v slack="$$slack" 'BEGIN {exit !(slack ~ /^-?[0-9.]+$$/ && slack >= 0)}'; then \
 	  echo "synth: clock not met, worst slack $$slack ps"; exit 1; \
 	fi
