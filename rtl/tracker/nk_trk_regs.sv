@@ -1,9 +1,10 @@
 // Tracker registers: one bank per guest at RB_TRACKER + 0x100 * g and the guest set registers
 // at 0x2800. Bank 0 holds the shared registers as well, which read 0 in the other banks. Every
 // register channel can write in one cycle, and a byte written by several takes the value of
-// the highest channel, as if the writes came in channel order. The two lanes of one side act
-// as if one cycle apart: a high-lane read sees the low lane's write, and a second cut of a
-// guest is refused. Between the sides, and for a low-lane read, the 1.1 rules hold.
+// the highest channel, as if the writes came in channel order. With two lanes a read sees
+// the writes of every lower channel of its cycle, from both sides. The side effects of
+// writes treat the two lanes of one side as one cycle apart, so a second cut of a guest
+// from one side is refused, and between the sides the 1.1 rules hold.
 // Writes to the timer registers reach the cut timer one cycle after they are applied, from
 // registers, because the write decode arrives too late in the cycle for the timer's adders.
 // The ring masks follow a RING_SIZE write one cycle later for the same reason.
@@ -419,14 +420,12 @@ module nk_trk_regs
   // into one slow incrementer, which is why the carry waits in a register.
   localparam int unsigned REC_LO_W = 3;
 
-  // A high-lane read sees the state that its side's low-lane write leaves, without the
-  // hardware events and other writes of the cycle. Views 1 and 2 are those states for the
-  // host and chassis, and view 0 is the next state of every register.
+  // The cut addresses follow the lane rule: a cut in a high lane takes the addresses that its
+  // side's low lane wrote. Views 1 and 2 are those addresses for the host and chassis, and
+  // view 0 is the next value of every address register.
   localparam int unsigned VIEWS = (LANES > 1) ? NUM_SIDES + 1 : 1;
 
   logic [VIEWS-1:0][MAX_GUESTS-1:0][ADDR_W-1:4] ring_base_after;
-  logic [VIEWS-1:0][MAX_GUESTS-1:0][RING_SIZE_W-1:0] ring_size_after;
-  logic [VIEWS-1:0][MAX_GUESTS-1:0][RING_IDX_W-1:0] ring_cons_after;
   logic [VIEWS-1:0][MAX_GUESTS-1:0][ADDR_W-1:0] crec_after;
   logic [VIEWS-1:0][MAX_GUESTS-1:0][ADDR_W-1:0] pidx_after;
 
@@ -468,8 +467,6 @@ module nk_trk_regs
           ring_base_after[view][g][31:4] = 28'(pick_lo(
               {ring_base[g][31:4], 4'd0}, g, Q_RING_BASE, mask) >> 4);
           ring_base_after[view][g][63:32] = pick_hi(ring_base[g][63:32], g, Q_RING_BASE, mask);
-          ring_size_after[view][g] = RING_SIZE_W'(pick_lo(32'(ring_size[g]), g, Q_SIZE_CONS, mask));
-          ring_cons_after[view][g] = RING_IDX_W'(pick_hi(32'(ring_cons[g]), g, Q_SIZE_CONS, mask));
 
           crec_after[view][g] = crec_q[g];
           if (wrote_qw(g, Q_CREC, mask)) begin
@@ -487,8 +484,8 @@ module nk_trk_regs
 
       always_comb begin
         ring_base_n = ring_base_after[0][g];
-        ring_size_n = ring_size_after[0][g];
-        ring_cons_n = ring_cons_after[0][g];
+        ring_size_n = RING_SIZE_W'(pick_lo(32'(ring_size[g]), g, Q_SIZE_CONS));
+        ring_cons_n = RING_IDX_W'(pick_hi(32'(ring_cons[g]), g, Q_SIZE_CONS));
         crec_n = crec_after[0][g];
         pidx_n = pidx_after[0][g];
 
@@ -566,8 +563,6 @@ module nk_trk_regs
     end else begin : g_unused
       for (genvar view = 0; view < VIEWS; view++) begin : g_view
         assign ring_base_after[view][g] = '0;
-        assign ring_size_after[view][g] = RING_SIZE_RESET;
-        assign ring_cons_after[view][g] = '0;
         assign crec_after[view][g] = '0;
         assign pidx_after[view][g] = '0;
       end
@@ -587,127 +582,8 @@ module nk_trk_regs
     end
   end
 
-  // shared registers and guest state as a high-lane read sees them
-  logic [VIEWS-1:0] enable_view;
-  logic [VIEWS-1:0][31:0] stall_limit_view;
-  logic [VIEWS-1:0][TIME_W-1:0] load_view;
-  logic [VIEWS-1:0][TIME_W-1:0] cmp_view;
-  logic [VIEWS-1:0][31:0] period_view;
-  logic [VIEWS-1:0] cmp_enable_view;
-  logic [VIEWS-1:0][31:0] poolfull_view;
-  logic [VIEWS-1:0][MAX_GUESTS-1:0] timer_guests_view;
-  logic [VIEWS-1:0][MAX_GUESTS-1:0] guest_enable_view;
-  logic [VIEWS-1:0][MAX_GUESTS-1:0] draining_view;
-  logic [VIEWS-1:0][MAX_GUESTS-1:0] parity_view;
-  logic [VIEWS-1:0][MAX_GUESTS-1:0][EPOCH_W-1:0] epoch_view;
-  logic [VIEWS-1:0][MAX_GUESTS-1:0] ovf_view;
-  logic [VIEWS-1:0][MAX_GUESTS-1:0] overrun_view;
-  logic [VIEWS-1:0][MAX_GUESTS-1:0][ADDR_W-1:4] ring_base_view;
-  logic [VIEWS-1:0][MAX_GUESTS-1:0][RING_SIZE_W-1:0] ring_size_view;
-  logic [VIEWS-1:0][MAX_GUESTS-1:0][RING_IDX_W-1:0] ring_cons_view;
-  logic [VIEWS-1:0][MAX_GUESTS-1:0][ADDR_W-1:0] crec_view;
-  logic [VIEWS-1:0][MAX_GUESTS-1:0][ADDR_W-1:0] pidx_view;
-  logic [VIEWS-1:0][MAX_GUESTS-1:0][31:0] records_view;
-  logic [VIEWS-1:0][MAX_GUESTS-1:0][31:0] epochs_view;
-  logic [VIEWS-1:0][MAX_GUESTS-1:0][31:0] discards_view;
-
-  always_comb begin
-    ring_base_view[0] = ring_base;
-    ring_size_view[0] = ring_size;
-    ring_cons_view[0] = ring_cons;
-    crec_view[0] = crec_q;
-    pidx_view[0] = pidx_q;
-    records_view[0] = records_cnt;
-    epochs_view[0] = epochs_cnt;
-    discards_view[0] = discard_cnt;
-    enable_view[0] = enable;
-    stall_limit_view[0] = stall_limit;
-    load_view[0] = load_q;
-    cmp_view[0] = cmp_reg;
-    period_view[0] = period;
-    cmp_enable_view[0] = cmp_enable;
-    poolfull_view[0] = poolfull_cnt;
-    timer_guests_view[0] = timer_guests;
-    guest_enable_view[0] = guest_enable;
-    draining_view[0] = draining & GUESTS_USED;
-    parity_view[0] = parity;
-    epoch_view[0] = epoch;
-    ovf_view[0] = ovf_sticky;
-    overrun_view[0] = overrun_sticky;
-  end
-
-  if (LANES > 1) begin : g_views
-    // the epoch after a cut, added from the flops so that no adder follows the write decode
-    logic [MAX_GUESTS-1:0][EPOCH_W-1:0] epoch_next;
-
-    always_comb begin
-      for (int g = 0; g < MAX_GUESTS; g++) epoch_next[g] = epoch[g] + 1'b1;
-    end
-
-    for (genvar view = 1; view < VIEWS; view++) begin : g_view
-      localparam chan_mask_t MASK = view_mask(view);
-
-      logic [MAX_GUESTS-1:0] cut_by;
-      logic [MAX_GUESTS-1:0] taken;
-      logic [MAX_GUESTS-1:0] ovf_clear;
-      logic [MAX_GUESTS-1:0] overrun_clear;
-      logic [MAX_GUESTS-1:0][2:0] cnt_clear;
-
-      always_comb begin
-        enable_view[view] = pick_bit(enable, 0, Q_CTRL_STATUS, 0, MASK);
-        stall_limit_view[view] = pick_lo(stall_limit, 0, Q_STALL_OVF, MASK);
-        load_view[view] = {
-          pick_hi(load_q[63:32], 0, Q_TIMER_LOAD, MASK), pick_lo(load_q[31:0], 0, Q_TIMER_LOAD, MASK)
-        };
-        cmp_view[view] = {
-          pick_hi(cmp_reg[63:32], 0, Q_CMP, MASK), pick_lo(cmp_reg[31:0], 0, Q_CMP, MASK)
-        };
-        period_view[view] = pick_hi(period, 0, Q_TCTRL_PERIOD, MASK);
-        cmp_enable_view[view] = pick_bit(cmp_enable, 0, Q_TCTRL_PERIOD, 0, MASK);
-        poolfull_view[view] = any_lo(0, Q_CNT_POOL_DISCARD, MASK) ? 32'd0 : poolfull_cnt;
-        timer_guests_view[view] = pick_guests_lo(timer_guests, G_TIMER_OVF, MASK);
-
-        // the low lane's cut, taken unless the guest drains
-        guest_enable_view[view] = en_seq[view-1][1];
-        cut_by = lane_cut[view-1][0] | en_clear[view-1][0];
-        taken = cut_by & ~draining;
-        draining_view[view] = (draining | cut_by) & GUESTS_USED;
-        parity_view[view] = parity ^ taken;
-        for (int g = 0; g < MAX_GUESTS; g++) begin
-          epoch_view[view][g] = taken[g] ? epoch_next[g] : epoch[g];
-        end
-        for (int g = 0; g < MAX_GUESTS; g++) begin
-          ovf_clear[g] = 1'b0;
-          overrun_clear[g] = 1'b0;
-          for (int chan = 0; chan < CHANNELS; chan++) begin
-            if (MASK[chan] && strb_hi[chan][g][Q_STALL_OVF][0]) begin
-              ovf_clear[g] = ovf_clear[g] | data_hi[chan][0];
-              overrun_clear[g] = overrun_clear[g] | data_hi[chan][1];
-            end
-          end
-          cnt_clear[g] = {
-            any_hi(g, Q_CNT_POOL_DISCARD, MASK),
-            any_hi(g, Q_CNT_RECORDS_EPOCHS, MASK),
-            any_lo(g, Q_CNT_RECORDS_EPOCHS, MASK)
-          };
-        end
-        ovf_view[view] = ovf_sticky & ~ovf_clear;
-        overrun_view[view] = (overrun_sticky & ~overrun_clear) | (cut_by & draining);
-
-        ring_base_view[view] = ring_base_after[view];
-        ring_size_view[view] = ring_size_after[view];
-        ring_cons_view[view] = ring_cons_after[view];
-        crec_view[view] = crec_after[view];
-        pidx_view[view] = pidx_after[view];
-        for (int g = 0; g < MAX_GUESTS; g++) begin
-          records_view[view][g] = cnt_clear[g][0] ? 32'd0 : records_cnt[g];
-          epochs_view[view][g] = cnt_clear[g][1] ? 32'd0 : epochs_cnt[g];
-          discards_view[view][g] = cnt_clear[g][2] ? 32'd0 : discard_cnt[g];
-        end
-      end
-    end
-
-    // log addresses for a cut: those of the first cutting channel's read
+  if (LANES > 1) begin : g_cut_addresses
+    // log addresses for a cut: those of the first cutting channel's side and lane
     always_comb begin
       cut_ring_base = ring_base;
       cut_crec_addr = crec_addr;
@@ -732,71 +608,232 @@ module nk_trk_regs
     assign cut_pidx_addr = pidx_addr;
   end
 
-  // reads; view 0 is the state now, and a high lane reads its side's view
+  // Guest state as each channel's read finds it. In the x16 build a read sees the cuts,
+  // own-enable writes and status clears of every lower channel of its cycle, with the cycle's
+  // side rules applied to those channels alone, but not the hardware events of the cycle.
+  // With one lane every read sees the state before the cycle's writes.
+  logic [CHANNELS-1:0][MAX_GUESTS-1:0] enable_seen;
+  logic [CHANNELS-1:0][MAX_GUESTS-1:0] cut_seen;
+  logic [CHANNELS-1:0][MAX_GUESTS-1:0] refused_seen;
+  logic [CHANNELS-1:0][MAX_GUESTS-1:0] ovf_clear_seen;
+  logic [CHANNELS-1:0][MAX_GUESTS-1:0] overrun_clear_seen;
+
+  always_comb begin
+    for (int chan = 0; chan < CHANNELS; chan++) begin
+      enable_seen[chan] = guest_enable;
+      cut_seen[chan] = '0;
+      refused_seen[chan] = '0;
+      ovf_clear_seen[chan] = '0;
+      overrun_clear_seen[chan] = '0;
+    end
+    if (LANES > 1) begin
+      for (int chan = 1; chan < CHANNELS; chan++) begin
+        int side;
+        int lane;
+        logic chassis_wrote;
+        logic [NUM_SIDES-1:0][MAX_GUESTS-1:0] side_cuts;
+        side = chan / LANES;
+        lane = chan % LANES;
+
+        // the chassis's own GUEST_EN writes replace the host's, as in the cycle's outcome
+        chassis_wrote = 1'b0;
+        if (side == int'(SIDE_C)) begin
+          for (int low = 0; low < lane; low++) begin
+            if (gstrb_lo[int'(SIDE_C)*LANES+low][G_EN_CUT][0]) chassis_wrote = 1'b1;
+          end
+        end
+        if (side == int'(SIDE_H)) enable_seen[chan] = en_seq[SIDE_H][lane];
+        else if (chassis_wrote) enable_seen[chan] = en_seq[SIDE_C][lane];
+        else enable_seen[chan] = en_seq[SIDE_H][LANES];
+
+        side_cuts = '0;
+        for (int lower = 0; lower < chan; lower++) begin
+          logic [MAX_GUESTS-1:0] tried;
+          tried = lane_cut[lower/LANES][lower%LANES];
+          if (lower / LANES != int'(SIDE_H) || !chassis_wrote) begin
+            tried = tried | en_clear[lower/LANES][lower%LANES];
+          end
+          refused_seen[chan] = refused_seen[chan] | (tried & side_cuts[lower/LANES]);
+          side_cuts[lower/LANES] = side_cuts[lower/LANES] | tried;
+          cut_seen[chan] = cut_seen[chan] | tried;
+          for (int g = 0; g < MAX_GUESTS; g++) begin
+            if (strb_hi[lower][g][Q_STALL_OVF][0]) begin
+              ovf_clear_seen[chan][g] = ovf_clear_seen[chan][g] | data_hi[lower][0];
+              overrun_clear_seen[chan][g] = overrun_clear_seen[chan][g] | data_hi[lower][1];
+            end
+          end
+        end
+        refused_seen[chan] = refused_seen[chan] | (cut_seen[chan] & draining);
+      end
+    end
+  end
+
+  // the epoch after a cut, added from the flops so that no adder follows the write decode
+  logic [MAX_GUESTS-1:0][EPOCH_W-1:0] epoch_next;
+
+  always_comb begin
+    for (int g = 0; g < MAX_GUESTS; g++) epoch_next[g] = epoch[g] + 1'b1;
+  end
+
+  logic [CHANNELS-1:0][MAX_GUESTS-1:0] draining_seen;
+  logic [CHANNELS-1:0][MAX_GUESTS-1:0] parity_seen;
+  logic [CHANNELS-1:0][MAX_GUESTS-1:0][EPOCH_W-1:0] epoch_seen;
+  logic [CHANNELS-1:0][MAX_GUESTS-1:0] ovf_seen;
+  logic [CHANNELS-1:0][MAX_GUESTS-1:0] overrun_seen;
+
+  always_comb begin
+    for (int chan = 0; chan < CHANNELS; chan++) begin
+      logic [MAX_GUESTS-1:0] taken;
+      taken = cut_seen[chan] & ~draining;
+      draining_seen[chan] = (draining | cut_seen[chan]) & GUESTS_USED;
+      parity_seen[chan] = parity ^ taken;
+      for (int g = 0; g < MAX_GUESTS; g++) begin
+        epoch_seen[chan][g] = taken[g] ? epoch_next[g] : epoch[g];
+      end
+      ovf_seen[chan] = ovf_sticky & ~ovf_clear_seen[chan];
+      overrun_seen[chan] = (overrun_sticky & ~overrun_clear_seen[chan]) | refused_seen[chan];
+    end
+  end
+
+  // Register reads, before the forwarding below
   function automatic logic [63:0] read_bank(input logic [GUEST_W-1:0] g, input logic [QW_W-1:0] qw,
-                                            input int unsigned view);
+                                            input int unsigned chan);
     logic shared;
     logic [31:0] status;
     shared = (g == '0);
-    status = {28'd0, pool_full, parity_view[view][g], draining_view[view][g], init_done};
+    status = {28'd0, pool_full, parity_seen[chan][g], draining_seen[chan][g], init_done};
     case (qw)
-      Q_CTRL_STATUS: return {status, 31'd0, shared && enable_view[view]};
-      Q_RING_BASE: return {ring_base_view[view][g], 4'd0};
-      Q_SIZE_CONS: return {32'(ring_cons_view[view][g]), 32'(ring_size_view[view][g])};
+      Q_CTRL_STATUS: return {status, 31'd0, shared && enable};
+      Q_RING_BASE: return {ring_base[g], 4'd0};
+      Q_SIZE_CONS: return {32'(ring_cons[g]), 32'(ring_size[g])};
       Q_PROD: return {32'd0, 32'(ring_prod[g])};
-      Q_CREC: return crec_view[view][g];
-      Q_PIDX: return pidx_view[view][g];
-      Q_CUT_EPOCH: return {epoch_view[view][g], 32'd0};
+      Q_CREC: return crec_q[g];
+      Q_PIDX: return pidx_q[g];
+      Q_CUT_EPOCH: return {epoch_seen[chan][g], 32'd0};
       Q_TIMER: return shared ? timer : '0;
-      Q_TIMER_LOAD: return shared ? load_view[view] : '0;
-      Q_CMP: return shared ? cmp_view[view] : '0;
-      Q_TCTRL_PERIOD: return shared ? {period_view[view], 31'd0, cmp_enable_view[view]} : '0;
+      Q_TIMER_LOAD: return shared ? load_q : '0;
+      Q_CMP: return shared ? cmp_reg : '0;
+      Q_TCTRL_PERIOD: return shared ? {period, 31'd0, cmp_enable} : '0;
       Q_STALL_OVF: begin
         return {
           28'd0,
           ovf_parity[g],
-          overrun_view[view][g],
-          ovf_view[view][g],
-          shared ? stall_limit_view[view] : 32'd0
+          overrun_seen[chan][g],
+          ovf_seen[chan][g],
+          shared ? stall_limit : 32'd0
         };
       end
-      Q_CNT_RECORDS_EPOCHS: return {epochs_view[view][g], records_view[view][g]};
-      Q_CNT_POOL_DISCARD: return {discards_view[view][g], shared ? poolfull_view[view] : 32'd0};
+      Q_CNT_RECORDS_EPOCHS: return {epochs_cnt[g], records_cnt[g]};
+      Q_CNT_POOL_DISCARD: return {discard_cnt[g], shared ? poolfull_cnt : 32'd0};
       default: return '0;
     endcase
   endfunction
 
-  function automatic logic [63:0] read_global(input logic [QW_W-1:0] qw, input int unsigned view);
+  function automatic logic [63:0] read_global(input logic [QW_W-1:0] qw, input int unsigned chan);
     case (qw)
-      G_EN_CUT: return {32'd0, 24'd0, guest_enable_view[view]};
-      G_TIMER_OVF: return {24'd0, ovf_view[view], 24'd0, timer_guests_view[view]};
-      G_OVERRUN_DRAINING: return {24'd0, draining_view[view], 24'd0, overrun_view[view]};
+      G_EN_CUT: return {32'd0, 24'd0, enable_seen[chan]};
+      G_TIMER_OVF: return {24'd0, ovf_seen[chan], 24'd0, timer_guests};
+      G_OVERRUN_DRAINING: return {24'd0, draining_seen[chan], 24'd0, overrun_seen[chan]};
       default: return '0;
     endcase
   endfunction
+
+  // Bits of a register that a write stores as written, and its dwords that any write clears
+  // (the counters). The other bits are read-only or handled above.
+  typedef struct packed {
+    logic [63:0] stored;
+    logic [1:0]  cleared;
+  } fwd_rule_t;
+
+  function automatic fwd_rule_t bank_rule(input logic shared, input logic [QW_W-1:0] qw);
+    fwd_rule_t rule;
+    rule = '0;
+    case (qw)
+      Q_CTRL_STATUS: rule.stored = {63'd0, shared};
+      Q_RING_BASE: rule.stored = 64'hFFFF_FFFF_FFFF_FFF0;
+      Q_SIZE_CONS: rule.stored = {32'((64'd1 << RING_IDX_W) - 1), 32'((64'd1 << RING_SIZE_W) - 1)};
+      Q_CREC: rule.stored = 64'hFFFF_FFFF_FFFF_FFE0;
+      Q_PIDX: rule.stored = 64'hFFFF_FFFF_FFFF_FFFC;
+      Q_TIMER_LOAD, Q_CMP: rule.stored = {64{shared}};
+      Q_TCTRL_PERIOD: rule.stored = {{32{shared}}, 31'd0, shared};
+      Q_STALL_OVF: rule.stored = {32'd0, {32{shared}}};
+      Q_CNT_RECORDS_EPOCHS, Q_CNT_POOL_DISCARD: rule.cleared = 2'b11;
+      default: ;
+    endcase
+    return rule;
+  endfunction
+
+  function automatic fwd_rule_t global_rule(input logic [QW_W-1:0] qw);
+    fwd_rule_t rule;
+    rule = '0;
+    if (qw == G_TIMER_OVF) rule.stored = {56'd0, GUESTS_USED};
+    return rule;
+  endfunction
+
+  // Bytes that lower channels wrote to the quadword a channel reads, the highest channel's
+  // byte first. Only the address compare and this select sit beside the register read, and
+  // the rule masks above decide afterwards which bits the bytes replace.
+  logic [CHANNELS-1:0][7:0] fwd_strb;
+  logic [CHANNELS-1:0][63:0] fwd_data;
+
+  always_comb begin
+    fwd_strb = '0;
+    fwd_data = '0;
+    if (LANES > 1) begin
+      for (int chan = 1; chan < CHANNELS; chan++) begin
+        for (int lower = 0; lower < chan; lower++) begin
+          if (csr.req[lower] && csr.write[lower] && csr.addr[lower] == csr.addr[chan]) begin
+            for (int b = 0; b < 8; b++) begin
+              if (csr.strb[lower][b]) begin
+                fwd_strb[chan][b] = 1'b1;
+                fwd_data[chan][8*b+:8] = csr.wdata[lower][8*b+:8];
+              end
+            end
+          end
+        end
+      end
+    end
+  end
 
   for (genvar chan = 0; chan < CHANNELS; chan++) begin : g_read
-    localparam int unsigned VIEW = (chan % LANES == 0) ? 0 : chan / LANES + 1;
-
     logic bank_read;
     logic global_read;
     logic [GUEST_W-1:0] bank;
+    logic [QW_W-1:0] qw;
+    logic [63:0] word;
+    logic [63:0] replaced;
+    fwd_rule_t rule;
 
     assign bank = csr.addr[chan][BANK_QW_W-1:QW_W];
+    assign qw = csr.addr[chan][QW_W-1:0];
     assign bank_read = csr.req[chan] && !csr.write[chan] && (32'(bank) < GUESTS)
         && (csr.addr[chan][CSR_QW_ADDR_W-1:BANK_QW_W] == BLOCK_QW[CSR_QW_ADDR_W-1:BANK_QW_W]);
     assign global_read = csr.req[chan] && !csr.write[chan]
         && (csr.addr[chan][CSR_QW_ADDR_W-1:GLOBAL_QW_W] == GLOBAL_QW[CSR_QW_ADDR_W-1:GLOBAL_QW_W]);
 
+    always_comb begin
+      word = '0;
+      rule = '0;
+      if (bank_read) begin
+        word = read_bank(bank, qw, chan);
+        rule = bank_rule(bank == '0, qw);
+      end else if (global_read) begin
+        word = read_global(qw, chan);
+        rule = global_rule(qw);
+      end
+
+      // lower channels' writes of the cycle
+      for (int b = 0; b < 8; b++) replaced[8*b+:8] = rule.stored[8*b+:8] & {8{fwd_strb[chan][b]}};
+      word = (word & ~replaced) | (fwd_data[chan] & replaced);
+      if (rule.cleared[0] && fwd_strb[chan][3:0] != '0) word[31:0] = '0;
+      if (rule.cleared[1] && fwd_strb[chan][7:4] != '0) word[63:32] = '0;
+    end
+
     always_ff @(posedge clk) begin
       if (!rst_n) begin
         csr.rdata[chan] <= '0;
-      end else if (bank_read) begin
-        csr.rdata[chan] <= read_bank(bank, csr.addr[chan][QW_W-1:0], VIEW);
-      end else if (global_read) begin
-        csr.rdata[chan] <= read_global(csr.addr[chan][QW_W-1:0], VIEW);
       end else begin
-        csr.rdata[chan] <= '0;
+        csr.rdata[chan] <= word;
       end
     end
   end
