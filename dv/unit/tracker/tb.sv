@@ -147,6 +147,15 @@ module tb #(
   bit [CHANNELS-1:0] read_hi;
   bit [CHANNELS-1:0] read_hi_q;
 
+  // what the register read reference expects of each read on its way back
+  typedef struct {
+    bit [63:0] value;
+    bit [63:0] care;
+    int unsigned offset;
+  } read_expect_t;
+
+  read_expect_t read_expect[CHANNELS][$];
+
   function automatic int chan_of(int side, int lane = 0);
     return side * LANES + lane;
   endfunction
@@ -161,6 +170,15 @@ module tb #(
       if (read_returning[chan]) begin
         read_result[chan].push_back(
             read_hi_q[chan] ? csr.rdata[chan][63:32] : csr.rdata[chan][31:0]);
+        if (read_expect[chan].size() == 0) begin
+          fail($sformatf("channel %0d returned a read that the model did not see", chan));
+        end else begin
+          read_expect_t e;
+          e = read_expect[chan].pop_front();
+          if (((csr.rdata[chan] ^ e.value) & e.care) != 0)
+            fail($sformatf("channel %0d read %h at offset %h, expected %h in the bits %h", chan,
+                           csr.rdata[chan], e.offset, e.value, e.care));
+        end
       end
       read_hi_q[chan] <= read_hi[chan];
       if (rst_n && csr_queue[chan].size() > 0
@@ -489,6 +507,271 @@ module tb #(
     return 1;
   endfunction
 
+  // Register read reference. Settings that software writes are kept here as they read back.
+  // In the x16 build a read sees the writes of every lower channel of its cycle, in the order
+  // host low, host high, chassis low, chassis high, as a read one cycle later would, with
+  // the side rules of the cycle applied to those channels alone and without the cycle's
+  // hardware events. With one lane a read returns the state before the cycle's writes.
+  // Bits that only hardware moves are checked where the lower channels' writes decide them.
+  bit [31:0] settings[int unsigned];
+  // reads that a lower channel's write of the same cycle decided, and how many of them
+  // came from the other side
+  int unsigned reads_forwarded;
+  int unsigned reads_forwarded_cross;
+
+  function automatic void reset_settings();
+    settings.delete();
+    for (int g = 0; g < GUESTS; g++) settings[bank(g, R_SIZE)] = 16;
+    settings[R_TIMER_GUESTS] = 'h01;
+  endfunction
+
+  // bits of a read-write register that a write stores, 0 for any other register
+  function automatic bit [31:0] setting_mask(int unsigned offset);
+    bit shared;
+    shared = offset < BANK_STRIDE;
+    if (offset == R_TIMER_GUESTS) return 32'((1 << GUESTS) - 1);
+    if (offset >= R_GUEST_EN) return 0;
+    case (offset % BANK_STRIDE)
+      R_BASE_LO: return 32'hFFFF_FFF0;
+      R_BASE_HI, R_CREC_HI, R_PIDX_HI: return 32'hFFFF_FFFF;
+      R_SIZE: return 32'h001F_FFFF;
+      R_CONS: return 32'h000F_FFFF;
+      R_CREC_LO: return 32'hFFFF_FFE0;
+      R_PIDX_LO: return 32'hFFFF_FFFC;
+      R_CTRL, R_TCTRL: return shared ? 32'h1 : 32'h0;
+      R_LOAD_LO, R_LOAD_HI, R_PERIOD, R_STALL: return shared ? 32'hFFFF_FFFF : 32'h0;
+      default: return 0;
+    endcase
+  endfunction
+
+  // one dword of a channel's access to the tracker's registers
+  function automatic bit channel_dword(int chan, int half, output int unsigned offset,
+                                       output bit [31:0] data, output bit [3:0] strb);
+    int addr;
+    if (!csr.req[chan]) return 0;
+    addr = (int'(csr.addr[chan]) << 3) - int'(RB_TRACKER) + 4 * half;
+    if (addr < 0 || addr >= int'(R_GUEST_EN) + 'h100) return 0;
+    if (addr < int'(R_GUEST_EN) && addr / BANK_STRIDE >= GUESTS) return 0;
+    offset = addr;
+    data = csr.wdata[chan][32*half+:32];
+    strb = csr.strb[chan][4*half+:4];
+    return 1;
+  endfunction
+
+  function automatic bit [31:0] byte_bits(bit [3:0] strb);
+    bit [31:0] bits;
+    for (int b = 0; b < 4; b++) bits[8*b+:8] = {8{strb[b]}};
+    return bits;
+  endfunction
+
+  // the expected dword of a read of channel chan at offset
+  function automatic void expect_dword(int chan, int unsigned offset,
+                                       bit [MAX_GUESTS-1:0] draining_before,
+                                       output bit [31:0] value, output bit [31:0] care,
+                                       output bit decided, output bit crossed);
+    int seen;
+    int unsigned g;
+    int unsigned reg_offset;
+    bit [31:0] mask;
+    bit [MAX_GUESTS-1:0] en_order[2];
+    bit wrote_en[2];
+    bit [MAX_GUESTS-1:0] side_so_far[2];
+    bit [MAX_GUESTS-1:0] cuts[CHANNELS];
+    bit [MAX_GUESTS-1:0] clears[CHANNELS];
+    bit [MAX_GUESTS-1:0] tried_by_side[2];
+    bit [MAX_GUESTS-1:0] cut_seen;
+    bit [MAX_GUESTS-1:0] refused;
+    bit [MAX_GUESTS-1:0] ovf_cleared;
+    bit [MAX_GUESTS-1:0] overrun_cleared;
+    bit [MAX_GUESTS-1:0] taken;
+    bit [31:0] stored;
+    bit [3:0] written_bytes;
+    bit written;
+
+    seen = (LANES > 1) ? chan : 0;
+    g = (offset < R_GUEST_EN) ? offset / BANK_STRIDE : 0;
+    reg_offset = (offset < R_GUEST_EN) ? offset % BANK_STRIDE : offset;
+    mask = setting_mask(offset);
+    stored = (offset == R_CMP_LO || offset == R_CMP_HI) ? 32'hFFFF_FFFF : mask;
+    decided = 0;
+    crossed = 0;
+
+    // the lower channels in order, each side's GUEST_EN sequence on its own
+    en_order = '{enables, enables};
+    wrote_en = '{0, 0};
+    side_so_far = '{'0, '0};
+    ovf_cleared = '0;
+    overrun_cleared = '0;
+    value = settings.exists(offset) ? settings[offset] : 32'h0;
+    written_bytes = 0;
+    for (int lower = 0; lower < seen; lower++) begin
+      int side;
+      side = lower / LANES;
+      cuts[lower] = '0;
+      clears[lower] = '0;
+      if (!csr.write[lower]) continue;
+      for (int half = 0; half < 2; half++) begin
+        int unsigned at;
+        bit [31:0] data;
+        bit [3:0] strb;
+        if (!channel_dword(lower, half, at, data, strb) || strb == 0) continue;
+        if (at == offset) begin
+          written_bytes |= strb;
+          if (lower / LANES != chan / LANES) crossed = 1;
+          value = (value & ~byte_bits(strb)) | (data & byte_bits(strb) & stored);
+        end
+        if (at == R_GUEST_EN && strb[0]) begin
+          clears[lower] = en_order[side] & ~data[MAX_GUESTS-1:0];
+          en_order[side] = data[MAX_GUESTS-1:0] |
+              (clears[lower] & (draining_before | side_so_far[side]));
+          wrote_en[side] = 1;
+        end
+        if (at == R_GUEST_CUT && strb[0]) cuts[lower] |= data[MAX_GUESTS-1:0];
+        if (at < R_GUEST_EN && at % BANK_STRIDE == R_CUT && strb[0] && data[0])
+          cuts[lower][at/BANK_STRIDE] = 1;
+        if (at < R_GUEST_EN && at % BANK_STRIDE == R_OVF && strb[0]) begin
+          ovf_cleared[at/BANK_STRIDE] |= data[0];
+          overrun_cleared[at/BANK_STRIDE] |= data[1];
+        end
+      end
+      side_so_far[side] |= cuts[lower] | clears[lower];
+    end
+    written = written_bytes != 0;
+
+    // the host's clears count while the chassis has not written GUEST_EN, and a second cut
+    // from one side is refused
+    tried_by_side = '{'0, '0};
+    cut_seen = '0;
+    refused = '0;
+    for (int lower = 0; lower < seen; lower++) begin
+      int side;
+      bit [MAX_GUESTS-1:0] tried;
+      side = lower / LANES;
+      tried = cuts[lower];
+      if (side == SIDE_C || !wrote_en[SIDE_C]) tried |= clears[lower];
+      refused |= tried & tried_by_side[side];
+      tried_by_side[side] |= tried;
+      cut_seen |= tried;
+    end
+    refused |= cut_seen & draining_before;
+    taken = cut_seen & ~draining_before;
+
+    care = 32'h0;
+    if (mask != 0 || offset >= R_GUEST_EN + 'h18) begin
+      care = 32'hFFFF_FFFF;
+      decided = written;
+    end else if (offset < R_GUEST_EN && g != 0 && reg_offset inside {R_CTRL, R_TIMER_LO,
+               R_TIMER_LO + 4, R_LOAD_LO, R_LOAD_HI, R_CMP_LO, R_CMP_HI, R_TCTRL, R_PERIOD,
+               R_STALL, R_POOLFULL}) begin
+      value = 0;
+      care = 32'hFFFF_FFFF;
+    end else begin
+      case (reg_offset)
+        R_CUT, R_GUEST_CUT: begin
+          value = 0;
+          care = 32'hFFFF_FFFF;
+        end
+        R_CMP_LO, R_CMP_HI: begin
+          care = byte_bits(written_bytes);
+          decided = written;
+        end
+        R_STATUS: begin
+          value = {29'd0, 1'(model.guests[g].epoch + taken[g]), cut_seen[g], 1'b0};
+          care = {28'hFFF_FFFF, 1'b0, 1'b1, cut_seen[g], 1'b0};
+          decided = cut_seen[g];
+        end
+        R_EPOCH: begin
+          value = model.guests[g].epoch + taken[g];
+          care = 32'hFFFF_FFFF;
+          decided = cut_seen[g];
+        end
+        R_OVF: begin
+          value = {30'd0, refused[g], 1'b0};
+          care = {28'hFFF_FFFF, 2'b00, refused[g] | overrun_cleared[g], ovf_cleared[g]};
+          decided = refused[g] || overrun_cleared[g] || ovf_cleared[g];
+        end
+        R_RECORDS, R_EPOCHS, R_DISCARD, R_POOLFULL: begin
+          value = 0;
+          care = written ? 32'hFFFF_FFFF : 32'h0;
+          decided = written;
+        end
+        R_GUEST_EN: begin
+          value = 32'(wrote_en[SIDE_C] ? en_order[SIDE_C] : en_order[SIDE_H]);
+          care = 32'hFFFF_FFFF;
+          decided = wrote_en[SIDE_H] || wrote_en[SIDE_C];
+        end
+        R_GUEST_OVF: begin
+          value = 0;
+          care = {24'hFF_FFFF, ovf_cleared};
+          decided = ovf_cleared != 0;
+        end
+        R_GUEST_OVERRUN: begin
+          value = 32'(refused);
+          care = {24'hFF_FFFF, refused | overrun_cleared};
+          decided = (refused | overrun_cleared) != 0;
+        end
+        R_GUEST_DRAINING: begin
+          value = 32'(cut_seen);
+          care = {24'hFF_FFFF, cut_seen};
+          decided = cut_seen != 0;
+        end
+        default: ;
+      endcase
+    end
+    if (!decided) crossed = 0;
+  endfunction
+
+  // expectations of the reads applied in this cycle
+  function automatic void expect_reads(bit [MAX_GUESTS-1:0] draining_before);
+    for (int chan = 0; chan < CHANNELS; chan++) begin
+      read_expect_t e;
+      bit any_decided;
+      bit any_crossed;
+      if (!csr.req[chan] || csr.write[chan]) continue;
+      e.value = '0;
+      e.care = '0;
+      e.offset = (int'(csr.addr[chan]) << 3) - int'(RB_TRACKER);
+      any_decided = 0;
+      any_crossed = 0;
+      for (int half = 0; half < 2; half++) begin
+        int unsigned offset;
+        bit [31:0] data;
+        bit [3:0] strb;
+        bit [31:0] value;
+        bit [31:0] care;
+        bit decided;
+        bit crossed;
+        if (!channel_dword(chan, half, offset, data, strb)) continue;
+        expect_dword(chan, offset, draining_before, value, care, decided, crossed);
+        e.value[32*half+:32] = value;
+        e.care[32*half+:32] = care;
+        any_decided |= decided;
+        any_crossed |= crossed;
+      end
+      if (any_decided) reads_forwarded++;
+      if (any_crossed) reads_forwarded_cross++;
+      read_expect[chan].push_back(e);
+    end
+  endfunction
+
+  // every write of the cycle, in channel order, into the settings
+  function automatic void apply_settings();
+    for (int chan = 0; chan < CHANNELS; chan++) begin
+      if (!csr.write[chan]) continue;
+      for (int half = 0; half < 2; half++) begin
+        int unsigned offset;
+        bit [31:0] data;
+        bit [3:0] strb;
+        bit [31:0] mask;
+        if (!channel_dword(chan, half, offset, data, strb)) continue;
+        mask = setting_mask(offset);
+        if (mask == 0) continue;
+        if (!settings.exists(offset)) settings[offset] = 0;
+        settings[offset] = (settings[offset] & ~byte_bits(strb)) | (data & byte_bits(strb) & mask);
+      end
+    end
+  endfunction
+
   function automatic int unsigned total_cuts();
     int unsigned n;
     n = 0;
@@ -511,6 +794,8 @@ module tb #(
       cmp_value_late = 0;
       cmp_enable_late = 0;
       period_late = 0;
+      reset_settings();
+      foreach (read_expect[chan]) read_expect[chan].delete();
       cycle <= 0;
     end else begin
       bit [MAX_GUESTS-1:0] cut_write;
@@ -551,6 +836,8 @@ module tb #(
           if (model.guests[g].draining) model.guests[g].mark_lost(model.guests[g].epoch - 1);
         end
       end
+
+      expect_reads(draining_before);
 
       // Register channels in order. The lanes of one side act as if one cycle apart: a
       // GUEST_EN clear after a cut of the same guest by the side's low lane is refused, and
@@ -676,6 +963,7 @@ module tb #(
             || address_log[w.guest][$].which != w.which)
           address_log[w.guest].push_back('{cycle: cycle, which: w.which});
       end
+      apply_settings();
       enables = en_written[SIDE_C] ? side_enables[SIDE_C] : side_enables[SIDE_H];
       timer_guests = timer_guests_next;
       load_late = load;
@@ -1938,8 +2226,8 @@ module tb #(
     value = read_result[chan_of(SIDE_H, 1)].pop_front();
     if (value != 32'h123) fail($sformatf("host high lane read STALL %h, expected 123", value));
     value = read_result[chan_of(SIDE_C)].pop_front();
-    if (value != 0) fail($sformatf("chassis read STALL %h in the host's write cycle, expected 0",
-                                   value));
+    if (value != 32'h123)
+      fail($sformatf("chassis read STALL %h in the host's write cycle, expected 123", value));
     csr_write(SIDE_H, R_STALL, 0);
 
     csr_post(SIDE_C, bank(2, R_CUT), 1, 0, 0);
@@ -1963,6 +2251,113 @@ module tb #(
     csr_write(SIDE_H, R_GUEST_EN, 32'(enables | 8'h80));
     wait_closed();
     $display("%0d second cuts refused", second_cuts);
+  endtask
+
+  // a host write and a chassis read of one register in one cycle, and what the read returned
+  task automatic cross_read(int host_lane, int chassis_lane, int unsigned write_offset,
+                            bit [63:0] data, bit wide, int unsigned read_offset,
+                            output bit [31:0] value);
+    csr_post(SIDE_H, write_offset, data, wide, host_lane);
+    csr_post_read(SIDE_C, read_offset, chassis_lane);
+    wait_posted();
+    while (read_result[chan_of(SIDE_C, chassis_lane)].size() == 0) @(posedge clk);
+    value = read_result[chan_of(SIDE_C, chassis_lane)].pop_front();
+  endtask
+
+  // Chassis reads in the cycle of the host's writes to the same registers: the ring base,
+  // GUEST_EN, the overflow and overrun clears of TRK_OVF and the counter clears. Every pair
+  // of a host lane and a chassis lane is run, the two low lanes and the two high lanes
+  // among them. The register reference checks every read, and each read is also compared
+  // here with the value that the host's write leaves.
+  task automatic test_x16_cross_reads();
+    bit [31:0] value;
+    bit [63:0] old_base;
+    bit [63:0] new_base;
+    bit [MAX_GUESTS-1:0] enables_before;
+    int unsigned cuts;
+    int unsigned pairs[4][2] = '{'{0, 0}, '{1, 1}, '{0, 1}, '{1, 0}};
+    need_x16();
+    make_regions(40);
+    traffic_on = 1;
+    wait_cycles(400);
+
+    foreach (pairs[i]) begin
+      int host_lane;
+      int chassis_lane;
+      string pair;
+      host_lane = pairs[i][0];
+      chassis_lane = pairs[i][1];
+      pair = $sformatf("host lane %0d, chassis lane %0d", host_lane, chassis_lane);
+
+      // RING_BASE of guest 7, both halves moved and then put back
+      wait_closed();
+      old_base = model.guests[7].ring_base;
+      new_base = old_base ^ 64'h0000_4000_0010_0000;
+      cross_read(host_lane, chassis_lane, bank(7, R_BASE_LO), new_base, 1, bank(7, R_BASE_HI),
+                 value);
+      if (value != new_base[63:32])
+        fail($sformatf("%s: RING_BASE_HI read %h, expected %h", pair, value, new_base[63:32]));
+      cross_read(host_lane, chassis_lane, bank(7, R_BASE_LO), old_base, 1, bank(7, R_BASE_LO),
+                 value);
+      if (value != old_base[31:0])
+        fail($sformatf("%s: RING_BASE_LO read %h, expected %h", pair, value, old_base[31:0]));
+
+      // GUEST_EN: a clear that cuts guest 4, then the bit set again
+      wait_closed();
+      enables_before = enables;
+      cuts = model.guests[4].cuts;
+      cross_read(host_lane, chassis_lane, R_GUEST_EN, 32'(enables_before & ~8'h10), 0, R_GUEST_EN,
+                 value);
+      if (value != 32'(enables_before & ~8'h10))
+        fail($sformatf("%s: GUEST_EN read %h after the host's clear, expected %h", pair, value,
+                       enables_before & ~8'h10));
+      if (model.guests[4].cuts != cuts + 1) fail($sformatf("%s: the clear did not cut guest 4",
+                                                           pair));
+      wait_closed();
+      cross_read(host_lane, chassis_lane, R_GUEST_EN, 32'(enables_before), 0, R_GUEST_EN, value);
+      if (value != 32'(enables_before))
+        fail($sformatf("%s: GUEST_EN read %h after the host's set, expected %h", pair, value,
+                       enables_before));
+
+      // TRK_OVF of guest 6 with overflow (a host containment) and overrun (two cuts from the
+      // host's lanes) both set, then cleared
+      wait_closed();
+      @(posedge clk);
+      host_contained <= 1'b1;
+      @(posedge clk);
+      host_contained <= 1'b0;
+      wait_closed();
+      post_pair(SIDE_H, 0, bank(6, R_CUT), 1, SIDE_H, 1, bank(6, R_CUT), 1);
+      wait_closed();
+      csr_read(SIDE_C, bank(6, R_OVF), value);
+      if (value[1:0] != 2'b11)
+        fail($sformatf("%s: guest 6 TRK_OVF %h before the clear, both bits expected", pair,
+                       value));
+      cross_read(host_lane, chassis_lane, bank(6, R_OVF), 32'h3, 0, bank(6, R_OVF), value);
+      if (value[1:0] != 2'b00)
+        fail($sformatf("%s: guest 6 TRK_OVF read %h in the cycle of the host's clear", pair,
+                       value));
+
+      // RECORDS_CNT and EPOCHS_CNT of guest 6 cleared while no drain runs
+      wait_closed();
+      csr_read(SIDE_C, bank(6, R_EPOCHS), value);
+      if (value == 0) fail($sformatf("%s: guest 6 EPOCHS_CNT is 0 before the clear", pair));
+      cross_read(host_lane, chassis_lane, bank(6, R_EPOCHS), 0, 0, bank(6, R_EPOCHS), value);
+      if (value != 0)
+        fail($sformatf("%s: EPOCHS_CNT read %0d in the cycle of the host's clear", pair, value));
+      crecs_seen[6] = 0;
+      csr_read(SIDE_C, bank(6, R_RECORDS), value);
+      if (value == 0) fail($sformatf("%s: guest 6 RECORDS_CNT is 0 before the clear", pair));
+      cross_read(host_lane, chassis_lane, bank(6, R_RECORDS), 0, 0, bank(6, R_RECORDS), value);
+      if (value != 0)
+        fail($sformatf("%s: RECORDS_CNT read %0d in the cycle of the host's clear", pair,
+                       value));
+      records_seen[6] = 0;
+    end
+    $display("%0d reads decided by a lower channel's write of their cycle, %0d of them by the other side's",
+             reads_forwarded, reads_forwarded_cross);
+    if (reads_forwarded_cross < 4 * $size(pairs))
+      fail("the register reference saw too few reads decided by the other side's writes");
   endtask
 
   task automatic check_points(int unsigned g, bit [2:0] wanted[POINT_WITH_CLOSE+1]);
@@ -2035,6 +2430,7 @@ module tb #(
       "ring_base_in_drain": test_ring_base_in_drain();
       "x16_pend": test_x16_pend();
       "x16_regs": test_x16_regs();
+      "x16_cross_reads": test_x16_cross_reads();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
 
