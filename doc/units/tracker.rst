@@ -298,8 +298,8 @@ Registers
 
 The map and reset values are in the register reference. Points that it leaves open:
 
-* A read returns the state before the writes of its own cycle, except that a high-lane read
-  sees its side's low-lane write (see The x16 build).
+* In the default build a read returns the state before the writes of its own cycle. In the
+  x16 build it sees the writes of every lower channel of its cycle (see The x16 build).
 * CUT, TIMER_LOAD_HI, CMP and the counters act on a write with any byte strobe of their
   dword, CUT and the TRK_OVF clears only with byte 0.
 * A counter write clears it, and an event of the same cycle is counted after the clear.
@@ -322,7 +322,9 @@ log writer puts one half into LP per cycle, on a one-lane ``nk_qwr_if``. With ``
 every module is the release 1.1 logic. ``make equiv EQUIV_TOP=nk_tracker`` with
 ``EQUIV_NETLIST`` set to a synthesis of ``nk_tracker`` from before the x16 changes (same
 synthesis script) proved the one-lane tracker equal to that netlist, 119,027 cells in 103
-seconds.
+seconds. The same run against a synthesis of the tracker from before reads began to
+see the other side's writes proved the one-lane tracker unchanged by that step, 119,115
+cells in 21 seconds.
 
 Descriptors and pending counts
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -355,11 +357,18 @@ Registers
 ~~~~~~~~~
 
 The four channels are applied in the order host low, host high, chassis low, chassis high.
-A byte written by more than one channel takes the value of the last. The side effects
-follow one rule: the two lanes of one side act as if the high lane's access came one cycle
-after the low lane's, and between the two sides the release 1.1 rules stay. For example,
-two cuts of guest 1 from the host's lanes are one cut and an overrun, but a cut of guest 1
-from each side's low lane is one cut, as it was in 1.1.
+A byte written by more than one channel takes the value of the last. Every read sees the
+writes of the channels before it in that order, from both sides, and returns the register
+as a read in the next cycle would if only those writes had been made, without the hardware
+events of the cycle (records, epoch completions, overflow). For example, when the host
+writes RING_BASE of guest 3 in its low lane and the chassis reads it in its high lane in
+the same cycle, the chassis gets the new base.
+
+The side effects of writes follow a second rule: the two lanes of one side act as if the
+high lane's access came one cycle after the low lane's, and between the two sides the
+release 1.1 rules stay. So two cuts of guest 1 from the host's lanes are one cut and an
+overrun, but a cut of guest 1 from each side's low lane is one cut, as it was in 1.1. A
+read applies these same rules to the channels below it.
 
 .. list-table::
    :header-rows: 1
@@ -392,18 +401,63 @@ from each side's low lane is one cut, as it was in 1.1.
      - the cut is taken, and the other write is not the tracker's
    * - a write in the low lane and a read in the high lane of one side
      - the read returns the register as the low lane's write leaves it
-   * - a write on one side and a read on the other, or a read in a low lane
-     - the read returns the value before the cycle's writes, as in 1.1
+   * - a read in the host's low lane
+     - the value before the cycle's writes, as in 1.1
 
-The address a cut takes is the one a read in the cut's own channel would return. When
+The reads across the sides, a host write in either lane and a chassis read in either lane
+of the same cycle, come out as follows.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 42 58
+
+   * - Host write, chassis read in one cycle
+     - The chassis read returns
+   * - RING_BASE, RING_SIZE, RING_CONS, CREC_ADDR, PIDX_ADDR, TRK_CTRL, the timer settings,
+       STALL_LIMIT or TIMER_GUESTS
+     - the host's bytes, with the bits that always read 0 still 0
+   * - GUEST_EN, with no GUEST_EN write in a lower chassis lane
+     - the host's value, with a clear of a draining guest refused and its bit set
+   * - GUEST_EN, and a GUEST_EN write in the chassis's low lane before a high-lane read
+     - the chassis's value applied to GUEST_EN as it was before the cycle, because the
+       chassis's write replaces the host's as in 1.1
+   * - a GUEST_EN clear, and a GUEST_EN write in the chassis's high lane after a low-lane
+       read
+     - the host's clear and its cut (EPOCH, the draining and parity bits), although the
+       chassis's write then replaces the host's and the cut is the chassis's or none
+   * - a cut of a guest (CUT, GUEST_CUT or an own-enable clear)
+     - EPOCH one higher, the draining bit and GUEST_DRAINING set and the parity flipped, or
+       the overrun bit set if the guest drains
+   * - two cuts of a guest from the host's two lanes
+     - one cut as above, and the overrun bit (TRK_OVF bit 1 and GUEST_OVERRUN) set
+   * - a cut of a guest that the chassis's low lane also cuts, read in its high lane
+     - one cut, with no overrun, because cuts of the two sides are one cut
+   * - TRK_OVF with bit 0 or 1 set
+     - those bits cleared in TRK_OVF and in GUEST_OVF or GUEST_OVERRUN, unless a cut below
+       the read was refused, which sets bit 1 again
+   * - any byte of RECORDS_CNT, EPOCHS_CNT, POOLFULL_CNT or DISCARD_CNT
+     - 0 in the dword written
+   * - RING_BASE, CREC_ADDR or PIDX_ADDR, and a chassis cut of the guest
+     - the new address, while the closing epoch keeps the one before the cycle (below)
+
+The log addresses that a cut closes its epoch with follow the lane rule alone. A cut in a
+high lane takes the RING_BASE, CREC_ADDR and PIDX_ADDR that its side's low lane wrote in
+the cycle, and every other cut takes the addresses before the cycle, as in 1.1. When
 several channels cut a guest, the first in channel order decides, and a timer cut takes
-the registers as they were before the cycle. A high-lane read sees the cuts, own-enable
-changes, clears and writes of its side's low lane (EPOCH, the draining and parity bits,
-TRK_OVF, GUEST_EN and the counters included), but not the hardware events of the cycle.
+the registers as they were before the cycle. So a chassis read can return a ring base that
+the host wrote in the same cycle while a chassis cut of that cycle closes the epoch with
+the old base.
 
-``nk_trk_regs`` computes every register's next value from all channels, and for each side a
-second view from that side's low lane alone, which only the high-lane reads and the cut
-addresses use. A second cut of a guest from one side leaves the register block as
+``nk_trk_regs`` computes every register's next value from all channels, and for each side
+the three log addresses after that side's low lane alone, which only the cut addresses use.
+A read takes the registers as they stand, beside a compare of its quadword address with
+the address of every lower channel's write. The highest matching channel's bytes then
+replace the bits that the register stores, and zero a counter dword with any byte written.
+The compare and the byte select run in parallel with the register read, so only the byte
+merge and the counter clear follow the read mux. The guest state that cuts and clears move (GUEST_EN,
+EPOCH, the draining, parity and TRK_OVF bits) is kept per channel as eight-bit vectors from
+the same decode that the writes use, and EPOCH picks between the epoch and a precomputed
+increment. A second cut of a guest from one side leaves the register block as
 ``cut_again`` and joins ``nk_epoch``'s overrun one cycle later in ``nk_tracker``, so the
 overrun status and interrupt keep their 1.1 timing. The lane order adds two AND-OR levels
 on eight bits to the GUEST_EN path, and every other register picks its bytes with one
@@ -539,8 +593,14 @@ tested by the bin map's unit bench and in the top-level tests.
        cuts at random and right after a drain ends. The bench fails unless it saw both
        lanes' increments, drops and descriptors of one guest and parity in one cycle
    * - x16_regs, x16_regs_2
-     - each row of the table in Registers of the x16 build but the timer cut, every state
-       checked against the model and through reads, with traffic on eight guests
+     - each row of the first table in Registers of the x16 build but the timer cut, every
+       state checked against the model and through reads, with traffic on eight guests
+   * - x16_cross_reads, x16_cross_reads_2
+     - a chassis read in the cycle of a host write to the same register, for each pair of
+       a host lane and a chassis lane: RING_BASE (both halves), a GUEST_EN clear that cuts
+       and the set after it, the TRK_OVF clear of both bits, and the RECORDS_CNT and
+       EPOCHS_CNT clears, each read checked against the written value and the register
+       reference, with traffic on eight guests
    * - x16_timer, x16_guests_timer
      - the timer tests in the x16 build, with register cuts in the compare cycle
    * - x16_guests_random_init
@@ -548,7 +608,7 @@ tested by the bin map's unit bench and in the top-level tests.
        ``nk_tracker``
 
 The bench takes ``X16_EN`` and derives ``LANES``, and a test line that names the x16 build
-after its seed runs it with two lanes. All forty-one run with the stand-in core and the
+after its seed runs it with two lanes. All forty-three run with the stand-in core and the
 product's drain in ``make test``.
 
 In the x16 build the chassis model starts up to two TLPs per beat, one per half, and a TLP
@@ -558,6 +618,17 @@ four register channels with the rules of the x16 build on its own, in channel or
 side it runs the GUEST_EN sequence lane by lane, refuses a second cut of a guest from one
 side, and copies the low lane's address writes into a guest's closing epoch when only the
 high lane cuts it.
+
+The bench also has a register read reference, which checks every read of every test in
+both builds. It keeps the read-write registers as they read back, with the bits that read
+0 dropped, and takes GUEST_EN, TIMER_GUESTS and EPOCH from the model. For a read in the x16
+build it replays the writes of the lower channels of that cycle in order, with the side
+rules above applied to those channels alone, and expects the stored bits of the bytes they
+wrote, the GUEST_EN sequence they leave, EPOCH and the draining and parity bits after their
+cuts, the TRK_OVF, GUEST_OVF and GUEST_OVERRUN bits they clear or their refused cuts set,
+and 0 in a counter dword they wrote. Bits that only hardware moves (the timer, RING_PROD,
+the counters and the status bits that no lower write decides) are left out of the compare.
+With one lane the reference expects the state before the cycle's writes.
 
 ring_base_in_drain writes each address as one 64-bit write, so both halves change in one
 cycle, and every new set moves all three addresses (guest 7's ring base goes from
