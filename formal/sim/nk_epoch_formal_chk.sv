@@ -5,6 +5,7 @@ module nk_epoch_formal_chk
     parameter int unsigned GUESTS = MAX_GUESTS,
     parameter int unsigned PEND_W = 8,
     parameter int unsigned SETTLE_CYCLES = 3,
+    parameter int unsigned LANES = 1,
     localparam int unsigned SETTLE_W = $clog2(SETTLE_CYCLES + 1)
 ) (
     input logic clk,
@@ -17,12 +18,12 @@ module nk_epoch_formal_chk
     input logic [MAX_GUESTS-1:0][SETTLE_W-1:0] settle,
     input logic [MAX_GUESTS-1:0][1:0][PEND_W-1:0] pending,
     input logic [MAX_GUESTS-1:0][1:0] pipe_busy,
-    input logic pend_inc,
-    input logic [GUEST_W-1:0] pend_inc_guest,
-    input logic pend_inc_parity,
-    input logic pend_drop,
-    input logic [GUEST_W-1:0] pend_drop_guest,
-    input logic pend_drop_parity,
+    input logic [LANES-1:0] pend_inc,
+    input logic [LANES-1:0][GUEST_W-1:0] pend_inc_guest,
+    input logic [LANES-1:0] pend_inc_parity,
+    input logic [LANES-1:0] pend_drop,
+    input logic [LANES-1:0][GUEST_W-1:0] pend_drop_guest,
+    input logic [LANES-1:0] pend_drop_parity,
     input logic bit_set,
     input logic [GUEST_W-1:0] bit_set_guest,
     input logic bit_set_parity,
@@ -31,17 +32,25 @@ module nk_epoch_formal_chk
     input logic discard_parity
 );
 
+  // one pending event per lane and two from the core, so a count moves by at most this much
+  localparam int unsigned STEP_W = $clog2(LANES + 3);
+
   for (genvar g = 0; g < GUESTS; g++) begin : g_guest
-    logic [1:0] up;
-    logic [1:0][1:0] down;
+    logic [1:0][STEP_W-1:0] up;
+    logic [1:0][STEP_W-1:0] down;
     logic [1:0] no_underflow;
 
     always_comb begin
       for (int p = 0; p < 2; p++) begin
-        up[p] = pend_inc && pend_inc_guest == GUEST_W'(g) && pend_inc_parity == 1'(p);
-        down[p] = 2'(pend_drop && pend_drop_guest == GUEST_W'(g) && pend_drop_parity == 1'(p))
-            + 2'(bit_set && bit_set_guest == GUEST_W'(g) && bit_set_parity == 1'(p))
-            + 2'(discard && discard_guest == GUEST_W'(g) && discard_parity == 1'(p));
+        up[p] = '0;
+        down[p] = STEP_W'(bit_set && bit_set_guest == GUEST_W'(g) && bit_set_parity == 1'(p))
+            + STEP_W'(discard && discard_guest == GUEST_W'(g) && discard_parity == 1'(p));
+        for (int lane = 0; lane < LANES; lane++) begin
+          up[p] += STEP_W'(pend_inc[lane] && pend_inc_guest[lane] == GUEST_W'(g)
+                           && pend_inc_parity[lane] == 1'(p));
+          down[p] += STEP_W'(pend_drop[lane] && pend_drop_guest[lane] == GUEST_W'(g)
+                             && pend_drop_parity[lane] == 1'(p));
+        end
         no_underflow[p] = (PEND_W + 1)'(down[p])
             <= (PEND_W + 1)'(pending[g][p]) + (PEND_W + 1)'(up[p]);
       end
@@ -79,7 +88,8 @@ endmodule
 bind nk_epoch nk_epoch_formal_chk #(
     .GUESTS(GUESTS),
     .PEND_W(PEND_W),
-    .SETTLE_CYCLES(SETTLE_CYCLES)
+    .SETTLE_CYCLES(SETTLE_CYCLES),
+    .LANES(LANES)
 ) u_formal_chk (
     .clk(clk),
     .rst_n(rst_n),
