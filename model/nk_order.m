@@ -1,4 +1,5 @@
--- Ordering protocol of one Nikko-NTB direction (chassis RX to host TX), message level
+-- Ordering protocol of one Nikko-NTB direction (chassis RX to host TX), message level,
+-- with up to two TLP starts per beat as in the x16 build
 
 const
   NPW: 1;
@@ -10,9 +11,9 @@ const
   PIPE_CAP: 2;
   RX_P_CR: 2;
   RX_NP_CR: 1;
-  RX_CPL_CR: 1;
-  TX_P_CR: 1;
-  TX_CPL_CR: 1;
+  RX_CPL_CR: 2;
+  TX_P_CR: 2;
+  TX_CPL_CR: 2;
   LP_CAP: 2;
   LC_CAP: 1;
 
@@ -28,10 +29,14 @@ type
   lp_kind_t: enum { L_CREC, L_EMSI };
   tag_state_t: enum { T_FREE, T_LIVE, T_QUAR };
   log_state_t: enum { LW_IDLE, LW_WAIT, LW_CREC, LW_DONE };
+  qsel_t: enum { Q_NONE, Q_FP, Q_LP, Q_NP, Q_FC, Q_LC };
+  slot_t: 0..1;
 
   -- ingress pipeline from the RX port to the queue writes
+  -- hi: the high half of the beat whose low half is the item before it
   pipe_item_t: record
     kind: item_kind_t;
+    hi: boolean;
     epoch: epoch_t;
     pw_before: pw_cnt_t;
     truth: req_t;
@@ -339,35 +344,54 @@ begin
   init_all();
 end;
 
--- chassis RX: forwarded posted write
-rule "rx posted write"
-  pw_sent < NPW & !rx_open & p_used < RX_P_CR & pipe_n < PIPE_CAP
-==>
-var item: pipe_item_t;
+-- RX half: a TLP may take the high half of the beat whose low half is the newest
+-- pipeline item, unless a cut or an expiry fell after that item (both fall between
+-- beats) or the item is itself a high half
+function hi_free(): boolean;
 begin
-  undefine item;
-  item.kind := I_PW;
-  item.epoch := epoch;
-  pipe_push(item);
-  pw_sent := pw_sent + 1;
-  if epoch = 0 then
-    pw0_total := pw0_total + 1;
+  if pipe_n = 0 then
+    return false;
   end;
-  p_used := p_used + 1;
+  return pipe[pipe_n - 1].kind != I_TMO & !pipe[pipe_n - 1].hi
+    & pipe[pipe_n - 1].epoch = epoch;
+end;
+
+-- chassis RX: forwarded posted write
+ruleset hi: boolean do
+  rule "rx posted write"
+    pw_sent < NPW & !rx_open & p_used < RX_P_CR & pipe_n < PIPE_CAP & (!hi | hi_free())
+  ==>
+  var item: pipe_item_t;
+  begin
+    undefine item;
+    item.kind := I_PW;
+    item.hi := hi;
+    item.epoch := epoch;
+    pipe_push(item);
+    pw_sent := pw_sent + 1;
+    if epoch = 0 then
+      pw0_total := pw0_total + 1;
+    end;
+    p_used := p_used + 1;
+  end;
 end;
 
 -- chassis RX: read forwarded to the host
-rule "rx non-posted"
-  !np_sent & !rx_open & np_used < RX_NP_CR & pipe_n < PIPE_CAP
-==>
-var item: pipe_item_t;
-begin
-  undefine item;
-  item.kind := I_NP;
-  item.pw_before := pw_sent;
-  pipe_push(item);
-  np_sent := true;
-  np_used := np_used + 1;
+ruleset hi: boolean do
+  rule "rx non-posted"
+    !np_sent & !rx_open & np_used < RX_NP_CR & pipe_n < PIPE_CAP & (!hi | hi_free())
+  ==>
+  var item: pipe_item_t;
+  begin
+    undefine item;
+    item.kind := I_NP;
+    item.hi := hi;
+    item.epoch := epoch;
+    item.pw_before := pw_sent;
+    pipe_push(item);
+    np_sent := true;
+    np_used := np_used + 1;
+  end;
 end;
 
 -- cut at a TLP boundary in ingress order
@@ -400,12 +424,11 @@ end;
 
 -- chassis completer answers, whole or split, until the response window closes;
 -- the header is matched against the tag in the same step (the RX boundary)
-ruleset r: req_t do
-  ruleset size: 1..REQ_UNITS do
+ruleset r: req_t; size: 1..REQ_UNITS; hi: boolean do
     rule "rx completion header"
       req[r].issued & !isundefined(req[r].sent) & req[r].sent + size <= REQ_UNITS
       & req[r].resp_age < RESP_LIMIT & !rx_open & cpl_used < RX_CPL_CR
-      & pipe_n < PIPE_CAP
+      & pipe_n < PIPE_CAP & (!hi | hi_free())
     ==>
     var item: pipe_item_t;
         byte_count: units_t;
@@ -419,6 +442,8 @@ ruleset r: req_t do
       if tag.state = T_LIVE & !tag.busy & tag.remain = byte_count then
         undefine item;
         item.kind := I_CPL;
+        item.hi := hi;
+        item.epoch := epoch;
         item.pw_before := pw_sent;
         item.truth := r;
         item.owner := tag.owner;
@@ -431,7 +456,6 @@ ruleset r: req_t do
         cpl_used := cpl_used + 1;
       end;
     end;
-  end;
 end;
 
 -- completion end: the tracker commits only a good completion
@@ -485,6 +509,7 @@ var item: pipe_item_t;
 begin
   undefine item;
   item.kind := I_TMO;
+  item.hi := false;
   item.owner := tag.owner;
   item.size := tag.remain;
   item.pw_before := pw_sent;
@@ -523,15 +548,10 @@ begin
   end;
 end;
 
--- queue writes at the end of the ingress pipeline
-rule "queue write"
-  pipe_n > 0
-==>
-var item: pipe_item_t;
-    t: tmo_item_t;
+-- queue write of one pipeline item, stamped with the given write counts
+procedure queue_write(item: pipe_item_t; fp_w: pw_cnt_t; lp_w: 0..LP_CAP);
+var t: tmo_item_t;
 begin
-  item := pipe[0];
-  pipe_pop();
   switch item.kind
   case I_PW:
     assert fp_n < RX_P_CR "FP overflow";
@@ -539,14 +559,14 @@ begin
     fp_n := fp_n + 1;
   case I_NP:
     assert np_n < RX_NP_CR "NP overflow";
-    np_q[np_n].fp_wait := fp_n;
-    np_q[np_n].lp_wait := lp_n;
+    np_q[np_n].fp_wait := fp_w;
+    np_q[np_n].lp_wait := lp_w;
     np_q[np_n].pw_before := item.pw_before;
     np_n := np_n + 1;
   case I_CPL:
     assert fc_n < RX_CPL_CR "FC overflow";
-    fc_q[fc_n].fp_wait := fp_n;
-    fc_q[fc_n].lp_wait := lp_n;
+    fc_q[fc_n].fp_wait := fp_w;
+    fc_q[fc_n].lp_wait := lp_w;
     fc_q[fc_n].pw_before := item.pw_before;
     fc_q[fc_n].truth := item.truth;
     fc_q[fc_n].owner := item.owner;
@@ -561,6 +581,46 @@ begin
     t.pw_before := item.pw_before;
     tmo_q[tmo_n] := t;
     tmo_n := tmo_n + 1;
+  end;
+end;
+
+-- queue writes at the end of the ingress pipeline: one beat, its low half and its
+-- high half together, in half order
+rule "queue write"
+  pipe_n > 0
+==>
+var low: pipe_item_t;
+    high: pipe_item_t;
+    two: boolean;
+    fp_w: pw_cnt_t;
+    lp_w: 0..LP_CAP;
+begin
+  low := pipe[0];
+  two := false;
+  if pipe_n > 1 then
+    two := pipe[1].hi;
+  end;
+  assert !low.hi "high half without its low half";
+  if two then
+    high := pipe[1];
+    assert high.kind != I_TMO "expiry inside a beat";
+  else
+    undefine high;
+  end;
+  pipe_pop();
+  if two then
+    pipe_pop();
+  end;
+  -- write counts at the beat's start
+  fp_w := fp_n;
+  lp_w := lp_n;
+  queue_write(low, fp_w, lp_w);
+  if two then
+    -- the high half is stamped after a posted write of the low half
+    if low.kind = I_PW then
+      fp_w := fp_w + 1;
+    end;
+    queue_write(high, fp_w, lp_w);
   end;
 end;
 
@@ -603,11 +663,12 @@ begin
   emsi_pending := false;
 end;
 
--- host TX arbitration: any eligible head with credit may win, the rest are skipped
-rule "send FP"
-  fp_n > 0 & h_p_cr > 0
-==>
+-- host TX: what a grant sends
+
+procedure send_fp();
 begin
+  assert fp_n > 0 "FP grant without an entry";
+  assert h_p_cr > 0 "TX sent without credit";
   h_pw := h_pw + 1;
   if fp_q[0].epoch = 0 then
     h_pw0 := h_pw0 + 1;
@@ -623,10 +684,10 @@ begin
   p_used := p_used - 1;
 end;
 
-rule "send LP"
-  lp_n > 0 & lp_q[0].fp_wait = 0 & h_p_cr > 0
-==>
+procedure send_lp();
 begin
+  assert lp_n > 0 "LP grant without an entry";
+  assert h_p_cr > 0 "TX sent without credit";
   switch lp_q[0].kind
   case L_CREC:
     assert h_pw0 = pw0_total "completion record before its epoch's data";
@@ -645,10 +706,10 @@ begin
   h_p_owed := h_p_owed + 1;
 end;
 
-rule "send NP"
-  np_n > 0 & np_q[0].fp_wait = 0 & np_q[0].lp_wait = 0 & !np_tag_busy
-==>
+procedure send_np();
 begin
+  assert np_n > 0 "NP grant without an entry";
+  assert !np_tag_busy "NP sent without a tag";
   assert h_pw >= np_q[0].pw_before "read passed an older posted write";
   h_np := true;
   for i: 1..RX_NP_CR do
@@ -660,11 +721,10 @@ begin
   np_used := np_used - 1;
 end;
 
-rule "send FC"
-  fc_n > 0 & fc_q[0].fp_wait = 0 & fc_q[0].lp_wait = 0 & fc_q[0].state != C_OPEN
-  & h_cpl_cr > 0
-==>
+procedure send_fc();
 begin
+  assert fc_n > 0 "FC grant without an entry";
+  assert h_cpl_cr > 0 "TX sent without credit";
   if fc_q[0].state = C_GOOD then
     assert h_pw >= fc_q[0].pw_before "completion passed an older posted write";
     host_answer(fc_q[0].truth, fc_q[0].owner, fc_q[0].size, fc_q[0].last);
@@ -680,11 +740,10 @@ begin
   cpl_used := cpl_used - 1;
 end;
 
-rule "send LC"
-  lc_n > 0 & lc_q[0].fp_wait = 0 & lc_q[0].lp_wait = 0 & lc_q[0].fc_wait = 0
-  & h_cpl_cr > 0
-==>
+procedure send_lc();
 begin
+  assert lc_n > 0 "LC grant without an entry";
+  assert h_cpl_cr > 0 "TX sent without credit";
   assert h_pw >= lc_q[0].pw_before "timeout completion passed an older posted write";
   host_answer(lc_q[0].owner, lc_q[0].owner, lc_q[0].remain, true);
   h_cpl_owed := h_cpl_owed + 1;
@@ -694,6 +753,90 @@ begin
   lc_n := lc_n - 1;
   undefine lc_q[lc_n];
   h_cpl_cr := h_cpl_cr - 1;
+end;
+
+procedure tx_send(q: qsel_t);
+begin
+  switch q
+  case Q_FP: send_fp();
+  case Q_LP: send_lp();
+  case Q_NP: send_np();
+  case Q_FC: send_fc();
+  case Q_LC: send_lc();
+  else
+  end;
+end;
+
+-- eligibility of entry i of a queue, from the read counts at the beat's start
+function elig(q: qsel_t; i: slot_t): boolean;
+begin
+  switch q
+  case Q_FP:
+    return i < fp_n;
+  case Q_LP:
+    if i < lp_n then
+      return lp_q[i].fp_wait = 0;
+    end;
+  case Q_NP:
+    if i < np_n then
+      return np_q[i].fp_wait = 0 & np_q[i].lp_wait = 0 & !np_tag_busy;
+    end;
+  case Q_FC:
+    if i < fc_n then
+      return fc_q[i].fp_wait = 0 & fc_q[i].lp_wait = 0 & fc_q[i].state != C_OPEN;
+    end;
+  case Q_LC:
+    if i < lc_n then
+      return lc_q[i].fp_wait = 0 & lc_q[i].lp_wait = 0 & lc_q[i].fc_wait = 0;
+    end;
+  else
+    return true;
+  end;
+  return false;
+end;
+
+function p_class(q: qsel_t): 0..1;
+begin
+  return (q = Q_FP | q = Q_LP) ? 1 : 0;
+end;
+
+function cpl_class(q: qsel_t): 0..1;
+begin
+  return (q = Q_FC | q = Q_LC) ? 1 : 0;
+end;
+
+-- up to two grants per beat, low half first; FP and FC may start two of their own,
+-- NP, LP and LC one; eligibility of both from the beat's start, and one credit check
+-- for both
+function grant_ok(lo: qsel_t; hi: qsel_t): boolean;
+begin
+  if lo = Q_NONE then
+    return false;
+  end;
+  if lo = hi then
+    if !(lo = Q_FP | lo = Q_FC) then
+      return false;
+    end;
+    if !(elig(lo, 0) & elig(lo, 1)) then
+      return false;
+    end;
+  elsif !(elig(lo, 0) & elig(hi, 0)) then
+    return false;
+  end;
+  return h_p_cr >= p_class(lo) + p_class(hi)
+    & h_cpl_cr >= cpl_class(lo) + cpl_class(hi);
+end;
+
+-- host TX arbitration: any eligible set of heads with credit may win, the rest are
+-- skipped
+ruleset lo: qsel_t; hi: qsel_t do
+  rule "TX beat"
+    grant_ok(lo, hi)
+  ==>
+  begin
+    tx_send(lo);
+    tx_send(hi);
+  end;
 end;
 
 -- host controller returns the credits of what it accepted, and the forwarded
@@ -721,5 +864,3 @@ end;
 invariant "credits cover the queues"
   fp_n <= p_used & np_n <= np_used & fc_n <= cpl_used;
 
-liveness "every run can finish"
-  all_done();

@@ -88,10 +88,10 @@ end;"""),
         [("  lc_q[lc_n].fc_wait := fc_n;", "  lc_q[lc_n].fc_wait := 0;")],
         "answer ends without the whole byte count"),
     "fc_no_fp_stamp": (
-        [("    fc_q[fc_n].fp_wait := fp_n;", "    fc_q[fc_n].fp_wait := 0;")],
+        [("    fc_q[fc_n].fp_wait := fp_w;", "    fc_q[fc_n].fp_wait := 0;")],
         "completion passed an older posted write"),
     "np_no_fp_stamp": (
-        [("    np_q[np_n].fp_wait := fp_n;", "    np_q[np_n].fp_wait := 0;")],
+        [("    np_q[np_n].fp_wait := fp_w;", "    np_q[np_n].fp_wait := 0;")],
         "read passed an older posted write"),
     "lp_no_fp_stamp": (
         [("  lp_q[lp_n].fp_wait := fp_n;", "  lp_q[lp_n].fp_wait := 0;")],
@@ -102,6 +102,21 @@ end;"""),
   end;
   if fc_q[0].state = C_GOOD then""")],
         "deadlock"),
+    "hi_stamp_beat_start": (
+        [("""    if low.kind = I_PW then
+      fp_w := fp_w + 1;
+    end;""", "")],
+        "passed an older posted write"),
+    "fc_pair_head_only": (
+        [("      return fc_q[i].fp_wait = 0 & fc_q[i].lp_wait = 0 & fc_q[i].state != C_OPEN;",
+          "      return (i = 1 | fc_q[i].fp_wait = 0) & fc_q[i].lp_wait = 0 & fc_q[i].state != C_OPEN;")],
+        "completion passed an older posted write"),
+    "credit_per_grant": (
+        [("""  return h_p_cr >= p_class(lo) + p_class(hi)
+    & h_cpl_cr >= cpl_class(lo) + cpl_class(hi);""",
+          """  return (p_class(lo) + p_class(hi) = 0 | h_p_cr > 0)
+    & (cpl_class(lo) + cpl_class(hi) = 0 | h_cpl_cr > 0);""")],
+        "TX sent without credit"),
 }
 
 

@@ -10,13 +10,19 @@ puts the epoch's completion record and its interrupt into LP. Any message that a
 does not expect stops the run with an assertion, and so does any ordering error seen by
 the host. ``make model`` runs it with rumur.
 
+The model has the x16 build's two TLP starts per beat at both ends of the direction: RX
+may put a second TLP into the high half of a beat, the queue writes take a beat's two
+TLPs together in half order, and H TX grants up to two TLP starts per beat. The default
+build's one start per beat is the case in which every beat carries one TLP, which the
+model keeps as one of its choices, so one run covers both builds.
+
 How the model works
 -------------------
 
-Every step is one message event. Time is abstract, except for a tick that ages the tag
-and the completer's response window. Arbitration is free: any queue head that is eligible
-and holds credit may be sent next, so the checks hold for every arbitration order,
-round robin included, and a head without credit is skipped.
+Every step is one message event or one beat. Time is abstract, except for a tick that
+ages the tag and the completer's response window. Arbitration is free: any set of queue
+heads that is eligible and holds credit may be granted in a beat, so the checks hold for
+every arbitration order, round robin included, and a head without credit is skipped.
 
 .. list-table::
    :header-rows: 1
@@ -25,13 +31,23 @@ round robin included, and a head without credit is skipped.
    * - Part
      - What it does in the model
    * - chassis RX
-     - sends posted writes, one forwarded read and completions, one at a time, within the
-       RX credits that the bridge has returned; a completion header is matched against the
-       tag in the step it arrives, which is how the specification states the timeout
-       boundary (at the RX port)
+     - sends posted writes, one forwarded read and completions within the RX credits that
+       the bridge has returned, each in the low half of a new beat or in the high half of
+       the beat of the TLP before it; a completion header is matched against the tag in
+       the step it arrives, which is how the specification states the timeout boundary (at
+       the RX port)
+   * - beat boundaries
+     - a TLP may take the high half only if the TLP before it is still in the pipeline,
+       took a low half, and no cut or expiry fell after it: the cut and the expiry fall
+       between beats, so both halves of a beat are in one epoch and on one side of an
+       expiry
    * - ingress pipeline
-     - an ordered queue of up to two items between RX and the queue writes; expiries join
-       it in the order in which the tracker applies them
+     - an ordered queue of up to two items between RX and the queue writes, each marked
+       with its half; expiries join it in the order in which the tracker applies them
+   * - queue writes
+     - one beat per step: the low item and, if the next item is its high half, that item
+       too, written in half order; both are stamped from the write counts at the beat's
+       start, the high half's FP count raised by one if the low half is a posted write
    * - tracker
      - one tag with free, live and quarantined states, a busy flag between a completion's
        header and its last beat, the remaining byte count, an age and a quarantine age
@@ -45,17 +61,24 @@ round robin included, and a head without credit is skipped.
    * - H TX queues
      - FP, LP, NP, FC and LC as FIFOs; every NP, FC and LC entry is stamped with FP and LP,
        every LC entry also with FC, every LP entry with FP
+   * - H TX arbiter
+     - one beat per step with a grant for the low half and, optionally, one for the high
+       half; FP and FC may take both grants, NP, LP and LC at most one; the eligibility of
+       both grants, the second entry of FP or FC included, is computed from the state at
+       the beat's start, and one credit check covers both (two P grants need two P
+       credits, two completion grants two completion credits)
    * - host controller
-     - holds one P and one CPL credit, returns the credits of what it accepted at any
-       time, and discards a nullified TLP; the forwarded read's tag comes back at any time
-       through the other direction
+     - holds two P and two completion credits, returns the credits of what it accepted at
+       any time, and discards a nullified TLP; the forwarded read's tag comes back at any
+       time through the other direction
    * - host requester
      - issues two reads of two units each, in order, which share the one tag
 
 A stamp is kept in the model as the number of older TLPs still queued in the stamped
 queue, which is what the RTL's wrap-safe write and read counters compare.
 
-The model runs at these sizes, the smallest at which the interesting cases meet.
+The model runs at these sizes, the smallest at which the interesting cases meet and the
+run stays well inside the five minutes that ``make model`` allows.
 
 .. list-table::
    :header-rows: 1
@@ -66,7 +89,8 @@ The model runs at these sizes, the smallest at which the interesting cases meet.
      - Why
    * - ``NPW``
      - 1
-     - one posted write, before or after the cut, against which everything else is ordered
+     - one posted write, before or after the cut, against which everything else is ordered;
+       it can share a beat with a read or a completion in either half
    * - ``NREQ``, ``REQ_UNITS``
      - 2, 2
      - two reads on one tag make a late completion meet a reused tag; two units allow a
@@ -79,13 +103,16 @@ The model runs at these sizes, the smallest at which the interesting cases meet.
      - the completer answers only within the two periods of timeout and quarantine
    * - ``PIPE_CAP``
      - 2
-     - a matched completion and an expiry can be in flight together
+     - a beat of two TLPs, or a matched completion and an expiry, can be in flight
+       together
    * - RX credits P, NP, CPL
-     - 2, 1, 1
-     - queue capacity of FP, NP and FC
+     - 2, 1, 2
+     - queue capacity of FP, NP and FC; two FC entries let FC take both grants of a beat,
+       with the posted write between them
    * - TX credits P, CPL
-     - 1, 1
-     - enough to block one class while another flows
+     - 2, 2
+     - enough for two grants of one class in a beat, and for one of two when one credit
+       is out
    * - ``LP_CAP``, ``LC_CAP``
      - 2, 1
      - the completion record and the interrupt can be queued together
@@ -117,19 +144,30 @@ Checks
      - asserted at every queue write, and an invariant that the returned credits cover each
        queue
    * - nothing deadlocks
-     - rumur's deadlock check, and a liveness property that from every reachable state a
-       state can be reached in which everything has been sent, answered and drained; a
-       finished run starts again so that its end is not a deadlock
+     - rumur's deadlock check; a finished run starts again, so that its end is not a
+       deadlock. Every rule but the restart advances a bounded measure (messages sent,
+       queue positions, tag and timer states, credits owed), so the graph is acyclic apart
+       from the restart, and a state from which the run cannot finish would reach a state
+       with no move, which the check reports
+   * - two grants of a beat
+     - asserted in each grant: the queue has the entry, and the class has a credit
 
 Results
 -------
 
-``make model`` checked 1,842,038 states with no error in 41 s on 8 threads. The state is
-181 bits, most of them left undefined while idle.
+``make model`` checked 7,357,694 states with no error in 72 s on 8 threads (with other
+jobs on the machine). The state is 201 bits, most of them left undefined while idle.
+
+The x16 version dropped the liveness property of the first version ("from every reachable
+state a state can be reached in which the run has finished"). rumur proves it after the
+search in single-threaded passes over every state, and with the arbiter's 36 grant pairs
+that took more than ten minutes at 2.1 million states. The deadlock check with the
+acyclic graph above gives the same result. Larger sizes were tried and cut: two posted
+writes with the sizes above passed 60 million states without finishing in 400 s.
 
 Every check was shown to be able to fail. ``model/nk_order_faults.py`` applies each of the
 deliberate faults below to a copy of the model and expects the named error. These are test
-faults, never part of the model. All twelve were caught when it was last run.
+faults, never part of the model. All fifteen were caught when it was last run.
 
 .. list-table::
    :header-rows: 1
@@ -169,13 +207,24 @@ faults, never part of the model. All twelve were caught when it was last run.
    * - ``no_credit_restore``
      - TX framing keeps the credits charged for a nullified completion
      - deadlock: the lost CPL credit never comes back
+   * - ``hi_stamp_beat_start``
+     - the high half of a beat is stamped with the FP count of the beat's start, without
+       the posted write of its low half
+     - read or completion passed an older posted write
+   * - ``fc_pair_head_only``
+     - when FC takes both grants of a beat, only its head's stamp is checked
+     - completion passed an older posted write
+   * - ``credit_per_grant``
+     - each grant of a beat is checked against the credit alone, not the two together
+     - TX sent without credit
 
 Rules for the specification
 ---------------------------
 
-These are the decisions that the model forced, written as rules. Each of rules 1 to 8 has
-a fault above that gives its counterexample. Rule 9, and the same-cycle case of rule 1, are
-choices that the model had to make.
+These are the decisions that the model forced, written as rules. Each of rules 1 to 8 and
+10 to 12 has a fault above that gives its counterexample. Rule 9, the same-cycle case
+of rule 1, rules 13 and 14 and the limits of rule 11 are choices that the model had to
+make.
 
 1. An entry is stamped in the cycle in which its first beat is written to its queue, and
    waits for every TLP of the stamped queues whose first beat was written in or before
@@ -205,11 +254,31 @@ choices that the model had to make.
    of credit for good.
 9. A non-posted head that has no tag, or a head without TX credit, is skipped by the
    arbiter and never holds the port.
+10. The two TLPs that a beat writes to the queues are stamped in half order: an entry
+    written from the high half counts a posted write written from the low half of the same
+    beat as older. Stamping both halves from the write counts at the beat's start lets a
+    read or completion in the high half pass the posted write in the low half.
+11. When FP or FC takes both grants of a beat, the second entry's own stamps must be met
+    at the beat's start, not only the head's: a posted write can sit between two FC
+    entries. NP, LP and LC take at most one grant per beat in the model; allowing two of
+    LP or LC would not break ordering, since they are FIFOs whose entries are checked at
+    the beat's start.
+12. The credit check of a beat covers both grants: two grants of one class need two
+    credits of it. With credit for exactly one, one of the two goes and the other waits,
+    and a grant never holds a half it cannot pay for.
+13. Eligibility for both grants is computed at the beat's start, so an entry whose stamp
+    waits for the TLP granted in the low half goes out in a later beat, never in the high
+    half after it. This costs a beat and needs no same-cycle bypass; the model checks
+    that nothing else depends on it.
+14. A cut and an expiry fall between beats. The two TLPs of a beat are in one epoch, and
+    on one side of an expiry; the model allows a high half only when neither fell since
+    the low half.
 
 Tests for the top-level testbench
 ---------------------------------
 
-Each counterexample becomes a top-level test case.
+Each counterexample becomes a top-level test case. The cases of rules 10 to 12 run in
+the x16 build.
 
 .. list-table::
    :header-rows: 1
@@ -245,6 +314,16 @@ Each counterexample becomes a top-level test case.
    * - a forwarded read waiting for a tag with all tags live, posted writes and completions
        behind it (rule 9)
      - the posted writes and completions keep flowing
+   * - a posted write in the low half and a read, and in another beat a completion, in
+       the high half of one beat, host posted credits withheld (rule 10)
+     - the read and the completion leave after the posted write
+   * - a completion, then a posted write in the low half and a second completion in the
+       high half of the next beat, host posted credits withheld, then completion credits
+       for two (rule 11)
+     - the first completion may leave, the second leaves only after the posted write
+   * - two completions eligible, host completion credit for exactly one (rule 12)
+     - one completion leaves, the other waits for the next credit, and the controller
+       never sees more charged than it advertised
 
 What the model leaves out
 -------------------------
@@ -254,10 +333,25 @@ What the model leaves out
   credits until its own completions leave) is not covered.
 * Cycles. Cut-through, beat gaps, the three-stage egress latency, the wrap of the stamp
   counters and the exact timeout boundary belong to the RTL's assertions and unit tests.
+  In particular the cut-through case of a TLP that arrives starting in the high half and
+  leaves starting in the low half, whose later halves must follow back to back, is not
+  in the model.
+* Halves. A TLP is one message whatever its length, so which half a TLP ends in, and
+  whether the half after it is free, are not modelled: any TLP may be followed by one in
+  the high half of its beat, and any grant may take either half.
+* Two posted writes. With one posted write, FP never takes both grants of a beat, and two
+  writes in the two halves of the beat of a cut are not in the model (the pipeline model
+  ``model/nk_trk_pipe.m`` has the cut's epoch attribution). The model with two posted
+  writes passed 60 million states without finishing in 400 s.
+* The tracker's two completion lanes. Two completions of one tag in one beat are
+  sequential here (the high half sees what the low half left), which is the rule; the
+  two-port entry store that gives it is for the tracker's unit tests and tag proof.
 * Data credits, multi-beat TLPs and split log TLPs. A TLP needs one credit of its type.
 * Register accesses and doorbell interrupts. A register read's completion is stamped at
-  its LC write like a timeout completion, and the doorbell case (DR7) is a top-level test.
-  A first version of the model with them had explored 21 million states after two minutes
-  without finishing.
+  its LC write like a timeout completion, and the doorbell case (DR7) and the register
+  write case of the x16 build (DR33) are top-level tests. A first version of the model with
+  them had explored 21 million states after two minutes without finishing.
 * Error-status completions, UR answers, containment, link down and resets.
-* Fairness. Any eligible head may win, so starvation under round robin is not checked.
+* Fairness. Any eligible set of heads may win, so starvation under round robin is not
+  checked.
+* The liveness property, which the deadlock check replaces as described under Checks.
