@@ -827,8 +827,17 @@ class nk_model;
   // Work of the cycle that ends at this edge: register accesses and cuts, then the decisions
   // on TLPs whose first beat is on the RX pins in it, because a register write applied in a
   // cycle governs those. Then timeouts.
+  // x16 build: a containment entered by the low half of a beat is not seen by its high half
+  bit beat_contained[2];
+  int beat_side;
+
+  function bit contained_at_decode(side_e side);
+    return (nk_build::lanes > 1) ? beat_contained[side] : contained[side];
+  endfunction
+
   function void advance(longint at_cycle);
     edge_now = at_cycle;
+    beat_side = -1;
     apply_link_events(at_cycle);
     register_cycle(at_cycle);
     if (trk.compare_fires(at_cycle)) begin
@@ -840,6 +849,10 @@ class nk_model;
     // guest's epoch and own enable are taken here, and the write uses its guest's.
     foreach (inflight[i]) begin
       if (inflight[i].rx_time != at_cycle) continue;
+      if (inflight[i].rx_side != beat_side) begin
+        beat_side = inflight[i].rx_side;
+        beat_contained = contained;
+      end
       if (inflight[i].rx_side == SIDE_C) begin
         inflight[i].epoch = trk.epoch;
         foreach (trk.guests[g]) inflight[i].guest_epoch[g] = trk.guests[g].epoch;
@@ -866,6 +879,11 @@ class nk_model;
     foreach (trk.guests[g]) begin
       nk_trk_model own = trk.guests[g];
       if (!set[g] || g >= TRK_GUESTS) continue;
+      if (beat_cut[g]) begin
+        own.refuse(at_cycle, by_enable);
+        refused = 1;
+        continue;
+      end
       if (own.last_cut_edge == at_cycle) continue;
       if (g == 0) sb.coverage.sample_cut(own.draining(), from_timer);
       sb.coverage.sample_guest_cut(g, own.draining(), $countones(set) > 1, from_timer,
@@ -901,6 +919,12 @@ class nk_model;
         continue;
       end
       if (!own.own_enable) continue;
+      if (beat_cut[g]) begin
+        own.refuse(edge_now, 1);
+        refused = 1;
+        sb.coverage.sample_guest_event(nk_coverage::GUEST_ENABLE_REFUSED);
+        continue;
+      end
       // a cut of the guest in this cycle already: the clear is that cut
       if (own.last_cut_edge == edge_now) begin
         if (own.last_cut_taken) own.own_enable = 0;
@@ -1099,10 +1123,24 @@ class nk_model;
   endfunction
 
   // The prefix is logged as it arrived.
+  // x16 build: the TLP behind the first error's only candidate, and the one being reported
+  nk_tlp first_tlp;
+  nk_tlp reporting;
+
   function void error_for(nk_tlp tlp, err_type_e etype);
     bit [31:0] dw[4];
     tlp.header_dwords(dw);
+    reporting = tlp;
     log_error(etype, tlp.rx_side, dw, 1, edge_now, 1, tlp.pfx_valid, tlp.pfx);
+    reporting = null;
+  endfunction
+
+  // The low half's error of a beat is logged ahead of the high half's.
+  function bit behind_first_in_beat();
+    return nk_build::lanes > 1 && reporting != null && first_tlp != null &&
+        first_candidates.size() == 1 && first_edge == edge_now && reporting != first_tlp &&
+        reporting.rx_side == first_tlp.rx_side && reporting.rx_time == first_tlp.rx_time &&
+        reporting.rx_half == 1 && first_tlp.rx_half == 0;
   endfunction
 
   function void count(side_e side, int index);
@@ -1153,7 +1191,7 @@ class nk_model;
     bit register = (tlp.is_mem_rd() || tlp.is_mem_wr()) && bar_hit(side, tlp.addr);
 
     // a contained side keeps only its own register accesses
-    if (contained[side] && !register) begin
+    if (contained_at_decode(side) && !register) begin
       error_for(tlp, ERR_CONTAINED_DROP);
       drop_counted(tlp);
       return;
@@ -1277,8 +1315,8 @@ class nk_model;
     if (tlp.is_posted() && tlp.payload_length_bad() && !tlp.is_mem_wr()) return;
 
     // egress side conditions come before the window lookup
-    if (contained[peer] || !cfg[peer].bus_master_en) begin
-      err_type_e etype = contained[peer] ? ERR_CONTAINED_DROP : ERR_BME_DROP;
+    if (contained_at_decode(peer) || !cfg[peer].bus_master_en) begin
+      err_type_e etype = contained_at_decode(peer) ? ERR_CONTAINED_DROP : ERR_BME_DROP;
       if (tlp.is_posted()) begin
         error_for(tlp, etype);
         count(side, CNT_DROP_P);
@@ -1524,7 +1562,7 @@ class nk_model;
     is_last = (delivered >= state.remaining);
     remember(cpl, side, state, is_last);
     state.partial_edge = -1;
-    if (!is_last && cpl.beats() == 1) begin
+    if (!is_last && cpl.rx_beats() == 1) begin
       state.partial_edge = cpl.rx_time;
       state.partial_remaining = state.remaining;
       state.partial_lower = state.next_lower;
@@ -1934,6 +1972,9 @@ class nk_model;
       first_edge  = at_cycle;
       first_candidates.delete();
       first_candidates.push_back(candidate);
+      first_tlp = reporting;
+    end else if (behind_first_in_beat()) begin
+      first_tlp = null;
     end else if (at_cycle - first_edge <= first_band && first_candidates.size() != 0) begin
       first_candidates.push_back(candidate);
     end
@@ -2100,6 +2141,10 @@ class nk_model;
     if (inflight[i].rx_side == side && inflight[i].rx_time + 7 == at_cycle &&
             inflight[i].note == "register access")
       accesses.push_back(inflight[i]);
+    if (nk_build::lanes > 1) begin
+      register_beats(accesses, at_cycle);
+      return;
+    end
     foreach (accesses[i]) if (accesses[i].is_mem_rd()) register_read(accesses[i]);
     ring_now[SIDE_H]  = 0;
     ring_now[SIDE_C]  = 0;
@@ -2141,6 +2186,69 @@ class nk_model;
     end
   endfunction
 
+  // x16 build: up to four accesses in one cycle, host low, host high, chassis low, chassis
+  // high, each seeing the writes before it. Held window writes are released ahead of them,
+  // but a read does not see a release of its own cycle, so the model does not vouch for a
+  // read of a released register in that cycle.
+  bit [MAX_GUESTS-1:0] beat_cut;
+  bit read_blurred;
+
+  function void register_beats(nk_tlp accesses[$], longint at_cycle);
+    bit chassis_guest_en;
+    bit [15:0] released[$];
+    ring_now[SIDE_H]  = 0;
+    ring_now[SIDE_C]  = 0;
+    clear_now[SIDE_H] = 0;
+    clear_now[SIDE_C] = 0;
+    foreach (accesses[i]) begin
+      if (!accesses[i].is_mem_wr()) continue;
+      for (int k = 0; k < accesses[i].length_dw_any(); k++) begin
+        bit [15:0] offset;
+        bit [31:0] value;
+        register_dword(accesses[i], k, offset, value);
+        if (offset == R_DB_RING) ring_now[other_side(accesses[i].rx_side)] |= value;
+        if (offset == R_DB_STATUS) clear_now[accesses[i].rx_side] |= value;
+        if (offset == R_GUEST_EN && write_enables[0] && accesses[i].rx_side == SIDE_C)
+          chassis_guest_en = 1;
+      end
+    end
+    foreach (held_writes[i])
+      if (held_writes[i].release_edge == at_cycle) released.push_back(held_writes[i].offset);
+    release_held_writes(at_cycle);
+
+    // A second cut of a guest from the same side's beat, by CUT, GUEST_CUT or an own-enable
+    // clear, finds the guest draining, as it would one cycle later.
+    for (int side = 0; side < 2; side++) begin
+      bit [MAX_GUESTS-1:0] cut_before;
+      foreach (trk.guests[g]) cut_before[g] = trk.guests[g].last_cut_edge == at_cycle;
+      beat_cut = 0;
+      foreach (accesses[i]) begin
+        if (accesses[i].rx_side != side) continue;
+        if (accesses[i].is_mem_rd()) begin
+          for (int k = 0; k < accesses[i].length_dw_any(); k++)
+            if (16'(accesses[i].addr[15:0] + 4 * k) inside {released}) read_blurred = 1;
+          register_read(accesses[i]);
+          read_blurred = 0;
+          continue;
+        end
+        if (!accesses[i].is_mem_wr()) continue;
+        for (int k = 0; k < accesses[i].length_dw_any(); k++) begin
+          bit [15:0] offset;
+          bit [31:0] value;
+          register_dword(accesses[i], k, offset, value);
+          if (chassis_guest_en && trk.built && accesses[i].rx_side == SIDE_H &&
+              offset == R_GUEST_EN)
+            continue;
+          write_from = accesses[i].rx_side;
+          reg_write(accesses[i].rx_side, offset, value, write_enables, accesses[i]);
+        end
+        foreach (trk.guests[g])
+          if (trk.guests[g].last_cut_edge == at_cycle && !cut_before[g]) beat_cut[g] = 1;
+      end
+      beat_cut = 0;
+    end
+  endfunction
+
   // one dword of a register write, with the disabled bytes of the value zero
   function void register_dword(nk_tlp tlp, int k, output bit [15:0] offset,
                                output bit [31:0] value);
@@ -2159,6 +2267,7 @@ class nk_model;
       bit [31:0] value;
       probes_now.delete();
       value = reg_read(tlp.rx_side, 16'(tlp.addr[15:0] + 4 * i), known);
+      if (read_blurred) known = 0;
       for (int b = 0; b < 4; b++) cpl.payload.push_back(value[8*b+:8]);
       note_trk_read(cpl, i, 16'(tlp.addr[15:0] + 4 * i));
       sb.note_read_mask(cpl, i, known);
