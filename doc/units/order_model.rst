@@ -278,7 +278,7 @@ Tests for the top-level testbench
 ---------------------------------
 
 Each counterexample becomes a top-level test case. The cases of rules 10 to 12 run in
-the x16 build.
+the x16 build, as the ``x16_order`` and ``x16_credit_one`` tests of the top-level list.
 
 .. list-table::
    :header-rows: 1

@@ -48,6 +48,10 @@ package nk_tests_pkg;
   `include "test_meeting_cases.svh"
   `include "test_dr1_beats.svh"
   `include "test_cov_guests.svh"
+  `include "test_x16_lib.svh"
+  `include "test_x16_corners.svh"
+  `include "test_x16_reviews.svh"
+  `include "test_x16_targets.svh"
 
   function automatic nk_test create(string name, nk_env env);
     test_guests guests_test;
@@ -103,6 +107,14 @@ package nk_tests_pkg;
     test_table_boundary table_boundary_test;
     test_dr1_beats dr1_beats_test;
     test_tracked_link_cut tracked_link_cut_test;
+    test_x16_corners x16_corners_test;
+    test_x16_reviews x16_reviews_test;
+    test_x16_latency x16_latency_test;
+    test_x16_two_starts x16_two_starts_test;
+    test_x16_tracked_tput x16_tracked_tput_test;
+    test_x16_small_tracked x16_small_tracked_test;
+    test_x16_drain x16_drain_test;
+    test_x16_read_bw x16_read_bw_test;
     case (name)
       "smoke": begin
         smoke_test = new(name, env);
@@ -315,6 +327,38 @@ package nk_tests_pkg;
       "cov_guests": begin
         cov_guests_test = new(name, env);
         return cov_guests_test;
+      end
+      "x16_corners": begin
+        x16_corners_test = new(name, env);
+        return x16_corners_test;
+      end
+      "x16_reviews": begin
+        x16_reviews_test = new(name, env);
+        return x16_reviews_test;
+      end
+      "x16_latency": begin
+        x16_latency_test = new(name, env);
+        return x16_latency_test;
+      end
+      "x16_two_starts": begin
+        x16_two_starts_test = new(name, env);
+        return x16_two_starts_test;
+      end
+      "x16_tracked_tput": begin
+        x16_tracked_tput_test = new(name, env);
+        return x16_tracked_tput_test;
+      end
+      "x16_small_tracked": begin
+        x16_small_tracked_test = new(name, env);
+        return x16_small_tracked_test;
+      end
+      "x16_drain": begin
+        x16_drain_test = new(name, env);
+        return x16_drain_test;
+      end
+      "x16_read_bw": begin
+        x16_read_bw_test = new(name, env);
+        return x16_read_bw_test;
       end
       default: return null;
     endcase
