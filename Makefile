@@ -17,7 +17,7 @@ MUTANTS ?=
 
 # shipped builds
 TOP = nk_ntb_top
-BUILDS = default notrk noseg
+BUILDS = default notrk noseg x16 x16_notrk
 default_LIST = rtl/nk_ntb.f
 default_PARAMS =
 default_CHECKERS = rtl/nk_ntb_chk.f rtl/nk_ntb_chk_trk.f formal/sim/formal_chk.f \
@@ -28,8 +28,7 @@ notrk_CHECKERS = rtl/nk_ntb_chk.f formal/sim/formal_chk.f
 noseg_LIST = rtl/nk_ntb.f
 noseg_PARAMS = SEGMENT_EN=0
 noseg_CHECKERS = $(default_CHECKERS)
-# x16 builds, tested beside the three above
-X16_BUILDS = x16 x16_notrk
+# x16 builds
 x16_LIST = rtl/nk_ntb.f
 x16_PARAMS = X16_EN=1
 # The proof twins of translation, the non-posted tracker and the egress queues follow one
@@ -38,7 +37,7 @@ x16_CHECKERS = rtl/nk_ntb_chk.f rtl/nk_ntb_chk_trk.f formal/sim/formal_chk_trk.f
 x16_notrk_LIST = rtl/nk_ntb_notrk.f
 x16_notrk_PARAMS = X16_EN=1 TRACKER_EN=0
 x16_notrk_CHECKERS = rtl/nk_ntb_chk.f
-TEST_BUILDS = $(BUILDS) $(X16_BUILDS)
+TEST_BUILDS = $(BUILDS)
 
 RUN_TESTS = python3 dv/run_tests.py --jobs $(JOBS) --timeout $(TEST_TIMEOUT) \
   --check '$(SIM_CHECK)' --run '$(SIM_RUN)' --param '$(SIM_PARAM)' \

@@ -51,7 +51,7 @@ module nk_tx_frame_wide
   logic [TYPES-1:0][DATA_CNT_W-1:0] data_count;
   logic [TYPES-1:0] hdr_inf;
   // header count at least 1 to 4, for one or two grants behind up to two charges
-  logic [TYPES-1:0][4:1] hdr_at_least;
+  logic [TYPES-1:0][5:1] hdr_at_least;
 
   // charge of the TLP in progress across beats, kept for a nullify at its last half
   logic [1:0] open_type;
@@ -169,7 +169,7 @@ module nk_tx_frame_wide
     for (int t = 0; t < TYPES; t++) begin
       hdr_count[t] <= hdr_next[t];
       data_count[t] <= data_sum[t];
-      for (int k = 1; k <= 4; k++) hdr_at_least[t][k] <= hdr_next[t] >= HDR_CNT_W'(k);
+      for (int k = 1; k <= 5; k++) hdr_at_least[t][k] <= hdr_next[t] >= HDR_CNT_W'(k);
     end
   end
 
