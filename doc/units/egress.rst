@@ -467,12 +467,15 @@ The wide modules keep the port names of the 512-bit ones. These differ:
 Half queues
 ~~~~~~~~~~~
 
-FP and FC hold 256 halves, and LP on H TX 256, each in two banks of 128 words of 512 bits
-(plus the need, flags and, in FP, the prefix). Consecutive halves go to alternate banks, so
-any two halves written or read in a cycle fall in different banks, whatever the alignment. A
-TLP keeps its layout: its first half carries the header, and TX places whole queue halves
-into output halves. NP holds 64 headers in two banks of 32, LC stays a four-entry FIFO, and
-C TX's LP stays four one-half messages in flops.
+FP and FC hold 256 halves, each in two banks of 128 words of 512 bits (plus the need, flags
+and, in FP, the prefix). LP on H TX keeps the room of the 512-bit build, 128 halves in two
+banks of 64 words and 32 TLPs. It takes no RX credit, and the specification gives its room
+as 32 TLPs and 128 beats, which the x16 build counts in halves. That room decides when a
+drain ends, and so which records a host containment flushes. Consecutive halves go to
+alternate banks, so any two halves written or read in a cycle fall in different banks,
+whatever the alignment. A TLP keeps its layout: its first half carries the header, and TX
+places whole queue halves into output halves. NP holds 64 headers in two banks of 32, LC
+stays a four-entry FIFO, and C TX's LP stays four one-half messages in flops.
 
 ``nk_egress_half_q`` works like the 512-bit RAM queue with every count doubled. A push into an
 empty queue goes straight into the six-entry output buffer and is at the head in the next

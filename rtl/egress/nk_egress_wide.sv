@@ -42,10 +42,12 @@ module nk_egress_wide
   localparam int unsigned REL_DATA_MAX = 127;
   localparam int unsigned FP_HALVES = LANES * FP_BEATS;
   localparam int unsigned FC_HALVES = LANES * FC_BEATS;
-  localparam int unsigned LP_HALVES = LANES * LP_BEATS;
+  // LP takes no RX credit and keeps the x8 room of 128 beats and 32 TLPs, here in halves,
+  // because that room decides when a drain ends and when an MSI-X message waits
+  localparam int unsigned LP_HALVES = LP_BEATS;
   localparam int unsigned NP_DEPTH = LANES * NP_ENTRIES;
   localparam int unsigned FC_TABLE = LANES * FC_TLPS;
-  localparam int unsigned LP_TABLE = LANES * LP_TLPS;
+  localparam int unsigned LP_TABLE = LP_TLPS;
 
   typedef struct packed {
     pfx_t  pfx;
