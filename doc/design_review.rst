@@ -9,7 +9,8 @@ from the second and DR21 to DR28 from the review of the per-guest plan. Six more
 in the RTL: DR6b by a seed sweep of the bin map's unit tests, DR19 by reasoning about the
 non-posted tracker, DR20 by a formal proof of the egress queues, DR29 by a test of the
 PASID table, DR30 while specifying the log registers and DR31 by a top-level test of
-parked writes. DR32 to DR34 come from the review of the x16 plan.
+parked writes. DR32 to DR34 come from the review of the x16 plan, and DR35 was found by a
+top-level test of the x16 build.
 
 The table keeps every finding, what was changed and the test or run that covers it. Tests
 are named ``suite/test`` and run under ``make test`` (``make test TESTS='top/queued_read'``
@@ -381,8 +382,25 @@ covers less than the case, the gap is stated in the row.
      - The high half finds the tag as the low half left it. A released tag is not live, so
        its completion is unexpected, and a tag quarantined by the low half makes it late.
      - ``make test``: np_tracker/x16_dr34 (both cases in one beat and one beat apart).
+   * - DR35
+     - Found by a top-level test of the x16 build. Guest 1 is cut while H TX has no posted
+       credit, and the host is contained about 400 cycles later. The x16 egress queue had
+       doubled H TX's LP to 64 TLPs and 256 halves, so every record write of the drain, the
+       producer index and the completion record fit in LP, the drain ended before the
+       containment, and the flush dropped the completion record. The specification gives LP
+       a room of 32 TLPs and 128 beats, which holds for halves in the x16 build, so the drain
+       should still run at the containment and its completion record should be made
+       afterwards.
+     - wrong result
+     - LP on H TX keeps 32 TLPs and 128 halves in the x16 build.
+     - ``make test``: top/x16_guest_contain. The test still fails on a WSTATUS read in its
+       bring-up, where the reference model and the design read the x16 rule for a read
+       above a lower channel's CTRL write differently. Without the fix it also reported that
+       guest 1 sent no completion record. With the fix and the model's WSTATUS rule changed
+       in a scratch copy of the testbench, it passed.
 
 Every test named above passed in the full ``make test`` of ``.ci/run`` on a clean clone of
 the released RTL, and so did every formal task named above in its ``make formal``.
 ``make model`` was run on the same revision and found no error in its three models, and
-``make synth`` and ``make pnr`` gave the figures of DR12 and the README on that RTL.
+``make synth`` and ``make pnr`` gave the figures of DR12 and the README on that RTL. DR35 came
+later and is not covered by that run.
