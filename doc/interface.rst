@@ -1499,7 +1499,10 @@ A register access is applied in cycle 7 in the x16 build too. Both accesses of a
 one BAR are applied in the same cycle, so up to four are applied in one cycle, in the order
 host low half, host high half, chassis low half, chassis high half. Every access sees the
 writes before it in that order, so a read in the high half that follows a write to the
-same register in the low half returns the written value. Note that this differs from the
+same register in the low half returns the written value, and a read of WSTATUS in the high
+half after a CTRL write of the same window in the low half reads the commit as in progress.
+A read in the high half after a CONTAIN write of 0 in the low half may read the side as
+contained or not, as a read one cycle later may. Note that this differs from the
 default build for two sides: in the x16 build a chassis read sees a host write applied in
 the same cycle, where in the default build it returns the value before it.
 
