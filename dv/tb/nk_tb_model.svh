@@ -2192,6 +2192,7 @@ class nk_model;
   // read of a released register in that cycle.
   bit [MAX_GUESTS-1:0] beat_cut;
   bit read_blurred;
+  bit defer_unmask;
 
   function void register_beats(nk_tlp accesses[$], longint at_cycle);
     bit chassis_guest_en;
@@ -2217,9 +2218,32 @@ class nk_model;
     release_held_writes(at_cycle);
 
     // A second cut of a guest from the same side's beat, by CUT, GUEST_CUT or an own-enable
-    // clear, finds the guest draining, as it would one cycle later.
+    // clear, finds the guest draining, as it would one cycle later. Two CONTAIN writes of a
+    // beat act as one write of the bytes that win, and a doorbell unmask raises its interrupt
+    // only if the bit is still unmasked at the end of the cycle.
+    defer_unmask = 1;
     for (int side = 0; side < 2; side++) begin
       bit [MAX_GUESTS-1:0] cut_before;
+      bit [31:0] contain_value;
+      bit [3:0] contain_enables;
+      int contain_last = -1;
+      int contain_writes;
+      bit [31:0] mask_before = db_mask[side];
+      nk_tlp mask_cause;
+      foreach (accesses[i]) begin
+        if (accesses[i].rx_side != side || !accesses[i].is_mem_wr()) continue;
+        for (int k = 0; k < accesses[i].length_dw_any(); k++) begin
+          bit [15:0] offset;
+          bit [31:0] value;
+          register_dword(accesses[i], k, offset, value);
+          if (offset == R_DB_MASK) mask_cause = accesses[i];
+          if (offset != R_ERR_CONTAIN) continue;
+          for (int b = 0; b < 4; b++) if (write_enables[b]) contain_value[8*b+:8] = value[8*b+:8];
+          contain_enables |= write_enables;
+          contain_last = i;
+          contain_writes++;
+        end
+      end
       foreach (trk.guests[g]) cut_before[g] = trk.guests[g].last_cut_edge == at_cycle;
       beat_cut = 0;
       foreach (accesses[i]) begin
@@ -2239,6 +2263,11 @@ class nk_model;
           if (chassis_guest_en && trk.built && accesses[i].rx_side == SIDE_H &&
               offset == R_GUEST_EN)
             continue;
+          if (offset == R_ERR_CONTAIN && contain_writes > 1) begin
+            if (i != contain_last) continue;
+            value = contain_value;
+            write_enables = contain_enables;
+          end
           write_from = accesses[i].rx_side;
           reg_write(accesses[i].rx_side, offset, value, write_enables, accesses[i]);
         end
@@ -2246,7 +2275,11 @@ class nk_model;
           if (trk.guests[g].last_cut_edge == at_cycle && !cut_before[g]) beat_cut[g] = 1;
       end
       beat_cut = 0;
+      for (int i = 0; i < NUM_DOORBELL; i++)
+        if (mask_before[i] && !db_mask[side][i] && db_status[side][i])
+          vector_trigger(side_e'(side), db_vec[side][i][4:0], edge_now, mask_cause, 1);
     end
+    defer_unmask = 0;
   endfunction
 
   // one dword of a register write, with the disabled bytes of the value zero
@@ -2781,6 +2814,7 @@ class nk_model;
     if (offset == R_DB_MASK) begin
       bit [31:0] unmasked = db_mask[side];
       db_mask[side] = merge(db_mask[side], value, enables);
+      if (defer_unmask) return;
       unmasked &= ~db_mask[side];
       for (int i = 0; i < NUM_DOORBELL; i++)
       if (unmasked[i] && db_status[side][i])
