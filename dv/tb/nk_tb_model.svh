@@ -723,13 +723,7 @@ class nk_model;
   function void contain_exits(longint at_cycle);
     for (int side = 0; side < 2; side++) begin
       if (!exit_pending[side]) continue;
-      if (exit_ready[side] < 0 && at_cycle >= contain_edge[side] + CONTAIN_MIN_CYCLES &&
-          at_cycle >= exit_write_edge[side] && sb.flush_pending_edge[side] < 0 &&
-          live_tags(
-              SIDE_H
-          ) == 0 && live_tags(
-              SIDE_C
-          ) == 0) begin
+      if (exit_ready[side] < 0 && exit_may_go(side_e'(side), at_cycle)) begin
         exit_ready[side] = at_cycle;
         nk_report::debug("model", $sformatf(
                          "%s may leave containment from %0d", side_name(side_e'(side)), at_cycle));
@@ -737,6 +731,12 @@ class nk_model;
       if (exit_ready[side] >= 0 && at_cycle >= exit_deadline(side_e'(side)))
         leave_containment(side_e'(side));
     end
+  endfunction
+
+  function bit exit_may_go(side_e side, longint at_cycle);
+    return at_cycle >= contain_edge[side] + CONTAIN_MIN_CYCLES &&
+        at_cycle >= exit_write_edge[side] && sb.flush_pending_edge[side] < 0 &&
+        live_tags(SIDE_H) == 0 && live_tags(SIDE_C) == 0;
   endfunction
 
   function longint exit_deadline(side_e side);
@@ -772,7 +772,10 @@ class nk_model;
   function bit contained_bit(side_e side, int bit_index, inout bit [31:0] known);
     if (exit_pending[side]) begin
       sb.coverage.sample_contain(nk_coverage::CONTAIN_EXIT_HELD, side, !cfg[side].link_up);
-      if (exit_ready[side] >= 0 && edge_now >= exit_ready[side]) begin
+      // In the x16 build a read can follow the exit's write in the cycle it is applied.
+      if (exit_ready[side] >= 0 && edge_now >= exit_ready[side] ||
+          nk_build::lanes > 1 && exit_write_edge[side] == edge_now &&
+          exit_may_go(side, edge_now)) begin
         nk_exit_probe_t probe;
         known[bit_index] = 0;
         probe.side = side;
@@ -2502,9 +2505,12 @@ class nk_model;
   endfunction
 
   // commit of the window in progress in this cycle, or -1
+  // In the x16 build an access after the CTRL write in the same cycle sees the commit.
   function int commit_in_progress(side_e side, int w, longint at_cycle);
     foreach (commits[side][w][i])
-      if (at_cycle > commits[side][w][i].arrival && at_cycle <= commits[side][w][i].start + 4)
+      if ((at_cycle > commits[side][w][i].arrival ||
+           nk_build::lanes > 1 && at_cycle == commits[side][w][i].arrival) &&
+          at_cycle <= commits[side][w][i].start + 4)
         return i;
     return -1;
   endfunction
@@ -2519,6 +2525,7 @@ class nk_model;
       if (write_from == SIDE_C && host_ctrl_edge[side][w] == edge_now &&
           commit.arrival == edge_now)
         holds = 1;
+      if (nk_build::lanes > 1 && commit.arrival == edge_now) holds = 1;
       if (holds && (release_edge < 0 || commit.start + 5 < release_edge))
         release_edge = commit.start + 5;
     end
