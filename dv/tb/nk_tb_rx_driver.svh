@@ -33,7 +33,9 @@ class nk_rx_driver;
   nk_tlp abort_tlp;
   int unsigned abort_beat;
   // x16 build: the link falls in the beat that would carry this half of abort_tlp, when
-  // not negative, so that half and the rest of the TLP are never sent
+  // not negative, so that half and the rest of the TLP are never sent. The link can fall
+  // only between beats, so a high half goes with the low half before it, and a half of the
+  // TLP's first beat with the second beat.
   int abort_half = -1;
 
   // x16 build: halves per beat, the chance of an idle half between two TLPs, and the
@@ -475,7 +477,7 @@ class nk_rx_driver;
 
     // link down at a chosen half or beat of a chosen TLP, always between two beats
     if (current != null && current == abort_tlp &&
-        (abort_half >= 0 ? beat_index >= abort_half : current_cycles >= abort_beat)) begin
+        (abort_half >= 0 ? beat_index + 1 >= abort_half : current_cycles >= abort_beat)) begin
       link_target = 0;
       abort_tlp   = null;
       abort_half  = -1;
