@@ -723,13 +723,7 @@ class nk_model;
   function void contain_exits(longint at_cycle);
     for (int side = 0; side < 2; side++) begin
       if (!exit_pending[side]) continue;
-      if (exit_ready[side] < 0 && at_cycle >= contain_edge[side] + CONTAIN_MIN_CYCLES &&
-          at_cycle >= exit_write_edge[side] && sb.flush_pending_edge[side] < 0 &&
-          live_tags(
-              SIDE_H
-          ) == 0 && live_tags(
-              SIDE_C
-          ) == 0) begin
+      if (exit_ready[side] < 0 && exit_may_go(side_e'(side), at_cycle)) begin
         exit_ready[side] = at_cycle;
         nk_report::debug("model", $sformatf(
                          "%s may leave containment from %0d", side_name(side_e'(side)), at_cycle));
@@ -737,6 +731,12 @@ class nk_model;
       if (exit_ready[side] >= 0 && at_cycle >= exit_deadline(side_e'(side)))
         leave_containment(side_e'(side));
     end
+  endfunction
+
+  function bit exit_may_go(side_e side, longint at_cycle);
+    return at_cycle >= contain_edge[side] + CONTAIN_MIN_CYCLES &&
+        at_cycle >= exit_write_edge[side] && sb.flush_pending_edge[side] < 0 &&
+        live_tags(SIDE_H) == 0 && live_tags(SIDE_C) == 0;
   endfunction
 
   function longint exit_deadline(side_e side);
@@ -772,7 +772,10 @@ class nk_model;
   function bit contained_bit(side_e side, int bit_index, inout bit [31:0] known);
     if (exit_pending[side]) begin
       sb.coverage.sample_contain(nk_coverage::CONTAIN_EXIT_HELD, side, !cfg[side].link_up);
-      if (exit_ready[side] >= 0 && edge_now >= exit_ready[side]) begin
+      // In the x16 build a read can follow the exit's write in the cycle it is applied.
+      if (exit_ready[side] >= 0 && edge_now >= exit_ready[side] ||
+          nk_build::lanes > 1 && exit_write_edge[side] == edge_now &&
+          exit_may_go(side, edge_now)) begin
         nk_exit_probe_t probe;
         known[bit_index] = 0;
         probe.side = side;
@@ -2192,6 +2195,7 @@ class nk_model;
   // read of a released register in that cycle.
   bit [MAX_GUESTS-1:0] beat_cut;
   bit read_blurred;
+  bit defer_unmask;
 
   function void register_beats(nk_tlp accesses[$], longint at_cycle);
     bit chassis_guest_en;
@@ -2217,9 +2221,32 @@ class nk_model;
     release_held_writes(at_cycle);
 
     // A second cut of a guest from the same side's beat, by CUT, GUEST_CUT or an own-enable
-    // clear, finds the guest draining, as it would one cycle later.
+    // clear, finds the guest draining, as it would one cycle later. Two CONTAIN writes of a
+    // beat act as one write of the bytes that win, and a doorbell unmask raises its interrupt
+    // only if the bit is still unmasked at the end of the cycle.
+    defer_unmask = 1;
     for (int side = 0; side < 2; side++) begin
       bit [MAX_GUESTS-1:0] cut_before;
+      bit [31:0] contain_value;
+      bit [3:0] contain_enables;
+      int contain_last = -1;
+      int contain_writes;
+      bit [31:0] mask_before = db_mask[side];
+      nk_tlp mask_cause;
+      foreach (accesses[i]) begin
+        if (accesses[i].rx_side != side || !accesses[i].is_mem_wr()) continue;
+        for (int k = 0; k < accesses[i].length_dw_any(); k++) begin
+          bit [15:0] offset;
+          bit [31:0] value;
+          register_dword(accesses[i], k, offset, value);
+          if (offset == R_DB_MASK) mask_cause = accesses[i];
+          if (offset != R_ERR_CONTAIN) continue;
+          for (int b = 0; b < 4; b++) if (write_enables[b]) contain_value[8*b+:8] = value[8*b+:8];
+          contain_enables |= write_enables;
+          contain_last = i;
+          contain_writes++;
+        end
+      end
       foreach (trk.guests[g]) cut_before[g] = trk.guests[g].last_cut_edge == at_cycle;
       beat_cut = 0;
       foreach (accesses[i]) begin
@@ -2239,6 +2266,11 @@ class nk_model;
           if (chassis_guest_en && trk.built && accesses[i].rx_side == SIDE_H &&
               offset == R_GUEST_EN)
             continue;
+          if (offset == R_ERR_CONTAIN && contain_writes > 1) begin
+            if (i != contain_last) continue;
+            value = contain_value;
+            write_enables = contain_enables;
+          end
           write_from = accesses[i].rx_side;
           reg_write(accesses[i].rx_side, offset, value, write_enables, accesses[i]);
         end
@@ -2246,7 +2278,11 @@ class nk_model;
           if (trk.guests[g].last_cut_edge == at_cycle && !cut_before[g]) beat_cut[g] = 1;
       end
       beat_cut = 0;
+      for (int i = 0; i < NUM_DOORBELL; i++)
+        if (mask_before[i] && !db_mask[side][i] && db_status[side][i])
+          vector_trigger(side_e'(side), db_vec[side][i][4:0], edge_now, mask_cause, 1);
     end
+    defer_unmask = 0;
   endfunction
 
   // one dword of a register write, with the disabled bytes of the value zero
@@ -2469,9 +2505,12 @@ class nk_model;
   endfunction
 
   // commit of the window in progress in this cycle, or -1
+  // In the x16 build an access after the CTRL write in the same cycle sees the commit.
   function int commit_in_progress(side_e side, int w, longint at_cycle);
     foreach (commits[side][w][i])
-      if (at_cycle > commits[side][w][i].arrival && at_cycle <= commits[side][w][i].start + 4)
+      if ((at_cycle > commits[side][w][i].arrival ||
+           nk_build::lanes > 1 && at_cycle == commits[side][w][i].arrival) &&
+          at_cycle <= commits[side][w][i].start + 4)
         return i;
     return -1;
   endfunction
@@ -2486,6 +2525,7 @@ class nk_model;
       if (write_from == SIDE_C && host_ctrl_edge[side][w] == edge_now &&
           commit.arrival == edge_now)
         holds = 1;
+      if (nk_build::lanes > 1 && commit.arrival == edge_now) holds = 1;
       if (holds && (release_edge < 0 || commit.start + 5 < release_edge))
         release_edge = commit.start + 5;
     end
@@ -2781,6 +2821,7 @@ class nk_model;
     if (offset == R_DB_MASK) begin
       bit [31:0] unmasked = db_mask[side];
       db_mask[side] = merge(db_mask[side], value, enables);
+      if (defer_unmask) return;
       unmasked &= ~db_mask[side];
       for (int i = 0; i < NUM_DOORBELL; i++)
       if (unmasked[i] && db_status[side][i])
