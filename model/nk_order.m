@@ -2,7 +2,7 @@
 -- with up to two TLP starts per beat as in the x16 build
 
 const
-  NPW: 1;
+  NPW: 2;
   NREQ: 2;
   REQ_UNITS: 2;
   TMO_LIMIT: 1;
@@ -107,6 +107,11 @@ type
   end;
 
 var
+  -- size chosen at the start: one posted write with two RX and TX completion credits
+  -- (FC takes both grants of a beat), or two posted writes with one of each and one host
+  -- read (FP takes both grants of a beat)
+  two_writes: boolean;
+
   -- chassis RX side
   pw_sent: pw_cnt_t;
   pw0_total: pw_cnt_t;
@@ -161,6 +166,18 @@ var
   h_crec: boolean;
   h_emsi: boolean;
 
+-- the two sizes
+
+function npw_lim(): pw_cnt_t;
+begin
+  return two_writes ? NPW : 1;
+end;
+
+function cpl_lim(): 0..RX_CPL_CR;
+begin
+  return two_writes ? 1 : RX_CPL_CR;
+end;
+
 -- state reset
 
 procedure init_all();
@@ -201,7 +218,7 @@ begin
   lp_n := 0;
   np_tag_busy := false;
   h_p_cr := TX_P_CR;
-  h_cpl_cr := TX_CPL_CR;
+  h_cpl_cr := two_writes ? 1 : TX_CPL_CR;
   h_p_owed := 0;
   h_cpl_owed := 0;
   h_pw := 0;
@@ -331,17 +348,20 @@ end;
 
 function all_done(): boolean;
 begin
-  return pw_sent = NPW & np_sent & cut_done
+  return pw_sent = npw_lim() & np_sent & cut_done
     & h_np & h_emsi & log_state = LW_DONE
-    & (forall r: req_t do req[r].answered end)
+    & (forall r: req_t do req[r].answered | r != 0 & two_writes end)
     & pipe_n = 0 & fp_n = 0 & np_n = 0 & fc_n = 0 & lc_n = 0 & lp_n = 0
     & tmo_n = 0 & tag.state = T_FREE & !np_tag_busy & !rx_open
     & h_p_owed = 0 & h_cpl_owed = 0;
 end;
 
-startstate "reset"
-begin
-  init_all();
+ruleset w: boolean do
+  startstate "reset"
+  begin
+    two_writes := w;
+    init_all();
+  end;
 end;
 
 -- RX half: a TLP may take the high half of the beat whose low half is the newest
@@ -359,7 +379,7 @@ end;
 -- chassis RX: forwarded posted write
 ruleset hi: boolean do
   rule "rx posted write"
-    pw_sent < NPW & !rx_open & p_used < RX_P_CR & pipe_n < PIPE_CAP & (!hi | hi_free())
+    pw_sent < npw_lim() & !rx_open & p_used < RX_P_CR & pipe_n < PIPE_CAP & (!hi | hi_free())
   ==>
   var item: pipe_item_t;
   begin
@@ -407,7 +427,7 @@ end;
 -- host issues a read toward the chassis; both reads share the one tag
 ruleset r: req_t do
   rule "issue host read"
-    !req[r].issued & (r = 0 | req[0].issued) & tag.state = T_FREE
+    !req[r].issued & (r = 0 | req[0].issued & !two_writes) & tag.state = T_FREE
   ==>
   begin
     req[r].issued := true;
@@ -427,7 +447,7 @@ end;
 ruleset r: req_t; size: 1..REQ_UNITS; hi: boolean do
     rule "rx completion header"
       req[r].issued & !isundefined(req[r].sent) & req[r].sent + size <= REQ_UNITS
-      & req[r].resp_age < RESP_LIMIT & !rx_open & cpl_used < RX_CPL_CR
+      & req[r].resp_age < RESP_LIMIT & !rx_open & cpl_used < cpl_lim()
       & pipe_n < PIPE_CAP & (!hi | hi_free())
     ==>
     var item: pipe_item_t;

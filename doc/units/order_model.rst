@@ -68,52 +68,69 @@ every arbitration order, round robin included, and a head without credit is skip
        the beat's start, and one credit check covers both (two P grants need two P
        credits, two completion grants two completion credits)
    * - host controller
-     - holds two P and two completion credits, returns the credits of what it accepted at
-       any time, and discards a nullified TLP; the forwarded read's tag comes back at any
+     - holds two P credits and two completion credits (one in the second size), returns
+       the credits of what it accepted at any time, and discards a nullified TLP; the forwarded read's tag comes back at any
        time through the other direction
    * - host requester
-     - issues two reads of two units each, in order, which share the one tag
+     - issues two reads of two units each, in order, which share the one tag (one read in
+       the second size)
 
 A stamp is kept in the model as the number of older TLPs still queued in the stamped
 queue, which is what the RTL's wrap-safe write and read counters compare.
 
-The model runs at these sizes, the smallest at which the interesting cases meet and the
-run stays well inside the five minutes that ``make model`` allows.
+The model runs at two sizes, chosen by its two start states, the smallest at which the
+interesting cases meet and the run stays well inside the five minutes that ``make model``
+allows. The first has one posted write and two completion credits on each side of the
+direction, so that FC takes both grants of a beat with the posted write between its two
+entries. The second has two posted writes and one completion credit on each side, so that
+FP takes both grants of a beat and two writes share the beat of a cut, with one host read
+instead of two. One size with both was cut: it passed 60 million states without finishing
+in 400 s.
 
 .. list-table::
    :header-rows: 1
-   :widths: 30 10 60
+   :widths: 30 10 10 50
 
    * - Constant
-     - Value
+     - First
+     - Second
      - Why
-   * - ``NPW``
+   * - posted writes (``NPW``)
      - 1
-     - one posted write, before or after the cut, against which everything else is ordered;
-       it can share a beat with a read or a completion in either half
-   * - ``NREQ``, ``REQ_UNITS``
+     - 2
+     - one posted write, before or after the cut, against which everything else is ordered,
+       sharing a beat with a read or a completion in either half; two let FP take both
+       grants of a beat and put two writes in the beat of a cut
+   * - host reads (``NREQ``), units each (``REQ_UNITS``)
      - 2, 2
+     - 1, 2
      - two reads on one tag make a late completion meet a reused tag; two units allow a
        split completion and a timeout after a partial one
    * - ``TMO_LIMIT``, ``QUAR_LIMIT``
      - 1, 1
+     - 1, 1
      - expiry after one tick, quarantine for one more
    * - ``RESP_LIMIT``
      - 2
+     - 2
      - the completer answers only within the two periods of timeout and quarantine
    * - ``PIPE_CAP``
+     - 2
      - 2
      - a beat of two TLPs, or a matched completion and an expiry, can be in flight
        together
    * - RX credits P, NP, CPL
      - 2, 1, 2
+     - 2, 1, 1
      - queue capacity of FP, NP and FC; two FC entries let FC take both grants of a beat,
        with the posted write between them
    * - TX credits P, CPL
      - 2, 2
+     - 2, 1
      - enough for two grants of one class in a beat, and for one of two when one credit
        is out
    * - ``LP_CAP``, ``LC_CAP``
+     - 2, 1
      - 2, 1
      - the completion record and the interrupt can be queued together
 
@@ -155,15 +172,16 @@ Checks
 Results
 -------
 
-``make model`` checked 7,357,694 states with no error in 72 s on 8 threads (with other
-jobs on the machine). The state is 201 bits, most of them left undefined while idle.
+``make model`` checked 8,496,677 states with no error in 50 s on 8 threads, with other
+jobs loading the machine to about 44 (one earlier run under the same load took 124 s). The
+first size alone is 7,357,694 states. The state is 202 bits, most of them left undefined
+while idle.
 
 The x16 version dropped the liveness property of the first version ("from every reachable
 state a state can be reached in which the run has finished"). rumur proves it after the
 search in single-threaded passes over every state, and with the arbiter's 36 grant pairs
 that took more than ten minutes at 2.1 million states. The deadlock check with the
-acyclic graph above gives the same result. Larger sizes were tried and cut: two posted
-writes with the sizes above passed 60 million states without finishing in 400 s.
+acyclic graph above gives the same result.
 
 Every check was shown to be able to fail. ``model/nk_order_faults.py`` applies each of the
 deliberate faults below to a copy of the model and expects the named error. These are test
@@ -339,10 +357,9 @@ What the model leaves out
 * Halves. A TLP is one message whatever its length, so which half a TLP ends in, and
   whether the half after it is free, are not modelled: any TLP may be followed by one in
   the high half of its beat, and any grant may take either half.
-* Two posted writes. With one posted write, FP never takes both grants of a beat, and two
-  writes in the two halves of the beat of a cut are not in the model (the pipeline model
-  ``model/nk_trk_pipe.m`` has the cut's epoch attribution). The model with two posted
-  writes passed 60 million states without finishing in 400 s.
+* Two posted writes with two completion credits. Each size has one of them, so FP and FC
+  never both take two grants in one run, and the second size has no tag reuse (the first
+  covers it). The pipeline model ``model/nk_trk_pipe.m`` has the cut's epoch attribution.
 * The tracker's two completion lanes. Two completions of one tag in one beat are
   sequential here (the high half sees what the low half left), which is the rule; the
   two-port entry store that gives it is for the tracker's unit tests and tag proof.
