@@ -3,7 +3,8 @@
 // every TLP as usual, and each case adds the checks that the specification states for it.
 //
 //   order        posted write in the low half, read or completion in the high half, with the
-//                host's posted credits held (and the halves swapped, where the write may pass)
+//                egress port's posted credits held (and the halves swapped, where the write
+//                may pass), on either RX port
 //   cut          a tracked write in each half of the beats around the one in which a cut fires
 //   cpl_pair     two completions of one tag in one beat: both good, the second stale, the
 //                second with an error status, the first carrying the last byte
@@ -30,12 +31,13 @@ class test_x16_corners extends nk_x16_test;
     case (part)
       "order": begin
         nk_backpressure(env, SIDE_H, 0);
+        nk_backpressure(env, SIDE_C, 0);
         setup();
         packed_rx(SIDE_C);
-        posted_then(0, 0);
-        posted_then(1, 0);
-        posted_then(0, 1);
-        posted_then(1, 1);
+        packed_rx(SIDE_H);
+        for (int from = 0; from < 2; from++)
+          for (int completion = 0; completion < 2; completion++)
+            for (int swap = 0; swap < 2; swap++) posted_then(side_e'(from), completion, swap);
         fc_pair_behind_write();
       end
       "cut": begin
@@ -96,38 +98,39 @@ class test_x16_corners extends nk_x16_test;
   // ---------------------------------------------------------------------------------------
   // order within a beat
 
-  // A read toward the host, or the completion of a host read, shares a beat with a posted
-  // write toward the host while H TX has no posted credit. In the high half behind the
-  // write it must wait for the write; in the low half ahead of it, it may go.
-  task posted_then(bit completion, bit swap);
-    nk_tlp write = write_to(SIDE_C, 0, 64'h1_0000 + 64'(completion) * 64'h100 + 64'(swap) *
-                            64'h40, 8);
+  // A read, or the completion of a read from the other side, shares a beat on the RX port
+  // of side from with a posted write toward the other side, while that side's TX has no
+  // posted credit. In the high half behind the write it must wait for the write; in the
+  // low half ahead of it, it may go.
+  task posted_then(side_e from, bit completion, bit swap);
+    side_e to = other_side(from);
+    bit [63:0] base = 64'h1_0000 + 64'(from) * 64'h1000 + 64'(completion) * 64'h100 +
+        64'(swap) * 64'h40;
+    nk_tlp write = write_to(from, 0, base, 8);
     nk_tlp other;
-    nk_tlp host_read;
     string what = completion ? "completion" : "read";
-    env.phase = $sformatf("posted write in the %s half, %s in the %s half", swap ? "high" : "low",
-                          what, swap ? "low" : "high");
+    env.phase = $sformatf("%s RX: posted write in the %s half, %s in the %s half",
+                          side_name(from), swap ? "high" : "low", what, swap ? "low" : "high");
     if (completion) begin
       nk_tlp answers[$];
-      host_read = read_from(SIDE_H, 2, 64'h2000 + 64'(swap) * 64'h40, 8);
-      held_answer(host_read, answers);
+      held_answer(read_from(to, 2, base + 64'h2000, 8), answers, to);
       other = answers[0];
-    end else other = read_from(SIDE_C, 2, 64'h3000 + 64'(swap) * 64'h40, 8);
-    starve(SIDE_H, CR_P);
-    if (swap) beat_at(SIDE_C, other, write);
-    else beat_at(SIDE_C, write, other);
+    end else other = read_from(from, 2, base + 64'h3000, 8);
+    starve(to, CR_P);
+    if (swap) beat_at(from, other, write);
+    else beat_at(from, write, other);
     wait_sent(write, "the posted write");
     env.cycles(SETTLE);
     on_time(other, write.rx_time, swap ? 0 : 1, what);
     if (!swap && other.forwarded_as != null)
-      nk_report::error(name, {env.phase, ": the ", what,
-                              " left H TX while the posted write ahead of it had no credit"});
+      nk_report::error(name, {env.phase, ": the ", what, " left ", side_name(to),
+                              " TX while the posted write ahead of it had no credit"});
     if (write.forwarded_as != null)
       nk_report::error(name, {env.phase, ": the posted write left without credit"});
-    release_credits(SIDE_H);
+    release_credits(to);
     env.wait_idle();
     if (write.forwarded_as == null || other.forwarded_as == null)
-      nk_report::error(name, {env.phase, ": the write or the ", what, " never left H TX"});
+      nk_report::error(name, {env.phase, ": the write or the ", what, " never left"});
     else if (!swap && other.forwarded_as.tx_order() < write.forwarded_as.tx_order())
       nk_report::error(name, {env.phase, ": the ", what, " passed the posted write: ",
                               other.forwarded_as.sprint(), " before ", write.forwarded_as.sprint()});

@@ -108,16 +108,17 @@ class nk_x16_test extends nk_guest_test;
     env.monitor[side].withhold = 0;
   endfunction
 
-  // The answer of a chassis completer to a host read, kept back for the test to send.
-  task held_answer(nk_tlp read, output nk_tlp answers[$]);
-    nk_completer completer = env.completer[SIDE_C];
+  // The answer of the completer behind the other side to a read from one side (the host
+  // by default), kept back for the test to send.
+  task held_answer(nk_tlp read, output nk_tlp answers[$], input side_e from = SIDE_H);
+    nk_completer completer = env.completer[other_side(from)];
     int unsigned waited;
     int unsigned seen = completer.requests.size();
     completer.hold = 1;
-    env.send(SIDE_H, read);
+    env.send(from, read);
     while (completer.requests.size() == seen) begin
       @(posedge env.sys.clk);
-      if (++waited > WAIT_LIMIT) nk_report::fatal(name, "a host read never reached the chassis");
+      if (++waited > WAIT_LIMIT) nk_report::fatal(name, "a read never reached the completer");
     end
     // answers fall due after the completer's latency
     while (completer.pending.size() != 0) @(posedge env.sys.clk);
