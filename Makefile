@@ -32,10 +32,12 @@ noseg_CHECKERS = $(default_CHECKERS)
 X16_BUILDS = x16 x16_notrk
 x16_LIST = rtl/nk_ntb.f
 x16_PARAMS = X16_EN=1
-x16_CHECKERS = $(default_CHECKERS)
+# The proof twins of translation, the non-posted tracker and the egress queues follow one
+# lane, so the x16 builds bind only the tracker's.
+x16_CHECKERS = rtl/nk_ntb_chk.f rtl/nk_ntb_chk_trk.f formal/sim/formal_chk_trk.f
 x16_notrk_LIST = rtl/nk_ntb_notrk.f
 x16_notrk_PARAMS = X16_EN=1 TRACKER_EN=0
-x16_notrk_CHECKERS = $(notrk_CHECKERS)
+x16_notrk_CHECKERS = rtl/nk_ntb_chk.f
 TEST_BUILDS = $(BUILDS) $(X16_BUILDS)
 
 RUN_TESTS = python3 dv/run_tests.py --jobs $(JOBS) --timeout $(TEST_TIMEOUT) \
@@ -106,17 +108,20 @@ model:
 	done; \
 	exit $$failed
 
-# full design for ASAP7 at the slow corner
+# full design for ASAP7 at the slow corner; SYNTH_BUILD=x16 takes the x16 build
+SYNTH_BUILD ?= default
+SYNTH_DIR = $(BUILD)/synth$(if $(filter-out default,$(SYNTH_BUILD)),-$(SYNTH_BUILD))
+
 synth:
-	rm -rf $(BUILD)/synth
-	mkdir -p $(BUILD)/synth
-	$(call synth_command,$(TOP),$(BUILD)/synth,$(default_LIST),$(default_PARAMS)) \
-	  2>&1 | tee $(BUILD)/synth/synth.log
+	rm -rf $(SYNTH_DIR)
+	mkdir -p $(SYNTH_DIR)
+	$(call synth_command,$(TOP),$(SYNTH_DIR),$($(SYNTH_BUILD)_LIST),$($(SYNTH_BUILD)_PARAMS)) \
+	  2>&1 | tee $(SYNTH_DIR)/synth.log
 	@for report in summary timing area memories; do \
-	  test -s $(BUILD)/synth/$$report.rpt || { echo "synth: no $$report report"; exit 1; }; \
+	  test -s $(SYNTH_DIR)/$$report.rpt || { echo "synth: no $$report report"; exit 1; }; \
 	done
-	@cat $(BUILD)/synth/summary.rpt
-	@slack=$$(awk '/^worst slack/ {print $$3}' $(BUILD)/synth/summary.rpt); \
+	@cat $(SYNTH_DIR)/summary.rpt
+	@slack=$$(awk '/^worst slack/ {print $$3}' $(SYNTH_DIR)/summary.rpt); \
 	if ! awk -v slack="$$slack" 'BEGIN {exit !(slack ~ /^-?[0-9.]+$$/ && slack >= 0)}'; then \
 	  echo "synth: clock not met, worst slack $$slack ps"; exit 1; \
 	fi

@@ -33,9 +33,10 @@ halves meet only at ``nk_trk_if``, which control uses through its ``ctl`` modpor
 Ports
 -----
 
-``nk_tracker`` has the port list fixed by the top level and one parameter, ``GUESTS`` (1 to
-8, default 8). Vectors are ``MAX_GUESTS`` wide, and the bits of guests at or above
-``GUESTS`` read 0.
+``nk_tracker`` has the port list fixed by the top level and two parameters, ``GUESTS`` (1 to
+8, default 8) and ``LANES`` (1, or 2 in the x16 build). Vectors are ``MAX_GUESTS`` wide, and
+the bits of guests at or above ``GUESTS`` read 0. ``desc`` and ``csr`` are instances with the
+same ``LANES``, and ``lp`` always has one lane.
 
 .. list-table::
    :header-rows: 1
@@ -46,7 +47,8 @@ Ports
      - Meaning
    * - ``desc``
      - in
-     - descriptors, pending-count events and ``pipe_busy`` from the chassis ingress pipeline
+     - descriptors and pending-count events, one of each per lane, and ``pipe_busy`` per
+       beat, from the chassis ingress pipeline
    * - ``epoch_parity``
      - out
      - current parity of every guest, flop outputs, sampled by C RX framing in cycle 1
@@ -58,7 +60,8 @@ Ports
      - from the core, a descriptor left the queue
    * - ``csr``
      - in/out
-     - register channel of both sides
+     - register channels, one per side and lane (host low, host high, chassis low, chassis
+       high)
    * - ``cfg_h``
      - in
      - host bus/device/function and max payload size (other fields unused)
@@ -81,7 +84,8 @@ nothing but the timer value. The parity is bit 0 of the epoch number, so it is a
 both reset to 0. A cut request of guest ``g`` comes from a write of bit 0 of its bank's CUT,
 from bit ``g`` of a GUEST_CUT write, from a clear of its own enable, or from the timer
 compare while TIMER_GUESTS bit ``g`` is set. All requests of one cycle make one cut of each
-guest named. When guest ``g`` is not draining its cut is taken at the end of that cycle:
+guest named, except that in the x16 build a second request from the other lane of the same
+side is refused (see The x16 build). When guest ``g`` is not draining its cut is taken at the end of that cycle:
 its epoch number goes up, its old parity and closing epoch number are latched, and its cut
 time is the timer value of the firing cycle. A TLP decoded in the firing cycle still sees
 the old parity. For example, a GUEST_CUT write of 0x05 while guest 2 drains cuts guest 0 and
@@ -99,8 +103,8 @@ same ``draining`` flop, so the two always agree. The master enable (TRK_CTRL bit
 the core only, with its 1.0 timing.
 
 For each guest and parity we count pending tracked writes: up on ``desc.pend_inc``, down on
-``desc.pend_drop``, ``trk.bit_set`` and ``trk.discard``, each with its guest, up to three
-downs a cycle. A guest's drain is done when, all in one registered snapshot, the drain
+``desc.pend_drop``, ``trk.bit_set`` and ``trk.discard``, each with its guest. With two lanes
+a count can go up by two and down by four in one cycle. A guest's drain is done when, all in one registered snapshot, the drain
 reports ``old_clear`` and ``work_idle`` for it, the log writer holds none of its records
 (``rec_busy`` low), its old parity's pending count is zero and its ``desc.pipe_busy`` bit of
 the old parity is low. No condition looks at another guest, so a guest never waits for the
@@ -294,7 +298,8 @@ Registers
 
 The map and reset values are in the register reference. Points that it leaves open:
 
-* A read returns the state before the writes of its own cycle.
+* In the default build a read returns the state before the writes of its own cycle. In the
+  x16 build it sees the writes of every lower channel of its cycle (see The x16 build).
 * CUT, TIMER_LOAD_HI, CMP and the counters act on a write with any byte strobe of their
   dword, CUT and the TRK_OVF clears only with byte 0.
 * A counter write clears it, and an event of the same cycle is counted after the clear.
@@ -305,6 +310,182 @@ The map and reset values are in the register reference. Points that it leaves op
   above ``GUESTS`` reads 0 and ignores writes. The shared registers are kept once and act
   only through bank 0.
 * GUEST_EN, GUEST_CUT and TIMER_GUESTS use byte 0 only.
+
+The x16 build
+-------------
+
+With ``LANES`` at 2 the chassis sends up to two TLPs per beat, and the tracker takes what
+they bring in one cycle: two descriptors, two pending increments and two pending drops, and
+up to four register accesses. Everything after the descriptor queue keeps one operation
+per cycle. The bin map does one lookup per cycle, the drain reads one bin per cycle and the
+log writer puts one half into LP per cycle, on a one-lane ``nk_qwr_if``. With ``LANES`` at 1
+every module is the release 1.1 logic. ``make equiv EQUIV_TOP=nk_tracker`` with
+``EQUIV_NETLIST`` set to a synthesis of ``nk_tracker`` from before the x16 changes (same
+synthesis script) proved the one-lane tracker equal to that netlist, 119,027 cells in 103
+seconds. The same run against a synthesis of the tracker from before reads began to
+see the other side's writes proved the one-lane tracker unchanged by that step, 119,115
+cells in 21 seconds.
+
+Descriptors and pending counts
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Lane 0 of ``desc`` is the older in ingress order. The core's descriptor queue takes both
+lanes in one cycle, lane 0 first, and holds ``LANES * DESC_FIFO_DEPTH`` entries (64), one
+per P header credit. ``desc_left`` still pulses at most once per cycle. A stream of
+one-half tracked writes at two per beat therefore fills the queue, which holds back P
+header credits, and settles at one write per cycle. The tracker core notes describe the
+queue.
+
+Each pending count adds the increments of both lanes and subtracts the drops of both lanes
+with ``bit_set`` and ``discard``, so two TLPs of one guest and parity in one beat count
+twice. The checker keeps a wide shadow of every count from the same events and fails when
+the two differ or the shadow goes negative.
+
+``pipe_busy`` stays one bit per guest and parity for the whole beat, and translation sets
+it for a posted write in either half. Both halves of a beat take their parity from the
+snapshot of the beat's decode cycle, so a cut still falls between two beats and nothing in
+the cut timing changes. The drain's last condition is that ``pipe_busy`` of the old parity
+is low once the first three cycles after the cut have passed. It still holds with two TLPs
+per beat, as long as translation keeps the bit set for every posted write of either half
+from its decode until its FP write, with no more than three cycles from the decode to the
+first cycle in which the bit is set. A TLP in the high half is then covered exactly like
+one in the low half. Its descriptor or pending drop may come after its FP write (a TLP of
+several halves), but its pending increment comes before, so the pending count covers the
+gap.
+
+Registers
+~~~~~~~~~
+
+The four channels are applied in the order host low, host high, chassis low, chassis high.
+A byte written by more than one channel takes the value of the last. Every read sees the
+writes of the channels before it in that order, from both sides, and returns the register
+as a read in the next cycle would if only those writes had been made, without the hardware
+events of the cycle (records, epoch completions, overflow). For example, when the host
+writes RING_BASE of guest 3 in its low lane and the chassis reads it in its high lane in
+the same cycle, the chassis gets the new base.
+
+The side effects of writes follow a second rule: the two lanes of one side act as if the
+high lane's access came one cycle after the low lane's, and between the two sides the
+release 1.1 rules stay. So two cuts of guest 1 from the host's lanes are one cut and an
+overrun, but a cut of guest 1 from each side's low lane is one cut, as it was in 1.1. A
+read applies these same rules to the channels below it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 42 58
+
+   * - Accesses in one cycle
+     - Outcome
+   * - two cuts of a guest from the two lanes of one side (CUT, GUEST_CUT or an own-enable
+       clear in each)
+     - one cut, and the second is refused as an overrun, as a cut during the drain would
+       be one cycle later
+   * - cuts of a guest from both sides, or from a register and the timer
+     - one cut, as in 1.1
+   * - a cut in the low lane and a GUEST_EN write clearing the guest's bit in the high lane
+     - the cut is taken, the clear is refused as an overrun and the bit stays set
+   * - a GUEST_EN clear in the low lane and the bit set again in the high lane
+     - one cut, and the bit reads 1 afterwards
+   * - a GUEST_EN clear in the low lane and a cut of the guest in the high lane
+     - the clear cuts and the bit is cleared, the cut is refused as an overrun
+   * - GUEST_EN written by both sides
+     - the chassis's writes decide and the host's have no effect, as in 1.1. The chassis's
+       two lanes are taken in order
+   * - RING_BASE, CREC_ADDR or PIDX_ADDR written in the low lane and a cut of the guest in
+       the high lane of the same side
+     - the closing epoch takes the newly written address
+   * - a cut in the low lane and an address write in the high lane, or the two from
+       different sides
+     - the closing epoch keeps the address of before the cycle, as in 1.1
+   * - a cut and a write of another unit's register (a window commit)
+     - the cut is taken, and the other write is not the tracker's
+   * - a write in the low lane and a read in the high lane of one side
+     - the read returns the register as the low lane's write leaves it
+   * - a read in the host's low lane
+     - the value before the cycle's writes, as in 1.1
+
+The reads across the sides, a host write in either lane and a chassis read in either lane
+of the same cycle, come out as follows.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 42 58
+
+   * - Host write, chassis read in one cycle
+     - The chassis read returns
+   * - RING_BASE, RING_SIZE, RING_CONS, CREC_ADDR, PIDX_ADDR, TRK_CTRL, the timer settings,
+       STALL_LIMIT or TIMER_GUESTS
+     - the host's bytes, with the bits that always read 0 still 0
+   * - GUEST_EN, with no GUEST_EN write in a lower chassis lane
+     - the host's value, with a clear of a draining guest refused and its bit set
+   * - GUEST_EN, and a GUEST_EN write in the chassis's low lane before a high-lane read
+     - the chassis's value applied to GUEST_EN as it was before the cycle, because the
+       chassis's write replaces the host's as in 1.1
+   * - a GUEST_EN clear, and a GUEST_EN write in the chassis's high lane after a low-lane
+       read
+     - the host's clear and its cut (EPOCH, the draining and parity bits), although the
+       chassis's write then replaces the host's and the cut is the chassis's or none
+   * - a cut of a guest (CUT, GUEST_CUT or an own-enable clear)
+     - EPOCH one higher, the draining bit and GUEST_DRAINING set and the parity flipped, or
+       the overrun bit set if the guest drains
+   * - two cuts of a guest from the host's two lanes
+     - one cut as above, and the overrun bit (TRK_OVF bit 1 and GUEST_OVERRUN) set
+   * - a cut of a guest that the chassis's low lane also cuts, read in its high lane
+     - one cut, with no overrun, because cuts of the two sides are one cut
+   * - TRK_OVF with bit 0 or 1 set
+     - those bits cleared in TRK_OVF and in GUEST_OVF or GUEST_OVERRUN, unless a cut below
+       the read was refused, which sets bit 1 again
+   * - any byte of RECORDS_CNT, EPOCHS_CNT, POOLFULL_CNT or DISCARD_CNT
+     - 0 in the dword written
+   * - RING_BASE, CREC_ADDR or PIDX_ADDR, and a chassis cut of the guest
+     - the new address, while the closing epoch keeps the one before the cycle (below)
+
+The log addresses that a cut closes its epoch with follow the lane rule alone. A cut in a
+high lane takes the RING_BASE, CREC_ADDR and PIDX_ADDR that its side's low lane wrote in
+the cycle, and every other cut takes the addresses before the cycle, as in 1.1. When
+several channels cut a guest, the first in channel order decides, and a timer cut takes
+the registers as they were before the cycle. So a chassis read can return a ring base that
+the host wrote in the same cycle while a chassis cut of that cycle closes the epoch with
+the old base.
+
+``nk_trk_regs`` computes every register's next value from all channels, and for each side
+the three log addresses after that side's low lane alone, which only the cut addresses use.
+A read takes the registers as they stand, beside a compare of its quadword address with
+the address of every lower channel's write. The highest matching channel's bytes then
+replace the bits that the register stores, and zero a counter dword with any byte written.
+The compare and the byte select run in parallel with the register read, so only the byte
+merge and the counter clear follow the read mux. The guest state that cuts and clears move (GUEST_EN,
+EPOCH, the draining, parity and TRK_OVF bits) is kept per channel as eight-bit vectors from
+the same decode that the writes use, and EPOCH picks between the epoch and a precomputed
+increment. A second cut of a guest from one side leaves the register block as
+``cut_again`` and joins ``nk_epoch``'s overrun one cycle later in ``nk_tracker``, so the
+overrun status and interrupt keep their 1.1 timing. The lane order adds two AND-OR levels
+on eight bits to the GUEST_EN path, and every other register picks its bytes with one
+priority select over the four channels.
+
+Targets
+~~~~~~~
+
+Two x16 targets depend on the tracker and are measured at the top level. The unit figures
+below say why the tracker should meet them, not that the top level does.
+
+The drain target is 1,500 cycles for 256 dirty bins with host data at 64 bytes per cycle,
+for one guest and for a cut of eight. The drain reads one bin per cycle, and the log writer
+emits one half of record data per cycle, which is all the LP queue takes per cycle. With
+host data at half of the x16 port, H TX still has about one half per cycle left for LP, so
+the log writer is not held back more than in the unit bench, whose LP is ready half of the
+cycles. ``make test`` gives 823 and 832 cycles for 256 dense bins (x16_dense256) and 876
+and 884 for eight guests (x16_guests_dense256), from the cut to the completion record at
+the LP port.
+
+The small tracked-write target is 0.97 writes per cycle, for 32-byte writes offered at two
+per beat over 200 regions. Each is a one-half write, so after the queue fills the rate is
+the bin map's lookup rate. 200 regions fit the 256 bins, so after the first allocations
+nothing parks, and a cut every 16,384 cycles costs a few free requests and clear bubbles.
+The core bench measures 0.998 lookups per cycle in this case (binmap/x16_small_writes). The
+top level must also keep the P header credit loop, from a descriptor leaving the queue to
+the next descriptor arriving, shorter than the 64 credits cover. That loop lies outside the
+tracker and is not measured here.
 
 Assumptions about the core
 --------------------------
@@ -402,8 +583,52 @@ tested by the bin map's unit bench and in the top-level tests.
      - RING_BASE (both halves), CREC_ADDR and PIDX_ADDR of guests 7 and 2 written while
        they drain 32 short records each, at every point of the drain listed below, and
        guest 2's written while only guest 7 drains
+   * - x16_basic, x16_guests_random, x16_guests_enable, x16_ring_base_in_drain,
+       x16_dense256, x16_guests_dense256
+     - the tests of those names in the x16 build, with TLPs of one to five halves starting
+       in either half of a beat
+   * - x16_pend, x16_pend_small_ring
+     - one-half writes of one guest at up to two per beat, a quarter of them bad, so that
+       both lanes raise and drop the same guest's and parity's count in one cycle, with
+       cuts at random and right after a drain ends. The bench fails unless it saw both
+       lanes' increments, drops and descriptors of one guest and parity in one cycle
+   * - x16_regs, x16_regs_2
+     - each row of the first table in Registers of the x16 build but the timer cut, every
+       state checked against the model and through reads, with traffic on eight guests
+   * - x16_cross_reads, x16_cross_reads_2
+     - a chassis read in the cycle of a host write to the same register, for each pair of
+       a host lane and a chassis lane: RING_BASE (both halves), a GUEST_EN clear that cuts
+       and the set after it, the TRK_OVF clear of both bits, and the RECORDS_CNT and
+       EPOCHS_CNT clears, each read checked against the written value and the register
+       reference, with traffic on eight guests
+   * - x16_timer, x16_guests_timer
+     - the timer tests in the x16 build, with register cuts in the compare cycle
+   * - x16_guests_random_init
+     - guests_random in the x16 build from a random initial state of every flop in
+       ``nk_tracker``
 
-All twenty-eight run with the stand-in core and the product's drain in ``make test``.
+The bench takes ``X16_EN`` and derives ``LANES``, and a test line that names the x16 build
+after its seed runs it with two lanes. All forty-three run with the stand-in core and the
+product's drain in ``make test``.
+
+In the x16 build the chassis model starts up to two TLPs per beat, one per half, and a TLP
+takes as many halves as it took beats in x8. Its pending increment goes out in the lane of
+its first half and its descriptor or drop in the lane of its last. The model decodes the
+four register channels with the rules of the x16 build on its own, in channel order: per
+side it runs the GUEST_EN sequence lane by lane, refuses a second cut of a guest from one
+side, and copies the low lane's address writes into a guest's closing epoch when only the
+high lane cuts it.
+
+The bench also has a register read reference, which checks every read of every test in
+both builds. It keeps the read-write registers as they read back, with the bits that read
+0 dropped, and takes GUEST_EN, TIMER_GUESTS and EPOCH from the model. For a read in the x16
+build it replays the writes of the lower channels of that cycle in order, with the side
+rules above applied to those channels alone, and expects the stored bits of the bytes they
+wrote, the GUEST_EN sequence they leave, EPOCH and the draining and parity bits after their
+cuts, the TRK_OVF, GUEST_OVF and GUEST_OVERRUN bits they clear or their refused cuts set,
+and 0 in a counter dword they wrote. Bits that only hardware moves (the timer, RING_PROD,
+the counters and the status bits that no lower write decides) are left out of the compare.
+With one lane the reference expects the state before the cycle's writes.
 
 ring_base_in_drain writes each address as one 64-bit write, so both halves change in one
 cycle, and every new set moves all three addresses (guest 7's ring base goes from

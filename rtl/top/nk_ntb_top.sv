@@ -172,46 +172,46 @@ module nk_ntb_top
   end
 
   // unit connections
-  nk_ing_if ing_h ();
-  nk_ing_if ing_c ();
-  nk_qwr_if fp_to_h ();
-  nk_qwr_if fp_to_c ();
-  nk_qwr_if fc_to_h ();
-  nk_qwr_if fc_to_c ();
+  nk_ing_if #(.LANES(LANES)) ing_h ();
+  nk_ing_if #(.LANES(LANES)) ing_c ();
+  nk_qwr_if #(.LANES(LANES)) fp_to_h ();
+  nk_qwr_if #(.LANES(LANES)) fp_to_c ();
+  nk_qwr_if #(.LANES(LANES)) fc_to_h ();
+  nk_qwr_if #(.LANES(LANES)) fc_to_c ();
   nk_qwr_if lp_log_to_h ();
   nk_qwr_if lp_msg_to_h ();
   nk_qwr_if lp_log_to_c ();
   nk_qwr_if lp_msg_to_c ();
-  nk_npwr_if np_to_h ();
-  nk_npwr_if np_to_c ();
+  nk_npwr_if #(.LANES(LANES)) np_to_h ();
+  nk_npwr_if #(.LANES(LANES)) np_to_c ();
   nk_tag_if tag_h ();
   nk_tag_if tag_c ();
-  nk_lreq_if lreq_h ();
-  nk_lreq_if lreq_c ();
+  nk_lreq_if #(.LANES(LANES)) lreq_h ();
+  nk_lreq_if #(.LANES(LANES)) lreq_c ();
   nk_tmo_if tmo_h ();
   nk_tmo_if tmo_c ();
   nk_lcwr_if lc_h ();
   nk_lcwr_if lc_c ();
-  nk_reg_if reg_h ();
-  nk_reg_if reg_c ();
-  nk_tx_if tx_h ();
-  nk_tx_if tx_c ();
-  nk_desc_if desc ();
-  nk_desc_if desc_h_unused ();
-  nk_csr_if csr_xlat_h ();
-  nk_csr_if csr_xlat_c ();
-  nk_csr_if csr_npt_h ();
-  nk_csr_if csr_npt_c ();
-  nk_csr_if csr_err ();
-  nk_csr_if csr_trk ();
-  nk_csr_if csr_db_h ();
-  nk_csr_if csr_db_c ();
-  nk_csr_if csr_msix_h ();
-  nk_csr_if csr_msix_c ();
+  nk_reg_if #(.LANES(LANES)) reg_h ();
+  nk_reg_if #(.LANES(LANES)) reg_c ();
+  nk_tx_if #(.LANES(LANES)) tx_h ();
+  nk_tx_if #(.LANES(LANES)) tx_c ();
+  nk_desc_if #(.LANES(LANES)) desc ();
+  nk_desc_if #(.LANES(LANES)) desc_h_unused ();
+  nk_csr_if #(.LANES(LANES)) csr_xlat_h ();
+  nk_csr_if #(.LANES(LANES)) csr_xlat_c ();
+  nk_csr_if #(.LANES(LANES)) csr_npt_h ();
+  nk_csr_if #(.LANES(LANES)) csr_npt_c ();
+  nk_csr_if #(.LANES(LANES)) csr_err ();
+  nk_csr_if #(.LANES(LANES)) csr_trk ();
+  nk_csr_if #(.LANES(LANES)) csr_db_h ();
+  nk_csr_if #(.LANES(LANES)) csr_db_c ();
+  nk_csr_if #(.LANES(LANES)) csr_msix_h ();
+  nk_csr_if #(.LANES(LANES)) csr_msix_c ();
   nk_refuse_if refuse_h ();
   nk_refuse_if refuse_c ();
 
-  err_event_t [NUM_ERR_SRC-1:0] err_events;
+  err_event_t [NUM_ERR_SRC-1:0][LANES-1:0] err_events;
   cr_rel_t cr_xlat_h;
   cr_rel_t cr_xlat_c;
   cr_rel_t cr_egq_h;
@@ -220,15 +220,15 @@ module nk_ntb_top
   cr_rel_t cr_lreq_c;
   cr_rel_t cr_npt_h;
   cr_rel_t cr_npt_c;
-  logic trk_fp_left_h;
-  logic trk_fp_left_c;
-  logic desc_left;
+  logic [LANES-1:0] trk_fp_left_h;
+  logic [LANES-1:0] trk_fp_left_c;
+  logic [LANES-1:0] desc_left;
   logic [MAX_GUESTS-1:0] epoch_parity;
   logic [MAX_GUESTS-1:0] track_enable;
-  cnt_event_t cnt_xlat_h;
-  cnt_event_t cnt_xlat_c;
-  cnt_event_t cnt_h;
-  cnt_event_t cnt_c;
+  cnt_event_t [LANES-1:0] cnt_xlat_h;
+  cnt_event_t [LANES-1:0] cnt_xlat_c;
+  cnt_event_t [LANES-1:0] cnt_h;
+  cnt_event_t [LANES-1:0] cnt_c;
   logic [NUM_SIDES-1:0] contained;
   logic [NUM_IRQ_SRC-1:0] irq_trk;
   logic [NUM_IRQ_SRC-1:0] irq_err_h;
@@ -250,7 +250,8 @@ module nk_ntb_top
 
   // RX framing
   nk_rx_frame #(
-      .SIDE(SIDE_H)
+      .SIDE(SIDE_H),
+      .LANES(LANES)
   ) u_rx_h (
       .clk(clk),
       .rst_n(rst_n),
@@ -278,13 +279,14 @@ module nk_ntb_top
       .cr_rel_local(cr_lreq_h),
       .cr_rel_cpl(cr_npt_h),
       .trk_fp_left(trk_fp_left_c),
-      .desc_left(1'b0),
+      .desc_left('0),
       .ing(ing_h),
       .err(err_events[ERR_SRC_RX_H])
   );
 
   nk_rx_frame #(
-      .SIDE(SIDE_C)
+      .SIDE(SIDE_C),
+      .LANES(LANES)
   ) u_rx_c (
       .clk(clk),
       .rst_n(rst_n),
@@ -321,7 +323,8 @@ module nk_ntb_top
   nk_xlat #(
       .SIDE(SIDE_H),
       .SEGMENT_EN(SEGMENT_EN),
-      .TRACK_EN(1'b0)
+      .TRACK_EN(1'b0),
+      .LANES(LANES)
   ) u_xlat_h (
       .clk(clk),
       .rst_n(rst_n),
@@ -343,7 +346,8 @@ module nk_ntb_top
   nk_xlat #(
       .SIDE(SIDE_C),
       .SEGMENT_EN(SEGMENT_EN),
-      .TRACK_EN(TRACKER_EN)
+      .TRACK_EN(TRACKER_EN),
+      .LANES(LANES)
   ) u_xlat_c (
       .clk(clk),
       .rst_n(rst_n),
@@ -362,19 +366,31 @@ module nk_ntb_top
       .cnt(cnt_xlat_c)
   );
 
+  // sources that report one error per cycle
+  if (LANES > 1) begin : g_single_error_lanes
+    for (genvar lane = 1; lane < LANES; lane++) begin : g_lane
+      assign err_events[ERR_SRC_NPT_OUT_TMO][lane] = '0;
+      assign err_events[ERR_SRC_NPT_IN_TMO][lane] = '0;
+      assign err_events[ERR_SRC_REGS][lane] = '0;
+    end
+  end
+
   // completions are counted where the trackers forward or drop them
   always_comb begin
     cnt_h = cnt_xlat_h;
-    cnt_h.fwd_cpl = fc_to_c.valid[0] && fc_to_c.sop[0];
-    cnt_h.drop_cpl = cr_npt_h.cpl_hdr != '0;
     cnt_c = cnt_xlat_c;
-    cnt_c.fwd_cpl = fc_to_h.valid[0] && fc_to_h.sop[0];
-    cnt_c.drop_cpl = cr_npt_c.cpl_hdr != '0;
+    for (int lane = 0; lane < LANES; lane++) begin
+      cnt_h[lane].fwd_cpl = fc_to_c.valid[lane] && fc_to_c.sop[lane];
+      cnt_h[lane].drop_cpl = cr_npt_h.cpl_hdr > 2'(lane);
+      cnt_c[lane].fwd_cpl = fc_to_h.valid[lane] && fc_to_h.sop[lane];
+      cnt_c[lane].drop_cpl = cr_npt_c.cpl_hdr > 2'(lane);
+    end
   end
 
   // non-posted trackers, named by the port their requests leave on
   nk_np_tracker #(
-      .REQ_SIDE(SIDE_H)
+      .REQ_SIDE(SIDE_H),
+      .LANES(LANES)
   ) u_npt_c (
       .clk(clk),
       .rst_n(rst_n),
@@ -387,12 +403,13 @@ module nk_ntb_top
       .contained(contained),
       .cr_rel(cr_npt_c),
       .err(err_events[ERR_SRC_NPT_OUT]),
-      .tmo_err(err_events[ERR_SRC_NPT_OUT_TMO]),
+      .tmo_err(err_events[ERR_SRC_NPT_OUT_TMO][0]),
       .flush_busy(npt_flush_c)
   );
 
   nk_np_tracker #(
-      .REQ_SIDE(SIDE_C)
+      .REQ_SIDE(SIDE_C),
+      .LANES(LANES)
   ) u_npt_h (
       .clk(clk),
       .rst_n(rst_n),
@@ -405,16 +422,18 @@ module nk_ntb_top
       .contained(contained),
       .cr_rel(cr_npt_h),
       .err(err_events[ERR_SRC_NPT_IN]),
-      .tmo_err(err_events[ERR_SRC_NPT_IN_TMO]),
+      .tmo_err(err_events[ERR_SRC_NPT_IN_TMO][0]),
       .flush_busy(npt_flush_h)
   );
 
   // requests answered by the bridge
-  nk_local_req u_lreq_h (
+  nk_local_req #(
+      .LANES(LANES)
+  ) u_lreq_h (
       .clk(clk),
       .rst_n(rst_n),
       .lreq(lreq_h),
-      .reg_rdata(reg_h.rdata[0]),
+      .reg_rdata(reg_h.rdata),
       .tmo(tmo_h),
       .refuse(refuse_h),
       .contained(contained[SIDE_H]),
@@ -424,11 +443,13 @@ module nk_ntb_top
       .flush_busy(lreq_flush_h)
   );
 
-  nk_local_req u_lreq_c (
+  nk_local_req #(
+      .LANES(LANES)
+  ) u_lreq_c (
       .clk(clk),
       .rst_n(rst_n),
       .lreq(lreq_c),
-      .reg_rdata(reg_c.rdata[0]),
+      .reg_rdata(reg_c.rdata),
       .tmo(tmo_c),
       .refuse(refuse_c),
       .contained(contained[SIDE_C]),
@@ -439,60 +460,6 @@ module nk_ntb_top
   );
 
   // egress queues and TX framing
-  nk_egress_q #(
-      .SIDE  (SIDE_H),
-      .LP_RAM(1'b1)
-  ) u_egq_h (
-      .clk(clk),
-      .rst_n(rst_n),
-      .fp(fp_to_h),
-      .np(np_to_h),
-      .fc(fc_to_h),
-      .lp_log(lp_log_to_h),
-      .lp_msg(lp_msg_to_h),
-      .lc(lc_h),
-      .tag(tag_h),
-      .tx(tx_h),
-      .contained(contained[SIDE_H]),
-      .peer_contained(contained[SIDE_C]),
-      .link_up(cfg_h.link_up),
-      .refuse(refuse_c),
-      .cr_rel(cr_egq_h),
-      .trk_fp_left(trk_fp_left_h),
-      .err(err_events[ERR_SRC_EGR_H]),
-      .lp_drop_log(lp_drop_log[SIDE_H]),
-      .lp_drop_msg(lp_drop_msg[SIDE_H]),
-      .flush_busy(egq_flush_h),
-      .peer_flush_busy(egq_peer_flush_h)
-  );
-
-  nk_egress_q #(
-      .SIDE  (SIDE_C),
-      .LP_RAM(1'b0)
-  ) u_egq_c (
-      .clk(clk),
-      .rst_n(rst_n),
-      .fp(fp_to_c),
-      .np(np_to_c),
-      .fc(fc_to_c),
-      .lp_log(lp_log_to_c),
-      .lp_msg(lp_msg_to_c),
-      .lc(lc_c),
-      .tag(tag_c),
-      .tx(tx_c),
-      .contained(contained[SIDE_C]),
-      .peer_contained(contained[SIDE_H]),
-      .link_up(cfg_c.link_up),
-      .refuse(refuse_h),
-      .cr_rel(cr_egq_c),
-      .trk_fp_left(trk_fp_left_c),
-      .err(err_events[ERR_SRC_EGR_C]),
-      .lp_drop_log(lp_drop_log[SIDE_C]),
-      .lp_drop_msg(lp_drop_msg[SIDE_C]),
-      .flush_busy(egq_flush_c),
-      .peer_flush_busy(egq_peer_flush_c)
-  );
-
   // C TX carries no log records
   assign lp_log_to_c.valid[0] = 1'b0;
   assign lp_log_to_c.sop[0] = 1'b0;
@@ -504,64 +471,236 @@ module nk_ntb_top
   assign lp_log_to_c.tracked[0] = 1'b0;
   assign lp_log_to_c.pfx[0] = '0;
 
-  nk_tx_frame u_txf_h (
-      .clk(clk),
-      .rst_n(rst_n),
-      .link_up(h_link_up),
-      .tx(tx_h),
-      .tx_valid(h_tx_valid),
-      .tx_sop(h_tx_sop),
-      .tx_eop(h_tx_eop),
-      .tx_data(h_tx_data),
-      .tx_dw_count(h_tx_dw_count),
-      .tx_nullify(h_tx_nullify),
-      .tx_prefix_valid(h_tx_prefix_valid),
-      .tx_prefix(h_tx_prefix),
-      .cr_p_hdr(h_tx_cr_p_hdr),
-      .cr_p_data(h_tx_cr_p_data),
-      .cr_np_hdr(h_tx_cr_np_hdr),
-      .cr_np_data(h_tx_cr_np_data),
-      .cr_cpl_hdr(h_tx_cr_cpl_hdr),
-      .cr_cpl_data(h_tx_cr_cpl_data),
-      .cr_p_hdr_inf(h_tx_cr_p_hdr_inf),
-      .cr_p_data_inf(h_tx_cr_p_data_inf),
-      .cr_np_hdr_inf(h_tx_cr_np_hdr_inf),
-      .cr_np_data_inf(h_tx_cr_np_data_inf),
-      .cr_cpl_hdr_inf(h_tx_cr_cpl_hdr_inf),
-      .cr_cpl_data_inf(h_tx_cr_cpl_data_inf)
-  );
 
-  nk_tx_frame u_txf_c (
-      .clk(clk),
-      .rst_n(rst_n),
-      .link_up(c_link_up),
-      .tx(tx_c),
-      .tx_valid(c_tx_valid),
-      .tx_sop(c_tx_sop),
-      .tx_eop(c_tx_eop),
-      .tx_data(c_tx_data),
-      .tx_dw_count(c_tx_dw_count),
-      .tx_nullify(c_tx_nullify),
-      .tx_prefix_valid(c_tx_prefix_valid),
-      .tx_prefix(c_tx_prefix),
-      .cr_p_hdr(c_tx_cr_p_hdr),
-      .cr_p_data(c_tx_cr_p_data),
-      .cr_np_hdr(c_tx_cr_np_hdr),
-      .cr_np_data(c_tx_cr_np_data),
-      .cr_cpl_hdr(c_tx_cr_cpl_hdr),
-      .cr_cpl_data(c_tx_cr_cpl_data),
-      .cr_p_hdr_inf(c_tx_cr_p_hdr_inf),
-      .cr_p_data_inf(c_tx_cr_p_data_inf),
-      .cr_np_hdr_inf(c_tx_cr_np_hdr_inf),
-      .cr_np_data_inf(c_tx_cr_np_data_inf),
-      .cr_cpl_hdr_inf(c_tx_cr_cpl_hdr_inf),
-      .cr_cpl_data_inf(c_tx_cr_cpl_data_inf)
-  );
+  if (X16_EN) begin : g_egress_x16
+    nk_egress_wide #(
+        .SIDE  (SIDE_H),
+        .LP_RAM(1'b1),
+        .LANES(LANES)
+    ) u_egq_h (
+        .clk(clk),
+        .rst_n(rst_n),
+        .fp(fp_to_h),
+        .np(np_to_h),
+        .fc(fc_to_h),
+        .lp_log(lp_log_to_h),
+        .lp_msg(lp_msg_to_h),
+        .lc(lc_h),
+        .tag(tag_h),
+        .tx(tx_h),
+        .contained(contained[SIDE_H]),
+        .peer_contained(contained[SIDE_C]),
+        .link_up(cfg_h.link_up),
+        .refuse(refuse_c),
+        .cr_rel(cr_egq_h),
+        .trk_fp_left(trk_fp_left_h),
+        .err(err_events[ERR_SRC_EGR_H]),
+        .lp_drop_log(lp_drop_log[SIDE_H]),
+        .lp_drop_msg(lp_drop_msg[SIDE_H]),
+        .flush_busy(egq_flush_h),
+        .peer_flush_busy(egq_peer_flush_h)
+    );
+
+    nk_egress_wide #(
+        .SIDE  (SIDE_C),
+        .LP_RAM(1'b0),
+        .LANES(LANES)
+    ) u_egq_c (
+        .clk(clk),
+        .rst_n(rst_n),
+        .fp(fp_to_c),
+        .np(np_to_c),
+        .fc(fc_to_c),
+        .lp_log(lp_log_to_c),
+        .lp_msg(lp_msg_to_c),
+        .lc(lc_c),
+        .tag(tag_c),
+        .tx(tx_c),
+        .contained(contained[SIDE_C]),
+        .peer_contained(contained[SIDE_H]),
+        .link_up(cfg_c.link_up),
+        .refuse(refuse_h),
+        .cr_rel(cr_egq_c),
+        .trk_fp_left(trk_fp_left_c),
+        .err(err_events[ERR_SRC_EGR_C]),
+        .lp_drop_log(lp_drop_log[SIDE_C]),
+        .lp_drop_msg(lp_drop_msg[SIDE_C]),
+        .flush_busy(egq_flush_c),
+        .peer_flush_busy(egq_peer_flush_c)
+    );
+
+    nk_tx_frame_wide #(
+        .LANES(LANES)
+    ) u_txf_h (
+        .clk(clk),
+        .rst_n(rst_n),
+        .link_up(h_link_up),
+        .tx(tx_h),
+        .tx_valid(h_tx_valid),
+        .tx_sop(h_tx_sop),
+        .tx_eop(h_tx_eop),
+        .tx_data(h_tx_data),
+        .tx_dw_count(h_tx_dw_count),
+        .tx_nullify(h_tx_nullify),
+        .tx_prefix_valid(h_tx_prefix_valid),
+        .tx_prefix(h_tx_prefix),
+        .cr_p_hdr(h_tx_cr_p_hdr),
+        .cr_p_data(h_tx_cr_p_data),
+        .cr_np_hdr(h_tx_cr_np_hdr),
+        .cr_np_data(h_tx_cr_np_data),
+        .cr_cpl_hdr(h_tx_cr_cpl_hdr),
+        .cr_cpl_data(h_tx_cr_cpl_data),
+        .cr_p_hdr_inf(h_tx_cr_p_hdr_inf),
+        .cr_p_data_inf(h_tx_cr_p_data_inf),
+        .cr_np_hdr_inf(h_tx_cr_np_hdr_inf),
+        .cr_np_data_inf(h_tx_cr_np_data_inf),
+        .cr_cpl_hdr_inf(h_tx_cr_cpl_hdr_inf),
+        .cr_cpl_data_inf(h_tx_cr_cpl_data_inf)
+    );
+
+    nk_tx_frame_wide #(
+        .LANES(LANES)
+    ) u_txf_c (
+        .clk(clk),
+        .rst_n(rst_n),
+        .link_up(c_link_up),
+        .tx(tx_c),
+        .tx_valid(c_tx_valid),
+        .tx_sop(c_tx_sop),
+        .tx_eop(c_tx_eop),
+        .tx_data(c_tx_data),
+        .tx_dw_count(c_tx_dw_count),
+        .tx_nullify(c_tx_nullify),
+        .tx_prefix_valid(c_tx_prefix_valid),
+        .tx_prefix(c_tx_prefix),
+        .cr_p_hdr(c_tx_cr_p_hdr),
+        .cr_p_data(c_tx_cr_p_data),
+        .cr_np_hdr(c_tx_cr_np_hdr),
+        .cr_np_data(c_tx_cr_np_data),
+        .cr_cpl_hdr(c_tx_cr_cpl_hdr),
+        .cr_cpl_data(c_tx_cr_cpl_data),
+        .cr_p_hdr_inf(c_tx_cr_p_hdr_inf),
+        .cr_p_data_inf(c_tx_cr_p_data_inf),
+        .cr_np_hdr_inf(c_tx_cr_np_hdr_inf),
+        .cr_np_data_inf(c_tx_cr_np_data_inf),
+        .cr_cpl_hdr_inf(c_tx_cr_cpl_hdr_inf),
+        .cr_cpl_data_inf(c_tx_cr_cpl_data_inf)
+    );
+  end else begin : g_egress
+    nk_egress_q #(
+        .SIDE  (SIDE_H),
+        .LP_RAM(1'b1)
+    ) u_egq_h (
+        .clk(clk),
+        .rst_n(rst_n),
+        .fp(fp_to_h),
+        .np(np_to_h),
+        .fc(fc_to_h),
+        .lp_log(lp_log_to_h),
+        .lp_msg(lp_msg_to_h),
+        .lc(lc_h),
+        .tag(tag_h),
+        .tx(tx_h),
+        .contained(contained[SIDE_H]),
+        .peer_contained(contained[SIDE_C]),
+        .link_up(cfg_h.link_up),
+        .refuse(refuse_c),
+        .cr_rel(cr_egq_h),
+        .trk_fp_left(trk_fp_left_h),
+        .err(err_events[ERR_SRC_EGR_H][0]),
+        .lp_drop_log(lp_drop_log[SIDE_H]),
+        .lp_drop_msg(lp_drop_msg[SIDE_H]),
+        .flush_busy(egq_flush_h),
+        .peer_flush_busy(egq_peer_flush_h)
+    );
+
+    nk_egress_q #(
+        .SIDE  (SIDE_C),
+        .LP_RAM(1'b0)
+    ) u_egq_c (
+        .clk(clk),
+        .rst_n(rst_n),
+        .fp(fp_to_c),
+        .np(np_to_c),
+        .fc(fc_to_c),
+        .lp_log(lp_log_to_c),
+        .lp_msg(lp_msg_to_c),
+        .lc(lc_c),
+        .tag(tag_c),
+        .tx(tx_c),
+        .contained(contained[SIDE_C]),
+        .peer_contained(contained[SIDE_H]),
+        .link_up(cfg_c.link_up),
+        .refuse(refuse_h),
+        .cr_rel(cr_egq_c),
+        .trk_fp_left(trk_fp_left_c),
+        .err(err_events[ERR_SRC_EGR_C][0]),
+        .lp_drop_log(lp_drop_log[SIDE_C]),
+        .lp_drop_msg(lp_drop_msg[SIDE_C]),
+        .flush_busy(egq_flush_c),
+        .peer_flush_busy(egq_peer_flush_c)
+    );
+
+    nk_tx_frame u_txf_h (
+        .clk(clk),
+        .rst_n(rst_n),
+        .link_up(h_link_up),
+        .tx(tx_h),
+        .tx_valid(h_tx_valid),
+        .tx_sop(h_tx_sop),
+        .tx_eop(h_tx_eop),
+        .tx_data(h_tx_data),
+        .tx_dw_count(h_tx_dw_count),
+        .tx_nullify(h_tx_nullify),
+        .tx_prefix_valid(h_tx_prefix_valid),
+        .tx_prefix(h_tx_prefix),
+        .cr_p_hdr(h_tx_cr_p_hdr),
+        .cr_p_data(h_tx_cr_p_data),
+        .cr_np_hdr(h_tx_cr_np_hdr),
+        .cr_np_data(h_tx_cr_np_data),
+        .cr_cpl_hdr(h_tx_cr_cpl_hdr),
+        .cr_cpl_data(h_tx_cr_cpl_data),
+        .cr_p_hdr_inf(h_tx_cr_p_hdr_inf),
+        .cr_p_data_inf(h_tx_cr_p_data_inf),
+        .cr_np_hdr_inf(h_tx_cr_np_hdr_inf),
+        .cr_np_data_inf(h_tx_cr_np_data_inf),
+        .cr_cpl_hdr_inf(h_tx_cr_cpl_hdr_inf),
+        .cr_cpl_data_inf(h_tx_cr_cpl_data_inf)
+    );
+
+    nk_tx_frame u_txf_c (
+        .clk(clk),
+        .rst_n(rst_n),
+        .link_up(c_link_up),
+        .tx(tx_c),
+        .tx_valid(c_tx_valid),
+        .tx_sop(c_tx_sop),
+        .tx_eop(c_tx_eop),
+        .tx_data(c_tx_data),
+        .tx_dw_count(c_tx_dw_count),
+        .tx_nullify(c_tx_nullify),
+        .tx_prefix_valid(c_tx_prefix_valid),
+        .tx_prefix(c_tx_prefix),
+        .cr_p_hdr(c_tx_cr_p_hdr),
+        .cr_p_data(c_tx_cr_p_data),
+        .cr_np_hdr(c_tx_cr_np_hdr),
+        .cr_np_data(c_tx_cr_np_data),
+        .cr_cpl_hdr(c_tx_cr_cpl_hdr),
+        .cr_cpl_data(c_tx_cr_cpl_data),
+        .cr_p_hdr_inf(c_tx_cr_p_hdr_inf),
+        .cr_p_data_inf(c_tx_cr_p_data_inf),
+        .cr_np_hdr_inf(c_tx_cr_np_hdr_inf),
+        .cr_np_data_inf(c_tx_cr_np_data_inf),
+        .cr_cpl_hdr_inf(c_tx_cr_cpl_hdr_inf),
+        .cr_cpl_data_inf(c_tx_cr_cpl_data_inf)
+    );
+  end
 
   // registers, doorbells, MSI-X and errors
   nk_regs #(
       .TRACKER_EN(TRACKER_EN),
-      .SEGMENT_EN(SEGMENT_EN)
+      .SEGMENT_EN(SEGMENT_EN),
+      .LANES(LANES)
   ) u_regs (
       .clk(clk),
       .rst_n(rst_n),
@@ -583,11 +722,12 @@ module nk_ntb_top
       .csr_db_c(csr_db_c),
       .csr_msix_h(csr_msix_h),
       .csr_msix_c(csr_msix_c),
-      .err(err_events[ERR_SRC_REGS])
+      .err(err_events[ERR_SRC_REGS][0])
   );
 
   nk_doorbell #(
-      .SIDE(SIDE_H)
+      .SIDE(SIDE_H),
+      .LANES(LANES)
   ) u_db_h (
       .clk(clk),
       .rst_n(rst_n),
@@ -596,7 +736,8 @@ module nk_ntb_top
   );
 
   nk_doorbell #(
-      .SIDE(SIDE_C)
+      .SIDE(SIDE_C),
+      .LANES(LANES)
   ) u_db_c (
       .clk(clk),
       .rst_n(rst_n),
@@ -605,7 +746,8 @@ module nk_ntb_top
   );
 
   nk_msix #(
-      .SIDE(SIDE_H)
+      .SIDE(SIDE_H),
+      .LANES(LANES)
   ) u_msix_h (
       .clk(clk),
       .rst_n(rst_n),
@@ -617,7 +759,8 @@ module nk_ntb_top
   );
 
   nk_msix #(
-      .SIDE(SIDE_C)
+      .SIDE(SIDE_C),
+      .LANES(LANES)
   ) u_msix_c (
       .clk(clk),
       .rst_n(rst_n),
@@ -636,7 +779,9 @@ module nk_ntb_top
   assign flush_busy[SIDE_C] = egq_flush_c || egq_peer_flush_h || lreq_flush_c || npt_flush_h ||
       npt_flush_c;
 
-  nk_err u_err (
+  nk_err #(
+      .LANES(LANES)
+  ) u_err (
       .clk(clk),
       .rst_n(rst_n),
       .events(err_events),
@@ -657,13 +802,20 @@ module nk_ntb_top
 
   // dirty-page tracker
   if (TRACKER_EN) begin : g_tracker
-    nk_tracker u_trk (
+    // the bin map takes one descriptor per cycle
+    if (LANES > 1) begin : g_desc_left_high
+      assign desc_left[LANES-1:1] = '0;
+    end
+
+    nk_tracker #(
+      .LANES(LANES)
+  ) u_trk (
         .clk(clk),
         .rst_n(rst_n),
         .desc(desc),
         .epoch_parity(epoch_parity),
         .track_enable(track_enable),
-        .desc_left(desc_left),
+        .desc_left(desc_left[0]),
         .csr(csr_trk),
         .cfg_h(cfg_h),
         .host_contained(contained[SIDE_H]),
@@ -688,7 +840,7 @@ module nk_ntb_top
 
     assign epoch_parity = '0;
     assign track_enable = '0;
-    assign desc_left = 1'b0;
+    assign desc_left = '0;
     assign irq_trk = '0;
     assign csr_trk.rdata = '0;
     assign lp_log_to_h.valid[0] = 1'b0;
