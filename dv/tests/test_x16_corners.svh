@@ -350,7 +350,7 @@ class test_x16_corners extends nk_x16_test;
       env.completer[SIDE_C].fixed_delays.push_back(-1);
       read = read_from(SIDE_H, 2, 64'h5000 + 64'(i) * 64'h100, 8);
       env.send(SIDE_H, read);
-      while (read.forwarded_as == null) @(posedge env.sys.clk);
+      wait_forwarded(read, "the silent read");
       request = env.completer[SIDE_C].requests[$];
       env.completer[SIDE_C].answer(request, answers);
       expires = expiry_of(read);

@@ -127,6 +127,16 @@ class nk_x16_test extends nk_guest_test;
     completer.hold = 0;
   endtask
 
+  task wait_forwarded(nk_tlp tlp, string what);
+    int unsigned waited;
+    while (tlp.forwarded_as == null) begin
+      @(posedge env.sys.clk);
+      if (++waited > WAIT_LIMIT)
+        nk_report::fatal(name, $sformatf("%s: %s never left: %s (%s)", env.phase, what,
+                                         tlp.sprint(), env.busy_text()));
+    end
+  endtask
+
   task err_count(err_type_e etype, output bit [31:0] value);
     env.reg_read(SIDE_H, R_ERR_CNT + 16'(4 * etype), value);
   endtask

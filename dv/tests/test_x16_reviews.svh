@@ -194,6 +194,8 @@ class test_x16_reviews extends nk_x16_test;
                          "%s: poll on H RX at %0d, after the flag left H TX at %0d, read %08h, not the new %08h",
                          env.phase, polls[i].rx_time, flag.forwarded_as.tx_time, seen, value));
     end
+    nk_report::info(name, $sformatf("%s: %0d polls, %0d of them after the flag left H TX",
+                                    env.phase, polls.size(), after));
     if (after == 0)
       nk_report::error(name, {env.phase, ": stimulus: no poll followed the flag on H TX"});
   endtask
@@ -262,15 +264,17 @@ class test_x16_reviews extends nk_x16_test;
     bit [31:0] unexpected;
     bit [31:0] late;
     longint expires;
+    int slot;
     bit in_time = rel <= -6;
     env.phase = $sformatf("DR34: two completions of a tag at expiry %0d, %s", rel,
                           apart ? "one beat apart" : "in one beat");
     err_count(ERR_CPL_UNEXPECTED, unexpected);
     err_count(ERR_CPL_LATE, late);
     env.completer[SIDE_C].fixed_delays.push_back(-1);
-    read = read_from(SIDE_H, 2, 64'hB000 + 64'(rel + 16 + 32 * apart) * 64'h40, 8);
+    slot = rel + 16 + 32 * int'(apart);
+    read = read_from(SIDE_H, 2, 64'hB000 + 64'(slot) * 64'h40, 8);
     env.send(SIDE_H, read);
-    while (read.forwarded_as == null) @(posedge env.sys.clk);
+    wait_forwarded(read, "the silent read");
     request = env.completer[SIDE_C].requests[$];
     env.completer[SIDE_C].answer(request, answers);
     first  = answers[0];
@@ -283,7 +287,7 @@ class test_x16_reviews extends nk_x16_test;
     wait_answered(read, env.phase, 4 * TIMEOUT);
     env.wait_idle();
     on_time(first, expires + rel, 0, "first completion");
-    on_time(second, expires + rel + apart, 1, "second completion");
+    on_time(second, expires + rel + longint'(apart), 1, "second completion");
     expect_err(ERR_CPL_UNEXPECTED, unexpected, in_time, env.phase);
     expect_err(ERR_CPL_LATE, late, in_time ? 0 : 2, env.phase);
     if (read.answer != null && read.answer.status != (in_time ? CPL_SC : CPL_CA))

@@ -165,7 +165,8 @@ class test_x16_tracked_tput extends nk_x16_test;
     env.reg_write(SIDE_H, R_CMP_LO, 32'(timer + 64'(PERIOD)));
     env.reg_write(SIDE_H, R_CMP_HI, 32'((timer + 64'(PERIOD)) >> 32));
     env.reg_write(SIDE_H, R_CUT_PERIOD, PERIOD);
-    env.reg_write(SIDE_H, R_TIMER_CTRL, 1);
+    // +NO_CUTS leaves the timer off, to tell the cuts' share of a shortfall
+    if (!$test$plusargs("NO_CUTS")) env.reg_write(SIDE_H, R_TIMER_CTRL, 1);
     env.sync(SIDE_H);
 
     env.phase = "tracked 256-byte writes over 200 regions";
@@ -193,6 +194,10 @@ class test_x16_tracked_tput extends nk_x16_test;
         start_cycle = env.now();
         start_bytes = env.sb.fwd_payload_bytes[SIDE_H];
       end
+      if (cycle % 2048 == 0)
+        nk_report::info(name, $sformatf("cycle %0d: %0d payload bytes on H TX, C RX credits %s",
+                                        cycle, env.sb.fwd_payload_bytes[SIDE_H],
+                                        env.driver[SIDE_C].credit_text()));
       @(posedge env.sys.clk);
     end
     rate = real'(env.sb.fwd_payload_bytes[SIDE_H] - start_bytes) / real'(env.now() - start_cycle);
