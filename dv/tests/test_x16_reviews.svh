@@ -15,7 +15,7 @@ class test_x16_reviews extends nk_x16_test;
   localparam real SHARE = 0.99;
   localparam real OFFERED = 2.0;
   localparam int unsigned TIMEOUT = 300;
-  localparam int unsigned POLLS_IN_FLIGHT = 4;
+  localparam int unsigned POLLS_IN_FLIGHT = 16;
   localparam bit [63:0] FLAG_OFFSET = 64'h00F0_0000;
 
   function new(string name, nk_env env);
@@ -143,6 +143,7 @@ class test_x16_reviews extends nk_x16_test;
     bit [31:0] value = 32'hD330_0000 + 32'(round);
     bit stop;
     int unsigned after;
+    longint first_gap = -1;
     int unsigned waited;
     env.phase = $sformatf("DR33 round %0d: %0d register writes, then scratchpad and flag", round,
                           writes);
@@ -183,6 +184,7 @@ class test_x16_reviews extends nk_x16_test;
     foreach (polls[i]) begin
       bit [31:0] seen;
       if (polls[i].rx_time <= flag.forwarded_as.tx_time) continue;
+      if (after == 0) first_gap = polls[i].rx_time - flag.forwarded_as.tx_time;
       after++;
       if (polls[i].answer == null) begin
         nk_report::error(name, {env.phase, ": a poll got no answer"});
@@ -194,8 +196,9 @@ class test_x16_reviews extends nk_x16_test;
                          "%s: poll on H RX at %0d, after the flag left H TX at %0d, read %08h, not the new %08h",
                          env.phase, polls[i].rx_time, flag.forwarded_as.tx_time, seen, value));
     end
-    nk_report::info(name, $sformatf("%s: %0d polls, %0d of them after the flag left H TX",
-                                    env.phase, polls.size(), after));
+    nk_report::info(name, $sformatf(
+                    "%s: %0d polls, %0d of them after the flag left H TX, the first %0d cycles after",
+                    env.phase, polls.size(), after, first_gap));
     if (after == 0)
       nk_report::error(name, {env.phase, ": stimulus: no poll followed the flag on H TX"});
   endtask
