@@ -1432,8 +1432,8 @@ non-posted request.
 Forwarding and latency
 ~~~~~~~~~~~~~~~~~~~~~~
 
-A posted write on an idle bridge with egress credit takes a fixed number of cycles from
-its first half on the RX pins to its first half on the TX pins, the same whether it
+A posted write on an idle bridge with egress credit takes exactly 10 cycles from its first
+half on the RX pins to its first half on the TX pins, as in the default build, whether it
 arrives in the low or the high half, with or without the tracker, and whether the tracker
 hits or allocates. It may leave in either half. A TLP's halves leave back to back, so
 a TLP that arrives starting in the high half and leaves starting in the low half is held
