@@ -1638,6 +1638,119 @@ tests that hit them in the last ``make coverage`` run are these.
    * - message, completion, register access and refused type with a prefix, by side
      - ``prefix_table`` (all three builds)
 
+x16 build
+---------
+
+The x16 build (``X16_EN=1``) runs in the same testbench with ``tb_top`` passing the
+parameter down. The controller models then work half by half. The RX driver fills each
+beat from its queues, starting up to two TLPs per beat, with random alignment and random
+idle halves between TLPs, and a test can place a TLP in a chosen half, pack two TLPs into
+one beat, or drop the link in the beat that carries a chosen half. The link can only fall
+between beats, so halves of one beat name the same cut. The TX monitor collects each half,
+checks that the halves of a TLP are back to back and that no TLP starts in a half that is
+not free, charges the credits of both TLPs of a beat together, and records each TLP's start
+cycle and half. The bridge advertises twice the header and data credits, and the driver
+keeps within them.
+
+The reference model changes only where the specification states timing. Both accesses of
+a beat from each BAR are applied in the same cycle, in the order host low, host high,
+chassis low, chassis high, and every access sees the writes before it. A cut, a window
+commit, a table write and a completion timeout fall between beats, so both halves of a beat
+are on the same side. Two completions of one tag in a beat are checked in half order, and
+the low half's error is logged first.
+
+The x16 tests, in ``dv/tests/test_x16_*.svh``, are listed below. The comment at the top
+of the x16 part of ``dv/top/tests.txt`` gives the choice of existing tests that also run
+in the x16 builds: the resets, the ordering cases, random traffic with and without PASID
+prefixes and infinite credits, the random non-posted, tracker and guest tests, the
+parking test, the directed guest cases and the PASID cases. The rest of the suite runs in
+the default build only, to keep ``make test`` near half an hour on 8 cores.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Test
+     - Case
+   * - ``x16_order``
+     - A posted write in the low half and a read or a completion in the high half of one
+       beat, on both ports, and a pair of completions that takes both grants of a beat with
+       a posted write between them. The read or completion must leave after the write.
+   * - ``x16_cut_beat``
+     - A tracked write in each half of the beats around a register cut. Writes in RX cycle
+       1 no later than the firing cycle are in the closing epoch, later ones in the next.
+   * - ``x16_cpl_pair``
+     - Two completions of one tag in one beat: both good, the second with a stale byte
+       count, the second with an error status, and the first carrying the last byte.
+   * - ``x16_cpl_timeout``
+     - A completion in either half of the beats around its tag's expiry. It is late
+       exactly when the expiry falls in or before its beat's RX cycle 1.
+   * - ``x16_reg_pair``
+     - Two register writes in one beat: CUT and a window commit in either order, two
+       doorbell rings, two clears, a ring and a clear, two scratchpad writes.
+   * - ``x16_commit_next``
+     - A window commit in one beat and writes through the window 0 to 9 beats later.
+   * - ``x16_credit_one``
+     - TX credit for exactly one of two TLPs that could start in one beat, posted and
+       completion. Only the first may leave.
+   * - ``x16_link_half``, ``x16_contain_half``
+     - Link down and containment by software at each half of a five-half write and
+       completion, starting in either half.
+   * - ``x16_reset_*``
+     - A reset of each kind in mid-traffic, with an access in the first cycle after it
+       ends.
+   * - ``x16_dr32_adjacent``, ``x16_dr32_equal``
+     - Design review DR32: 256 completions of 32 bytes released by the completer at two
+       per beat, to adjacent tags and to pairs of one tag, with the two-starts target.
+   * - ``x16_dr33``
+     - Design review DR33: register writes at two per beat, then a scratchpad write and a
+       flag write to host memory in one beat, while the host polls the scratchpad with 16
+       reads in flight. No poll that follows the flag may return the old value.
+   * - ``x16_dr34``
+     - Design review DR34: the second completion of a released tag in the same beat and one
+       beat later, in each half, after a last byte and after an error status, is
+       unexpected every time. A quarantined tag's completion is late both times.
+
+The targets of the x16 build print ``TARGET`` lines as in the default build.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 72
+
+   * - Name
+     - How it is measured
+   * - ``x16_posted_latency_<build>``
+     - First half on C RX to first half on H TX on an idle bridge with credit, for an
+       untracked write, a tracked write that allocates and one that hits, with and without
+       a PASID prefix, each arriving in the low and in the high half. Limit 12, and every
+       write must take the same number of cycles.
+   * - ``x16_two_starts_writes_<build>``
+     - 10,000 posted writes of 32 bytes into an untracked window, offered at two per beat.
+       TLPs per beat on H TX. Limit 99% of 2.
+   * - ``x16_two_starts_cpl_*``
+     - 256 completions of 32 bytes released by the completer at two per beat. Limit 99%
+       of 2.
+   * - ``x16_tracked_tput_<build>``
+     - 256-byte writes at full rate over 200 regions, timer cuts every 16,384 cycles,
+       infinite host credit, with ``+GUESTS`` spread over eight guests by PASID. Limit 97%
+       of the full rate of five-half writes, 102.4 bytes per cycle.
+   * - ``x16_small_tracked``
+     - 32-byte tracked writes offered at two per beat over 200 regions. Limit 0.97 writes
+       per cycle.
+   * - ``x16_drain_cycles``
+     - 256 dirty bins, host data at 64 bytes per cycle, one guest and (``+GUESTS``) one cut
+       of eight guests. Cut to the later first half of completion record and MSI-X on H
+       TX. Limit 1,500.
+   * - ``x16_read_bw``
+     - 512-byte reads from the host, completer latency 800 cycles, one completion per read.
+       Read data per cycle on H TX. Limit 106.4.
+
+Each x16 unit has tests of its own in the x16 build, named ``x16_*`` in its suite's
+``tests.txt``: RX framing, translation, the egress queues with TX framing, the non-posted
+tracker, the register block and the tracker. The proof twins of translation, the
+non-posted tracker and the egress queues follow one lane, so the x16 builds bind only the
+tracker's twins. Those three units' own bound checkers cover both lanes.
+
 Running
 -------
 
