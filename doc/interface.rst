@@ -1347,8 +1347,9 @@ is the default build described above, cycle for cycle.
      - Meaning
    * - ``X16_EN``
      - 0
-     - 1 selects the x16 build. It combines with ``TRACKER_EN`` and ``SEGMENT_EN``. The
-       builds that are tested are the x16 build and the x16 build without the tracker.
+     - 1 selects the x16 build, and BUILD bit 2 reads 1. It combines with ``TRACKER_EN``
+       and ``SEGMENT_EN``. The builds that are tested are the x16 build and the x16 build
+       without the tracker.
 
 Ports
 ~~~~~

@@ -90,7 +90,7 @@ Global
    :widths: 9, 14, 7, 12, 58
 
    "0x000", "ID", "RO", "0x4E4B0101", "identity and version: bits 31:16 ""NK"" (0x4E4B), bits 15:8 major version (1), bits 7:0 minor version (1)"
-   "0x004", "BUILD", "RO", "build", "bit0 tracker built (TRACKER_EN), bit1 segment table built (SEGMENT_EN)"
+   "0x004", "BUILD", "RO", "build", "bit0 tracker built (TRACKER_EN), bit1 segment table built (SEGMENT_EN), bit2 x16 build (X16_EN)"
    "0x008", "STATUS", "RO", "links", "bit0 H link up, bit1 C link up, bit2 max payload mismatch, bit3 max read request mismatch, bit4 H contained, bit5 C contained"
 
 STATUS bits 0 and 1 follow ``link_up`` of each side. The two mismatch bits compare the

@@ -3,7 +3,8 @@ module nk_ntb_top
   import nk_pkg::*;
 #(
     parameter bit TRACKER_EN = 1'b1,
-    parameter bit SEGMENT_EN = 1'b1
+    parameter bit SEGMENT_EN = 1'b1,
+    parameter bit X16_EN = 1'b0
 ) (
     input logic clk,
     input logic rst_n,
@@ -113,7 +114,7 @@ module nk_ntb_top
 
   // The netlist is the default build, so any other choice of the testbench is refused.
   initial begin
-    if (TRACKER_EN != 1'b1 || SEGMENT_EN != 1'b1)
+    if (TRACKER_EN != 1'b1 || SEGMENT_EN != 1'b1 || X16_EN != 1'b0)
       $fatal(1, "the gate-level netlist is the default build only");
   end
 

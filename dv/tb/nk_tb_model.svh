@@ -2373,7 +2373,7 @@ class nk_model;
     known = '1;
     offset[1:0] = 0;
     if (offset == R_ID) return ID_VALUE;
-    if (offset == R_BUILD) return {30'h0, segment_en, tracker_en};
+    if (offset == R_BUILD) return {29'h0, nk_build::lanes > 1, segment_en, tracker_en};
     if (offset == R_STATUS) begin
       bit [2:0] mismatch = mismatch_bits();
       bit host_bit = contained_bit(SIDE_H, 4, known);

@@ -426,7 +426,7 @@ module nk_regs
   logic [31:0] status_word;
   logic [31:0] build_word;
 
-  assign build_word = {30'd0, SEGMENT_EN, TRACKER_EN};
+  assign build_word = {29'd0, LANES > 1, SEGMENT_EN, TRACKER_EN};
   assign status_word = {
     28'd0, read_req_mismatch_q, payload_mismatch_q, cfg_c.link_up, cfg_h.link_up
   };

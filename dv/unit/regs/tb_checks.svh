@@ -99,7 +99,8 @@ logic [15:0] unmapped_offsets[] = '{
 // reset values from the map, on both sides
 task automatic check_reset_values(input int side);
   expect32(side, nk_hdr("NK_ID"), 32'h4E4B_0101, "ID");
-  expect32(side, nk_hdr("NK_BUILD"), 32'h3, "BUILD");
+  expect32(side, nk_hdr("NK_BUILD"), nk_hdr("NK_BUILD_TRACKER_MASK") | nk_hdr("NK_BUILD_SEGMENT_MASK") |
+                                      ((LANES > 1) ? nk_hdr("NK_BUILD_X16_MASK") : 32'h0), "BUILD");
   expect32(side, nk_hdr("NK_STATUS"), 32'h3, "STATUS");
   for (int k = 0; k < 8; k++) begin
     expect32(side, nk_hdr_at("NK_CNT_H", k), 0, "H counter");
@@ -144,7 +145,7 @@ task automatic test_reset();
   check_reset_values(C);
 
   // the build without tracker and segment table
-  expect32(H, nk_hdr("NK_BUILD"), 32'h0, "lite BUILD", 1'b1);
+  expect32(H, nk_hdr("NK_BUILD"), (LANES > 1) ? nk_hdr("NK_BUILD_X16_MASK") : 32'h0, "lite BUILD", 1'b1);
   expect32(C, nk_hdr("NK_TRK_CTRL"), 32'h0, "lite tracker", 1'b1);
   expect32(H, nk_hdr("NK_TRK_DISCARD_CNT"), 32'h0, "lite tracker", 1'b1);
   check(lite_trk_requests == 0, "lite build sent a tracker request");
@@ -280,7 +281,7 @@ task automatic test_access();
     a = dword_access(1'b0, 16'(nk_hdr("NK_ID")), 0);
     a.strb = 8'hFF;
     apply(no_access(), a, rd_h, rd_c);
-    check(rd_c == 64'h0000_0003_4E4B_0101, "two-dword ID and BUILD read");
+    check(rd_c == {(LANES > 1) ? 32'h7 : 32'h3, 32'h4E4B_0101}, "two-dword ID and BUILD read");
   end
 endtask
 
