@@ -1541,7 +1541,9 @@ the same cycle, where in the default build it returns the value before it.
 
 Between the two sides the rules of the default build stay for side effects. A ring from
 one side and a write-1-to-clear of the same bit from the other leave the bit set, and cuts
-of one guest from both sides in one cycle are one cut. A held window write that moves
+of one guest from both sides in one cycle are one cut. A cut takes the log addresses as
+the writes of its own side in that cycle leave them, so a chassis cut in the cycle of a
+host RING_BASE write closes the epoch with the old base. A held window write that moves
 into the shadow in a cycle shows in reads from the next cycle on, also for a read of a
 higher channel in that cycle.
 

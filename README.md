@@ -4,7 +4,8 @@ Nikko-NTB is a PCIe 5.0 x8 non-transparent bridge for a live-migration card, wri
 SystemVerilog for one 533 MHz clock on ASAP7. It joins a host port and a chassis port, each a
 512-bit transaction-layer interface with one TLP start per beat, and logs every inbound write
 into tracked windows at 4 KiB granularity so that the hypervisor learns, epoch by epoch, which
-guest pages the chassis devices dirtied.
+guest pages the chassis devices dirtied. An x16 build with 1,024-bit ports and two TLP starts
+per beat is being added beside it (see Release).
 
 ```
           host controller                                   chassis controller
@@ -45,6 +46,12 @@ builds: the default, the build without the tracker (`TRACKER_EN=0`) and the buil
 the segment table (`SEGMENT_EN=0`). The specification's own limits stay, such as the rule
 that a completer must answer within two timeout periods of its request.
 
+The x16 build (`X16_EN=1`, release 1.2 when it is done) is built end to end and runs its
+tests, with and without the tracker, but it is not a release: its egress queues and TX
+framing are still a second implementation beside the default build's, its clock is not met
+in synthesis, and it has not been laid out (see Known issues). The default build behaves as
+in release 1.1, cycle for cycle, and the ID register still reads minor version 1.
+
 ## Features
 
 - Two 512-bit ports, cut-through forwarding with a fixed 10-cycle posted-write latency in every
@@ -74,6 +81,11 @@ that a completer must answer within two timeout periods of its request.
   counters of the bridge's own writes that containment drops.
 - Build parameters `TRACKER_EN` and `SEGMENT_EN`. Three builds are checked: the default, the
   build without the tracker (`notrk`) and the build without the segment table (`noseg`).
+- x16 build (`X16_EN=1`, not yet released): 1,024-bit ports of two 512-bit halves with up to
+  two TLP starts per beat, twice the RX credits, two header decodes and lookups per beat,
+  two completions matched per beat, up to four register accesses in a cycle, and egress
+  queues that store halves in two banks and start two TLPs per beat. It is checked with
+  and without the tracker (`x16`, `x16_notrk`).
 
 The specification is [doc/interface.rst](doc/interface.rst), the register map
 [doc/registers.rst](doc/registers.rst) and the C header [sw/nk_ntb_regs.h](sw/nk_ntb_regs.h).
@@ -89,17 +101,17 @@ The tools and the step each one runs are listed in [tools/README.rst](tools/READ
 | Command | What it does |
 |---|---|
 | `bash .ci/run` | what CI runs: installs what is missing, then `make lint test elab mutants-ci coverage formal` |
-| `make lint` | Verilator -Wall and slang on the three builds |
+| `make lint` | Verilator -Wall and slang on the five builds |
 | `make test` | every unit and top-level test on fixed seeds with assertions on, and the targets |
 | `make test TESTS='top/smoke np_tracker/b2b'` | chosen tests |
-| `make elab` | synthesis lint of the three builds: no latch, loop, undriven or multiply driven net |
+| `make elab` | synthesis lint of the five builds: no latch, loop, undriven or multiply driven net |
 | `make mutants`, `make mutants-ci` | the mutant table, all rows or the rows of units in CI (every unit's rows are in CI); `MUTANTS='M012 M041'` runs chosen rows |
 | `make coverage` | line and branch coverage of the RTL under Verilator over every test, with the test plan's cover points |
 | `make formal` | the formal proofs, one line per property |
 | `make formal-twins` | unit tests with the proofs' simulation twins bound in |
 | `make model` | the two protocol models (outside CI) |
 | `make test-bugs` | deliberate test bugs, each of which a named checker must report (outside CI) |
-| `make synth` | synthesis and timing of the full design at the slow corner (outside CI) |
+| `make synth` | synthesis and timing of the full design at the slow corner (outside CI); `SYNTH_BUILD=x16` takes the x16 build |
 | `make pnr` | synthesis, layout, the layout check and routed-netlist equivalence of the full design, or of the blocks in `PNR_BLOCKS` (outside CI) |
 | `make equiv`, `make equiv-units` | equivalence of one unit's netlist, or of every unit of the default build, to the RTL (outside CI) |
 | `make gls` | the synthesized netlist with top/smoke from unknown register values, checking every control output after reset (outside CI) |
@@ -109,8 +121,9 @@ build/test/targets.txt.
 
 ## Measured results
 
-Every figure below is printed by the make target named beside it, in one run of each target
-on a clean clone with the released design RTL. `make synth`, `make pnr`, `make equiv-units`
+The first table gives the figures of release 1.1, the second those of the x16 build as it
+stands. Every figure in the first table is printed by the make target named beside it, in one
+run of each target on a clean clone with the released design RTL. `make synth`, `make pnr`, `make equiv-units`
 and `make gls` ran on a clone made before the last changes to bound checkers, formal twins
 and tests, which synthesis does not read. `make model` and `make test-bugs` ran one revision
 before the last change to a formal twin, and the other targets on the released revision.
@@ -146,10 +159,50 @@ and the layout in [doc/layout.rst](doc/layout.rst). `make test` runs every unit 
 top-level suite in the three builds on fixed seeds with assertions on, and with the proofs'
 simulation twins bound in.
 
+### x16 build
+
+Figures of the x16 build, from one run of each target named on this revision. The limits
+are the requirements' figures for release 1.2.
+
+| Target | Limit | Measured | Make target (tests) |
+|---|---|---|---|
+| Lint and synthesis lint, `x16` and `x16_notrk` | clean | clean | `make lint`, `make elab` |
+| Posted-write latency, first half at C RX to first half at H TX, idle bridge with credit | fixed, at most 12 cycles, equal with and without the tracker, for untracked, hit, allocate, PASID prefix, either half | 10 cycles in every case, both builds | `make test` (top/x16_latency, top/x16_latency_notrk) |
+| Two starts per beat, 10,000 32-byte posted writes offered at two per beat | at least 99% of the offered rate (1.98 TLPs per beat) | X16_TWO_W | `make test` (top/x16_two_starts, top/x16_two_starts_notrk) |
+| Two starts per beat, 256 32-byte completions released at two per beat, adjacent and equal tags | at least 99% of the offered rate | X16_TWO_C | `make test` (top/x16_dr32_adjacent, top/x16_dr32_equal) |
+| Tracked throughput, 256-byte writes over 200 regions, cut every 16,384 cycles | at least 97% of `x16_notrk` (99.33 bytes per cycle) | X16_TPUT | `make test` (top/x16_tracked_tput, top/x16_tracked_tput_guests and their `_notrk` runs) |
+| Small tracked writes, 32 bytes at two per beat over 200 regions | at least 0.97 writes per cycle | X16_SMALL | `make test` (top/x16_small_tracked) |
+| Drain, 256 dirty bins, host data at 64 bytes per cycle | at most 1,500 cycles | X16_DRAIN | `make test` (top/x16_drain, top/x16_drain_guests) |
+| Reads, 512 bytes, completer latency 800 cycles | at least 106.4 bytes of read data per cycle | X16_READ | `make test` (top/x16_read_bw) |
+| Clock, 533 MHz, slow corner, synthesis | no negative slack | not met: -127.7 ps worst slack in the x16 egress arbiter's data select (848,528 cells, 157,381 registers) | `make synth SYNTH_BUILD=x16` |
+| Protocol model of ordering at two starts per beat | no error | 8,496,677 states at two sizes, no error found | `make model` |
+
 ## Known issues
 
-Each line is a weakness of the checks or a step left open, with its reason. No test in
-`make test` fails, and `dv/known_issues.txt` lists none.
+Each line is a weakness of the checks or a step left open, with its reason. KNOWN_FAIL_LINE
+
+- x16 build: the egress queues and TX framing of the x16 build are a second implementation
+  (`nk_egress_wide`, `nk_tx_frame_wide`) beside the default build's (`nk_egress_q`,
+  `nk_tx_frame`), because the default build's proofs and proof twins name the internals of
+  the 512-bit queues. One unit that serves both builds, with the proofs moved onto it, is
+  still to be written.
+- x16 build: `make synth SYNTH_BUILD=x16` misses the clock by 127.7 ps, in the egress
+  arbiter's path from a completion slot read through the grant to the TX data select. Layout,
+  equivalence of its netlists and gate-level runs of the x16 build have not been run.
+- x16 build: the proofs run at one lane, and the proof twins of translation, the non-posted
+  tracker and the egress queues follow one lane, so the x16 builds bind only the tracker's
+  twins in simulation. Coverage of the x16 lines has not been measured against its target
+  on its own, and no mutant has been drawn over them yet.
+- x16 build: two register writes of one beat combine as one cycle apart, with exceptions that
+  the specification states: a doorbell unmask and mask in one beat raise no interrupt, and
+  of two CONTAIN writes in one beat the later wins, so 1 then 0 never contains the side. A
+  cut takes the log addresses as its own side's writes of that cycle leave them, so a chassis
+  cut in the cycle of a host RING_BASE write closes the epoch with the old base, while a
+  chassis read in that cycle returns the new one.
+- x16 build: the link can fall only between beats, so link down is tested at each beat of a
+  TLP, which covers every half that is the first of its beat. The ordering model covers one
+  direction at two sizes and leaves out cut-through from a high half to a low half, which
+  the egress unit tests cover.
 
 - Synthesis: the worst slack of `make synth` moves by up to about 200 ps between runs of
   nearly the same RTL, because synthesis trades spare time for area and times wires by
