@@ -493,8 +493,9 @@ TLP of two or more halves starting in the low half, one otherwise. Its later hal
 keep up, and that holds in three cases:
 
 * the TLP is one half long;
-* the TLP is written whole and its first four halves or its last half are at the head, since
-  the banks then keep up at two halves per cycle;
+* the TLP is written whole and its last half is at the head, or its first four halves (three
+  when it starts in the high half) are held, counting the halves read from the banks in the
+  last cycle;
 * nothing is in the banks, on its way out of them, or going into them in this cycle. Every
   later half then comes through the bypass a cycle after it is written, which is no later
   than it is due once the first beat's halves are at the head, and the buffer does not fill
@@ -511,6 +512,20 @@ three cycles after the queue input, as in the 512-bit build. ``egress_q/x16_late
 measures 3 cycles for every queue and both halves, so the x16 build needs no alignment cycle
 in the egress queues. If the same high-half write has to wait behind another TLP on the
 port, it starts in the low half as soon as its second half is at the head.
+
+The second case is what lets TLPs queued in the banks leave back to back. A half read from
+the banks is at the head two cycles after the read, so when the queue streams at two halves
+per beat only two halves are in the buffer and two are on their way. We therefore count the
+halves in the buffer and those read in the last cycle together (``held``, a register of its
+own). While that count is at least four, the buffer has room for two more reads every cycle,
+so once a TLP starts with four counted (or three, if it only takes the high half of the first
+beat) every later half reaches the head in time. Counting the buffer alone, a start would
+wait for four halves there, which the buffer holds only after an idle beat. Writes of 256
+bytes (five halves) would then leave the banks one every four cycles instead of one every two
+and a half, so a posted backlog, such as the one that builds behind the log writer's records
+at a cut, would never drain at the link rate. With the count, 256-byte tracked writes from
+the chassis reach 101.41 bytes per cycle on H TX against 102.40 without the tracker
+(``make test``, top/x16_tracked_tput and top/x16_tracked_tput_notrk).
 
 A TLP that is still arriving while some of its halves sit in the banks waits until its last
 half is in. The third case has to look at this cycle's pushes, not only at the registered

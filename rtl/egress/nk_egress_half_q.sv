@@ -39,6 +39,7 @@ module nk_egress_half_q #(
   logic [1:0] in_flight;
   logic flight_odd;
   logic [2:0] slot_count;
+  logic [2:0] ahead;
   logic [2:0] slot_rd;
   logic [2:0] slot_wr;
   logic [SLOTS-1:0][WIDTH-1:0] slot;
@@ -178,10 +179,12 @@ module nk_egress_half_q #(
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       slot_count <= '0;
+      ahead <= '0;
       slot_rd <= '0;
       slot_wr <= '0;
     end else begin
       slot_count <= slot_count + 3'(fill_count) - 3'(pop_count);
+      ahead <= slot_count + 3'(fill_count) + 3'(read_count) - 3'(pop_count);
       slot_wr <= ring_add(slot_wr, fill_count);
       slot_rd <= ring_add(slot_rd, pop_count);
     end
@@ -210,7 +213,10 @@ module nk_egress_half_q #(
     end
   end
 
-  assign held = slot_count;
+  // Halves read from the banks in the last cycle count as held, because they are at the head
+  // in the next cycle. While four or more are counted the reads keep two halves a cycle
+  // coming, so the start test can pass TLPs out of the banks back to back.
+  assign held = ahead;
   logic bank_idle;
 
   assign bank_idle = bank_count == '0 && in_flight == '0;

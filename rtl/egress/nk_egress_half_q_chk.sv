@@ -1,4 +1,5 @@
-// Half queue checks: no overflow of the banks or the output buffer, no pop beyond the head
+// Half queue checks: no overflow of the banks or the output buffer, no pop beyond the head,
+// and the held count that the start test reads
 module nk_egress_half_q_chk #(
     parameter  int unsigned DEPTH  = 256,
     localparam int unsigned ADDR_W = $clog2(DEPTH)
@@ -10,7 +11,8 @@ module nk_egress_half_q_chk #(
     input logic [1:0] fill_count,
     input logic [1:0] pop_count,
     input logic [2:0] slot_count,
-    input logic [1:0] in_flight
+    input logic [1:0] in_flight,
+    input logic [2:0] ahead
 );
 
   a_bank_room :
@@ -23,6 +25,11 @@ module nk_egress_half_q_chk #(
       32'(slot_count) + 32'(fill_count) - 32'(pop_count) <= 6 &&
       32'(slot_count) + 32'(in_flight) <= 6)
   else $error("egress half queue output buffer overflow");
+
+  a_ahead :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      32'(ahead) == 32'(slot_count) + 32'(in_flight))
+  else $error("egress half queue count of held halves is off");
 
   a_pop_valid :
   assert property (@(posedge clk) disable iff (!rst_n) pop_count <= 2'(slot_count > 3'd1 ? 2 : slot_count))
