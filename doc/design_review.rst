@@ -361,8 +361,9 @@ covers less than the case, the gap is stated in the row.
        besides the copy that expiries read. The byte count and next lower address move to
        flops with two write and three read ports in the x16 build, because a live-value
        table would need six 256-entry banks.
-     - ``make test``: np_tracker/x16_pairs (256 completions at two per beat to adjacent and
-       equal tags) and np_tracker/x16_same_tag.
+     - ``make test``: top/x16_dr32_adjacent and top/x16_dr32_equal (256 completions of 32
+       bytes released at two per beat to adjacent and to equal tags, with the two-starts
+       target), np_tracker/x16_pairs and np_tracker/x16_same_tag.
    * - DR33
      - From the review of the x16 plan. The plan queued a second register access of a beat in
        a FIFO. After 32 register writes at two per beat, the chassis writes scratchpad 0 in
@@ -372,7 +373,9 @@ covers less than the case, the gap is stated in the row.
      - wrong result
      - No FIFO. The register block applies both accesses of a beat from each BAR in cycle 7,
        up to four in a cycle, in the order host low, host high, chassis low, chassis high.
-     - ``make test``: regs/x16_spad_ring and regs/x16_order.
+     - ``make test``: top/x16_dr33 (register writes at two per beat, then a scratchpad write
+       and a flag write in one beat while the host polls the scratchpad), regs/x16_spad_ring
+       and regs/x16_order.
    * - DR34
      - From the review of the x16 plan. A completion in the low half carries the last byte of
        tag 9 and a second completion of tag 9 is in the high half. The plan called it late,
@@ -381,26 +384,25 @@ covers less than the case, the gap is stated in the row.
      - minor
      - The high half finds the tag as the low half left it. A released tag is not live, so
        its completion is unexpected, and a tag quarantined by the low half makes it late.
-     - ``make test``: np_tracker/x16_dr34 (both cases in one beat and one beat apart).
+     - ``make test``: top/x16_dr34 and np_tracker/x16_dr34 (both cases in one beat and one
+       beat apart, with the same error type).
    * - DR35
-     - Found by a top-level test of the x16 build. Guest 1 is cut while H TX has no posted
-       credit, and the host is contained about 400 cycles later. The x16 egress queue had
-       doubled H TX's LP to 64 TLPs and 256 halves, so every record write of the drain, the
-       producer index and the completion record fit in LP, the drain ended before the
-       containment, and the flush dropped the completion record. The specification gives LP
-       a room of 32 TLPs and 128 beats, which holds for halves in the x16 build, so the drain
-       should still run at the containment and its completion record should be made
-       afterwards.
-     - wrong result
-     - LP on H TX keeps 32 TLPs and 128 halves in the x16 build.
-     - ``make test``: top/x16_guest_contain. The test still fails on a WSTATUS read in its
-       bring-up, where the reference model and the design read the x16 rule for a read
-       above a lower channel's CTRL write differently. Without the fix it also reported that
-       guest 1 sent no completion record. With the fix and the model's WSTATUS rule changed
-       in a scratch copy of the testbench, it passed.
+     - Found by a top-level test of the x16 build. The plan's RAM table gives H TX's LP two
+       banks of 128 halves, and the x16 egress queue was built with 64 TLPs and 256 halves,
+       while the specification gives LP a room of 32 TLPs and 128 beats. Guest 1 is cut
+       while H TX has no posted credit and the host is contained about 400 cycles later.
+       With the larger LP every record write of the drain, the producer index and the
+       completion record were already in LP, so the drain had ended and the flush dropped
+       the completion record, where the specification's room keeps the drain running into
+       the containment.
+     - minor
+     - LP on H TX keeps 32 TLPs and 128 halves in the x16 build, as the specification
+       states. LP is not covered by credits, and the x16 drain target holds with it.
+     - ``make test``: top/x16_guest_contain, and top/x16_drain and top/x16_drain_guests for
+       the drain time.
 
 Every test named above passed in the full ``make test`` of ``.ci/run`` on a clean clone of
 the released RTL, and so did every formal task named above in its ``make formal``.
 ``make model`` was run on the same revision and found no error in its three models, and
-``make synth`` and ``make pnr`` gave the figures of DR12 and the README on that RTL. DR35 came
-later and is not covered by that run.
+``make synth`` and ``make pnr`` gave the figures of DR12 and the README on that RTL. DR32 to
+DR35 came later and are covered by the runs of the x16 build named in the README.
