@@ -168,18 +168,19 @@ are the requirements' figures for release 1.2.
 |---|---|---|---|
 | Lint and synthesis lint, `x16` and `x16_notrk` | clean | clean | `make lint`, `make elab` |
 | Posted-write latency, first half at C RX to first half at H TX, idle bridge with credit | fixed, at most 12 cycles, equal with and without the tracker, for untracked, hit, allocate, PASID prefix, either half | 10 cycles in every case, both builds | `make test` (top/x16_latency, top/x16_latency_notrk) |
-| Two starts per beat, 10,000 32-byte posted writes offered at two per beat | at least 99% of the offered rate (1.98 TLPs per beat) | X16_TWO_W | `make test` (top/x16_two_starts, top/x16_two_starts_notrk) |
-| Two starts per beat, 256 32-byte completions released at two per beat, adjacent and equal tags | at least 99% of the offered rate | X16_TWO_C | `make test` (top/x16_dr32_adjacent, top/x16_dr32_equal) |
-| Tracked throughput, 256-byte writes over 200 regions, cut every 16,384 cycles | at least 97% of `x16_notrk` (99.33 bytes per cycle) | X16_TPUT | `make test` (top/x16_tracked_tput, top/x16_tracked_tput_guests and their `_notrk` runs) |
-| Small tracked writes, 32 bytes at two per beat over 200 regions | at least 0.97 writes per cycle | X16_SMALL | `make test` (top/x16_small_tracked) |
-| Drain, 256 dirty bins, host data at 64 bytes per cycle | at most 1,500 cycles | X16_DRAIN | `make test` (top/x16_drain, top/x16_drain_guests) |
-| Reads, 512 bytes, completer latency 800 cycles | at least 106.4 bytes of read data per cycle | X16_READ | `make test` (top/x16_read_bw) |
+| Two starts per beat, 10,000 32-byte posted writes offered at two per beat | at least 99% of the offered rate (1.98 TLPs per beat) | 2.000 TLPs per beat in both builds | `make test` (top/x16_two_starts, top/x16_two_starts_notrk) |
+| Two starts per beat, 256 32-byte completions released at two per beat, adjacent and equal tags | at least 99% of the offered rate | 2.000 TLPs per beat for both | `make test` (top/x16_dr32_adjacent, top/x16_dr32_equal) |
+| Tracked throughput, 256-byte writes over 200 regions, cut every 16,384 cycles | at least 97% of `x16_notrk` (99.33 bytes per cycle) | 101.41 (one guest) and 101.35 (eight guests) against 102.40 without the tracker, 99.0% and 99.0% | `make test` (top/x16_tracked_tput, top/x16_tracked_tput_guests and their `_notrk` runs) |
+| Small tracked writes, 32 bytes at two per beat over 200 regions | at least 0.97 writes per cycle | 1.000 | `make test` (top/x16_small_tracked) |
+| Drain, 256 dirty bins, host data at 64 bytes per cycle | at most 1,500 cycles | 477 (one guest), 513 (one cut of eight guests) | `make test` (top/x16_drain, top/x16_drain_guests) |
+| Reads, 512 bytes, completer latency 800 cycles | at least 106.4 bytes of read data per cycle | 113.8 | `make test` (top/x16_read_bw) |
 | Clock, 533 MHz, slow corner, synthesis | no negative slack | not met: -127.7 ps worst slack in the x16 egress arbiter's data select (848,528 cells, 157,381 registers) | `make synth SYNTH_BUILD=x16` |
 | Protocol model of ordering at two starts per beat | no error | 8,496,677 states at two sizes, no error found | `make model` |
 
 ## Known issues
 
-Each line is a weakness of the checks or a step left open, with its reason. KNOWN_FAIL_LINE
+Each line is a weakness of the checks or a step left open, with its reason. No test in
+`make test` fails, and `dv/known_issues.txt` lists none.
 
 - x16 build: the egress queues and TX framing of the x16 build are a second implementation
   (`nk_egress_wide`, `nk_tx_frame_wide`) beside the default build's (`nk_egress_q`,
