@@ -5,7 +5,9 @@ Each TX port has one ``nk_egress_q`` and one ``nk_tx_frame``. The egress queue h
 is waiting to leave on the port, keeps posted writes, reads and completions in the order
 the specification asks for, and picks the next TLP among the heads that hold enough TX
 credit. TX framing keeps the controller's credits, registers the beats onto the TX pins and
-sets nullify. ``u_egq_h`` and ``u_txf_h`` serve H TX, ``u_egq_c`` and ``u_txf_c`` C TX.
+sets nullify. ``u_egq_h`` and ``u_txf_h`` serve H TX, ``u_egq_c`` and ``u_txf_c`` C TX,
+in the top's block ``g_egress``. The x16 build places ``nk_egress_wide`` and
+``nk_tx_frame_wide`` under the same names in ``g_egress_x16`` instead (see The x16 build).
 
 .. list-table::
    :header-rows: 1
