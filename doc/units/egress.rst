@@ -7,7 +7,7 @@ the specification asks for, and picks the next TLP among the heads that hold eno
 credit. TX framing keeps the controller's credits, registers the beats onto the TX pins and
 sets nullify. ``u_egq_h`` and ``u_txf_h`` serve H TX, ``u_egq_c`` and ``u_txf_c`` C TX,
 in the top's block ``g_egress``. The x16 build places ``nk_egress_wide`` and
-``nk_tx_frame_wide`` under the same names in ``g_egress_x16`` instead (see The x16 build).
+``nk_tx_frame_wide`` under the same names in ``g_egress_x16`` instead (see x16 build).
 
 .. list-table::
    :header-rows: 1
