@@ -11,6 +11,11 @@ immediate assertions or a clocked assertion of one expression. Every property is
 again as a concurrent assertion in a checker module, so the same rule is also checked in
 every simulation that includes it.
 
+The proofs instantiate each unit with one lane, as in the default build. The x16 build's
+units are not yet proved at two lanes, and its simulations bind only the tracker's twins,
+because the twins of translation, the non-posted tracker and the egress queues follow one
+lane.
+
 Running the proofs
 ------------------
 
