@@ -2124,7 +2124,7 @@ kill, and neither is a test that already fails on the design.
 
 Rows are only added, and the table is committed before its new rows are run. A row leaves
 the table only when it does not build or its line is gone, as M026 did when the cut timer
-lost its line (M036 was drawn in its place). The table now has 43 rows from three draws:
+lost its line (M036 was drawn in its place). The table had 43 rows from three draws:
 
 * 30 rows across the units, drawn for release 1.0.
 * M037 to M040, drawn in the front end and the tracker when per-guest tracking came in.
@@ -2134,6 +2134,13 @@ lost its line (M036 was drawn in its place). The table now has 43 rows from thre
   the release 1.0 commit) in the units' file lists, so the bound checkers and the shared
   package, interface and top files are left out. It had 602 control and 123 other
   candidates and drew five of each.
+
+When the units took a lane parameter for the x16 build, M004 and M042 left the table
+because their lines are gone (the local request queue's data select and the tracker
+register block's compare update were rewritten per channel), so it now has 41 rows. The
+lines of M006 and M015 only gained a lane index or a width-neutral literal, and those of
+M043 a renamed loop index, and those rows follow the new text. No row has been drawn over
+the x16 lines yet.
 
 M012, M021 and M023 left the table with M010 as rows whose lines were gone, but only M010's
 line was rewritten: the RID enable is now taken from the table write. The other three lines
