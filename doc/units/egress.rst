@@ -486,6 +486,12 @@ bring it to the head (write in n, read in n + 1, at the head in n + 3). Halves t
 into the banks can have fewer ahead, which the start test below allows for. The arbiter sees
 the first two halves of every queue, and the start test looks at four.
 
+The four head entries are read out of the output buffer through one-hot selects held in
+registers, which rotate by the pop count, so no read pointer has to be decoded in the cycle.
+The flags and the need of every entry have a copy of these selects of their own. They feed
+the credit checks and the grant, which then do not wait for the buffers of the 512-bit data
+select, and that was the slowest path of the x16 build in synthesis.
+
 Starting a TLP
 ~~~~~~~~~~~~~~
 

@@ -3,10 +3,14 @@
 // any alignment. As in the x8 queue, a push into an empty queue goes straight to the buffer
 // and is at the head in the next cycle, and otherwise the banks are read ahead. The first half
 // to go to the banks has six entries ahead of it, and the egress queue's start test covers
-// the halves that follow it there with fewer.
+// the halves that follow it there with fewer. The head is read through one-hot selects kept
+// in registers, and the entry bits [CTRL_LSB +: CTRL_W] have selects of their own, so the
+// fields that the arbiter decides on do not wait for the buffering of the wide data select.
 module nk_egress_half_q #(
     parameter  int unsigned WIDTH  = 64,
     parameter  int unsigned DEPTH  = 256,
+    parameter  int unsigned CTRL_LSB = 0,
+    parameter  int unsigned CTRL_W = 0,
     localparam int unsigned ADDR_W = $clog2(DEPTH)
 ) (
     input logic clk,
@@ -40,7 +44,6 @@ module nk_egress_half_q #(
   logic flight_odd;
   logic [2:0] slot_count;
   logic [2:0] ahead;
-  logic [2:0] slot_rd;
   logic [2:0] slot_wr;
   logic [SLOTS-1:0][WIDTH-1:0] slot;
 
@@ -180,13 +183,11 @@ module nk_egress_half_q #(
     if (!rst_n) begin
       slot_count <= '0;
       ahead <= '0;
-      slot_rd <= '0;
       slot_wr <= '0;
     end else begin
       slot_count <= slot_count + 3'(fill_count) - 3'(pop_count);
       ahead <= slot_count + 3'(fill_count) + 3'(read_count) - 3'(pop_count);
       slot_wr <= ring_add(slot_wr, fill_count);
-      slot_rd <= ring_add(slot_rd, pop_count);
     end
   end
 
@@ -201,14 +202,45 @@ module nk_egress_half_q #(
     end
   end
 
+  // head selects, entry h of the head at bit (read index + h) mod 6
+  function automatic logic [SLOTS-1:0] ring_rotate(input logic [SLOTS-1:0] sel,
+                                                   input int unsigned step);
+    return (step == 0) ? sel : SLOTS'((sel << step) | (sel >> (SLOTS - step)));
+  endfunction
+
+  function automatic logic [WIDTH-1:0] ctrl_mask();
+    logic [WIDTH-1:0] mask;
+    mask = '0;
+    for (int b = 0; b < int'(CTRL_W); b++) mask[int'(CTRL_LSB)+b] = 1'b1;
+    return mask;
+  endfunction
+
+  localparam logic [WIDTH-1:0] CTRL_BITS = ctrl_mask();
+
+  logic [3:0][SLOTS-1:0] data_sel;
+  logic [3:0][SLOTS-1:0] ctrl_sel;
+
+  always_ff @(posedge clk) begin
+    for (int h = 0; h < 4; h++) begin
+      if (!rst_n) begin
+        data_sel[h] <= SLOTS'(1) << h;
+        ctrl_sel[h] <= SLOTS'(1) << h;
+      end else begin
+        data_sel[h] <= ring_rotate(data_sel[h], 32'(pop_count));
+        ctrl_sel[h] <= ring_rotate(ctrl_sel[h], 32'(pop_count));
+      end
+    end
+  end
+
   // the first four entries, for the arbiter's look at whole TLPs
   always_comb begin
     for (int h = 0; h < 4; h++) begin
-      logic [2:0] index;
-      index = ring_add(slot_rd, 2'(h & 1));
-      if (h >= 2) index = ring_add(index, 2'd2);
-      head_data[h] = slot[0];
-      for (int i = 1; i < SLOTS; i++) if (index == 3'(i)) head_data[h] = slot[i];
+      for (int b = 0; b < WIDTH; b++) begin
+        logic [SLOTS-1:0] sel;
+        sel = CTRL_BITS[b] ? ctrl_sel[h] : data_sel[h];
+        head_data[h][b] = 1'b0;
+        for (int i = 0; i < SLOTS; i++) head_data[h][b] |= sel[i] && slot[i][b];
+      end
       head_valid[h] = slot_count > 3'(h);
     end
   end

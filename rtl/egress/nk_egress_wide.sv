@@ -221,7 +221,9 @@ module nk_egress_wide
 
   nk_egress_half_q #(
       .WIDTH($bits(fp_entry_t)),
-      .DEPTH(FP_HALVES)
+      .DEPTH(FP_HALVES),
+      .CTRL_LSB($bits(beat_t) - 4 - CR_DATA_W),
+      .CTRL_W(4 + CR_DATA_W)
   ) u_fp (
       .clk(clk),
       .rst_n(rst_n),
@@ -291,7 +293,9 @@ module nk_egress_wide
 
   nk_egress_half_q #(
       .WIDTH($bits(beat_t)),
-      .DEPTH(FC_HALVES)
+      .DEPTH(FC_HALVES),
+      .CTRL_LSB($bits(beat_t) - 4 - CR_DATA_W),
+      .CTRL_W(4 + CR_DATA_W)
   ) u_fc (
       .clk(clk),
       .rst_n(rst_n),
@@ -411,7 +415,9 @@ module nk_egress_wide
 
     nk_egress_half_q #(
         .WIDTH($bits(beat_t)),
-        .DEPTH(LP_HALVES)
+        .DEPTH(LP_HALVES),
+        .CTRL_LSB($bits(beat_t) - 4 - CR_DATA_W),
+        .CTRL_W(4 + CR_DATA_W)
     ) u_lp (
         .clk(clk),
         .rst_n(rst_n),
