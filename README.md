@@ -174,7 +174,7 @@ are the requirements' figures for release 1.2.
 | Small tracked writes, 32 bytes at two per beat over 200 regions | at least 0.97 writes per cycle | 1.000 | `make test` (top/x16_small_tracked) |
 | Drain, 256 dirty bins, host data at 64 bytes per cycle | at most 1,500 cycles | 477 (one guest), 513 (one cut of eight guests) | `make test` (top/x16_drain, top/x16_drain_guests) |
 | Reads, 512 bytes, completer latency 800 cycles | at least 106.4 bytes of read data per cycle | 113.8 | `make test` (top/x16_read_bw) |
-| Clock, 533 MHz, slow corner, synthesis | no negative slack | not met: -127.7 ps worst slack in the x16 egress arbiter's data select (848,528 cells, 157,381 registers) | `make synth SYNTH_BUILD=x16` |
+| Clock, 533 MHz, slow corner, synthesis | no negative slack | not met: -18.9 ps worst slack, 5 endpoints and -49.0 ps in all below zero (845,590 cells, 157,084 registers) | `make synth SYNTH_BUILD=x16` |
 | Protocol model of ordering at two starts per beat | no error | 8,496,677 states at two sizes, no error found | `make model` |
 
 ## Known issues
@@ -187,9 +187,12 @@ Each line is a weakness of the checks or a step left open, with its reason. No t
   `nk_tx_frame`), because the default build's proofs and proof twins name the internals of
   the 512-bit queues. One unit that serves both builds, with the proofs moved onto it, is
   still to be written.
-- x16 build: `make synth SYNTH_BUILD=x16` misses the clock by 127.7 ps, in the egress
-  arbiter's path from a completion slot read through the grant to the TX data select. Layout,
-  equivalence of its netlists and gate-level runs of the x16 build have not been run.
+- x16 build: `make synth SYNTH_BUILD=x16` misses the clock by 18.9 ps. Four of the five
+  failing endpoints are the egress queue's data credit sums on C TX, reached from the
+  `c_link_up` input through the drop flags and the grant, and the fifth is a translation
+  register read of a lower channel's write. The first run, before the half queues read
+  their heads through registered selects, missed by 127.7 ps. Layout, equivalence of the
+  x16 netlists and gate-level runs of the x16 build have not been run.
 - x16 build: the proofs run at one lane, and the proof twins of translation, the non-posted
   tracker and the egress queues follow one lane, so the x16 builds bind only the tracker's
   twins in simulation. Coverage of the x16 lines has not been measured against its target
@@ -204,7 +207,6 @@ Each line is a weakness of the checks or a step left open, with its reason. No t
   TLP, which covers every half that is the first of its beat. The ordering model covers one
   direction at two sizes and leaves out cut-through from a high half to a low half, which
   the egress unit tests cover.
-
 - Synthesis: the worst slack of `make synth` moves by up to about 200 ps between runs of
   nearly the same RTL, because synthesis trades spare time for area and times wires by
   fan-out alone before any repair. With a layout estimate 5% slower than the constraints,
