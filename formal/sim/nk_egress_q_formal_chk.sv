@@ -81,11 +81,11 @@ module nk_egress_q_formal_chk
   endfunction
 
   // the TLP granted in the last cycle, and the one on TX with its beats sent and stored
-  int granted;
-  int sending;
-  int sent_beats;
-  int stored_beats;
-  bit stored_all;
+  int   granted;
+  int   sending;
+  int   sent_beats;
+  int   stored_beats;
+  bit   stored_all;
   logic order_ok;
   logic leave_ok;
   logic beats_ok;
@@ -175,10 +175,9 @@ module nk_egress_q_formal_chk
             leave_now = 1'b0;
           end else begin
             entry = held[q].pop_front();
-            leave_now = leave_now &&
-                head[q].data[HDR_W-1:0] == sent_form(q, entry.hdr, head[q].data[HDR_W-1:0]) &&
-                head_pfx[q].present == entry.pfx.present &&
-                (!entry.pfx.present || head_pfx[q] == entry.pfx);
+            leave_now = leave_now && head[q].data[HDR_W-1:0] ==
+                sent_form(q, entry.hdr, head[q].data[HDR_W-1:0]) && head_pfx[q].present ==
+                entry.pfx.present && (!entry.pfx.present || head_pfx[q] == entry.pfx);
             left[q]++;
           end
         end
@@ -315,7 +314,7 @@ module nk_egress_q_stamps_chk
   import nk_pkg::*;
   import nk_egress_pkg::*;
 #(
-    parameter int unsigned NP_TLPS = NP_ENTRIES,
+    parameter int unsigned NP_TLPS  = NP_ENTRIES,
     parameter int unsigned FC_TABLE = FC_TLPS,
     parameter int unsigned LP_TABLE = LP_TLPS,
     parameter int unsigned LC_TABLE = LC_ENTRIES
@@ -373,14 +372,20 @@ module nk_egress_q_stamps_chk
     for (int p = 0; p < in_table[Q_NP] && p < NP_TLPS; p++) begin
       int e;
       e = (int'(np_rd_idx) + p) % NP_TLPS;
-      stamps_ok &= stamp_within(np_reached[e][0], np_stamp[e][0], S_FP) &&
-          stamp_within(np_reached[e][1], np_stamp[e][1], S_LP);
+      stamps_ok &= stamp_within(
+          np_reached[e][0], np_stamp[e][0], S_FP
+      ) && stamp_within(
+          np_reached[e][1], np_stamp[e][1], S_LP
+      );
     end
     for (int p = 0; p < in_table[Q_FC] && p < FC_TABLE; p++) begin
       int e;
       e = (int'(fc_rd_idx) + p) % FC_TABLE;
-      stamps_ok &= stamp_within(fc_reached[e][0], fc_stamp[e][0], S_FP) &&
-          stamp_within(fc_reached[e][1], fc_stamp[e][1], S_LP);
+      stamps_ok &= stamp_within(
+          fc_reached[e][0], fc_stamp[e][0], S_FP
+      ) && stamp_within(
+          fc_reached[e][1], fc_stamp[e][1], S_LP
+      );
     end
     for (int p = 0; p < in_table[Q_LP] && p < LP_TABLE; p++) begin
       int e;
@@ -390,9 +395,13 @@ module nk_egress_q_stamps_chk
     for (int p = 0; p < in_table[Q_LC] && p < LC_TABLE; p++) begin
       int e;
       e = (int'(lc_rd_idx) + p) % LC_TABLE;
-      stamps_ok &= stamp_within(lc_reached[e][0], lc_stamp[e][0], S_FP) &&
-          stamp_within(lc_reached[e][1], lc_stamp[e][1], S_LP) &&
-          stamp_within(lc_reached[e][2], lc_stamp[e][2], S_FC);
+      stamps_ok &= stamp_within(
+          lc_reached[e][0], lc_stamp[e][0], S_FP
+      ) && stamp_within(
+          lc_reached[e][1], lc_stamp[e][1], S_LP
+      ) && stamp_within(
+          lc_reached[e][2], lc_stamp[e][2], S_FC
+      );
     end
   end
 
@@ -412,7 +421,13 @@ endmodule
 bind nk_egress_q nk_egress_q_stamps_chk u_stamps_chk (
     .clk(clk),
     .rst_n(rst_n),
-    .push({lc.valid && lc.ready, fc.valid[0] && fc.sop[0], np.valid[0], lp_wr_sop, fp.valid[0] && fp.sop[0]}),
+    .push({
+      lc.valid && lc.ready,
+      fc.valid[0] && fc.sop[0],
+      np.valid[0],
+      lp_wr_sop,
+      fp.valid[0] && fp.sop[0]
+    }),
     .start(start),
     .written({fc_wr, lp_wr, fp_wr}),
     .granted({fc_rd, lp_rd, fp_rd}),

@@ -78,7 +78,8 @@ module nk_epoch_formal_chk
 
     // Only the ingress barrier holds the drain. The checker cannot tell whose TLP sets it,
     // which the proof's cover does.
-    c_drain_held_by_barrier : cover property (@(posedge clk) disable iff (!rst_n)
+    c_drain_held_by_barrier :
+    cover property (@(posedge clk) disable iff (!rst_n)
         draining[g] && settle[g] == SETTLE_W'(SETTLE_CYCLES) && pending[g][old_parity[g]] == '0
         && pipe_busy[g][old_parity[g]]);
   end

@@ -7,10 +7,10 @@
 // in registers, and the entry bits [CTRL_LSB +: CTRL_W] have selects of their own, so the
 // fields that the arbiter decides on do not wait for the buffering of the wide data select.
 module nk_egress_half_q #(
-    parameter  int unsigned WIDTH  = 64,
-    parameter  int unsigned DEPTH  = 256,
-    parameter  int unsigned CTRL_LSB = 0,
-    parameter  int unsigned CTRL_W = 0,
+    parameter int unsigned WIDTH = 64,
+    parameter int unsigned DEPTH = 256,
+    parameter int unsigned CTRL_LSB = 0,
+    parameter int unsigned CTRL_W = 0,
     localparam int unsigned ADDR_W = $clog2(DEPTH)
 ) (
     input logic clk,
@@ -86,16 +86,16 @@ module nk_egress_half_q #(
   assign bank_source[1] = packed_data[1];
 
   always_comb begin
-    bank_wr_en = '0;
+    bank_wr_en   = '0;
     bank_wr_addr = '0;
     bank_wr_data = '0;
     if (bank_write_count != '0) begin
-      bank_wr_en[wr_ptr[0]] = 1'b1;
+      bank_wr_en[wr_ptr[0]]   = 1'b1;
       bank_wr_addr[wr_ptr[0]] = wr_ptr[ADDR_W-1:1];
       bank_wr_data[wr_ptr[0]] = bank_source[0];
     end
     if (bank_write_count == 2'd2) begin
-      bank_wr_en[wr_next[0]] = 1'b1;
+      bank_wr_en[wr_next[0]]   = 1'b1;
       bank_wr_addr[wr_next[0]] = wr_next[ADDR_W-1:1];
       bank_wr_data[wr_next[0]] = bank_source[1];
     end
@@ -160,7 +160,7 @@ module nk_egress_half_q #(
         default: ;
       endcase
       bank_count <= bank_count + (ADDR_W + 1)'(bank_write_count) - (ADDR_W + 1)'(read_count);
-      in_flight <= read_count;
+      in_flight  <= read_count;
       flight_odd <= fetch_ptr[0];
     end
   end
@@ -175,7 +175,7 @@ module nk_egress_half_q #(
     return (sum >= 4'(SLOTS)) ? 3'(sum - 4'(SLOTS)) : sum[2:0];
   endfunction
 
-  assign fill_count = (in_flight != '0) ? in_flight : bypass_count;
+  assign fill_count   = (in_flight != '0) ? in_flight : bypass_count;
   assign fill_data[0] = (in_flight != '0) ? bank_rd_data[flight_odd] : packed_data[0];
   assign fill_data[1] = (in_flight != '0) ? bank_rd_data[!flight_odd] : packed_data[1];
 

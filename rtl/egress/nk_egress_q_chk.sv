@@ -316,8 +316,9 @@ module nk_egress_q_chk
   // the next cycle, once. A reset of one cycle clears the return, so the cycle after a reset
   // is left out.
   a_fp_credit :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      pop[Q_FP] && head[Q_FP].eop |=> !$past(rst_n) || 32'(cr_rel.p_hdr) + 32'(trk_fp_left) == 1)
+  assert property (@(posedge clk) disable iff (!rst_n) pop[Q_FP] && head[Q_FP].eop |=> !$past(
+      rst_n
+  ) || 32'(cr_rel.p_hdr) + 32'(trk_fp_left) == 1)
   else $error("posted credit not returned exactly once");
 
   a_fp_credit_cause :
@@ -327,12 +328,17 @@ module nk_egress_q_chk
   else $error("posted credit returned without a TLP leaving");
 
   a_np_credit :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      !$past(rst_n) || cr_rel.np_hdr == 2'($past(start[Q_NP])))
+  assert property (@(posedge clk) disable iff (!rst_n) !$past(
+      rst_n
+  ) || cr_rel.np_hdr == 2'($past(
+      start[Q_NP]
+  )))
   else $error("non-posted credit not returned exactly once");
 
   a_cpl_credit :
-  assert property (@(posedge clk) disable iff (!rst_n) !$past(rst_n) || cr_rel.cpl_hdr == 2'($past(
+  assert property (@(posedge clk) disable iff (!rst_n) !$past(
+      rst_n
+  ) || cr_rel.cpl_hdr == 2'($past(
       pop[Q_FC] && head[Q_FC].eop
   )))
   else $error("completion credit not returned exactly once");

@@ -87,7 +87,8 @@ module nk_egress_wide
     for (int q = 0; q < NUM_QUEUES; q++) begin
       started[q] = start_count[q] != '0;
       drop_started[q] = 1'b0;
-      for (int h = 0; h < 2; h++) drop_started[q] |= slot_start[h] && slot_queue[h][q] && slot_drop[h];
+      for (int h = 0; h < 2; h++)
+      drop_started[q] |= slot_start[h] && slot_queue[h][q] && slot_drop[h];
     end
   end
 
@@ -156,12 +157,9 @@ module nk_egress_wide
   // TLP. A TLP starting in the high half behind another queue's TLP takes one half of its
   // queue in the beat, so there the buffer must also keep a place free after this cycle's
   // pushes.
-  function automatic logic [1:0][1:0] half_q_start(input logic [3:0] valid,
-                                                   input beat_t [3:0] halves,
-                                                   input logic [2:0] held,
-                                                   input logic bypass_only,
-                                                   input logic room_after_one,
-                                                   input count_t done);
+  function automatic logic [1:0][1:0] half_q_start(
+      input logic [3:0] valid, input beat_t [3:0] halves, input logic [2:0] held,
+      input logic bypass_only, input logic room_after_one, input count_t done);
     logic [1:0][1:0] result;
     for (int p = 0; p < 2; p++) begin
       logic sop;
@@ -346,7 +344,7 @@ module nk_egress_wide
   // has not started; behind a TLP in progress the head TLP is at position 1.
   logic fc_first_open;
 
-  assign fc_first_open = fc_valid[0] && !fc_heads[0].sop;
+  assign fc_first_open  = fc_valid[0] && !fc_heads[0].sop;
   assign eligible[Q_FC] = fc_first_open ? {fc_reached[0], fc_reached[0]} : fc_reached;
 
   // LP, stamped with FP; a TLP may start once its last half is in
@@ -833,8 +831,8 @@ module nk_egress_wide
       logic fp_drop;
       logic np_drop;
       pfx_t drop_pfx;
-      fp_drop = slot_start[h] && slot_drop[h] && slot_queue[h][Q_FP];
-      np_drop = slot_start[h] && slot_drop[h] && slot_queue[h][Q_NP];
+      fp_drop  = slot_start[h] && slot_drop[h] && slot_queue[h][Q_FP];
+      np_drop  = slot_start[h] && slot_drop[h] && slot_queue[h][Q_NP];
       drop_pfx = np_drop ? np_heads[0].pfx : head_pfx[Q_FP][slot_position[h]];
       if (!rst_n) begin
         err[h] <= '{

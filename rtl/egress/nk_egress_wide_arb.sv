@@ -129,7 +129,7 @@ module nk_egress_wide_arb
     current_eop = 1'b0;
     for (int q = 0; q < NUM_QUEUES; q++) begin
       low_ready[q] = can_start[q][0][0];
-      head_eop[q] = head[q][0].eop;
+      head_eop[q]  = head[q][0].eop;
       current_eop |= current[q] && head[q][0].eop;
     end
   end
@@ -160,8 +160,7 @@ module nk_egress_wide_arb
         if (drop_ok[x] || queue_cr_type(x) != t) begin
           credit_pair[x][q] = credit_one[q][position];
         end else begin
-          credit_pair[x][q] = tx.hdr_ok[t][1] &&
-              (tx.data_inf[t] || {1'b0, avail[t]} >= sum);
+          credit_pair[x][q] = tx.hdr_ok[t][1] && (tx.data_inf[t] || {1'b0, avail[t]} >= sum);
         end
       end
     end
@@ -202,7 +201,7 @@ module nk_egress_wide_arb
         alone[q] = ready && ((eligible[q][position] && credit_one[q][position]) || drop_ok[q]);
         paired[q] = ready && ((eligible[q][position] && credit_pair[x][q]) || drop_ok[q]);
       end
-      second_after_end[x] = pick(alone, turn);
+      second_after_end[x]   = pick(alone, turn);
       second_after_first[x] = pick(paired, after(turn, NUM_QUEUES'(1 << x)));
     end
   end
@@ -213,7 +212,7 @@ module nk_egress_wide_arb
   logic ends_low;
 
   assign continues = busy && !current_eop;
-  assign ends_low = busy && current_eop;
+  assign ends_low  = busy && current_eop;
 
   always_comb begin
     second = '0;
@@ -233,9 +232,9 @@ module nk_egress_wide_arb
     slot_position = '0;
     slot_drop = '0;
     if (busy) begin
-      half_used[0] = 1'b1;
+      half_used[0]  = 1'b1;
       half_queue[0] = current;
-      half_drop[0] = current_drop;
+      half_drop[0]  = current_drop;
       if (continues) begin
         half_used[1] = 1'b1;
         half_queue[1] = current;
@@ -244,12 +243,12 @@ module nk_egress_wide_arb
       end
     end else if (first != '0) begin
       if (first_low) begin
-        half_used[0] = 1'b1;
+        half_used[0]  = 1'b1;
         half_queue[0] = first;
-        half_drop[0] = (first & drop_ok) != '0;
+        half_drop[0]  = (first & drop_ok) != '0;
         slot_start[0] = 1'b1;
         slot_queue[0] = first;
-        slot_drop[0] = half_drop[0];
+        slot_drop[0]  = half_drop[0];
         if ((first & head_eop) == '0) begin
           half_used[1] = 1'b1;
           half_queue[1] = first;
@@ -257,12 +256,12 @@ module nk_egress_wide_arb
           half_drop[1] = half_drop[0];
         end
       end else begin
-        half_used[1] = 1'b1;
+        half_used[1]  = 1'b1;
         half_queue[1] = first;
-        half_drop[1] = (first & drop_ok) != '0;
+        half_drop[1]  = (first & drop_ok) != '0;
         slot_start[1] = 1'b1;
         slot_queue[1] = first;
-        slot_drop[1] = half_drop[1];
+        slot_drop[1]  = half_drop[1];
       end
     end
     if (second != '0) begin
@@ -311,8 +310,8 @@ module nk_egress_wide_arb
   logic last_drop;
   logic last_open;
   assign last_queue = half_used[1] ? half_queue[1] : half_queue[0];
-  assign last_drop = half_used[1] ? half_drop[1] : half_drop[0];
-  assign last_open = half_used[1] ? !out_half[1].eop : (half_used[0] && !out_half[0].eop);
+  assign last_drop  = half_used[1] ? half_drop[1] : half_drop[0];
+  assign last_open  = half_used[1] ? !out_half[1].eop : (half_used[0] && !out_half[0].eop);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -358,13 +357,15 @@ module nk_egress_wide_arb
             queue_cr_type(queue_index(slot_queue[h])) == 2'(t);
       end
       charge_count[t] = 2'(charged[0]) + 2'(charged[1]);
-      charge_sum[t] = '0;
+      charge_sum[t]   = '0;
       for (int x = 0; x < NUM_QUEUES; x++) begin
         for (int q = 0; q < NUM_QUEUES; q++) begin
-          if (charged == 2'b11 && slot_queue[0][x] && slot_queue[1][q]) charge_sum[t] = pair_need[x][q];
+          if (charged == 2'b11 && slot_queue[0][x] && slot_queue[1][q])
+            charge_sum[t] = pair_need[x][q];
         end
         if (charged == 2'b01 && slot_queue[0][x]) charge_sum[t] = SUM_W'(head[x][0].need);
-        if (charged == 2'b10 && slot_queue[1][x]) charge_sum[t] = SUM_W'(head[x][slot_position[1]].need);
+        if (charged == 2'b10 && slot_queue[1][x])
+          charge_sum[t] = SUM_W'(head[x][slot_position[1]].need);
       end
     end
   end
@@ -393,7 +394,8 @@ module nk_egress_wide_arb
       logic [1:0] charged;
       logic [CR_DATA_W:0] left;
       for (int h = 0; h < 2; h++) begin
-        charged[h] = slot_start[h] && !slot_drop[h] && queue_cr_type(queue_index(slot_queue[h])) == 2'(t);
+        charged[h] = slot_start[h] && !slot_drop[h] &&
+            queue_cr_type(queue_index(slot_queue[h])) == 2'(t);
       end
       left = tx.data_next[t];
       for (int x = 0; x < NUM_QUEUES; x++) begin

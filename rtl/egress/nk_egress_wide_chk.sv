@@ -75,14 +75,14 @@ module nk_egress_wide_chk
       index = (h == 1 && slot_start[0] && slot_queue[0] == slot_queue[1]) ? 1 : 0;
       order_ok[h] = 1'b1;
       if (slot_start[h] && !slot_drop[h]) begin
-        if (slot_queue[h][Q_NP]) order_ok[h] = np_ahead.size() > index &&
-            passed(np_ahead[index], 1'b1, 1'b0);
-        if (slot_queue[h][Q_FC]) order_ok[h] = fc_ahead.size() > index &&
-            passed(fc_ahead[index], 1'b1, 1'b0);
-        if (slot_queue[h][Q_LC]) order_ok[h] = lc_ahead.size() > index &&
-            passed(lc_ahead[index], 1'b1, 1'b1);
-        if (slot_queue[h][Q_LP]) order_ok[h] = lp_ahead.size() > index &&
-            passed(lp_ahead[index], 1'b0, 1'b0);
+        if (slot_queue[h][Q_NP])
+          order_ok[h] = np_ahead.size() > index && passed(np_ahead[index], 1'b1, 1'b0);
+        if (slot_queue[h][Q_FC])
+          order_ok[h] = fc_ahead.size() > index && passed(fc_ahead[index], 1'b1, 1'b0);
+        if (slot_queue[h][Q_LC])
+          order_ok[h] = lc_ahead.size() > index && passed(lc_ahead[index], 1'b1, 1'b1);
+        if (slot_queue[h][Q_LP])
+          order_ok[h] = lp_ahead.size() > index && passed(lp_ahead[index], 1'b0, 1'b0);
       end
     end
   end
@@ -138,14 +138,17 @@ module nk_egress_wide_chk
     else $error("start into a half that another TLP holds (half %0d)", h);
 
     a_half_present :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        half_used[h] |-> $onehot(half_queue[h]) &&
-        (head_valid[queue_of(half_queue[h])][half_position[h]]))
+    assert property (@(posedge clk) disable iff (!rst_n) half_used[h] |-> $onehot(
+        half_queue[h]
+    ) && (head_valid[queue_of(
+        half_queue[h]
+    )][half_position[h]]))
     else $error("half sent from an empty queue head (half %0d)", h);
 
     a_start_sop :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        half_used[h] |-> head[queue_of(half_queue[h])][half_position[h]].sop == slot_start[h])
+    assert property (@(posedge clk) disable iff (!rst_n) half_used[h] |-> head[queue_of(
+        half_queue[h]
+    )][half_position[h]].sop == slot_start[h])
     else $error("start off a first half, or a first half without a start (half %0d)", h);
   end
 
@@ -167,9 +170,9 @@ module nk_egress_wide_chk
   else $error("TLP in progress stalled or interrupted");
 
   a_low_then_high :
-  assert property (@(posedge clk) disable iff (!rst_n) half_used[0] &&
-      !head[queue_of(half_queue[0])][half_position[0]].eop |-> half_used[1] && !slot_start[1] &&
-      half_queue[1] == half_queue[0])
+  assert property (@(posedge clk) disable iff (!rst_n) half_used[0] && !head[queue_of(
+      half_queue[0]
+  )][half_position[0]].eop |-> half_used[1] && !slot_start[1] && half_queue[1] == half_queue[0])
   else $error("TLP left an idle high half before its end");
 
   a_tx_valid :
@@ -245,18 +248,23 @@ module nk_egress_wide_chk
   end
 
   a_fp_credit :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      1'b1 |=> 32'(cr_rel.p_hdr) + 32'($countones(trk_fp_left)) == $past(32'($countones(fp_left))))
+  assert property (@(posedge clk) disable iff (!rst_n) 1'b1 |=> 32'(cr_rel.p_hdr) + 32'($countones(
+      trk_fp_left
+  )) == $past(
+      32'($countones(fp_left))
+  ))
   else $error("posted credits not returned exactly once per TLP");
 
   a_np_credit :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      1'b1 |=> cr_rel.np_hdr == $past(2'(start_count[Q_NP])))
+  assert property (@(posedge clk) disable iff (!rst_n) 1'b1 |=> cr_rel.np_hdr == $past(
+      2'(start_count[Q_NP])
+  ))
   else $error("non-posted credit not returned exactly once");
 
   a_cpl_credit :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      1'b1 |=> 32'(cr_rel.cpl_hdr) == $past(32'($countones(fc_left))))
+  assert property (@(posedge clk) disable iff (!rst_n) 1'b1 |=> 32'(cr_rel.cpl_hdr) == $past(
+      32'($countones(fc_left))
+  ))
   else $error("completion credit not returned exactly once");
 
 endmodule

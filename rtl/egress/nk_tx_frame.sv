@@ -212,7 +212,7 @@ module nk_tx_frame
   end
 
   always_ff @(posedge clk) begin
-    tx_data <= tx.data;
+    tx_data   <= tx.data;
     tx_prefix <= pfx_dword(tx.pfx[0]);
   end
 

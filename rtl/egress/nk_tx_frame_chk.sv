@@ -69,8 +69,13 @@ module nk_tx_frame_chk
     // granted and restored data credits join the count one cycle later
     a_data_in :
     assert property (@(posedge clk) disable iff (!rst_n || !link_up)
-        rst_n && link_up |=> data_in[t] == DATA_CNT_W'($past(data_grant[t])) +
-        ($past(restore[t]) ? DATA_CNT_W'($past(restore_data)) : '0))
+        rst_n && link_up |=> data_in[t] == DATA_CNT_W'($past(
+        data_grant[t]
+    )) + ($past(
+        restore[t]
+    ) ? DATA_CNT_W'($past(
+        restore_data
+    )) : '0))
     else $error("granted or restored data credits lost (type %0d)", t);
 
     a_data_no_wrap :
@@ -125,7 +130,9 @@ module nk_tx_frame_chk
 
   a_prefix_of_tlp :
   assert property (@(posedge clk) disable iff (!rst_n)
-      tx_valid && tx_sop |-> tx_prefix_valid == $past(pfx.present))
+      tx_valid && tx_sop |-> tx_prefix_valid == $past(
+      pfx.present
+  ))
   else $error("TX prefix valid differs from the TLP's prefix");
 
   a_prefix_idle_reset :

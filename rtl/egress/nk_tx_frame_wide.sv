@@ -111,7 +111,7 @@ module nk_tx_frame_wide
 
   always_comb begin
     restore_count = '0;
-    restore_sum = '0;
+    restore_sum   = '0;
     for (int h = 0; h < LANES; h++) begin
       for (int t = 0; t < TYPES; t++) begin
         if (restore_half[h] && restore_type[h] == 2'(t)) begin
@@ -167,7 +167,7 @@ module nk_tx_frame_wide
       tx.data_inf <= data_inf_in;
     end
     for (int t = 0; t < TYPES; t++) begin
-      hdr_count[t] <= hdr_next[t];
+      hdr_count[t]  <= hdr_next[t];
       data_count[t] <= data_sum[t];
       for (int k = 1; k <= 5; k++) hdr_at_least[t][k] <= hdr_next[t] >= HDR_CNT_W'(k);
     end

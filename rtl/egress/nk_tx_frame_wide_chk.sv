@@ -38,7 +38,8 @@ module nk_tx_frame_wide_chk
 
     always_comb begin
       starts = '0;
-      for (int h = 0; h < LANES; h++) starts += 2'(half_valid[h] && half_sop[h] && half_cr_type[h] == 2'(t));
+      for (int h = 0; h < LANES; h++)
+      starts += 2'(half_valid[h] && half_sop[h] && half_cr_type[h] == 2'(t));
     end
 
     a_charge_by_type :
@@ -73,7 +74,9 @@ module nk_tx_frame_wide_chk
   end
 
   a_no_start_after_link_down :
-  assert property (@(posedge clk) disable iff (!rst_n) !$past(link_up) |-> (half_valid & half_sop) == '0)
+  assert property (@(posedge clk) disable iff (!rst_n) !$past(
+      link_up
+  ) |-> (half_valid & half_sop) == '0)
   else $error("TLP granted while the link was down");
 
   // pins: idle in reset and link down, each TLP's halves back to back

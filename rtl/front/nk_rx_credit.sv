@@ -142,7 +142,7 @@ module nk_rx_credit #(
     logic [HDR_CNT_W-1:0] left_room;
 
     assign left_none = hdr_left(ctrl_hdr, hdr_spend[spend]);
-    assign left_cap  = hdr_left(ctrl_hdr + HDR_INC_MAX, hdr_spend[spend]);
+    assign left_cap = hdr_left(ctrl_hdr + HDR_INC_MAX, hdr_spend[spend]);
     assign left_room = hdr_left(room_hdr, hdr_spend[spend]);
 
     // The results are merged by AND-OR, not by a mux. Synthesis folds a mux of subtractions
@@ -187,9 +187,9 @@ module nk_rx_credit #(
 
   // data state after this cycle, for each set of lanes whose data is taken
   logic [CASES-1:0][DATA_CNT_W-1:0] data_spend;
-  (* keep *) logic [CASES-1:0][DATA_CNT_W-1:0] ctrl_data_case;
-  (* keep *) logic [CASES-1:0][DATA_CNT_W-1:0] room_data_case;
-  (* keep *) logic [CASES-1:0][DATA_CNT_W-1:0] slack_data_case;
+  (* keep *)logic [CASES-1:0][DATA_CNT_W-1:0] ctrl_data_case;
+  (* keep *)logic [CASES-1:0][DATA_CNT_W-1:0] room_data_case;
+  (* keep *)logic [CASES-1:0][DATA_CNT_W-1:0] slack_data_case;
 
   for (genvar spend = 0; spend < CASES; spend++) begin : g_data_sum
     logic [DATA_CNT_W-1:0] sum;
@@ -210,7 +210,7 @@ module nk_rx_credit #(
     logic [DATA_CNT_W-1:0] left_room;
 
     assign left_none = data_left(ctrl_data, data_spend[spend]);
-    assign left_cap  = data_left(ctrl_data + DATA_INC_MAX, data_spend[spend]);
+    assign left_cap = data_left(ctrl_data + DATA_INC_MAX, data_spend[spend]);
     assign left_room = data_left(room_data, data_spend[spend]);
 
     assign ctrl_data_case[spend] = ({DATA_CNT_W{data_owes_none}} & left_none) |

@@ -267,7 +267,7 @@ module nk_rx_frame
       out_hdr_err_type <= dec_hdr_err_type;
       out_reg_hit <= take_sop & dec_reg_hit;
       if (take_sop != '0) begin
-        out_parity <= epoch_parity;
+        out_parity   <= epoch_parity;
         out_track_en <= track_enable;
       end
       out_pfx_valid <= pfx_valid_at[LANES:1];
@@ -300,7 +300,7 @@ module nk_rx_frame
     assign ing.pfx_valid[lane] = out_pfx_valid[lane];
     assign ing.pfx[lane] = out_pfx[lane];
   end
-  assign ing.parity = out_parity;
+  assign ing.parity   = out_parity;
   assign ing.track_en = out_track_en;
 
   // tracked writes free their P header once both the FP entry and the descriptor have left
@@ -317,7 +317,7 @@ module nk_rx_frame
   // With two lanes we compare the sums with each count capped at LANES, which gives the same
   // minimum and keeps the full-width compare off the release adders.
   if (LANES == 1) begin : g_trk_one
-    assign trk_release   = (fp_left_sum != '0) && (desc_left_sum != '0);
+    assign trk_release = (fp_left_sum != '0) && (desc_left_sum != '0);
   end else begin : g_trk_lanes
     localparam int unsigned AVAIL_W = $clog2(2 * LANES + 1);
 
@@ -325,9 +325,13 @@ module nk_rx_frame
     logic [AVAIL_W-1:0] desc_avail;
 
     assign fp_avail = ((fp_left_cnt > TRK_CNT_W'(LANES)) ? AVAIL_W'(LANES) :
-                       AVAIL_W'(fp_left_cnt)) + AVAIL_W'($countones(trk_fp_left));
+                       AVAIL_W'(fp_left_cnt)) + AVAIL_W'($countones(
+        trk_fp_left
+    ));
     assign desc_avail = ((desc_left_cnt > TRK_CNT_W'(LANES)) ? AVAIL_W'(LANES) :
-                         AVAIL_W'(desc_left_cnt)) + AVAIL_W'($countones(desc_left));
+                         AVAIL_W'(desc_left_cnt)) + AVAIL_W'($countones(
+        desc_left
+    ));
     assign trk_release = TRK_REL_W'((fp_avail < desc_avail) ? fp_avail : desc_avail);
   end
 

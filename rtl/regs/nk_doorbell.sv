@@ -131,11 +131,10 @@ module nk_doorbell
 
   // A read sees the writes of lower channels in its cycle: the own side's clears and mask
   // writes, the peer's rings and both sides' scratchpad writes, applied after the read select.
-  function automatic logic [63:0] seen_write(input logic [63:0] word, input logic own_read,
-                                             input logic [CSR_QW_ADDR_W-1:0] qword,
-                                             input logic own_write,
-                                             input logic [CSR_QW_ADDR_W-1:0] write_qword,
-                                             input logic [63:0] data, input logic [7:0] strb);
+  function automatic logic [63:0] seen_write(
+      input logic [63:0] word, input logic own_read, input logic [CSR_QW_ADDR_W-1:0] qword,
+      input logic own_write, input logic [CSR_QW_ADDR_W-1:0] write_qword, input logic [63:0] data,
+      input logic [7:0] strb);
     logic [63:0] result;
     logic [63:0] bytes;
     result = word;
@@ -188,8 +187,19 @@ module nk_doorbell
         if (FORWARD) begin
           for (int j = 0; j < s; j++) begin
             if (csr.req[j] && csr.write[j]) begin
-              word = seen_write(word, own_channel(s), csr.addr[s], own_channel(j), csr.addr[j],
-                                csr.wdata[j], csr.strb[j]);
+              word = seen_write(
+                word,
+                own_channel(
+                  s
+                ),
+                csr.addr[s],
+                own_channel(
+                  j
+                ),
+                csr.addr[j],
+                csr.wdata[j],
+                csr.strb[j]
+              );
             end
           end
           if (own_channel(s) && csr.addr[s] == QW_STATUS_MASK) word[31:0] |= rung_before[s];

@@ -81,7 +81,7 @@ module nk_doorbell_chk
 endmodule
 
 bind nk_doorbell nk_doorbell_chk #(
-    .LANES(LANES),
+    .LANES  (LANES),
     .QW_SPAD(QW_SPAD)
 ) u_chk (
     .clk(clk),

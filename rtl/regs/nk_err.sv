@@ -413,19 +413,20 @@ module nk_err
   // from the registers. Hardware events of the cycle stay out, as they do for a write.
   function automatic logic [63:0] seen_write(
       input logic [63:0] word, input logic [CSR_QW_ADDR_W-1:0] qword,
-      input logic [CSR_QW_ADDR_W-1:0] write_qword, input logic [63:0] data,
-      input logic [7:0] strb, input logic [NUM_SIDES-1:0] exit_allowed);
+      input logic [CSR_QW_ADDR_W-1:0] write_qword, input logic [63:0] data, input logic [7:0] strb,
+      input logic [NUM_SIDES-1:0] exit_allowed);
     logic [63:0] result;
     logic [63:0] bytes;
     result = word;
     bytes  = {byte_mask(strb[7:4]), byte_mask(strb[3:0])};
-    if (first_log_qword(qword) && write_qword == QW_FIRST_INFO && strb[3] &&
-        data[INFO_VALID_BIT]) begin
+    if (first_log_qword(
+            qword
+        ) && write_qword == QW_FIRST_INFO && strb[3] && data[INFO_VALID_BIT]) begin
       result = '0;
     end
     if (qword == write_qword) begin
       if (qword == QW_STATUS_MASK) begin
-        result[31:0] = word[31:0] & ~(data[31:0] & bytes[31:0]);
+        result[31:0]  = word[31:0] & ~(data[31:0] & bytes[31:0]);
         result[63:32] = 32'(NUM_ERR_TYPES'(merge(word[63:32], data[63:32], strb[7:4])));
       end
       for (int q = 0; q < ERR_CNT_QWORDS; q++) begin

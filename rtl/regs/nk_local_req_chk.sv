@@ -61,8 +61,11 @@ module nk_local_req_chk
 
   // two entries in a cycle land in both banks, and the banks move in turn
   a_moves_per_cycle :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      $countones(bank_push) == int'(push_count) && $countones(bank_pop) == int'(pop_count));
+  assert property (@(posedge clk) disable iff (!rst_n) $countones(
+      bank_push
+  ) == int'(push_count) && $countones(
+      bank_pop
+  ) == int'(pop_count));
 
   a_push_count :
   assert property (@(posedge clk) disable iff (!rst_n) int'(push_count) == $countones(stage_valid));
@@ -77,10 +80,17 @@ module nk_local_req_chk
   end
 
   a_credit_covers :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      int'(queue_count) + $countones(stage_valid) <= credits_out)
-  else $error("local request queue holds %0d with %0d credits out",
-              int'(queue_count) + $countones(stage_valid), credits_out);
+  assert property (@(posedge clk) disable iff (!rst_n) int'(queue_count) + $countones(
+      stage_valid
+  ) <= credits_out)
+  else
+    $error(
+        "local request queue holds %0d with %0d credits out",
+        int'(queue_count) + $countones(
+            stage_valid
+        ),
+        credits_out
+    );
 
   a_credit_limit :
   assert property (@(posedge clk) disable iff (!rst_n) credits_out <= CAPACITY)

@@ -31,8 +31,7 @@ module nk_msix
 
   // an interface built for another lane count would drop channels without a word
   if (csr.CHANNELS != NUM_SIDES * LANES) begin : g_csr_lanes
-    $error("nk_msix: csr carries %0d channels, LANES gives %0d", csr.CHANNELS,
-           NUM_SIDES * LANES);
+    $error("nk_msix: csr carries %0d channels, LANES gives %0d", csr.CHANNELS, NUM_SIDES * LANES);
   end
 
   localparam logic [CSR_QW_ADDR_W-1:0] QW_TABLE = CSR_QW_ADDR_W'(RB_MSIX_TABLE >> 3);
@@ -99,17 +98,17 @@ module nk_msix
   logic [NUM_DOORBELL-1:0][VEC_W-1:0] db_map_next;
 
   always_comb begin
-    addr_lo_next = addr_lo;
-    addr_hi_next = addr_hi;
+    addr_lo_next  = addr_lo;
+    addr_hi_next  = addr_hi;
     msg_data_next = msg_data;
-    src_map_next = src_map;
-    db_map_next = db_map;
+    src_map_next  = src_map;
+    db_map_next   = db_map;
     for (int lane = 0; lane < LANES; lane++) begin
       if (write_en[lane]) begin
         for (int v = 0; v < NUM_VEC; v++) begin
           if (write_qword[lane] == QW_TABLE + CSR_QW_ADDR_W'(2 * v)) begin
-            addr_lo_next[v] = 30'(merge({addr_lo_next[v], 2'b00}, write_low[lane],
-                                        low_strb[lane]) >> 2);
+            addr_lo_next[v] =
+                30'(merge({addr_lo_next[v], 2'b00}, write_low[lane], low_strb[lane]) >> 2);
             addr_hi_next[v] = merge(addr_hi_next[v], write_high[lane], high_strb[lane]);
           end
           if (write_qword[lane] == QW_TABLE + CSR_QW_ADDR_W'(2 * v + 1)) begin
@@ -145,11 +144,11 @@ module nk_msix
       end
       for (int i = 0; i < NUM_DOORBELL; i++) db_map[i] <= VEC_W'(i);
     end else begin
-      addr_lo <= addr_lo_next;
-      addr_hi <= addr_hi_next;
+      addr_lo  <= addr_lo_next;
+      addr_hi  <= addr_hi_next;
       msg_data <= msg_data_next;
-      src_map <= src_map_next;
-      db_map <= db_map_next;
+      src_map  <= src_map_next;
+      db_map   <= db_map_next;
     end
   end
 
@@ -306,8 +305,8 @@ module nk_msix
   logic [31:0] sel_addr_hi;
   logic [MSG_HDR_DW-1:0][31:0] msg_hdr;
 
-  assign build_vec = out_free ? pick_vec_q : out_vec_q;
-  assign build_load = out_free ? pick_valid_q : 1'b1;
+  assign build_vec   = out_free ? pick_vec_q : out_vec_q;
+  assign build_load  = out_free ? pick_valid_q : 1'b1;
   assign sel_addr_lo = {addr_lo[build_vec], 2'b00};
   assign sel_addr_hi = addr_hi[build_vec];
 
@@ -325,9 +324,9 @@ module nk_msix
   // The beat is loaded whenever the register is free, so the mask only reaches valid.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      lp.valid[0]  <= 1'b0;
-      lp.data[0]   <= '0;
-      out_vec_q <= '0;
+      lp.valid[0] <= 1'b0;
+      lp.data[0]  <= '0;
+      out_vec_q   <= '0;
     end else begin
       lp.valid[0] <= pick_load || out_keep;
       if (out_free && pick_valid_q) out_vec_q <= pick_vec_q;
@@ -361,18 +360,17 @@ module nk_msix
 
   // A read sees the writes of lower lanes in its cycle, applied after the read select. The
   // PBA takes the vector masks as those writes leave them.
-  function automatic logic [63:0] seen_write(input logic [63:0] word,
-                                             input logic [CSR_QW_ADDR_W-1:0] qword,
-                                             input logic [CSR_QW_ADDR_W-1:0] written,
-                                             input logic [31:0] low, input logic [31:0] high,
-                                             input logic [3:0] lstrb, input logic [3:0] hstrb);
+  function automatic logic [63:0] seen_write(
+      input logic [63:0] word, input logic [CSR_QW_ADDR_W-1:0] qword,
+      input logic [CSR_QW_ADDR_W-1:0] written, input logic [31:0] low, input logic [31:0] high,
+      input logic [3:0] lstrb, input logic [3:0] hstrb);
     logic [63:0] result;
     result = word;
     if (qword == written) begin
       if (qword >= QW_TABLE && qword < QW_TABLE + CSR_QW_ADDR_W'(2 * NUM_VEC)) begin
         result[31:0] = merge(word[31:0], low, lstrb);
         if (!qword[0]) begin
-          result[1:0] = 2'b00;
+          result[1:0]   = 2'b00;
           result[63:32] = merge(word[63:32], high, hstrb);
         end else if (hstrb[0]) begin
           result[32] = high[0];
@@ -445,8 +443,15 @@ module nk_msix
           if (FORWARD) begin
             for (int j = 0; j < lane; j++) begin
               if (write_en[j]) begin
-                word = seen_write(word, csr.addr[own], write_qword[j], write_low[j],
-                                  write_high[j], low_strb[j], high_strb[j]);
+                word = seen_write(
+                  word,
+                  csr.addr[own],
+                  write_qword[j],
+                  write_low[j],
+                  write_high[j],
+                  low_strb[j],
+                  high_strb[j]
+                );
               end
             end
           end

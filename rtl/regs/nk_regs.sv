@@ -260,16 +260,16 @@ module nk_regs
     for (int s = 0; s < CHANNELS; s++) channel_of_h[s] = side_of(s) == int'(SIDE_H);
   end
 
-  assign csr_msix_h.req = to_msix & channel_of_h;
+  assign csr_msix_h.req   = to_msix & channel_of_h;
   assign csr_msix_h.write = acc_write;
-  assign csr_msix_h.addr = acc_addr;
-  assign csr_msix_h.strb = acc_strb;
+  assign csr_msix_h.addr  = acc_addr;
+  assign csr_msix_h.strb  = acc_strb;
   assign csr_msix_h.wdata = acc_wdata;
 
-  assign csr_msix_c.req = to_msix & ~channel_of_h;
+  assign csr_msix_c.req   = to_msix & ~channel_of_h;
   assign csr_msix_c.write = acc_write;
-  assign csr_msix_c.addr = acc_addr;
-  assign csr_msix_c.strb = acc_strb;
+  assign csr_msix_c.addr  = acc_addr;
+  assign csr_msix_c.strb  = acc_strb;
   assign csr_msix_c.wdata = acc_wdata;
 
   // configuration mismatch, judged only while both links are up
@@ -307,8 +307,8 @@ module nk_regs
 
   assign err.valid = mismatch_rise_q;
   assign err.etype = ERR_CFG_MISMATCH;
-  assign err.side  = SIDE_H;
-  assign err.hdr   = '0;
+  assign err.side = SIDE_H;
+  assign err.hdr = '0;
   assign err.pfx_valid = 1'b0;
   assign err.pfx = '0;
 
@@ -465,8 +465,9 @@ module nk_regs
     if (FORWARD) begin
       for (int s = 0; s < CHANNELS; s++) begin
         for (int j = 0; j < s; j++) begin
-          if (acc_valid[j] && acc_write[j] && acc_addr[j] == acc_addr[s] &&
-              counter_like(acc_addr[s])) begin
+          if (acc_valid[j] && acc_write[j] && acc_addr[j] == acc_addr[s] && counter_like(
+                  acc_addr[s]
+              )) begin
             if (|acc_strb[j][3:0]) cleared_bytes[s][31:0] = '1;
             if (|acc_strb[j][7:4]) cleared_bytes[s][63:32] = '1;
           end

@@ -76,8 +76,7 @@ module nk_regs_chk
         acc_valid[s]);
 
     a_msix_side :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        ON_H ? !msix_c_req[s] : !msix_h_req[s]);
+    assert property (@(posedge clk) disable iff (!rst_n) ON_H ? !msix_c_req[s] : !msix_h_req[s]);
 
     a_msix_addr :
     assert property (@(posedge clk) disable iff (!rst_n)
@@ -88,24 +87,29 @@ module nk_regs_chk
     // Owners answer one read with one word in the next cycle, on the read's channel, and
     // drive zero on every other channel and cycle.
     a_err_rdata :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        err_rdata[s] != '0 |-> $past(err_req[s] && !err_write[s]));
+    assert property (@(posedge clk) disable iff (!rst_n) err_rdata[s] != '0 |-> $past(
+        err_req[s] && !err_write[s]
+    ));
 
     a_db_h_rdata :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        db_h_rdata[s] != '0 |-> $past(db_h_req[s] && !db_h_write[s]));
+    assert property (@(posedge clk) disable iff (!rst_n) db_h_rdata[s] != '0 |-> $past(
+        db_h_req[s] && !db_h_write[s]
+    ));
 
     a_db_c_rdata :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        db_c_rdata[s] != '0 |-> $past(db_c_req[s] && !db_c_write[s]));
+    assert property (@(posedge clk) disable iff (!rst_n) db_c_rdata[s] != '0 |-> $past(
+        db_c_req[s] && !db_c_write[s]
+    ));
 
     a_msix_h_rdata :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        msix_h_rdata[s] != '0 |-> $past(msix_h_req[s] && !msix_h_write[s]));
+    assert property (@(posedge clk) disable iff (!rst_n) msix_h_rdata[s] != '0 |-> $past(
+        msix_h_req[s] && !msix_h_write[s]
+    ));
 
     a_msix_c_rdata :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        msix_c_rdata[s] != '0 |-> $past(msix_c_req[s] && !msix_c_write[s]));
+    assert property (@(posedge clk) disable iff (!rst_n) msix_c_rdata[s] != '0 |-> $past(
+        msix_c_req[s] && !msix_c_write[s]
+    ));
   end
 
   // the tracker channel stays quiet in the build without it

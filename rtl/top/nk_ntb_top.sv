@@ -250,7 +250,7 @@ module nk_ntb_top
 
   // RX framing
   nk_rx_frame #(
-      .SIDE(SIDE_H),
+      .SIDE (SIDE_H),
       .LANES(LANES)
   ) u_rx_h (
       .clk(clk),
@@ -285,7 +285,7 @@ module nk_ntb_top
   );
 
   nk_rx_frame #(
-      .SIDE(SIDE_C),
+      .SIDE (SIDE_C),
       .LANES(LANES)
   ) u_rx_c (
       .clk(clk),
@@ -380,9 +380,9 @@ module nk_ntb_top
     cnt_h = cnt_xlat_h;
     cnt_c = cnt_xlat_c;
     for (int lane = 0; lane < LANES; lane++) begin
-      cnt_h[lane].fwd_cpl = fc_to_c.valid[lane] && fc_to_c.sop[lane];
+      cnt_h[lane].fwd_cpl  = fc_to_c.valid[lane] && fc_to_c.sop[lane];
       cnt_h[lane].drop_cpl = cr_npt_h.cpl_hdr > 2'(lane);
-      cnt_c[lane].fwd_cpl = fc_to_h.valid[lane] && fc_to_h.sop[lane];
+      cnt_c[lane].fwd_cpl  = fc_to_h.valid[lane] && fc_to_h.sop[lane];
       cnt_c[lane].drop_cpl = cr_npt_c.cpl_hdr > 2'(lane);
     end
   end
@@ -476,7 +476,7 @@ module nk_ntb_top
     nk_egress_wide #(
         .SIDE  (SIDE_H),
         .LP_RAM(1'b1),
-        .LANES(LANES)
+        .LANES (LANES)
     ) u_egq_h (
         .clk(clk),
         .rst_n(rst_n),
@@ -504,7 +504,7 @@ module nk_ntb_top
     nk_egress_wide #(
         .SIDE  (SIDE_C),
         .LP_RAM(1'b0),
-        .LANES(LANES)
+        .LANES (LANES)
     ) u_egq_c (
         .clk(clk),
         .rst_n(rst_n),
@@ -726,7 +726,7 @@ module nk_ntb_top
   );
 
   nk_doorbell #(
-      .SIDE(SIDE_H),
+      .SIDE (SIDE_H),
       .LANES(LANES)
   ) u_db_h (
       .clk(clk),
@@ -736,7 +736,7 @@ module nk_ntb_top
   );
 
   nk_doorbell #(
-      .SIDE(SIDE_C),
+      .SIDE (SIDE_C),
       .LANES(LANES)
   ) u_db_c (
       .clk(clk),
@@ -746,7 +746,7 @@ module nk_ntb_top
   );
 
   nk_msix #(
-      .SIDE(SIDE_H),
+      .SIDE (SIDE_H),
       .LANES(LANES)
   ) u_msix_h (
       .clk(clk),
@@ -759,7 +759,7 @@ module nk_ntb_top
   );
 
   nk_msix #(
-      .SIDE(SIDE_C),
+      .SIDE (SIDE_C),
       .LANES(LANES)
   ) u_msix_c (
       .clk(clk),
@@ -808,8 +808,8 @@ module nk_ntb_top
     end
 
     nk_tracker #(
-      .LANES(LANES)
-  ) u_trk (
+        .LANES(LANES)
+    ) u_trk (
         .clk(clk),
         .rst_n(rst_n),
         .desc(desc),
@@ -830,7 +830,7 @@ module nk_ntb_top
 
     always_ff @(posedge clk) begin
       if (!rst_n) begin
-        init_count <= '0;
+        init_count   <= '0;
         credits_open <= 1'b0;
       end else if (!credits_open) begin
         init_count <= init_count + 1'b1;

@@ -64,7 +64,7 @@ module nk_desc_fifo_chk #(
   logic shadow_known;
 
   always_comb begin
-    shadow_known = 32'(spec_count) < shadow.size();
+    shadow_known   = 32'(spec_count) < shadow.size();
     expected_issue = shadow_known ? shadow[spec_count] : '0;
   end
 
@@ -94,6 +94,4 @@ bind nk_desc_fifo nk_desc_fifo_chk #(
     .WIDTH(WIDTH),
     .DEPTH(DEPTH),
     .LANES(LANES)
-) u_chk (
-    .*
-);
+) u_chk (.*);

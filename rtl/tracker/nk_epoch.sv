@@ -9,7 +9,7 @@ module nk_epoch
 #(
     parameter int unsigned GUESTS = MAX_GUESTS,
     parameter int unsigned PEND_W = 8,
-    parameter int unsigned LANES = 1
+    parameter int unsigned LANES  = 1
 ) (
     input logic clk,
     input logic rst_n,

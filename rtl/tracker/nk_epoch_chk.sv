@@ -4,7 +4,7 @@ module nk_epoch_chk
 #(
     parameter int unsigned GUESTS = MAX_GUESTS,
     parameter int unsigned PEND_W = 8,
-    parameter int unsigned LANES = 1
+    parameter int unsigned LANES  = 1
 ) (
     input logic clk,
     input logic rst_n,
@@ -140,7 +140,8 @@ module nk_epoch_chk
       a_pending_shadow :
       assert property (@(posedge clk) disable iff (!rst_n)
           shadow >= 0 && shadow < (1 << PEND_W) && 32'(pending[g][p]) == shadow)
-      else $error("guest %0d parity %0d pending %0d, events sum to %0d", g, p, pending[g][p], shadow);
+      else
+        $error("guest %0d parity %0d pending %0d, events sum to %0d", g, p, pending[g][p], shadow);
     end
   end
 
@@ -149,5 +150,5 @@ endmodule
 bind nk_epoch nk_epoch_chk #(
     .GUESTS(GUESTS),
     .PEND_W(PEND_W),
-    .LANES(LANES)
+    .LANES (LANES)
 ) u_chk (.*);

@@ -287,10 +287,10 @@ module nk_logwr
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       head_guest <= '0;
-      head_len <= '0;
+      head_len   <= '0;
     end else begin
       head_guest <= run_close ? head_move : head_stay;
-      head_len <= run_close ? len_move : len_stay;
+      head_len   <= run_close ? len_move : len_stay;
     end
   end
 

@@ -4,7 +4,7 @@ module nk_tracker
   import nk_pkg::*;
 #(
     parameter int unsigned GUESTS = MAX_GUESTS,
-    parameter int unsigned LANES = 1
+    parameter int unsigned LANES  = 1
 ) (
     input logic clk,
     input logic rst_n,
@@ -269,8 +269,8 @@ module nk_tracker
   assign trk.old_parity = old_parity;
   assign trk.old_pending = old_pending;
   assign trk.drain_idle = drain_idle;
-  assign bit_set_guest  = trk.bit_set_guest;
-  assign discard_guest  = trk.discard_guest;
+  assign bit_set_guest = trk.bit_set_guest;
+  assign discard_guest = trk.discard_guest;
 
   nk_drain #(
       .GUESTS(GUESTS)

@@ -464,8 +464,8 @@ module nk_trk_regs
         always_comb begin
           chan_mask_t mask;
           mask = view_mask(view);
-          ring_base_after[view][g][31:4] = 28'(pick_lo(
-              {ring_base[g][31:4], 4'd0}, g, Q_RING_BASE, mask) >> 4);
+          ring_base_after[view][g][31:4] =
+              28'(pick_lo({ring_base[g][31:4], 4'd0}, g, Q_RING_BASE, mask) >> 4);
           ring_base_after[view][g][63:32] = pick_hi(ring_base[g][63:32], g, Q_RING_BASE, mask);
 
           crec_after[view][g] = crec_q[g];
@@ -773,7 +773,7 @@ module nk_trk_regs
   // Bytes that lower channels wrote to the quadword a channel reads, the highest channel's
   // byte first. Only the address compare and this select sit beside the register read, and
   // the rule masks above decide afterwards which bits the bytes replace.
-  logic [CHANNELS-1:0][7:0] fwd_strb;
+  logic [CHANNELS-1:0][ 7:0] fwd_strb;
   logic [CHANNELS-1:0][63:0] fwd_data;
 
   always_comb begin

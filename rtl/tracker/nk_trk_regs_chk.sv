@@ -3,7 +3,7 @@ module nk_trk_regs_chk
   import nk_pkg::*;
 #(
     parameter int unsigned GUESTS = MAX_GUESTS,
-    parameter int unsigned LANES = 1
+    parameter int unsigned LANES  = 1
 ) (
     input logic clk,
     input logic rst_n,
