@@ -167,6 +167,9 @@ are the requirements' figures for release 1.2.
 | Target | Limit | Measured | Make target (tests) |
 |---|---|---|---|
 | Lint and synthesis lint, `x16` and `x16_notrk` | clean | clean | `make lint`, `make elab` |
+| Tests, unit and top level, five builds | all pass | 557 of 557 pass, none listed as known failures; the default build's logs of 14 top-level tests, among them random traffic, tracker, guest, expiry and drain tests, are the same line for line as release 1.1's | `make test` |
+| RTL line and branch coverage over every test of the five builds | at least 90% each, every exclusion with a reason, the test plan's cover points | 95.3% of lines and 97.7% of branches, 64 of 64 cover points; the x16 build alone 95.4% and 97.1%; the notrk build alone misses with 88.1% of branches (see Known issues) | `make coverage` |
+| Mutants | every row killed, at most two waived | 39 of 41 killed, M014 and M032 waived as before | `make mutants-ci` |
 | Posted-write latency, first half at C RX to first half at H TX, idle bridge with credit | fixed, at most 12 cycles, equal with and without the tracker, for untracked, hit, allocate, PASID prefix, either half | 10 cycles in every case, both builds | `make test` (top/x16_latency, top/x16_latency_notrk) |
 | Two starts per beat, 10,000 32-byte posted writes offered at two per beat | at least 99% of the offered rate (1.98 TLPs per beat) | 2.000 TLPs per beat in both builds | `make test` (top/x16_two_starts, top/x16_two_starts_notrk) |
 | Two starts per beat, 256 32-byte completions released at two per beat, adjacent and equal tags | at least 99% of the offered rate | 2.000 TLPs per beat for both | `make test` (top/x16_dr32_adjacent, top/x16_dr32_equal) |
@@ -195,8 +198,12 @@ Each line is a weakness of the checks or a step left open, with its reason. No t
   x16 netlists and gate-level runs of the x16 build have not been run.
 - x16 build: the proofs run at one lane, and the proof twins of translation, the non-posted
   tracker and the egress queues follow one lane, so the x16 builds bind only the tracker's
-  twins in simulation. Coverage of the x16 lines has not been measured against its target
-  on its own, and no mutant has been drawn over them yet.
+  twins in simulation. No mutant has been drawn over the x16 lines yet.
+- Coverage: the second lane's logic, above all the forwarding of lower register channels,
+  sits under constant conditions inside always blocks, so the one-lane builds carry its
+  branches unreached. The notrk build alone reaches 88.1% of branches, listed as a known
+  miss of `make coverage`, and the default and noseg builds 90.2% and 90.0%, where release
+  1.1 had 96.7% or more. Moving that logic into generate blocks is the fix.
 - x16 build: two register writes of one beat combine as one cycle apart, with exceptions that
   the specification states: a doorbell unmask and mask in one beat raise no interrupt, and
   of two CONTAIN writes in one beat the later wins, so 1 then 0 never contains the side. A
