@@ -161,8 +161,11 @@ simulation twins bound in.
 
 ### x16 build
 
-Figures of the x16 build, from one run of each target named on this revision. The limits
-are the requirements' figures for release 1.2.
+Figures of the x16 build, from one run of each target named. `make test`, `make coverage`,
+`make mutants-ci` and `make formal` ran on the revision before the changed RTL was last
+formatted with Verible, and lint, synthesis lint, 23 tests across the suites, the deliberate
+test bugs and the comparison with release 1.1 ran again after it. The limits are the
+requirements' figures for release 1.2.
 
 | Target | Limit | Measured | Make target (tests) |
 |---|---|---|---|
