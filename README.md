@@ -173,6 +173,7 @@ requirements' figures for release 1.2.
 | Tests, unit and top level, five builds | all pass | 557 of 557 pass, none listed as known failures; the default build's logs of 14 top-level tests, among them random traffic, tracker, guest, expiry and drain tests, are the same line for line as release 1.1's | `make test` |
 | RTL line and branch coverage over every test of the five builds | at least 90% each, every exclusion with a reason, the test plan's cover points | 95.3% of lines and 97.7% of branches, 64 of 64 cover points; the x16 build alone 95.4% and 97.1%; the notrk build alone misses with 88.1% of branches (see Known issues) | `make coverage` |
 | Mutants | every row killed, at most two waived | 39 of 41 killed, M014 and M032 waived as before | `make mutants-ci` |
+| Formal proofs, at one lane | every property proved, or bounded at its stated depth | 139 proved, 1 bounded at its stated depth (52 cycles), 32 covers reached, none failed; 24 minutes for the whole of `.ci/run` on 8 cores | `make formal` |
 | Posted-write latency, first half at C RX to first half at H TX, idle bridge with credit | fixed, at most 12 cycles, equal with and without the tracker, for untracked, hit, allocate, PASID prefix, either half | 10 cycles in every case, both builds | `make test` (top/x16_latency, top/x16_latency_notrk) |
 | Two starts per beat, 10,000 32-byte posted writes offered at two per beat | at least 99% of the offered rate (1.98 TLPs per beat) | 2.000 TLPs per beat in both builds | `make test` (top/x16_two_starts, top/x16_two_starts_notrk) |
 | Two starts per beat, 256 32-byte completions released at two per beat, adjacent and equal tags | at least 99% of the offered rate | 2.000 TLPs per beat for both | `make test` (top/x16_dr32_adjacent, top/x16_dr32_equal) |
