@@ -139,6 +139,80 @@ module tb_top
     assign c_port.tx_prefix[MAX_LANES*PFX_W-1:LANES*PFX_W] = '0;
   end
 
+  // Signature of every output in every cycle after reset. Two revisions that print the same
+  // signature for a test behaved the same, cycle for cycle, at the pins.
+  longint unsigned out_signature = 64'd0;
+  longint unsigned out_cycles = 0;
+  int unsigned out_unknown = 0;
+
+  function automatic longint unsigned sig_mix(input longint unsigned signature,
+                                              input logic [63:0] value);
+    return {signature[58:0], signature[63:59]} ^ (value * 64'h9E37_79B9_7F4A_7C15) ^ 64'd1;
+  endfunction
+
+  task automatic sig_port(input bit side);
+    logic [63:0] control;
+    logic [LANES*DATA_W-1:0] data;
+    logic [LANES*PFX_W-1:0] prefix;
+    logic [LANES*DW_CNT_W-1:0] dw_count;
+    logic [LANES-1:0] valid;
+    if (side == 0) begin
+      control = {h_port.rx_cr_p_hdr, h_port.rx_cr_np_hdr, h_port.rx_cr_cpl_hdr,
+                 h_port.err_cor, h_port.err_nonfatal, h_port.err_fatal};
+      valid = h_port.tx_valid[LANES-1:0];
+      control = sig_mix(control, {h_port.rx_cr_p_data, h_port.rx_cr_np_data,
+                                  h_port.rx_cr_cpl_data});
+      control = sig_mix(control, {valid, h_port.tx_sop[LANES-1:0], h_port.tx_eop[LANES-1:0],
+                                  h_port.tx_nullify[LANES-1:0],
+                                  h_port.tx_prefix_valid[LANES-1:0]});
+      data = h_port.tx_data[LANES*DATA_W-1:0];
+      prefix = h_port.tx_prefix[LANES*PFX_W-1:0];
+      dw_count = h_port.tx_dw_count[LANES*DW_CNT_W-1:0];
+    end else begin
+      control = {c_port.rx_cr_p_hdr, c_port.rx_cr_np_hdr, c_port.rx_cr_cpl_hdr,
+                 c_port.err_cor, c_port.err_nonfatal, c_port.err_fatal};
+      valid = c_port.tx_valid[LANES-1:0];
+      control = sig_mix(control, {c_port.rx_cr_p_data, c_port.rx_cr_np_data,
+                                  c_port.rx_cr_cpl_data});
+      control = sig_mix(control, {valid, c_port.tx_sop[LANES-1:0], c_port.tx_eop[LANES-1:0],
+                                  c_port.tx_nullify[LANES-1:0],
+                                  c_port.tx_prefix_valid[LANES-1:0]});
+      data = c_port.tx_data[LANES*DATA_W-1:0];
+      prefix = c_port.tx_prefix[LANES*PFX_W-1:0];
+      dw_count = c_port.tx_dw_count[LANES*DW_CNT_W-1:0];
+    end
+    if ($isunknown(control) || $isunknown(valid)) begin
+      out_unknown++;
+      return;
+    end
+    out_signature = sig_mix(out_signature, control);
+    for (int lane = 0; lane < LANES; lane++) begin
+      if (valid[lane]) begin
+        for (int word = 0; word < DATA_W / 64; word++) begin
+          if ($isunknown(data[lane*DATA_W+word*64+:64])) out_unknown++;
+          else out_signature = sig_mix(out_signature, data[lane*DATA_W+word*64+:64]);
+        end
+        out_signature = sig_mix(out_signature, 64'(dw_count[lane*DW_CNT_W+:DW_CNT_W]));
+        if (!$isunknown(prefix[lane*PFX_W+:PFX_W])) begin
+          out_signature = sig_mix(out_signature, 64'(prefix[lane*PFX_W+:PFX_W]));
+        end
+      end
+    end
+  endtask
+
+  always @(posedge clk) begin
+    if (sys.rst_n === 1'b1) begin
+      sig_port(0);
+      sig_port(1);
+      out_cycles++;
+    end
+  end
+
+  final begin
+    $display("output signature %016h over %0d cycles, %0d unknown", out_signature, out_cycles,
+             out_unknown);
+  end
+
   nk_port_checker #(
       .LANES(LANES)
   ) h_checker (
