@@ -11,4 +11,3 @@ rtl/egress/nk_egress_wide_trim.sv
 rtl/egress/nk_egress_wide_stamps.sv
 rtl/egress/nk_egress_wide_arb.sv
 rtl/egress/nk_egress_wide.sv
-rtl/egress/nk_tx_frame_wide.sv

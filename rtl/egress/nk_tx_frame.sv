@@ -1,26 +1,29 @@
 // TX framing of one port. It keeps the P, NP and CPL header and data credits that the
-// controller grants, charges each TLP at its first beat and tells the egress arbiter what
-// is left after every charge so far, so grants in back-to-back cycles never overdraw. For
-// data credits it gives the count of the next cycle, and the arbiter takes off the charge
-// of the TLP it grants in this cycle and keeps the rest in a register. A TLP sent with
-// nullify gets its charge back, because the controller returns nothing for it. Granted and
-// restored data credits count from the cycle after. Link down clears the credits, and TX
-// stays idle until the link is up and a TLP starts.
+// controller grants, charges each TLP at its first beat half and tells the egress arbiter what
+// is left after every charge so far, so grants in back-to-back cycles never overdraw. In the x16
+// build a beat can charge two TLPs of one type and restore two nullified ones, and the arbiter
+// learns whether one or two header credits are free. For data credits it gives the count of
+// the next cycle, and the arbiter takes off the charge it grants in this cycle and keeps the
+// rest in a register. A TLP sent with nullify gets its charge back, because the controller
+// returns nothing for it. Granted and restored data credits count from the cycle after. Link
+// down clears the credits, and TX stays idle until the link is up and a TLP starts.
 module nk_tx_frame
   import nk_pkg::*;
-(
+#(
+    parameter int unsigned LANES = 1
+) (
     input logic clk,
     input logic rst_n,
     input logic link_up,
     nk_tx_if.frame tx,
-    output logic tx_valid,
-    output logic tx_sop,
-    output logic tx_eop,
-    output logic [DATA_W-1:0] tx_data,
-    output logic [DW_CNT_W-1:0] tx_dw_count,
-    output logic tx_nullify,
-    output logic tx_prefix_valid,
-    output logic [PFX_W-1:0] tx_prefix,
+    output logic [LANES-1:0] tx_valid,
+    output logic [LANES-1:0] tx_sop,
+    output logic [LANES-1:0] tx_eop,
+    output logic [LANES*DATA_W-1:0] tx_data,
+    output logic [LANES*DW_CNT_W-1:0] tx_dw_count,
+    output logic [LANES-1:0] tx_nullify,
+    output logic [LANES-1:0] tx_prefix_valid,
+    output logic [LANES*PFX_W-1:0] tx_prefix,
     input logic [CR_HDR_W-1:0] cr_p_hdr,
     input logic [CR_DATA_W-1:0] cr_p_data,
     input logic [CR_HDR_W-1:0] cr_np_hdr,
@@ -38,6 +41,9 @@ module nk_tx_frame
   localparam int unsigned TYPES = 3;
   localparam int unsigned HDR_CNT_W = CR_HDR_W + 1;
   localparam int unsigned DATA_CNT_W = CR_DATA_W + 1;
+  localparam int unsigned CHARGE_W = $clog2(LANES + 1);
+  // up to LANES grants behind up to LANES charges
+  localparam int unsigned HDR_LEVELS = 2 * LANES;
 
   logic [TYPES-1:0][CR_HDR_W-1:0] hdr_grant;
   logic [TYPES-1:0][CR_DATA_W-1:0] data_grant;
@@ -52,47 +58,45 @@ module nk_tx_frame
   logic [TYPES-1:0][HDR_CNT_W-1:0] hdr_count;
   logic [TYPES-1:0][DATA_CNT_W-1:0] data_count;
   logic [TYPES-1:0] hdr_inf;
-  logic [TYPES-1:0] hdr_one;
-  logic [TYPES-1:0] hdr_two;
+  // header count at least 1, 2, .. HDR_LEVELS
+  logic [TYPES-1:0][HDR_LEVELS:1] hdr_at_least;
 
-  // charge of the TLP in progress, kept for a nullify at its last beat
+  // charge of the TLP in progress across beats, kept for a nullify at its last half
   logic [1:0] open_type;
   logic open_hdr;
   logic [CR_DATA_W-1:0] open_data;
 
-  logic [TYPES-1:0] charge;
-  logic [TYPES-1:0] restore;
-  logic [1:0] restore_type;
-  logic restore_hdr;
-  logic [CR_DATA_W-1:0] restore_data;
-
-  // the arbiter registers the charge split by type as well as by cr_type
-  assign charge = tx.charge;
-
-  // charge of the TLP starting now, without its infinite parts
-  logic charge_hdr;
-  logic [CR_DATA_W-1:0] charge_data;
+  // each half's charge without its infinite parts, and what a nullify there gives back
+  logic [LANES-1:0] half_hdr;
+  logic [LANES-1:0][CR_DATA_W-1:0] half_data;
+  logic [LANES-1:0][1:0] restore_type;
+  logic [LANES-1:0] restore_hdr;
+  logic [LANES-1:0][CR_DATA_W-1:0] restore_data;
 
   always_comb begin
-    charge_hdr  = 1'b0;
-    charge_data = '0;
-    for (int t = 0; t < TYPES; t++) begin
-      if (tx.cr_type == 2'(t)) begin
-        charge_hdr  = !hdr_inf[t];
-        charge_data = tx.data_inf[t] ? '0 : tx.cr_data;
+    for (int h = 0; h < LANES; h++) begin
+      half_hdr[h]  = 1'b0;
+      half_data[h] = '0;
+      for (int t = 0; t < TYPES; t++) begin
+        if (tx.cr_type[h] == 2'(t)) begin
+          half_hdr[h]  = !hdr_inf[t];
+          half_data[h] = tx.data_inf[t] ? '0 : tx.cr_data[h];
+        end
       end
     end
   end
 
-  // a one-beat nullified TLP is restored in the cycle it is charged
-  assign restore_type = tx.sop ? tx.cr_type : open_type;
-  assign restore_hdr  = tx.sop ? charge_hdr : open_hdr;
-  assign restore_data = tx.sop ? charge_data : open_data;
-
-  always_comb begin
-    for (int t = 0; t < TYPES; t++) begin
-      // nullify comes only with a last beat, which the checker asserts on the pins
-      restore[t] = tx.valid && tx.nullify && restore_type == 2'(t);
+  // A nullified TLP that started in this beat is restored from its own half, so a one-half
+  // TLP is restored in the cycle it is charged. Otherwise the half ends the TLP open before it.
+  for (genvar h = 0; h < LANES; h++) begin : g_restore
+    if (h == 0) begin : g_first
+      assign restore_type[h] = tx.sop[h] ? tx.cr_type[h] : open_type;
+      assign restore_hdr[h]  = tx.sop[h] ? half_hdr[h] : open_hdr;
+      assign restore_data[h] = tx.sop[h] ? half_data[h] : open_data;
+    end else begin : g_later
+      assign restore_type[h] = tx.sop[h] ? tx.cr_type[h] : restore_type[h-1];
+      assign restore_hdr[h]  = tx.sop[h] ? half_hdr[h] : restore_hdr[h-1];
+      assign restore_data[h] = tx.sop[h] ? half_data[h] : restore_data[h-1];
     end
   end
 
@@ -101,10 +105,32 @@ module nk_tx_frame
       open_type <= '0;
       open_hdr  <= 1'b0;
       open_data <= '0;
-    end else if (tx.valid && tx.sop) begin
-      open_type <= tx.cr_type;
-      open_hdr  <= charge_hdr;
-      open_data <= charge_data;
+    end else begin
+      for (int h = 0; h < LANES; h++) begin
+        if (tx.valid[h] && tx.sop[h]) begin
+          open_type <= tx.cr_type[h];
+          open_hdr  <= half_hdr[h];
+          open_data <= half_data[h];
+        end
+      end
+    end
+  end
+
+  // restores by type, header count and data sum; nullify comes only with a last half, which
+  // the checker asserts on the pins
+  logic [TYPES-1:0][CHARGE_W-1:0] restore_count;
+  logic [TYPES-1:0][DATA_CNT_W-1:0] restore_sum;
+
+  always_comb begin
+    restore_count = '0;
+    restore_sum   = '0;
+    for (int h = 0; h < LANES; h++) begin
+      for (int t = 0; t < TYPES; t++) begin
+        if (tx.valid[h] && tx.nullify[h] && restore_type[h] == 2'(t)) begin
+          restore_count[t] += CHARGE_W'(restore_hdr[h]);
+          restore_sum[t] += DATA_CNT_W'(restore_data[h]);
+        end
+      end
     end
   end
 
@@ -118,7 +144,7 @@ module nk_tx_frame
       data_in <= '0;
     end else begin
       for (int t = 0; t < TYPES; t++) begin
-        data_in[t] <= DATA_CNT_W'(data_grant[t]) + (restore[t] ? DATA_CNT_W'(restore_data) : '0);
+        data_in[t] <= DATA_CNT_W'(data_grant[t]) + restore_sum[t];
       end
     end
   end
@@ -126,25 +152,22 @@ module nk_tx_frame
   // next credit counts, zero in reset and while the link is down
   logic [TYPES-1:0][HDR_CNT_W-1:0] hdr_next;
   logic [TYPES-1:0][DATA_CNT_W-1:0] data_sum;
-  logic [TYPES-1:0][DATA_CNT_W-1:0] data_next;
   logic credit_clear;
 
   assign credit_clear = !rst_n || !link_up;
 
   always_comb begin
     for (int t = 0; t < TYPES; t++) begin
-      hdr_next[t] = hdr_count[t] + HDR_CNT_W'(hdr_grant[t]);
-      if (charge[t] && !hdr_inf[t]) hdr_next[t] = hdr_next[t] - 1'b1;
-      if (restore[t]) hdr_next[t] = hdr_next[t] + HDR_CNT_W'(restore_hdr);
+      hdr_next[t] = hdr_count[t] + HDR_CNT_W'(hdr_grant[t]) + HDR_CNT_W'(restore_count[t]);
+      if (!hdr_inf[t]) hdr_next[t] = hdr_next[t] - HDR_CNT_W'(tx.charge[t]);
       data_sum[t] = data_count[t] + data_in[t] -
           (tx.data_inf[t] ? '0 : DATA_CNT_W'(tx.charge_data[t]));
       // an infinite type keeps no count, so grants sent with it cannot pile up
       if (hdr_inf[t]) hdr_next[t] = '0;
       if (tx.data_inf[t]) data_sum[t] = '0;
-      data_next[t] = data_sum[t];
       if (credit_clear) begin
-        hdr_next[t]  = '0;
-        data_next[t] = '0;
+        hdr_next[t] = '0;
+        data_sum[t] = '0;
       end
     end
   end
@@ -159,21 +182,22 @@ module nk_tx_frame
       tx.data_inf <= data_inf_in;
     end
     for (int t = 0; t < TYPES; t++) begin
-      hdr_count[t] <= hdr_next[t];
-      data_count[t] <= data_next[t];
-      hdr_one[t] <= hdr_next[t] >= HDR_CNT_W'(1);
-      hdr_two[t] <= hdr_next[t] >= HDR_CNT_W'(2);
+      hdr_count[t]  <= hdr_next[t];
+      data_count[t] <= data_sum[t];
+      for (int k = 1; k <= HDR_LEVELS; k++) hdr_at_least[t][k] <= hdr_next[t] >= HDR_CNT_W'(k);
     end
   end
 
-  // Header credits left after the charge of the TLP starting on tx in this cycle. The counters
-  // clear only at the end of the first cycle with the link down, so hdr_ok takes link_up
-  // directly to keep a TLP from being granted in that cycle and lost before the pins. The data
-  // credits of the next cycle go to the arbiter, which subtracts its grant of this cycle and
-  // applies the clear itself.
+  // Header credits left for one (or, in the x16 build, two) grants after the charges on tx in
+  // this cycle. The counters clear only at the end of the first cycle with the link down, so
+  // hdr_ok takes link_up directly to keep a TLP from being granted in that cycle and lost
+  // before the pins. The data credits of the next cycle go to the arbiter, which subtracts its
+  // grant of this cycle and applies the clear itself.
   always_comb begin
     for (int t = 0; t < TYPES; t++) begin
-      tx.hdr_ok[t] = link_up && (hdr_inf[t] || (charge[t] ? hdr_two[t] : hdr_one[t]));
+      for (int k = 0; k < LANES; k++) begin
+        tx.hdr_ok[t][k] = link_up && (hdr_inf[t] || hdr_at_least[t][k+1+int'(tx.charge[t])]);
+      end
     end
   end
 
@@ -182,38 +206,51 @@ module nk_tx_frame
 
   // output register; a TLP cut off by link down is not resumed
   logic passing;
+  logic [LANES-1:0] send;
+  logic open_after;
+
+  always_comb begin
+    logic open;
+    open = passing;
+    for (int h = 0; h < LANES; h++) begin
+      send[h] = link_up && tx.valid[h] && (tx.sop[h] || open);
+      if (tx.valid[h] && tx.sop[h]) open = !tx.eop[h];
+      else if (tx.valid[h] && tx.eop[h]) open = 1'b0;
+    end
+    open_after = open;
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n || !link_up) begin
       passing <= 1'b0;
-    end else if (tx.valid && tx.sop) begin
-      passing <= !tx.eop;
-    end else if (tx.valid && tx.eop) begin
-      passing <= 1'b0;
+    end else begin
+      passing <= open_after;
     end
   end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      tx_valid <= 1'b0;
-      tx_sop <= 1'b0;
-      tx_eop <= 1'b0;
-      tx_nullify <= 1'b0;
+      tx_valid <= '0;
+      tx_sop <= '0;
+      tx_eop <= '0;
+      tx_nullify <= '0;
       tx_dw_count <= '0;
-      tx_prefix_valid <= 1'b0;
+      tx_prefix_valid <= '0;
     end else begin
-      tx_valid <= link_up && tx.valid && (tx.sop || passing);
+      tx_valid <= send;
       tx_sop <= tx.sop;
       tx_eop <= tx.eop;
       tx_nullify <= tx.nullify;
       tx_dw_count <= tx.dw_count;
-      tx_prefix_valid <= link_up && tx.valid && tx.sop && tx.pfx[0].present;
+      for (int h = 0; h < LANES; h++) begin
+        tx_prefix_valid[h] <= link_up && tx.valid[h] && tx.sop[h] && tx.pfx[h].present;
+      end
     end
   end
 
   always_ff @(posedge clk) begin
-    tx_data   <= tx.data;
-    tx_prefix <= pfx_dword(tx.pfx[0]);
+    tx_data <= tx.data;
+    for (int h = 0; h < LANES; h++) tx_prefix[h*PFX_W+:PFX_W] <= pfx_dword(tx.pfx[h]);
   end
 
 endmodule
