@@ -539,63 +539,86 @@ module nk_xlat_regs
     return entry[qw[0]];
   endfunction
 
-  // The bits of a quadword that read back as written, and the bits that read as 1
-  function automatic logic [1:0][63:0] read_mask(input logic pasid,
-                                                 input logic [LOCAL_QW_W-1:0] qw);
-    logic [63:0] keep;
-    logic [63:0] ones;
-    int unsigned win;
-    keep = '0;
-    ones = '0;
-    win  = int'(qw[4:2]);
-    if (pasid) begin
-      keep = qw[0] ? {32'h0, 5'h0, {GUEST_W{GUEST_EN}}, 4'h0, {PASID_W{1'b1}}} :
-          64'h0000_FFFF_000F_FFFF;
-    end else if (qw < LOCAL_QW_W'(32)) begin
-      case (qw[1:0])
-        2'd0: keep = {wreg_mask(win, WR_BASE_HI), wreg_mask(win, WR_BASE_LO)};
-        2'd1: begin
-          keep = {wreg_mask(win, WR_LIMIT_HI), wreg_mask(win, WR_LIMIT_LO)};
-          ones = 64'h0000_0FFF;
-        end
-        2'd2: keep = {wreg_mask(win, WR_XLAT_HI), wreg_mask(win, WR_XLAT_LO)};
-        default: keep = {32'h0, wreg_mask(win, WR_CTRL)};
-      endcase
-    end else if (qw < LOCAL_QW_W'(64)) begin
-      keep = SEGMENT_EN ? {32'hFFFF_FFFF, LO_MASK | 32'h1} : '0;
-    end else if (qw < LOCAL_QW_W'(80)) begin
-      keep = '1;
-    end else if (qw == LOCAL_QW_W'(80)) begin
-      keep = {30'h0, 2'b11, 32'hFFFF_FFFF};
-    end else if (qw == LOCAL_QW_W'(81)) begin
-      keep = {32'h0, 32'hFFFF_FFFF};
-    end
-    return {ones, keep};
-  endfunction
-
-  // Read data. In the x16 build a read also sees the writes of lower channels in the same
-  // cycle, as it would one cycle later, so a window write that a lower channel had held does
-  // not show and a lower channel's commit shows as busy. The bytes of those writes are merged
-  // beside the register read and replace its bytes at the end, to keep the merge off the read
-  // multiplexer's path.
+  // read data of each channel from the state before this cycle's writes
   logic [CHANNELS-1:0][63:0] read_value;
 
   always_comb begin
     for (int ch = 0; ch < CHANNELS; ch++) begin
-      logic [1:0][63:0] mask;
-      logic [63:0] stored;
-      logic [63:0] written;
-      logic [7:0] replaced;
-      logic window_qw;
-      window_qw = block_hit[ch] && local_qw[ch] < LOCAL_QW_W'(32);
-      stored = '0;
-      if (block_hit[ch]) stored = read_qw(local_qw[ch]);
-      else if (pasid_hit[ch]) stored = read_pasid_qw(pasid_qw[ch]);
-      read_value[ch] = stored;
-      if (LANES > 1) begin
+      read_value[ch] = '0;
+      if (block_hit[ch]) read_value[ch] = read_qw(local_qw[ch]);
+      else if (pasid_hit[ch]) read_value[ch] = read_pasid_qw(pasid_qw[ch]);
+    end
+  end
+
+  if (LANES == 1) begin : g_read
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        csr.rdata <= '0;
+      end else begin
+        for (int ch = 0; ch < CHANNELS; ch++) begin
+          csr.rdata[ch] <= csr.write[ch] ? '0 : read_value[ch];
+        end
+      end
+    end
+  end else begin : g_read_forward
+    // In the x16 build a read also sees the writes of lower channels in the same cycle, as it
+    // would one cycle later, so a window write that a lower channel had held does not show and
+    // a lower channel's commit shows as busy. We register the bytes of those writes beside the
+    // register read and merge them after the registers, which keeps the forwarding off the
+    // read multiplexer's path. The merged value is the same in every cycle.
+    logic [CHANNELS-1:0][63:0] written;
+    logic [CHANNELS-1:0][7:0] replaced;
+    logic [CHANNELS-1:0][63:0] stored_q;
+    logic [CHANNELS-1:0][63:0] written_q;
+    logic [CHANNELS-1:0][7:0] replaced_q;
+    logic [CHANNELS-1:0] write_q;
+
+    function automatic logic [1:0][63:0] read_mask(input logic pasid,
+                                                   input logic [LOCAL_QW_W-1:0] qw);
+      logic [63:0] keep;
+      logic [63:0] ones;
+      int unsigned win;
+      keep = '0;
+      ones = '0;
+      win  = int'(qw[4:2]);
+      if (pasid) begin
+        keep = qw[0] ? {32'h0, 5'h0, {GUEST_W{GUEST_EN}}, 4'h0, {PASID_W{1'b1}}} :
+            64'h0000_FFFF_000F_FFFF;
+      end else if (qw < LOCAL_QW_W'(32)) begin
+        case (qw[1:0])
+          2'd0: keep = {wreg_mask(win, WR_BASE_HI), wreg_mask(win, WR_BASE_LO)};
+          2'd1: begin
+            keep = {wreg_mask(win, WR_LIMIT_HI), wreg_mask(win, WR_LIMIT_LO)};
+            ones = 64'h0000_0FFF;
+          end
+          2'd2: keep = {wreg_mask(win, WR_XLAT_HI), wreg_mask(win, WR_XLAT_LO)};
+          default: keep = {32'h0, wreg_mask(win, WR_CTRL)};
+        endcase
+      end else if (qw < LOCAL_QW_W'(64)) begin
+        keep = SEGMENT_EN ? {32'hFFFF_FFFF, LO_MASK | 32'h1} : '0;
+      end else if (qw < LOCAL_QW_W'(80)) begin
+        keep = '1;
+      end else if (qw == LOCAL_QW_W'(80)) begin
+        keep = {30'h0, 2'b11, 32'hFFFF_FFFF};
+      end else if (qw == LOCAL_QW_W'(81)) begin
+        keep = {32'h0, 32'hFFFF_FFFF};
+      end
+      return {ones, keep};
+    endfunction
+
+    // A commit of the window by a lower channel sets the busy bit of a CTRL read, which the
+    // stored value already holds for a commit from an earlier cycle. The other bits of that
+    // byte read as 0 either way, so it is forwarded as the byte 8'h01.
+    always_comb begin
+      for (int ch = 0; ch < CHANNELS; ch++) begin
+        logic [1:0][63:0] mask;
+        logic window_qw;
+        logic lower_commit;
+        window_qw = block_hit[ch] && local_qw[ch] < LOCAL_QW_W'(32);
         mask = read_mask(pasid_hit[ch], pasid_hit[ch] ? LOCAL_QW_W'(pasid_qw[ch]) : local_qw[ch]);
-        written = '0;
-        replaced = '0;
+        written[ch] = '0;
+        replaced[ch] = '0;
+        lower_commit = 1'b0;
         for (int low = 0; low < ch; low++) begin
           if (csr.write[low] &&
               ((block_hit[ch] && block_hit[low] && local_qw[low] == local_qw[ch] &&
@@ -603,29 +626,41 @@ module nk_xlat_regs
                (pasid_hit[ch] && pasid_hit[low] && pasid_qw[low] == pasid_qw[ch]))) begin
             for (int b = 0; b < 8; b++) begin
               if (csr.strb[low][b]) begin
-                written[8*b+:8] = csr.wdata[low][8*b+:8];
-                replaced[b] = 1'b1;
+                written[ch][8*b+:8] = csr.wdata[low][8*b+:8];
+                replaced[ch][b] = 1'b1;
               end
             end
           end
+          lower_commit |= win_write[low][local_qw[ch][4:2]][WR_CTRL];
         end
-        written = (written & mask[0]) | mask[1];
-        for (int b = 0; b < 8; b++) begin
-          if (replaced[b]) read_value[ch][8*b+:8] = written[8*b+:8];
-        end
+        written[ch] = (written[ch] & mask[0]) | mask[1];
         if (window_qw && local_qw[ch][1:0] == 2'd3) begin
-          read_value[ch][32] = busy[ch][local_qw[ch][4:2]];
+          written[ch][39:32] = 8'h01;
+          replaced[ch][4] = lower_commit;
         end
       end
     end
-  end
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      csr.rdata <= '0;
-    end else begin
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        stored_q <= '0;
+        written_q <= '0;
+        replaced_q <= '0;
+        write_q <= '0;
+      end else begin
+        stored_q <= read_value;
+        written_q <= written;
+        replaced_q <= replaced;
+        write_q <= csr.write;
+      end
+    end
+
+    always_comb begin
       for (int ch = 0; ch < CHANNELS; ch++) begin
-        csr.rdata[ch] <= csr.write[ch] ? '0 : read_value[ch];
+        for (int b = 0; b < 8; b++) begin
+          csr.rdata[ch][8*b+:8] = replaced_q[ch][b] ? written_q[ch][8*b+:8] : stored_q[ch][8*b+:8];
+        end
+        if (write_q[ch]) csr.rdata[ch] = '0;
       end
     end
   end
