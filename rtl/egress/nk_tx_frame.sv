@@ -152,6 +152,7 @@ module nk_tx_frame
   // next credit counts, zero in reset and while the link is down
   logic [TYPES-1:0][HDR_CNT_W-1:0] hdr_next;
   logic [TYPES-1:0][DATA_CNT_W-1:0] data_sum;
+  logic [TYPES-1:0][DATA_CNT_W-1:0] data_next;
   logic credit_clear;
 
   assign credit_clear = !rst_n || !link_up;
@@ -165,9 +166,10 @@ module nk_tx_frame
       // an infinite type keeps no count, so grants sent with it cannot pile up
       if (hdr_inf[t]) hdr_next[t] = '0;
       if (tx.data_inf[t]) data_sum[t] = '0;
+      data_next[t] = data_sum[t];
       if (credit_clear) begin
-        hdr_next[t] = '0;
-        data_sum[t] = '0;
+        hdr_next[t]  = '0;
+        data_next[t] = '0;
       end
     end
   end
@@ -183,7 +185,7 @@ module nk_tx_frame
     end
     for (int t = 0; t < TYPES; t++) begin
       hdr_count[t]  <= hdr_next[t];
-      data_count[t] <= data_sum[t];
+      data_count[t] <= data_next[t];
       for (int k = 1; k <= HDR_LEVELS; k++) hdr_at_least[t][k] <= hdr_next[t] >= HDR_CNT_W'(k);
     end
   end

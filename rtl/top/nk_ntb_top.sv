@@ -528,6 +528,64 @@ module nk_ntb_top
         .flush_busy(egq_flush_c),
         .peer_flush_busy(egq_peer_flush_c)
     );
+
+    nk_tx_frame #(
+        .LANES(LANES)
+    ) u_txf_h (
+        .clk(clk),
+        .rst_n(rst_n),
+        .link_up(h_link_up),
+        .tx(tx_h),
+        .tx_valid(h_tx_valid),
+        .tx_sop(h_tx_sop),
+        .tx_eop(h_tx_eop),
+        .tx_data(h_tx_data),
+        .tx_dw_count(h_tx_dw_count),
+        .tx_nullify(h_tx_nullify),
+        .tx_prefix_valid(h_tx_prefix_valid),
+        .tx_prefix(h_tx_prefix),
+        .cr_p_hdr(h_tx_cr_p_hdr),
+        .cr_p_data(h_tx_cr_p_data),
+        .cr_np_hdr(h_tx_cr_np_hdr),
+        .cr_np_data(h_tx_cr_np_data),
+        .cr_cpl_hdr(h_tx_cr_cpl_hdr),
+        .cr_cpl_data(h_tx_cr_cpl_data),
+        .cr_p_hdr_inf(h_tx_cr_p_hdr_inf),
+        .cr_p_data_inf(h_tx_cr_p_data_inf),
+        .cr_np_hdr_inf(h_tx_cr_np_hdr_inf),
+        .cr_np_data_inf(h_tx_cr_np_data_inf),
+        .cr_cpl_hdr_inf(h_tx_cr_cpl_hdr_inf),
+        .cr_cpl_data_inf(h_tx_cr_cpl_data_inf)
+    );
+
+    nk_tx_frame #(
+        .LANES(LANES)
+    ) u_txf_c (
+        .clk(clk),
+        .rst_n(rst_n),
+        .link_up(c_link_up),
+        .tx(tx_c),
+        .tx_valid(c_tx_valid),
+        .tx_sop(c_tx_sop),
+        .tx_eop(c_tx_eop),
+        .tx_data(c_tx_data),
+        .tx_dw_count(c_tx_dw_count),
+        .tx_nullify(c_tx_nullify),
+        .tx_prefix_valid(c_tx_prefix_valid),
+        .tx_prefix(c_tx_prefix),
+        .cr_p_hdr(c_tx_cr_p_hdr),
+        .cr_p_data(c_tx_cr_p_data),
+        .cr_np_hdr(c_tx_cr_np_hdr),
+        .cr_np_data(c_tx_cr_np_data),
+        .cr_cpl_hdr(c_tx_cr_cpl_hdr),
+        .cr_cpl_data(c_tx_cr_cpl_data),
+        .cr_p_hdr_inf(c_tx_cr_p_hdr_inf),
+        .cr_p_data_inf(c_tx_cr_p_data_inf),
+        .cr_np_hdr_inf(c_tx_cr_np_hdr_inf),
+        .cr_np_data_inf(c_tx_cr_np_data_inf),
+        .cr_cpl_hdr_inf(c_tx_cr_cpl_hdr_inf),
+        .cr_cpl_data_inf(c_tx_cr_cpl_data_inf)
+    );
   end else begin : g_egress
     nk_egress_q #(
         .SIDE  (SIDE_H),
@@ -582,66 +640,65 @@ module nk_ntb_top
         .flush_busy(egq_flush_c),
         .peer_flush_busy(egq_peer_flush_c)
     );
+
+    nk_tx_frame #(
+        .LANES(LANES)
+    ) u_txf_h (
+        .clk(clk),
+        .rst_n(rst_n),
+        .link_up(h_link_up),
+        .tx(tx_h),
+        .tx_valid(h_tx_valid),
+        .tx_sop(h_tx_sop),
+        .tx_eop(h_tx_eop),
+        .tx_data(h_tx_data),
+        .tx_dw_count(h_tx_dw_count),
+        .tx_nullify(h_tx_nullify),
+        .tx_prefix_valid(h_tx_prefix_valid),
+        .tx_prefix(h_tx_prefix),
+        .cr_p_hdr(h_tx_cr_p_hdr),
+        .cr_p_data(h_tx_cr_p_data),
+        .cr_np_hdr(h_tx_cr_np_hdr),
+        .cr_np_data(h_tx_cr_np_data),
+        .cr_cpl_hdr(h_tx_cr_cpl_hdr),
+        .cr_cpl_data(h_tx_cr_cpl_data),
+        .cr_p_hdr_inf(h_tx_cr_p_hdr_inf),
+        .cr_p_data_inf(h_tx_cr_p_data_inf),
+        .cr_np_hdr_inf(h_tx_cr_np_hdr_inf),
+        .cr_np_data_inf(h_tx_cr_np_data_inf),
+        .cr_cpl_hdr_inf(h_tx_cr_cpl_hdr_inf),
+        .cr_cpl_data_inf(h_tx_cr_cpl_data_inf)
+    );
+
+    nk_tx_frame #(
+        .LANES(LANES)
+    ) u_txf_c (
+        .clk(clk),
+        .rst_n(rst_n),
+        .link_up(c_link_up),
+        .tx(tx_c),
+        .tx_valid(c_tx_valid),
+        .tx_sop(c_tx_sop),
+        .tx_eop(c_tx_eop),
+        .tx_data(c_tx_data),
+        .tx_dw_count(c_tx_dw_count),
+        .tx_nullify(c_tx_nullify),
+        .tx_prefix_valid(c_tx_prefix_valid),
+        .tx_prefix(c_tx_prefix),
+        .cr_p_hdr(c_tx_cr_p_hdr),
+        .cr_p_data(c_tx_cr_p_data),
+        .cr_np_hdr(c_tx_cr_np_hdr),
+        .cr_np_data(c_tx_cr_np_data),
+        .cr_cpl_hdr(c_tx_cr_cpl_hdr),
+        .cr_cpl_data(c_tx_cr_cpl_data),
+        .cr_p_hdr_inf(c_tx_cr_p_hdr_inf),
+        .cr_p_data_inf(c_tx_cr_p_data_inf),
+        .cr_np_hdr_inf(c_tx_cr_np_hdr_inf),
+        .cr_np_data_inf(c_tx_cr_np_data_inf),
+        .cr_cpl_hdr_inf(c_tx_cr_cpl_hdr_inf),
+        .cr_cpl_data_inf(c_tx_cr_cpl_data_inf)
+    );
   end
-
-  // TX framing
-  nk_tx_frame #(
-      .LANES(LANES)
-  ) u_txf_h (
-      .clk(clk),
-      .rst_n(rst_n),
-      .link_up(h_link_up),
-      .tx(tx_h),
-      .tx_valid(h_tx_valid),
-      .tx_sop(h_tx_sop),
-      .tx_eop(h_tx_eop),
-      .tx_data(h_tx_data),
-      .tx_dw_count(h_tx_dw_count),
-      .tx_nullify(h_tx_nullify),
-      .tx_prefix_valid(h_tx_prefix_valid),
-      .tx_prefix(h_tx_prefix),
-      .cr_p_hdr(h_tx_cr_p_hdr),
-      .cr_p_data(h_tx_cr_p_data),
-      .cr_np_hdr(h_tx_cr_np_hdr),
-      .cr_np_data(h_tx_cr_np_data),
-      .cr_cpl_hdr(h_tx_cr_cpl_hdr),
-      .cr_cpl_data(h_tx_cr_cpl_data),
-      .cr_p_hdr_inf(h_tx_cr_p_hdr_inf),
-      .cr_p_data_inf(h_tx_cr_p_data_inf),
-      .cr_np_hdr_inf(h_tx_cr_np_hdr_inf),
-      .cr_np_data_inf(h_tx_cr_np_data_inf),
-      .cr_cpl_hdr_inf(h_tx_cr_cpl_hdr_inf),
-      .cr_cpl_data_inf(h_tx_cr_cpl_data_inf)
-  );
-
-  nk_tx_frame #(
-      .LANES(LANES)
-  ) u_txf_c (
-      .clk(clk),
-      .rst_n(rst_n),
-      .link_up(c_link_up),
-      .tx(tx_c),
-      .tx_valid(c_tx_valid),
-      .tx_sop(c_tx_sop),
-      .tx_eop(c_tx_eop),
-      .tx_data(c_tx_data),
-      .tx_dw_count(c_tx_dw_count),
-      .tx_nullify(c_tx_nullify),
-      .tx_prefix_valid(c_tx_prefix_valid),
-      .tx_prefix(c_tx_prefix),
-      .cr_p_hdr(c_tx_cr_p_hdr),
-      .cr_p_data(c_tx_cr_p_data),
-      .cr_np_hdr(c_tx_cr_np_hdr),
-      .cr_np_data(c_tx_cr_np_data),
-      .cr_cpl_hdr(c_tx_cr_cpl_hdr),
-      .cr_cpl_data(c_tx_cr_cpl_data),
-      .cr_p_hdr_inf(c_tx_cr_p_hdr_inf),
-      .cr_p_data_inf(c_tx_cr_p_data_inf),
-      .cr_np_hdr_inf(c_tx_cr_np_hdr_inf),
-      .cr_np_data_inf(c_tx_cr_np_data_inf),
-      .cr_cpl_hdr_inf(c_tx_cr_cpl_hdr_inf),
-      .cr_cpl_data_inf(c_tx_cr_cpl_data_inf)
-  );
 
   // registers, doorbells, MSI-X and errors
   nk_regs #(
