@@ -42,8 +42,8 @@ module nk_tx_frame
   localparam int unsigned HDR_CNT_W = CR_HDR_W + 1;
   localparam int unsigned DATA_CNT_W = CR_DATA_W + 1;
   localparam int unsigned CHARGE_W = $clog2(LANES + 1);
-  // up to LANES grants behind up to LANES charges
-  localparam int unsigned HDR_LEVELS = 2 * LANES;
+  // up to LANES grants behind any charge the field can hold, so every index is in range
+  localparam int unsigned HDR_LEVELS = LANES + (1 << CHARGE_W) - 1;
 
   logic [TYPES-1:0][CR_HDR_W-1:0] hdr_grant;
   logic [TYPES-1:0][CR_DATA_W-1:0] data_grant;
