@@ -1,12 +1,8 @@
-// TX framing of one port. It keeps the P, NP and CPL header and data credits that the
-// controller grants, charges each TLP at its first beat half and tells the egress arbiter what
-// is left after every charge so far, so grants in back-to-back cycles never overdraw. In the x16
-// build a beat can charge two TLPs of one type and restore two nullified ones, and the arbiter
-// learns whether one or two header credits are free. For data credits it gives the count of
-// the next cycle, and the arbiter takes off the charge it grants in this cycle and keeps the
-// rest in a register. A TLP sent with nullify gets its charge back, because the controller
-// returns nothing for it. Granted and restored data credits count from the cycle after. Link
-// down clears the credits, and TX stays idle until the link is up and a TLP starts.
+// TX framing of one port. We keep the P, NP and CPL credits that the controller grants, charge
+// each TLP at its first half and tell the egress arbiter what is left after every charge so
+// far, for one grant per beat or, in the x16 build, two. A nullified TLP gets its charge back,
+// because the controller returns nothing for it. Link down clears the credits, and TX stays
+// idle until the link is up and a TLP starts.
 module nk_tx_frame
   import nk_pkg::*;
 #(
