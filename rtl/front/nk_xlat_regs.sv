@@ -573,6 +573,7 @@ module nk_xlat_regs
     logic [CHANNELS-1:0][7:0] replaced_q;
     logic [CHANNELS-1:0] write_q;
 
+    // the bits of a quadword that read back as written, and the bits that read as 1
     function automatic logic [1:0][63:0] read_mask(input logic pasid,
                                                    input logic [LOCAL_QW_W-1:0] qw);
       logic [63:0] keep;
