@@ -47,6 +47,9 @@ class nk_expect;
   int tracker_tag = -1;
   // timeout completion: the edge of the cycle in which the model applies the expiry
   longint expiry_edge = -1;
+  // timeout completion: a part of its read that may have been late. If that part has not
+  // left when the CA does, it was late, and the CA must take the alt form.
+  nk_expect late_part;
   // register read data, UR or CA answer: first cycle it may wait in the local request queue
   longint queued_edge = -1;
 

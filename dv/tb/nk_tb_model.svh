@@ -39,6 +39,8 @@ class nk_tag_state;
   int unsigned partial_remaining;
   bit [6:0] partial_lower;
   nk_expect partial_entry;
+  // that part, when a hold may have let it through the retirement or not
+  nk_expect late_part;
   // a completion that ended the tag leaves it due up to this cycle
   longint due_until = -1;
   // a completion cut short by link down, and the arrival of its first beat
@@ -486,7 +488,8 @@ class nk_model;
 
   // A part of a split read that arrived just before the entry and is reached by the
   // retirement in time is late: it must not leave, and the CA covers its bytes too. Where a
-  // hold may have let it through, the model keeps it forwarded and leaves the rest open.
+  // hold may have let it through, both outcomes are taken. The CA then tells which one came,
+  // by its byte count, and the reports and counts stay open.
   function void partial_late(side_e egress, int tag);
     nk_tag_state state = tags[egress][tag];
     side_e requester = state.request.src.rx_side;
@@ -494,6 +497,9 @@ class nk_model;
     if (sb.local_request_waiting(requester, edge_now) ||
         port != null && port.beat_edge >= edge_now + 1 - RACE_QUIET && !port.beat_of_abort) begin
       nk_report::debug("model", $sformatf("part of the read on tag %0d may be late", tag));
+      state.partial_entry.may_vanish = 1;
+      state.late_part = state.partial_entry;
+      open_race_reports(egress);
       return;
     end
     foreach (sb.forwarded[requester][2][i])
@@ -1674,6 +1680,7 @@ class nk_model;
     state.expire_edge = limit_edge(egress, state.alloc_edge);
     state.quiet_edge = -1;
     state.partial_edge = -1;
+    state.late_part = null;
     state.due_until = -1;
     note_deadline(egress, state.expire_edge);
     // started on TX just as containment began
@@ -1867,6 +1874,13 @@ class nk_model;
     cpl.byte_count = 12'(state.remaining);
     cpl.lower_addr = state.next_lower;
     entry = new(EXP_LOCAL_CPL, request.rx_side, request, cpl);
+    if (state.late_part != null) begin
+      entry.alt = cpl.copy();
+      entry.alt.byte_count = 12'(state.partial_remaining);
+      entry.alt.lower_addr = state.partial_lower;
+      entry.late_part = state.late_part;
+      state.late_part = null;
+    end
     // the earliest cycle the bridge may have applied it, for the ordering check
     entry.expiry_edge = (state.expire_edge >= 0 && state.expire_edge < at_cycle) ?
         state.expire_edge : at_cycle;

@@ -778,6 +778,16 @@ class nk_scoreboard;
     if (request.local_answer != null && (!request.forwarded || request.timeout_allowed &&
                                          tlp.status == CPL_CA && !tlp.has_data())) begin
       nk_expect answer = request.local_answer;
+      if (answer.late_part != null && answer.late_part.chosen < 0) begin
+        for (int i = 0; i < forwarded[side][2].size(); i++)
+        if (forwarded[side][2][i] == answer.late_part) begin
+          forwarded[side][2].delete(i);
+          break;
+        end
+        nk_report::info("scoreboard", {"late part of a split read, ended by CA: ",
+                                       answer.late_part.sprint()});
+        answer.exp = answer.alt;
+      end
       if (request.timeout_allowed) begin
         // A write that entered FP (cycle 7 of its path) by the expiry's cycle is ahead of the
         // timeout completion, which enters LC after the expiry. A held-back expiry only
