@@ -7,6 +7,7 @@ class test_guest_park extends nk_guest_test;
   localparam int unsigned ARRIVAL_WAIT = 2000;
   localparam int unsigned FLOW_WAIT = 4000;
   localparam int unsigned RELEASE_ROUNDS = 6;
+  localparam int unsigned LOOKUP_SETTLE = 8;
 
   int unsigned filler;
   int unsigned filler_bins;
@@ -46,6 +47,31 @@ class test_guest_park extends nk_guest_test;
         return;
       end
     end
+  endtask
+
+  // The parked writes reach the bin map only behind every descriptor queued before them. In
+  // the x16 build tracked writes arrive at two per beat and are looked up at one per cycle,
+  // so the descriptor queue can still hold tens of earlier writes when the parked ones
+  // arrive. A tracked write's posted header credit comes back once its descriptor has left
+  // the queue, so when the chassis holds every credit but those of the writes from the first
+  // parked one on, that write is at the head and waits for a bin.
+  task wait_head_parked(int unsigned queued);
+    int unsigned waited;
+    int expected = int'(nk_rx_driver::full_hdr(CR_P)) - int'(queued);
+    while (env.driver[SIDE_C].avail_hdr[CR_P] < expected) begin
+      @(posedge env.sys.clk);
+      if (++waited > ARRIVAL_WAIT) begin
+        nk_report::error(name, $sformatf(
+                         "the descriptors ahead of the parked writes still hold %0d credits",
+                         expected - env.driver[SIDE_C].avail_hdr[CR_P]));
+        return;
+      end
+    end
+    env.cycles(LOOKUP_SETTLE);
+    if (env.driver[SIDE_C].avail_hdr[CR_P] != expected)
+      nk_report::error(name, $sformatf(
+                       "%0d of the %0d writes from the first parked one on left the descriptor queue",
+                       env.driver[SIDE_C].avail_hdr[CR_P] - expected, queued));
   endtask
 
   // Waits until every queued chassis write has arrived. Returns 0 when the chassis is still
@@ -206,6 +232,7 @@ class test_guest_park extends nk_guest_test;
     int unsigned parker_bins = $urandom_range(0, 8);
     int unsigned drainer_bins = NUM_BINS - filler_bins - parker_bins;
     int unsigned parked = $urandom_range(1, 3);
+    int unsigned hits;
     int unsigned earlier_cases = env.model.trk.parked_cut_draining;
     int unsigned open_before = env.model.trk.map.open_verdicts;
     int unsigned how = $urandom_range(0, 2);
@@ -240,12 +267,14 @@ class test_guest_park extends nk_guest_test;
 
     // Every write must arrive before the cut, so that each belongs to the closing epochs.
     for (int i = 0; i < parked; i++) send_guest(parker, 3, fresh_region(), $urandom_range(0, 511));
-    repeat ($urandom_range(0, 2)) filler_hit();
+    hits = $urandom_range(0, 2);
+    repeat (hits) filler_hit();
     wait_arrived();
     env.cycles($urandom_range(20, 200));
     if (env.model.trk.parked.size() != parked)
       nk_report::error(name, $sformatf("%0d writes park in the model, expected %0d",
                                        env.model.trk.parked.size(), parked));
+    wait_head_parked(parked + hits);
     env.reg_read(SIDE_H, R_TRK_STATUS, status);
     if (!status[3]) nk_report::error(name, $sformatf("TRK_STATUS %08h: no pool full", status));
 
