@@ -393,9 +393,12 @@ get a CA for the bytes it carried, or for all the bytes still owed when it was t
 of a split read. Every other one must be forwarded. When an answer of the
 requester waits in its local request queue, or its TX port sent a beat of a TLP other than
 a CA completion from 8 cycles before C on, a late one may have been held back, and either
-outcome is accepted. The reports and counters that a late completion moves are left open,
-and so is the outcome of a multi-beat completion. A completion cut short by link down leaves
-its tag live as before it, and when the retirement that the same link drop starts reaches
+outcome is accepted. For the first part of a split read the CA tells which one came. If the
+part has not left when the CA does, it was late and the CA must carry every byte still owed
+before it, and otherwise the CA carries the rest. The reports and counters that a late
+completion moves are left open, and so is the outcome of a multi-beat completion. A
+completion cut short by link down leaves its tag live as before it, and when the
+retirement that the same link drop starts reaches
 the tag in or before its arrival cycle plus 5, it was late: it counts in DROP_CPL and
 LATE_CNT instead of FWD_CPL and is reported as ERR_CPL_LATE. With a possible hold, as
 above, these stay open. An open request of the contained side may be answered only
@@ -1256,8 +1259,11 @@ of its tests also in the ``noseg`` build.
      - A random filler guest holds 160 to 224 bins for the whole run. In each of eight
        cases two other guests, a drainer and a parker, take the rest of the pool (the
        parker up to 8 bins), so the pool is full with no drain. One to three writes of the
-       parker to new regions then park (TRK_STATUS bit 3 must read 1), with a few writes of
-       the filler to its own regions behind them, and the drainer and the parker are cut in
+       parker to new regions then park, with a few writes of the filler to its own regions
+       behind them. Once the chassis holds every posted header credit but those of these
+       writes, the first parked write heads the descriptor queue, and TRK_STATUS bit 3 must
+       read 1. In the x16 build the writes that filled the pool can still be queued for the
+       bin map for tens of cycles after they arrive. The drainer and the parker are cut in
        one cycle, by GUEST_CUT, by clearing both own enables or by a timer cut. Each parked
        write must be reported in the parker's closing epoch or be covered by its overflow.
        After the drains the parker's sticky overflow is cleared and the counters of both
