@@ -47,9 +47,10 @@ class nk_expect;
   int tracker_tag = -1;
   // timeout completion: the edge of the cycle in which the model applies the expiry
   longint expiry_edge = -1;
-  // timeout completion: a part of its read that may have been late. If that part has not
-  // left when the CA does, it was late, and the CA must take the alt form.
-  nk_expect late_part;
+  // timeout completion: parts of its read that may have been late, oldest first. The first
+  // that has not left when the CA does was late with all after it, and the CA must carry
+  // the bytes still owed before it.
+  nk_expect late_parts[$];
   // register read data, UR or CA answer: first cycle it may wait in the local request queue
   longint queued_edge = -1;
 

@@ -34,13 +34,8 @@ class nk_tag_state;
   bit [6:0] next_lower;
   // quarantined without an answer because its requester entered containment
   longint quiet_edge = -1;
-  // the last one-beat completion that left the tag live, and the state before it
-  longint partial_edge = -1;
-  int unsigned partial_remaining;
-  bit [6:0] partial_lower;
-  nk_expect partial_entry;
-  // that part, when a hold may have let it through the retirement or not
-  nk_expect late_part;
+  // parts of the read that a hold may have let through the retirement or not, oldest first
+  nk_expect late_parts[$];
   // a completion that ended the tag leaves it due up to this cycle
   longint due_until = -1;
   // a completion cut short by link down, and the arrival of its first beat
@@ -459,9 +454,7 @@ class nk_model;
       pointer = pick;
       candidate = pick;
       last = pick;
-      if (arrival[pick] < 0 && tags[side][pick].partial_edge >= 0 &&
-          tags[side][pick].partial_edge + LATE_WINDOW >= c)
-        partial_late(side, pick);
+      if (arrival[pick] < 0) partial_late(side, pick, c);
       if (tags[side][pick].cut_edge >= 0 && tags[side][pick].cut_edge + LATE_WINDOW >= c)
         cut_late(side, pick);
       if (arrival[pick] >= 0 && arrival[pick] + LATE_WINDOW >= c) begin
@@ -486,31 +479,58 @@ class nk_model;
                        "late" : "forwarded"));
   endfunction
 
-  // A part of a split read that arrived just before the entry and is reached by the
-  // retirement in time is late: it must not leave, and the CA covers its bytes too. Where a
-  // hold may have let it through, both outcomes are taken. The CA then tells which one came,
-  // by its byte count, and the reports and counts stay open.
-  function void partial_late(side_e egress, int tag);
-    nk_tag_state state = tags[egress][tag];
-    side_e requester = state.request.src.rx_side;
-    nk_tx_monitor port = sb.monitor[requester];
-    if (sb.local_request_waiting(requester, edge_now) ||
-        port != null && port.beat_edge >= edge_now + 1 - RACE_QUIET && !port.beat_of_abort) begin
-      nk_report::debug("model", $sformatf("part of the read on tag %0d may be late", tag));
-      state.partial_entry.may_vanish = 1;
-      state.late_part = state.partial_entry;
-      open_race_reports(egress);
-      return;
+  // Forwarded parts of the read on a tag, whole and not yet sent, whose first beat is close
+  // enough to a pick in cycle c to be late, oldest first. Every part after a late one is late
+  // too, because it arrived later.
+  function void racing_parts(side_e egress, int tag, longint c, output nk_expect parts[$]);
+    nk_tlp request = tags[egress][tag].request.src;
+    parts.delete();
+    foreach (sb.forwarded[request.rx_side][2][i]) begin
+      nk_expect entry = sb.forwarded[request.rx_side][2][i];
+      if (entry.exp.req_id != request.req_id || entry.exp.tag != request.tag) continue;
+      if (entry.src.aborted || entry.src.eop_time < 0 || entry.src.eop_time > edge_now) continue;
+      if (entry.src.rx_time + LATE_WINDOW >= c) parts.push_back(entry);
     end
+  endfunction
+
+  function void drop_parts(side_e requester, nk_expect parts[$]);
+    foreach (parts[p])
     foreach (sb.forwarded[requester][2][i])
-    if (sb.forwarded[requester][2][i] == state.partial_entry) begin
+    if (sb.forwarded[requester][2][i] == parts[p]) begin
       sb.forwarded[requester][2].delete(i);
       break;
     end
-    nk_report::debug("model", $sformatf("part of the read on tag %0d is late", tag));
-    state.remaining = state.partial_remaining;
-    state.next_lower = state.partial_lower;
-    state.partial_edge = -1;
+  endfunction
+
+  static function int unsigned owed(bit [11:0] byte_count);
+    return (byte_count == 0) ? 4096 : byte_count;
+  endfunction
+
+  // Parts of a split read that arrived just before the entry and are reached by the
+  // retirement in time are late: they must not leave, and the CA covers their bytes too.
+  // Where a hold may have let some through, every outcome is taken. The CA then tells which
+  // came, by its byte count, and the reports and counts stay open.
+  function void partial_late(side_e egress, int tag, longint c);
+    nk_tag_state state = tags[egress][tag];
+    side_e requester = state.request.src.rx_side;
+    nk_tx_monitor port = sb.monitor[requester];
+    nk_expect parts[$];
+    racing_parts(egress, tag, c, parts);
+    if (parts.size() == 0) return;
+    if (sb.local_request_waiting(requester, edge_now) ||
+        port != null && port.beat_edge >= edge_now + 1 - RACE_QUIET && !port.beat_of_abort) begin
+      nk_report::debug("model", $sformatf("%0d parts of the read on tag %0d may be late",
+                                          parts.size(), tag));
+      foreach (parts[i]) parts[i].may_vanish = 1;
+      state.late_parts = parts;
+      open_race_reports(egress);
+      return;
+    end
+    drop_parts(requester, parts);
+    nk_report::debug("model", $sformatf("%0d parts of the read on tag %0d are late",
+                                        parts.size(), tag));
+    state.remaining = owed(parts[0].exp.byte_count);
+    state.next_lower = parts[0].exp.lower_addr;
     open_race_reports(egress);
   endfunction
 
@@ -570,16 +590,15 @@ class nk_model;
     nk_tlp request = tags[egress][tag].request.src;
     nk_outstanding open = sb.find_outstanding(request);
     nk_expect last = last_forwarded_cpl(egress, tag);
+    nk_expect parts[$];
     nk_tlp answer;
     if (open == null || last == null) return;
-    foreach (sb.forwarded[request.rx_side][2][i])
-    if (sb.forwarded[request.rx_side][2][i] == last) begin
-      sb.forwarded[request.rx_side][2].delete(i);
-      break;
-    end
+    racing_parts(egress, tag, retire_at, parts);
+    if (parts.size() == 0) parts.push_back(last);
+    drop_parts(request.rx_side, parts);
     answer = make_local_cpl(request, CPL_CA, 0);
-    answer.byte_count = last.exp.byte_count;
-    answer.lower_addr = last.exp.lower_addr;
+    answer.byte_count = parts[0].exp.byte_count;
+    answer.lower_addr = parts[0].exp.lower_addr;
     open.local_answer = new(EXP_LOCAL_CPL, request.rx_side, request, answer);
     open.local_answer.expiry_edge = retire_at;
     open.timeout_allowed = 1;
@@ -599,13 +618,17 @@ class nk_model;
     side_e requester = request.rx_side;
     nk_outstanding open = sb.find_outstanding(request);
     nk_expect last = last_forwarded_cpl(egress, tag);
+    nk_expect parts[$];
     nk_tlp answer;
     if (open == null || last == null) return;
-    last.may_vanish = 1;
+    racing_parts(egress, tag, retire_at, parts);
+    if (parts.size() == 0) parts.push_back(last);
+    foreach (parts[i]) parts[i].may_vanish = 1;
     answer = make_local_cpl(request, CPL_CA, 0);
-    answer.byte_count = last.exp.byte_count;
-    answer.lower_addr = last.exp.lower_addr;
+    answer.byte_count = parts[0].exp.byte_count;
+    answer.lower_addr = parts[0].exp.lower_addr;
     open.local_answer = new(EXP_LOCAL_CPL, requester, request, answer);
+    open.local_answer.late_parts = parts;
     open.local_answer.expiry_edge = retire_at;
     open.timeout_allowed = 1;
     open_race_reports(egress);
@@ -1570,13 +1593,6 @@ class nk_model;
     entry.delivered_bytes = delivered;
     is_last = (delivered >= state.remaining);
     remember(cpl, side, state, is_last);
-    state.partial_edge = -1;
-    if (!is_last && cpl.rx_beats() == 1) begin
-      state.partial_edge = cpl.rx_time;
-      state.partial_remaining = state.remaining;
-      state.partial_lower = state.next_lower;
-      state.partial_entry = entry;
-    end
     state.remaining -= delivered;
     state.next_lower = 7'(cpl.lower_addr + delivered);
     if (is_last) release_tag(side, cpl.tag, 0);
@@ -1679,8 +1695,7 @@ class nk_model;
     state.release_edge = -1;
     state.expire_edge = limit_edge(egress, state.alloc_edge);
     state.quiet_edge = -1;
-    state.partial_edge = -1;
-    state.late_part = null;
+    state.late_parts.delete();
     state.due_until = -1;
     note_deadline(egress, state.expire_edge);
     // started on TX just as containment began
@@ -1874,13 +1889,8 @@ class nk_model;
     cpl.byte_count = 12'(state.remaining);
     cpl.lower_addr = state.next_lower;
     entry = new(EXP_LOCAL_CPL, request.rx_side, request, cpl);
-    if (state.late_part != null) begin
-      entry.alt = cpl.copy();
-      entry.alt.byte_count = 12'(state.partial_remaining);
-      entry.alt.lower_addr = state.partial_lower;
-      entry.late_part = state.late_part;
-      state.late_part = null;
-    end
+    entry.late_parts = state.late_parts;
+    state.late_parts.delete();
     // the earliest cycle the bridge may have applied it, for the ordering check
     entry.expiry_edge = (state.expire_edge >= 0 && state.expire_edge < at_cycle) ?
         state.expire_edge : at_cycle;

@@ -778,15 +778,21 @@ class nk_scoreboard;
     if (request.local_answer != null && (!request.forwarded || request.timeout_allowed &&
                                          tlp.status == CPL_CA && !tlp.has_data())) begin
       nk_expect answer = request.local_answer;
-      if (answer.late_part != null && answer.late_part.chosen < 0) begin
-        for (int i = 0; i < forwarded[side][2].size(); i++)
-        if (forwarded[side][2][i] == answer.late_part) begin
+      foreach (answer.late_parts[p]) begin
+        nk_expect part = answer.late_parts[p];
+        if (part.chosen >= 0) continue;
+        for (int k = p; k < answer.late_parts.size(); k++)
+        foreach (forwarded[side][2][i])
+        if (forwarded[side][2][i] == answer.late_parts[k]) begin
           forwarded[side][2].delete(i);
           break;
         end
-        nk_report::info("scoreboard", {"late part of a split read, ended by CA: ",
-                                       answer.late_part.sprint()});
-        answer.exp = answer.alt;
+        nk_report::info("scoreboard", $sformatf("%0d late parts of a read, ended by CA from %s",
+                                                answer.late_parts.size() - p, part.sprint()));
+        answer.exp = answer.exp.copy();
+        answer.exp.byte_count = part.exp.byte_count;
+        answer.exp.lower_addr = part.exp.lower_addr;
+        break;
       end
       if (request.timeout_allowed) begin
         // A write that entered FP (cycle 7 of its path) by the expiry's cycle is ahead of the
