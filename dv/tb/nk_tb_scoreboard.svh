@@ -789,7 +789,6 @@ class nk_scoreboard;
         end
         nk_report::info("scoreboard", $sformatf("%0d late parts of a read, ended by CA from %s",
                                                 answer.late_parts.size() - p, part.sprint()));
-        answer.exp = answer.exp.copy();
         answer.exp.byte_count = part.exp.byte_count;
         answer.exp.lower_addr = part.exp.lower_addr;
         break;
