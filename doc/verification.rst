@@ -387,21 +387,23 @@ the requester's TX and counted as a timeout, and the live tags of the side's own
 quarantined without an answer. A completion for a read toward the side that arrived in the
 five cycles before the entry keeps its tag live at the bridge until its arrival cycle plus 5,
 so the model steps the round-robin retirement from C + 1 with nothing held back, over the
-tags live at the entry and the tags of these completions. A one-beat completion whose tag is
-reached in or before its arrival cycle plus 5 is late: it must not leave, and the read must
-get a CA for the bytes it carried, or for all the bytes still owed when it was the first part
-of a split read. Every other one must be forwarded. When an answer of the
-requester waits in its local request queue, or its TX port sent a beat of a TLP other than
-a CA completion from 8 cycles before C on, a late one may have been held back, and either
-outcome is accepted. For the first part of a split read the CA tells which one came. If the
-part has not left when the CA does, it was late and the CA must carry every byte still owed
-before it, and otherwise the CA carries the rest. The reports and counters that a late
-completion moves are left open, and so is the outcome of a multi-beat completion. A
-completion cut short by link down leaves its tag live as before it, and when the
-retirement that the same link drop starts reaches
-the tag in or before its arrival cycle plus 5, it was late: it counts in DROP_CPL and
-LATE_CNT instead of FWD_CPL and is reported as ERR_CPL_LATE. With a possible hold, as
-above, these stay open. An open request of the contained side may be answered only
+tags live at the entry and the tags of these completions. A completion whose tag is reached
+in or before its arrival cycle plus 5 is late: it must not leave, and the read must get a CA
+for the bytes still owed before it. The arrival cycle is that of the first beat, so the
+parts of a split read that arrived in those cycles, of one beat or more, are late together,
+and the CA then covers every byte owed before the first of them. Every other part must be
+forwarded.
+When an answer of the requester waits in its local request queue, or its TX port sent a
+beat of a TLP other than a CA completion from 8 cycles before C on, a late one may have been
+held back, and every outcome is accepted. The CA tells which one came. The first racing part
+that has not left when the CA does was late with every part after it, and the CA must carry
+the bytes still owed before it. If every part left and they ended the read, no CA may
+follow. The reports and counters that a late completion moves are left open, and so is the
+outcome of a read whose last part has more than one beat. A completion cut short by link
+down leaves its tag live as before it, and when the retirement that the same link drop
+starts reaches the tag in or before its arrival cycle plus 5, it was late: it counts in
+DROP_CPL and LATE_CNT instead of FWD_CPL and is reported as ERR_CPL_LATE. With a possible
+hold, as above, these stay open. An open request of the contained side may be answered only
 if the answer starts within the band.
 
 A CONTAIN write of 0 sets a waiting exit. The model knows the earliest cycle at which the
