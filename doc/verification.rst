@@ -1706,7 +1706,10 @@ the default build only, to keep ``make test`` near half an hour on 8 cores.
        completion, starting in either half.
    * - ``x16_reset_*``
      - A reset of each kind in mid-traffic, with an access in the first cycle after it
-       ends.
+       ends. ``x16_reset_link_c_split`` is the chassis case with another seed, whose link
+       drop in this revision of the testbench comes in the cycle after the second of two
+       completions of one host read, the first of them three halves long. With no hold the
+       retirement finds both late, and the read ends with a CA for all 210 bytes.
    * - ``x16_dr32_adjacent``, ``x16_dr32_equal``
      - Design review DR32: 256 completions of 32 bytes released by the completer at two
        per beat, to adjacent tags and to pairs of one tag, with the two-starts target.
