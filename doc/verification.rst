@@ -387,18 +387,23 @@ the requester's TX and counted as a timeout, and the live tags of the side's own
 quarantined without an answer. A completion for a read toward the side that arrived in the
 five cycles before the entry keeps its tag live at the bridge until its arrival cycle plus 5,
 so the model steps the round-robin retirement from C + 1 with nothing held back, over the
-tags live at the entry and the tags of these completions. A one-beat completion whose tag is
-reached in or before its arrival cycle plus 5 is late: it must not leave, and the read must
-get a CA for the bytes it carried, or for all the bytes still owed when it was the first part
-of a split read. Every other one must be forwarded. When an answer of the
-requester waits in its local request queue, or its TX port sent a beat of a TLP other than
-a CA completion from 8 cycles before C on, a late one may have been held back, and either
-outcome is accepted. The reports and counters that a late completion moves are left open,
-and so is the outcome of a multi-beat completion. A completion cut short by link down leaves
-its tag live as before it, and when the retirement that the same link drop starts reaches
-the tag in or before its arrival cycle plus 5, it was late: it counts in DROP_CPL and
-LATE_CNT instead of FWD_CPL and is reported as ERR_CPL_LATE. With a possible hold, as
-above, these stay open. An open request of the contained side may be answered only
+tags live at the entry and the tags of these completions. A completion whose tag is reached
+in or before its arrival cycle plus 5 is late: it must not leave, and the read must get a CA
+for the bytes still owed before it. The arrival cycle is that of the first beat, so the
+parts of a split read that arrived in those cycles, of one beat or more, are late together,
+and the CA then covers every byte owed before the first of them. Every other part must be
+forwarded.
+When an answer of the requester waits in its local request queue, or its TX port sent a
+beat of a TLP other than a CA completion from 8 cycles before C on, a late one may have been
+held back, and every outcome is accepted. The CA tells which one came. The first racing part
+that has not left when the CA does was late with every part after it, and the CA must carry
+the bytes still owed before it. If every part left and they ended the read, no CA may
+follow. The reports and counters that a late completion moves are left open, and so is the
+outcome of a read whose last part has more than one beat. A completion cut short by link
+down leaves its tag live as before it, and when the retirement that the same link drop
+starts reaches the tag in or before its arrival cycle plus 5, it was late: it counts in
+DROP_CPL and LATE_CNT instead of FWD_CPL and is reported as ERR_CPL_LATE. With a possible
+hold, as above, these stay open. An open request of the contained side may be answered only
 if the answer starts within the band.
 
 A CONTAIN write of 0 sets a waiting exit. The model knows the earliest cycle at which the
@@ -1256,8 +1261,11 @@ of its tests also in the ``noseg`` build.
      - A random filler guest holds 160 to 224 bins for the whole run. In each of eight
        cases two other guests, a drainer and a parker, take the rest of the pool (the
        parker up to 8 bins), so the pool is full with no drain. One to three writes of the
-       parker to new regions then park (TRK_STATUS bit 3 must read 1), with a few writes of
-       the filler to its own regions behind them, and the drainer and the parker are cut in
+       parker to new regions then park, with a few writes of the filler to its own regions
+       behind them. Once the chassis holds every posted header credit but those of these
+       writes, the first parked write heads the descriptor queue, and TRK_STATUS bit 3 must
+       read 1. In the x16 build the writes that filled the pool can still be queued for the
+       bin map for tens of cycles after they arrive. The drainer and the parker are cut in
        one cycle, by GUEST_CUT, by clearing both own enables or by a timer cut. Each parked
        write must be reported in the parker's closing epoch or be covered by its overflow.
        After the drains the parker's sticky overflow is cleared and the counters of both
@@ -1698,7 +1706,10 @@ the default build only, to keep ``make test`` near half an hour on 8 cores.
        completion, starting in either half.
    * - ``x16_reset_*``
      - A reset of each kind in mid-traffic, with an access in the first cycle after it
-       ends.
+       ends. ``x16_reset_link_c_split`` is the chassis case with another seed, whose link
+       drop in this revision of the testbench comes in the cycle after the second of two
+       completions of one host read, the first of them three halves long. With no hold the
+       retirement finds both late, and the read ends with a CA for all 210 bytes.
    * - ``x16_dr32_adjacent``, ``x16_dr32_equal``
      - Design review DR32: 256 completions of 32 bytes released by the completer at two
        per beat, to adjacent tags and to pairs of one tag, with the two-starts target.
