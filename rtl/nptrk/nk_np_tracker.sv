@@ -537,7 +537,9 @@ module nk_np_tracker
 
   logic [CHANNELS-1:0][PRESCALE_W-1:0] prescale_seen;
   logic [CHANNELS-1:0][AGE_W-1:0] limit_seen;
-  logic [CHANNELS-1:0][REG_QWORDS*2-1:0] cleared_seen;
+  logic [CHANNELS-1:0][COUNTER_W-1:0] late_seen;
+  logic [CHANNELS-1:0][COUNTER_W-1:0] unexp_seen;
+  logic [CHANNELS-1:0][COUNTER_W-1:0] tmo_seen;
 
   // register file, as a read on one channel sees it
   function automatic logic [31:0] reg_value(input int unsigned index, input int unsigned channel);
@@ -545,9 +547,9 @@ module nk_np_tracker
       REG_TMO_PRESCALE: return 32'(prescale_seen[channel]);
       REG_TMO_LIMIT: return 32'(limit_seen[channel]);
       REG_LIVE: return 32'(live_count);
-      REG_LATE_CNT: return cleared_seen[channel][REG_LATE_CNT] ? '0 : late_count;
-      REG_UNEXP_CNT: return cleared_seen[channel][REG_UNEXP_CNT] ? '0 : unexp_count;
-      REG_TMO_CNT: return cleared_seen[channel][REG_TMO_CNT] ? '0 : tmo_count;
+      REG_LATE_CNT: return late_seen[channel];
+      REG_UNEXP_CNT: return unexp_seen[channel];
+      REG_TMO_CNT: return tmo_seen[channel];
       default: return 32'h0;
     endcase
   endfunction
@@ -586,23 +588,62 @@ module nk_np_tracker
     return {{8{strb[3]}}, {8{strb[2]}}, {8{strb[1]}}, {8{strb[0]}}};
   endfunction
 
-  // Channels in order, host first. A read in the x16 build sees the writes of the lower
-  // channels in its cycle, and in the default build the values from before them.
+  // a prescale as one channel's write leaves it
+  function automatic logic [PRESCALE_W-1:0] prescale_written(
+      input logic [PRESCALE_W-1:0] value, input logic write, input logic [2:0] strb,
+      input logic [PRESCALE_W-1:0] wdata);
+    logic [PRESCALE_W-1:0] result;
+    result = value;
+    if (write) begin
+      result = (value & ~PRESCALE_W'(byte_mask({1'b0, strb}))) |
+          (wdata & PRESCALE_W'(byte_mask({1'b0, strb})));
+    end
+    return result;
+  endfunction
+
+  // channels in order, host first
   always_comb begin
     tmo_prescale_next = tmo_prescale;
     tmo_limit_next = tmo_limit;
     for (int s = 0; s < CHANNELS; s++) begin
-      prescale_seen[s] = (LANES > 1) ? tmo_prescale_next : tmo_prescale;
-      limit_seen[s] = (LANES > 1) ? tmo_limit_next : tmo_limit;
-      cleared_seen[s] = '0;
-      for (int lower = 0; lower < s; lower++) begin
-        if (LANES > 1) cleared_seen[s] = cleared_seen[s] | dword_write[lower];
-      end
-      if (dword_write[s][REG_TMO_PRESCALE]) begin
-        tmo_prescale_next = (tmo_prescale_next & ~PRESCALE_W'(byte_mask(csr.strb[s][3:0]))) |
-            (PRESCALE_W'(csr.wdata[s][31:0]) & PRESCALE_W'(byte_mask(csr.strb[s][3:0])));
-      end
+      tmo_prescale_next = prescale_written(tmo_prescale_next, dword_write[s][REG_TMO_PRESCALE],
+                                           csr.strb[s][2:0], csr.wdata[s][PRESCALE_W-1:0]);
       if (dword_write[s][REG_TMO_LIMIT] && csr.strb[s][4]) tmo_limit_next = csr.wdata[s][39:32];
+    end
+  end
+
+  // A read in the x16 build sees the writes of the lower channels in its cycle, and in the
+  // default build the values from before them.
+  if (LANES > 1) begin : g_seen_lower
+    always_comb begin
+      logic [PRESCALE_W-1:0] prescale;
+      logic [AGE_W-1:0] limit;
+      logic [REG_QWORDS*2-1:0] written;
+
+      prescale = tmo_prescale;
+      limit = tmo_limit;
+      written = '0;
+      for (int s = 0; s < CHANNELS; s++) begin
+        prescale_seen[s] = prescale;
+        limit_seen[s] = limit;
+        late_seen[s] = written[REG_LATE_CNT] ? '0 : late_count;
+        unexp_seen[s] = written[REG_UNEXP_CNT] ? '0 : unexp_count;
+        tmo_seen[s] = written[REG_TMO_CNT] ? '0 : tmo_count;
+        prescale = prescale_written(prescale, dword_write[s][REG_TMO_PRESCALE], csr.strb[s][2:0],
+                                    csr.wdata[s][PRESCALE_W-1:0]);
+        if (dword_write[s][REG_TMO_LIMIT] && csr.strb[s][4]) limit = csr.wdata[s][39:32];
+        written = written | dword_write[s];
+      end
+    end
+  end else begin : g_seen_before
+    always_comb begin
+      for (int s = 0; s < CHANNELS; s++) begin
+        prescale_seen[s] = tmo_prescale;
+        limit_seen[s] = tmo_limit;
+        late_seen[s] = late_count;
+        unexp_seen[s] = unexp_count;
+        tmo_seen[s] = tmo_count;
+      end
     end
   end
 

@@ -92,6 +92,17 @@ module nk_np_tracker_chk
   logic [TAGS-1:0] allocating;
   logic [TAGS-1:0] one_state;
   logic [TAGS-1:0] at_most_one;
+  logic [TAGS-1:0] second_release;
+
+  // the high half's release, pushed beside the low half's
+  if (LANES > 1) begin : g_second_release
+    always_comb begin
+      second_release = '0;
+      if (release_second_q) second_release[release_second_tag_q] = 1'b1;
+    end
+  end else begin : g_one_release
+    assign second_release = '0;
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -101,18 +112,17 @@ module nk_np_tracker_chk
       next = in_free;
       if (tag_take) next[tag_offer] = 1'b0;
       if (free_push) next[free_push_tag] = 1'b1;
-      if (release_second_q) next[release_second_tag_q] = 1'b1;
+      next = next | second_release;
       if (unquar_valid) next[unquar_tag] = 1'b1;
       in_free <= next;
     end
   end
 
   always_comb begin
-    allocating = '0;
+    allocating = second_release;
     if (take_valid_q) allocating[take_tag_q] = 1'b1;
     if (alloc_valid) allocating[alloc_tag] = 1'b1;
     if (release_q) allocating[release_tag_q] = 1'b1;
-    if (release_second_q) allocating[release_second_tag_q] = 1'b1;
     for (int i = 0; i < TAGS; i++) begin
       int unsigned states;
       states = 32'(in_free[i]) + 32'(allocating[i]) + 32'(live[i]) + 32'(quar[i]);

@@ -83,7 +83,10 @@ module nk_npt_alloc
   logic release_q;
   logic [IDX_W-1:0] release_tag_q;
   logic release_second_q;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // read by the bound checker in the one-lane builds
   logic [IDX_W-1:0] release_second_tag_q;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // A release is pushed a cycle later, to keep the match stage decision off the list's
   // write enables. Releases are packed to the front, so the first slot takes the lowest
@@ -91,16 +94,30 @@ module nk_npt_alloc
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       release_q <= 1'b0;
-      release_second_q <= 1'b0;
     end else begin
       release_q <= release_valid != '0;
-      release_second_q <= release_valid == '1 && LANES > 1;
     end
   end
 
   always_ff @(posedge clk) begin
     release_tag_q <= release_valid[0] ? release_tag[0] : release_tag[LANES-1];
-    release_second_tag_q <= release_tag[LANES-1];
+  end
+
+  if (LANES > 1) begin : g_second_release
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        release_second_q <= 1'b0;
+      end else begin
+        release_second_q <= release_valid == '1;
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      release_second_tag_q <= release_tag[LANES-1];
+    end
+  end else begin : g_one_release
+    assign release_second_q = 1'b0;
+    assign release_second_tag_q = '0;
   end
 
   assign free_push = init_active || release_q;
@@ -138,11 +155,18 @@ module nk_npt_alloc
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (free_push) free_store[free_wr_ptr] <= free_push_tag;
-    if (release_second_q) free_store[free_wr_ptr+1'b1] <= release_second_tag_q;
-    if (unquar_valid) begin
-      free_store[free_wr_ptr+IDX_W'(free_push)+IDX_W'(release_second_q)] <= unquar_tag;
+  if (LANES > 1) begin : g_store_two
+    always_ff @(posedge clk) begin
+      if (free_push) free_store[free_wr_ptr] <= free_push_tag;
+      if (release_second_q) free_store[free_wr_ptr+1'b1] <= release_second_tag_q;
+      if (unquar_valid) begin
+        free_store[free_wr_ptr+IDX_W'(free_push)+IDX_W'(release_second_q)] <= unquar_tag;
+      end
+    end
+  end else begin : g_store_one
+    always_ff @(posedge clk) begin
+      if (free_push) free_store[free_wr_ptr] <= free_push_tag;
+      if (unquar_valid) free_store[free_wr_ptr+IDX_W'(free_push)] <= unquar_tag;
     end
   end
 

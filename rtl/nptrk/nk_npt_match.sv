@@ -378,37 +378,6 @@ module nk_npt_match
     end
   end
 
-  // Two completions of one tag in a beat. The high half is also compared against the low
-  // half's advance, and the match stage takes that result if the low half commits it. The
-  // low half's completion is either its own header in this beat or the completion in
-  // progress after the beat now in the match stage.
-  logic [LANES-1:0] s2_same_low;
-  logic [LANES-1:0] s2_seq_ok_low;
-
-  always_comb begin
-    s2_same_low   = '0;
-    s2_seq_ok_low = '0;
-    for (int lane = 1; lane < LANES; lane++) begin
-      logic [IDX_W-1:0] low_tag;
-      logic [ BC_W-1:0] low_byte_count;
-      logic [ LA_W-1:0] low_lower_addr;
-
-      if (s2_beat[lane-1].sop) begin
-        low_tag = s2_head[lane-1].tag;
-        low_byte_count = s2_head[lane-1].next_byte_count;
-        low_lower_addr = s2_head[lane-1].next_lower_addr;
-      end else begin
-        low_tag = carry_tag;
-        low_byte_count = carry_entry.byte_count;
-        low_lower_addr = carry_entry.lower_addr;
-      end
-      s2_same_low[lane] = low_tag == s2_head[lane].tag;
-      s2_seq_ok_low[lane] = s2_check[lane].has_data && s2_check[lane].length_ok &&
-          low_byte_count == s2_check[lane].byte_count &&
-          low_lower_addr == s2_check[lane].lower_addr;
-    end
-  end
-
   // stage 3
   logic [LANES-1:0] s3_valid;
   beat_t [LANES-1:0] s3_beat;
@@ -416,8 +385,6 @@ module nk_npt_match
   npt_entry_t [LANES-1:0] s3_entry;
   logic [LANES-1:0] s3_rid_ok;
   logic [LANES-1:0] s3_seq_ok;
-  logic [LANES-1:0] s3_same_low;
-  logic [LANES-1:0] s3_seq_ok_low;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -440,8 +407,6 @@ module nk_npt_match
     s3_entry <= s2_entry;
     s3_rid_ok <= s2_rid_ok;
     s3_seq_ok <= s2_seq_ok;
-    s3_same_low <= s2_same_low;
-    s3_seq_ok_low <= s2_seq_ok_low;
   end
 
   // completion in progress, from its first beat to its last
@@ -472,14 +437,52 @@ module nk_npt_match
   logic [LANES-1:0] end_status_err;
   logic [LANES-1:0][HDR_W-1:0] end_hdr;
 
+  // Two completions of one tag in a beat. The high half is also compared in stage 2 against
+  // the low half's advance, and the match stage takes that result if the low half commits
+  // it. The low half's completion is either its own header in this beat or the completion in
+  // progress after the beat now in the match stage. A release by the low half leaves the tag
+  // not live for the high half.
+  assign lane_live[0]   = state_live[0];
+  assign lane_seq_ok[0] = s3_seq_ok[0];
+
+  for (genvar lane = 1; lane < LANES; lane++) begin : g_after_low
+    logic [IDX_W-1:0] low_tag;
+    logic [ BC_W-1:0] low_byte_count;
+    logic [ LA_W-1:0] low_lower_addr;
+    logic s2_same_low;
+    logic s2_seq_ok_low;
+    logic s3_same_low;
+    logic s3_seq_ok_low;
+
+    always_comb begin
+      if (s2_beat[lane-1].sop) begin
+        low_tag = s2_head[lane-1].tag;
+        low_byte_count = s2_head[lane-1].next_byte_count;
+        low_lower_addr = s2_head[lane-1].next_lower_addr;
+      end else begin
+        low_tag = carry_tag;
+        low_byte_count = carry_entry.byte_count;
+        low_lower_addr = carry_entry.lower_addr;
+      end
+    end
+
+    assign s2_same_low = low_tag == s2_head[lane].tag;
+    assign s2_seq_ok_low = s2_check[lane].has_data && s2_check[lane].length_ok &&
+        low_byte_count == s2_check[lane].byte_count && low_lower_addr == s2_check[lane].lower_addr;
+
+    always_ff @(posedge clk) begin
+      s3_same_low <= s2_same_low;
+      s3_seq_ok_low <= s2_seq_ok_low;
+    end
+
+    assign lane_live[lane] = state_live[lane] && !(release_valid[lane-1] && s3_same_low);
+    assign lane_seq_ok[lane] = (commit_valid[lane-1] && s3_same_low) ? s3_seq_ok_low :
+        s3_seq_ok[lane];
+  end
+
   // The match stage, low half first. A later half of a completion takes the decision of its
   // header, which may stand in a lower half of the same beat.
   always_comb begin
-    logic low_release;
-    logic low_commit;
-
-    low_release = 1'b0;
-    low_commit = 1'b0;
     carry_fwd = cur_fwd;
     carry_tag = cur_tag;
     carry_release = cur_release;
@@ -490,16 +493,10 @@ module nk_npt_match
       head_beat[lane] = s3_valid[lane] && s3_beat[lane].sop;
       head_tag[lane] = s3_head[lane].tag;
 
-      // An expiry applied in this cycle wins over a completion for the same tag, in both
-      // halves. A release by a lower half leaves the tag not live, and its advance is what
-      // the sequence is checked against.
+      // an expiry applied in this cycle wins over a completion for the same tag, in both halves
       expire_hit[lane] = expire_valid && expire_tag == s3_head[lane].tag;
       checked[lane] = !s3_head[lane].hdr_err && !s3_head[lane].unsup &&
           !s3_head[lane].tag_high && s3_rid_ok[lane];
-      lane_live[lane] = state_live[lane];
-      lane_seq_ok[lane] = s3_seq_ok[lane];
-      if (low_release && s3_same_low[lane]) lane_live[lane] = 1'b0;
-      if (low_commit && s3_same_low[lane]) lane_seq_ok[lane] = s3_seq_ok_low[lane];
       is_late[lane] = head_beat[lane] && checked[lane] &&
           (state_quar[lane] || (lane_live[lane] && expire_hit[lane]));
       is_fwd[lane] = head_beat[lane] && checked[lane] && lane_live[lane] && !expire_hit[lane] &&
@@ -540,10 +537,8 @@ module nk_npt_match
       // tag updates at the last beat
       busy_set[lane] = is_fwd[lane] && !s3_beat[lane].eop;
       busy_clear[lane] = beat_fwd[lane] && s3_beat[lane].eop && !s3_beat[lane].sop;
-      low_release = good_end[lane] && end_release[lane];
-      low_commit = good_end[lane] && !end_release[lane];
-      release_valid[lane] = low_release;
-      commit_valid[lane] = low_commit;
+      release_valid[lane] = good_end[lane] && end_release[lane];
+      commit_valid[lane] = good_end[lane] && !end_release[lane];
       commit_progress[lane] = '{
           byte_count: next_entry[lane].byte_count,
           lower_addr: next_entry[lane].lower_addr
