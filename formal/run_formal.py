@@ -15,10 +15,10 @@ from pathlib import Path
 
 # unit testbench runs that carry the twins: suite, checker lists, test and plusargs
 TWIN_RUNS = [
-    ("np_tracker", ["formal/sim/nk_np_tracker_formal_chk.sv"], "expiry", 7, ["+test=expiry"]),
-    ("np_tracker", ["formal/sim/nk_np_tracker_formal_chk.sv"], "quarantine", 9,
-     ["+test=quarantine"]),
-    ("np_tracker", ["formal/sim/nk_np_tracker_formal_chk.sv"], "random", 13, ["+test=random"]),
+    # the tracker's twin is in its unit testbench's own file list
+    ("np_tracker", [], "expiry", 7, ["+test=expiry"]),
+    ("np_tracker", [], "quarantine", 9, ["+test=quarantine"]),
+    ("np_tracker", [], "random", 13, ["+test=random"]),
     ("xlat", ["formal/sim/nk_xlat_formal_chk.sv"], "track", 7, ["+test=track"]),
     ("xlat", ["formal/sim/nk_xlat_formal_chk.sv"], "random", 8, ["+test=random"]),
     ("binmap", ["formal/sim/formal_chk_trk.f"], "smoke", 1, ["+test=smoke"]),

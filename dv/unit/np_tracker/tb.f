@@ -7,3 +7,4 @@ rtl/pkg/nk_pkg.sv
 dv/unit/np_tracker/npt_tb_pkg.sv
 dv/unit/np_tracker/npt_pick_ref.sv
 dv/unit/np_tracker/tb.sv
+formal/sim/nk_np_tracker_formal_chk.sv

@@ -1,0 +1,1 @@
+formal/sim/nk_np_tracker_formal_chk.sv
