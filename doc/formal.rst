@@ -11,10 +11,11 @@ immediate assertions or a clocked assertion of one expression. Every property is
 again as a concurrent assertion in a checker module, so the same rule is also checked in
 every simulation that includes it.
 
-The proofs instantiate each unit with one lane, as in the default build. The x16 build's
-units are not yet proved at two lanes, and its simulations bind only the tracker's twins,
-because the twins of translation, the non-posted tracker and the egress queues follow one
-lane.
+The proofs instantiate each unit with one lane, as in the default build. The non-posted
+tracker's harness also runs at two completion lanes, as in the x16 build (see Two
+completion lanes). The other units are not yet proved at two lanes. The x16 builds'
+simulations bind the tracker's twins and the non-posted tracker's, because the twins of
+translation and the egress queues follow one lane.
 
 Running the proofs
 ------------------
@@ -182,6 +183,111 @@ with takes going on. The
 waiting count starts again while the tag is busy, because the cut-out match stage may keep a
 tag busy for a few cycles after the stop, until ``quiet_match_stage`` holds, and a busy tag is
 not due.
+
+Two completion lanes
+~~~~~~~~~~~~~~~~~~~~
+
+The same harness runs with two completion lanes, as in the x16 build, when its parameter
+``LANES`` is 2. The tasks whose names end in ``_x16`` use it. Each completion input is then
+one half of a beat, lane 0 the low half, and the register bus has four channels. RX
+framing's assumptions now span the halves: a TLP goes on from the low half to the high half
+and from the high half to the next beat's low half, sop first and eop last, and a half
+between two TLPs may be idle. The progress assumptions stop completions in both halves, and
+the timeout registers are written on the host's low channel only.
+
+When both halves of a beat release a tag, the high half's release is pushed into the free
+list beside the low half's, from a register of its own. That register is one more place of
+a tag.
+
+Each property of the one-lane proof is stated for both lanes at once (``release_of_live_tag``
+and ``release_expiry_apart`` hold for each lane), and these are added:
+
+.. list-table:: Properties at two lanes
+   :header-rows: 1
+   :widths: 27 33 14 26
+
+   * - Property (task)
+     - Meaning
+     - Result
+     - Simulation twin
+   * - ``tag_one_place``, ``free_list_unique``, ``take_gets_free_tag`` (ownership_x16)
+     - As at one lane, with the second release register as a place.
+     - smtbmc bitwuzla, k-induction, full (k = 2), 335 s (217 s CPU)
+     - as at one lane
+   * - ``release_of_live_tag``, ``expiry_of_live_tag``, ``unquarantine_of_quarantined_tag``
+       (match_x16)
+     - A completion of either lane releases only a live tag, and expiries and quarantine
+       releases act as at one lane.
+     - abc pdr, full, 23 s (10 s CPU)
+     - as at one lane, each lane checked
+   * - ``g_two_lanes.release_once`` (match_x16)
+     - Two completions of one tag in one beat release it at most once.
+     - as above
+     - ``nk_np_tracker_formal_chk.a_release_once``, ``nk_np_tracker_chk.a_release_once``
+   * - ``g_two_lanes.high_continues_advance`` (lanes_x16)
+     - The low half advances a tag, and the high half's completion of that tag passes its
+       header checks with Successful status. The high half is then forwarded exactly when
+       it continues the request from the low half's advance: it carries data, its byte
+       count and lower address are those the advance left, and it covers fewer than four
+       bytes beyond the last byte owed. The fields are taken from the high half's header at
+       ingress, three cycles earlier (DR32).
+     - smtbmc bitwuzla, k-induction, full (k = 5), 8 s (4 s CPU)
+     - ``nk_np_tracker_formal_chk.a_high_continues_advance``
+   * - ``g_two_lanes.high_unexpected_after_release`` (lanes_x16)
+     - The low half releases a tag, and the high half holds a completion of that tag that
+       RX framing did not refuse at its header. The high half's completion is unexpected,
+       counted as such and reported as ERR_CPL_UNEXPECTED (DR34).
+     - as above
+     - ``nk_np_tracker_formal_chk.a_high_unexpected_after_release``
+   * - ``g_two_lanes.expiry_between_beats`` (lanes_x16)
+     - A completion in either half that passes its header checks in the cycle in which its
+       tag expires is late, so both halves of a beat are on the same side of an expiry.
+     - as above
+     - ``nk_np_tracker_formal_chk.a_expiry_between_beats``
+   * - ``live_tag_timeout_bound`` (progress_x16)
+     - As at one lane, once completions stop in both halves.
+     - abc bmc3, bounded at depth 52, 140 s (83 s CPU)
+     - ``nk_np_tracker_formal_chk.a_live_tag_timeout_bound``,
+       ``nk_np_tracker_chk.a_expiry_turn``
+
+The supporting invariants of the one-lane proof are proved at two lanes in the same tasks,
+and three more are added: ``g_two_lanes.advance_of_live_tag`` (match_x16, a lane advances
+only a live tag that does not expire in that cycle; twin ``nk_np_tracker_chk.a_end_live``),
+``g_two_lanes.live_not_quarantined`` (ownership_x16, no tag is live and quarantined; twin
+``nk_np_tracker_chk.a_one_state``) and ``g_two_lanes.release_slots_in_order``
+(ownership_x16, the high half's release register is set only beside the low half's; twin
+``nk_np_tracker_chk.a_second_push_new``). Without the third, the induction step of
+``ownership_x16`` had not finished after ten minutes in two runs on a loaded machine, and
+with it the task finished in 519 seconds on the same machine.
+
+The lane properties have a task of their own. ``lanes_x16`` cuts out the reads of the
+entry and progress copies, so the entry a completion is compared with is free, and assumes
+the facts of ``match_x16`` and ``live_not_quarantined`` of ``ownership_x16``, which in turn
+assumes only the facts of ``match_x16``. The properties compare the high half with what the
+low half left and hold whatever the entry held. On this smaller model k-induction at depth
+5 proves them. With them in ``match_x16`` on the whole model, ``abc pdr`` reached frame 22
+in ten minutes on a loaded machine without a result. In a copy of the design with the high half
+checked against the entry from before the beat, or with the low half's release not seen by
+the high half, the induction step of ``lanes_x16`` fails on ``high_continues_advance`` and
+``high_unexpected_after_release`` respectively. Neither gives a trace from reset at depth 5,
+because the free list is still filling then.
+
+``reach_x16`` reaches from reset every case that the lane properties are about, within
+its depth of 24: the low half's advance and the high half's release of the same tag, and a
+high half's completion found unexpected after the low half's release (step 20), two
+releases in one beat and the completions of both halves late at their tag's expiry (step
+21), besides a release and a tag freed from quarantine. At one lane the cover of all 16
+tags taken needs step 33. At two lanes ``smtbmc`` had not passed step 31 of that search
+after ten minutes on a loaded machine, so ``reach_x16`` leaves it out, and no proof at two
+lanes rests on it, because all but the progress bound are proved in full.
+
+``progress_x16`` is bounded at depth 52, and the argument for one lane holds unchanged,
+because no half carries a completion after the stop. ``reach_progress_x16`` runs the
+progress harness's covers at two lanes: an expiry after the stop (step 21), and the expiry
+of a tag that has waited at least limit × prescale + prescale + 4 cycles since the stop
+(``cover_wait_behind_others``, step 30). The second shows that the depth reaches expiries
+that come later than the tag's own timeout and prescale, which is the part of the bound
+that its further 20 cycles are for, with 22 cycles to spare.
 
 Bin map
 -------
@@ -833,7 +939,9 @@ Reachability
 Each harness also has cover statements, run as a ``reach`` task, to show that the
 assumptions leave the interesting cases possible:
 
-* Tracker: a release, a quarantined tag returning to the free list and all tags taken.
+* Tracker: a release, a quarantined tag returning to the free list and all tags taken,
+  and at two lanes (``reach_x16`` and ``reach_progress_x16``) the cases listed in Two
+  completion lanes.
 * Bin map: an allocation into the stash, a free taken, a free dropped with its bin still
   flagged, one dropped with only a visit open (``reach_open``), one dropped because its bin
   was freed one cycle earlier, a parked lookup, an allocation for guest 1 beside a bin of
@@ -869,6 +977,12 @@ counts sum the properties that each task reported, supporting invariants include
 its own. For a cover task the depth column gives the steps at which its covers were
 reached, and in parentheses the depth its ``.sby`` file allows.
 
+The non-posted tracker's rows come from a later run of its file alone, ``make formal
+FORMAL_SBY=formal/np_tracker/nk_np_tracker.sby FORMAL_JOBS=2``, after its harness gained
+two lanes, and are not in the counts above. That run gave 46 results and no failure: 33
+properties proved, 2 bounded at depth 52 and 11 cover statements reached. Its tasks took
+667 seconds of CPU, and the run took 608 seconds, timed around ``make``.
+
 .. list-table::
    :header-rows: 1
    :widths: 28 24 14 16 9 9
@@ -883,32 +997,74 @@ reached, and in parentheses the depth its ``.sby`` file allows.
      - abc pdr
      - full
      - 6 proved
-     - 16
-     - 13
+     - 14
+     - 6
    * - ``np_tracker.ownership``
      - smtbmc bitwuzla, k-induction
      - full (k = 2)
      - 6 proved
-     - 234
-     - 164
+     - 238
+     - 121
    * - ``np_tracker.quiet``
      - abc pdr
      - full
      - 1 proved
-     - 59
-     - 33
+     - 30
+     - 14
    * - ``np_tracker.progress``
      - abc bmc3
      - 52 cycles
      - 1 bounded
-     - 119
-     - 87
+     - 122
+     - 66
    * - ``np_tracker.reach``
      - smtbmc bitwuzla
      - steps 20 to 33 (of 34)
      - 3 reached
-     - 99
-     - 69
+     - 112
+     - 55
+   * - ``np_tracker.match_x16``
+     - abc pdr
+     - full
+     - 8 proved
+     - 23
+     - 10
+   * - ``np_tracker.lanes_x16``
+     - smtbmc bitwuzla, k-induction
+     - full (k = 5)
+     - 3 proved
+     - 8
+     - 4
+   * - ``np_tracker.ownership_x16``
+     - smtbmc bitwuzla, k-induction
+     - full (k = 2)
+     - 8 proved
+     - 335
+     - 217
+   * - ``np_tracker.quiet_x16``
+     - abc pdr
+     - full
+     - 1 proved
+     - 19
+     - 9
+   * - ``np_tracker.progress_x16``
+     - abc bmc3
+     - 52 cycles
+     - 1 bounded
+     - 140
+     - 83
+   * - ``np_tracker.reach_x16``
+     - smtbmc bitwuzla
+     - steps 20 to 23 (of 24)
+     - 6 reached
+     - 33
+     - 16
+   * - ``np_tracker.reach_progress_x16``
+     - smtbmc bitwuzla
+     - steps 21 and 30 (of 52)
+     - 2 reached
+     - 84
+     - 65
    * - ``binmap.ownership``
      - smtbmc bitwuzla, k-induction
      - full (k = 2)
@@ -1067,7 +1223,10 @@ reached, and in parentheses the depth its ``.sby`` file allows.
      - 48
 
 The bin map, tracker and egress tasks have a limit of 600 seconds in their ``.sby`` files,
-the others 120 or 300, and ``FORMAL_TIMEOUT`` (900 seconds) bounds each run from outside.
+the non-posted tracker's 1,800, the others 120 or 300, and ``FORMAL_TIMEOUT`` (900 seconds)
+bounds each run from outside. The tracker's limit is above the others because
+``ownership_x16`` took 519 seconds of wall time (207 seconds of CPU) in a run beside
+heavy work on the same machine.
 
 Simulation twins
 ----------------
@@ -1083,10 +1242,12 @@ to its unit, and the bin map's to the tracker core:
      - Checkers
    * - ``formal/sim/formal_chk.f``
      - ``nk_np_tracker_formal_chk.sv``, ``nk_xlat_formal_chk.sv`` and
-       ``nk_egress_q_formal_chk.sv``, for every build
+       ``nk_egress_q_formal_chk.sv``, for the one-lane builds
    * - ``formal/sim/formal_chk_trk.f``
      - ``nk_binmap_formal_chk.sv``, ``nk_epoch_formal_chk.sv`` and
        ``nk_cut_timer_formal_chk.sv``, for builds with the tracker
+   * - ``formal/sim/formal_chk_x16.f``
+     - ``nk_np_tracker_formal_chk.sv``, for the x16 builds
 
 The bin map and epoch checkers also hold cover statements (``c_pool_full_two_guests``,
 ``c_pool_full_drain_wait`` and ``c_drain_held_by_barrier``), the twins of the two-guest
@@ -1094,12 +1255,26 @@ covers. The simulator does not report cover statements, so a run shows only that
 compile and that the assertions beside them hold.
 
 The twin of the timeout bound counts, for each live tag, the cycles without a completion
-beat, a take or a write to the tracker's registers, and fails when the count passes the
-bound computed from the current settings.
+half in either lane, a take or a write to the tracker's registers, and fails when the count
+passes the bound computed from the current settings.
 
-The Makefile adds ``formal/sim/formal_chk.f`` to the checkers of both shipped builds and
-``formal/sim/formal_chk_trk.f`` to those of the build with the tracker, so every top-level
-test of ``make test`` runs with the twins bound.
+The non-posted tracker's twin follows the build's lanes. Its two-lane assertions
+(``a_release_once``, ``a_high_continues_advance``, ``a_high_unexpected_after_release`` and
+``a_expiry_between_beats``) sit in a ``g_two_lanes`` block and take the high half's header
+fields at ingress, three cycles before the match stage, as the harness does. In a copy in
+which each of them fails whenever its case occurs (for ``a_release_once``, any two
+releases in one beat), ``a_high_continues_advance`` failed in ``top/x16_dr32_equal`` and
+``np_tracker/x16_same_tag``, ``a_high_unexpected_after_release`` in ``top/x16_dr34``,
+``np_tracker/x16_dr34`` and ``np_tracker/x16_same_tag``, ``a_expiry_between_beats`` in
+``top/x16_dr34`` and ``np_tracker/x16_dr34``, and ``a_release_once`` in
+``np_tracker/x16_same_tag``. So none of them holds vacuously in those tests.
+
+The Makefile adds ``formal/sim/formal_chk.f`` to the checkers of the one-lane builds,
+``formal/sim/formal_chk_trk.f`` to those of the builds with the tracker and
+``formal/sim/formal_chk_x16.f`` to those of the x16 builds, so every top-level test of
+``make test`` runs with the twins bound. The non-posted tracker's unit testbench lists the
+twin in its own file list, so every test of ``np_tracker`` runs with it, at one lane and at
+two.
 
 The egress twin keeps a record of every TLP in each queue (its header, the beats stored
 with the same trim model, and the FP, LP and FC entries up to its own entry cycle) and
@@ -1111,10 +1286,11 @@ one short, the head rule inverted), so neither holds vacuously.
 
 ``make formal-twins`` runs these unit tests, under the names it prints, of which
 ``np_tracker/random`` is ``random_a``'s seed: ``np_tracker/expiry``, ``np_tracker/quarantine``,
-``np_tracker/random``, ``xlat/track``, ``xlat/random``, ``binmap/smoke``,
-``binmap/same_region``, ``binmap/rate``, ``tracker/timer``, ``tracker/random``,
-``egress_q/stamps``, ``egress_q/length_mismatch``, ``egress_q/containment``,
-``egress_q/random_a`` and ``egress_q/random_c`` with the matching checkers added. The
+``np_tracker/random`` (these three with the twin from the testbench's own list),
+``xlat/track``, ``xlat/random``, ``binmap/smoke``, ``binmap/same_region``, ``binmap/rate``,
+``tracker/timer``, ``tracker/random``, ``egress_q/stamps``, ``egress_q/length_mismatch``,
+``egress_q/containment``, ``egress_q/random_a`` and ``egress_q/random_c`` with the matching
+checkers added. The
 tracker unit testbench uses a stand-in core, so there only the epoch and cut timer twins
 are bound.
 
@@ -1160,8 +1336,11 @@ Open points, each found while writing the proofs and not yet closed:
   neither ``abc bmc3`` (depth 46 of 52) nor ``abc pdr`` (frame 21 after 30 minutes)
   decided it with takes left free (see Non-posted tracker). That bound is checked in
   simulation only.
-- The progress proof is bounded at 52 cycles and covers up to six live tags, as stated
-  above.
+- At two completion lanes, no cover shows all 16 tags taken, because the search did not
+  reach step 33 in ten minutes. The two-lane ownership properties are proved in full, so
+  none of them depends on it.
+- The progress proof is bounded at 52 cycles, at one lane and at two, and covers up to six
+  live tags, as stated above.
 - The epoch harness models the ingress pipeline and the core. The attribution proof shows
   that the model's timing matches RX framing and translation, but the core side (every
   descriptor is set or discarded exactly once, one of each per cycle at most) is an
