@@ -31,12 +31,13 @@ noseg_CHECKERS = $(default_CHECKERS)
 # x16 builds
 x16_LIST = rtl/nk_ntb.f
 x16_PARAMS = X16_EN=1
-# The proof twins of translation, the non-posted tracker and the egress queues follow one
-# lane, so the x16 builds bind only the tracker's.
-x16_CHECKERS = rtl/nk_ntb_chk.f rtl/nk_ntb_chk_trk.f formal/sim/formal_chk_trk.f
+# The translation proof's twin follows one lane, so the x16 builds bind the twins of the
+# tracker and of the two-lane proofs (non-posted tracker).
+x16_CHECKERS = rtl/nk_ntb_chk.f rtl/nk_ntb_chk_trk.f formal/sim/formal_chk_trk.f \
+  formal/sim/formal_chk_x16.f
 x16_notrk_LIST = rtl/nk_ntb_notrk.f
 x16_notrk_PARAMS = X16_EN=1 TRACKER_EN=0
-x16_notrk_CHECKERS = rtl/nk_ntb_chk.f
+x16_notrk_CHECKERS = rtl/nk_ntb_chk.f formal/sim/formal_chk_x16.f
 TEST_BUILDS = $(BUILDS)
 
 RUN_TESTS = python3 dv/run_tests.py --jobs $(JOBS) --timeout $(TEST_TIMEOUT) \
