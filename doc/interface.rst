@@ -604,6 +604,39 @@ doorbell whose write is applied in cycle N, the host's message enters LP in cycl
 when LP has room, and carries the entry as it was in cycle N + 4, so a rewrite of the
 entry applied in cycle N + 3 or earlier is in the message and one applied in N + 4 is not.
 
+An interrupt source sends a message only when its status goes from clear to set, so a
+source that stays set sends one message however often its cause repeats. A guest or a
+faulty peer that rings a set doorbell bit, or cuts a draining guest every cycle, raises one
+message and no more until software clears the status. The statuses are these:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Source
+     - Raised when
+   * - doorbell bit
+     - the bit is set and unmasked and was not both in the previous cycle, so a ring of a
+       set bit raises nothing, and unmasking a set bit raises one message
+   * - overflow
+     - the sticky overflow (TRK_OVF bit 0) of some guest goes from 0 to 1
+   * - cut overrun
+     - the sticky cut overrun (TRK_OVF bit 1) of some guest goes from 0 to 1
+   * - pool full
+     - the sticky pool-full status (TRK_OVF bit 4 of bank 0) goes from 0 to 1
+   * - error
+     - an unmasked error is reported on the side, and its ERR_STATUS bit was clear at the
+       start of the cycle
+   * - containment
+     - the side enters containment
+   * - epoch complete
+     - a guest's completion record enters LP, once per epoch
+
+On H TX the tracker's record writes and the MSI-X messages share LP. At a TLP boundary at
+which both a record write and a message wait, LP takes the kind it did not take at the
+last such boundary, so records and messages alternate while both wait, and a stream of
+messages delays a drain by at most one message per record.
+
 Dirty-page tracker
 ------------------
 
@@ -635,7 +668,7 @@ A cut names a set of guests, and all of them cut in the same cycle. A write of 1
 of a guest's CUT register cuts that guest, and a write to GUEST_CUT cuts every guest whose
 bit is set. A timer cut cuts the guests set in TIMER_GUESTS, which reads 0x01 after reset.
 A cut of a guest that is still draining is refused for that guest alone. It sets that
-guest's sticky cut overrun and raises the cut-overrun interrupt, and the other guests of
+guest's sticky cut overrun, and the other guests of
 the set cut as usual.
 
 Clearing a guest's own enable cuts that guest in the same cycle, so its last epoch drains
@@ -702,8 +735,8 @@ later to the new epoch. A read of EPOCH whose first beat is on the RX pins in cy
 ``R + 1`` or later returns the new number.
 
 A cut that fires while the previous epoch of its guest is still being drained is refused.
-It sets the sticky cut-overrun status (TRK_OVF bit 1) and raises the cut-overrun interrupt,
-and the epoch goes on. Let ``E`` be the cycle in which the guest's completion record
+It sets the sticky cut-overrun status (TRK_OVF bit 1), which raises the cut-overrun
+interrupt if it was clear, and the epoch goes on. Let ``E`` be the cycle in which the guest's completion record
 enters LP. The drain lasts from the cycle after the cut to cycle ``E + 1``, and TRK_STATUS
 bit 1 and the guest's bit of GUEST_DRAINING read 1 meanwhile. So a cut of that guest that
 fires in cycle ``E + 1`` or earlier is refused, and one that fires in ``E + 2`` or later is
@@ -818,8 +851,9 @@ Dirty pages are kept in a pool of 256 bins, each holding the bitmaps of one regi
 two epoch parities. A bin is taken by the first write to a region and freed when both of
 its halves have been drained. When no bin is free, tracked writes wait in the descriptor
 queue, the chassis runs out of posted credits, and ingress stalls until the drain frees a
-bin. The pool-full interrupt is raised when this starts, and TRK_STATUS bit 3 reads 1
-while a write waits for a bin. If STALL_LIMIT is nonzero and a write waits longer,
+bin. When this starts the sticky pool-full status (TRK_OVF bit 4) is set, which raises the
+pool-full interrupt if it was clear, and TRK_STATUS bit 3 reads 1 while a write waits for a
+bin. If STALL_LIMIT is nonzero and a write waits longer,
 overflow is declared for the write's guest and the write is discarded. While a guest's
 sticky overflow is set, a write of that guest that finds no bin is discarded at once
 instead of waiting. A discarded write is forwarded as usual, but its page is not recorded,
@@ -1046,9 +1080,10 @@ pulse goes to the controller of the side on which the offending TLP arrived. The
 configuration mismatch concerns both sides, so its one report pulses both controllers and
 raises the error interrupt of both sides, each through that side's own MSI-X vector, and
 is counted once and logged with the host side. A masked type
-is counted but raises no pulse and no interrupt. Every unmasked error that is logged raises
-the error interrupt (IRQ_ERROR) of the side it is reported on, and a side that enters
-containment raises its containment interrupt (IRQ_CONTAIN) once. The Nikko-NTB register
+is counted but raises no pulse and no interrupt. An unmasked error whose ERR_STATUS bit was
+clear at the start of the cycle raises the error interrupt (IRQ_ERROR) of the side it is
+reported on, and a side that enters containment raises its containment interrupt
+(IRQ_CONTAIN) once. The Nikko-NTB register
 reference, section Errors and containment, gives the order in which simultaneous reports
 are logged.
 

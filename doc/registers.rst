@@ -89,7 +89,7 @@ Global
    :header: "Offset", "Name", "Type", "Reset", "Fields"
    :widths: 9, 14, 7, 12, 58
 
-   "0x000", "ID", "RO", "0x4E4B0101", "identity and version: bits 31:16 ""NK"" (0x4E4B), bits 15:8 major version (1), bits 7:0 minor version (1)"
+   "0x000", "ID", "RO", "0x4E4B0102", "identity and version: bits 31:16 ""NK"" (0x4E4B), bits 15:8 major version (1), bits 7:0 minor version (2)"
    "0x004", "BUILD", "RO", "build", "bit0 tracker built (TRACKER_EN), bit1 segment table built (SEGMENT_EN), bit2 x16 build (X16_EN)"
    "0x008", "STATUS", "RO", "links", "bit0 H link up, bit1 C link up, bit2 max payload mismatch, bit3 max read request mismatch, bit4 H contained, bit5 C contained"
 
@@ -318,7 +318,7 @@ Dirty-page tracker
    "0x2050", "TIMER_CTRL", "RW", "0", "bit0 a cut fires in the cycle in which the timer equals the compare value"
    "0x2054", "CUT_PERIOD", "RW", "0", "if nonzero, the compare value advances by this many cycles after each timer cut"
    "0x2058", "STALL_LIMIT", "RW", "0", "cycles a lookup may stay parked before overflow is declared; 0 means no limit"
-   "0x205C", "TRK_OVF", "see fields", "0", "bit0 sticky overflow (RW1C), bit1 sticky cut overrun (RW1C), bit2 and bit3 overflow pending for parity 0 and 1 (RO, cleared only when that epoch's completion record is written)"
+   "0x205C", "TRK_OVF", "see fields", "0", "bit0 sticky overflow (RW1C), bit1 sticky cut overrun (RW1C), bit2 and bit3 overflow pending for parity 0 and 1 (RO, cleared only when that epoch's completion record is written), bit4 sticky pool full (RW1C, bank 0 only)"
    "0x2060", "RECORDS_CNT", "RC", "0", "records taken into the ring, one per short or full record"
    "0x2064", "EPOCHS_CNT", "RC", "0", "epochs completed, one per completion record, however many interrupts were sent"
    "0x2068", "POOLFULL_CNT", "RC", "0", "times the bin pool became full"
