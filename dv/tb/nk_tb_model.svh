@@ -309,6 +309,9 @@ class nk_model;
     for (int t = 0; t < NUM_ERR_TYPES; t++) begin
       err_count[t] = 0;
       err_uncertain[t] = 0;
+      err_start_edge[t] = -1;
+      err_set_edge[t] = -1;
+      err_clear_edge[t] = -1;
     end
     pulses_open[SIDE_H] = 0;
     pulses_open[SIDE_C] = 0;
@@ -318,6 +321,8 @@ class nk_model;
     timeout_settle = -1;
     contained_drop_settle = -1;
     exit_probes.delete();
+    overrun_raised.delete();
+    pool_open = 0;
     trk.reset(release_edge);
     reset_edge = release_edge;
     check_cfg(release_edge);
@@ -872,19 +877,20 @@ class nk_model;
   endfunction
 
   // Cuts of a set of guests in one cycle. Each draining guest of the set is refused on its
-  // own, and the refusals raise one cut-overrun interrupt.
+  // own, and the cut-overrun interrupt is raised once if any of them sets its cut overrun.
   function void fire_cuts(bit [MAX_GUESTS-1:0] set, longint at_cycle, bit from_timer,
                           bit by_enable = 0);
-    bit refused;
+    bit raised;
     bit [MAX_GUESTS-1:0] taken;
     int unsigned discarded;
     if (!trk.built) return;
     foreach (trk.guests[g]) begin
       nk_trk_model own = trk.guests[g];
+      bit overrun_before = own.cut_overrun;
       if (!set[g] || g >= TRK_GUESTS) continue;
       if (beat_cut[g]) begin
         own.refuse(at_cycle, by_enable);
-        refused = 1;
+        if (!overrun_before) raised = 1;
         continue;
       end
       if (own.last_cut_edge == at_cycle) continue;
@@ -894,9 +900,10 @@ class nk_model;
       if (own.cut(at_cycle)) begin
         taken[g] = 1;
         sb.cut_taken(g, own.epoch - 1, at_cycle);
-      end else refused = 1;
+      end else if (!overrun_before && own.last_cut_edge == at_cycle && !own.last_cut_taken)
+        raised = 1;
     end
-    if (refused) irq_trigger(SIDE_H, IRQ_CUT_OVERRUN, at_cycle, null);
+    if (raised) raise_overrun(at_cycle);
     if (taken == 0 || trk.parked.size() == 0) return;
     trk.map.now = at_cycle;
     trk.settle_parked(taken, discarded);
@@ -912,7 +919,7 @@ class nk_model;
   // An own-enable clear cuts its guest in the same cycle and is refused while the guest
   // drains. A set takes effect at the next TLP boundary and is no cut.
   function void set_guest_enables(bit [MAX_GUESTS-1:0] value);
-    bit refused;
+    bit raised;
     bit [MAX_GUESTS-1:0] clearing;
     foreach (trk.guests[g]) begin
       nk_trk_model own = trk.guests[g];
@@ -923,8 +930,8 @@ class nk_model;
       end
       if (!own.own_enable) continue;
       if (beat_cut[g]) begin
+        if (!own.cut_overrun) raised = 1;
         own.refuse(edge_now, 1);
-        refused = 1;
         sb.coverage.sample_guest_event(nk_coverage::GUEST_ENABLE_REFUSED);
         continue;
       end
@@ -936,15 +943,15 @@ class nk_model;
       if (own.draining()) begin
         own.last_cut_edge = edge_now;
         own.last_cut_taken = 0;
+        if (!own.cut_overrun) raised = 1;
         own.refuse(edge_now, 1);
-        refused = 1;
         sb.coverage.sample_guest_event(nk_coverage::GUEST_ENABLE_REFUSED);
         continue;
       end
       own.own_enable = 0;
       clearing[g] = 1;
     end
-    if (refused) irq_trigger(SIDE_H, IRQ_CUT_OVERRUN, edge_now, null);
+    if (raised) raise_overrun(edge_now);
     fire_cuts(clearing, edge_now, 0, 1);
   endfunction
 
@@ -963,16 +970,24 @@ class nk_model;
   function void drain_ended(int unsigned g, longint tx_edge);
     nk_trk_model own = trk.guests[g];
     int unsigned discarded;
+    longint taken_at = -1;
     for (int i = 0; i < own.refused_edges.size(); i++) begin
       longint at_cycle = own.refused_edges[i];
       bit by_clear = own.refused_clears[i];
+      // A refusal after the one found taken stands, and it sets the cut overrun that the
+      // taken one no longer set, raising the interrupt there instead.
+      if (taken_at >= 0 && at_cycle > taken_at && !own.cut_overrun) begin
+        own.cut_overrun = 1;
+        overrun_reads_from(g, at_cycle);
+        raise_overrun(at_cycle);
+      end
       if (at_cycle < tx_edge - 1 || own.draining()) continue;
+      taken_at = at_cycle;
       own.cut_overrun = own.refused_overrun_before[i];
       correct_trk_reads(g, at_cycle, own.cut_overrun, by_clear);
       own.refused_cuts--;
       if (by_clear) own.own_enable = 0;
-      if (--trk.refusals_at[at_cycle] == 0) sb.withdraw_trigger(
-          SIDE_H, src_vec[SIDE_H][IRQ_CUT_OVERRUN][4:0], at_cycle);
+      if (!own.cut_overrun) withdraw_overrun(at_cycle);
       own.close_epoch(at_cycle);
       sb.cut_taken(g, own.epoch - 1, at_cycle);
       nk_report::debug("model", $sformatf(
@@ -984,7 +999,37 @@ class nk_model;
     own.refused_edges.delete();
     own.refused_clears.delete();
     own.refused_overrun_before.delete();
-    foreach (trk.refusals_at[at_cycle]) if (at_cycle < tx_edge - 16) trk.refusals_at.delete(at_cycle);
+    foreach (overrun_raised[at_cycle]) if (at_cycle < tx_edge - 16) overrun_raised.delete(at_cycle);
+  endfunction
+
+  // One cut-overrun interrupt per cycle in which some guest's cut overrun goes from 0 to 1.
+  // overrun_raised counts those guests, so that a refusal found taken later withdraws the
+  // interrupt only when no other guest raised it in that cycle.
+  int unsigned overrun_raised[longint];
+
+  function void raise_overrun(longint at_cycle);
+    if (!overrun_raised.exists(at_cycle) || overrun_raised[at_cycle] == 0)
+      sb.trigger_at(SIDE_H, src_vec[SIDE_H][IRQ_CUT_OVERRUN][4:0], at_cycle);
+    overrun_raised[at_cycle]++;
+  endfunction
+
+  function void withdraw_overrun(longint at_cycle);
+    if (!overrun_raised.exists(at_cycle) || overrun_raised[at_cycle] == 0) return;
+    if (--overrun_raised[at_cycle] == 0)
+      sb.withdraw_trigger(SIDE_H, src_vec[SIDE_H][IRQ_CUT_OVERRUN][4:0], at_cycle);
+  endfunction
+
+  // reads of TRK_OVF and GUEST_OVERRUN applied after at_cycle see guest g's cut overrun set
+  function void overrun_reads_from(int unsigned g, longint at_cycle);
+    foreach (trk_probes[i]) begin
+      nk_trk_probe_t probe = trk_probes[i];
+      bit [31:0] value = probe_value(probe);
+      if (probe.applied <= at_cycle) continue;
+      if (probe.field == R_GUEST_OVERRUN) value[g] = 1;
+      else if (probe.guest == g && probe.field == R_TRK_OVF) value[1] = 1;
+      else continue;
+      set_probe_value(probe, value);
+    end
   endfunction
 
   // Chassis TLPs that arrived in or after the cycle of a cut taken late belong to the new
@@ -1407,8 +1452,13 @@ class nk_model;
         sb.coverage.sample_guest_write(guest);
         sample_bin_handover(own, log, region);
         trk.map.now = edge_now;
-        if (own.discards_at_once(log, region)) trk_discard(log);
-        else if (own.parks(log, region)) begin
+        if (!log.regions.exists(region) && pool_near_full()) pool_open = 1;
+        if (own.discards_at_once(log, region)) begin
+          pool_open = 1;
+          trk_discard(log);
+        end else if (own.parks(log, region)) begin
+          pool_open = 1;
+          trk.pool_full_sticky = 1;
           trk.parked.push_back(entry);
           trk.parked_region.push_back(region);
         end else begin
@@ -1419,6 +1469,7 @@ class nk_model;
                              entry.alt == null && trk.parked.size() == 0)) begin
             entry.page_or_overflow = 1;
             log.overflow_possible = 1;
+            pool_open = 1;
           end
         end
       end
@@ -1950,18 +2001,23 @@ class nk_model;
                           bit [31:0] pfx = 0);
     nk_err_candidate_t candidate;
     err_sev_e level = severity(etype);
+    longint set_before = err_set_edge[etype];
+    side_e side_before = err_set_side[etype];
     nk_report::debug("model", $sformatf(
                      "error %0d reported on %s at %0d", etype, side_name(side), at_cycle));
     sb.coverage.sample_error(etype, side);
+    status_before(etype, at_cycle);
     err_status[etype] = 1;
     err_count[etype]++;
+    err_set_edge[etype] = at_cycle;
+    err_set_side[etype] = side;
     if (err_mask[etype]) return;
     if (level != SEV_NONE) report_edges[side][level].push_back(at_cycle);
-    if (raise_irq) irq_trigger(side, IRQ_ERROR, at_cycle, null);
+    if (raise_irq) error_irq(etype, side, at_cycle, set_before, side_before);
     // the configuration mismatch is logged with the host but acts on both sides
     if (etype == ERR_CFG_MISMATCH) begin
       report_edges[other_side(side)][level].push_back(at_cycle);
-      if (raise_irq) irq_trigger(other_side(side), IRQ_ERROR, at_cycle, null);
+      if (raise_irq) error_irq(etype, other_side(side), at_cycle, set_before, side_before);
     end
     candidate.etype = etype;
     candidate.side = side;
@@ -1982,6 +2038,43 @@ class nk_model;
       first_candidates.push_back(candidate);
     end
     if (level == SEV_FATAL && contain_on_fatal[side]) enter_containment(side, null);
+  endfunction
+
+  // ERR_STATUS as it was at the start of a cycle, kept per type from its first change in
+  // that cycle
+  bit err_start_value[NUM_ERR_TYPES];
+  longint err_start_edge[NUM_ERR_TYPES];
+  longint err_set_edge[NUM_ERR_TYPES];
+  side_e err_set_side[NUM_ERR_TYPES];
+  longint err_clear_edge[NUM_ERR_TYPES];
+  // The model's report cycle is not the bridge's, so a report this close to a clear of its
+  // status bit, or to a report of its type on the other side, may or may not find it clear.
+  localparam int ERR_STATUS_BAND = 16;
+
+  function void status_before(err_type_e etype, longint at_cycle);
+    if (err_start_edge[etype] == at_cycle) return;
+    err_start_edge[etype] = at_cycle;
+    err_start_value[etype] = err_status[etype];
+  endfunction
+
+  function bit status_clear_at_start(err_type_e etype, longint at_cycle);
+    return (err_start_edge[etype] == at_cycle) ? !err_start_value[etype] : !err_status[etype];
+  endfunction
+
+  // The error interrupt of a side is raised only by a report whose ERR_STATUS bit was clear
+  // at the start of its cycle. Where the model cannot tell, the message may come or not.
+  function void error_irq(err_type_e etype, side_e side, longint at_cycle, longint set_before,
+                          side_e side_before);
+    bit clear = status_clear_at_start(etype, at_cycle);
+    bit open = err_uncertain[etype] ||
+        err_clear_edge[etype] >= 0 && at_cycle - err_clear_edge[etype] <= ERR_STATUS_BAND ||
+        etype == ERR_CPL_TIMEOUT && at_cycle < timeout_settle ||
+        etype == ERR_CONTAINED_DROP && at_cycle < contained_drop_settle;
+    if (!clear && side_before != side && set_before >= 0 &&
+        at_cycle - set_before <= ERR_STATUS_BAND)
+      open = 1;
+    if (open) sb.optional_trigger(side, src_vec[side][IRQ_ERROR][4:0]);
+    else if (clear) irq_trigger(side, IRQ_ERROR, at_cycle, null);
   endfunction
 
   // Reports of one side in one cycle give one pulse per severity, so reports close
@@ -2042,6 +2135,22 @@ class nk_model;
         own.overflow_pending[log.number%2] = 1;
       end
     end
+  endfunction
+
+  // Pool full (TRK_OVF bit 4) is set when a write starts to wait for a bin. The model
+  // vouches for the bit only while no write can have waited since reset or its last clear:
+  // no predicted or possible wait, and the regions of every epoch not yet drained well
+  // short of the pool.
+  localparam int POOL_MARGIN = 64;
+  bit pool_open;
+
+  function bit pool_near_full();
+    int unsigned held;
+    if (trk.parked.size() != 0 || trk.stall_limit != 0) return 1;
+    foreach (trk.guests[g])
+      foreach (trk.guests[g].logs[number])
+        if (!trk.guests[g].logs[number].completed) held += trk.guests[g].logs[number].regions.num();
+    return held + POOL_MARGIN >= NUM_BINS;
   endfunction
 
   function void trk_discard(nk_epoch_log log);
@@ -2686,9 +2795,11 @@ class nk_model;
       R_CUT_PERIOD: return trk.cut_period;
       R_STALL_LIMIT: return trk.stall_limit;
       R_TRK_OVF: begin
-        known = 32'h2;
+        bit pool_full = (g == 0) && trk.pool_full_sticky;
+        known = (g != 0 || !pool_open) ? 32'h12 : 32'h2;
         return {
-          28'h0,
+          27'h0,
+          pool_full,
           own.overflow_pending[1],
           own.overflow_pending[0],
           own.cut_overrun,
@@ -2766,7 +2877,13 @@ class nk_model;
       end
     end
     if (offset == R_ERR_STATUS) begin
-      err_status &= ~(value & bytes_mask & ERR_TYPES_MASK);
+      bit [31:0] cleared = value & bytes_mask & ERR_TYPES_MASK;
+      for (int t = 0; t < NUM_ERR_TYPES; t++) begin
+        if (!cleared[t]) continue;
+        status_before(err_type_e'(t), edge_now);
+        err_clear_edge[t] = edge_now;
+      end
+      err_status &= ~cleared;
       return;
     end
     if (offset == R_ERR_MASK) begin
@@ -2832,8 +2949,7 @@ class nk_model;
       side_e peer = other_side(side);
       bit [31:0] ring = value & bytes_mask;
       for (int i = 0; i < NUM_DOORBELL; i++) begin
-        if (!ring[i]) continue;
-        if (db_status[peer][i] && !clear_now[peer][i]) continue;
+        if (!ring[i] || db_status[peer][i]) continue;
         db_status[peer][i] = 1;
         if (!db_mask[peer][i]) vector_trigger(peer, db_vec[peer][i][4:0], edge_now, cause, 1);
       end
@@ -3033,6 +3149,12 @@ class nk_model;
           own.ovf_clear_edge  = edge_now;
         end
         if (clear[1]) own.cut_overrun = 0;
+        if (clear[4] && g == 0) begin
+          trk.pool_full_sticky = 0;
+          pool_open = pool_near_full();
+          sb.pool_status_cleared();
+        end
+        if (clear[0]) sb.overflow_status_cleared(g);
       end
       R_EPOCHS_CNT: begin
         own.epochs_count = 0;

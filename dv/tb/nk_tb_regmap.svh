@@ -1,7 +1,7 @@
 // Register BAR offsets and fields, as the register reference gives them
 
 localparam bit [15:0] R_ID = 16'h0000;
-localparam bit [31:0] ID_VALUE = 32'h4E4B_0101;
+localparam bit [31:0] ID_VALUE = 32'h4E4B_0102;
 localparam bit [15:0] R_BUILD = 16'h0004;
 localparam bit [15:0] R_STATUS = 16'h0008;
 

@@ -35,6 +35,8 @@ class nk_scoreboard;
   // MSI-X triggers waiting for their message, and messages seen
   nk_msix_trigger triggers[2][NUM_VEC][$];
   int unsigned messages[2][NUM_VEC];
+  // every message seen, matched to a trigger or not
+  int unsigned messages_seen[2][NUM_VEC];
   int unsigned untriggered[NUM_VEC];
   longint last_message[2][NUM_VEC];
 
@@ -338,6 +340,7 @@ class nk_scoreboard;
       triggers[side][vector].delete();
       msix_history[side][vector].delete();
       messages[side][vector] = 0;
+      messages_seen[side][vector] = 0;
       mask_from[side][vector] = 0;
       unmask_from[side][vector] = -1;
     end
@@ -346,6 +349,12 @@ class nk_scoreboard;
       block_from[side] = -1;
       unblock_from[side] = -1;
     end
+    pool_allowance = 1;
+    foreach (overflow_allowance[g]) begin
+      overflow_allowance[g] = 0;
+      overflow_counted[g] = 0;
+    end
+    lp_order.delete();
   endfunction
 
   static function bit [25:0] key_of(bit [15:0] req_id, bit [9:0] tag);
@@ -453,6 +462,15 @@ class nk_scoreboard;
       triggers[side][vector].delete(i);
       return;
     end
+  endfunction
+
+  // a trigger of a cycle the model settled late, kept in cycle order with the others
+  function void trigger_at(side_e side, int vector, longint at_cycle);
+    nk_msix_trigger entry = new();
+    int i = triggers[side][vector].size();
+    entry.at_cycle = at_cycle;
+    while (i > 0 && triggers[side][vector][i-1].at_cycle > at_cycle) i--;
+    triggers[side][vector].insert(i, entry);
   endfunction
 
   function void optional_trigger(side_e side, int vector);
@@ -986,6 +1004,7 @@ class nk_scoreboard;
     bit exact;
     string listed;
     local_posted_seen[side]++;
+    messages_seen[side][vector]++;
     nk_report::debug("MSI-X", $sformatf(
                      "message of vector %0d on %s TX at %0d", vector, side_name(side), tlp.tx_time
                      ));
@@ -1028,6 +1047,8 @@ class nk_scoreboard;
           (vector == model.src_vec[SIDE_H][IRQ_POOL_FULL][4:0] ||
            vector == model.src_vec[SIDE_H][IRQ_OVERFLOW][4:0])) begin
         untriggered[vector]++;
+        status_message(vector, tlp);
+        lp_order.push_back('{kind: LP_MESSAGE, tx_time: tlp.tx_time});
         return;
       end
       nk_report::error(
@@ -1059,10 +1080,71 @@ class nk_scoreboard;
     if (triggers[side][vector][i].at_cycle < tlp.tx_time)
       triggers[side][vector][i].maybe_covered = 1;
     messages[side][vector]++;
+    if (side == SIDE_H) lp_order.push_back('{kind: LP_MESSAGE, tx_time: tlp.tx_time});
     coverage.sample_msix(side, vector);
     last_message[side][vector] = tlp.tx_time;
     trk_msix(side, vector, tlp);
   endfunction
+
+  // Pool full and overflow are sticky statuses whose setting the model does not time, so
+  // their messages are not matched to triggers. Each status sends one message when it goes
+  // from clear to set, so the messages are bounded instead: pool full one after reset and
+  // one for each clear of TRK_OVF bit 4, and overflow one for each guest that may have
+  // overflowed and one more for each clear of its TRK_OVF bit 0. A clear while the last
+  // message may still be on its way counts as a second chance, hence the cap of two.
+  int unsigned pool_allowance = 1;
+  int unsigned overflow_allowance[MAX_GUESTS];
+  bit overflow_counted[MAX_GUESTS];
+
+  function void pool_status_cleared();
+    pool_allowance = (pool_allowance == 0) ? 1 : 2;
+  endfunction
+
+  function void overflow_status_cleared(int unsigned guest);
+    if (!overflow_counted[guest]) return;
+    overflow_allowance[guest] = (overflow_allowance[guest] == 0) ? 1 : 2;
+  endfunction
+
+  // a guest that is enabled, has been cut or has had overflow declared
+  function bit guest_may_overflow(int unsigned guest);
+    nk_trk_model trk = model.trk.guests[guest];
+    if (trk.own_enable || trk.overflow_sticky || trk.epoch != 0 || trk.discards != 0) return 1;
+    return 0;
+  endfunction
+
+  function void status_message(int vector, nk_tlp tlp);
+    if (vector == model.src_vec[SIDE_H][IRQ_POOL_FULL][4:0]) begin
+      if (pool_allowance == 0)
+        nk_report::error("MSI-X", {"pool-full message while the pool-full status stayed set: ",
+                                   tlp.sprint()});
+      else pool_allowance--;
+      return;
+    end
+    foreach (model.trk.guests[g]) begin
+      if (g >= TRK_GUESTS || overflow_counted[g] || !guest_may_overflow(g)) continue;
+      overflow_counted[g] = 1;
+      overflow_allowance[g] = 1;
+    end
+    foreach (overflow_allowance[g])
+    if (overflow_allowance[g] != 0) begin
+      overflow_allowance[g]--;
+      return;
+    end
+    nk_report::error("MSI-X", {"overflow message while every sticky overflow that may have been ",
+                               "set stayed set: ", tlp.sprint()});
+  endfunction
+
+  // Bridge-made posted writes on H TX in the order they left: log writes and MSI-X messages.
+  // LP takes them in turns, so tests that keep both waiting can read the turns off this list.
+  typedef enum {
+    LP_RECORD,
+    LP_MESSAGE
+  } lp_kind_e;
+  typedef struct {
+    lp_kind_e kind;
+    longint tx_time;
+  } lp_entry_t;
+  lp_entry_t lp_order[$];
 
   // ---------------------------------------------------------------------------------------
   // dirty-page log
@@ -1101,6 +1183,7 @@ class nk_scoreboard;
     local_posted_seen[SIDE_H]++;
     local_posted_tx[SIDE_H].push_back(tlp.tx_time);
     if (local_posted_tx[SIDE_H].size() > MSIX_HISTORY) void'(local_posted_tx[SIDE_H].pop_front());
+    lp_order.push_back('{kind: LP_RECORD, tx_time: tlp.tx_time});
     host_mem.write_tlp(tlp);
     if (tlp.req_id != model.cfg[SIDE_H].bdf)
       nk_report::error("tracker", {"log write with another requester ID: ", tlp.sprint()});

@@ -72,6 +72,7 @@ class nk_trk_model;
   bit [31:0] stall_limit;
   bit [31:0] load_lo;
   bit [MAX_GUESTS-1:0] timer_guests;
+  bit pool_full_sticky;
 
   // timer: value in the cycle that ends at edge e is timer_value + (e - timer_edge)
   longint timer_edge;
@@ -112,7 +113,6 @@ class nk_trk_model;
   longint refused_edges[$];
   bit refused_clears[$];
   bit refused_overrun_before[$];
-  int unsigned refusals_at[longint];
 
   int unsigned epoch;
   nk_epoch_log logs[int unsigned];
@@ -148,6 +148,7 @@ class nk_trk_model;
     pidx_addr = 0;
     overflow_sticky = 0;
     cut_overrun = 0;
+    pool_full_sticky = 0;
     overflow_pending[0] = 0;
     overflow_pending[1] = 0;
     ovf_clear_edge = -1;
@@ -161,7 +162,6 @@ class nk_trk_model;
     refused_edges.delete();
     refused_clears.delete();
     refused_overrun_before.delete();
-    refusals_at.delete();
     epoch = 0;
     logs.delete();
     refused_cuts = 0;
@@ -299,7 +299,6 @@ class nk_trk_model;
       void'(refused_clears.pop_front());
       void'(refused_overrun_before.pop_front());
     end
-    shared.refusals_at[at_cycle]++;
     cut_overrun = 1;
     refused_cuts++;
   endfunction
