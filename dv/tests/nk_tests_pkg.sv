@@ -48,6 +48,7 @@ package nk_tests_pkg;
   `include "test_meeting_cases.svh"
   `include "test_dr1_beats.svh"
   `include "test_cov_guests.svh"
+  `include "test_irq_edges.svh"
   `include "test_x16_lib.svh"
   `include "test_x16_corners.svh"
   `include "test_x16_reviews.svh"
@@ -115,6 +116,9 @@ package nk_tests_pkg;
     test_x16_small_tracked x16_small_tracked_test;
     test_x16_drain x16_drain_test;
     test_x16_read_bw x16_read_bw_test;
+    test_cut_storm cut_storm_test;
+    test_irq_repeat irq_repeat_test;
+    test_irq_stream irq_stream_test;
     case (name)
       "smoke": begin
         smoke_test = new(name, env);
@@ -359,6 +363,18 @@ package nk_tests_pkg;
       "x16_read_bw": begin
         x16_read_bw_test = new(name, env);
         return x16_read_bw_test;
+      end
+      "cut_storm": begin
+        cut_storm_test = new(name, env);
+        return cut_storm_test;
+      end
+      "irq_repeat": begin
+        irq_repeat_test = new(name, env);
+        return irq_repeat_test;
+      end
+      "irq_stream": begin
+        irq_stream_test = new(name, env);
+        return irq_stream_test;
       end
       default: return null;
     endcase
