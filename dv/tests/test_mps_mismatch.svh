@@ -14,9 +14,11 @@ class test_mps_mismatch extends nk_test;
   endtask
 
   // One mismatch of max payload, then the match restored. The report is counted once and
-  // pulses both controllers; each side's error interrupt goes through its own vector.
+  // pulses both controllers; each side's error interrupt goes through its own vector. The
+  // interrupt is raised only when the ERR_STATUS bit was clear, so the round clears it
+  // first unless keep_status is set.
   task mismatch_round(string what, bit pulses, bit host_message, bit chassis_message,
-                      bit read_request = 0);
+                      bit read_request = 0, bit keep_status = 0);
     nk_cfg_t setting;
     int unsigned vector[2];
     int unsigned pulses_before[2];
@@ -24,6 +26,11 @@ class test_mps_mismatch extends nk_test;
     bit [31:0] count_before;
     bit [31:0] count_after;
     env.phase = what;
+    if (!keep_status) begin
+      env.reg_write(SIDE_H, R_ERR_STATUS, 32'h1 << ERR_CFG_MISMATCH);
+      env.sync(SIDE_H);
+      env.cycles(20);
+    end
     for (int side = 0; side < 2; side++) begin
       vector[side] = env.model.src_vec[side][IRQ_ERROR][4:0];
       pulses_before[side] = env.pulses_seen[side][SEV_COR];
@@ -90,6 +97,7 @@ class test_mps_mismatch extends nk_test;
       nk_report::error(name, $sformatf("FIRST_INFO %08h, expected the mismatch with side 0", info));
 
     mismatch_round("max read request mismatch reported on both sides", 1, 1, 1, 1);
+    mismatch_round("mismatch with its ERR_STATUS bit still set", 1, 0, 0, 0, 1);
 
     foreach (env.cfg[masked_side]) begin
       side_e side = side_e'(masked_side);
