@@ -63,7 +63,8 @@ class test_reg_collision extends nk_test;
     check_read(read, 32'h4444_4444, "chassis read against host write");
     expect_value(SIDE_C, R_SPAD_PEER + 4, 32'h5555_5555, "after both");
 
-    // a ring and a clear of one doorbell bit in one cycle: the bit stays set and rings
+    // A ring and a clear of a set doorbell bit in one cycle: the bit stays set, and because it
+    // was set already the ring sends no second message.
     env.phase = "ring meets clear";
     env.reg_write(SIDE_C, R_DB_RING, 32'h0000_0008);
     env.sync(SIDE_C);
