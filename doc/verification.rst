@@ -283,8 +283,9 @@ scoreboard actually saw on H TX.
 
 A cut names a set of guests: a bank's CUT register names its guest, GUEST_CUT the guests of
 its bits and a timer cut those of TIMER_GUESTS. Each guest of the set that still drains is
-refused on its own and sets its cut overrun, and the refusals of one cycle raise one
-cut-overrun interrupt. A guest whose own enable is clear is cut like any other, and its
+refused on its own and sets its cut overrun. The refusals of one cycle raise one
+cut-overrun interrupt when one of them sets its guest's cut overrun from 0, and none while
+every refused guest's overrun is already set, however often the cuts repeat. A guest whose own enable is clear is cut like any other, and its
 empty epoch writes the unchanged producer index, its completion record and its epoch
 interrupt. Clearing an own enable cuts that guest in the same cycle, and is
 refused like a cut while the guest drains (the enable stays set). A clear and a cut of one
@@ -300,7 +301,9 @@ The bridge ends a drain in ``E + 1``, ``E`` being the cycle in which the complet
 entered LP, and the record is on H TX in ``T = E + 3`` when it waits for nothing. The model
 sees only ``T``. A cut of a guest whose record has not been seen is refused at once, and the
 refusal is kept open. When the record is seen in ``T``, a refusal in ``T - 1`` or ``T`` is
-turned into the cut that the bridge took: the overrun and its interrupt are withdrawn, the
+turned into the cut that the bridge took: the overrun and its interrupt are withdrawn (when
+that refusal had set the overrun, the next refusal that stands sets it and raises the
+interrupt in its own cycle), the
 epoch closes at the cut's cycle, and the chassis writes that arrived from that cycle on move
 to the new epoch (or out of tracking, for an own-enable clear). Reads of EPOCH, TRK_OVF,
 GUEST_EN and GUEST_OVERRUN applied after the cut, whose values were computed before the
@@ -625,11 +628,30 @@ finds the design otherwise reports it.
 * With TMO_LIMIT at 0 a quarantine ends at once.
 * The overflow interrupt for host containment may or may not be sent, because the host is
   contained.
-* The pool-full interrupt and the overflow interrupt of a full ring are not predicted; the
-  tests that cause them check that they came. The epoch interrupt must follow its
-  completion record.
+* Every other interrupt source is triggered only when its status goes from clear to set.
+  A doorbell ring triggers only when the bit was clear at the start of the cycle, so a ring
+  and a clear of a set bit in one cycle trigger nothing, and an unmask of a set bit
+  triggers. The cut overrun triggers when some refused guest's overrun was 0, and the
+  containment interrupt once per entry. An error report triggers its side's error
+  interrupt only when its ERR_STATUS bit was clear at the start of the model's report
+  cycle. The model's report cycle is not the bridge's, so a report within 16 cycles after
+  a clear of its bit, or after a report of its type on the other side, and a report of a
+  type whose count is open, may send a message or not.
+* The pool-full interrupt and the overflow interrupt of a full ring are not matched to
+  triggers, because the model does not time their statuses. They are bounded instead:
+  one pool-full message after reset and one more for each clear of TRK_OVF bit 4, and one
+  overflow message for each enabled or cut guest and one more for each clear of that
+  guest's TRK_OVF bit 0. A clear while the last message may still be on its way allows a
+  second one. Any message beyond these is an error. The tests that cause these statuses
+  count their messages exactly. The epoch interrupt must follow its completion record.
+* TRK_OVF bit 4 (pool full, bank 0) is compared only while no write can have waited for a
+  bin since reset or its last clear: no wait predicted or possible, no STALL_LIMIT, and
+  the regions of the epochs not yet drained at least 64 short of the pool. It then reads 0.
+  In banks 1 to 7 it always reads 0.
 * A message answers the oldest trigger of its vector. Later triggers before it may have
-  coalesced into it. Only a trigger with no message after it is an error.
+  coalesced into it. Only a trigger with no message after it is an error, and a message
+  with no trigger waiting is one too, so a source that sends again while its status stays
+  set fails.
 * A shadow write held before a held CTRL write reaches the shadow in the cycle in which that
   CTRL write starts its commit. The model applies held writes in arrival order, so the
   commit takes the earlier write (``meet_commit_bound``).
@@ -739,7 +761,8 @@ of its tests also in the ``noseg`` build.
    * - ``reg_collision``
      - default
      - Writes from both sides to one register in one cycle, a read meeting a write, a
-       doorbell ring meeting its clear, both ways.
+       doorbell ring meeting the clear of the set bit, both ways. The bit must stay set and
+       send no second message.
    * - ``doorbell_order``
      - default
      - Design review case DR7: data then doorbell or scratchpad from one side, the other
@@ -753,7 +776,9 @@ of its tests also in the ``noseg`` build.
        side 0, one correctable pulse and one error message on each side for a max payload
        and for a max read request mismatch, the same with
        either side's vector masked in VCTRL (its PBA bit set, its message sent on the
-       unmask), and no pulse and no message with ERR_CFG_MISMATCH masked.
+       unmask), and no pulse and no message with ERR_CFG_MISMATCH masked. Each of these
+       rounds clears the mismatch's ERR_STATUS bit first, and one more round without the
+       clear must pulse both sides and send no message.
    * - ``link_down_cut``
      - default
      - Design review case DR1: the chassis link drops at each beat of a 17-beat write that
@@ -1373,6 +1398,56 @@ of its tests also in the ``noseg`` build.
        written in bank 0 and with other values in bank 3. Bank 0 must read its values back
        and bank 3 must read 0 in those registers, the timer, TRK_CTRL and POOLFULL_CNT.
        Guest 3 then records a page and is cut.
+   * - ``cut_storm``, ``x16_cut_storm``
+     - default, x16
+     - Guest 0 drains 256 dense bins while the chassis writes guest 0's CUT register in
+       every cycle for 5,000 cycles, with H TX on infinite credit. Exactly one cut-overrun
+       message must be on H TX, TRK_OVF bit 1 must read 1, and the epoch's completion
+       record and then its message must be on H TX within 1,501 cycles of the cut and
+       before the storm ends (the requirement's 1,500 plus the one message that the LP
+       turn rule lets delay the drain). Later epochs cut during the storm complete empty.
+   * - ``irq_repeat_overflow``
+     - default
+     - Three epochs of ten dense regions into a 16-slot ring, each filling it. The sticky
+       overflow is left set after the first and cleared before the third, so the rounds
+       must send 1, 0 and 1 overflow messages, and TRK_OVF bit 0 must read 1 after each.
+   * - ``irq_repeat_overrun``
+     - default
+     - Three drains of 120 dense bins, each with ten cuts from both sides early in the
+       drain. TRK_OVF bit 1 is cleared only before the third, so the rounds must send 1, 0
+       and 1 cut-overrun messages.
+   * - ``irq_repeat_pool``
+     - default
+     - Three stalls: all 256 bins taken, a cut, and 96 new regions at once. TRK_OVF bit 4
+       is cleared only before the third (and must then read 0), so the rounds must send 1,
+       0 and 1 pool-full messages. After each stall TRK_OVF bit 4 must read 1 and
+       POOLFULL_CNT must have counted.
+   * - ``irq_repeat_errors``
+     - default
+     - Chassis errors: a window miss, a second one, a poisoned write, three window misses,
+       then a window miss after its ERR_STATUS bit is cleared. The chassis's error vector
+       must send 1, 0, 1, 0 and 1 messages.
+   * - ``irq_repeat_doorbell``
+     - default
+     - The chassis rings host doorbell 5 once, three times more while it is set, once in
+       the same cycle as a host clear of the set bit (both on the RX pins in one cycle),
+       and once after a clear. The host's vector must send 1, 0, 0 and 1 messages, and the
+       bit must read set after each step.
+   * - ``irq_repeat_contain``
+     - default
+     - The host puts the chassis in containment, writes the bit again while it holds, and
+       after the exit enters it once more. The chassis's containment vector must send 1, 0
+       and 1 messages.
+   * - ``irq_stream``
+     - default
+     - Guest 0 drains 128 dense bins while the chassis rings host doorbells 16 to 31 and
+       the host clears them, each every other cycle, so that doorbell messages wait at every
+       TLP boundary of LP (the tracker's sources on vectors 0 to 5). Between the drain's
+       first log write and its completion record no two log writes may be on H TX back to
+       back, there must be at least one message fewer than log writes between them, and the
+       completion record must be on H TX within 1,500 cycles plus one per log write of the
+       cut. The epoch message gets 16 cycles more, for the doorbell messages owed when the
+       stream stops. The stream stops after 4,000 cycles at the latest.
 
 Corner cases
 ~~~~~~~~~~~~
@@ -1519,6 +1594,14 @@ on a miss.
      - 32 dense bins for each of eight guests (256 in all), host-bound data at half load,
        one GUEST_CUT write of 0xFF. From the cycle the cut fires to the latest first beat of
        any guest's completion record or epoch interrupt on H TX. Limit 1,500.
+   * - ``storm_drain_cycles``
+     - ``cut_storm`` (and ``x16_cut_storm``): from the cycle the cut fires to the later of
+       the first beats of the completion record and of the epoch interrupt on H TX, while
+       the chassis writes the draining guest's CUT register in every cycle. Limit 1,501.
+   * - ``stream_drain_cycles``
+     - ``irq_stream``: from the cycle the cut fires to the first beat of the completion
+       record on H TX, under a stream of doorbell messages. Limit 1,500 plus one per log
+       write of the epoch.
 
 The tracked throughput, with one guest or eight, must be at least 97% of that of the build
 without the tracker.
