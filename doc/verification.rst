@@ -648,6 +648,10 @@ finds the design otherwise reports it.
   bin since reset or its last clear: no wait predicted or possible, no STALL_LIMIT, and
   the regions of the epochs not yet drained at least 64 short of the pool. It then reads 0.
   In banks 1 to 7 it always reads 0.
+* The scoreboard keeps the order of log writes and messages on H TX but does not check the
+  LP turn in general, because the ports do not show when a write entered LP or whether a
+  message waited at a boundary. ``irq_stream`` keeps messages waiting throughout a drain,
+  so there records and messages must alternate.
 * A message answers the oldest trigger of its vector. Later triggers before it may have
   coalesced into it. Only a trigger with no message after it is an error, and a message
   with no trigger waiting is one too, so a source that sends again while its status stays
