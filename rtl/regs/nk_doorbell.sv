@@ -129,39 +129,53 @@ module nk_doorbell
     end
   end
 
-  // A read sees the writes of lower channels in its cycle: the own side's clears and mask
-  // writes, the peer's rings and both sides' scratchpad writes, applied after the read select.
-  function automatic logic [63:0] seen_write(
-      input logic [63:0] word, input logic own_read, input logic [CSR_QW_ADDR_W-1:0] qword,
-      input logic own_write, input logic [CSR_QW_ADDR_W-1:0] write_qword, input logic [63:0] data,
-      input logic [7:0] strb);
-    logic [63:0] result;
-    logic [63:0] bytes;
-    result = word;
-    bytes  = qword_mask(strb);
-    if (own_read && qword == QW_STATUS_MASK) begin
-      if (own_write && write_qword == QW_STATUS_MASK) begin
-        result[31:0]  = word[31:0] & ~(data[31:0] & bytes[31:0]);
-        result[63:32] = (word[63:32] & ~bytes[63:32]) | (data[63:32] & bytes[63:32]);
-      end
-      if (!own_write && write_qword == QW_RING) begin
-        result[31:0] = word[31:0] | (data[31:0] & bytes[31:0]);
-      end
-    end
-    for (int q = 0; q < SPAD_QWORDS; q++) begin
-      if (qword == QW_SPAD + CSR_QW_ADDR_W'(q) && write_qword == qword) begin
-        result = (word & ~bytes) | (data & bytes);
-      end
-    end
-    return result;
-  endfunction
-
-  // a ring that a later channel's clear meets still reads set
-  logic [CHANNELS-1:0][NUM_DOORBELL-1:0] rung_before;
+  // read data, taken before this cycle's writes
+  logic [CHANNELS-1:0][63:0] read_word;
+  logic [CHANNELS-1:0][63:0] seen_word;
 
   always_comb begin
-    rung_before = '0;
-    if (FORWARD) begin
+    for (int s = 0; s < CHANNELS; s++) begin
+      read_word[s] = '0;
+      if (own_channel(s) && csr.addr[s] == QW_STATUS_MASK) read_word[s] = {db_mask, db_status};
+      for (int q = 0; q < SPAD_QWORDS; q++) begin
+        if (csr.addr[s] == QW_SPAD + CSR_QW_ADDR_W'(q)) read_word[s] = {spad[2*q+1], spad[2*q]};
+      end
+    end
+  end
+
+  // A read sees the writes of lower channels in its cycle: the own side's clears and mask
+  // writes, the peer's rings and both sides' scratchpad writes, applied after the read select.
+  if (FORWARD) begin : g_forward
+    function automatic logic [63:0] seen_write(
+        input logic [63:0] word, input logic own_read, input logic [CSR_QW_ADDR_W-1:0] qword,
+        input logic own_write, input logic [CSR_QW_ADDR_W-1:0] write_qword,
+        input logic [63:0] data, input logic [7:0] strb);
+      logic [63:0] result;
+      logic [63:0] bytes;
+      result = word;
+      bytes  = qword_mask(strb);
+      if (own_read && qword == QW_STATUS_MASK) begin
+        if (own_write && write_qword == QW_STATUS_MASK) begin
+          result[31:0]  = word[31:0] & ~(data[31:0] & bytes[31:0]);
+          result[63:32] = (word[63:32] & ~bytes[63:32]) | (data[63:32] & bytes[63:32]);
+        end
+        if (!own_write && write_qword == QW_RING) begin
+          result[31:0] = word[31:0] | (data[31:0] & bytes[31:0]);
+        end
+      end
+      for (int q = 0; q < SPAD_QWORDS; q++) begin
+        if (qword == QW_SPAD + CSR_QW_ADDR_W'(q) && write_qword == qword) begin
+          result = (word & ~bytes) | (data & bytes);
+        end
+      end
+      return result;
+    endfunction
+
+    // a ring that a later channel's clear meets still reads set
+    logic [CHANNELS-1:0][NUM_DOORBELL-1:0] rung_before;
+
+    always_comb begin
+      rung_before = '0;
       for (int s = 0; s < CHANNELS; s++) begin
         for (int j = 0; j < s; j++) begin
           if (!own_channel(j) && csr.req[j] && csr.write[j] && csr.addr[j] == QW_RING) begin
@@ -170,41 +184,42 @@ module nk_doorbell
         end
       end
     end
+
+    always_comb begin
+      for (int s = 0; s < CHANNELS; s++) begin
+        logic [63:0] word;
+        word = read_word[s];
+        for (int j = 0; j < s; j++) begin
+          if (csr.req[j] && csr.write[j]) begin
+            word = seen_write(
+              word,
+              own_channel(
+                s
+              ),
+              csr.addr[s],
+              own_channel(
+                j
+              ),
+              csr.addr[j],
+              csr.wdata[j],
+              csr.strb[j]
+            );
+          end
+        end
+        if (own_channel(s) && csr.addr[s] == QW_STATUS_MASK) word[31:0] |= rung_before[s];
+        seen_word[s] = word;
+      end
+    end
+  end else begin : g_no_forward
+    assign seen_word = read_word;
   end
 
-  // read data, taken before this cycle's writes
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       csr.rdata <= '0;
     end else begin
       for (int s = 0; s < CHANNELS; s++) begin
-        logic [63:0] word;
-        word = '0;
-        if (own_channel(s) && csr.addr[s] == QW_STATUS_MASK) word = {db_mask, db_status};
-        for (int q = 0; q < SPAD_QWORDS; q++) begin
-          if (csr.addr[s] == QW_SPAD + CSR_QW_ADDR_W'(q)) word = {spad[2*q+1], spad[2*q]};
-        end
-        if (FORWARD) begin
-          for (int j = 0; j < s; j++) begin
-            if (csr.req[j] && csr.write[j]) begin
-              word = seen_write(
-                word,
-                own_channel(
-                  s
-                ),
-                csr.addr[s],
-                own_channel(
-                  j
-                ),
-                csr.addr[j],
-                csr.wdata[j],
-                csr.strb[j]
-              );
-            end
-          end
-          if (own_channel(s) && csr.addr[s] == QW_STATUS_MASK) word[31:0] |= rung_before[s];
-        end
-        csr.rdata[s] <= (csr.req[s] && !csr.write[s]) ? word : 64'd0;
+        csr.rdata[s] <= (csr.req[s] && !csr.write[s]) ? seen_word[s] : 64'd0;
       end
     end
   end

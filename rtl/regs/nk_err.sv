@@ -404,71 +404,88 @@ module nk_err
     return (index < NUM_ERR_TYPES) ? counts[index] : 32'd0;
   endfunction
 
-  function automatic logic first_log_qword(input logic [CSR_QW_ADDR_W-1:0] qword);
-    return qword == QW_FIRST_INFO || qword == QW_FIRST_HDR || qword == QW_FIRST_HDR + 1'b1 ||
-        qword == QW_FIRST_PFX;
-  endfunction
+  logic [CHANNELS-1:0][63:0] read_word;
+  logic [CHANNELS-1:0][63:0] seen_word;
+
+  always_comb begin
+    for (int s = 0; s < CHANNELS; s++) begin
+      read_word[s] = '0;
+      if (csr.addr[s] == QW_STATUS_MASK) read_word[s] = {32'(err_mask), 32'(err_status)};
+      if (csr.addr[s] == QW_FIRST_INFO) read_word[s] = {32'd0, first_info};
+      if (csr.addr[s] == QW_FIRST_HDR) read_word[s] = first_hdr[63:0];
+      if (csr.addr[s] == QW_FIRST_HDR + 1'b1) read_word[s] = first_hdr[127:64];
+      if (csr.addr[s] == QW_FIRST_PFX) read_word[s] = {32'd0, first_pfx};
+      for (int q = 0; q < ERR_CNT_QWORDS; q++) begin
+        if (csr.addr[s] == QW_ERR_CNT + CSR_QW_ADDR_W'(q)) begin
+          read_word[s] = {count_word(err_count, 2 * q + 1), count_word(err_count, 2 * q)};
+        end
+      end
+      if (csr.addr[s] == QW_CONTAIN) read_word[s] = {32'd0, contain_word};
+    end
+  end
 
   // A lower channel's write as a read of the same cycle sees it, applied to the word read
   // from the registers. Hardware events of the cycle stay out, as they do for a write.
-  function automatic logic [63:0] seen_write(
-      input logic [63:0] word, input logic [CSR_QW_ADDR_W-1:0] qword,
-      input logic [CSR_QW_ADDR_W-1:0] write_qword, input logic [63:0] data, input logic [7:0] strb,
-      input logic [NUM_SIDES-1:0] exit_allowed);
-    logic [63:0] result;
-    logic [63:0] bytes;
-    result = word;
-    bytes  = {byte_mask(strb[7:4]), byte_mask(strb[3:0])};
-    if (first_log_qword(
-            qword
-        ) && write_qword == QW_FIRST_INFO && strb[3] && data[INFO_VALID_BIT]) begin
-      result = '0;
-    end
-    if (qword == write_qword) begin
-      if (qword == QW_STATUS_MASK) begin
-        result[31:0]  = word[31:0] & ~(data[31:0] & bytes[31:0]);
-        result[63:32] = 32'(NUM_ERR_TYPES'(merge(word[63:32], data[63:32], strb[7:4])));
+  if (FORWARD) begin : g_forward
+    function automatic logic first_log_qword(input logic [CSR_QW_ADDR_W-1:0] qword);
+      return qword == QW_FIRST_INFO || qword == QW_FIRST_HDR || qword == QW_FIRST_HDR + 1'b1 ||
+          qword == QW_FIRST_PFX;
+    endfunction
+
+    function automatic logic [63:0] seen_write(
+        input logic [63:0] word, input logic [CSR_QW_ADDR_W-1:0] qword,
+        input logic [CSR_QW_ADDR_W-1:0] write_qword, input logic [63:0] data,
+        input logic [7:0] strb, input logic [NUM_SIDES-1:0] exit_allowed);
+      logic [63:0] result;
+      logic [63:0] bytes;
+      result = word;
+      bytes  = {byte_mask(strb[7:4]), byte_mask(strb[3:0])};
+      if (first_log_qword(
+              qword
+          ) && write_qword == QW_FIRST_INFO && strb[3] && data[INFO_VALID_BIT]) begin
+        result = '0;
       end
-      for (int q = 0; q < ERR_CNT_QWORDS; q++) begin
-        if (qword == QW_ERR_CNT + CSR_QW_ADDR_W'(q)) result = word & ~bytes;
-      end
-      if (qword == QW_CONTAIN && strb[0]) begin
-        for (int side = 0; side < NUM_SIDES; side++) begin
-          result[side] = data[side] || (word[side] && !exit_allowed[side]);
+      if (qword == write_qword) begin
+        if (qword == QW_STATUS_MASK) begin
+          result[31:0]  = word[31:0] & ~(data[31:0] & bytes[31:0]);
+          result[63:32] = 32'(NUM_ERR_TYPES'(merge(word[63:32], data[63:32], strb[7:4])));
         end
-        result[CONTAIN_FATAL_LSB+:NUM_SIDES] = data[CONTAIN_FATAL_LSB+:NUM_SIDES];
+        for (int q = 0; q < ERR_CNT_QWORDS; q++) begin
+          if (qword == QW_ERR_CNT + CSR_QW_ADDR_W'(q)) result = word & ~bytes;
+        end
+        if (qword == QW_CONTAIN && strb[0]) begin
+          for (int side = 0; side < NUM_SIDES; side++) begin
+            result[side] = data[side] || (word[side] && !exit_allowed[side]);
+          end
+          result[CONTAIN_FATAL_LSB+:NUM_SIDES] = data[CONTAIN_FATAL_LSB+:NUM_SIDES];
+        end
+      end
+      return result;
+    endfunction
+
+    always_comb begin
+      for (int s = 0; s < CHANNELS; s++) begin
+        logic [63:0] word;
+        word = read_word[s];
+        for (int j = 0; j < s; j++) begin
+          if (csr.req[j] && csr.write[j]) begin
+            word = seen_write(word, csr.addr[s], csr.addr[j], csr.wdata[j], csr.strb[j],
+                              exit_ready & contained);
+          end
+        end
+        seen_word[s] = word;
       end
     end
-    return result;
-  endfunction
+  end else begin : g_no_forward
+    assign seen_word = read_word;
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       csr.rdata <= '0;
     end else begin
       for (int s = 0; s < CHANNELS; s++) begin
-        logic [63:0] word;
-        word = '0;
-        if (csr.addr[s] == QW_STATUS_MASK) word = {32'(err_mask), 32'(err_status)};
-        if (csr.addr[s] == QW_FIRST_INFO) word = {32'd0, first_info};
-        if (csr.addr[s] == QW_FIRST_HDR) word = first_hdr[63:0];
-        if (csr.addr[s] == QW_FIRST_HDR + 1'b1) word = first_hdr[127:64];
-        if (csr.addr[s] == QW_FIRST_PFX) word = {32'd0, first_pfx};
-        for (int q = 0; q < ERR_CNT_QWORDS; q++) begin
-          if (csr.addr[s] == QW_ERR_CNT + CSR_QW_ADDR_W'(q)) begin
-            word = {count_word(err_count, 2 * q + 1), count_word(err_count, 2 * q)};
-          end
-        end
-        if (csr.addr[s] == QW_CONTAIN) word = {32'd0, contain_word};
-        if (FORWARD) begin
-          for (int j = 0; j < s; j++) begin
-            if (csr.req[j] && csr.write[j]) begin
-              word = seen_write(word, csr.addr[s], csr.addr[j], csr.wdata[j], csr.strb[j],
-                                exit_ready & contained);
-            end
-          end
-        end
-        csr.rdata[s] <= (csr.req[s] && !csr.write[s]) ? word : 64'd0;
+        csr.rdata[s] <= (csr.req[s] && !csr.write[s]) ? seen_word[s] : 64'd0;
       end
     end
   end

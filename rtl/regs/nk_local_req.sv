@@ -188,27 +188,10 @@ module nk_local_req
   logic [LANES-1:0] bank_full;
   /* verilator lint_on UNUSEDSIGNAL */
   logic [LANES-1:0][$clog2(LOCAL_REQ_ENTRIES+1)-1:0] bank_count;
-  logic write_bank;
-  logic read_bank;
 
   always_comb begin
     push_count = '0;
     for (int lane = 0; lane < LANES; lane++) push_count += MOVE_W'(stage_valid[lane]);
-    bank_push = '0;
-    bank_push_entry = '0;
-    bank_pop = '0;
-    if (LANES == 1) begin
-      bank_push[0] = stage_valid[0];
-      bank_push_entry[0] = stage_entry[0];
-      bank_pop[0] = pop_count != '0;
-    end else begin
-      bank_push[write_bank] = push_count != '0;
-      bank_push_entry[write_bank] = stage_valid[0] ? stage_entry[0] : stage_entry[LANES-1];
-      bank_push[!write_bank] = push_count == MOVE_W'(2);
-      bank_push_entry[!write_bank] = stage_entry[LANES-1];
-      bank_pop[read_bank] = pop_count != '0;
-      bank_pop[!read_bank] = pop_count == MOVE_W'(2);
-    end
   end
 
   for (genvar bank = 0; bank < LANES; bank++) begin : g_bank
@@ -229,11 +212,27 @@ module nk_local_req
   end
 
   if (LANES == 1) begin : g_one_bank
-    assign write_bank = 1'b0;
-    assign read_bank = 1'b0;
+    assign bank_push[0] = stage_valid[0];
+    assign bank_push_entry[0] = stage_entry[0];
+    assign bank_pop[0] = pop_count != '0;
     assign head = bank_head[0];
     assign queue_empty = bank_empty[0];
   end else begin : g_two_banks
+    logic write_bank;
+    logic read_bank;
+
+    always_comb begin
+      bank_push = '0;
+      bank_push_entry = '0;
+      bank_pop = '0;
+      bank_push[write_bank] = push_count != '0;
+      bank_push_entry[write_bank] = stage_valid[0] ? stage_entry[0] : stage_entry[LANES-1];
+      bank_push[!write_bank] = push_count == MOVE_W'(2);
+      bank_push_entry[!write_bank] = stage_entry[LANES-1];
+      bank_pop[read_bank] = pop_count != '0;
+      bank_pop[!read_bank] = pop_count == MOVE_W'(2);
+    end
+
     assign head = bank_head[read_bank];
     assign queue_empty = bank_empty[read_bank];
 

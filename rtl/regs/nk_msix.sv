@@ -358,43 +358,76 @@ module nk_msix
 
   assign pending = (owed | held | returned) & ~vec_open;
 
-  // A read sees the writes of lower lanes in its cycle, applied after the read select. The
-  // PBA takes the vector masks as those writes leave them.
-  function automatic logic [63:0] seen_write(
-      input logic [63:0] word, input logic [CSR_QW_ADDR_W-1:0] qword,
-      input logic [CSR_QW_ADDR_W-1:0] written, input logic [31:0] low, input logic [31:0] high,
-      input logic [3:0] lstrb, input logic [3:0] hstrb);
-    logic [63:0] result;
-    result = word;
-    if (qword == written) begin
-      if (qword >= QW_TABLE && qword < QW_TABLE + CSR_QW_ADDR_W'(2 * NUM_VEC)) begin
-        result[31:0] = merge(word[31:0], low, lstrb);
-        if (!qword[0]) begin
-          result[1:0]   = 2'b00;
-          result[63:32] = merge(word[63:32], high, hstrb);
-        end else if (hstrb[0]) begin
-          result[32] = high[0];
-        end
-      end
-      if ((qword >= QW_SRC_MAP && qword < QW_SRC_MAP + CSR_QW_ADDR_W'(SRC_MAP_QWORDS)) ||
-          (qword >= QW_DB_MAP && qword < QW_DB_MAP + CSR_QW_ADDR_W'(DB_MAP_QWORDS))) begin
-        if (lstrb[0]) result[VEC_W-1:0] = low[VEC_W-1:0];
-        if (hstrb[0] && (qword != QW_SRC_MAP + CSR_QW_ADDR_W'(SRC_MAP_QWORDS - 1) ||
-                         NUM_IRQ_SRC % 2 == 0)) begin
-          result[32+:VEC_W] = high[VEC_W-1:0];
-        end
-      end
-    end
-    return result;
-  endfunction
-
+  // read data, taken before this cycle's writes
+  logic [LANES-1:0][63:0] read_word;
+  logic [LANES-1:0][63:0] seen_word;
   logic [LANES-1:0][NUM_VEC-1:0] pending_seen;
+
+  assign pending_seen[0] = pending;
 
   always_comb begin
     for (int lane = 0; lane < LANES; lane++) begin
+      int unsigned own;
+      own = OWN * LANES + lane;
+      read_word[lane] = '0;
+      for (int v = 0; v < NUM_VEC; v++) begin
+        if (csr.addr[own] == QW_TABLE + CSR_QW_ADDR_W'(2 * v)) begin
+          read_word[lane] = {addr_hi[v], addr_lo[v], 2'b00};
+        end
+        if (csr.addr[own] == QW_TABLE + CSR_QW_ADDR_W'(2 * v + 1)) begin
+          read_word[lane] = {31'd0, vec_mask[v], msg_data[v]};
+        end
+      end
+      if (csr.addr[own] == QW_PBA) read_word[lane] = {32'd0, pending_seen[lane]};
+      for (int q = 0; q < SRC_MAP_QWORDS; q++) begin
+        if (csr.addr[own] == QW_SRC_MAP + CSR_QW_ADDR_W'(q)) begin
+          read_word[lane] = {27'd0, src_map[2*q+1], 27'd0, src_map[2*q]};
+        end
+      end
+      for (int q = 0; q < DB_MAP_QWORDS; q++) begin
+        if (csr.addr[own] == QW_DB_MAP + CSR_QW_ADDR_W'(q)) begin
+          read_word[lane] = {27'd0, db_map[2*q+1], 27'd0, db_map[2*q]};
+        end
+      end
+    end
+  end
+
+  // A read sees the writes of lower lanes in its cycle, applied after the read select. The
+  // PBA takes the vector masks as those writes leave them.
+  if (FORWARD) begin : g_forward
+    function automatic logic [63:0] seen_write(
+        input logic [63:0] word, input logic [CSR_QW_ADDR_W-1:0] qword,
+        input logic [CSR_QW_ADDR_W-1:0] written, input logic [31:0] low,
+        input logic [31:0] high, input logic [3:0] lstrb, input logic [3:0] hstrb);
+      logic [63:0] result;
+      result = word;
+      if (qword == written) begin
+        if (qword >= QW_TABLE && qword < QW_TABLE + CSR_QW_ADDR_W'(2 * NUM_VEC)) begin
+          result[31:0] = merge(word[31:0], low, lstrb);
+          if (!qword[0]) begin
+            result[1:0]   = 2'b00;
+            result[63:32] = merge(word[63:32], high, hstrb);
+          end else if (hstrb[0]) begin
+            result[32] = high[0];
+          end
+        end
+        if ((qword >= QW_SRC_MAP && qword < QW_SRC_MAP + CSR_QW_ADDR_W'(SRC_MAP_QWORDS)) ||
+            (qword >= QW_DB_MAP && qword < QW_DB_MAP + CSR_QW_ADDR_W'(DB_MAP_QWORDS))) begin
+          if (lstrb[0]) result[VEC_W-1:0] = low[VEC_W-1:0];
+          if (hstrb[0] && (qword != QW_SRC_MAP + CSR_QW_ADDR_W'(SRC_MAP_QWORDS - 1) ||
+                           NUM_IRQ_SRC % 2 == 0)) begin
+            result[32+:VEC_W] = high[VEC_W-1:0];
+          end
+        end
+      end
+      return result;
+    endfunction
+
+    for (genvar lane = 1; lane < LANES; lane++) begin : g_lane
       logic [NUM_VEC-1:0] mask_seen;
-      mask_seen = vec_mask;
-      if (FORWARD) begin
+
+      always_comb begin
+        mask_seen = vec_mask;
         for (int j = 0; j < lane; j++) begin
           for (int v = 0; v < NUM_VEC; v++) begin
             if (write_en[j] && high_strb[j][0] &&
@@ -404,12 +437,34 @@ module nk_msix
           end
         end
       end
-      pending_seen[lane] = (lane == 0) ? pending :
-          (owed | held | returned) & ~(function_open ? ~mask_seen : '0);
+
+      assign pending_seen[lane] = (owed | held | returned) & ~(function_open ? ~mask_seen : '0);
     end
+
+    always_comb begin
+      for (int lane = 0; lane < LANES; lane++) begin
+        logic [63:0] word;
+        word = read_word[lane];
+        for (int j = 0; j < lane; j++) begin
+          if (write_en[j]) begin
+            word = seen_write(
+              word,
+              csr.addr[OWN*LANES+lane],
+              write_qword[j],
+              write_low[j],
+              write_high[j],
+              low_strb[j],
+              high_strb[j]
+            );
+          end
+        end
+        seen_word[lane] = word;
+      end
+    end
+  end else begin : g_no_forward
+    assign seen_word = read_word;
   end
 
-  // read data, taken before this cycle's writes
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       csr.rdata <= '0;
@@ -418,45 +473,7 @@ module nk_msix
       for (int lane = 0; lane < LANES; lane++) begin
         int unsigned own;
         own = OWN * LANES + lane;
-        if (csr.req[own] && !csr.write[own]) begin
-          logic [63:0] word;
-          word = '0;
-          for (int v = 0; v < NUM_VEC; v++) begin
-            if (csr.addr[own] == QW_TABLE + CSR_QW_ADDR_W'(2 * v)) begin
-              word = {addr_hi[v], addr_lo[v], 2'b00};
-            end
-            if (csr.addr[own] == QW_TABLE + CSR_QW_ADDR_W'(2 * v + 1)) begin
-              word = {31'd0, vec_mask[v], msg_data[v]};
-            end
-          end
-          if (csr.addr[own] == QW_PBA) word = {32'd0, pending_seen[lane]};
-          for (int q = 0; q < SRC_MAP_QWORDS; q++) begin
-            if (csr.addr[own] == QW_SRC_MAP + CSR_QW_ADDR_W'(q)) begin
-              word = {27'd0, src_map[2*q+1], 27'd0, src_map[2*q]};
-            end
-          end
-          for (int q = 0; q < DB_MAP_QWORDS; q++) begin
-            if (csr.addr[own] == QW_DB_MAP + CSR_QW_ADDR_W'(q)) begin
-              word = {27'd0, db_map[2*q+1], 27'd0, db_map[2*q]};
-            end
-          end
-          if (FORWARD) begin
-            for (int j = 0; j < lane; j++) begin
-              if (write_en[j]) begin
-                word = seen_write(
-                  word,
-                  csr.addr[own],
-                  write_qword[j],
-                  write_low[j],
-                  write_high[j],
-                  low_strb[j],
-                  high_strb[j]
-                );
-              end
-            end
-          end
-          csr.rdata[own] <= word;
-        end
+        if (csr.req[own] && !csr.write[own]) csr.rdata[own] <= seen_word[lane];
       end
     end
   end

@@ -446,23 +446,23 @@ module nk_regs
     return 64'd0;
   endfunction
 
-  function automatic logic counter_like(input logic [CSR_QW_ADDR_W-1:0] qword);
-    if (qword == QW_CDROP_H || qword == QW_CDROP_C) return 1'b1;
-    for (int bank = 0; bank < NUM_SIDES; bank++) begin
-      for (int q = 0; q < CNT_QWORDS; q++) begin
-        if (qword == counter_qword(bank, CSR_QW_ADDR_W'(q))) return 1'b1;
-      end
-    end
-    return 1'b0;
-  endfunction
-
   // Counters cleared by a lower channel of the same cycle read 0. The compare runs beside
   // the read select and only masks its result, so no write merge sits in front of it.
   logic [CHANNELS-1:0][63:0] cleared_bytes;
 
-  always_comb begin
-    cleared_bytes = '0;
-    if (FORWARD) begin
+  if (FORWARD) begin : g_forward
+    function automatic logic counter_like(input logic [CSR_QW_ADDR_W-1:0] qword);
+      if (qword == QW_CDROP_H || qword == QW_CDROP_C) return 1'b1;
+      for (int bank = 0; bank < NUM_SIDES; bank++) begin
+        for (int q = 0; q < CNT_QWORDS; q++) begin
+          if (qword == counter_qword(bank, CSR_QW_ADDR_W'(q))) return 1'b1;
+        end
+      end
+      return 1'b0;
+    endfunction
+
+    always_comb begin
+      cleared_bytes = '0;
       for (int s = 0; s < CHANNELS; s++) begin
         for (int j = 0; j < s; j++) begin
           if (acc_valid[j] && acc_write[j] && acc_addr[j] == acc_addr[s] && counter_like(
@@ -474,6 +474,8 @@ module nk_regs
         end
       end
     end
+  end else begin : g_no_forward
+    assign cleared_bytes = '0;
   end
 
   route_e route_q[CHANNELS];

@@ -256,11 +256,6 @@ module nk_trk_regs
     return hit;
   endfunction
 
-  // the low lane of a side, whose write a high-lane read of that side sees
-  function automatic chan_mask_t low_lane(input int unsigned side);
-    return chan_mask_t'(1) << (side * LANES);
-  endfunction
-
   // shared settings, in bank 0
   logic enable_n;
   logic [31:0] stall_limit_n;
@@ -429,10 +424,6 @@ module nk_trk_regs
   logic [VIEWS-1:0][MAX_GUESTS-1:0][ADDR_W-1:0] crec_after;
   logic [VIEWS-1:0][MAX_GUESTS-1:0][ADDR_W-1:0] pidx_after;
 
-  function automatic chan_mask_t view_mask(input int unsigned view);
-    return (view == 0) ? ALL_CHANNELS : low_lane(view - 1);
-  endfunction
-
   function automatic logic wrote_qw(input int unsigned g, input logic [QW_W-1:0] q,
                                     input chan_mask_t mask);
     logic hit;
@@ -461,9 +452,13 @@ module nk_trk_regs
       logic [REC_LO_W:0] records_lo_sum;
 
       for (genvar view = 0; view < VIEWS; view++) begin : g_view
+        // view 1 + side takes the writes of that side's low lane alone
+        localparam chan_mask_t VIEW_MASK =
+            (view == 0) ? ALL_CHANNELS : chan_mask_t'(1) << ((view - 1) * LANES);
+
         always_comb begin
           chan_mask_t mask;
-          mask = view_mask(view);
+          mask = VIEW_MASK;
           ring_base_after[view][g][31:4] =
               28'(pick_lo({ring_base[g][31:4], 4'd0}, g, Q_RING_BASE, mask) >> 4);
           ring_base_after[view][g][63:32] = pick_hi(ring_base[g][63:32], g, Q_RING_BASE, mask);
@@ -613,20 +608,26 @@ module nk_trk_regs
   // side rules applied to those channels alone, but not the hardware events of the cycle.
   // With one lane every read sees the state before the cycle's writes.
   logic [CHANNELS-1:0][MAX_GUESTS-1:0] enable_seen;
-  logic [CHANNELS-1:0][MAX_GUESTS-1:0] cut_seen;
-  logic [CHANNELS-1:0][MAX_GUESTS-1:0] refused_seen;
-  logic [CHANNELS-1:0][MAX_GUESTS-1:0] ovf_clear_seen;
-  logic [CHANNELS-1:0][MAX_GUESTS-1:0] overrun_clear_seen;
+  logic [CHANNELS-1:0][MAX_GUESTS-1:0] draining_seen;
+  logic [CHANNELS-1:0][MAX_GUESTS-1:0] parity_seen;
+  logic [CHANNELS-1:0][MAX_GUESTS-1:0][EPOCH_W-1:0] epoch_seen;
+  logic [CHANNELS-1:0][MAX_GUESTS-1:0] ovf_seen;
+  logic [CHANNELS-1:0][MAX_GUESTS-1:0] overrun_seen;
 
-  always_comb begin
-    for (int chan = 0; chan < CHANNELS; chan++) begin
-      enable_seen[chan] = guest_enable;
-      cut_seen[chan] = '0;
-      refused_seen[chan] = '0;
-      ovf_clear_seen[chan] = '0;
-      overrun_clear_seen[chan] = '0;
-    end
-    if (LANES > 1) begin
+  if (LANES > 1) begin : g_seen_lower
+    logic [CHANNELS-1:0][MAX_GUESTS-1:0] cut_seen;
+    logic [CHANNELS-1:0][MAX_GUESTS-1:0] refused_seen;
+    logic [CHANNELS-1:0][MAX_GUESTS-1:0] ovf_clear_seen;
+    logic [CHANNELS-1:0][MAX_GUESTS-1:0] overrun_clear_seen;
+
+    always_comb begin
+      for (int chan = 0; chan < CHANNELS; chan++) begin
+        enable_seen[chan] = guest_enable;
+        cut_seen[chan] = '0;
+        refused_seen[chan] = '0;
+        ovf_clear_seen[chan] = '0;
+        overrun_clear_seen[chan] = '0;
+      end
       for (int chan = 1; chan < CHANNELS; chan++) begin
         int side;
         int lane;
@@ -666,32 +667,37 @@ module nk_trk_regs
         refused_seen[chan] = refused_seen[chan] | (cut_seen[chan] & draining);
       end
     end
-  end
 
-  // the epoch after a cut, added from the flops so that no adder follows the write decode
-  logic [MAX_GUESTS-1:0][EPOCH_W-1:0] epoch_next;
+    // the epoch after a cut, added from the flops so that no adder follows the write decode
+    logic [MAX_GUESTS-1:0][EPOCH_W-1:0] epoch_next;
 
-  always_comb begin
-    for (int g = 0; g < MAX_GUESTS; g++) epoch_next[g] = epoch[g] + 1'b1;
-  end
+    always_comb begin
+      for (int g = 0; g < MAX_GUESTS; g++) epoch_next[g] = epoch[g] + 1'b1;
+    end
 
-  logic [CHANNELS-1:0][MAX_GUESTS-1:0] draining_seen;
-  logic [CHANNELS-1:0][MAX_GUESTS-1:0] parity_seen;
-  logic [CHANNELS-1:0][MAX_GUESTS-1:0][EPOCH_W-1:0] epoch_seen;
-  logic [CHANNELS-1:0][MAX_GUESTS-1:0] ovf_seen;
-  logic [CHANNELS-1:0][MAX_GUESTS-1:0] overrun_seen;
-
-  always_comb begin
-    for (int chan = 0; chan < CHANNELS; chan++) begin
-      logic [MAX_GUESTS-1:0] taken;
-      taken = cut_seen[chan] & ~draining;
-      draining_seen[chan] = (draining | cut_seen[chan]) & GUESTS_USED;
-      parity_seen[chan] = parity ^ taken;
-      for (int g = 0; g < MAX_GUESTS; g++) begin
-        epoch_seen[chan][g] = taken[g] ? epoch_next[g] : epoch[g];
+    always_comb begin
+      for (int chan = 0; chan < CHANNELS; chan++) begin
+        logic [MAX_GUESTS-1:0] taken;
+        taken = cut_seen[chan] & ~draining;
+        draining_seen[chan] = (draining | cut_seen[chan]) & GUESTS_USED;
+        parity_seen[chan] = parity ^ taken;
+        for (int g = 0; g < MAX_GUESTS; g++) begin
+          epoch_seen[chan][g] = taken[g] ? epoch_next[g] : epoch[g];
+        end
+        ovf_seen[chan] = ovf_sticky & ~ovf_clear_seen[chan];
+        overrun_seen[chan] = (overrun_sticky & ~overrun_clear_seen[chan]) | refused_seen[chan];
       end
-      ovf_seen[chan] = ovf_sticky & ~ovf_clear_seen[chan];
-      overrun_seen[chan] = (overrun_sticky & ~overrun_clear_seen[chan]) | refused_seen[chan];
+    end
+  end else begin : g_seen_before
+    always_comb begin
+      for (int chan = 0; chan < CHANNELS; chan++) begin
+        enable_seen[chan] = guest_enable;
+        draining_seen[chan] = draining & GUESTS_USED;
+        parity_seen[chan] = parity;
+        epoch_seen[chan] = epoch;
+        ovf_seen[chan] = ovf_sticky;
+        overrun_seen[chan] = overrun_sticky;
+      end
     end
   end
 
@@ -738,104 +744,116 @@ module nk_trk_regs
     endcase
   endfunction
 
-  // Bits of a register that a write stores as written, and its dwords that any write clears
-  // (the counters). The other bits are read-only or handled above.
-  typedef struct packed {
-    logic [63:0] stored;
-    logic [1:0]  cleared;
-  } fwd_rule_t;
-
-  function automatic fwd_rule_t bank_rule(input logic shared, input logic [QW_W-1:0] qw);
-    fwd_rule_t rule;
-    rule = '0;
-    case (qw)
-      Q_CTRL_STATUS: rule.stored = {63'd0, shared};
-      Q_RING_BASE: rule.stored = 64'hFFFF_FFFF_FFFF_FFF0;
-      Q_SIZE_CONS: rule.stored = {32'((64'd1 << RING_IDX_W) - 1), 32'((64'd1 << RING_SIZE_W) - 1)};
-      Q_CREC: rule.stored = 64'hFFFF_FFFF_FFFF_FFE0;
-      Q_PIDX: rule.stored = 64'hFFFF_FFFF_FFFF_FFFC;
-      Q_TIMER_LOAD, Q_CMP: rule.stored = {64{shared}};
-      Q_TCTRL_PERIOD: rule.stored = {{32{shared}}, 31'd0, shared};
-      Q_STALL_OVF: rule.stored = {32'd0, {32{shared}}};
-      Q_CNT_RECORDS_EPOCHS, Q_CNT_POOL_DISCARD: rule.cleared = 2'b11;
-      default: ;
-    endcase
-    return rule;
-  endfunction
-
-  function automatic fwd_rule_t global_rule(input logic [QW_W-1:0] qw);
-    fwd_rule_t rule;
-    rule = '0;
-    if (qw == G_TIMER_OVF) rule.stored = {56'd0, GUESTS_USED};
-    return rule;
-  endfunction
-
-  // Bytes that lower channels wrote to the quadword a channel reads, the highest channel's
-  // byte first. Only the address compare and this select sit beside the register read, and
-  // the rule masks above decide afterwards which bits the bytes replace.
-  logic [CHANNELS-1:0][ 7:0] fwd_strb;
-  logic [CHANNELS-1:0][63:0] fwd_data;
-
-  always_comb begin
-    fwd_strb = '0;
-    fwd_data = '0;
-    if (LANES > 1) begin
-      for (int chan = 1; chan < CHANNELS; chan++) begin
-        for (int lower = 0; lower < chan; lower++) begin
-          if (csr.req[lower] && csr.write[lower] && csr.addr[lower] == csr.addr[chan]) begin
-            for (int b = 0; b < 8; b++) begin
-              if (csr.strb[lower][b]) begin
-                fwd_strb[chan][b] = 1'b1;
-                fwd_data[chan][8*b+:8] = csr.wdata[lower][8*b+:8];
-              end
-            end
-          end
-        end
-      end
-    end
-  end
+  logic [CHANNELS-1:0] bank_read;
+  logic [CHANNELS-1:0] global_read;
+  logic [CHANNELS-1:0][63:0] read_word;
+  logic [CHANNELS-1:0][63:0] seen_word;
 
   for (genvar chan = 0; chan < CHANNELS; chan++) begin : g_read
-    logic bank_read;
-    logic global_read;
     logic [GUEST_W-1:0] bank;
     logic [QW_W-1:0] qw;
     logic [63:0] word;
-    logic [63:0] replaced;
-    fwd_rule_t rule;
 
     assign bank = csr.addr[chan][BANK_QW_W-1:QW_W];
     assign qw = csr.addr[chan][QW_W-1:0];
-    assign bank_read = csr.req[chan] && !csr.write[chan] && (32'(bank) < GUESTS)
+    assign bank_read[chan] = csr.req[chan] && !csr.write[chan] && (32'(bank) < GUESTS)
         && (csr.addr[chan][CSR_QW_ADDR_W-1:BANK_QW_W] == BLOCK_QW[CSR_QW_ADDR_W-1:BANK_QW_W]);
-    assign global_read = csr.req[chan] && !csr.write[chan]
+    assign global_read[chan] = csr.req[chan] && !csr.write[chan]
         && (csr.addr[chan][CSR_QW_ADDR_W-1:GLOBAL_QW_W] == GLOBAL_QW[CSR_QW_ADDR_W-1:GLOBAL_QW_W]);
 
     always_comb begin
       word = '0;
-      rule = '0;
-      if (bank_read) begin
-        word = read_bank(bank, qw, chan);
-        rule = bank_rule(bank == '0, qw);
-      end else if (global_read) begin
-        word = read_global(qw, chan);
-        rule = global_rule(qw);
-      end
-
-      // lower channels' writes of the cycle
-      for (int b = 0; b < 8; b++) replaced[8*b+:8] = rule.stored[8*b+:8] & {8{fwd_strb[chan][b]}};
-      word = (word & ~replaced) | (fwd_data[chan] & replaced);
-      if (rule.cleared[0] && fwd_strb[chan][3:0] != '0) word[31:0] = '0;
-      if (rule.cleared[1] && fwd_strb[chan][7:4] != '0) word[63:32] = '0;
+      if (bank_read[chan]) word = read_bank(bank, qw, chan);
+      else if (global_read[chan]) word = read_global(qw, chan);
     end
+
+    assign read_word[chan] = word;
 
     always_ff @(posedge clk) begin
       if (!rst_n) begin
         csr.rdata[chan] <= '0;
       end else begin
-        csr.rdata[chan] <= word;
+        csr.rdata[chan] <= seen_word[chan];
       end
     end
+  end
+
+  if (LANES > 1) begin : g_forward
+    // Bits of a register that a write stores as written, and its dwords that any write clears
+    // (the counters). The other bits are read-only or handled above.
+    typedef struct packed {
+      logic [63:0] stored;
+      logic [1:0]  cleared;
+    } fwd_rule_t;
+
+    function automatic fwd_rule_t bank_rule(input logic shared, input logic [QW_W-1:0] qw);
+      fwd_rule_t rule;
+      rule = '0;
+      case (qw)
+        Q_CTRL_STATUS: rule.stored = {63'd0, shared};
+        Q_RING_BASE: rule.stored = 64'hFFFF_FFFF_FFFF_FFF0;
+        Q_SIZE_CONS: rule.stored = {32'((64'd1 << RING_IDX_W) - 1), 32'((64'd1 << RING_SIZE_W) - 1)};
+        Q_CREC: rule.stored = 64'hFFFF_FFFF_FFFF_FFE0;
+        Q_PIDX: rule.stored = 64'hFFFF_FFFF_FFFF_FFFC;
+        Q_TIMER_LOAD, Q_CMP: rule.stored = {64{shared}};
+        Q_TCTRL_PERIOD: rule.stored = {{32{shared}}, 31'd0, shared};
+        Q_STALL_OVF: rule.stored = {32'd0, {32{shared}}};
+        Q_CNT_RECORDS_EPOCHS, Q_CNT_POOL_DISCARD: rule.cleared = 2'b11;
+        default: ;
+      endcase
+      return rule;
+    endfunction
+
+    function automatic fwd_rule_t global_rule(input logic [QW_W-1:0] qw);
+      fwd_rule_t rule;
+      rule = '0;
+      if (qw == G_TIMER_OVF) rule.stored = {56'd0, GUESTS_USED};
+      return rule;
+    endfunction
+
+    // Bytes that lower channels wrote to the quadword a channel reads, the highest channel's
+    // byte first. Only the address compare and this select sit beside the register read, and
+    // the rule masks above decide afterwards which bits the bytes replace.
+    for (genvar chan = 0; chan < CHANNELS; chan++) begin : g_chan
+      logic [ 7:0] fwd_strb;
+      logic [63:0] fwd_data;
+      logic [63:0] replaced;
+      logic [63:0] word;
+      fwd_rule_t rule;
+
+      always_comb begin
+        fwd_strb = '0;
+        fwd_data = '0;
+        for (int lower = 0; lower < chan; lower++) begin
+          if (csr.req[lower] && csr.write[lower] && csr.addr[lower] == csr.addr[chan]) begin
+            for (int b = 0; b < 8; b++) begin
+              if (csr.strb[lower][b]) begin
+                fwd_strb[b] = 1'b1;
+                fwd_data[8*b+:8] = csr.wdata[lower][8*b+:8];
+              end
+            end
+          end
+        end
+      end
+
+      always_comb begin
+        rule = '0;
+        if (bank_read[chan]) begin
+          rule = bank_rule(csr.addr[chan][BANK_QW_W-1:QW_W] == '0, csr.addr[chan][QW_W-1:0]);
+        end else if (global_read[chan]) begin
+          rule = global_rule(csr.addr[chan][QW_W-1:0]);
+        end
+
+        for (int b = 0; b < 8; b++) replaced[8*b+:8] = rule.stored[8*b+:8] & {8{fwd_strb[b]}};
+        word = (read_word[chan] & ~replaced) | (fwd_data & replaced);
+        if (rule.cleared[0] && fwd_strb[3:0] != '0) word[31:0] = '0;
+        if (rule.cleared[1] && fwd_strb[7:4] != '0) word[63:32] = '0;
+      end
+
+      assign seen_word[chan] = word;
+    end
+  end else begin : g_no_forward
+    assign seen_word = read_word;
   end
 
 endmodule
