@@ -2,7 +2,9 @@
 // and the containment state of both sides. Events (up to one per source and lane) are sorted
 // by type and side in a first stage and applied to the registers in the second, so a report
 // shows up in the registers and on the pulse outputs two cycles after it arrives. Link down is detected here from the
-// configuration sideband and treated as one more source behind the external ones. A software
+// configuration sideband and treated as one more source behind the external ones. A side's
+// error interrupt rises only for a report whose ERR_STATUS bit is clear when it is applied,
+// so the sort stage looks at the status as the next cycle will start with it. A software
 // exit from containment waits until the side's flush is over.
 module nk_err
   import nk_pkg::*;
@@ -136,8 +138,14 @@ module nk_err
   logic [2**TYPE_W-1:0] mask_by_code;
   err_event_t [2**PICK_W-1:0] pick_inputs;
 
+  // ERR_STATUS as it will be at the start of the next cycle, when this cycle's reports are
+  // applied to it
+  logic [NUM_ERR_TYPES-1:0] status_ahead;
+  logic [2**TYPE_W-1:0] status_by_code;
+
   // padded to the index ranges, so codes past the last type read as unmasked and empty
   assign mask_by_code = (2 ** TYPE_W)'(err_mask);
+  assign status_by_code = (2 ** TYPE_W)'(status_ahead);
   always_comb begin
     pick_inputs = '0;
     pick_inputs[NUM_IN-1:0] = inputs;
@@ -155,7 +163,10 @@ module nk_err
         end
       end
       if (unmasked[i]) begin
-        side_any[inputs[i].side] = 1'b1;
+        // the interrupt only for a type whose status was clear
+        if (!status_by_code[inputs[i].etype]) begin
+          side_any[inputs[i].side] = 1'b1;
+        end
         case (severity(
             inputs[i].etype
         ))
@@ -170,7 +181,7 @@ module nk_err
     // The configuration mismatch concerns both sides, so its one report pulses and
     // interrupts both. Only the register block reports it.
     if (unmasked[REGS_IN] && inputs[REGS_IN].etype == ERR_CFG_MISMATCH) begin
-      side_any = '1;
+      if (!status_ahead[ERR_CFG_MISMATCH]) side_any = '1;
       for (int s = 0; s < NUM_SIDES; s++) side_sev[s][0] = 1'b1;
     end
   end
@@ -283,6 +294,12 @@ module nk_err
           fatal_en_next = low[CONTAIN_FATAL_LSB+:NUM_SIDES];
         end
       end
+    end
+  end
+
+  always_comb begin
+    for (int t = 0; t < NUM_ERR_TYPES; t++) begin
+      status_ahead[t] = (err_status[t] && !status_clear[t]) || type_count_q[t] != '0;
     end
   end
 

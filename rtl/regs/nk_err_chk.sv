@@ -75,10 +75,23 @@ module nk_err_chk
     assert property (@(posedge clk) disable iff (!rst_n) type_count_q[t] != '0 |=> err_status[t]);
   end
 
-  // the configuration mismatch reaches both sides
+  // the configuration mismatch reaches both sides, and interrupts both unless its status
+  // bit is already set when it is applied
   a_mismatch_both_sides :
   assert property (@(posedge clk) disable iff (!rst_n)
-      mismatch_unmasked |=> side_any_q == '1 && side_sev_q[SIDE_H][0] && side_sev_q[SIDE_C][0]);
+      mismatch_unmasked |=> (side_any_q == '1 || err_status[ERR_CFG_MISMATCH]) &&
+      side_sev_q[SIDE_H][0] && side_sev_q[SIDE_C][0]);
+
+  // an error interrupt needs a report applied in its cycle to a clear status bit
+  logic [NUM_ERR_TYPES-1:0] type_applied;
+
+  always_comb begin
+    for (int t = 0; t < NUM_ERR_TYPES; t++) type_applied[t] = type_count_q[t] != '0;
+  end
+
+  a_error_irq_on_rise :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      side_any_q != '0 |-> (type_applied & ~err_status) != '0);
 
   // the first-error log holds until software clears it
   a_first_held :

@@ -36,7 +36,7 @@ module nk_regs
     output err_event_t err
 );
 
-  localparam logic [31:0] ID_VALUE = 32'h4E4B_0101;
+  localparam logic [31:0] ID_VALUE = 32'h4E4B_0102;
   localparam int unsigned NUM_CNT = 8;
   localparam int unsigned CHANNELS = NUM_SIDES * LANES;
   localparam int unsigned CNT_ADD_W = $clog2(LANES + 1);

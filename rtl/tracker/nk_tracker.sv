@@ -93,6 +93,8 @@ module nk_tracker
   logic [GUEST_W-1:0] records_guest;
   logic [MAX_GUESTS-1:0] epoch_done;
   logic ovf_irq;
+  logic overrun_rise;
+  logic pool_full_rise;
   logic rec_ready;
   logic rec_push;
   logic [4:0][127:0] rec_slots;
@@ -169,7 +171,9 @@ module nk_tracker
       .discard(discard_counted),
       .discard_guest(discard_guest),
       .ovf_sticky(ovf_sticky),
-      .ovf_irq(ovf_irq)
+      .ovf_irq(ovf_irq),
+      .overrun_rise(overrun_rise),
+      .pool_full_rise(pool_full_rise)
   );
 
   nk_cut_timer u_timer (
@@ -353,7 +357,9 @@ module nk_tracker
       .epoch_done(epoch_done)
   );
 
-  // interrupts; guest 0's epoch source is the 1.0 one, guests 1 and up follow IRQ_EPOCH_G1
+  // Interrupts. Guest 0's epoch source is the 1.0 one, and guests 1 and up follow
+  // IRQ_EPOCH_G1. Overflow, cut overrun and pool full are raised when their sticky status
+  // rises.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       irq <= '0;
@@ -361,8 +367,8 @@ module nk_tracker
       irq <= '0;
       irq[int'(IRQ_EPOCH)] <= epoch_done[0];
       irq[int'(IRQ_OVERFLOW)] <= ovf_irq;
-      irq[int'(IRQ_POOL_FULL)] <= trk.park_start;
-      irq[int'(IRQ_CUT_OVERRUN)] <= overrun_any != '0;
+      irq[int'(IRQ_POOL_FULL)] <= pool_full_rise;
+      irq[int'(IRQ_CUT_OVERRUN)] <= overrun_rise;
       for (int g = 1; g < MAX_GUESTS; g++) begin
         irq[int'(IRQ_EPOCH_G1)+g-1] <= epoch_done[g];
       end

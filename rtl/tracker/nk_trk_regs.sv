@@ -71,7 +71,10 @@ module nk_trk_regs
     input logic [GUEST_W-1:0] discard_guest,
 
     output logic [MAX_GUESTS-1:0] ovf_sticky,
-    output logic ovf_irq
+    output logic ovf_irq,
+    // some guest's cut overrun, and the pool-full status, go from clear to set at this edge
+    output logic overrun_rise,
+    output logic pool_full_rise
 );
 
   localparam int unsigned QW_W = 5;
@@ -123,6 +126,7 @@ module nk_trk_regs
   logic cmp_enable;
   logic [31:0] period;
   logic [31:0] poolfull_cnt;
+  logic pool_full_sticky;
 
   // register state per guest
   logic [MAX_GUESTS-1:0][ADDR_W-1:0] crec_q;
@@ -266,6 +270,7 @@ module nk_trk_regs
   logic load_write;
   logic cmp_update;
   logic poolfull_clear;
+  logic pool_full_clear;
 
   always_comb begin
     enable_n = pick_bit(enable, 0, Q_CTRL_STATUS, 0);
@@ -278,6 +283,11 @@ module nk_trk_regs
     load_write = any_hi(0, Q_TIMER_LOAD);
     cmp_update = any_lo(0, Q_CMP) || any_hi(0, Q_CMP);
     poolfull_clear = any_lo(0, Q_CNT_POOL_DISCARD);
+
+    pool_full_clear = 1'b0;
+    for (int chan = 0; chan < CHANNELS; chan++) begin
+      if (strb_hi[chan][0][Q_STALL_OVF][0] && data_hi[chan][4]) pool_full_clear = 1'b1;
+    end
   end
 
   always_ff @(posedge clk) begin
@@ -291,6 +301,7 @@ module nk_trk_regs
       period <= '0;
       cmp_enable <= 1'b0;
       poolfull_cnt <= '0;
+      pool_full_sticky <= 1'b0;
     end else begin
       enable <= enable_n;
       stall_limit <= stall_limit_n;
@@ -301,8 +312,11 @@ module nk_trk_regs
       period <= period_n;
       cmp_enable <= cmp_enable_n;
       poolfull_cnt <= poolfull_clear ? 32'(park_start) : poolfull_cnt + 32'(park_start);
+      pool_full_sticky <= park_start || (pool_full_sticky && !pool_full_clear);
     end
   end
+
+  assign pool_full_rise = park_start && (!pool_full_sticky || pool_full_clear);
 
   // Guest set registers. Clearing an own enable cuts the guest, and while the guest drains
   // the clear is refused and the bit stays set, as nk_epoch refuses the cut in that cycle.
@@ -395,10 +409,16 @@ module nk_trk_regs
     end
   end
 
-  // sticky status and its interrupt; a hardware set wins over a clear in the same cycle
+  // Sticky status and its interrupts. A hardware set wins over a clear in the same cycle, and
+  // such a set raises the interrupt again, as a doorbell rung in the cycle of its clear does.
+  logic [MAX_GUESTS-1:0] ovf_cleared;
+  logic [MAX_GUESTS-1:0] overrun_cleared;
   logic [MAX_GUESTS-1:0] ovf_rise;
+  logic [MAX_GUESTS-1:0] overrun_guest_rise;
 
-  assign ovf_rise = ovf_set & ~ovf_sticky;
+  assign ovf_rise = ovf_set & (~ovf_sticky | ovf_cleared);
+  assign overrun_guest_rise = overrun_set & (~overrun_sticky | overrun_cleared);
+  assign overrun_rise = overrun_guest_rise != '0;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -498,6 +518,8 @@ module nk_trk_regs
 
       assign crec_addr[g] = {crec_q[g][ADDR_W-1:5], 3'd0};
       assign pidx_addr[g] = pidx_q[g][ADDR_W-1:2];
+      assign ovf_cleared[g] = ovf_clear;
+      assign overrun_cleared[g] = overrun_clear;
 
       // settings
       always_ff @(posedge clk) begin
@@ -571,6 +593,8 @@ module nk_trk_regs
       assign pidx_addr[g] = '0;
       assign ovf_sticky[g] = 1'b0;
       assign overrun_sticky[g] = 1'b0;
+      assign ovf_cleared[g] = 1'b0;
+      assign overrun_cleared[g] = 1'b0;
       assign records_cnt[g] = '0;
       assign epochs_cnt[g] = '0;
       assign discard_cnt[g] = '0;
@@ -613,12 +637,14 @@ module nk_trk_regs
   logic [CHANNELS-1:0][MAX_GUESTS-1:0][EPOCH_W-1:0] epoch_seen;
   logic [CHANNELS-1:0][MAX_GUESTS-1:0] ovf_seen;
   logic [CHANNELS-1:0][MAX_GUESTS-1:0] overrun_seen;
+  logic [CHANNELS-1:0] pool_full_seen;
 
   if (LANES > 1) begin : g_seen_lower
     logic [CHANNELS-1:0][MAX_GUESTS-1:0] cut_seen;
     logic [CHANNELS-1:0][MAX_GUESTS-1:0] refused_seen;
     logic [CHANNELS-1:0][MAX_GUESTS-1:0] ovf_clear_seen;
     logic [CHANNELS-1:0][MAX_GUESTS-1:0] overrun_clear_seen;
+    logic [CHANNELS-1:0] pool_full_clear_seen;
 
     always_comb begin
       for (int chan = 0; chan < CHANNELS; chan++) begin
@@ -627,6 +653,7 @@ module nk_trk_regs
         refused_seen[chan] = '0;
         ovf_clear_seen[chan] = '0;
         overrun_clear_seen[chan] = '0;
+        pool_full_clear_seen[chan] = 1'b0;
       end
       for (int chan = 1; chan < CHANNELS; chan++) begin
         int side;
@@ -663,6 +690,9 @@ module nk_trk_regs
               overrun_clear_seen[chan][g] = overrun_clear_seen[chan][g] | data_hi[lower][1];
             end
           end
+          if (strb_hi[lower][0][Q_STALL_OVF][0]) begin
+            pool_full_clear_seen[chan] = pool_full_clear_seen[chan] | data_hi[lower][4];
+          end
         end
         refused_seen[chan] = refused_seen[chan] | (cut_seen[chan] & draining);
       end
@@ -686,6 +716,7 @@ module nk_trk_regs
         end
         ovf_seen[chan] = ovf_sticky & ~ovf_clear_seen[chan];
         overrun_seen[chan] = (overrun_sticky & ~overrun_clear_seen[chan]) | refused_seen[chan];
+        pool_full_seen[chan] = pool_full_sticky && !pool_full_clear_seen[chan];
       end
     end
   end else begin : g_seen_before
@@ -697,6 +728,7 @@ module nk_trk_regs
         epoch_seen[chan] = epoch;
         ovf_seen[chan] = ovf_sticky;
         overrun_seen[chan] = overrun_sticky;
+        pool_full_seen[chan] = pool_full_sticky;
       end
     end
   end
@@ -722,7 +754,8 @@ module nk_trk_regs
       Q_TCTRL_PERIOD: return shared ? {period, 31'd0, cmp_enable} : '0;
       Q_STALL_OVF: begin
         return {
-          28'd0,
+          27'd0,
+          shared && pool_full_seen[chan],
           ovf_parity[g],
           overrun_seen[chan][g],
           ovf_seen[chan][g],

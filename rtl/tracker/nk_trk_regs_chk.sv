@@ -11,6 +11,10 @@ module nk_trk_regs_chk
     input logic [MAX_GUESTS-1:0] ovf_set,
     input logic [MAX_GUESTS-1:0] ovf_sticky,
     input logic ovf_irq,
+    input logic [MAX_GUESTS-1:0] ovf_cleared,
+    input logic park_start,
+    input logic pool_full_sticky,
+    input logic pool_full_rise,
     input logic cmp_pending,
     input logic [TIME_W-1:0] cmp_written,
     input logic [TIME_W-1:0] cmp,
@@ -36,10 +40,21 @@ module nk_trk_regs_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       rst_n && (ovf_set & ~ovf_sticky) != '0 |=> ovf_irq);
 
+  // a guest whose overflow software clears in the cycle of a new declaration raises it again
   a_overflow_irq_only_on_rise :
   assert property (@(posedge clk) disable iff (!rst_n) ovf_irq |-> $past(
-      rst_n && (ovf_set & ~ovf_sticky) != '0
+      rst_n && (ovf_set & (~ovf_sticky | ovf_cleared)) != '0
   ));
+
+  a_pool_full_sets :
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && park_start |=> pool_full_sticky);
+
+  a_pool_full_rise :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rst_n && park_start && !pool_full_sticky |-> pool_full_rise);
+
+  a_pool_full_rise_with_start :
+  assert property (@(posedge clk) disable iff (!rst_n) pool_full_rise |-> park_start);
 
   a_sticky_holds :
   assert property (@(posedge clk) disable iff (!rst_n) rst_n |=> ($past(
@@ -99,6 +114,10 @@ bind nk_trk_regs nk_trk_regs_chk #(
     .ovf_set(ovf_set),
     .ovf_sticky(ovf_sticky),
     .ovf_irq(ovf_irq),
+    .ovf_cleared(ovf_cleared),
+    .park_start(park_start),
+    .pool_full_sticky(pool_full_sticky),
+    .pool_full_rise(pool_full_rise),
     .cmp_pending(cmp_pending),
     .cmp_written(cmp_written),
     .cmp(cmp),
