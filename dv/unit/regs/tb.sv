@@ -626,6 +626,7 @@ module tb
       "drop_counters": test_drop_counters();
       "first_pfx": test_first_pfx();
       "errors": test_errors();
+      "error_irq": test_error_irq();
       "msix": test_msix();
       "msix_mask": test_msix_mask();
       "lreq": test_lreq();

@@ -4,7 +4,7 @@
 // map offsets, typed in from the register map
 task automatic test_header();
   check(nk_hdr("NK_ID") == 32'h0000, "ID offset");
-  check(nk_hdr("NK_ID_VALUE") == 32'h4E4B_0101, "ID value");
+  check(nk_hdr("NK_ID_VALUE") == 32'h4E4B_0102, "ID value");
   check(nk_hdr("NK_ID_MAJOR_MASK") == 32'h0000_FF00 && nk_hdr("NK_ID_MAJOR_SHIFT") == 8,
         "ID major version field");
   check(nk_hdr("NK_ID_MINOR_MASK") == 32'h0000_00FF && nk_hdr("NK_ID_MINOR_SHIFT") == 0,
@@ -50,6 +50,8 @@ task automatic test_header();
         "guest epoch sources");
   check(nk_hdr("NK_TRK_BANK_STRIDE") == 32'h100 && nk_hdr("NK_TRK_GUEST_EN") == 32'h2800
             && nk_hdr("NK_TRK_GUEST_DRAINING") == 32'h2814, "tracker guest registers");
+  check(nk_hdr("NK_TRK_OVF") == 32'h205C && nk_hdr("NK_TRK_OVF_POOL_FULL_MASK") == 32'h10
+            && nk_hdr("NK_TRK_OVF_POOL_FULL_SHIFT") == 4, "TRK_OVF pool full");
   check(nk_hdr("NK_ERRT_UR_PASID") == 17 && nk_hdr("NK_ERRT_UR_PREFIX") == 18, "prefix error types");
   check(nk_hdr_at("NK_PASID_VALID_H", 0) == 32'h0688, "H PASID_VALID");
   check(nk_hdr("NK_XCTRL_PASID_EN_MASK") == 32'h2, "XCTRL PASID enable");
@@ -98,7 +100,7 @@ logic [15:0] unmapped_offsets[] = '{
 
 // reset values from the map, on both sides
 task automatic check_reset_values(input int side);
-  expect32(side, nk_hdr("NK_ID"), 32'h4E4B_0101, "ID");
+  expect32(side, nk_hdr("NK_ID"), 32'h4E4B_0102, "ID");
   expect32(side, nk_hdr("NK_BUILD"), nk_hdr("NK_BUILD_TRACKER_MASK") | nk_hdr("NK_BUILD_SEGMENT_MASK") |
                                       ((LANES > 1) ? nk_hdr("NK_BUILD_X16_MASK") : 32'h0), "BUILD");
   expect32(side, nk_hdr("NK_STATUS"), 32'h3, "STATUS");
@@ -281,7 +283,7 @@ task automatic test_access();
     a = dword_access(1'b0, 16'(nk_hdr("NK_ID")), 0);
     a.strb = 8'hFF;
     apply(no_access(), a, rd_h, rd_c);
-    check(rd_c == {(LANES > 1) ? 32'h7 : 32'h3, 32'h4E4B_0101}, "two-dword ID and BUILD read");
+    check(rd_c == {(LANES > 1) ? 32'h7 : 32'h3, 32'h4E4B_0102}, "two-dword ID and BUILD read");
   end
 endtask
 
@@ -757,6 +759,123 @@ task automatic test_errors();
   expect32(H, nk_hdr("NK_STATUS"), 32'h03, "4096-byte codes compare equal");
 endtask
 
+// an ERR_STATUS clear from C, driven for the coming cycle
+task automatic drive_status_clear(input logic [31:0] bits);
+  reg_c.valid = 1'b1;
+  reg_c.write = 1'b1;
+  reg_c.addr  = 13'(nk_hdr("NK_ERR_STATUS") >> 3);
+  reg_c.strb  = 8'h0F;
+  reg_c.wdata = {32'h0, bits};
+endtask
+
+// The error interrupt of a side is raised only by a report whose ERR_STATUS bit is clear when
+// the report is applied, the cycle after it is raised.
+task automatic test_error_irq();
+  logic [31:0] status;
+  write32(H, nk_hdr("NK_ERR_STATUS"), 32'hFFFF_FFFF);
+  clear_monitors();
+
+  // one type twice, then on the other side, then a second type
+  inject(ERR_SRC_RX_H, ERR_UR_RID, H, '0);
+  idle(3);
+  check(irq_error_count[H] == 1, "first report of a type interrupts");
+  inject(ERR_SRC_RX_H, ERR_UR_RID, H, '0);
+  idle(3);
+  check(irq_error_count[H] == 1, "second report of a set type interrupts again");
+  check(pulses[H][1] == 2, "every report of a set type still pulses");
+  inject(ERR_SRC_RX_C, ERR_UR_RID, C, '0);
+  idle(3);
+  check(irq_error_count[C] == 0, "a set type interrupts the other side");
+  inject(ERR_SRC_RX_H, ERR_POISONED_P, H, '0);
+  idle(3);
+  check(irq_error_count[H] == 2, "a second type does not interrupt");
+
+  // two reports of one side in one cycle, one of them of a clear type: one interrupt
+  @(negedge clk);
+  tb_events[ERR_SRC_RX_H][0] = '{valid: 1'b1, etype: ERR_UR_RID, side: SIDE_H, default: '0};
+  tb_events[ERR_SRC_EGR_H][0] = '{valid: 1'b1, etype: ERR_BME_DROP, side: SIDE_H, default: '0};
+  @(negedge clk);
+  tb_events = '0;
+  idle(3);
+  check(irq_error_count[H] == 3, "a new type beside a set one in the same cycle");
+
+  // a clear re-arms the type
+  write32(C, nk_hdr("NK_ERR_STATUS"), 32'h1 << ERR_UR_RID);
+  inject(ERR_SRC_RX_H, ERR_UR_RID, H, '0);
+  idle(3);
+  check(irq_error_count[H] == 4, "a cleared type does not interrupt again");
+
+  // a clear applied in the cycle in which the report is raised counts before it
+  @(negedge clk);
+  tb_events[ERR_SRC_RX_H][0] = '{valid: 1'b1, etype: ERR_UR_RID, side: SIDE_H, default: '0};
+  drive_status_clear(32'h1 << ERR_UR_RID);
+  @(negedge clk);
+  tb_events = '0;
+  reg_c.valid = 1'b0;
+  idle(3);
+  check(irq_error_count[H] == 5, "a clear in the report's own cycle did not re-arm");
+  expect32(H, nk_hdr("NK_ERR_STATUS"), 32'h1 << ERR_UR_RID | 32'h1 << ERR_POISONED_P |
+           32'h1 << ERR_BME_DROP, "status after a clear in the report's own cycle");
+
+  // a clear applied in the cycle in which the report reaches ERR_STATUS comes too late: the
+  // bit was set at the start of that cycle, and stays set
+  @(negedge clk);
+  tb_events[ERR_SRC_RX_H][0] = '{valid: 1'b1, etype: ERR_UR_RID, side: SIDE_H, default: '0};
+  @(negedge clk);
+  tb_events = '0;
+  drive_status_clear(32'h1 << ERR_UR_RID);
+  @(negedge clk);
+  reg_c.valid = 1'b0;
+  idle(3);
+  check(irq_error_count[H] == 5, "a clear as the report is applied let it interrupt");
+  expect32(H, nk_hdr("NK_ERR_STATUS"), 32'h1 << ERR_UR_RID | 32'h1 << ERR_POISONED_P |
+           32'h1 << ERR_BME_DROP, "the report wins over the clear of its cycle");
+
+  // a masked report sets the status, so the type stays quiet after the unmask
+  write32(H, nk_hdr("NK_ERR_MASK"), 32'h1 << ERR_REG_ACCESS);
+  inject(ERR_SRC_RX_C, ERR_REG_ACCESS, C, '0);
+  idle(3);
+  check(irq_error_count[C] == 0, "a masked report interrupts");
+  read32(C, nk_hdr("NK_ERR_STATUS"), status);
+  check(status[ERR_REG_ACCESS], "a masked report left its status clear");
+  write32(H, nk_hdr("NK_ERR_MASK"), 0);
+  inject(ERR_SRC_RX_C, ERR_REG_ACCESS, C, '0);
+  idle(3);
+  check(irq_error_count[C] == 0, "an unmasked report of a type set while masked interrupts");
+  write32(H, nk_hdr("NK_ERR_STATUS"), 32'h1 << ERR_REG_ACCESS);
+  inject(ERR_SRC_RX_C, ERR_REG_ACCESS, C, '0);
+  idle(3);
+  check(irq_error_count[C] == 1, "the cleared type does not interrupt");
+
+  // the configuration mismatch interrupts both sides once until its bit is cleared
+  clear_monitors();
+  @(negedge clk);
+  cfg_c.max_payload = 3'd2;
+  idle(4);
+  check(irq_error_count[H] == 1 && irq_error_count[C] == 1, "mismatch interrupts both sides");
+  @(negedge clk);
+  cfg_c.max_payload = 3'd1;
+  idle(2);
+  @(negedge clk);
+  cfg_h.max_read_req = 3'd5;
+  idle(4);
+  check(pulses[H][0] == 2 && pulses[C][0] == 2, "second mismatch pulses both sides");
+  check(irq_error_count[H] == 1 && irq_error_count[C] == 1,
+        "second mismatch with its bit set interrupts");
+  write32(H, nk_hdr("NK_ERR_STATUS"), 32'h1 << ERR_CFG_MISMATCH);
+  @(negedge clk);
+  cfg_h.max_read_req = 3'd2;
+  idle(2);
+  @(negedge clk);
+  cfg_c.max_payload = 3'd3;
+  idle(4);
+  check(irq_error_count[H] == 2 && irq_error_count[C] == 2,
+        "mismatch after the clear does not interrupt both sides");
+  @(negedge clk);
+  cfg_c.max_payload = 3'd1;
+  idle(4);
+endtask
+
 // doorbells and MSI-X
 function automatic logic [511:0] expected_msg(input logic [15:0] bdf, input logic [63:0] addr,
                                               input logic [31:0] data);
@@ -1049,19 +1168,28 @@ task automatic test_msix();
   write32(C, nk_hdr_at("NK_MSIX_SRC_VEC", nk_hdr("NK_IRQ_ERROR")), 0);
   write32(C, nk_hdr_at("NK_MSIX_DB_VEC", 7), 31);
   msg_c.delete();
-  fork
-    for (int k = 0; k < 40; k++) begin
-      @(negedge clk);
-      tb_events[ERR_SRC_RX_C][0] = '{valid: 1'b1, etype: ERR_UR_WIN_MISS, side: SIDE_C, hdr: '0, default: '0};
-    end
-    begin
-      idle(10);
-      write32(H, nk_hdr("NK_DB_RING"), 32'h1 << 7);
-    end
-  join
+  irq_error_count[C] = 0;
+  // An error interrupt needs a clear status bit, so two types take turns and both are
+  // cleared in every cycle. Each report then lands on a clear bit and the source rises in
+  // every cycle. The chassis ring of doorbell 7 goes in the eleventh cycle.
+  for (int k = 0; k < 40; k++) begin
+    @(negedge clk);
+    tb_events[ERR_SRC_RX_C][0] = '{valid: 1'b1, etype: (k % 2 == 0) ? ERR_UR_WIN_MISS : ERR_UR_RID,
+                                   side: SIDE_C, hdr: '0, default: '0};
+    drive_status_clear(32'h3);
+    reg_h.valid = k == 10;
+    reg_h.write = 1'b1;
+    reg_h.addr  = 13'(nk_hdr("NK_DB_RING") >> 3);
+    reg_h.strb  = 8'h0F;
+    reg_h.wdata = {32'd0, 32'h1 << 7};
+  end
   @(negedge clk);
   tb_events = '0;
+  reg_c.valid = 1'b0;
+  reg_h.valid = 1'b0;
   idle(8);
+  check(irq_error_count[C] == 40, $sformatf("%0d C error interrupts in 40 cycles of reports",
+                                            irq_error_count[C]));
   begin
     int position;
     position = -1;
@@ -1335,7 +1463,7 @@ task automatic test_lreq();
              64'h3333_4444_1111_2222, 2, "two-dword read");
   expect_cpl(expected_cpl(1, CPL_SC, 16'h0A0C, 10'h011, 3'd0, 3'b000, 4, 7'h2C, 1), 64'h3333_4444,
              1, "one-dword read, upper half");
-  expect_cpl(expected_cpl(1, CPL_SC, 16'h0A0D, 10'h012, 3'd0, 3'b010, 2, 7'h01, 1), 64'h4E4B_0101,
+  expect_cpl(expected_cpl(1, CPL_SC, 16'h0A0D, 10'h012, 3'd0, 3'b010, 2, 7'h01, 1), 64'h4E4B_0102,
              1, "one-dword read with partial enables");
 
   // UR and CA answers follow the memory read rules

@@ -460,6 +460,87 @@ module tb #(
   endfunction
 
   // ---------------------------------------------------------------------------------------
+  // Interrupt reference of the sticky statuses. Overflow, cut overrun and pool full each
+  // raise their interrupt when some status goes from clear to set, and a status that
+  // software clears in the cycle of a new set counts as set again. The sets are the
+  // overflow declarations of the log writer, the cuts that this model refuses (which set
+  // the status one cycle later) and the stand-in's park starts.
+  typedef enum int {
+    SRC_OVF,
+    SRC_OVERRUN,
+    SRC_POOL
+  } sticky_src_e;
+
+  localparam int unsigned STICKY_SOURCES = 3;
+
+  function automatic int unsigned sticky_irq_bit(int src);
+    case (src)
+      SRC_OVF: return int'(IRQ_OVERFLOW);
+      SRC_OVERRUN: return int'(IRQ_CUT_OVERRUN);
+      default: return int'(IRQ_POOL_FULL);
+    endcase
+  endfunction
+
+  // cycles from the set to the interrupt output
+  function automatic int unsigned sticky_latency(int src);
+    return (src == SRC_OVF) ? 2 : 1;
+  endfunction
+
+  bit [MAX_GUESTS-1:0] sticky_ref[STICKY_SOURCES];
+  bit [MAX_GUESTS-1:0] refused_q;
+  int unsigned sticky_expected[STICKY_SOURCES][$];
+  int unsigned sticky_irqs[STICKY_SOURCES];
+  int unsigned sticky_sets[STICKY_SOURCES];
+  int unsigned sticky_rises[STICKY_SOURCES];
+  // rises of a status that was set and cleared in the same cycle
+  int unsigned sticky_rises_at_clear[STICKY_SOURCES];
+
+  function automatic void sticky_reset();
+    for (int src = 0; src < STICKY_SOURCES; src++) begin
+      sticky_ref[src] = '0;
+      sticky_expected[src].delete();
+    end
+    refused_q = '0;
+  endfunction
+
+  // interrupts of this cycle against the rises seen LATENCY cycles ago
+  function automatic void sticky_check();
+    for (int src = 0; src < STICKY_SOURCES; src++) begin
+      sticky_src_e name;
+      bit due;
+      name = sticky_src_e'(src);
+      while (sticky_expected[src].size() > 0
+             && sticky_expected[src][0] + sticky_latency(src) < cycle) begin
+        fail($sformatf("%s: rise in cycle %0d raised no interrupt", name.name(),
+                       sticky_expected[src][0]));
+        void'(sticky_expected[src].pop_front());
+      end
+      due = sticky_expected[src].size() > 0
+          && sticky_expected[src][0] + sticky_latency(src) == cycle;
+      if (irq[sticky_irq_bit(src)]) sticky_irqs[src]++;
+      if (irq[sticky_irq_bit(src)] && !due)
+        fail($sformatf("%s: interrupt with no status rise", name.name()));
+      if (due && !irq[sticky_irq_bit(src)])
+        fail($sformatf("%s: rise in cycle %0d raised no interrupt", name.name(),
+                       sticky_expected[src][0]));
+      if (due) void'(sticky_expected[src].pop_front());
+    end
+  endfunction
+
+  function automatic void sticky_step(int src, bit [MAX_GUESTS-1:0] set,
+                                      bit [MAX_GUESTS-1:0] clear);
+    bit [MAX_GUESTS-1:0] rise;
+    rise = set & (~sticky_ref[src] | clear);
+    if (set != 0) sticky_sets[src]++;
+    if (rise != 0) begin
+      sticky_rises[src]++;
+      sticky_expected[src].push_back(cycle);
+    end
+    if ((rise & sticky_ref[src] & clear) != 0) sticky_rises_at_clear[src]++;
+    sticky_ref[src] = set | (sticky_ref[src] & ~clear);
+  endfunction
+
+  // ---------------------------------------------------------------------------------------
   // register effects on the model, decoded independently, and the epoch checks
   bit [31:0] load_lo_shadow;
   bit [31:0] load_hi_shadow;
@@ -474,8 +555,6 @@ module tb #(
   longint unsigned cmp_value_late;
   bit cmp_enable_late;
   bit [31:0] period_late;
-  int unsigned overrun_expected[$];
-  int unsigned overrun_seen;
   int unsigned guest_overruns[MAX_GUESTS];
   // cuts refused because the same side's other lane cut the guest in that cycle
   int unsigned second_cuts;
@@ -583,6 +662,7 @@ module tb #(
     bit [MAX_GUESTS-1:0] refused;
     bit [MAX_GUESTS-1:0] ovf_cleared;
     bit [MAX_GUESTS-1:0] overrun_cleared;
+    bit pool_cleared;
     bit [MAX_GUESTS-1:0] taken;
     bit [31:0] stored;
     bit [3:0] written_bytes;
@@ -602,6 +682,7 @@ module tb #(
     side_so_far = '{'0, '0};
     ovf_cleared = '0;
     overrun_cleared = '0;
+    pool_cleared = 0;
     value = settings.exists(offset) ? settings[offset] : 32'h0;
     written_bytes = 0;
     for (int lower = 0; lower < seen; lower++) begin
@@ -632,6 +713,7 @@ module tb #(
         if (at < R_GUEST_EN && at % BANK_STRIDE == R_OVF && strb[0]) begin
           ovf_cleared[at/BANK_STRIDE] |= data[0];
           overrun_cleared[at/BANK_STRIDE] |= data[1];
+          if (at == R_OVF) pool_cleared |= data[4];
         end
       end
       side_so_far[side] |= cuts[lower] | clears[lower];
@@ -686,7 +768,9 @@ module tb #(
           decided = cut_seen[g];
         end
         R_OVF: begin
-          value = {30'd0, refused[g], 1'b0};
+          // pool full is bank 0's alone, and exact: only its set and clears move it
+          value = {27'd0, g == 0 && sticky_ref[SRC_POOL][0] && !pool_cleared, 2'b00, refused[g],
+                   1'b0};
           care = {28'hFFF_FFFF, 2'b00, refused[g] | overrun_cleared[g], ovf_cleared[g]};
           decided = refused[g] || overrun_cleared[g] || ovf_cleared[g];
         end
@@ -796,6 +880,7 @@ module tb #(
       period_late = 0;
       reset_settings();
       foreach (read_expect[chan]) read_expect[chan].delete();
+      sticky_reset();
       cycle <= 0;
     end else begin
       bit [MAX_GUESTS-1:0] cut_write;
@@ -810,7 +895,10 @@ module tb #(
       bit [MAX_GUESTS-1:0] draining_before;
       bit load;
       bit cmp_write;
-      bit refused;
+      bit [MAX_GUESTS-1:0] refused_now;
+      bit [MAX_GUESTS-1:0] ovf_clears;
+      bit [MAX_GUESTS-1:0] overrun_clears;
+      bit pool_clear;
       longint unsigned cmp_value;
       int result[MAX_GUESTS];
       cycle <= cycle + 1;
@@ -822,14 +910,7 @@ module tb #(
         draining_before[g] = model.guests[g].draining;
       end
       if (track_enable !== enables) fail("track_enable differs from the model");
-      if (irq[IRQ_CUT_OVERRUN]) begin
-        overrun_seen++;
-        if (overrun_expected.size() == 0) fail("cut-overrun interrupt with no refused cut");
-        else void'(overrun_expected.pop_front());
-      end
-      foreach (overrun_expected[i]) begin
-        if (cycle > overrun_expected[i] + 4) fail("refused cut raised no interrupt");
-      end
+      sticky_check();
       if (host_contained) begin
         for (int g = 0; g < GUESTS; g++) begin
           model.guests[g].mark_lost(model.guests[g].epoch);
@@ -849,6 +930,9 @@ module tb #(
       cmp_value = cmp_write_late ? cmp_value_late : model.cmp;
       timer_guests_next = timer_guests;
       address_writes.delete();
+      ovf_clears = '0;
+      overrun_clears = '0;
+      pool_clear = 0;
       for (int side = 0; side < 2; side++) begin
         bit [MAX_GUESTS-1:0] so_far;
         side_enables[side] = enables;
@@ -868,6 +952,11 @@ module tb #(
             offset = (int'(csr.addr[chan]) << 3) - RB_TRACKER + 4 * half;
             data = csr.wdata[chan][32*half+:32];
             g = offset / BANK_STRIDE;
+            if (offset < R_GUEST_EN && offset % BANK_STRIDE == R_OVF) begin
+              ovf_clears[g] |= data[0];
+              overrun_clears[g] |= data[1];
+              if (g == 0) pool_clear |= data[4];
+            end
             if (offset >= R_GUEST_EN) begin
               case (offset)
                 R_GUEST_EN: begin
@@ -972,10 +1061,10 @@ module tb #(
       cmp_value_late = cmp_value;
       cmp_enable_late = cmp_enable_shadow;
       period_late = period_shadow;
-      refused = 0;
+      refused_now = '0;
       foreach (result[g]) begin
         if (result[g] == 2 || (result[g] == 1 && cut_twice[g])) begin
-          refused = 1;
+          refused_now[g] = 1;
           guest_overruns[g]++;
         end
         if (result[g] == 1 && cut_twice[g]) begin
@@ -983,7 +1072,12 @@ module tb #(
           second_cuts++;
         end
       end
-      if (refused) overrun_expected.push_back(cycle);
+
+      // a refused cut sets its guest's status in the next cycle
+      sticky_step(SRC_OVERRUN, refused_q, overrun_clears);
+      refused_q = refused_now;
+      sticky_step(SRC_OVF, dut.ovf_set, ovf_clears);
+      sticky_step(SRC_POOL, MAX_GUESTS'(dut.trk.park_start), MAX_GUESTS'(pool_clear));
     end
   endtask
 
@@ -1390,6 +1484,35 @@ module tb #(
   int unsigned overflow_irqs;
   int unsigned pool_irqs;
 
+  // A TRK_OVF clear driven in the cycle in which hardware sets the chosen statuses of guest 0
+  // (bit 0 overflow, bit 1 cut overrun, bit 4 pool full), on the chassis's low lane. It is
+  // driven at the falling edge because the set is only known within its own cycle, so the
+  // test keeps that channel idle meanwhile.
+  bit [4:0] clear_at_set;
+  int unsigned clears_at_set;
+
+  always @(negedge clk) begin
+    int chan;
+    bit [31:0] bits;
+    chan = chan_of(SIDE_C);
+    bits = '0;
+    if (clear_at_set[0] && dut.ovf_set[0]) bits[0] = 1;
+    if (clear_at_set[1] && dut.overrun_any[0]) bits[1] = 1;
+    if (clear_at_set[4] && dut.trk.park_start) bits[4] = 1;
+    if (rst_n && bits != 0) begin
+      if (csr.req[chan]) begin
+        fail("the chassis's low lane was busy at a clear in the cycle of a set");
+      end else begin
+        csr.req[chan] = 1'b1;
+        csr.write[chan] = 1'b1;
+        csr.addr[chan] = CSR_QW_ADDR_W'((RB_TRACKER + R_OVF) >> 3);
+        csr.strb[chan] = 8'hF0;
+        csr.wdata[chan] = {bits, 32'h0};
+        clears_at_set++;
+      end
+    end
+  end
+
   // one ordered pass per edge, so every part sees the same pre-edge state
   always @(posedge clk) begin
     lp_receive();
@@ -1700,7 +1823,186 @@ module tb #(
     wait_cycles(300);
     cut_now();
     wait_closed();
-    if (overrun_seen != 2) fail($sformatf("%0d overrun interrupts, expected 2", overrun_seen));
+    if (sticky_rises[SRC_OVERRUN] == 0) fail("no refused cut");
+    if (sticky_irqs[SRC_OVERRUN] != sticky_rises[SRC_OVERRUN])
+      fail($sformatf("%0d overrun interrupts, expected %0d", sticky_irqs[SRC_OVERRUN],
+                     sticky_rises[SRC_OVERRUN]));
+  endtask
+
+  // The cut-overrun interrupt is raised once while refused cuts repeat, again after a
+  // clear, and again for a clear in the very cycle of a set.
+  task automatic test_irq_overrun();
+    bit [31:0] value;
+    int unsigned refusals;
+    int unsigned irqs;
+    int unsigned at_clear;
+    make_regions(100);
+    words_per_region = 8;
+    traffic_on = 1;
+    wait_cycles(1200);
+    cut_now();
+
+    // a refused cut in each of twelve cycles
+    refusals = guest_overruns[0];
+    irqs = sticky_irqs[SRC_OVERRUN];
+    repeat (12) csr_post(SIDE_H, R_CUT, 1, 0);
+    wait_posted();
+    wait_cycles(4);
+    if (guest_overruns[0] != refusals + 12) fail("guest 0 took a cut while it should drain");
+    if (sticky_irqs[SRC_OVERRUN] != irqs + 1)
+      fail($sformatf("%0d cut-overrun interrupts for repeated refusals, expected 1",
+                     sticky_irqs[SRC_OVERRUN] - irqs));
+    csr_read(SIDE_H, R_OVF, value);
+    if (!value[1]) fail("cut overrun not set after the refusals");
+
+    // cleared, then refused again in each of twelve cycles
+    irqs = sticky_irqs[SRC_OVERRUN];
+    csr_post(SIDE_H, R_OVF, 2, 0);
+    csr_post_read(SIDE_H, R_EPOCH);
+    repeat (12) csr_post(SIDE_H, R_CUT, 1, 0);
+    wait_posted();
+    wait_cycles(4);
+    if (guest_overruns[0] != refusals + 24) fail("guest 0 took a cut while it should drain");
+    if (sticky_irqs[SRC_OVERRUN] != irqs + 1)
+      fail($sformatf("%0d cut-overrun interrupts after a clear, expected 1",
+                     sticky_irqs[SRC_OVERRUN] - irqs));
+
+    // every further refusal meets a clear in the cycle in which it sets the status
+    irqs = sticky_irqs[SRC_OVERRUN];
+    at_clear = sticky_rises_at_clear[SRC_OVERRUN];
+    consume = 0;
+    clear_at_set = 5'b00010;
+    repeat (6) csr_post(SIDE_H, R_CUT, 1, 0);
+    wait_posted();
+    wait_cycles(4);
+    clear_at_set = '0;
+    consume = 1;
+    if (guest_overruns[0] != refusals + 30) fail("guest 0 took a cut while it should drain");
+    if (sticky_irqs[SRC_OVERRUN] != irqs + 6)
+      fail($sformatf("%0d cut-overrun interrupts for six sets that each met a clear, expected 6",
+                     sticky_irqs[SRC_OVERRUN] - irqs));
+    if (sticky_rises_at_clear[SRC_OVERRUN] != at_clear + 6)
+      fail("the refusals did not meet a set status and a clear");
+    wait_closed();
+  endtask
+
+  // host containment declares overflow for every guest in each cycle it lasts
+  task automatic contain_host(int unsigned cycles);
+    @(posedge clk);
+    host_contained <= 1'b1;
+    repeat (cycles) @(posedge clk);
+    host_contained <= 1'b0;
+    wait_cycles(4);
+  endtask
+
+  // The overflow interrupt is raised once over repeated declarations, again once every
+  // guest's overflow was cleared, and in each cycle whose declaration meets a clear.
+  task automatic test_irq_overflow();
+    bit [31:0] value;
+    int unsigned irqs;
+    int unsigned at_clear;
+    make_regions(30);
+    traffic_on = 1;
+    wait_cycles(400);
+
+    irqs = sticky_irqs[SRC_OVF];
+    contain_host(5);
+    wait_cycles(20);
+    contain_host(3);
+    if (sticky_sets[SRC_OVF] < 8) fail("too few overflow declarations");
+    if (sticky_irqs[SRC_OVF] != irqs + 1)
+      fail($sformatf("%0d overflow interrupts for repeated declarations, expected 1",
+                     sticky_irqs[SRC_OVF] - irqs));
+    csr_read(SIDE_C, R_OVF, value);
+    if (!value[0]) fail("sticky overflow not set after the declarations");
+
+    // every guest cleared, then declared again
+    for (int g = 0; g < GUESTS; g++) csr_post(SIDE_H, bank(g, R_OVF), 1, 0);
+    wait_posted();
+    csr_read(SIDE_C, R_GUEST_OVF, value);
+    if (value[MAX_GUESTS-1:0] != 0) fail("overflow of some guest did not clear");
+    irqs = sticky_irqs[SRC_OVF];
+    contain_host(4);
+    if (sticky_irqs[SRC_OVF] != irqs + 1)
+      fail($sformatf("%0d overflow interrupts after the clears, expected 1",
+                     sticky_irqs[SRC_OVF] - irqs));
+
+    // guest 0's overflow cleared in each cycle of a declaration
+    irqs = sticky_irqs[SRC_OVF];
+    at_clear = sticky_rises_at_clear[SRC_OVF];
+    clear_at_set = 5'b00001;
+    contain_host(3);
+    clear_at_set = '0;
+    if (sticky_irqs[SRC_OVF] != irqs + 3)
+      fail($sformatf("%0d overflow interrupts for three declarations that each met a clear, expected 3",
+                     sticky_irqs[SRC_OVF] - irqs));
+    if (sticky_rises_at_clear[SRC_OVF] != at_clear + 3)
+      fail("the declarations did not meet a set status and a clear");
+    wait_closed();
+  endtask
+
+  // traffic with host cuts, each of which frees bins for the writes that wait
+  task automatic wait_park_starts(int unsigned count, string what);
+    int unsigned target;
+    int unsigned limit;
+    target = sticky_sets[SRC_POOL] + count;
+    limit = cycle + 40000;
+    traffic_on = 1;
+    while (sticky_sets[SRC_POOL] < target && cycle < limit) begin
+      wait_cycles(400);
+      if (!model.guests[0].draining) csr_write(SIDE_H, R_CUT, 1);
+    end
+    traffic_on = 0;
+    if (sticky_sets[SRC_POOL] < target) fail($sformatf("%s: too few writes waited for a bin", what));
+  endtask
+
+  // Pool full: set once over several stalls, read in bank 0 only, cleared, set again, and
+  // raised at each stall whose start meets a clear.
+  task automatic test_irq_pool();
+    bit [31:0] value;
+    int unsigned irqs;
+    int unsigned at_clear;
+    make_regions(48);
+    irqs = sticky_irqs[SRC_POOL];
+    wait_park_starts(3, "first stalls");
+    cut_now();
+    wait_closed();
+    if (sticky_irqs[SRC_POOL] != irqs + 1)
+      fail($sformatf("%0d pool-full interrupts over %0d stalls, expected 1",
+                     sticky_irqs[SRC_POOL] - irqs, sticky_sets[SRC_POOL]));
+    csr_read(SIDE_H, R_OVF, value);
+    if (!value[4]) fail("TRK_OVF bit 4 not set after the stalls");
+    csr_read(SIDE_C, bank(1, R_OVF), value);
+    if (value[4]) fail("TRK_OVF bit 4 set in bank 1");
+
+    // software clears it, and the next stall sets it again
+    csr_write(SIDE_C, R_OVF, 32'h10);
+    csr_read(SIDE_H, R_OVF, value);
+    if (value[4]) fail("TRK_OVF bit 4 did not clear");
+    irqs = sticky_irqs[SRC_POOL];
+    wait_park_starts(2, "stalls after the clear");
+    cut_now();
+    wait_closed();
+    if (sticky_irqs[SRC_POOL] != irqs + 1)
+      fail($sformatf("%0d pool-full interrupts after the clear, expected 1",
+                     sticky_irqs[SRC_POOL] - irqs));
+
+    // each stall's start meets a clear of the set status
+    irqs = sticky_irqs[SRC_POOL];
+    at_clear = sticky_rises_at_clear[SRC_POOL];
+    consume = 0;
+    clear_at_set = 5'b10000;
+    wait_park_starts(3, "stalls with clears");
+    wait_cycles(2);
+    clear_at_set = '0;
+    consume = 1;
+    if (sticky_irqs[SRC_POOL] - irqs < 3)
+      fail($sformatf("%0d pool-full interrupts for three stalls that each met a clear",
+                     sticky_irqs[SRC_POOL] - irqs));
+    if (sticky_rises_at_clear[SRC_POOL] - at_clear < 3)
+      fail("the stalls did not meet a set status and a clear");
+    cut_now();
+    wait_closed();
   endtask
 
   // timer cuts: low-half carry, register cut in the firing cycle, periodic cuts
@@ -1724,7 +2026,8 @@ module tb #(
     csr_write_at(SIDE_C, R_CUT, 1, start + 200);
     while (model.guests[0].cuts < 2) @(posedge clk);
     wait_cycles(2);
-    if (overrun_expected.size() != 0 || overrun_seen != 0) fail("same-cycle cuts overran");
+    if (sticky_sets[SRC_OVERRUN] != 0 || sticky_irqs[SRC_OVERRUN] != 0)
+      fail("same-cycle cuts overran");
     if (model.guests[0].open_epochs[1].cut_time != start + 200)
       fail("same-cycle cut at the wrong time");
     wait_closed();
@@ -2418,6 +2721,9 @@ module tb #(
       "guests_mixed256": test_drain_time(0, "trk_guests_cut_to_last_crec_lp_cycles");
       "ring_overflow": test_ring_overflow();
       "overrun": test_overrun();
+      "irq_overrun": test_irq_overrun();
+      "irq_overflow": test_irq_overflow();
+      "irq_pool": test_irq_pool();
       "timer": test_timer();
       "pool": test_pool();
       "contained": test_contained();
@@ -2442,7 +2748,15 @@ module tb #(
     for (int g = 0; g < GUESTS; g++) begin
       if (close_state[g] != WAIT_RECORDS) fail($sformatf("guest %0d did not finish", g));
     end
-    if (overrun_expected.size() != 0) fail("refused cut without interrupt");
+    wait_cycles(4);
+    for (int src = 0; src < STICKY_SOURCES; src++) begin
+      sticky_src_e name;
+      name = sticky_src_e'(src);
+      if (sticky_expected[src].size() != 0) fail($sformatf("%s: rise without interrupt", name.name()));
+      $display("%s: %0d sets, %0d rises (%0d of them in the cycle of a clear), %0d interrupts",
+               name.name(), sticky_sets[src], sticky_rises[src], sticky_rises_at_clear[src],
+               sticky_irqs[src]);
+    end
     $display("%0d TLPs, %0d epochs of guest 0, longest cut to completion record %0d cycles",
              tlps_sent, crecs_seen[0], max_drain_cycles);
     if (errors == 0) $display("TEST PASSED");
