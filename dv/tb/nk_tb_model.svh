@@ -971,6 +971,12 @@ class nk_model;
     nk_trk_model own = trk.guests[g];
     int unsigned discarded;
     longint taken_at = -1;
+    // A record that waited in LP entered it in E, somewhere after its epoch's cut, and the
+    // ports do not show when. The first refused cut after E + 1 opened the next epoch.
+    longint earliest = tx_edge - 1;
+    foreach (own.logs[number])
+      if (own.logs[number].seen_crec && own.logs[number].crec_time == tx_edge)
+        earliest = own.logs[number].cut_edge + 2;
     for (int i = 0; i < own.refused_edges.size(); i++) begin
       longint at_cycle = own.refused_edges[i];
       bit by_clear = own.refused_clears[i];
@@ -989,6 +995,7 @@ class nk_model;
       if (by_clear) own.own_enable = 0;
       if (!own.cut_overrun) withdraw_overrun(at_cycle);
       own.close_epoch(at_cycle);
+      if (earliest < at_cycle) own.logs[own.epoch-1].cut_earliest = earliest;
       sb.cut_taken(g, own.epoch - 1, at_cycle);
       nk_report::debug("model", $sformatf(
                        "cut of guest %0d at edge %0d taken, record on H TX at %0d", g, at_cycle,
@@ -999,6 +1006,14 @@ class nk_model;
     own.refused_edges.delete();
     own.refused_clears.delete();
     own.refused_overrun_before.delete();
+    begin
+      longint keep_from = tx_edge - 1;
+      foreach (own.logs[number])
+        if (!own.logs[number].completed && own.logs[number].cut_earliest >= 0 &&
+            own.logs[number].cut_earliest < keep_from)
+          keep_from = own.logs[number].cut_earliest;
+      foreach (own.refused_at[at_cycle]) if (at_cycle < keep_from) own.refused_at.delete(at_cycle);
+    end
     foreach (overrun_raised[at_cycle]) if (at_cycle < tx_edge - 16) overrun_raised.delete(at_cycle);
   endfunction
 

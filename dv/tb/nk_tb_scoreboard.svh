@@ -1440,6 +1440,23 @@ class nk_scoreboard;
     return passed;
   endfunction
 
+  // The model opens an epoch by the refused cut in T - 1 or T, T being the cycle in which the
+  // previous completion record is on H TX. When that record waited in LP, an earlier refused
+  // cut after the previous cut opened it instead, and its cut time names that cut. The model
+  // takes it then, as long as no chassis write of the guest arrived in between.
+  function bit cut_taken_earlier(nk_trk_model trk, nk_epoch_log log, bit [63:0] reported);
+    longint fired;
+    if (log.cut_earliest < 0 || reported > log.cut_time) return 0;
+    fired = log.cut_edge - longint'(log.cut_time - reported);
+    if (fired < log.cut_earliest || !trk.refused_at.exists(fired)) return 0;
+    foreach (log.writes[i]) if (log.writes[i].src.rx_time >= fired) return 0;
+    nk_report::debug("tracker", $sformatf("epoch %0d of guest %0d was cut at %0d, not %0d",
+                                          log.number, trk.guest, fired, log.cut_edge));
+    log.cut_edge = fired;
+    log.cut_time = reported;
+    return 1;
+  endfunction
+
   function void check_crec(nk_trk_model trk, nk_epoch_log log, nk_tlp tlp);
     bit [31:0] dw[8];
     bit [511:0] expected[bit [45:0]];
@@ -1454,7 +1471,7 @@ class nk_scoreboard;
     if (dw[0] != log.number)
       nk_report::error("tracker", $sformatf(
                        "completion record names epoch %0d, expected %0d", dw[0], log.number));
-    if ({dw[3], dw[2]} != log.cut_time)
+    if ({dw[3], dw[2]} != log.cut_time && !cut_taken_earlier(trk, log, {dw[3], dw[2]}))
       nk_report::error(
           "tracker", $sformatf(
           "cut time of epoch %0d is %0d, expected %0d", log.number, {dw[3], dw[2]}, log.cut_time));

@@ -8,6 +8,8 @@ class nk_epoch_log;
   bit completed;
   longint cut_edge = -1;
   bit [63:0] cut_time;
+  // earliest cycle of a refused cut that may have been the one that opened this epoch
+  longint cut_earliest = -1;
   nk_expect writes[$];
   bit overflow_possible;
   bit overflow_certain;
@@ -113,6 +115,8 @@ class nk_trk_model;
   longint refused_edges[$];
   bit refused_clears[$];
   bit refused_overrun_before[$];
+  // every refused cut of the last cycles, for an epoch opened earlier than the model took it
+  bit refused_at[longint];
 
   int unsigned epoch;
   nk_epoch_log logs[int unsigned];
@@ -162,6 +166,7 @@ class nk_trk_model;
     refused_edges.delete();
     refused_clears.delete();
     refused_overrun_before.delete();
+    refused_at.delete();
     epoch = 0;
     logs.delete();
     refused_cuts = 0;
@@ -299,6 +304,7 @@ class nk_trk_model;
       void'(refused_clears.pop_front());
       void'(refused_overrun_before.pop_front());
     end
+    refused_at[at_cycle] = 1;
     cut_overrun = 1;
     refused_cuts++;
   endfunction
