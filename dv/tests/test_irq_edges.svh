@@ -129,6 +129,7 @@ class test_cut_storm extends nk_irq_test;
       one.push_back(1);
       write = env.make_write(SIDE_C, C_BAR + R_CUT, one, C_SW_RID);
       write.not_before = storm_start + 2 + i;
+      if (env.lanes > 1) write.start_half = 0;
       env.send(SIDE_C, write);
       storm.push_back(write);
     end
@@ -137,7 +138,7 @@ class test_cut_storm extends nk_irq_test;
     foreach (storm[i]) if (i == 0 || storm[i].rx_time == storm[i-1].rx_time + 1) storm_writes++;
     nk_report::info(name, $sformatf("%0d CUT writes on C RX from cycle %0d to %0d, %0d back to back",
                                     storm.size(), storm[0].rx_time, storm_end, storm_writes));
-    if (storm_end - storm[0].rx_time + 1 != STORM_CYCLES)
+    if (storm_writes != STORM_CYCLES)
       nk_report::error(name, "the CUT writes were not on C RX in every cycle");
     wait_completed(first, 20000);
     env.wait_idle();
