@@ -313,6 +313,13 @@ takes it, so a read applied in ``T - 1`` or ``T``, whose value was computed befo
 was seen, is given the count, and a clear applied in ``T - 1`` or later leaves the register
 at zero.
 
+When a guest is cut in every cycle, as in ``cut_storm``, every cycle of the drain's end
+holds a refusal, and the record may have waited in LP behind the drain's last log writes.
+The bridge then took the first refused cut after ``E + 1``, which the ports do not show.
+The model still opens the next epoch in ``T - 1``, and accepts a cut time in that epoch's
+completion record that names an earlier refused cut of the guest after the drained epoch's
+cut, as long as no chassis write of the guest's closing epoch arrived from that cycle on.
+
 The scoreboard tells the guests' log writes apart by address: each guest's ring,
 producer index address and completion record address. Guests other than 0 are looked up
 only once they have been cut, so a guest left at its reset addresses cannot claim a
