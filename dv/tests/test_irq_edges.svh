@@ -24,7 +24,7 @@ class nk_irq_test extends nk_test;
     return env.model.src_vec[side][source][4:0];
   endfunction
 
-  // one-dword tracked write into page p of region r of tracked chassis window 1
+  // one-dword tracked write into page p of region r of a tracked chassis window
   function void send_tracked(int unsigned region, int unsigned page, int window = 1);
     bit [31:0] one[$];
     one.push_back(region * 512 + page);
@@ -46,7 +46,7 @@ class nk_irq_test extends nk_test;
     end
   endtask
 
-  // a host cut, once the cut has fired in the model
+  // a cut of guest 0, once it has fired in the model
   task cut_now(side_e from = SIDE_H);
     int unsigned cuts = env.model.trk.epoch;
     env.reg_write(from, R_CUT, 1);
@@ -81,17 +81,17 @@ class nk_irq_test extends nk_test;
   endfunction
 endclass
 
-// The customer's case. While guest 0's epoch drains 256 dense bins, the chassis writes guest
-// 0's CUT register in every cycle for 5,000 cycles. The first refused cut sets the sticky
+// A cut storm. While guest 0's epoch drains 256 dense bins, the chassis writes guest 0's CUT
+// register in every cycle for 5,000 cycles. The first refused cut sets the sticky
 // cut overrun and raises one message, and the rest raise none, because the status stays set.
 //
-// Drain bound: the specification gives none for a drain under a message stream. The
-// requirement's drain time is 1,500 cycles from the cut to the completion record and epoch
-// message at H TX with 256 dirty bins and host-bound data at half load. Under the LP turn
-// rule a stream of messages delays a drain by at most one message per record, and this
-// stream is the one cut-overrun message, a one-beat write, so the bound is 1,501 cycles.
-// H TX carries no host-bound data here, which only shortens the drain, and keeps the
-// completion record's TX cycle exact for the model's refusal window.
+// Drain bound: the interface specification gives none for a drain under a message stream.
+// The requirements give 1,500 cycles from the cut to the completion record and epoch message
+// at H TX with 256 dirty bins and host-bound data at half load. Under the LP turn rule
+// (interface specification, section Doorbells and MSI-X) a stream of messages delays a drain
+// by at most one message per record, and this stream is the one cut-overrun message, a
+// one-beat write, so the bound is 1,501 cycles.
+// H TX carries no host-bound data here, which only shortens the drain.
 class test_cut_storm extends nk_irq_test;
   localparam int unsigned DRAIN_LIMIT = 1500 + 1;
   localparam int unsigned STORM_CYCLES = 5000;
@@ -382,7 +382,7 @@ endclass
 // of LP, while guest 0 drains 128 dense bins. Between the drain's first record write and its
 // completion record, no two log writes may leave H TX back to back.
 //
-// Drain bound: the requirement's 1,500 cycles from the cut to the completion record, plus
+// Drain bound: the requirements' 1,500 cycles from the cut to the completion record, plus
 // one message per log write of the epoch under the LP turn rule, one beat each. The
 // epoch message is chosen among the doorbell vectors that are owed when the stream stops,
 // so it gets the bound plus one message for each of the 16.
