@@ -1961,7 +1961,28 @@ every host read and every beat of another TLP as a held expiry, which is why it 
 Known failing tests and gaps
 ----------------------------
 
-No test fails. The failures that the tests of release 1.1 found, and their fixes, follow.
+Two tests fail and are listed in ``dv/known_issues.txt``, and ``reg_collision`` fails for
+the first reason too. It passed before the interrupt rules changed, so it is not listed.
+
+* ``irq_repeat_doorbell``, step 2: a chassis DB_RING write of 0x20 and a host DB_STATUS
+  write of 0x20 are on the RX pins in the same cycle while host doorbell 5 is set and
+  unmasked. The bit stays set, as it must, but a message of vector 5 follows on H TX. The
+  interface specification (section Doorbells and MSI-X) raises a doorbell's message only
+  when the bit was not both set and unmasked in the previous cycle, so no message is due.
+* ``irq_stream``: with the chassis ringing and the host clearing doorbells 16 to 31 every
+  other cycle, no completion record of the 128-bin drain left H TX in the 4,000 cycles that
+  the stream lasted. LP still takes a waiting message ahead of a log write at every
+  boundary, instead of taking the two kinds in turn.
+
+The interrupt rules changed the expectations of the top-level tests through the model
+alone, except for ``mps_mismatch``, which now clears the mismatch's ERR_STATUS bit before
+each round and has one round more without the clear. On the design before the rules, 51
+tests of the default, notrk and noseg builds fail only because it sends a message for a
+cause whose status was already set (error reports of one type, pool-full stalls, a ring
+that meets a clear), which the scoreboard reports as a message with no trigger. The ID
+register reads minor version 2, so the testbench expects 0x4E4B0102.
+
+The failures that the tests of release 1.1 found, and their fixes, follow.
 
 ``random_guest_park_2`` (seed 3) found a fault of the bin map's hash (design review DR31).
 Guest 0 fills 217 bins with regions 0 to 216 of window 1. In case 2, guest 2 writes 32 new
