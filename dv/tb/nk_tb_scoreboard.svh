@@ -464,7 +464,7 @@ class nk_scoreboard;
     end
   endfunction
 
-  // a trigger of a cycle the model settled late, kept in cycle order with the others
+  // a trigger kept in cycle order with the others, as one the model settles late must be
   function void trigger_at(side_e side, int vector, longint at_cycle);
     nk_msix_trigger entry = new();
     int i = triggers[side][vector].size();
