@@ -119,6 +119,7 @@ class test_cut_storm extends nk_irq_test;
     env.wait_idle(10);
 
     env.phase = "cut storm from the chassis";
+    env.driver[SIDE_C].idle_half_pct = 0;
     overruns_before = env.sb.messages_seen[SIDE_H][overrun_vector];
     first = env.model.trk.epoch;
     cut_now();
