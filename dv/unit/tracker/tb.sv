@@ -1975,8 +1975,14 @@ module tb #(
     csr_read(SIDE_C, bank(1, R_OVF), value);
     if (value[4]) fail("TRK_OVF bit 4 set in bank 1");
 
-    // software clears it, and the next stall sets it again
-    csr_write(SIDE_C, R_OVF, 32'h10);
+    // software clears it, and the next stall sets it again. In the x16 build the clear comes
+    // from the host's low lane and a chassis read of the same cycle already sees it.
+    if (LANES > 1) begin
+      cross_read(0, 0, R_OVF, 32'h10, 0, R_OVF, value);
+      if (value[4]) fail("TRK_OVF bit 4 read set in the cycle of the host's clear");
+    end else begin
+      csr_write(SIDE_C, R_OVF, 32'h10);
+    end
     csr_read(SIDE_H, R_OVF, value);
     if (value[4]) fail("TRK_OVF bit 4 did not clear");
     irqs = sticky_irqs[SRC_POOL];
