@@ -143,7 +143,8 @@ module nk_egress_q_formal
 
   nk_egress_q #(
       .SIDE(SIDE),
-      .LP_RAM(LP_RAM)
+      .LP_RAM(LP_RAM),
+      .LANES(1)
   ) u_dut (
       .clk(clk),
       .rst_n(rst_n),
@@ -322,7 +323,7 @@ module nk_egress_q_formal
       for (int q = 0; q < NUM_QUEUES; q++) begin
         sent[q] <= u_dut.start[q] && !u_dut.drop_start[q];
         dropped[q] <= u_dut.drop_start[q];
-        dropped_mark[q] <= u_dut.head[q].data[MARK_BIT];
+        dropped_mark[q] <= u_dut.head[q][0].data[MARK_BIT];
       end
     end
   end
@@ -581,7 +582,7 @@ module nk_egress_q_formal
       wait_count <= '0;
     end else begin
       for (int q = 0; q < NUM_QUEUES; q++) begin
-        wait_count[q] <= (u_dut.head_valid[q] && u_dut.head[q].sop && head_ready[q] &&
+        wait_count[q] <= (u_dut.head_valid[q] && u_dut.head[q][0].sop && head_ready[q] &&
             !u_dut.start[q]) ? wait_count[q] + 6'd1 : '0;
       end
     end
@@ -784,32 +785,32 @@ module nk_egress_q_formal
   localparam int unsigned SEQ = RAM_BEATS + 4;
 
 `define NK_RAM_Q_BEATS(inst, sop_bit, eop_bit, sops, eops, marks, srcs, count, shape) \
-    shape = inst.slot_count + 2'(inst.in_flight) <= 2'd3 && inst.slot_rd < 2'd3 && \
-        inst.slot_wr < 2'd3 && 2'((inst.slot_rd + inst.slot_count) % 3) == inst.slot_wr && \
+    shape = inst.slot_count + 2'(inst.in_flight) <= 2'd3 && inst.g_head_index.slot_rd < 2'd3 && \
+        inst.slot_wr < 2'd3 && 2'((inst.g_head_index.slot_rd + inst.slot_count) % 3) == inst.slot_wr && \
         inst.ram_count <= RAM_COUNT_W'(RAM_BEATS); \
     count = '0; \
     for (int i = 0; i < 3; i++) begin \
       if (2'(i) < inst.slot_count) begin \
-        sops[count] = inst.slot[(inst.slot_rd + i) % 3][sop_bit]; \
-        eops[count] = inst.slot[(inst.slot_rd + i) % 3][eop_bit]; \
-        marks[count] = inst.slot[(inst.slot_rd + i) % 3][MARK_BIT]; \
-        srcs[count] = inst.slot[(inst.slot_rd + i) % 3][SRC_BIT]; \
+        sops[count] = inst.slot[(inst.g_head_index.slot_rd + i) % 3][sop_bit]; \
+        eops[count] = inst.slot[(inst.g_head_index.slot_rd + i) % 3][eop_bit]; \
+        marks[count] = inst.slot[(inst.g_head_index.slot_rd + i) % 3][MARK_BIT]; \
+        srcs[count] = inst.slot[(inst.g_head_index.slot_rd + i) % 3][SRC_BIT]; \
         count += 4'd1; \
       end \
     end \
     if (inst.in_flight) begin \
-      sops[count] = inst.u_ram.rd_data[sop_bit]; \
-      eops[count] = inst.u_ram.rd_data[eop_bit]; \
-      marks[count] = inst.u_ram.rd_data[MARK_BIT]; \
-      srcs[count] = inst.u_ram.rd_data[SRC_BIT]; \
+      sops[count] = inst.g_bank[0].u_ram.rd_data[sop_bit]; \
+      eops[count] = inst.g_bank[0].u_ram.rd_data[eop_bit]; \
+      marks[count] = inst.g_bank[0].u_ram.rd_data[MARK_BIT]; \
+      srcs[count] = inst.g_bank[0].u_ram.rd_data[SRC_BIT]; \
       count += 4'd1; \
     end \
     for (int i = 0; i < RAM_BEATS; i++) begin \
       if (RAM_COUNT_W'(i) < inst.ram_count) begin \
-        sops[count] = inst.u_ram.mem[$clog2(RAM_BEATS)'(inst.fetch_ptr + i)][sop_bit]; \
-        eops[count] = inst.u_ram.mem[$clog2(RAM_BEATS)'(inst.fetch_ptr + i)][eop_bit]; \
-        marks[count] = inst.u_ram.mem[$clog2(RAM_BEATS)'(inst.fetch_ptr + i)][MARK_BIT]; \
-        srcs[count] = inst.u_ram.mem[$clog2(RAM_BEATS)'(inst.fetch_ptr + i)][SRC_BIT]; \
+        sops[count] = inst.g_bank[0].u_ram.mem[$clog2(RAM_BEATS)'(inst.fetch_ptr + i)][sop_bit]; \
+        eops[count] = inst.g_bank[0].u_ram.mem[$clog2(RAM_BEATS)'(inst.fetch_ptr + i)][eop_bit]; \
+        marks[count] = inst.g_bank[0].u_ram.mem[$clog2(RAM_BEATS)'(inst.fetch_ptr + i)][MARK_BIT]; \
+        srcs[count] = inst.g_bank[0].u_ram.mem[$clog2(RAM_BEATS)'(inst.fetch_ptr + i)][SRC_BIT]; \
         count += 4'd1; \
       end \
     end
@@ -928,10 +929,10 @@ module nk_egress_q_formal
     end
     queues_ok &= !in_open[Q_LP] || in_allowed[Q_LP] == 3'(MAX_BEATS);
     // the trims drop beats past the harness's count exactly when it does
-    trims_ok = (!in_open[Q_FP] || (u_dut.u_fp_trim.dropping == !writing[Q_FP] &&
-        (u_dut.u_fp_trim.dropping || u_dut.u_fp_trim.beats_left != '0))) &&
-        (!in_open[Q_FC] || (u_dut.u_fc_trim.dropping == !writing[Q_FC] &&
-        (u_dut.u_fc_trim.dropping || u_dut.u_fc_trim.beats_left != '0)));
+    trims_ok = (!in_open[Q_FP] || (u_dut.u_fp_trim.state.dropping == !writing[Q_FP] &&
+        (u_dut.u_fp_trim.state.dropping || u_dut.u_fp_trim.state.beats_left != '0))) &&
+        (!in_open[Q_FC] || (u_dut.u_fc_trim.state.dropping == !writing[Q_FC] &&
+        (u_dut.u_fc_trim.state.dropping || u_dut.u_fc_trim.state.beats_left != '0)));
     trims_ok &= log_open == in_open[Q_LP] && (!log_open || log_beats == 3'd1);
 `ifndef LP_FLOPS
     // LP counts what it holds, and a record TLP is complete once its last beat is in, the
@@ -1034,12 +1035,12 @@ module nk_egress_q_formal
 `define NK_RAM_Q_NEEDS(inst, ok) \
     for (int i = 0; i < 3; i++) begin \
       if (2'(i) < inst.slot_count) \
-        ok &= inst.slot[(inst.slot_rd + i) % 3][NEED_LSB+:CR_DATA_W] <= NEED_MAX; \
+        ok &= inst.slot[(inst.g_head_index.slot_rd + i) % 3][NEED_LSB+:CR_DATA_W] <= NEED_MAX; \
     end \
-    if (inst.in_flight) ok &= inst.u_ram.rd_data[NEED_LSB+:CR_DATA_W] <= NEED_MAX; \
+    if (inst.in_flight) ok &= inst.g_bank[0].u_ram.rd_data[NEED_LSB+:CR_DATA_W] <= NEED_MAX; \
     for (int i = 0; i < RAM_BEATS; i++) begin \
       if (RAM_COUNT_W'(i) < inst.ram_count) \
-        ok &= inst.u_ram.mem[$clog2(RAM_BEATS)'(inst.fetch_ptr + i)][NEED_LSB+:CR_DATA_W] <= \
+        ok &= inst.g_bank[0].u_ram.mem[$clog2(RAM_BEATS)'(inst.fetch_ptr + i)][NEED_LSB+:CR_DATA_W] <= \
             NEED_MAX; \
     end
 

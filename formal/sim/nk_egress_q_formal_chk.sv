@@ -444,7 +444,7 @@ bind nk_egress_q nk_egress_q_stamps_chk u_stamps_chk (
     .lc_reached(u_lc_stamps.reached),
     .lc_rd_idx(u_lc_stamps.rd_idx),
     .head_valid(head_valid),
-    .head_sop({head[4].sop, head[3].sop, head[2].sop, head[1].sop, head[0].sop}),
+    .head_sop({head[4][0].sop, head[3][0].sop, head[2][0].sop, head[1][0].sop, head[0][0].sop}),
     .busy(u_arb.busy),
     .current(u_arb.current)
 );

@@ -6,9 +6,4 @@ rtl/egress/nk_egress_lp.sv
 rtl/egress/nk_egress_arb.sv
 rtl/egress/nk_egress_q.sv
 rtl/egress/nk_tx_frame.sv
-rtl/egress/nk_egress_half_q.sv
-rtl/egress/nk_egress_wide_trim.sv
-rtl/egress/nk_egress_wide_stamps.sv
-rtl/egress/nk_egress_wide_arb.sv
-rtl/egress/nk_egress_wide.sv
 rtl/egress/nk_tx_frame_wide.sv

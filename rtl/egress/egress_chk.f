@@ -2,6 +2,4 @@ rtl/egress/nk_egress_ram_q_chk.sv
 rtl/egress/nk_egress_stamps_chk.sv
 rtl/egress/nk_egress_q_chk.sv
 rtl/egress/nk_tx_frame_chk.sv
-rtl/egress/nk_egress_half_q_chk.sv
-rtl/egress/nk_egress_wide_chk.sv
 rtl/egress/nk_tx_frame_wide_chk.sv

@@ -1,24 +1,40 @@
-// TX arbitration of one port. Every cycle in which no TLP holds the port, the eligible
-// queue heads that have one header credit and the whole TLP's data credits compete round
-// robin among posted (FP and LP alternating), non-posted and completions (FC and LC
-// alternating). A head without credit is skipped. The winner holds the port until its last
-// beat, one beat per cycle, and its beats go through the output register onto nk_tx_if.
-// The data credits free for a grant are kept here in a register, formed a cycle ahead from
-// TX framing's next count less the charge of the TLP granted in that cycle, so the credit
-// check starts from registers and compares only.
+// TX arbitration of one port. In every beat that no TLP holds whole, the eligible queue heads
+// that have a header credit and the whole TLP's data credits compete round robin among posted
+// (FP and LP alternating), non-posted and completions (FC and LC alternating). A head without
+// credit is skipped. The winner holds the port until its last beat and its beats go through
+// the output register onto nk_tx_if. With two lanes each beat is filled half by half: a TLP in
+// progress takes the halves it still needs, and the half freed by its end, or behind a first
+// winner that ends in the low half, takes a second start, picked for every possible first
+// winner in parallel and then selected. The data credits free for a grant are kept in a
+// register, formed a cycle ahead from TX framing's next count less the charges granted in that
+// cycle, so the credit check starts from registers and compares only.
 module nk_egress_arb
   import nk_pkg::*;
   import nk_egress_pkg::*;
-(
+#(
+    parameter  int unsigned LANES = 1,
+    localparam int unsigned CNT_W = $clog2(LANES + 1)
+) (
     input logic clk,
     input logic rst_n,
-    input logic [NUM_QUEUES-1:0] head_valid,
-    input logic [NUM_QUEUES-1:0] eligible,
+    input logic [NUM_QUEUES-1:0][LANES-1:0] head_valid,
+    input beat_t [NUM_QUEUES-1:0][LANES-1:0] head,
+    input pfx_t [NUM_QUEUES-1:0][LANES-1:0] head_pfx,
+    // [queue][position][output half], two lanes only
+    input logic [NUM_QUEUES-1:0][LANES-1:0][LANES-1:0] can_start,
+    input logic [NUM_QUEUES-1:0][LANES-1:0] eligible,
     input logic [NUM_QUEUES-1:0] drop_ok,
-    input beat_t [NUM_QUEUES-1:0] head,
-    input pfx_t [NUM_QUEUES-1:0] head_pfx,
-    output logic [NUM_QUEUES-1:0] pop,
-    output logic [NUM_QUEUES-1:0] start,
+    output logic [NUM_QUEUES-1:0][CNT_W-1:0] pop,
+    output logic [NUM_QUEUES-1:0][CNT_W-1:0] start,
+    // the TLP that starts in each half, and the queue and position that fill each half
+    output logic [LANES-1:0] slot_start,
+    output logic [LANES-1:0][NUM_QUEUES-1:0] slot_queue,
+    output logic [LANES-1:0] slot_position,
+    output logic [LANES-1:0] slot_drop,
+    output logic [LANES-1:0] half_used,
+    output logic [LANES-1:0][NUM_QUEUES-1:0] half_queue,
+    output logic [LANES-1:0] half_position,
+    output logic [LANES-1:0] half_drop,
     output logic dropping,
     nk_tx_if.queue tx
 );
@@ -28,6 +44,8 @@ module nk_egress_arb
   localparam int unsigned CLS_CPL = 2;
   localparam int unsigned NUM_CLASSES = 3;
   localparam int unsigned NUM_CR_TYPES = 3;
+  localparam int unsigned CHARGE_W = $clog2(LANES + 1);
+  localparam int unsigned CHARGE_DATA_W = CR_DATA_W + LANES - 1;
 
   function automatic logic [1:0] queue_cr_type(input int unsigned q);
     case (q)
@@ -45,161 +63,435 @@ module nk_egress_arb
     endcase
   endfunction
 
-  logic [NUM_QUEUES-1:0] credit_ok;
-  logic [NUM_QUEUES-1:0] request;
-  logic [NUM_QUEUES-1:0][NUM_QUEUES-1:0] ahead;
-  logic [NUM_CLASSES-1:0] class_mask;
-  logic [NUM_CLASSES-1:0] class_grant;
-  logic lp_last;
-  logic lc_last;
-  logic busy;
-  logic current_drop;
-  logic [NUM_QUEUES-1:0] current;
-  logic granting;
-  logic [NUM_QUEUES-1:0] send;
-  beat_t out_beat;
-  pfx_t out_pfx;
-  logic [1:0] out_cr_type;
-  logic [NUM_CR_TYPES-1:0] out_charge;
-  logic [NUM_QUEUES-1:0] charge_by;
-  logic [NUM_QUEUES-1:0][CR_DATA_W:0] left_by;
-  logic [NUM_CR_TYPES-1:0][CR_DATA_W:0] avail;
-  logic [NUM_CR_TYPES-1:0][CR_DATA_W:0] avail_next;
+  // round robin state
+  typedef struct packed {
+    logic [NUM_CLASSES-1:0] class_mask;
+    logic lp_last;
+    logic lc_last;
+  } turn_t;
 
-  // credit check: one header and all data credits of the TLP
-  always_comb begin
+  // The class round robin and the turn within a class give one order over the five queues.
+  // The credit check is late, and this way it reaches the beat select through a single term
+  // per queue.
+  function automatic logic [NUM_QUEUES-1:0] pick(input logic [NUM_QUEUES-1:0] requests,
+                                                 input turn_t state);
+    logic [NUM_QUEUES-1:0] grant;
     for (int q = 0; q < NUM_QUEUES; q++) begin
-      logic [1:0] cr_type;
-      cr_type = queue_cr_type(q);
-      credit_ok[q] = tx.hdr_ok[cr_type] &&
-          (tx.data_inf[cr_type] || avail[cr_type] >= {1'b0, head[q].need});
-    end
-  end
-
-  assign request = head_valid & ((eligible & credit_ok) | drop_ok);
-
-  // The class round robin and the turn within a class are decoded from registers into one
-  // order over the five queues (ahead[q][r] is set when r goes before q). The credit check is
-  // late, and this way it reaches the beat select through a single term per queue.
-  always_comb begin
-    for (int q = 0; q < NUM_QUEUES; q++) begin
+      logic blocked;
+      blocked = 1'b0;
       for (int r = 0; r < NUM_QUEUES; r++) begin
         int unsigned q_class;
         int unsigned r_class;
+        logic r_first;
         q_class = queue_class(q);
         r_class = queue_class(r);
         if (r == q) begin
-          ahead[q][r] = 1'b0;
+          r_first = 1'b0;
         end else if (r_class != q_class) begin
           // classes above the last grant first, then by index
-          ahead[q][r] = (class_mask[r_class] != class_mask[q_class]) ? class_mask[r_class] :
-              (r_class < q_class);
+          r_first = (state.class_mask[r_class] != state.class_mask[q_class]) ?
+              state.class_mask[r_class] : (r_class < q_class);
         end else if (q_class == CLS_P) begin
-          ahead[q][r] = (r == Q_LP) ? !lp_last : lp_last;
+          r_first = (r == Q_LP) ? !state.lp_last : state.lp_last;
         end else begin
-          ahead[q][r] = (r == Q_LC) ? !lc_last : lc_last;
+          r_first = (r == Q_LC) ? !state.lc_last : state.lc_last;
+        end
+        blocked |= requests[r] && r_first;
+      end
+      grant[q] = requests[q] && !blocked;
+    end
+    return grant;
+  endfunction
+
+  function automatic turn_t after(input turn_t state, input logic [NUM_QUEUES-1:0] grant);
+    turn_t next;
+    logic [NUM_CLASSES-1:0] class_grant;
+    next = state;
+    class_grant = '0;
+    for (int q = 0; q < NUM_QUEUES; q++) class_grant[queue_class(q)] |= grant[q];
+    if (class_grant != '0) next.class_mask = ~((class_grant << 1) - 1'b1) & ~class_grant;
+    if (grant[Q_FP] || grant[Q_LP]) next.lp_last = grant[Q_LP];
+    if (grant[Q_FC] || grant[Q_LC]) next.lc_last = grant[Q_LC];
+    return next;
+  endfunction
+
+  logic busy;
+  logic [NUM_QUEUES-1:0] current;
+  logic current_drop;
+  logic [NUM_CLASSES-1:0] class_mask;
+  logic lp_last;
+  logic lc_last;
+  turn_t turn;
+  logic [NUM_CR_TYPES-1:0][CR_DATA_W:0] avail;
+
+  assign turn = '{class_mask: class_mask, lp_last: lp_last, lc_last: lc_last};
+
+  // head flags gathered by queue
+  logic [NUM_QUEUES-1:0] low_valid;
+  logic [NUM_QUEUES-1:0] low_ready;
+  logic [NUM_QUEUES-1:0] head_eop;
+  logic current_eop;
+
+  always_comb begin
+    current_eop = 1'b0;
+    for (int q = 0; q < NUM_QUEUES; q++) begin
+      low_valid[q] = head_valid[q][0];
+      low_ready[q] = can_start[q][0][0];
+      head_eop[q]  = head[q][0].eop;
+      current_eop |= current[q] && head[q][0].eop;
+    end
+  end
+
+  // credit check: one header and all data credits of the TLP at each position
+  logic [NUM_QUEUES-1:0][LANES-1:0] credit_one;
+
+  always_comb begin
+    for (int q = 0; q < NUM_QUEUES; q++) begin
+      logic [1:0] t;
+      t = queue_cr_type(q);
+      for (int p = 0; p < LANES; p++) begin
+        credit_one[q][p] = tx.hdr_ok[t][0] &&
+            (tx.data_inf[t] || avail[t] >= {1'b0, head[q][p].need});
+      end
+    end
+  end
+
+  // first winner of a free beat, at position 0 in either half
+  logic [NUM_QUEUES-1:0] request;
+  logic [NUM_QUEUES-1:0] first;
+  logic first_low;
+
+  always_comb begin
+    for (int q = 0; q < NUM_QUEUES; q++) begin
+      request[q] = head_valid[q][0] && (LANES == 1 || (head[q][0].sop && can_start[q][0] != '0))
+          && ((eligible[q][0] && credit_one[q][0]) || drop_ok[q]);
+    end
+  end
+
+  assign first = busy ? '0 : pick(request, turn);
+  assign first_low = LANES == 1 || (first & low_ready) != '0;
+
+  // second start, from the two-lane part below
+  logic [NUM_QUEUES-1:0] second;
+  logic second_position;
+  logic continues;
+
+  assign continues = busy && !current_eop;
+
+  // The beat: which queue and position fills each half. With one lane a TLP in progress
+  // waits for a cut-through beat that has not arrived.
+  always_comb begin
+    half_used = '0;
+    half_queue = '0;
+    half_position = '0;
+    half_drop = '0;
+    slot_start = '0;
+    slot_queue = '0;
+    slot_position = '0;
+    slot_drop = '0;
+    if (busy) begin
+      half_queue[0] = (LANES > 1) ? current : current & low_valid;
+      half_used[0]  = LANES > 1 || half_queue[0] != '0;
+      half_drop[0]  = current_drop;
+      for (int h = 1; h < LANES; h++) begin
+        if (continues) begin
+          half_used[h] = 1'b1;
+          half_queue[h] = current;
+          half_position[h] = 1'b1;
+          half_drop[h] = current_drop;
+        end
+      end
+    end else if (first != '0) begin
+      if (first_low) begin
+        half_used[0]  = 1'b1;
+        half_queue[0] = first;
+        half_drop[0]  = (first & drop_ok) != '0;
+        slot_start[0] = 1'b1;
+        slot_queue[0] = first;
+        slot_drop[0]  = half_drop[0];
+        for (int h = 1; h < LANES; h++) begin
+          if ((first & head_eop) == '0) begin
+            half_used[h] = 1'b1;
+            half_queue[h] = first;
+            half_position[h] = 1'b1;
+            half_drop[h] = half_drop[0];
+          end
+        end
+      end else begin
+        for (int h = 1; h < LANES; h++) begin
+          half_used[h]  = 1'b1;
+          half_queue[h] = first;
+          half_drop[h]  = (first & drop_ok) != '0;
+          slot_start[h] = 1'b1;
+          slot_queue[h] = first;
+          slot_drop[h]  = half_drop[h];
+        end
+      end
+    end
+    for (int h = 1; h < LANES; h++) begin
+      if (second != '0) begin
+        half_used[h] = 1'b1;
+        half_queue[h] = second;
+        half_position[h] = second_position;
+        half_drop[h] = (second & drop_ok) != '0;
+        slot_start[h] = 1'b1;
+        slot_queue[h] = second;
+        slot_position[h] = second_position;
+        slot_drop[h] = half_drop[h];
+      end
+    end
+  end
+
+  // pops and starts per queue
+  always_comb begin
+    for (int q = 0; q < NUM_QUEUES; q++) begin
+      pop[q]   = '0;
+      start[q] = '0;
+      for (int h = 0; h < LANES; h++) begin
+        pop[q] += CNT_W'(half_used[h] && half_queue[h][q]);
+        start[q] += CNT_W'(slot_start[h] && slot_queue[h][q]);
+      end
+    end
+  end
+
+  always_comb begin
+    dropping = busy ? current_drop : half_used[0] && half_drop[0];
+    for (int h = 1; h < LANES; h++) dropping |= half_used[h] && half_drop[h];
+  end
+
+  // the halves, with their TLP's credit type
+  beat_t [LANES-1:0] out_half;
+  pfx_t [LANES-1:0] out_pfx;
+  logic [LANES-1:0][1:0] out_cr_type;
+
+  always_comb begin
+    for (int h = 0; h < LANES; h++) begin
+      out_half[h] = '0;
+      out_pfx[h] = '0;
+      out_cr_type[h] = CR_P;
+      for (int q = 0; q < NUM_QUEUES; q++) begin
+        if (half_queue[h][q]) begin
+          out_half[h] = out_half[h] | head[q][half_position[h]];
+          out_pfx[h] = out_pfx[h] | head_pfx[q][half_position[h]];
+          out_cr_type[h] = out_cr_type[h] | queue_cr_type(q);
         end
       end
     end
   end
 
-  assign granting = !busy && request != '0;
+  // state
+  logic [NUM_QUEUES-1:0] last_queue;
+  logic last_drop;
+  logic last_open;
 
   always_comb begin
-    for (int q = 0; q < NUM_QUEUES; q++) begin
-      start[q] = !busy && request[q] && (request & ahead[q]) == '0;
-    end
-    class_grant = '0;
-    for (int q = 0; q < NUM_QUEUES; q++) begin
-      class_grant[queue_class(q)] |= start[q];
+    last_queue = half_queue[0];
+    last_drop  = half_drop[0];
+    last_open  = half_used[0] && !out_half[0].eop;
+    for (int h = 1; h < LANES; h++) begin
+      if (half_used[h]) begin
+        last_queue = half_queue[h];
+        last_drop  = half_drop[h];
+        last_open  = !out_half[h].eop;
+      end
     end
   end
-
-  // the TLP in progress moves one beat per cycle
-  assign send = busy ? (current & head_valid) : start;
-  assign pop = send;
-  assign dropping = busy ? current_drop : (start & drop_ok) != '0;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       busy <= 1'b0;
-      current_drop <= 1'b0;
       current <= '0;
+      current_drop <= 1'b0;
       class_mask <= '1;
       lp_last <= 1'b0;
       lc_last <= 1'b0;
     end else begin
-      if (granting) begin
-        busy <= !out_beat.eop;
-        class_mask <= ~((class_grant << 1) - 1'b1) & ~class_grant;
-        current_drop <= (start & drop_ok) != '0;
-        current <= start;
-        if (start[Q_FP] || start[Q_LP]) lp_last <= start[Q_LP];
-        if (start[Q_FC] || start[Q_LC]) lc_last <= start[Q_LC];
-      end else if (busy && send != '0 && out_beat.eop) begin
-        busy <= 1'b0;
+      if (half_used != '0) busy <= last_open;
+      if (slot_start != '0 || (LANES > 1 && last_open)) begin
+        current <= last_queue;
+        current_drop <= last_drop;
+      end
+      // the first grant of the beat moves the turn before the second
+      if (slot_start != '0) begin
+        turn_t next;
+        next = turn;
+        for (int h = 0; h < LANES; h++) next = after(next, slot_start[h] ? slot_queue[h] : '0);
+        class_mask <= next.class_mask;
+        lp_last <= next.lp_last;
+        lc_last <= next.lc_last;
       end
     end
   end
 
-  // beat, prefix and credit type of the sending queue
-  always_comb begin
-    out_beat = '0;
-    out_pfx = '0;
-    out_cr_type = CR_P;
-    for (int q = 0; q < NUM_QUEUES; q++) begin
-      if (send[q]) begin
-        out_beat = out_beat | head[q];
-        out_pfx = out_pfx | head_pfx[q];
-        out_cr_type = out_cr_type | queue_cr_type(q);
-      end
-    end
-  end
-
-  // Charge of each queue, taken from the grant itself and not from send and the selected
-  // beat, whose select drives the whole data path. At most one queue starts, so a queue that
-  // starts is dropping exactly when its own drop_ok is set, and the same holds for the
-  // current queue with current_drop.
-  always_comb begin
-    for (int q = 0; q < NUM_QUEUES; q++) begin
-      charge_by[q] = head[q].sop && (busy ? current[q] && head_valid[q] && !current_drop :
-          start[q] && !drop_ok[q]);
-    end
-  end
-
-  // The charge is also registered split by type, so that TX framing subtracts it from its
-  // credit counts without decoding the type first.
-  logic [NUM_CR_TYPES-1:0][CR_DATA_W-1:0] charge_need;
+  // Charge of the first TLP of the beat by queue, taken from the grant itself and not from the
+  // beat select, whose select drives the whole data path. A TLP that holds the port never shows
+  // sop, and the first winner is dropping exactly when its own drop_ok is set.
+  logic [NUM_QUEUES-1:0] charge_by;
+  logic [NUM_QUEUES-1:0] second_by;
+  logic [NUM_CR_TYPES-1:0] first_charged;
+  logic [NUM_CR_TYPES-1:0] second_charged;
+  logic [NUM_CR_TYPES-1:0][CHARGE_W-1:0] out_charge;
 
   always_comb begin
-    out_charge  = '0;
-    charge_need = '0;
     for (int q = 0; q < NUM_QUEUES; q++) begin
-      out_charge[queue_cr_type(q)] |= charge_by[q];
-      charge_need[queue_cr_type(q)] |= charge_by[q] ? head[q].need : '0;
-    end
-  end
-
-  // Data credits free in the next cycle. What each head would leave of its type's next count
-  // is formed before the grant is known, and the grant only selects, so the late part of the
-  // cycle goes through no subtraction. A queue charges exactly when out_charge does for its
-  // type, since at most one queue sends.
-  always_comb begin
-    for (int q = 0; q < NUM_QUEUES; q++) begin
-      left_by[q] = tx.data_next[queue_cr_type(q)] - {1'b0, head[q].need};
+      charge_by[q] = head[q][0].sop && (busy ? current[q] && head_valid[q][0] && !current_drop :
+          first[q] && !drop_ok[q]);
+      second_by[q] = second[q] && !drop_ok[q];
     end
     for (int t = 0; t < NUM_CR_TYPES; t++) begin
-      logic charged;
-      logic [CR_DATA_W:0] left;
-      charged = 1'b0;
-      left = '0;
+      first_charged[t]  = 1'b0;
+      second_charged[t] = 1'b0;
       for (int q = 0; q < NUM_QUEUES; q++) begin
         if (queue_cr_type(q) == 2'(t)) begin
-          charged |= charge_by[q];
-          left |= charge_by[q] ? left_by[q] : '0;
+          first_charged[t] |= charge_by[q];
+          second_charged[t] |= second_by[q];
         end
       end
-      avail_next[t] = charged ? left : tx.data_next[t];
+      out_charge[t] = CHARGE_W'(first_charged[t]) + CHARGE_W'(second_charged[t]);
+    end
+  end
+
+  // What each charge would leave of its type's next count is formed before the grant is known,
+  // and the grant only selects, so the late part of the cycle goes through no subtraction.
+  logic [NUM_QUEUES-1:0][LANES-1:0][CR_DATA_W:0] left_one;
+  logic [NUM_CR_TYPES-1:0][CHARGE_DATA_W-1:0] charge_need;
+  logic [NUM_CR_TYPES-1:0][CR_DATA_W:0] avail_next;
+
+  always_comb begin
+    for (int q = 0; q < NUM_QUEUES; q++) begin
+      for (int p = 0; p < LANES; p++) begin
+        left_one[q][p] = tx.data_next[queue_cr_type(q)] - {1'b0, head[q][p].need};
+      end
+    end
+  end
+
+  if (LANES == 1) begin : g_one_start
+    assign second = '0;
+    assign second_position = 1'b0;
+
+    always_comb begin
+      for (int t = 0; t < NUM_CR_TYPES; t++) begin
+        logic [CR_DATA_W:0] left;
+        charge_need[t] = '0;
+        left = '0;
+        for (int q = 0; q < NUM_QUEUES; q++) begin
+          if (queue_cr_type(q) == 2'(t)) begin
+            charge_need[t] |= charge_by[q] ? head[q][0].need : '0;
+            left |= charge_by[q] ? left_one[q][0] : '0;
+          end
+        end
+        avail_next[t] = first_charged[t] ? left : tx.data_next[t];
+      end
+    end
+
+    /* verilator lint_off UNUSEDSIGNAL */
+    /* slang lint_off unused-but-set-variable */
+    logic unused_start;
+    assign unused_start = (^can_start) ^ (^second_charged) ^ continues ^ (^low_ready);
+    /* slang lint_on unused-but-set-variable */
+    /* verilator lint_on UNUSEDSIGNAL */
+
+  end else begin : g_two_starts
+    localparam int unsigned SUM_W = CR_DATA_W + 1;
+
+    // only FP and FC start two TLPs of their own in a beat
+    function automatic logic two_starts(input int unsigned q);
+      return q == Q_FP || q == Q_FC;
+    endfunction
+
+    // credit for a second TLP beside a first of x of the same type ([x][q])
+    logic [NUM_QUEUES-1:0][NUM_QUEUES-1:0] credit_pair;
+
+    always_comb begin
+      for (int x = 0; x < NUM_QUEUES; x++) begin
+        for (int q = 0; q < NUM_QUEUES; q++) begin
+          logic [1:0] t;
+          int unsigned position;
+          logic [SUM_W:0] sum;
+          t = queue_cr_type(q);
+          position = (q == x) ? 1 : 0;
+          sum = (SUM_W + 1)'(head[x][0].need) + (SUM_W + 1)'(head[q][position].need);
+          if (drop_ok[x] || queue_cr_type(x) != t) begin
+            credit_pair[x][q] = credit_one[q][position];
+          end else begin
+            credit_pair[x][q] = tx.hdr_ok[t][1] && (tx.data_inf[t] || {1'b0, avail[t]} >= sum);
+          end
+        end
+      end
+    end
+
+    // Second winner for the high half behind queue x, whose TLP ends in the low half: either
+    // the TLP in progress (credit for the second alone, turn unchanged) or a first winner
+    // (credit for both, turn moved past it). x's own candidate is its next TLP, at position 1.
+    logic [NUM_QUEUES-1:0][NUM_QUEUES-1:0] second_after_end;
+    logic [NUM_QUEUES-1:0][NUM_QUEUES-1:0] second_after_first;
+
+    always_comb begin
+      for (int x = 0; x < NUM_QUEUES; x++) begin
+        logic [NUM_QUEUES-1:0] alone;
+        logic [NUM_QUEUES-1:0] paired;
+        for (int q = 0; q < NUM_QUEUES; q++) begin
+          int unsigned position;
+          logic ready;
+          position = (q == x) ? 1 : 0;
+          ready = head_valid[q][position] && head[q][position].sop &&
+              can_start[q][position][1] && (q != x || two_starts(q));
+          alone[q] = ready && ((eligible[q][position] && credit_one[q][position]) || drop_ok[q]);
+          paired[q] = ready && ((eligible[q][position] && credit_pair[x][q]) || drop_ok[q]);
+        end
+        second_after_end[x]   = pick(alone, turn);
+        second_after_first[x] = pick(paired, after(turn, NUM_QUEUES'(1 << x)));
+      end
+    end
+
+    always_comb begin
+      second = '0;
+      for (int x = 0; x < NUM_QUEUES; x++) begin
+        if (busy && current_eop && current[x]) second = second_after_end[x];
+        if (first_low && first[x] && head[x][0].eop) second = second_after_first[x];
+      end
+    end
+
+    // the second is at position 1 when its queue also fills the low half
+    assign second_position = (second & (busy ? current : first)) != '0;
+
+    // Charges of the beat by type. The sums of every pair of starts, and what each would leave
+    // of the next count, are formed before the grant, which only selects, because an adder
+    // behind the beat select was the unit's slowest path.
+    logic [NUM_QUEUES-1:0][NUM_QUEUES-1:0][  SUM_W-1:0] pair_need;
+    logic [NUM_QUEUES-1:0][NUM_QUEUES-1:0][CR_DATA_W:0] left_pair;
+
+    always_comb begin
+      for (int x = 0; x < NUM_QUEUES; x++) begin
+        for (int q = 0; q < NUM_QUEUES; q++) begin
+          int unsigned position;
+          position = (q == x) ? 1 : 0;
+          pair_need[x][q] = SUM_W'(head[x][0].need) + SUM_W'(head[q][position].need);
+          left_pair[x][q] = left_one[x][0] - {1'b0, head[q][position].need};
+        end
+      end
+      for (int t = 0; t < NUM_CR_TYPES; t++) begin
+        logic [CR_DATA_W:0] left;
+        charge_need[t] = '0;
+        left = tx.data_next[t];
+        for (int x = 0; x < NUM_QUEUES; x++) begin
+          for (int q = 0; q < NUM_QUEUES; q++) begin
+            if (first_charged[t] && second_charged[t] && charge_by[x] && second_by[q]) begin
+              charge_need[t] = pair_need[x][q];
+              left = left_pair[x][q];
+            end
+          end
+          if (first_charged[t] && !second_charged[t] && charge_by[x]) begin
+            charge_need[t] = SUM_W'(head[x][0].need);
+            left = left_one[x][0];
+          end
+          if (!first_charged[t] && second_charged[t] && second_by[x]) begin
+            charge_need[t] = SUM_W'(head[x][second_position].need);
+            left = left_one[x][second_position];
+          end
+        end
+        avail_next[t] = left;
+      end
     end
   end
 
@@ -218,32 +510,38 @@ module nk_egress_arb
   // output register
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      tx.valid <= 1'b0;
-      tx.sop <= 1'b0;
-      tx.eop <= 1'b0;
-      tx.nullify <= 1'b0;
-      tx.cr_type <= CR_P;
+      tx.valid <= '0;
+      tx.sop <= '0;
+      tx.eop <= '0;
+      tx.nullify <= '0;
+      tx.cr_type <= '0;
       tx.cr_data <= '0;
       tx.charge <= '0;
       tx.charge_data <= '0;
       tx.pfx <= '0;
     end else begin
-      tx.valid <= send != '0 && !dropping;
-      tx.sop <= send != '0 && !dropping && out_beat.sop;
-      tx.eop <= send != '0 && !dropping && out_beat.eop;
-      tx.nullify <= send != '0 && !dropping && out_beat.eop && out_beat.bad;
-      tx.cr_type <= out_cr_type;
-      tx.cr_data <= out_beat.need;
+      for (int h = 0; h < LANES; h++) begin
+        logic sent;
+        sent = half_used[h] && !half_drop[h];
+        tx.valid[h] <= sent;
+        tx.sop[h] <= sent && out_half[h].sop;
+        tx.eop[h] <= sent && out_half[h].eop;
+        tx.nullify[h] <= sent && out_half[h].eop && out_half[h].bad;
+        tx.cr_type[h] <= out_cr_type[h];
+        tx.cr_data[h] <= out_half[h].need;
+        // zero on every half but the first of a sent TLP that has a prefix
+        tx.pfx[h] <= (sent && out_half[h].sop && out_pfx[h].present) ? out_pfx[h] : '0;
+      end
       tx.charge <= out_charge;
       tx.charge_data <= charge_need;
-      // zero on every beat but the first of a sent TLP that has a prefix
-      tx.pfx <= (send != '0 && !dropping && out_beat.sop && out_pfx.present) ? out_pfx : '0;
     end
   end
 
   always_ff @(posedge clk) begin
-    tx.data <= out_beat.data;
-    tx.dw_count <= out_beat.dw_count;
+    for (int h = 0; h < LANES; h++) begin
+      tx.data[h*DATA_W+:DATA_W] <= out_half[h].data;
+      tx.dw_count[h*DW_CNT_W+:DW_CNT_W] <= out_half[h].dw_count;
+    end
   end
 
 endmodule

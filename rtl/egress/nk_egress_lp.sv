@@ -1,29 +1,35 @@
 // LP queue: the bridge's own posted writes. With LP_RAM set it merges record TLPs from
 // lp_log and one-beat MSI-X messages from lp_msg at TLP boundaries into a RAM queue, a
 // message going first when both wait at a boundary. Without LP_RAM it holds only one-beat
-// messages in flops. A TLP may be granted once its last beat is in, or a cycle later when
-// that beat went into the RAM, so that every beat reaches TX in the cycle after the one
-// before it.
+// messages in flops. With one lane a TLP may be granted once its last beat is in, or a cycle
+// later when that beat went into the RAM, so that every beat reaches TX in the cycle after
+// the one before it. With two lanes the queue holds halves, and the start test of the
+// two-lane queues decides when the TLP can follow back to back.
 module nk_egress_lp
   import nk_pkg::*;
   import nk_egress_pkg::*;
 #(
-    parameter bit LP_RAM = 1'b1
+    parameter bit LP_RAM = 1'b1,
+    parameter int unsigned LANES = 1,
+    localparam int unsigned CNT_W = $clog2(LANES + 1)
 ) (
     input logic clk,
     input logic rst_n,
     nk_qwr_if.dst lp_log,
     nk_qwr_if.dst lp_msg,
-    input logic pop,
-    output logic head_valid,
+    input logic [CNT_W-1:0] pop,
+    output logic [LANES-1:0] head_valid,
+    output beat_t [LANES-1:0] head,
+    // [position][output half], two lanes only
+    output logic [LANES-1:0][LANES-1:0] can_start,
     output logic head_complete,
-    output beat_t head,
     output logic wr_sop,
     output logic [$clog2(LP_TLPS+1)-1:0] complete_tlps
 );
 
   if (LP_RAM) begin : g_ram
     localparam int unsigned COUNT_W = $clog2(LP_BEATS + 3);
+    localparam int unsigned HEADS = (LANES == 1) ? 1 : 2 * LANES;
 
     logic [COUNT_W-1:0] beats;
     logic [$clog2(LP_TLPS + 1)-1:0] tlps;
@@ -38,6 +44,11 @@ module nk_egress_lp
     logic stored;
     logic stored_done;
     beat_t wr_beat;
+    logic [HEADS-1:0] queue_valid;
+    beat_t [HEADS-1:0] queue_head;
+    logic [$clog2(3*LANES+1)-1:0] held;
+    logic bypass_only;
+    logic room_after_push;
 
     assign beat_room = beats < COUNT_W'(LP_BEATS);
     assign tlp_room = tlps < $bits(tlps)'(LP_TLPS);
@@ -82,33 +93,54 @@ module nk_egress_lp
 
     nk_egress_ram_q #(
         .WIDTH($bits(beat_t)),
-        .DEPTH(LP_BEATS)
+        .DEPTH(LP_BEATS),
+        .LANES(LANES),
+        .CTRL_LSB($bits(beat_t) - 4 - CR_DATA_W),
+        .CTRL_W(4 + CR_DATA_W)
     ) u_queue (
         .clk(clk),
         .rst_n(rst_n),
-        .push(msg_take || log_take),
-        .push_data(wr_beat),
+        .push(LANES'(msg_take || log_take)),
+        .push_data({LANES{wr_beat}}),
         .pop(pop),
-        .head_valid(head_valid),
-        .head_data(head),
+        .head_valid(queue_valid),
+        .head_data(queue_head),
         /* verilator lint_off PINCONNECTEMPTY */
         // the beat count below tells the same
         .empty(),
         /* verilator lint_on PINCONNECTEMPTY */
-        .stored(stored)
+        .stored(stored),
+        .held(held),
+        .bypass_only(bypass_only),
+        .room_after_push(room_after_push)
     );
 
-    // Beats and TLPs held, and TLPs that may be granted. The late pop only selects. A last
-    // beat written into the RAM in cycle n is at the head in cycle n + 3 at the earliest, so
-    // its TLP counts a cycle late (stored_done) and may be granted in n + 2. Granted in
-    // n + 1, a two-beat TLP would leave TX a one-cycle gap before its last beat. No other TLP
-    // completes in the cycle of a late count, since the push after a RAM write goes to the
-    // RAM as well, but the count adds both all the same.
+    assign head_valid = queue_valid[LANES-1:0];
+    assign head = queue_head[LANES-1:0];
+
+    // TLP starts among the popped beats
+    logic [CNT_W-1:0] pop_starts;
+
+    always_comb begin
+      pop_starts = '0;
+      for (int k = 0; k < LANES; k++) begin
+        if (32'(pop) > k && queue_head[k].sop) pop_starts += CNT_W'(1);
+      end
+    end
+
+    // Beats and TLPs held, and TLPs that may be granted. The late pop only selects. With one
+    // lane, a last beat written into the RAM in cycle n is at the head in cycle n + 3 at the
+    // earliest, so its TLP counts a cycle late (stored_done) and may be granted in n + 2.
+    // Granted in n + 1, a two-beat TLP would leave TX a one-cycle gap before its last beat.
+    // No other TLP completes in the cycle of a late count, since the push after a RAM write
+    // goes to the RAM as well, but the count adds both all the same.
     logic [COUNT_W-1:0] beats_in;
     logic [$bits(tlps)-1:0] tlps_in;
+    logic late;
 
     assign beats_in = beats + COUNT_W'(msg_take || log_take);
-    assign tlps_in  = tlps + $bits(tlps)'(wr_sop);
+    assign tlps_in = tlps + $bits(tlps)'(wr_sop);
+    assign late = LANES == 1 && stored;
 
     always_ff @(posedge clk) begin
       if (!rst_n) begin
@@ -118,24 +150,61 @@ module nk_egress_lp
         read_count <= '0;
         stored_done <= 1'b0;
       end else begin
-        beats <= pop ? beats_in - 1'b1 : beats_in;
-        tlps <= (pop && head.sop) ? tlps_in - 1'b1 : tlps_in;
-        stored_done <= last_take && stored;
-        done_count <= done_count + count_t'(last_take && !stored) + count_t'(stored_done);
-        if (pop && head.sop) read_count <= read_count + 1'b1;
+        beats <= beats_in - COUNT_W'(pop);
+        tlps <= tlps_in - $bits(tlps)'(pop_starts);
+        stored_done <= last_take && late;
+        done_count <= done_count + count_t'(last_take && !late) + count_t'(stored_done);
+        read_count <= read_count + count_t'(pop_starts);
       end
     end
 
     // The containment flush counts a TLP as soon as its last beat is in, and drops it once
     // it may be granted.
-    assign head_complete = done_count != read_count;
+    assign head_complete = (LANES == 1 || (queue_valid[0] && queue_head[0].sop)) &&
+        done_count != read_count;
     assign complete_tlps = $bits(complete_tlps)'(done_count - read_count + count_t'(stored_done));
+
+    if (LANES == 1) begin : g_one_start
+      assign can_start = '1;
+
+      /* verilator lint_off UNUSEDSIGNAL */
+      /* slang lint_off unused-but-set-variable */
+      logic unused_start;
+      assign unused_start = (^held) ^ bypass_only ^ room_after_push;
+      /* slang lint_on unused-but-set-variable */
+      /* verilator lint_on UNUSEDSIGNAL */
+
+    end else begin : g_two_starts
+      // eop halves written and popped, for the whole-TLP test
+      count_t eops_out;
+      logic [CNT_W-1:0] pop_eops;
+
+      always_comb begin
+        pop_eops = '0;
+        for (int k = 0; k < LANES; k++) begin
+          if (32'(pop) > k && queue_head[k].eop) pop_eops += CNT_W'(1);
+        end
+      end
+
+      always_ff @(posedge clk) begin
+        if (!rst_n) begin
+          eops_out <= '0;
+        end else begin
+          eops_out <= eops_out + count_t'(pop_eops);
+        end
+      end
+
+      assign can_start = half_q_start(
+          queue_valid, queue_head, held, bypass_only, room_after_push, done_count - eops_out
+      );
+    end
 
     // the writers' tracked bits have no meaning here, and a message is one beat
     /* verilator lint_off UNUSEDSIGNAL */
     /* slang lint_off unused-but-set-variable */
     logic unused_tracked;
-    assign unused_tracked = lp_log.tracked[0] ^ lp_msg.tracked[0] ^ lp_msg.sop[0] ^ lp_msg.eop[0];
+    assign unused_tracked = lp_log.tracked[0] ^ lp_msg.tracked[0] ^ lp_msg.sop[0] ^
+        lp_msg.eop[0] ^ (^lp_log.pfx[0]) ^ (^lp_msg.pfx[0]);
     /* slang lint_on unused-but-set-variable */
     /* verilator lint_on UNUSEDSIGNAL */
 
@@ -174,7 +243,7 @@ module nk_egress_lp
         .rst_n(rst_n),
         .push(wr_sop),
         .push_data(push_msg),
-        .pop(pop),
+        .pop(pop != '0),
         .head(head_msg),
         .empty(empty),
         .full(full),
@@ -183,18 +252,22 @@ module nk_egress_lp
 
     assign complete_tlps = $bits(complete_tlps)'(count);
 
+    // one message per beat, in lane 0
     always_comb begin
       head = '0;
-      head.sop = 1'b1;
-      head.eop = 1'b1;
-      head.tracked = 1'b1;
-      head.bad = head_msg.bad;
-      head.need = head_msg.need;
-      head.dw_count = head_msg.dw_count;
-      head.data[KEEP_W-1:0] = head_msg.data;
+      head[0].sop = 1'b1;
+      head[0].eop = 1'b1;
+      head[0].tracked = 1'b1;
+      head[0].bad = head_msg.bad;
+      head[0].need = head_msg.need;
+      head[0].dw_count = head_msg.dw_count;
+      head[0].data[KEEP_W-1:0] = head_msg.data;
+      head_valid = '0;
+      head_valid[0] = !empty;
+      can_start = '0;
+      can_start[0] = {LANES{!empty}};
     end
 
-    assign head_valid = !empty;
     assign head_complete = !empty;
 
     // C TX carries no log records, and a message is one beat of at most two data dwords
@@ -203,7 +276,8 @@ module nk_egress_lp
     logic unused_log;
     assign unused_log = lp_log.valid[0] ^ lp_log.sop[0] ^ lp_log.eop[0] ^ (^lp_log.data[0]) ^
         (^lp_log.dw_count[0]) ^ (^lp_log.payload_dw[0]) ^ lp_log.bad[0] ^ lp_log.tracked[0] ^
-        lp_msg.sop[0] ^ lp_msg.eop[0] ^ lp_msg.tracked[0] ^ (^lp_msg.data[0][DATA_W-1:KEEP_W]);
+        lp_msg.sop[0] ^ lp_msg.eop[0] ^ lp_msg.tracked[0] ^ (^lp_msg.data[0][DATA_W-1:KEEP_W]) ^
+        (^lp_log.pfx[0]) ^ (^lp_msg.pfx[0]);
     /* slang lint_on unused-but-set-variable */
     /* verilator lint_on UNUSEDSIGNAL */
   end

@@ -55,4 +55,37 @@ package nk_egress_pkg;
     return beat;
   endfunction
 
+  // Start test of a two-lane queue, for the TLP at position p of its head and output half h
+  // ([p][h]). A TLP may start when the halves it needs in this beat are at the head and the
+  // rest can follow. That holds for a one-half TLP, and for a TLP written whole whose last
+  // half is at the head or whose first four halves (three when it starts in the high half)
+  // are held, counting those read from the banks in the last cycle, since the banks then keep
+  // up at two halves per cycle. It also holds while nothing is in the banks or goes into them
+  // in this cycle, because every later half then comes through the bypass a cycle after it is
+  // written and the buffer never fills again behind the TLP. A TLP starting in the high half
+  // behind another queue's TLP takes one half of its queue in the beat, so there the buffer
+  // must also keep a place free after this cycle's pushes.
+  function automatic logic [1:0][1:0] half_q_start(
+      input logic [3:0] valid, input beat_t [3:0] halves, input logic [2:0] held,
+      input logic bypass_only, input logic room_after_one, input count_t done);
+    logic [1:0][1:0] result;
+    for (int p = 0; p < 2; p++) begin
+      logic sop;
+      logic single;
+      logic end_seen;
+      logic whole_low;
+      logic whole_high;
+      sop = valid[p] && halves[p].sop;
+      single = halves[p].eop;
+      end_seen = 1'b0;
+      for (int k = p; k < 4; k++) end_seen |= valid[k] && halves[k].eop;
+      whole_low = done > count_t'(p) && (held >= 3'(p + 4) || end_seen);
+      whole_high = done > count_t'(p) && (held >= 3'(p + 3) || end_seen);
+      result[p][0] = sop && (single ? valid[p] : valid[p+1]) &&
+          (single || bypass_only || whole_low);
+      result[p][1] = sop && (single || whole_high || (bypass_only && (p == 1 || room_after_one)));
+    end
+    return result;
+  endfunction
+
 endpackage

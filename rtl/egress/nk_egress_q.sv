@@ -6,13 +6,17 @@
 // but nothing passes an older posted write. The arbiter sends the eligible heads that have
 // credit to TX framing, and each forwarded TLP returns its RX credits to the peer port as
 // it leaves. While a side is contained we flush, through the same arbiter, what waits toward
-// it and the reads it made that wait here.
+// it and the reads it made that wait here. In the x16 build (LANES = 2) FP, FC and LP hold
+// beat halves, FP and FC take two halves and NP two headers per cycle, an entry from lane 1
+// is stamped after a posted write from lane 0 of the same beat, and a TLP may start only when
+// its later halves can follow back to back.
 module nk_egress_q
   import nk_pkg::*;
   import nk_egress_pkg::*;
 #(
     parameter side_e SIDE = SIDE_H,
-    parameter bit LP_RAM = 1'b1
+    parameter bit LP_RAM = 1'b1,
+    parameter int unsigned LANES = 1
 ) (
     input logic clk,
     input logic rst_n,
@@ -29,8 +33,8 @@ module nk_egress_q
     input logic link_up,
     nk_refuse_if.src refuse,
     output cr_rel_t cr_rel,
-    output logic trk_fp_left,
-    output err_event_t err,
+    output logic [LANES-1:0] trk_fp_left,
+    output err_event_t [LANES-1:0] err,
     output logic lp_drop_log,
     output logic lp_drop_msg,
     output logic flush_busy,
@@ -39,8 +43,14 @@ module nk_egress_q
 
   localparam side_e PEER = side_e'(~SIDE);
 
-  localparam int unsigned OWED_W = CR_DATA_W + 1;
+  localparam int unsigned CNT_W = $clog2(LANES + 1);
+  localparam int unsigned HEADS = (LANES == 1) ? 1 : 2 * LANES;
+  localparam int unsigned SLOT_W = $clog2(3 * LANES + 1);
+  localparam int unsigned LEFT_W = CR_DATA_W + LANES - 1;
+  localparam int unsigned OWED_W = CR_DATA_W + LANES;
   localparam int unsigned REL_DATA_MAX = 127;
+  localparam int unsigned CTRL_LSB = $bits(beat_t) - 4 - CR_DATA_W;
+  localparam int unsigned CTRL_W = 4 + CR_DATA_W;
 
   // The prefix sits beside the beat or header in the same RAM word. Both words still fit the
   // macro columns that the queues use without it, so the RAMs cost nothing more.
@@ -56,55 +66,78 @@ module nk_egress_q
     logic [HDR_W-1:0] hdr;
   } np_entry_t;
 
-  logic [NUM_QUEUES-1:0] head_valid;
-  logic [NUM_QUEUES-1:0] eligible;
-  beat_t [NUM_QUEUES-1:0] head;
-  pfx_t [NUM_QUEUES-1:0] head_pfx;
-  beat_t fp_head;
-  pfx_t fp_pfx;
-  beat_t lp_head;
-  beat_t np_beat;
-  beat_t fc_head;
-  beat_t lc_beat;
-  logic fp_valid;
-  logic lp_valid;
-  logic np_valid;
-  logic fc_valid;
-  logic lc_valid;
-  logic fp_eligible;
-  logic lp_eligible;
-  logic np_eligible;
-  logic fc_eligible;
-  logic lc_eligible;
-  logic [NUM_QUEUES-1:0] pop;
-  logic [NUM_QUEUES-1:0] start;
+  // what the arbiter sees of each queue
+  logic [NUM_QUEUES-1:0][LANES-1:0] head_valid;
+  beat_t [NUM_QUEUES-1:0][LANES-1:0] head;
+  pfx_t [NUM_QUEUES-1:0][LANES-1:0] head_pfx;
+  logic [NUM_QUEUES-1:0][LANES-1:0][LANES-1:0] can_start;
+  logic [NUM_QUEUES-1:0][LANES-1:0] eligible;
   logic [NUM_QUEUES-1:0] flush;
   logic [NUM_QUEUES-1:0] drop_ok;
-  logic [NUM_QUEUES-1:0] drop_start;
+  logic [NUM_QUEUES-1:0][CNT_W-1:0] pop;
+  logic [NUM_QUEUES-1:0][CNT_W-1:0] start;
+  logic [LANES-1:0] slot_start;
+  logic [LANES-1:0][NUM_QUEUES-1:0] slot_queue;
+  logic [LANES-1:0] slot_position;
+  logic [LANES-1:0] slot_drop;
+  logic [LANES-1:0] half_used;
+  logic [LANES-1:0][NUM_QUEUES-1:0] half_queue;
+  logic [LANES-1:0] half_position;
   logic dropping;
   logic fp_empty;
   logic [$clog2(LP_TLPS+1)-1:0] lp_tlps;
   logic np_empty;
   logic fc_empty;
 
-  // TLP write and read counts of the stamped queues
+  // starts of each queue's TLPs this beat, and those that drop
+  logic [NUM_QUEUES-1:0] started;
+  logic [NUM_QUEUES-1:0] drop_start;
+
+  always_comb begin
+    for (int q = 0; q < NUM_QUEUES; q++) begin
+      started[q] = start[q] != '0;
+      drop_start[q] = 1'b0;
+      for (int h = 0; h < LANES; h++) begin
+        drop_start[q] |= slot_start[h] && slot_queue[h][q] && slot_drop[h];
+      end
+    end
+  end
+
+  // TLP write and read counts of the stamped queues. An entry written from lane l is stamped
+  // with the FP writes of lanes up to l, and a bridge-made entry with all of the beat's.
   count_t fp_wr;
   count_t fp_rd;
   count_t lp_wr;
   count_t lp_rd;
   count_t fc_wr;
   count_t fc_rd;
+  count_t [LANES-1:0] fp_wr_lane;
   count_t fp_wr_next;
   count_t fp_rd_next;
   count_t lp_wr_next;
   count_t lp_rd_next;
   count_t fc_wr_next;
   count_t fc_rd_next;
+  logic [LANES-1:0] fp_sop;
+  logic [LANES-1:0] fc_sop;
   logic lp_wr_sop;
 
-  assign fp_wr_next = fp_wr + count_t'(fp.valid[0] && fp.sop[0]);
+  assign fp_sop = fp.valid & fp.sop;
+  assign fc_sop = fc.valid & fc.sop;
+
+  always_comb begin
+    count_t fp_count;
+    fp_count   = fp_wr;
+    fc_wr_next = fc_wr;
+    for (int l = 0; l < LANES; l++) begin
+      fp_count += count_t'(fp_sop[l]);
+      fp_wr_lane[l] = fp_count;
+      fc_wr_next += count_t'(fc_sop[l]);
+    end
+  end
+
+  assign fp_wr_next = fp_wr_lane[LANES-1];
   assign lp_wr_next = lp_wr + count_t'(lp_wr_sop);
-  assign fc_wr_next = fc_wr + count_t'(fc.valid[0] && fc.sop[0]);
   assign fp_rd_next = fp_rd + count_t'(start[Q_FP]);
   assign lp_rd_next = lp_rd + count_t'(start[Q_LP]);
   assign fc_rd_next = fc_rd + count_t'(start[Q_FC]);
@@ -128,32 +161,48 @@ module nk_egress_q
   end
 
   // FP, with the prefix of each TLP on its first beat
-  logic fp_write;
-  beat_t fp_beat;
-  fp_entry_t fp_push;
-  fp_entry_t fp_entry;
+  logic [LANES-1:0] fp_write;
+  beat_t [LANES-1:0] fp_beat;
+  fp_entry_t [LANES-1:0] fp_push;
+  fp_entry_t [HEADS-1:0] fp_entry;
+  beat_t [HEADS-1:0] fp_heads;
+  logic [HEADS-1:0] fp_valid;
+  logic [SLOT_W-1:0] fp_held;
+  logic fp_bypass_only;
+  logic fp_room;
+  logic fp_eligible;
 
-  nk_egress_trim u_fp_trim (
+  nk_egress_trim #(
+      .LANES(LANES)
+  ) u_fp_trim (
       .clk(clk),
       .rst_n(rst_n),
-      .valid(fp.valid[0]),
-      .sop(fp.sop[0]),
-      .eop(fp.eop[0]),
-      .data(fp.data[0]),
-      .dw_count(fp.dw_count[0]),
-      .payload_dw(fp.payload_dw[0]),
-      .bad(fp.bad[0]),
-      .tracked(fp.tracked[0]),
+      .valid(fp.valid),
+      .sop(fp.sop),
+      .eop(fp.eop),
+      .data(fp.data),
+      .dw_count(fp.dw_count),
+      .payload_dw(fp.payload_dw),
+      .bad(fp.bad),
+      .tracked(fp.tracked),
       .write(fp_write),
       .beat(fp_beat)
   );
 
   assign fp.ready = 1'b1;
-  assign fp_push  = '{pfx: fp.sop[0] ? fp.pfx[0] : '0, beat: fp_beat};
+
+  always_comb begin
+    for (int l = 0; l < LANES; l++) begin
+      fp_push[l] = '{pfx: fp.sop[l] ? fp.pfx[l] : '0, beat: fp_beat[l]};
+    end
+  end
 
   nk_egress_ram_q #(
       .WIDTH($bits(fp_entry_t)),
-      .DEPTH(FP_BEATS)
+      .DEPTH(LANES * FP_BEATS),
+      .LANES(LANES),
+      .CTRL_LSB(CTRL_LSB),
+      .CTRL_W(CTRL_W)
   ) u_fp (
       .clk(clk),
       .rst_n(rst_n),
@@ -164,30 +213,47 @@ module nk_egress_q
       .head_data(fp_entry),
       .empty(fp_empty),
       /* verilator lint_off PINCONNECTEMPTY */
-      .stored()
+      .stored(),
       /* verilator lint_on PINCONNECTEMPTY */
+      .held(fp_held),
+      .bypass_only(fp_bypass_only),
+      .room_after_push(fp_room)
   );
 
-  assign fp_head = fp_entry.beat;
-  assign fp_pfx = fp_entry.pfx;
+  always_comb begin
+    for (int k = 0; k < HEADS; k++) fp_heads[k] = fp_entry[k].beat;
+    for (int l = 0; l < LANES; l++) head_pfx[Q_FP][l] = fp_entry[l].pfx;
+  end
+
+  assign head_valid[Q_FP] = fp_valid[LANES-1:0];
+  assign head[Q_FP] = fp_heads[LANES-1:0];
   assign fp_eligible = 1'b1;
+  assign eligible[Q_FP] = {LANES{fp_eligible}};
 
   // FC, stamped with FP and LP
-  logic  fc_write;
-  beat_t fc_beat;
-  logic  fc_reached;
+  logic [LANES-1:0] fc_write;
+  beat_t [LANES-1:0] fc_beat;
+  beat_t [HEADS-1:0] fc_heads;
+  logic [HEADS-1:0] fc_valid;
+  logic [SLOT_W-1:0] fc_held;
+  logic fc_bypass_only;
+  logic fc_room;
+  logic [LANES-1:0] fc_reached;
+  count_t [LANES-1:0][1:0] fc_stamp;
 
-  nk_egress_trim u_fc_trim (
+  nk_egress_trim #(
+      .LANES(LANES)
+  ) u_fc_trim (
       .clk(clk),
       .rst_n(rst_n),
-      .valid(fc.valid[0]),
-      .sop(fc.sop[0]),
-      .eop(fc.eop[0]),
-      .data(fc.data[0]),
-      .dw_count(fc.dw_count[0]),
-      .payload_dw(fc.payload_dw[0]),
-      .bad(fc.bad[0]),
-      .tracked(1'b0),
+      .valid(fc.valid),
+      .sop(fc.sop),
+      .eop(fc.eop),
+      .data(fc.data),
+      .dw_count(fc.dw_count),
+      .payload_dw(fc.payload_dw),
+      .bad(fc.bad),
+      .tracked('0),
       .write(fc_write),
       .beat(fc_beat)
   );
@@ -196,7 +262,10 @@ module nk_egress_q
 
   nk_egress_ram_q #(
       .WIDTH($bits(beat_t)),
-      .DEPTH(FC_BEATS)
+      .DEPTH(LANES * FC_BEATS),
+      .LANES(LANES),
+      .CTRL_LSB(CTRL_LSB),
+      .CTRL_W(CTRL_W)
   ) u_fc (
       .clk(clk),
       .rst_n(rst_n),
@@ -204,108 +273,145 @@ module nk_egress_q
       .push_data(fc_beat),
       .pop(pop[Q_FC]),
       .head_valid(fc_valid),
-      .head_data(fc_head),
+      .head_data(fc_heads),
       .empty(fc_empty),
       /* verilator lint_off PINCONNECTEMPTY */
-      .stored()
+      .stored(),
       /* verilator lint_on PINCONNECTEMPTY */
+      .held(fc_held),
+      .bypass_only(fc_bypass_only),
+      .room_after_push(fc_room)
   );
 
+  always_comb begin
+    for (int l = 0; l < LANES; l++) fc_stamp[l] = {lp_wr_next, fp_wr_lane[l]};
+  end
+
   nk_egress_stamps #(
-      .ENTRIES(FC_TLPS),
-      .SOURCES(2)
+      .ENTRIES(LANES * FC_TLPS),
+      .SOURCES(2),
+      .LANES  (LANES)
   ) u_fc_stamps (
       .clk(clk),
       .rst_n(rst_n),
-      .push(fc.valid[0] && fc.sop[0]),
-      .push_stamp({lp_wr_next, fp_wr_next}),
+      .push(fc_sop),
+      .push_stamp(fc_stamp),
       .pop(start[Q_FC]),
       .rd_count({lp_rd, fp_rd}),
       .rd_step({start[Q_LP], start[Q_FP]}),
       .head_reached(fc_reached)
   );
 
-  assign fc_eligible = fc_reached;
+  assign head_valid[Q_FC] = fc_valid[LANES-1:0];
+  assign head[Q_FC] = fc_heads[LANES-1:0];
+  assign head_pfx[Q_FC] = '0;
+
+  // The second FC TLP of a beat uses the second stamp entry only when the first is a TLP that
+  // has not started; behind a TLP in progress the head TLP is at position 1.
+  logic fc_first_open;
+
+  assign fc_first_open = fc_valid[0] && !fc_heads[0].sop;
+
+  always_comb begin
+    for (int l = 0; l < LANES; l++) begin
+      eligible[Q_FC][l] = (LANES > 1 && fc_first_open) ? fc_reached[0] : fc_reached[l];
+    end
+  end
 
   // LP, stamped with FP
   logic lp_complete;
-  logic lp_reached;
+  logic [LANES-1:0] lp_reached;
 
   nk_egress_lp #(
-      .LP_RAM(LP_RAM)
+      .LP_RAM(LP_RAM),
+      .LANES (LANES)
   ) u_lp (
       .clk(clk),
       .rst_n(rst_n),
       .lp_log(lp_log),
       .lp_msg(lp_msg),
       .pop(pop[Q_LP]),
-      .head_valid(lp_valid),
+      .head_valid(head_valid[Q_LP]),
+      .head(head[Q_LP]),
+      .can_start(can_start[Q_LP]),
       .head_complete(lp_complete),
-      .head(lp_head),
       .wr_sop(lp_wr_sop),
       .complete_tlps(lp_tlps)
   );
 
   nk_egress_stamps #(
       .ENTRIES(LP_TLPS),
-      .SOURCES(1)
+      .SOURCES(1),
+      .LANES  (LANES)
   ) u_lp_stamps (
       .clk(clk),
       .rst_n(rst_n),
-      .push(lp_wr_sop),
-      .push_stamp(fp_wr_next),
+      .push(LANES'(lp_wr_sop)),
+      .push_stamp({LANES{fp_wr_next}}),
       .pop(start[Q_LP]),
       .rd_count(fp_rd),
       .rd_step(start[Q_FP]),
       .head_reached(lp_reached)
   );
 
-  assign lp_eligible = lp_complete && lp_reached;
+  assign head_pfx[Q_LP] = '0;
+  assign eligible[Q_LP] = LANES'(lp_complete && lp_reached[0]);
 
-  // NP, stamped with FP and LP; a head leaves only with a tag
-  np_entry_t np_push;
-  np_entry_t np_head;
-  logic np_reached;
+  // NP, stamped with FP and LP; a head leaves only with a tag, at most one per beat
+  np_entry_t [LANES-1:0] np_push;
+  np_entry_t [HEADS-1:0] np_heads;
+  logic [HEADS-1:0] np_valid;
+  logic [LANES-1:0] np_reached;
+  count_t [LANES-1:0][1:0] np_stamp;
+  beat_t np_beat;
 
-  assign np_push = '{
-          pfx: np.pfx[0],
-          orig_tag: np.orig_tag[0],
-          orig_req_id: np.orig_req_id[0],
-          hdr: np.hdr[0]
+  always_comb begin
+    for (int l = 0; l < LANES; l++) begin
+      np_push[l] = '{
+          pfx: np.pfx[l],
+          orig_tag: np.orig_tag[l],
+          orig_req_id: np.orig_req_id[l],
+          hdr: np.hdr[l]
       };
+      np_stamp[l] = {lp_wr_next, fp_wr_lane[l]};
+    end
+  end
 
   nk_egress_ram_q #(
       .WIDTH($bits(np_entry_t)),
-      .DEPTH(NP_ENTRIES)
+      .DEPTH(LANES * NP_ENTRIES),
+      .LANES(LANES)
   ) u_np (
       .clk(clk),
       .rst_n(rst_n),
-      .push(np.valid[0]),
+      .push(np.valid),
       .push_data(np_push),
       .pop(pop[Q_NP]),
       .head_valid(np_valid),
-      .head_data(np_head),
+      .head_data(np_heads),
       .empty(np_empty),
       /* verilator lint_off PINCONNECTEMPTY */
-      .stored()
+      .stored(),
+      .held(),
+      .bypass_only(),
+      .room_after_push()
       /* verilator lint_on PINCONNECTEMPTY */
   );
 
   nk_egress_stamps #(
-      .ENTRIES(NP_ENTRIES),
-      .SOURCES(2)
+      .ENTRIES(LANES * NP_ENTRIES),
+      .SOURCES(2),
+      .LANES  (LANES)
   ) u_np_stamps (
       .clk(clk),
       .rst_n(rst_n),
-      .push(np.valid[0]),
-      .push_stamp({lp_wr_next, fp_wr_next}),
+      .push(np.valid),
+      .push_stamp(np_stamp),
       .pop(start[Q_NP]),
       .rd_count({lp_rd, fp_rd}),
       .rd_step({start[Q_LP], start[Q_FP]}),
       .head_reached(np_reached)
   );
-
-  assign np_eligible = np_reached && tag.avail;
 
   // the forwarded read carries the tracker's tag, upper tag bits zero
   always_comb begin
@@ -313,23 +419,28 @@ module nk_egress_q
     np_beat.sop = 1'b1;
     np_beat.eop = 1'b1;
     np_beat.dw_count = DW_CNT_W'(HDR_SLOT_DW);
-    np_beat.data[HDR_W-1:0] = np_head.hdr;
+    np_beat.data[HDR_W-1:0] = np_heads[0].hdr;
     np_beat.data[23] = 1'b0;
     np_beat.data[19] = 1'b0;
     np_beat.data[47:40] = tag.tag;
   end
 
-  assign tag.take = start[Q_NP] && !drop_ok[Q_NP];
-  assign tag.hdr = np_head.hdr;
-  assign tag.orig_req_id = np_head.orig_req_id;
-  assign tag.orig_tag = np_head.orig_tag;
+  assign head_valid[Q_NP] = LANES'(np_valid[0]);
+  assign head[Q_NP] = (LANES * $bits(beat_t))'(np_beat);
+  assign head_pfx[Q_NP] = (LANES * $bits(pfx_t))'(np_heads[0].pfx);
+  assign eligible[Q_NP] = LANES'(np_reached[0] && tag.avail);
+
+  assign tag.take = started[Q_NP] && !drop_ok[Q_NP];
+  assign tag.hdr = np_heads[0].hdr;
+  assign tag.orig_req_id = np_heads[0].orig_req_id;
+  assign tag.orig_tag = np_heads[0].orig_tag;
 
   // LC, stamped with FP, LP and FC
   short_tlp_t lc_push;
   short_tlp_t lc_head;
   logic lc_empty;
   logic lc_full;
-  logic lc_reached;
+  logic [LANES-1:0] lc_reached;
   logic [$clog2(LC_ENTRIES+1)-1:0] lc_count;
 
   assign lc_push  = '{data_dw: lc.data_dw, data: lc.data, hdr: lc.hdr};
@@ -343,7 +454,7 @@ module nk_egress_q
       .rst_n(rst_n),
       .push(lc.valid && !lc_full),
       .push_data(lc_push),
-      .pop(pop[Q_LC]),
+      .pop(pop[Q_LC] != '0),
       .head(lc_head),
       .empty(lc_empty),
       .full(lc_full),
@@ -352,21 +463,97 @@ module nk_egress_q
 
   nk_egress_stamps #(
       .ENTRIES(LC_ENTRIES),
-      .SOURCES(3)
+      .SOURCES(3),
+      .LANES  (LANES)
   ) u_lc_stamps (
       .clk(clk),
       .rst_n(rst_n),
-      .push(lc.valid && !lc_full),
-      .push_stamp({fc_wr_next, lp_wr_next, fp_wr_next}),
+      .push(LANES'(lc.valid && !lc_full)),
+      .push_stamp({LANES{fc_wr_next, lp_wr_next, fp_wr_next}}),
       .pop(start[Q_LC]),
       .rd_count({fc_rd, lp_rd, fp_rd}),
       .rd_step({start[Q_FC], start[Q_LP], start[Q_FP]}),
       .head_reached(lc_reached)
   );
 
-  assign lc_valid = !lc_empty;
-  assign lc_beat = short_beat(lc_head);
-  assign lc_eligible = lc_reached;
+  assign head_valid[Q_LC] = LANES'(!lc_empty);
+  assign head[Q_LC] = (LANES * $bits(beat_t))'(short_beat(lc_head));
+  assign head_pfx[Q_LC] = '0;
+  assign eligible[Q_LC] = LANES'(lc_reached[0]);
+
+  // Start test of the two-lane queues. NP, LC and flop LP show one TLP at position 0, which
+  // can start in either half.
+  if (LANES == 1) begin : g_one_start
+    assign can_start[Q_FP] = '1;
+    assign can_start[Q_FC] = '1;
+    assign can_start[Q_NP] = '1;
+    assign can_start[Q_LC] = '1;
+
+    /* verilator lint_off UNUSEDSIGNAL */
+    /* slang lint_off unused-but-set-variable */
+    logic unused_start;
+    assign unused_start = (^fp_held) ^ fp_bypass_only ^ fp_room ^ (^fc_held) ^ fc_bypass_only ^
+        fc_room ^ fc_first_open;
+    /* slang lint_on unused-but-set-variable */
+    /* verilator lint_on UNUSEDSIGNAL */
+
+  end else begin : g_two_starts
+    // eop halves written and popped, for the whole-TLP test
+    count_t fp_eops_in;
+    count_t fp_eops_out;
+    count_t fc_eops_in;
+    count_t fc_eops_out;
+    logic [CNT_W-1:0] fp_eops_write;
+    logic [CNT_W-1:0] fc_eops_write;
+    logic [CNT_W-1:0] fp_eops_pop;
+    logic [CNT_W-1:0] fc_eops_pop;
+
+    always_comb begin
+      fp_eops_write = '0;
+      fc_eops_write = '0;
+      fp_eops_pop   = '0;
+      fc_eops_pop   = '0;
+      for (int k = 0; k < LANES; k++) begin
+        fp_eops_write += CNT_W'(fp_write[k] && fp_beat[k].eop);
+        fc_eops_write += CNT_W'(fc_write[k] && fc_beat[k].eop);
+        fp_eops_pop += CNT_W'(32'(pop[Q_FP]) > k && fp_heads[k].eop);
+        fc_eops_pop += CNT_W'(32'(pop[Q_FC]) > k && fc_heads[k].eop);
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        fp_eops_in  <= '0;
+        fp_eops_out <= '0;
+        fc_eops_in  <= '0;
+        fc_eops_out <= '0;
+      end else begin
+        fp_eops_in  <= fp_eops_in + count_t'(fp_eops_write);
+        fp_eops_out <= fp_eops_out + count_t'(fp_eops_pop);
+        fc_eops_in  <= fc_eops_in + count_t'(fc_eops_write);
+        fc_eops_out <= fc_eops_out + count_t'(fc_eops_pop);
+      end
+    end
+
+    assign can_start[Q_FP] = half_q_start(
+        fp_valid, fp_heads, fp_held, fp_bypass_only, fp_room, fp_eops_in - fp_eops_out
+    );
+    assign can_start[Q_FC] = half_q_start(
+        fc_valid, fc_heads, fc_held, fc_bypass_only, fc_room, fc_eops_in - fc_eops_out
+    );
+    assign can_start[Q_NP] = {{LANES{1'b0}}, {LANES{np_valid[0]}}};
+    assign can_start[Q_LC] = {{LANES{1'b0}}, {LANES{!lc_empty}}};
+
+    // Only the first entry of NP, LP and LC can start in a beat, and NP shows the arbiter only
+    // its first header.
+    /* verilator lint_off UNUSEDSIGNAL */
+    /* slang lint_off unused-but-set-variable */
+    logic unused_second;
+    assign unused_second = (^lp_reached[LANES-1:1]) ^ (^np_reached[LANES-1:1]) ^
+        (^lc_reached[LANES-1:1]) ^ (^np_heads[HEADS-1:1]) ^ (^np_valid[HEADS-1:1]);
+    /* slang lint_on unused-but-set-variable */
+    /* verilator lint_on UNUSEDSIGNAL */
+  end
 
   // Containment flush. Everything toward a contained side is dropped, a read being refused
   // with UR toward its requester, except what the bridge makes for the side after
@@ -396,15 +583,15 @@ module nk_egress_q
       if (!contained) begin
         lc_drop_count <= '0;
       end else if (contain_start) begin
-        lc_drop_count <= lc_count - $bits(lc_count)'(start[Q_LC]);
-      end else if (start[Q_LC] && lc_drop_count != '0) begin
+        lc_drop_count <= lc_count - $bits(lc_count)'(started[Q_LC]);
+      end else if (started[Q_LC] && lc_drop_count != '0) begin
         lc_drop_count <= lc_drop_count - 1'b1;
       end
       if (!contained) begin
         lp_drop_count <= '0;
       end else if (contain_start) begin
-        lp_drop_count <= lp_tlps - $bits(lp_tlps)'(start[Q_LP]);
-      end else if (start[Q_LP] && lp_drop_count != '0) begin
+        lp_drop_count <= lp_tlps - $bits(lp_tlps)'(started[Q_LP]);
+      end else if (started[Q_LP] && lp_drop_count != '0) begin
         lp_drop_count <= lp_drop_count - 1'b1;
       end
     end
@@ -422,55 +609,82 @@ module nk_egress_q
   assign drop_ok[Q_FC] = contained;
   assign drop_ok[Q_LC] = lc_flush;
 
-  assign drop_start = start & drop_ok;
-
   // a refused read goes to the requester's local request unit
   assign refuse.valid = drop_start[Q_NP] && !peer_contained;
-  assign refuse.hdr = np_head.hdr;
-  assign refuse.orig_req_id = np_head.orig_req_id;
-  assign refuse.orig_tag = np_head.orig_tag;
+  assign refuse.hdr = np_heads[0].hdr;
+  assign refuse.orig_req_id = np_heads[0].orig_req_id;
+  assign refuse.orig_tag = np_heads[0].orig_tag;
 
-  // queue order Q_FP, Q_LP, Q_NP, Q_FC, Q_LC from bit 0
-  assign head_valid = {lc_valid, fc_valid, np_valid, lp_valid, fp_valid};
-  assign eligible = ~flush & {lc_eligible, fc_eligible, np_eligible, lp_eligible, fp_eligible};
-  assign head = {lc_beat, fc_head, np_beat, lp_head, fp_head};
+  // Flushed queues are not eligible to send. Their heads still compete, to be dropped.
+  logic [NUM_QUEUES-1:0][LANES-1:0] send_ok;
 
-  // only forwarded writes and reads carry a prefix
   always_comb begin
-    head_pfx = '0;
-    head_pfx[Q_FP] = fp_pfx;
-    head_pfx[Q_NP] = np_head.pfx;
+    for (int q = 0; q < NUM_QUEUES; q++) send_ok[q] = flush[q] ? '0 : eligible[q];
   end
 
   // arbitration and output register
-  nk_egress_arb u_arb (
+  nk_egress_arb #(
+      .LANES(LANES)
+  ) u_arb (
       .clk(clk),
       .rst_n(rst_n),
       .head_valid(head_valid),
-      .eligible(eligible),
-      .drop_ok(drop_ok),
       .head(head),
       .head_pfx(head_pfx),
+      .can_start(can_start),
+      .eligible(send_ok),
+      .drop_ok(drop_ok),
       .pop(pop),
       .start(start),
+      .slot_start(slot_start),
+      .slot_queue(slot_queue),
+      .slot_position(slot_position),
+      .slot_drop(slot_drop),
+      .half_used(half_used),
+      .half_queue(half_queue),
+      .half_position(half_position),
+      /* verilator lint_off PINCONNECTEMPTY */
+      // the checker reads it in the arbiter
+      .half_drop(),
+      /* verilator lint_on PINCONNECTEMPTY */
       .dropping(dropping),
       .tx(tx)
   );
 
   // RX credits of the peer port, returned as forwarded TLPs leave
-  logic fp_leaves;
-  logic fc_leaves;
-  logic [CR_DATA_W-1:0] p_left_data;
-  logic [CR_DATA_W-1:0] cpl_left_data;
+  logic [LANES-1:0] fp_leaves;
+  logic [LANES-1:0] fc_leaves;
+  beat_t [LANES-1:0] fp_left_head;
+  beat_t [LANES-1:0] fc_left_head;
+  logic [LEFT_W-1:0] p_left_data;
+  logic [LEFT_W-1:0] cpl_left_data;
+  logic [LEFT_W-1:0] p_left_sum;
+  logic [LEFT_W-1:0] cpl_left_sum;
   logic [OWED_W-1:0] p_owed;
   logic [OWED_W-1:0] cpl_owed;
   logic [OWED_W-1:0] p_owed_sum;
   logic [OWED_W-1:0] cpl_owed_sum;
   logic [6:0] p_release;
   logic [6:0] cpl_release;
+  logic [1:0] p_hdr_left;
+  logic [1:0] cpl_hdr_left;
 
-  assign fp_leaves = pop[Q_FP] && fp_head.eop;
-  assign fc_leaves = pop[Q_FC] && fc_head.eop;
+  always_comb begin
+    p_left_sum   = '0;
+    cpl_left_sum = '0;
+    p_hdr_left   = '0;
+    cpl_hdr_left = '0;
+    for (int h = 0; h < LANES; h++) begin
+      fp_left_head[h] = head[Q_FP][half_position[h]];
+      fc_left_head[h] = head[Q_FC][half_position[h]];
+      fp_leaves[h] = half_used[h] && half_queue[h][Q_FP] && fp_left_head[h].eop;
+      fc_leaves[h] = half_used[h] && half_queue[h][Q_FC] && fc_left_head[h].eop;
+      p_left_sum += fp_leaves[h] ? LEFT_W'(fp_left_head[h].need) : '0;
+      cpl_left_sum += fc_leaves[h] ? LEFT_W'(fc_left_head[h].need) : '0;
+      p_hdr_left += 2'(fp_leaves[h] && !fp_left_head[h].tracked);
+      cpl_hdr_left += 2'(fc_leaves[h]);
+    end
+  end
 
   // Data credits are summed a cycle later, off the grant path, and beyond what one cycle
   // carries they follow in later cycles. What stays owed is the sum less the most one cycle
@@ -496,47 +710,52 @@ module nk_egress_q
       p_owed <= '0;
       cpl_owed <= '0;
       cr_rel <= CR_REL_NONE;
-      trk_fp_left <= 1'b0;
+      trk_fp_left <= '0;
     end else begin
-      p_left_data <= fp_leaves ? fp_head.need : '0;
-      cpl_left_data <= fc_leaves ? fc_head.need : '0;
+      p_left_data <= p_left_sum;
+      cpl_left_data <= cpl_left_sum;
       p_owed <= p_owed_rest;
       cpl_owed <= cpl_owed_rest;
-      cr_rel.p_hdr <= 2'(fp_leaves && !fp_head.tracked);
+      cr_rel.p_hdr <= p_hdr_left;
       cr_rel.p_data <= p_release;
-      cr_rel.np_hdr <= 2'(start[Q_NP]);
+      cr_rel.np_hdr <= 2'(started[Q_NP]);
       cr_rel.np_data <= '0;
-      cr_rel.cpl_hdr <= 2'(fc_leaves);
+      cr_rel.cpl_hdr <= cpl_hdr_left;
       cr_rel.cpl_data <= cpl_release;
-      trk_fp_left <= fp_leaves && fp_head.tracked;
+      for (int h = 0; h < LANES; h++) trk_fp_left[h] <= fp_leaves[h] && fp_left_head[h].tracked;
     end
   end
 
   // Every forwarded posted write dropped and every read refused or dropped by the flush is
-  // reported on the side it came from, with the prefix it was to be sent with. The bridge's
-  // own writes are not, because a report raises an error interrupt, whose message toward a
-  // contained side would be dropped and reported again. Completions are dropped silently.
-  pfx_t drop_pfx;
-
-  assign drop_pfx = drop_start[Q_NP] ? np_head.pfx : fp_pfx;
-
+  // reported on the side it came from, with the prefix it was to be sent with, one report per
+  // output half, low first. The bridge's own writes are not, because a report raises an error
+  // interrupt, whose message toward a contained side would be dropped and reported again.
+  // Completions are dropped silently.
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      err <= '{
-          valid: 1'b0,
-          etype: ERR_CONTAINED_DROP,
-          side: PEER,
-          hdr: '0,
-          pfx_valid: 1'b0,
-          pfx: '0
-      };
-    end else begin
-      err.valid <= drop_start[Q_FP] || drop_start[Q_NP];
-      err.etype <= ERR_CONTAINED_DROP;
-      err.side <= PEER;
-      err.hdr <= drop_start[Q_NP] ? np_head.hdr : fp_head.data[HDR_W-1:0];
-      err.pfx_valid <= (drop_start[Q_FP] || drop_start[Q_NP]) && drop_pfx.present;
-      err.pfx <= drop_pfx.present ? pfx_dword(drop_pfx) : '0;
+    for (int h = 0; h < LANES; h++) begin
+      logic fp_drop;
+      logic np_drop;
+      pfx_t drop_pfx;
+      fp_drop  = slot_start[h] && slot_drop[h] && slot_queue[h][Q_FP];
+      np_drop  = slot_start[h] && slot_drop[h] && slot_queue[h][Q_NP];
+      drop_pfx = np_drop ? np_heads[0].pfx : head_pfx[Q_FP][slot_position[h]];
+      if (!rst_n) begin
+        err[h] <= '{
+            valid: 1'b0,
+            etype: ERR_CONTAINED_DROP,
+            side: PEER,
+            hdr: '0,
+            pfx_valid: 1'b0,
+            pfx: '0
+        };
+      end else begin
+        err[h].valid <= fp_drop || np_drop;
+        err[h].etype <= ERR_CONTAINED_DROP;
+        err[h].side <= PEER;
+        err[h].hdr <= np_drop ? np_heads[0].hdr : head[Q_FP][slot_position[h]].data[HDR_W-1:0];
+        err[h].pfx_valid <= (fp_drop || np_drop) && drop_pfx.present;
+        err[h].pfx <= drop_pfx.present ? pfx_dword(drop_pfx) : '0;
+      end
     end
   end
 
@@ -546,8 +765,8 @@ module nk_egress_q
       lp_drop_log <= 1'b0;
       lp_drop_msg <= 1'b0;
     end else begin
-      lp_drop_log <= drop_start[Q_LP] && !lp_head.tracked;
-      lp_drop_msg <= drop_start[Q_LP] && lp_head.tracked;
+      lp_drop_log <= drop_start[Q_LP] && !head[Q_LP][0].tracked;
+      lp_drop_msg <= drop_start[Q_LP] && head[Q_LP][0].tracked;
     end
   end
 

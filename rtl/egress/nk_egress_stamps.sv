@@ -1,25 +1,28 @@
 // Ordering stamps of one queue's TLPs, in queue order. Each TLP keeps the write count of
 // every queue it must wait for and a sticky flag per count that is set once that queue's
-// registered read count reaches it. Read counts move by at most one per cycle, so equality
-// compares find the moment, and a TLP that waits long behind credits never sees a counter
-// wrap. The head entry's stamps and flags are also held in registers of their own, loaded
-// with the entry that heads the table in the next cycle, and its eligibility is registered
-// from them and the next read counts, so it is eligible in the cycle in which the read count
-// reaches its stamps and the grant sees only a register.
+// registered read count reaches it, so a TLP that waits long behind credits never sees a
+// counter wrap. With one lane the read counts move by at most one per cycle, equality
+// compares find the moment, and the head entry is copied into registers so that its
+// eligibility is a register. With two lanes up to two TLPs are pushed and popped per cycle,
+// the counts move by up to two, a stamp counts as reached once the count is at or past it,
+// and the flags of the first two entries are read directly.
 module nk_egress_stamps
+  import nk_pkg::*;
   import nk_egress_pkg::*;
 #(
-    parameter int unsigned ENTRIES = 32,
-    parameter int unsigned SOURCES = 2
+    parameter  int unsigned ENTRIES = 32,
+    parameter  int unsigned SOURCES = 2,
+    parameter  int unsigned LANES   = 1,
+    localparam int unsigned CNT_W   = $clog2(LANES + 1)
 ) (
     input logic clk,
     input logic rst_n,
-    input logic push,
-    input count_t [SOURCES-1:0] push_stamp,
-    input logic pop,
+    input logic [LANES-1:0] push,
+    input count_t [LANES-1:0][SOURCES-1:0] push_stamp,
+    input logic [CNT_W-1:0] pop,
     input count_t [SOURCES-1:0] rd_count,
-    input logic [SOURCES-1:0] rd_step,
-    output logic head_reached
+    input logic [SOURCES-1:0][CNT_W-1:0] rd_step,
+    output logic [LANES-1:0] head_reached
 );
 
   localparam int unsigned IDX_W = $clog2(ENTRIES);
@@ -28,32 +31,50 @@ module nk_egress_stamps
   logic [ENTRIES-1:0][SOURCES-1:0] reached;
   logic [IDX_W-1:0] wr_idx;
   logic [IDX_W-1:0] rd_idx;
-  count_t [SOURCES-1:0] head_stamp;
-  logic [SOURCES-1:0] head_flag;
-  logic head_ready;
+  logic [LANES-1:0][IDX_W-1:0] push_idx;
+  logic [IDX_W-1:0] push_total;
+
+  // At or past the stamp after this cycle's step. The difference is formed from registers and
+  // the late step only selects.
+  function automatic logic at_or_past(input count_t count, input count_t stamp_value,
+                                      input logic [CNT_W-1:0] step);
+    count_t distance;
+    distance = count - stamp_value;
+    return !distance[STAMP_W-1] || (32'(step) >= 1 && distance == '1) ||
+        (32'(step) == 2 && distance == count_t'(-2));
+  endfunction
+
+  function automatic logic met(input count_t count, input count_t stamp_value,
+                               input logic [CNT_W-1:0] step);
+    return (LANES == 1) ? stamp_value == count : at_or_past(count, stamp_value, step);
+  endfunction
+
+  always_comb begin
+    push_total = '0;
+    for (int l = 0; l < LANES; l++) begin
+      push_idx[l] = wr_idx + push_total;
+      push_total += IDX_W'(push[l]);
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       wr_idx <= '0;
       rd_idx <= '0;
     end else begin
-      if (push) wr_idx <= wr_idx + 1'b1;
-      if (pop) rd_idx <= rd_idx + 1'b1;
+      wr_idx <= wr_idx + push_total;
+      rd_idx <= rd_idx + IDX_W'(pop);
     end
   end
 
-  // a stamp is reached when the read count equals it
+  // a stamp is reached when the read count meets it
   logic [ENTRIES-1:0][SOURCES-1:0] at_count;
-  logic [SOURCES-1:0] head_at_count;
 
   always_comb begin
     for (int e = 0; e < ENTRIES; e++) begin
       for (int s = 0; s < SOURCES; s++) begin
-        at_count[e][s] = stamp[e][s] == rd_count[s];
+        at_count[e][s] = met(rd_count[s], stamp[e][s], rd_step[s]);
       end
-    end
-    for (int s = 0; s < SOURCES; s++) begin
-      head_at_count[s] = head_stamp[s] == rd_count[s];
     end
   end
 
@@ -63,65 +84,98 @@ module nk_egress_stamps
         if (!rst_n) begin
           stamp[e][s]   <= '0;
           reached[e][s] <= 1'b0;
-        end else if (push && wr_idx == IDX_W'(e)) begin
-          stamp[e][s]   <= push_stamp[s];
-          reached[e][s] <= push_stamp[s] == rd_count[s];
-        end else if (at_count[e][s]) begin
-          reached[e][s] <= 1'b1;
+        end else begin
+          // the later lane wins, though two pushes never share an entry
+          logic pushed;
+          pushed = 1'b0;
+          for (int l = LANES - 1; l >= 0; l--) begin
+            if (!pushed && push[l] && push_idx[l] == IDX_W'(e)) begin
+              pushed = 1'b1;
+              stamp[e][s]   <= push_stamp[l][s];
+              reached[e][s] <= met(rd_count[s], push_stamp[l][s], rd_step[s]);
+            end
+          end
+          if (!pushed && at_count[e][s]) reached[e][s] <= 1'b1;
         end
       end
     end
   end
 
-  // Head copy. A pop moves it to the entry after the head, and a push into the entry that
-  // will be the head is taken straight from the input. Each candidate is compared with the
-  // read count and with one more, so the grants of this cycle only select.
-  logic [IDX_W-1:0] rd_after;
-  logic push_here;
-  logic push_after;
-  count_t [SOURCES-1:0] rd_count_step;
-  count_t [SOURCES-1:0] stay_stamp;
-  count_t [SOURCES-1:0] after_stamp;
-  logic [SOURCES-1:0] stay_flag;
-  logic [SOURCES-1:0] after_flag;
-  logic [SOURCES-1:0] stay_ready;
-  logic [SOURCES-1:0] after_ready;
+  count_t [SOURCES-1:0] head_stamp;
+  logic [SOURCES-1:0] head_flag;
+  logic head_ready;
 
-  assign rd_after = rd_idx + 1'b1;
-  assign push_here = push && wr_idx == rd_idx;
-  assign push_after = push && wr_idx == rd_after;
+  if (LANES == 1) begin : g_head_copy
+    // Head copy. A pop moves it to the entry after the head, and a push into the entry that
+    // will be the head is taken straight from the input. Each candidate is compared with the
+    // read count and with one more, so the grants of this cycle only select.
+    logic [IDX_W-1:0] rd_after;
+    logic push_here;
+    logic push_after;
+    logic [SOURCES-1:0] head_at_count;
+    count_t [SOURCES-1:0] rd_count_step;
+    count_t [SOURCES-1:0] stay_stamp;
+    count_t [SOURCES-1:0] after_stamp;
+    logic [SOURCES-1:0] stay_flag;
+    logic [SOURCES-1:0] after_flag;
+    logic [SOURCES-1:0] stay_ready;
+    logic [SOURCES-1:0] after_ready;
 
-  always_comb begin
-    for (int s = 0; s < SOURCES; s++) begin
-      rd_count_step[s] = rd_count[s] + 1'b1;
-      stay_stamp[s] = push_here ? push_stamp[s] : head_stamp[s];
-      stay_flag[s] = push_here ? push_stamp[s] == rd_count[s] : head_flag[s] || head_at_count[s];
-      after_stamp[s] = push_after ? push_stamp[s] : stamp[rd_after][s];
-      after_flag[s] = push_after ? push_stamp[s] == rd_count[s] :
-          reached[rd_after][s] || at_count[rd_after][s];
-      stay_ready[s] = stay_flag[s] ||
-          (rd_step[s] ? stay_stamp[s] == rd_count_step[s] : stay_stamp[s] == rd_count[s]);
-      after_ready[s] = after_flag[s] ||
-          (rd_step[s] ? after_stamp[s] == rd_count_step[s] : after_stamp[s] == rd_count[s]);
+    assign rd_after   = rd_idx + 1'b1;
+    assign push_here  = push[0] && wr_idx == rd_idx;
+    assign push_after = push[0] && wr_idx == rd_after;
+
+    always_comb begin
+      for (int s = 0; s < SOURCES; s++) begin
+        head_at_count[s] = head_stamp[s] == rd_count[s];
+        rd_count_step[s] = rd_count[s] + 1'b1;
+        stay_stamp[s] = push_here ? push_stamp[0][s] : head_stamp[s];
+        stay_flag[s] = push_here ? push_stamp[0][s] == rd_count[s] :
+            head_flag[s] || head_at_count[s];
+        after_stamp[s] = push_after ? push_stamp[0][s] : stamp[rd_after][s];
+        after_flag[s] = push_after ? push_stamp[0][s] == rd_count[s] :
+            reached[rd_after][s] || at_count[rd_after][s];
+        stay_ready[s] = stay_flag[s] ||
+            (rd_step[s][0] ? stay_stamp[s] == rd_count_step[s] : stay_stamp[s] == rd_count[s]);
+        after_ready[s] = after_flag[s] ||
+            (rd_step[s][0] ? after_stamp[s] == rd_count_step[s] : after_stamp[s] == rd_count[s]);
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        head_stamp <= '0;
+        head_flag  <= '0;
+        head_ready <= 1'b1;
+      end else if (pop[0]) begin
+        head_stamp <= after_stamp;
+        head_flag  <= after_flag;
+        head_ready <= &after_ready;
+      end else begin
+        head_stamp <= stay_stamp;
+        head_flag  <= stay_flag;
+        head_ready <= &stay_ready;
+      end
+    end
+
+    assign head_reached[0] = head_ready;
+
+  end else begin : g_head_flags
+    // the head copy belongs to the one-lane table
+    assign head_stamp = '0;
+    assign head_flag  = '0;
+    assign head_ready = 1'b0;
+
+    /* verilator lint_off UNUSEDSIGNAL */
+    /* slang lint_off unused-but-set-variable */
+    logic unused_copy;
+    assign unused_copy = (^head_stamp) ^ (^head_flag) ^ head_ready;
+    /* slang lint_on unused-but-set-variable */
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    always_comb begin
+      for (int l = 0; l < LANES; l++) head_reached[l] = &reached[rd_idx+IDX_W'(l)];
     end
   end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      head_stamp <= '0;
-      head_flag  <= '0;
-      head_ready <= 1'b1;
-    end else if (pop) begin
-      head_stamp <= after_stamp;
-      head_flag  <= after_flag;
-      head_ready <= &after_ready;
-    end else begin
-      head_stamp <= stay_stamp;
-      head_flag  <= stay_flag;
-      head_ready <= &stay_ready;
-    end
-  end
-
-  assign head_reached = head_ready;
 
 endmodule

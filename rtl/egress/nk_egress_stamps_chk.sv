@@ -1,9 +1,11 @@
-// Ordering stamp checks: the head copy and its registered eligibility match the head entry
+// Ordering stamp checks: with one lane the head copy and its registered eligibility match the
+// head entry
 module nk_egress_stamps_chk
   import nk_egress_pkg::*;
 #(
     parameter  int unsigned ENTRIES = 32,
     parameter  int unsigned SOURCES = 2,
+    parameter  int unsigned LANES   = 1,
     localparam int unsigned IDX_W   = $clog2(ENTRIES)
 ) (
     input logic clk,
@@ -17,28 +19,29 @@ module nk_egress_stamps_chk
     input logic head_ready
 );
 
-  logic [SOURCES-1:0] head_met;
+  if (LANES == 1) begin : g_head_copy
+    logic [SOURCES-1:0] head_met;
 
-  always_comb begin
-    for (int s = 0; s < SOURCES; s++) begin
-      head_met[s] = reached[rd_idx][s] || stamp[rd_idx][s] == rd_count[s];
+    always_comb begin
+      for (int s = 0; s < SOURCES; s++) begin
+        head_met[s] = reached[rd_idx][s] || stamp[rd_idx][s] == rd_count[s];
+      end
     end
+
+    a_head_copy :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        head_stamp == stamp[rd_idx] && head_flag == reached[rd_idx])
+    else $error("stamp table head copy out of step with the head entry");
+
+    a_head_ready :
+    assert property (@(posedge clk) disable iff (!rst_n) head_ready == &head_met)
+    else $error("registered head eligibility differs from the head entry's stamps");
   end
-
-  a_head_copy :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      head_stamp == stamp[rd_idx] && head_flag == reached[rd_idx])
-  else $error("stamp table head copy out of step with the head entry");
-
-  a_head_ready :
-  assert property (@(posedge clk) disable iff (!rst_n) head_ready == &head_met)
-  else $error("registered head eligibility differs from the head entry's stamps");
 
 endmodule
 
 bind nk_egress_stamps nk_egress_stamps_chk #(
     .ENTRIES(ENTRIES),
-    .SOURCES(SOURCES)
-) u_chk (
-    .*
-);
+    .SOURCES(SOURCES),
+    .LANES  (LANES)
+) u_chk (.*);

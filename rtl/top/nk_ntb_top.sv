@@ -473,7 +473,7 @@ module nk_ntb_top
 
 
   if (X16_EN) begin : g_egress_x16
-    nk_egress_wide #(
+    nk_egress_q #(
         .SIDE  (SIDE_H),
         .LP_RAM(1'b1),
         .LANES (LANES)
@@ -501,7 +501,7 @@ module nk_ntb_top
         .peer_flush_busy(egq_peer_flush_h)
     );
 
-    nk_egress_wide #(
+    nk_egress_q #(
         .SIDE  (SIDE_C),
         .LP_RAM(1'b0),
         .LANES (LANES)
@@ -589,7 +589,8 @@ module nk_ntb_top
   end else begin : g_egress
     nk_egress_q #(
         .SIDE  (SIDE_H),
-        .LP_RAM(1'b1)
+        .LP_RAM(1'b1),
+        .LANES (LANES)
     ) u_egq_h (
         .clk(clk),
         .rst_n(rst_n),
@@ -616,7 +617,8 @@ module nk_ntb_top
 
     nk_egress_q #(
         .SIDE  (SIDE_C),
-        .LP_RAM(1'b0)
+        .LP_RAM(1'b0),
+        .LANES (LANES)
     ) u_egq_c (
         .clk(clk),
         .rst_n(rst_n),

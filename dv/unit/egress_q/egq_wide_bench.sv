@@ -166,7 +166,7 @@ module egq_wide_bench
     assign tag_port[s].tag = tag_value;
     assign refuse_port[s].ready = 1'b1;
 
-    nk_egress_wide #(
+    nk_egress_q #(
         .SIDE  (s == 0 ? SIDE_H : SIDE_C),
         .LP_RAM(s == 0),
         .LANES (LANES)

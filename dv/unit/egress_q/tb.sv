@@ -64,7 +64,8 @@ module tb #(
   for (genvar s = 0; s < 2; s++) begin : g_port
     nk_egress_q #(
         .SIDE  (s == 0 ? SIDE_H : SIDE_C),
-        .LP_RAM(s == 0)
+        .LP_RAM(s == 0),
+        .LANES (1)
     ) u_egq (
         .clk(clk),
         .rst_n(rst_n),
