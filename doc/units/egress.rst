@@ -6,8 +6,9 @@ is waiting to leave on the port, keeps posted writes, reads and completions in t
 the specification asks for, and picks the next TLP among the heads that hold enough TX
 credit. TX framing keeps the controller's credits, registers the beats onto the TX pins and
 sets nullify. ``u_egq_h`` and ``u_txf_h`` serve H TX, ``u_egq_c`` and ``u_txf_c`` C TX,
-in the top's block ``g_egress``. The x16 build places ``nk_egress_wide`` and
-``nk_tx_frame_wide`` under the same names in ``g_egress_x16`` instead (see x16 build).
+in the top's block ``g_egress``. The x16 build places the same egress queue units, with
+``LANES = 2``, and ``nk_tx_frame_wide`` under the same names in ``g_egress_x16`` (see x16
+build).
 
 .. list-table::
    :header-rows: 1
@@ -408,38 +409,66 @@ answer a new chassis read after the link returns.
 x16 build
 ---------
 
-In the x16 build a beat has two 512-bit halves, and each port has one ``nk_egress_wide`` and
-one ``nk_tx_frame_wide`` in place of ``nk_egress_q`` and ``nk_tx_frame``. The top picks the
-pair by ``X16_EN``. The 512-bit modules are left exactly as they are, so the default build
-keeps its timing and its cycle behaviour, and the checkers and proof twins that bind to
-their internals keep working. Both wide modules take ``LANES`` (2), and ``nk_tx_if`` takes
-it too.
+In the x16 build a beat has two 512-bit halves. The egress queue units are the ones of the
+default build, each with a ``LANES`` parameter (1 or 2) that the top sets from ``X16_EN``, and
+``nk_tx_if`` takes it too. The logic is written once over arrays of ``LANES`` entries. With
+``LANES = 1`` every unit reduces to the 512-bit design register for register, so the default
+build keeps its timing and its cycle behaviour, and the checkers and proof twins that bind to
+its internals keep working. TX framing is still ``nk_tx_frame_wide`` in the x16 build.
 
 .. list-table::
    :header-rows: 1
    :widths: 28 72
 
    * - Module
-     - Job
-   * - ``nk_egress_wide``
+     - With ``LANES = 2``
+   * - ``nk_egress_q``
      - the five queues with two halves in and out per cycle, the lane stamps, the start
        test of each head, containment and the RX credit release at two TLPs per beat
-   * - ``nk_egress_wide_trim``
-     - ``nk_egress_trim`` applied to the low and then the high half of a beat
-   * - ``nk_egress_half_q``
+   * - ``nk_egress_trim``
+     - the trim applied to the low and then the high half of a beat
+   * - ``nk_egress_ram_q``
      - a queue of halves in two 1R1W banks (even and odd half address) with a six-entry
        output buffer and bypass (FP, FC, NP, and LP on H TX)
-   * - ``nk_egress_wide_stamps``
+   * - ``nk_egress_lp``
+     - the same merge, into a queue of halves, with the start test of the two-lane queues
+   * - ``nk_egress_stamps``
      - ordering stamps with two pushes and up to two pops per cycle
-   * - ``nk_egress_wide_arb``
+   * - ``nk_egress_arb``
      - two starts per beat, the joint credit check and the output register
    * - ``nk_tx_frame_wide``
      - TX credits with two charges and two restores per beat, per-half pins
 
+A few parts are built differently at the two widths, because one width needs hardware that
+the other does not or would lose timing with it:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 39 39
+
+   * - Unit
+     - ``LANES = 1``
+     - ``LANES = 2``
+   * - ``nk_egress_stamps``
+     - stamps reached on equal read counts, and a registered copy of the head entry
+     - stamps reached at or past the read count, flags of the first two entries read directly
+   * - ``nk_egress_ram_q``
+     - one RAM, its count the pointers' difference, the head read through a read index
+     - two banks, a bank count register, four head entries read through one-hot selects
+   * - ``nk_egress_lp``
+     - a TLP whose last beat went into the RAM counts as complete a cycle late
+     - the start test decides, as for FP and FC
+   * - ``nk_egress_arb``
+     - a TLP in progress waits for a cut-through beat that has not arrived
+     - the second pick, the pair credit checks and the pair sums of the charges
+   * - ``nk_egress_q``
+     - every head may start when valid
+     - the start test of FP and FC, with their eop counts
+
 Ports
 ~~~~~
 
-The wide modules keep the port names of the 512-bit ones. These differ:
+The ports keep their names at both widths. These take two lanes:
 
 .. list-table::
    :header-rows: 1
@@ -479,7 +508,7 @@ whatever the alignment. A TLP keeps its layout: its first half carries the heade
 places whole queue halves into output halves. NP holds 64 headers in two banks of 32, LC
 stays a four-entry FIFO, and C TX's LP stays four one-half messages in flops.
 
-``nk_egress_half_q`` works like the 512-bit RAM queue with every count doubled. A push into an
+With two lanes ``nk_egress_ram_q`` works like the 512-bit RAM queue with every count doubled. A push into an
 empty queue goes straight into the six-entry output buffer and is at the head in the next
 cycle. When the buffer would be full without a pop, the push goes to the banks, and so does
 every later push until the banks have drained. So the first half to go to the banks has six
@@ -578,7 +607,7 @@ The lanes of one beat come from one RX port in ingress order, so an NP or FC ent
 from lane 1 is stamped with the FP writes of lane 0 and lane 1 of its beat, and one from lane
 0 with those of lane 0. LP and LC entries count every FP write of their cycle, and LC every
 FC write, as in the 512-bit queues. The read counts now move by up to two per cycle, so
-``nk_egress_wide_stamps`` tests whether a read count is at or past a stamp (the difference
+``nk_egress_stamps`` with two lanes tests whether a read count is at or past a stamp (the difference
 is below half the counter range) rather than equal to it, and keeps a sticky flag per entry
 as before. The step of the current cycle only selects among precomputed compares.
 
@@ -611,8 +640,8 @@ The unit testbench takes ``X16_EN``. With the x16 build named in ``tests.txt`` i
 alignment and idle halves between TLPs, and checks the pins half by half against its own
 record: data, dword counts, nullify and prefix per half, the halves of each TLP back to back,
 queue order, the order against posted writes counted from the start of the beat, the NP tag,
-the controller's credits and every release. ``nk_egress_wide_chk``,
-``nk_egress_half_q_chk`` and ``nk_tx_frame_wide_chk`` are bound in every run.
+the controller's credits and every release. The two-lane properties of ``nk_egress_q_chk`` and
+``nk_egress_ram_q_chk``, and ``nk_tx_frame_wide_chk``, are bound in every run.
 
 .. list-table::
    :header-rows: 1
@@ -660,7 +689,7 @@ the controller's credits and every release. ``nk_egress_wide_chk``,
      - overlong TLPs closed at the last half their Length allows, starting in either half
    * - x16_random_a, _b, _c, x16_random_init, _init_c
      - random traffic with random credits, tags, pauses and alignment, also from a random
-       start state of ``nk_egress_wide``
+       start state of ``nk_egress_q``
 
 .. list-table::
    :header-rows: 1
