@@ -323,37 +323,10 @@ module nk_egress_arb
     end
   end
 
-  // Charge of the first TLP of the beat by queue, taken from the grant itself and not from the
-  // beat select, whose select drives the whole data path. A TLP that holds the port never shows
-  // sop, and the first winner is dropping exactly when its own drop_ok is set.
-  logic [NUM_QUEUES-1:0] charge_by;
-  logic [NUM_QUEUES-1:0] second_by;
-  logic [NUM_CR_TYPES-1:0] first_charged;
-  logic [NUM_CR_TYPES-1:0] second_charged;
-  logic [NUM_CR_TYPES-1:0][CHARGE_W-1:0] out_charge;
-
-  always_comb begin
-    for (int q = 0; q < NUM_QUEUES; q++) begin
-      charge_by[q] = head[q][0].sop && (busy ? current[q] && head_valid[q][0] && !current_drop :
-          first[q] && !drop_ok[q]);
-      second_by[q] = second[q] && !drop_ok[q];
-    end
-    for (int t = 0; t < NUM_CR_TYPES; t++) begin
-      first_charged[t]  = 1'b0;
-      second_charged[t] = 1'b0;
-      for (int q = 0; q < NUM_QUEUES; q++) begin
-        if (queue_cr_type(q) == 2'(t)) begin
-          first_charged[t] |= charge_by[q];
-          second_charged[t] |= second_by[q];
-        end
-      end
-      out_charge[t] = CHARGE_W'(first_charged[t]) + CHARGE_W'(second_charged[t]);
-    end
-  end
-
-  // What each charge would leave of its type's next count is formed before the grant is known,
+  // What each start would leave of its type's next count is formed before the grant is known,
   // and the grant only selects, so the late part of the cycle goes through no subtraction.
   logic [NUM_QUEUES-1:0][LANES-1:0][CR_DATA_W:0] left_one;
+  logic [NUM_CR_TYPES-1:0][CHARGE_W-1:0] out_charge;
   logic [NUM_CR_TYPES-1:0][CHARGE_DATA_W-1:0] charge_need;
   logic [NUM_CR_TYPES-1:0][CR_DATA_W:0] avail_next;
 
@@ -369,25 +342,38 @@ module nk_egress_arb
     assign second = '0;
     assign second_position = 1'b0;
 
+    // Charge of each queue, taken from the grant itself and not from the beat select, whose
+    // select drives the whole data path. A TLP that holds the port never shows sop, and the
+    // winner is dropping exactly when its own drop_ok is set.
+    logic [NUM_QUEUES-1:0] charge_by;
+
     always_comb begin
+      for (int q = 0; q < NUM_QUEUES; q++) begin
+        charge_by[q] = head[q][0].sop && (busy ? current[q] && head_valid[q][0] && !current_drop :
+            first[q] && !drop_ok[q]);
+      end
       for (int t = 0; t < NUM_CR_TYPES; t++) begin
+        logic charged;
         logic [CR_DATA_W:0] left;
+        charged = 1'b0;
         charge_need[t] = '0;
         left = '0;
         for (int q = 0; q < NUM_QUEUES; q++) begin
           if (queue_cr_type(q) == 2'(t)) begin
+            charged |= charge_by[q];
             charge_need[t] |= charge_by[q] ? head[q][0].need : '0;
             left |= charge_by[q] ? left_one[q][0] : '0;
           end
         end
-        avail_next[t] = first_charged[t] ? left : tx.data_next[t];
+        out_charge[t] = charged;
+        avail_next[t] = charged ? left : tx.data_next[t];
       end
     end
 
     /* verilator lint_off UNUSEDSIGNAL */
     /* slang lint_off unused-but-set-variable */
     logic unused_start;
-    assign unused_start = (^can_start) ^ (^second_charged) ^ continues ^ (^low_ready);
+    assign unused_start = (^can_start) ^ continues ^ (^low_ready);
     /* slang lint_on unused-but-set-variable */
     /* verilator lint_on UNUSEDSIGNAL */
 
@@ -458,6 +444,13 @@ module nk_egress_arb
     // Charges of the beat by type. The sums of every pair of starts, and what each would leave
     // of the next count, are formed before the grant, which only selects, because an adder
     // behind the beat select was the unit's slowest path.
+    function automatic int unsigned queue_index(input logic [NUM_QUEUES-1:0] onehot);
+      int unsigned index;
+      index = 0;
+      for (int q = 0; q < NUM_QUEUES; q++) if (onehot[q]) index = q;
+      return index;
+    endfunction
+
     logic [NUM_QUEUES-1:0][NUM_QUEUES-1:0][  SUM_W-1:0] pair_need;
     logic [NUM_QUEUES-1:0][NUM_QUEUES-1:0][CR_DATA_W:0] left_pair;
 
@@ -471,23 +464,29 @@ module nk_egress_arb
         end
       end
       for (int t = 0; t < NUM_CR_TYPES; t++) begin
+        logic [1:0] charged;
         logic [CR_DATA_W:0] left;
+        for (int h = 0; h < 2; h++) begin
+          charged[h] = slot_start[h] && !slot_drop[h] &&
+              queue_cr_type(queue_index(slot_queue[h])) == 2'(t);
+        end
+        out_charge[t] = 2'(charged[0]) + 2'(charged[1]);
         charge_need[t] = '0;
         left = tx.data_next[t];
         for (int x = 0; x < NUM_QUEUES; x++) begin
           for (int q = 0; q < NUM_QUEUES; q++) begin
-            if (first_charged[t] && second_charged[t] && charge_by[x] && second_by[q]) begin
+            if (charged == 2'b11 && slot_queue[0][x] && slot_queue[1][q]) begin
               charge_need[t] = pair_need[x][q];
               left = left_pair[x][q];
             end
           end
-          if (first_charged[t] && !second_charged[t] && charge_by[x]) begin
+          if (charged == 2'b01 && slot_queue[0][x]) begin
             charge_need[t] = SUM_W'(head[x][0].need);
             left = left_one[x][0];
           end
-          if (!first_charged[t] && second_charged[t] && second_by[x]) begin
-            charge_need[t] = SUM_W'(head[x][second_position].need);
-            left = left_one[x][second_position];
+          if (charged == 2'b10 && slot_queue[1][x]) begin
+            charge_need[t] = SUM_W'(head[x][slot_position[1]].need);
+            left = left_one[x][slot_position[1]];
           end
         end
         avail_next[t] = left;

@@ -656,10 +656,10 @@ module nk_egress_q
   logic [LANES-1:0] fc_leaves;
   beat_t [LANES-1:0] fp_left_head;
   beat_t [LANES-1:0] fc_left_head;
+  logic [LANES-1:0][CR_DATA_W-1:0] p_left_need;
+  logic [LANES-1:0][CR_DATA_W-1:0] cpl_left_need;
   logic [LEFT_W-1:0] p_left_data;
   logic [LEFT_W-1:0] cpl_left_data;
-  logic [LEFT_W-1:0] p_left_sum;
-  logic [LEFT_W-1:0] cpl_left_sum;
   logic [OWED_W-1:0] p_owed;
   logic [OWED_W-1:0] cpl_owed;
   logic [OWED_W-1:0] p_owed_sum;
@@ -670,8 +670,6 @@ module nk_egress_q
   logic [1:0] cpl_hdr_left;
 
   always_comb begin
-    p_left_sum   = '0;
-    cpl_left_sum = '0;
     p_hdr_left   = '0;
     cpl_hdr_left = '0;
     for (int h = 0; h < LANES; h++) begin
@@ -679,8 +677,6 @@ module nk_egress_q
       fc_left_head[h] = head[Q_FC][half_position[h]];
       fp_leaves[h] = half_used[h] && half_queue[h][Q_FP] && fp_left_head[h].eop;
       fc_leaves[h] = half_used[h] && half_queue[h][Q_FC] && fc_left_head[h].eop;
-      p_left_sum += fp_leaves[h] ? LEFT_W'(fp_left_head[h].need) : '0;
-      cpl_left_sum += fc_leaves[h] ? LEFT_W'(fc_left_head[h].need) : '0;
       p_hdr_left += 2'(fp_leaves[h] && !fp_left_head[h].tracked);
       cpl_hdr_left += 2'(fc_leaves[h]);
     end
@@ -688,11 +684,22 @@ module nk_egress_q
 
   // Data credits are summed a cycle later, off the grant path, and beyond what one cycle
   // carries they follow in later cycles. What stays owed is the sum less the most one cycle
-  // carries, or nothing, so that subtraction runs beside the compare and not after it.
+  // carries, or nothing, so that subtraction runs beside the compare and not after it. With two
+  // lanes each half's credits are registered apart and added there too, because the adder
+  // behind the grant was the x16 build's slowest path.
   logic p_over;
   logic cpl_over;
   logic [OWED_W-1:0] p_owed_rest;
   logic [OWED_W-1:0] cpl_owed_rest;
+
+  always_comb begin
+    p_left_data   = '0;
+    cpl_left_data = '0;
+    for (int h = 0; h < LANES; h++) begin
+      p_left_data += LEFT_W'(p_left_need[h]);
+      cpl_left_data += LEFT_W'(cpl_left_need[h]);
+    end
+  end
 
   assign p_owed_sum = p_owed + OWED_W'(p_left_data);
   assign cpl_owed_sum = cpl_owed + OWED_W'(cpl_left_data);
@@ -705,15 +712,17 @@ module nk_egress_q
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      p_left_data <= '0;
-      cpl_left_data <= '0;
+      p_left_need <= '0;
+      cpl_left_need <= '0;
       p_owed <= '0;
       cpl_owed <= '0;
       cr_rel <= CR_REL_NONE;
       trk_fp_left <= '0;
     end else begin
-      p_left_data <= p_left_sum;
-      cpl_left_data <= cpl_left_sum;
+      for (int h = 0; h < LANES; h++) begin
+        p_left_need[h]   <= fp_leaves[h] ? fp_left_head[h].need : '0;
+        cpl_left_need[h] <= fc_leaves[h] ? fc_left_head[h].need : '0;
+      end
       p_owed <= p_owed_rest;
       cpl_owed <= cpl_owed_rest;
       cr_rel.p_hdr <= p_hdr_left;
