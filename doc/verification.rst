@@ -1917,6 +1917,12 @@ Verilator 5.052 reads the testbench with the design without error (``--lint-only
      - 1,500
      - pass
 
+The interrupt tests' targets come from a later run, ``make test
+TESTS='top/cut_storm top/x16_cut_storm top/irq_stream'``, with the changes for interrupts
+raised once per status and for the LP turn in the design: ``storm_drain_cycles`` 428 cycles
+(``cut_storm``) and 430 (``x16_cut_storm``) against 1,501, and ``stream_drain_cycles`` 268
+cycles against 1,542 for its 42 log writes.
+
 The tracked build carries 98.1% of the untracked build's throughput with one guest and
 98.0% with the writes spread over eight guests. The drain figures of one guest rose by six
 cycles against release 1.0 (822 and 662), because a guest's close is picked from a register
