@@ -8,6 +8,8 @@ class nk_epoch_log;
   bit completed;
   longint cut_edge = -1;
   bit [63:0] cut_time;
+  // earliest cycle of a refused cut that may have been the one that opened this epoch
+  longint cut_earliest = -1;
   nk_expect writes[$];
   bit overflow_possible;
   bit overflow_certain;
@@ -72,6 +74,7 @@ class nk_trk_model;
   bit [31:0] stall_limit;
   bit [31:0] load_lo;
   bit [MAX_GUESTS-1:0] timer_guests;
+  bit pool_full_sticky;
 
   // timer: value in the cycle that ends at edge e is timer_value + (e - timer_edge)
   longint timer_edge;
@@ -112,7 +115,8 @@ class nk_trk_model;
   longint refused_edges[$];
   bit refused_clears[$];
   bit refused_overrun_before[$];
-  int unsigned refusals_at[longint];
+  // every refused cut of the last cycles, for an epoch opened earlier than the model took it
+  bit refused_at[longint];
 
   int unsigned epoch;
   nk_epoch_log logs[int unsigned];
@@ -148,6 +152,7 @@ class nk_trk_model;
     pidx_addr = 0;
     overflow_sticky = 0;
     cut_overrun = 0;
+    pool_full_sticky = 0;
     overflow_pending[0] = 0;
     overflow_pending[1] = 0;
     ovf_clear_edge = -1;
@@ -161,7 +166,7 @@ class nk_trk_model;
     refused_edges.delete();
     refused_clears.delete();
     refused_overrun_before.delete();
-    refusals_at.delete();
+    refused_at.delete();
     epoch = 0;
     logs.delete();
     refused_cuts = 0;
@@ -299,7 +304,7 @@ class nk_trk_model;
       void'(refused_clears.pop_front());
       void'(refused_overrun_before.pop_front());
     end
-    shared.refusals_at[at_cycle]++;
+    refused_at[at_cycle] = 1;
     cut_overrun = 1;
     refused_cuts++;
   endfunction
