@@ -5,10 +5,8 @@ Each TX port has one ``nk_egress_q`` and one ``nk_tx_frame``. The egress queue h
 is waiting to leave on the port, keeps posted writes, reads and completions in the order
 the specification asks for, and picks the next TLP among the heads that hold enough TX
 credit. TX framing keeps the controller's credits, registers the beats onto the TX pins and
-sets nullify. ``u_egq_h`` and ``u_txf_h`` serve H TX, ``u_egq_c`` and ``u_txf_c`` C TX,
-in the top's block ``g_egress``. The x16 build places the same egress queue units, with
-``LANES = 2``, and ``nk_tx_frame_wide`` under the same names in ``g_egress_x16`` (see x16
-build).
+sets nullify. ``u_egq_h`` and ``u_txf_h`` serve H TX, ``u_egq_c`` and ``u_txf_c`` C TX.
+Both builds place the same units, the x16 build with ``LANES = 2`` (see x16 build).
 
 .. list-table::
    :header-rows: 1
@@ -418,7 +416,7 @@ default build, each with a ``LANES`` parameter (1 or 2) that the top sets from `
 ``nk_tx_if`` takes it too. The logic is written once over arrays of ``LANES`` entries. With
 ``LANES = 1`` every unit reduces to the 512-bit design register for register, so the default
 build keeps its timing and its cycle behaviour, and the checkers and proof twins that bind to
-its internals keep working. TX framing is still ``nk_tx_frame_wide`` in the x16 build.
+its internals keep working. TX framing is one unit for both widths in the same way.
 
 .. list-table::
    :header-rows: 1
@@ -440,7 +438,7 @@ its internals keep working. TX framing is still ``nk_tx_frame_wide`` in the x16 
      - ordering stamps with two pushes and up to two pops per cycle
    * - ``nk_egress_arb``
      - two starts per beat, the joint credit check and the output register
-   * - ``nk_tx_frame_wide``
+   * - ``nk_tx_frame``
      - TX credits with two charges and two restores per beat, per-half pins
 
 A few parts are built differently at the two widths, because one width needs hardware that
@@ -618,7 +616,7 @@ as before. The step of the current cycle only selects among precomputed compares
 TX framing
 ~~~~~~~~~~
 
-``nk_tx_frame_wide`` keeps the same counters. ``charge`` counts up to two TLPs of a type and
+With ``LANES = 2``, ``nk_tx_frame`` keeps the same counters. ``charge`` counts up to two TLPs of a type and
 ``charge_data`` sums their data credits. ``hdr_ok`` carries two bits per type, one header
 credit and two header credits left after the charges on ``nk_tx_if`` in the cycle, from
 registered compares of the count with 1 to 4. Up to two nullified TLPs per beat get their
@@ -645,7 +643,7 @@ alignment and idle halves between TLPs, and checks the pins half by half against
 record: data, dword counts, nullify and prefix per half, the halves of each TLP back to back,
 queue order, the order against posted writes counted from the start of the beat, the NP tag,
 the controller's credits and every release. The two-lane properties of ``nk_egress_q_chk`` and
-``nk_egress_ram_q_chk``, and ``nk_tx_frame_wide_chk``, are bound in every run.
+``nk_egress_ram_q_chk``, and ``nk_tx_frame_chk``, are bound in every run.
 
 .. list-table::
    :header-rows: 1

@@ -471,236 +471,120 @@ module nk_ntb_top
   assign lp_log_to_c.tracked[0] = 1'b0;
   assign lp_log_to_c.pfx[0] = '0;
 
+  // egress queues and TX framing, the same units at either width
+  nk_egress_q #(
+      .SIDE  (SIDE_H),
+      .LP_RAM(1'b1),
+      .LANES (LANES)
+  ) u_egq_h (
+      .clk(clk),
+      .rst_n(rst_n),
+      .fp(fp_to_h),
+      .np(np_to_h),
+      .fc(fc_to_h),
+      .lp_log(lp_log_to_h),
+      .lp_msg(lp_msg_to_h),
+      .lc(lc_h),
+      .tag(tag_h),
+      .tx(tx_h),
+      .contained(contained[SIDE_H]),
+      .peer_contained(contained[SIDE_C]),
+      .link_up(cfg_h.link_up),
+      .refuse(refuse_c),
+      .cr_rel(cr_egq_h),
+      .trk_fp_left(trk_fp_left_h),
+      .err(err_events[ERR_SRC_EGR_H]),
+      .lp_drop_log(lp_drop_log[SIDE_H]),
+      .lp_drop_msg(lp_drop_msg[SIDE_H]),
+      .flush_busy(egq_flush_h),
+      .peer_flush_busy(egq_peer_flush_h)
+  );
 
-  if (X16_EN) begin : g_egress_x16
-    nk_egress_q #(
-        .SIDE  (SIDE_H),
-        .LP_RAM(1'b1),
-        .LANES (LANES)
-    ) u_egq_h (
-        .clk(clk),
-        .rst_n(rst_n),
-        .fp(fp_to_h),
-        .np(np_to_h),
-        .fc(fc_to_h),
-        .lp_log(lp_log_to_h),
-        .lp_msg(lp_msg_to_h),
-        .lc(lc_h),
-        .tag(tag_h),
-        .tx(tx_h),
-        .contained(contained[SIDE_H]),
-        .peer_contained(contained[SIDE_C]),
-        .link_up(cfg_h.link_up),
-        .refuse(refuse_c),
-        .cr_rel(cr_egq_h),
-        .trk_fp_left(trk_fp_left_h),
-        .err(err_events[ERR_SRC_EGR_H]),
-        .lp_drop_log(lp_drop_log[SIDE_H]),
-        .lp_drop_msg(lp_drop_msg[SIDE_H]),
-        .flush_busy(egq_flush_h),
-        .peer_flush_busy(egq_peer_flush_h)
-    );
+  nk_egress_q #(
+      .SIDE  (SIDE_C),
+      .LP_RAM(1'b0),
+      .LANES (LANES)
+  ) u_egq_c (
+      .clk(clk),
+      .rst_n(rst_n),
+      .fp(fp_to_c),
+      .np(np_to_c),
+      .fc(fc_to_c),
+      .lp_log(lp_log_to_c),
+      .lp_msg(lp_msg_to_c),
+      .lc(lc_c),
+      .tag(tag_c),
+      .tx(tx_c),
+      .contained(contained[SIDE_C]),
+      .peer_contained(contained[SIDE_H]),
+      .link_up(cfg_c.link_up),
+      .refuse(refuse_h),
+      .cr_rel(cr_egq_c),
+      .trk_fp_left(trk_fp_left_c),
+      .err(err_events[ERR_SRC_EGR_C]),
+      .lp_drop_log(lp_drop_log[SIDE_C]),
+      .lp_drop_msg(lp_drop_msg[SIDE_C]),
+      .flush_busy(egq_flush_c),
+      .peer_flush_busy(egq_peer_flush_c)
+  );
 
-    nk_egress_q #(
-        .SIDE  (SIDE_C),
-        .LP_RAM(1'b0),
-        .LANES (LANES)
-    ) u_egq_c (
-        .clk(clk),
-        .rst_n(rst_n),
-        .fp(fp_to_c),
-        .np(np_to_c),
-        .fc(fc_to_c),
-        .lp_log(lp_log_to_c),
-        .lp_msg(lp_msg_to_c),
-        .lc(lc_c),
-        .tag(tag_c),
-        .tx(tx_c),
-        .contained(contained[SIDE_C]),
-        .peer_contained(contained[SIDE_H]),
-        .link_up(cfg_c.link_up),
-        .refuse(refuse_h),
-        .cr_rel(cr_egq_c),
-        .trk_fp_left(trk_fp_left_c),
-        .err(err_events[ERR_SRC_EGR_C]),
-        .lp_drop_log(lp_drop_log[SIDE_C]),
-        .lp_drop_msg(lp_drop_msg[SIDE_C]),
-        .flush_busy(egq_flush_c),
-        .peer_flush_busy(egq_peer_flush_c)
-    );
+  nk_tx_frame #(
+      .LANES(LANES)
+  ) u_txf_h (
+      .clk(clk),
+      .rst_n(rst_n),
+      .link_up(h_link_up),
+      .tx(tx_h),
+      .tx_valid(h_tx_valid),
+      .tx_sop(h_tx_sop),
+      .tx_eop(h_tx_eop),
+      .tx_data(h_tx_data),
+      .tx_dw_count(h_tx_dw_count),
+      .tx_nullify(h_tx_nullify),
+      .tx_prefix_valid(h_tx_prefix_valid),
+      .tx_prefix(h_tx_prefix),
+      .cr_p_hdr(h_tx_cr_p_hdr),
+      .cr_p_data(h_tx_cr_p_data),
+      .cr_np_hdr(h_tx_cr_np_hdr),
+      .cr_np_data(h_tx_cr_np_data),
+      .cr_cpl_hdr(h_tx_cr_cpl_hdr),
+      .cr_cpl_data(h_tx_cr_cpl_data),
+      .cr_p_hdr_inf(h_tx_cr_p_hdr_inf),
+      .cr_p_data_inf(h_tx_cr_p_data_inf),
+      .cr_np_hdr_inf(h_tx_cr_np_hdr_inf),
+      .cr_np_data_inf(h_tx_cr_np_data_inf),
+      .cr_cpl_hdr_inf(h_tx_cr_cpl_hdr_inf),
+      .cr_cpl_data_inf(h_tx_cr_cpl_data_inf)
+  );
 
-    nk_tx_frame #(
-        .LANES(LANES)
-    ) u_txf_h (
-        .clk(clk),
-        .rst_n(rst_n),
-        .link_up(h_link_up),
-        .tx(tx_h),
-        .tx_valid(h_tx_valid),
-        .tx_sop(h_tx_sop),
-        .tx_eop(h_tx_eop),
-        .tx_data(h_tx_data),
-        .tx_dw_count(h_tx_dw_count),
-        .tx_nullify(h_tx_nullify),
-        .tx_prefix_valid(h_tx_prefix_valid),
-        .tx_prefix(h_tx_prefix),
-        .cr_p_hdr(h_tx_cr_p_hdr),
-        .cr_p_data(h_tx_cr_p_data),
-        .cr_np_hdr(h_tx_cr_np_hdr),
-        .cr_np_data(h_tx_cr_np_data),
-        .cr_cpl_hdr(h_tx_cr_cpl_hdr),
-        .cr_cpl_data(h_tx_cr_cpl_data),
-        .cr_p_hdr_inf(h_tx_cr_p_hdr_inf),
-        .cr_p_data_inf(h_tx_cr_p_data_inf),
-        .cr_np_hdr_inf(h_tx_cr_np_hdr_inf),
-        .cr_np_data_inf(h_tx_cr_np_data_inf),
-        .cr_cpl_hdr_inf(h_tx_cr_cpl_hdr_inf),
-        .cr_cpl_data_inf(h_tx_cr_cpl_data_inf)
-    );
-
-    nk_tx_frame #(
-        .LANES(LANES)
-    ) u_txf_c (
-        .clk(clk),
-        .rst_n(rst_n),
-        .link_up(c_link_up),
-        .tx(tx_c),
-        .tx_valid(c_tx_valid),
-        .tx_sop(c_tx_sop),
-        .tx_eop(c_tx_eop),
-        .tx_data(c_tx_data),
-        .tx_dw_count(c_tx_dw_count),
-        .tx_nullify(c_tx_nullify),
-        .tx_prefix_valid(c_tx_prefix_valid),
-        .tx_prefix(c_tx_prefix),
-        .cr_p_hdr(c_tx_cr_p_hdr),
-        .cr_p_data(c_tx_cr_p_data),
-        .cr_np_hdr(c_tx_cr_np_hdr),
-        .cr_np_data(c_tx_cr_np_data),
-        .cr_cpl_hdr(c_tx_cr_cpl_hdr),
-        .cr_cpl_data(c_tx_cr_cpl_data),
-        .cr_p_hdr_inf(c_tx_cr_p_hdr_inf),
-        .cr_p_data_inf(c_tx_cr_p_data_inf),
-        .cr_np_hdr_inf(c_tx_cr_np_hdr_inf),
-        .cr_np_data_inf(c_tx_cr_np_data_inf),
-        .cr_cpl_hdr_inf(c_tx_cr_cpl_hdr_inf),
-        .cr_cpl_data_inf(c_tx_cr_cpl_data_inf)
-    );
-  end else begin : g_egress
-    nk_egress_q #(
-        .SIDE  (SIDE_H),
-        .LP_RAM(1'b1),
-        .LANES (LANES)
-    ) u_egq_h (
-        .clk(clk),
-        .rst_n(rst_n),
-        .fp(fp_to_h),
-        .np(np_to_h),
-        .fc(fc_to_h),
-        .lp_log(lp_log_to_h),
-        .lp_msg(lp_msg_to_h),
-        .lc(lc_h),
-        .tag(tag_h),
-        .tx(tx_h),
-        .contained(contained[SIDE_H]),
-        .peer_contained(contained[SIDE_C]),
-        .link_up(cfg_h.link_up),
-        .refuse(refuse_c),
-        .cr_rel(cr_egq_h),
-        .trk_fp_left(trk_fp_left_h),
-        .err(err_events[ERR_SRC_EGR_H][0]),
-        .lp_drop_log(lp_drop_log[SIDE_H]),
-        .lp_drop_msg(lp_drop_msg[SIDE_H]),
-        .flush_busy(egq_flush_h),
-        .peer_flush_busy(egq_peer_flush_h)
-    );
-
-    nk_egress_q #(
-        .SIDE  (SIDE_C),
-        .LP_RAM(1'b0),
-        .LANES (LANES)
-    ) u_egq_c (
-        .clk(clk),
-        .rst_n(rst_n),
-        .fp(fp_to_c),
-        .np(np_to_c),
-        .fc(fc_to_c),
-        .lp_log(lp_log_to_c),
-        .lp_msg(lp_msg_to_c),
-        .lc(lc_c),
-        .tag(tag_c),
-        .tx(tx_c),
-        .contained(contained[SIDE_C]),
-        .peer_contained(contained[SIDE_H]),
-        .link_up(cfg_c.link_up),
-        .refuse(refuse_h),
-        .cr_rel(cr_egq_c),
-        .trk_fp_left(trk_fp_left_c),
-        .err(err_events[ERR_SRC_EGR_C][0]),
-        .lp_drop_log(lp_drop_log[SIDE_C]),
-        .lp_drop_msg(lp_drop_msg[SIDE_C]),
-        .flush_busy(egq_flush_c),
-        .peer_flush_busy(egq_peer_flush_c)
-    );
-
-    nk_tx_frame #(
-        .LANES(LANES)
-    ) u_txf_h (
-        .clk(clk),
-        .rst_n(rst_n),
-        .link_up(h_link_up),
-        .tx(tx_h),
-        .tx_valid(h_tx_valid),
-        .tx_sop(h_tx_sop),
-        .tx_eop(h_tx_eop),
-        .tx_data(h_tx_data),
-        .tx_dw_count(h_tx_dw_count),
-        .tx_nullify(h_tx_nullify),
-        .tx_prefix_valid(h_tx_prefix_valid),
-        .tx_prefix(h_tx_prefix),
-        .cr_p_hdr(h_tx_cr_p_hdr),
-        .cr_p_data(h_tx_cr_p_data),
-        .cr_np_hdr(h_tx_cr_np_hdr),
-        .cr_np_data(h_tx_cr_np_data),
-        .cr_cpl_hdr(h_tx_cr_cpl_hdr),
-        .cr_cpl_data(h_tx_cr_cpl_data),
-        .cr_p_hdr_inf(h_tx_cr_p_hdr_inf),
-        .cr_p_data_inf(h_tx_cr_p_data_inf),
-        .cr_np_hdr_inf(h_tx_cr_np_hdr_inf),
-        .cr_np_data_inf(h_tx_cr_np_data_inf),
-        .cr_cpl_hdr_inf(h_tx_cr_cpl_hdr_inf),
-        .cr_cpl_data_inf(h_tx_cr_cpl_data_inf)
-    );
-
-    nk_tx_frame #(
-        .LANES(LANES)
-    ) u_txf_c (
-        .clk(clk),
-        .rst_n(rst_n),
-        .link_up(c_link_up),
-        .tx(tx_c),
-        .tx_valid(c_tx_valid),
-        .tx_sop(c_tx_sop),
-        .tx_eop(c_tx_eop),
-        .tx_data(c_tx_data),
-        .tx_dw_count(c_tx_dw_count),
-        .tx_nullify(c_tx_nullify),
-        .tx_prefix_valid(c_tx_prefix_valid),
-        .tx_prefix(c_tx_prefix),
-        .cr_p_hdr(c_tx_cr_p_hdr),
-        .cr_p_data(c_tx_cr_p_data),
-        .cr_np_hdr(c_tx_cr_np_hdr),
-        .cr_np_data(c_tx_cr_np_data),
-        .cr_cpl_hdr(c_tx_cr_cpl_hdr),
-        .cr_cpl_data(c_tx_cr_cpl_data),
-        .cr_p_hdr_inf(c_tx_cr_p_hdr_inf),
-        .cr_p_data_inf(c_tx_cr_p_data_inf),
-        .cr_np_hdr_inf(c_tx_cr_np_hdr_inf),
-        .cr_np_data_inf(c_tx_cr_np_data_inf),
-        .cr_cpl_hdr_inf(c_tx_cr_cpl_hdr_inf),
-        .cr_cpl_data_inf(c_tx_cr_cpl_data_inf)
-    );
-  end
+  nk_tx_frame #(
+      .LANES(LANES)
+  ) u_txf_c (
+      .clk(clk),
+      .rst_n(rst_n),
+      .link_up(c_link_up),
+      .tx(tx_c),
+      .tx_valid(c_tx_valid),
+      .tx_sop(c_tx_sop),
+      .tx_eop(c_tx_eop),
+      .tx_data(c_tx_data),
+      .tx_dw_count(c_tx_dw_count),
+      .tx_nullify(c_tx_nullify),
+      .tx_prefix_valid(c_tx_prefix_valid),
+      .tx_prefix(c_tx_prefix),
+      .cr_p_hdr(c_tx_cr_p_hdr),
+      .cr_p_data(c_tx_cr_p_data),
+      .cr_np_hdr(c_tx_cr_np_hdr),
+      .cr_np_data(c_tx_cr_np_data),
+      .cr_cpl_hdr(c_tx_cr_cpl_hdr),
+      .cr_cpl_data(c_tx_cr_cpl_data),
+      .cr_p_hdr_inf(c_tx_cr_p_hdr_inf),
+      .cr_p_data_inf(c_tx_cr_p_data_inf),
+      .cr_np_hdr_inf(c_tx_cr_np_hdr_inf),
+      .cr_np_data_inf(c_tx_cr_np_data_inf),
+      .cr_cpl_hdr_inf(c_tx_cr_cpl_hdr_inf),
+      .cr_cpl_data_inf(c_tx_cr_cpl_data_inf)
+  );
 
   // registers, doorbells, MSI-X and errors
   nk_regs #(

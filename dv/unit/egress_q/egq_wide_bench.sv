@@ -194,7 +194,7 @@ module egq_wide_bench
         .peer_flush_busy(peer_flush_busy[s])
     );
 
-    nk_tx_frame_wide #(
+    nk_tx_frame #(
         .LANES(LANES)
     ) u_txf (
         .clk(clk),

@@ -189,9 +189,6 @@ requirements' figures for release 1.2.
 Each line is a weakness of the checks or a step left open, with its reason. No test in
 `make test` fails, and `dv/known_issues.txt` lists none.
 
-- x16 build: TX framing of the x16 build is still a second implementation
-  (`nk_tx_frame_wide`) beside the default build's `nk_tx_frame`. The egress queues are one set
-  of units for both builds, each taking `LANES`.
 - x16 build: `make synth SYNTH_BUILD=x16` misses the clock by 18.9 ps. Four of the five
   failing endpoints are the egress queue's data credit sums on C TX, reached from the
   `c_link_up` input through the drop flags and the grant, and the fifth is a translation
