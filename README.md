@@ -181,7 +181,7 @@ requirements' figures for release 1.2.
 | Small tracked writes, 32 bytes at two per beat over 200 regions | at least 0.97 writes per cycle | 1.000 | `make test` (top/x16_small_tracked) |
 | Drain, 256 dirty bins, host data at 64 bytes per cycle | at most 1,500 cycles | 477 (one guest), 513 (one cut of eight guests) | `make test` (top/x16_drain, top/x16_drain_guests) |
 | Reads, 512 bytes, completer latency 800 cycles | at least 106.4 bytes of read data per cycle | 113.8 | `make test` (top/x16_read_bw) |
-| Clock, 533 MHz, slow corner, synthesis | no negative slack | not met: -18.9 ps worst slack, 5 endpoints and -49.0 ps in all below zero (845,590 cells, 157,084 registers) | `make synth SYNTH_BUILD=x16` |
+| Clock, 533 MHz, slow corner, synthesis | no negative slack | not met: -120.5 ps worst slack, -3,968.7 ps in all below zero (842,593 cells, 157,146 registers), on the one set of egress queue units | `make synth SYNTH_BUILD=x16` |
 | Protocol model of ordering at two starts per beat | no error | 8,496,677 states at two sizes, no error found | `make model` |
 
 ## Known issues
@@ -192,12 +192,16 @@ Each line is a weakness of the checks or a step left open, with its reason. No t
 - x16 build: TX framing of the x16 build is still a second implementation
   (`nk_tx_frame_wide`) beside the default build's `nk_tx_frame`. The egress queues are one set
   of units for both builds, each taking `LANES`.
-- x16 build: `make synth SYNTH_BUILD=x16` misses the clock by 18.9 ps. Four of the five
-  failing endpoints are the egress queue's data credit sums on C TX, reached from the
-  `c_link_up` input through the drop flags and the grant, and the fifth is a translation
-  register read of a lower channel's write. The first run, before the half queues read
-  their heads through registered selects, missed by 127.7 ps. Layout, equivalence of the
-  x16 netlists and gate-level runs of the x16 build have not been run.
+- x16 build: `make synth SYNTH_BUILD=x16` misses the clock by 120.5 ps. The failing paths
+  run from the `c_link_up` input through C TX's egress grant into the high half of its output
+  register and into the NP stamp flags. With the egress queues as a second implementation
+  the run missed by 18.9 ps, four of its five failing endpoints being the data credit sums
+  of C TX. Those sums are now registered per half and no longer fail, but the grant of the
+  one set of units, which is cycle for cycle the same as before, synthesizes slower at two
+  lanes. Synthesized alone as C TX (`make equiv`, with `EQUIV_PARAMS='SIDE=1 LP_RAM=0
+  LANES=2'`), the second implementation had +111.9 ps worst slack and the one set of units
+  has -92.8 ps, on the path from the FC write input through the grant to FP's pop. Layout,
+  equivalence of the x16 netlists and gate-level runs of the x16 build have not been run.
 - x16 build: the proofs run at one lane, and the proof twins of translation, the non-posted
   tracker and the egress queues follow one lane, so the x16 builds bind only the tracker's
   twins in simulation. No mutant has been drawn over the x16 lines yet.
