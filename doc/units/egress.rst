@@ -168,9 +168,13 @@ LP
 ~~
 
 On H TX, LP takes record TLPs from ``lp_log`` and one-beat MSI-X messages from ``lp_msg``
-through one write port. A message is taken only between log TLPs. When both wait at a
-boundary, the message goes first, and a message that arrives while a log TLP is being
-written waits behind it. ``lp_log.ready`` and ``lp_msg.ready`` are low while LP holds 128
+through one write port. A message is taken only between log TLPs, and a message that arrives
+while a log TLP is being written waits behind it. When both wait at a boundary, LP takes the
+kind it did not take at the last boundary at which both waited (a message at the first one
+after reset), so records and messages alternate while both wait and a stream of messages
+delays a drain by at most one message per record. For example, with three records and five
+messages waiting, LP takes message, record, message, record, message, record, and then the
+last two messages. ``lp_log.ready`` and ``lp_msg.ready`` are low while LP holds 128
 beats or 32 TLPs. An LP TLP becomes eligible only when its last beat is in.
 
 That is not quite enough when the last beat goes into LP's RAM rather than straight into the
@@ -336,8 +340,8 @@ These choices bear on other units or on the testbench.
 * ``hdr_ok`` and ``data_avail`` include the charge of the TLP that starts on ``nk_tx_if`` in
   the same cycle, and data credits count from the cycle after they are granted or restored
   (see TX framing).
-* At an LP TLP boundary a waiting message goes before a waiting log TLP. LP holds at most 32
-  TLPs, and the log writer and MSI-X see ready low beyond that.
+* At an LP TLP boundary at which a message and a log TLP both wait, the kinds take turns. LP
+  holds at most 32 TLPs, and the log writer and MSI-X see ready low beyond that.
 * A TLP cut off by link down is not resumed, and its credits are released.
 * Overlong forwarded TLPs are trimmed in the egress queue (see Overlong TLPs).
 * ``err`` carries only ``ERR_CONTAINED_DROP``, one event per flushed forwarded write or read,
@@ -776,6 +780,9 @@ in ``tests.txt``:
        forwarded posted writes
    * - lp_flops
      - C TX's LP in flops, a full queue pushing back
+   * - lp_alternate
+     - six records waiting while messages are offered in every cycle: the kinds taken at the
+       ports alternate, a message first, and no two messages go in a row while a record waits
    * - lp_gap
      - a log TLP whose beats all went through LP's RAM, granted as soon as it counts as
        complete, still leaves in consecutive cycles (DR20)

@@ -1,10 +1,10 @@
 // LP queue: the bridge's own posted writes. With LP_RAM set it merges record TLPs from
-// lp_log and one-beat MSI-X messages from lp_msg at TLP boundaries into a RAM queue, a
-// message going first when both wait at a boundary. Without LP_RAM it holds only one-beat
-// messages in flops. With one lane a TLP may be granted once its last beat is in, or a cycle
-// later when that beat went into the RAM, so that every beat reaches TX in the cycle after
-// the one before it. With two lanes the queue holds halves, and the start test of the
-// two-lane queues decides when the TLP can follow back to back.
+// lp_log and one-beat MSI-X messages from lp_msg at TLP boundaries into a RAM queue, the two
+// kinds taking turns while both wait. Without LP_RAM it holds only one-beat messages in flops.
+// With one lane a TLP may be granted once its last beat is in, or a cycle later when that beat
+// went into the RAM, so that every beat reaches TX in the cycle after the one before it. With
+// two lanes the queue holds halves, and the start test of the two-lane queues decides when the
+// TLP can follow back to back.
 module nk_egress_lp
   import nk_pkg::*;
   import nk_egress_pkg::*;
@@ -51,11 +51,17 @@ module nk_egress_lp
     logic room_after_push;
 
     assign beat_room = beats < COUNT_W'(LP_BEATS);
-    assign tlp_room = tlps < $bits(tlps)'(LP_TLPS);
+    assign tlp_room  = tlps < $bits(tlps)'(LP_TLPS);
 
-    // merge at TLP boundaries
-    assign lp_msg.ready = !log_busy && beat_room && tlp_room;
-    assign lp_log.ready = beat_room && (log_busy || (tlp_room && !lp_msg.valid[0]));
+    // Merge at TLP boundaries. Where a record and a message both wait, LP takes the kind it did
+    // not take at the last such boundary, a message first after reset.
+    logic message_turn;
+    logic both_wait;
+
+    assign both_wait = !log_busy && lp_log.valid[0] && lp_msg.valid[0];
+    assign lp_msg.ready = !log_busy && beat_room && tlp_room && (message_turn || !lp_log.valid[0]);
+    assign lp_log.ready = beat_room &&
+        (log_busy || (tlp_room && (!lp_msg.valid[0] || !message_turn)));
     assign msg_take = lp_msg.valid[0] && lp_msg.ready;
     assign log_take = lp_log.valid[0] && lp_log.ready;
     assign last_take = msg_take || (log_take && lp_log.eop[0]);
@@ -63,8 +69,10 @@ module nk_egress_lp
     always_ff @(posedge clk) begin
       if (!rst_n) begin
         log_busy <= 1'b0;
-      end else if (log_take) begin
-        log_busy <= !lp_log.eop[0];
+        message_turn <= 1'b1;
+      end else begin
+        if (log_take) log_busy <= !lp_log.eop[0];
+        if (both_wait && (msg_take || log_take)) message_turn <= !msg_take;
       end
     end
 

@@ -397,6 +397,70 @@ task automatic test_lp_merge();
   expect_before(fp_a, lp_after);
 endtask
 
+// H TX: records and messages share LP. Six multi-beat records wait on lp_log while twelve
+// messages are offered on lp_msg in every cycle, so both wait at every TLP boundary until the
+// records run out. The kinds taken at the two ports must alternate there, a message first, and
+// the rest of the messages follow.
+task automatic test_lp_alternate();
+  egq_tlp records[$];
+  egq_tlp messages[$];
+  string taken;
+  string expected;
+  bit watching;
+  bit message_turn;
+  int unsigned records_left;
+  int unsigned messages_left;
+  if (side != 0) nk_report::fatal("tb", "lp_alternate needs LP in RAM (H TX)");
+  give_all(100, 2000);
+  wait_cycles(10);
+  log_gap_percent = 0;
+
+  for (int i = 0; i < 6; i++) records.push_back(new_tlp(K_LP, 40 + 16 * i));
+  for (int i = 0; i < 12; i++) messages.push_back(new_tlp(K_LP, 1));
+
+  watching = 1'b1;
+  fork
+    while (watching) begin
+      @(posedge clk);
+      if (vmsg.valid[0] && vmsg.ready) taken = {taken, "m"};
+      if (vlog.valid[0] && vlog.ready && vlog.sop[0]) taken = {taken, "r"};
+    end
+  join_none
+  foreach (records[i]) log_box.put(records[i]);
+  foreach (messages[i]) msg_box.put(messages[i]);
+  wait_sent();
+  watching = 1'b0;
+
+  // reference: while both kinds wait they take turns, starting with a message
+  message_turn = 1'b1;
+  records_left = records.size();
+  messages_left = messages.size();
+  while (records_left + messages_left > 0) begin
+    bit both;
+    both = records_left > 0 && messages_left > 0;
+    if (messages_left > 0 && (records_left == 0 || message_turn)) begin
+      expected = {expected, "m"};
+      messages_left--;
+    end else begin
+      expected = {expected, "r"};
+      records_left--;
+    end
+    if (both) message_turn = !message_turn;
+  end
+  $display("lp_alternate: taken %s, expected %s", taken, expected);
+  if (taken != expected)
+    nk_report::error("tb", $sformatf("LP took %s, expected %s", taken, expected));
+
+  // no two messages in a row while a record still waits
+  records_left = records.size();
+  foreach (taken[i]) begin
+    if (taken[i] == "r") records_left--;
+    if (i > 0 && taken[i] == "m" && taken[i-1] == "m" && records_left > 0)
+      nk_report::error("tb", $sformatf("two messages in a row at take %0d with a record waiting",
+                                       i));
+  end
+endtask
+
 // one beat of a log TLP written on lp_log by the test itself, while the log driver is idle
 task automatic write_log_beat(egq_tlp tlp, int unsigned k);
   @(negedge clk);
@@ -910,6 +974,7 @@ task automatic run_test(string name);
     "lp_merge": test_lp_merge();
     "lp_flops": test_lp_flops();
     "lp_gap": test_lp_gap();
+    "lp_alternate": test_lp_alternate();
     "tracked": test_tracked();
     "link_down": test_link_down();
     "random": test_random();
