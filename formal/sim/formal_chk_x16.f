@@ -1,0 +1,1 @@
+formal/sim/nk_egress_x16_formal_chk.sv
