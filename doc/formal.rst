@@ -11,10 +11,11 @@ immediate assertions or a clocked assertion of one expression. Every property is
 again as a concurrent assertion in a checker module, so the same rule is also checked in
 every simulation that includes it.
 
-The proofs instantiate each unit with one lane, as in the default build. The x16 build's
-units are not yet proved at two lanes, and its simulations bind only the tracker's twins,
-because the twins of translation, the non-posted tracker and the egress queues follow one
-lane.
+The proofs instantiate each unit with one lane, as in the default build, except the egress
+queues, which also have a bounded proof at two lanes (see Egress ordering with two lanes).
+The other x16 units are not yet proved at two lanes. The twins of translation, the
+non-posted tracker and the egress queues follow one lane, so the x16 simulations bind the
+tracker's twins and the two-lane egress twin only.
 
 Running the proofs
 ------------------
@@ -827,6 +828,194 @@ The twin of ``request_served`` takes the full-size TLP of 65 beats. It checks th
 round robin alone, because a simulation does not bound when credits come back, and
 ``head_leaves_in_time`` has no twin for the same reason.
 
+Egress ordering with two lanes
+------------------------------
+
+The harness ``formal/egress_x16/nk_egress_x16_formal.sv`` instantiates the x16 egress
+queues of one TX port (``nk_egress_wide`` with ``LANES`` at 2) at full size, as H TX with LP
+in RAM, or as C TX with LP in flops when ``LP_FLOPS`` is defined. Unlike the one-lane
+harness it reads nothing inside the unit: the stimulus goes in at the unit's input ports and
+every property is stated on ``nk_tx_if`` and the error reports. The unit's name is the macro
+``NK_EGRESS_X16_UNIT``, so the harness and its twin follow a rename by changing that macro
+alone.
+
+Each TLP carries three header bits that the queues never read. Bit 0 tells the bridge's own
+TLPs (LP, LC) from forwarded ones, so a TX half names its queue by its credit type and that
+bit. Bits 1 and 2 mark two watched TLPs, an older one and a younger one, which the solver
+picks freely among all TLPs that enter, in any queue and either lane. The harness records
+for each the queue and lane it entered from, the halves the queue stores (with its own model
+of the trim, from the Length rule of the beat format), its charge and its nullify, and on
+TX whether it has started, is being sent or was dropped by the flush. Because both watched
+TLPs are free, every pair of TLPs is checked, and in particular two TLPs of one beat.
+
+A TLP counts as younger when it entered in a later cycle, or in the same cycle from the high
+half while the older one came from the low half. A TLP of the bridge counts as entered after
+every forwarded one of its cycle, and a forwarded TLP after a write of the bridge of its
+cycle, as in the one-lane harness. The younger one must not start on TX before the older one
+has started or was dropped, where the pair is one of these: a read, a completion or a write
+of the bridge behind a forwarded posted write, a read or a completion behind a write of the
+bridge, a completion of the bridge behind a forwarded completion, and any two TLPs of one
+queue. A forwarded write or read that the flush drops is reported on ``err`` with its header,
+which the harness reads. LP, FC and LC drop without such a report, so for an older TLP of
+those queues the pair is not checked once the side or its peer has been contained after it
+entered.
+
+The credit properties compare each beat on TX with what the arbiter saw when it granted it,
+one cycle earlier: the header credits for one or two TLPs (``hdr_ok``), and the data
+credits of the next cycle (``data_next``) from two cycles before, cleared while the link was
+down, less the charges on TX in the grant cycle. A type that was infinite at the grant is
+not counted.
+
+.. list-table:: Assumptions
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Assumption
+     - Why it is legal
+   * - ``assume_frames``
+     - RX framing and translation deliver a forwarded TLP's halves back to back in lane
+       order, first half with sop, at most two halves on the input here, and the log writer
+       sends a record with sop first. Every half keeps its TLP's marks. C TX has no log.
+   * - ``assume_one_per_half``
+     - One RX half carries at most one TLP, so at most one of FP, FC and NP takes a half of
+       the same lane in a cycle.
+   * - ``assume_sources``
+     - Header bit 0 is set on the bridge's own TLPs only (a harness convention).
+   * - ``assume_legal_length``
+     - A Length field gives at most 1,024 dwords.
+   * - ``assume_hdr_ok``
+     - TX framing: credit for two TLPs implies credit for one, and there is none while the
+       link is down. Data credits fit their 12-bit field, read zero while the link is down
+       or the type is infinite, fall only by the charges on TX, and a type turns infinite or
+       finite only as the link comes up, since the controller grants once per link up.
+   * - ``assume_marks``
+     - A harness rule: each mark is on one TLP at most, not both on one, and the younger
+       TLP enters after the older.
+
+Tags, ``refuse.ready``, containment of either side and the link are free in every cycle,
+and so are the header credits and the data credits within the rule above. No room
+assumption is needed, because the runs are shorter than the 32 cycles in which two TLPs a
+cycle could fill a 64-entry table.
+
+.. list-table:: Properties
+   :header-rows: 1
+   :widths: 27 33 14 26
+
+   * - Property (task)
+     - Meaning
+     - Engine
+     - Simulation twin
+   * - ``read_after_posted`` (order)
+     - No read starts ahead of an older posted write (FP or LP), in either output half.
+     - abc bmc3
+     - ``nk_egress_x16_formal_chk.a_order_kept``
+   * - ``completion_after_posted`` (order)
+     - The same for a forwarded completion or a completion of the bridge.
+     - as above
+     - ``a_order_kept``
+   * - ``local_write_after_forwarded`` (order)
+     - A write of the bridge does not start ahead of an older forwarded posted write.
+     - as above
+     - ``a_order_kept``
+   * - ``local_completion_after_forwarded`` (order)
+     - A completion of the bridge does not start ahead of an older forwarded completion.
+     - as above
+     - ``a_order_kept``
+   * - ``queue_order`` (order)
+     - Two TLPs of one queue leave in ingress order, the low half's before the high half's.
+     - as above
+     - ``a_order_kept``
+   * - ``watched_whole`` (order)
+     - A watched TLP starts once, from the queue it entered, with the charge its Length
+       needs (none for a read, one for a completion of the bridge with data), and leaves as
+       many halves as the queue stored, back to back, with eop and its nullify on the last.
+       No marked half leaves outside it.
+     - as above
+     - ``a_watched_whole``
+   * - ``halves_back_to_back`` (order)
+     - On TX a TLP's halves follow each other with no idle half, in the order low, high,
+       next low. A half outside a TLP is idle, and nullify comes only with an eop.
+     - as above
+     - ``a_halves_back_to_back``
+   * - ``one_read_per_beat`` (order)
+     - No two reads start in one beat.
+     - as above
+     - ``a_one_read_per_beat``
+   * - ``header_credit`` (credit)
+     - A beat starts no more TLPs of a type than the header credits the arbiter saw, so two
+       only with credit for two.
+     - abc bmc3
+     - ``a_header_credit``
+   * - ``data_credit`` (credit)
+     - The data credits of all TLPs of a type that start in one beat, together, are within
+       those held at the grant, unless the type is infinite.
+     - as above
+     - ``a_data_credit``
+   * - ``charge_named`` (credit)
+     - The charges of the beat on ``nk_tx_if`` (``charge``, ``charge_data``) are the count
+       and the sum of the TLPs that start in it, which TX framing takes off its counts.
+     - as above
+     - ``a_charge_named``
+
+The permissions of the rules are covers, in the task ``reach_h`` (H TX): a posted write that
+passes a waiting read and one that passes a waiting completion, two FP TLPs and two FC
+TLPs starting in one beat, an FP and an FC TLP in one beat, a two-half write that entered
+in the high half and starts in the low half, a read from the high half leaving after a write
+from the low half of the same beat, a write of the bridge leaving after an older forwarded
+write, a beat in which two FP TLPs are whole and ready but the header credit covers one
+(``cover_header_for_one``) or the data credits cover the first and not both
+(``cover_data_for_one``), FP holding more than its six-entry output buffer with a completion
+waiting behind a posted write (``cover_fp_beyond_buffer``), and a forwarded write dropped by
+the flush followed by a younger completion of the bridge.
+
+Three deliberate test bugs, each applied to a copy of the RTL and run once with this
+harness, show that the bounded tasks can fail:
+
+.. list-table:: Deliberate test bugs
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Change in the copy
+     - Task
+     - Result
+   * - NP heads eligible without their stamps (``eligible[Q_NP]`` ignores ``np_reached``)
+     - ``order_h``
+     - ``read_after_posted`` failed at step 3
+   * - A read entered from the high half stamped with the FP count before the beat, so
+       not behind a write from the low half of the same beat
+     - ``order_h``
+     - ``read_after_posted`` failed at step 3: a write in the low half and a read in the
+       high half of step 1, no posted credit, and the read sent at step 3
+   * - The arbiter's check for a second TLP of one type reads the header credit for one
+       (``hdr_ok[t][0]`` in place of ``hdr_ok[t][1]``)
+     - ``credit_h``
+     - ``header_credit`` failed at step 3
+
+The proofs are bounded. The unit's internal state, the stamp tables and the half queues'
+pointers and buffers, is not constrained by any invariant here, so k-induction starts from
+unreachable states, and the harness reads no internal signal to state one. Each task
+therefore runs a bounded check from reset, with the depth stated in Results. Three
+reductions keep the bounded runs within time, and all three leave them exact:
+
+* The front end keeps the old value of the banks' read address for the case where neither of
+  its two index writes matches, which it cannot, and that makes a loop.
+  ``open_loops.tcl`` feeds that one input from a free wire instead. It finds the mux by its
+  source line in ``nk_egress_half_q.sv`` and checks that it keeps the read address, so
+  this is the one place where the proof depends on the unit's inside. If an edit of that
+  file moves the line, the script stops with an error and the tasks fail.
+* ``bound_rams.tcl`` shrinks every RAM of more than 24 words to 24 words. A queue's pointers
+  start at zero at reset and a bank takes one write per cycle, so a run of fewer than 24
+  cycles never reaches a word at 24 or above. Every task must stay below that depth.
+* Only the header bits that mark a TLP are driven, so the unused data bits of the RAMs,
+  the output buffers and the TX register are removed after flattening (``splitcells``,
+  ``simplemap`` of the flip-flops and ``opt_clean -purge``), and the RAMs are mapped to
+  flip-flops so that their unused columns go too.
+
+Input TLPs have at most two halves here (the harness parameter ``MAX_HALVES``), which keeps
+a TLP that starts in the high half and ends in the next beat's low half, and a TLP whose
+Length allows fewer halves than arrive. At three halves the ordering task took 78 seconds
+at step 5, against 19 seconds at two.
+
 Reachability
 ------------
 
@@ -846,6 +1035,8 @@ assumptions leave the interesting cases possible:
   of guest 1 decoded before the cut.
 * Cut timer: a periodic fire and a fire right after a load.
 * Attribution: a descriptor, and a descriptor whose parity differs from the current one.
+* Egress queues with two lanes: see Egress ordering with two lanes. All twelve covers
+  are reached by step 5, within the depth of both bounded tasks.
 * Egress queues: a read and a forwarded completion sent behind older posted writes, a
   posted write passing a waiting read, a trimmed write sent with nullify, a watched
   completion flushed and a write sent from a full FP, and in ``reach_ram``, at a room of
@@ -1065,9 +1256,35 @@ reached, and in parentheses the depth its ``.sby`` file allows.
      - step proved
      - 56
      - 48
+   * - ``egress_x16.order_h``, ``order_c``
+     - abc bmc3
+     - 6 cycles
+     - 8 bounded each
+     - 102, 82
+     - 112, 87
+   * - ``egress_x16.credit_h``, ``credit_c``
+     - abc bmc3
+     - 8 cycles
+     - 3 bounded each
+     - 122, 105
+     - 116, 91
+   * - ``egress_x16.reach_h``
+     - smtbmc bitwuzla
+     - steps 3 to 5 (of 8)
+     - 12 reached
+     - 217
+     - 222
 
-The bin map, tracker and egress tasks have a limit of 600 seconds in their ``.sby`` files,
-the others 120 or 300, and ``FORMAL_TIMEOUT`` (900 seconds) bounds each run from outside.
+The bin map, tracker and egress tasks, the two-lane ones included, have a limit of 600
+seconds in their ``.sby`` files, the others 120 or 300, and ``FORMAL_TIMEOUT`` (900 seconds)
+bounds each run from outside.
+
+The ``egress_x16`` rows come from a separate run of the runner on
+``formal/egress_x16/nk_egress_x16.sby`` alone, with two jobs, after the full run above. It
+gave 34 results and no failure: 22 properties bounded and 12 covers reached, in 629 seconds
+of CPU and 7 minutes of wall time. Each task spends 50 to 80 seconds of it reading and
+reducing the design and writing the model for its engine. At four jobs the five tasks add about three minutes to ``make
+formal``.
 
 Simulation twins
 ----------------
@@ -1087,6 +1304,8 @@ to its unit, and the bin map's to the tracker core:
    * - ``formal/sim/formal_chk_trk.f``
      - ``nk_binmap_formal_chk.sv``, ``nk_epoch_formal_chk.sv`` and
        ``nk_cut_timer_formal_chk.sv``, for builds with the tracker
+   * - ``formal/sim/formal_chk_x16.f``
+     - ``nk_egress_x16_formal_chk.sv``, for the x16 builds
 
 The bin map and epoch checkers also hold cover statements (``c_pool_full_two_guests``,
 ``c_pool_full_drain_wait`` and ``c_drain_held_by_barrier``), the twins of the two-guest
@@ -1108,6 +1327,39 @@ same file, ``nk_egress_q_stamps_chk``, checks the stamp bound and the head rule 
 supporting invariants on every stamp table entry that waits. Both assertions fired in
 the egress queue bench's random test (``+test=random``) when changed in a copy (the bound
 one short, the head rule inverted), so neither holds vacuously.
+
+The twin of the two-lane egress proof, ``nk_egress_x16_formal_chk``, is bound to the unit
+named by ``NK_EGRESS_X16_UNIT`` and, like its harness, reads only the unit's ports. It has
+the framing, per-beat read and credit properties as they are in the proof, with the same
+registered view of the credits at the grant. For order it keeps a record of every TLP that
+enters each queue instead of two watched ones: its header, the halves the trim keeps, its
+charge and nullify, and the number of FP, LP and FC TLPs that entered before it by the
+same rule of ingress order. A TLP that starts on TX is matched by its credit type and its
+header against the oldest record of each queue of that type. It must be found there
+(``a_order_kept``), every FP, LP or FC TLP it must not pass must have started before it
+(``a_order_kept``), and its halves, charge, eop and nullify must match the record
+(``a_watched_whole``). The flush drops TLPs that TX never shows, and only some of the drops
+are reported, so the records stop at the first cycle in which the side or its peer is
+contained, until the next reset. After that only the framing and credit assertions check.
+``a_order_kept`` fired in the x16 top-level test ``x16_two_starts`` when changed in a copy
+to fail on every TLP that starts in the high half, so it is evaluated there. In copies that
+allowed one data credit less than held, or one TLP where the header credit covered two,
+``a_data_credit`` fired in the queue bench's ``x16_credit_one`` and ``a_header_credit`` in
+its ``x16_two_starts``, so both are reached at their limits.
+
+With ``formal/sim/formal_chk_x16.f`` added to the checkers of both x16 builds, these
+top-level tests passed with the twin bound: ``x16_order``, ``x16_order_notrk``, the eight
+``x16_order_*`` cases, ``x16_two_starts``, ``x16_two_starts_notrk``, the five
+``x16_random_traffic*`` tests, ``x16_np_random``, ``x16_credit_one``,
+``x16_credit_one_notrk``, ``x16_contain_half``, ``x16_guest_contain``, ``x16_latency``,
+``x16_latency_notrk``, ``x16_link_half``, ``x16_link_half_notrk``, ``x16_dr32_adjacent``,
+``x16_dr32_equal``, ``x16_dr33``, ``x16_dr34``, ``x16_read_bw`` and ``x16_reset_link_h``.
+``x16_reset_link_c`` and ``x16_random_guest_park`` failed with the testbench's own messages
+(a timeout completion passing a forwarded completion of its request, and no full pool),
+and fail with the same messages without the twin. No assertion of the twin fired in them.
+All 27 ``x16_*`` tests of the egress queue bench (``dv/unit/egress_q``) passed with the
+twin bound, run by hand with the x16 build's parameter, because ``make formal-twins`` takes
+no parameter overrides.
 
 ``make formal-twins`` runs these unit tests, under the names it prints, of which
 ``np_tracker/random`` is ``random_a``'s seed: ``np_tracker/expiry``, ``np_tracker/quarantine``,
@@ -1193,6 +1445,25 @@ Open points, each found while writing the proofs and not yet closed:
   nothing is contained (see Egress ordering).
 - The harness follows two header bits of each TLP. Payloads, dword counts, nullify and the
   tag a read carries are checked by the unit testbench, not by the proofs.
+- The two-lane egress proof is bounded: the ordering task at 6 cycles and the credit task
+  at 8, from reset (see Results). The ordering task did not finish its seventh cycle in
+  four minutes, and k-induction was not tried, because the harness states no
+  invariant on the unit's internal state. Within the bound, FP takes more than its
+  six-entry output buffer, so halves go into the banks, but no TLP is read back from a bank
+  onto TX. That path is checked in simulation only, by the twin and the queue bench.
+- The two-lane harness gives input TLPs at most two halves. Longer TLPs, in particular one
+  whose first four halves decide a start (the rule of ``half_q_start``), are not reached.
+- For an older TLP in LP, FC or LC, whose drops by the flush are not reported, the
+  two-lane ordering properties stop once the side or its peer has been contained after it
+  entered, and the twin stops its records at the first containment. Order across a
+  containment is therefore checked only for older FP and NP TLPs, in the proof.
+- The two-lane harness takes a forwarded TLP as entered after a write of the bridge of the
+  same cycle, and a TLP of the bridge after the forwarded TLPs of its cycle, as the one-lane
+  harness does. The specification does not order TLPs of one cycle from different sources.
+- ``nk_egress_half_q`` assigns the banks' read address only by index, with no default, which
+  the proof's front end reads as a combinational loop. ``open_loops.tcl`` opens it (see
+  Egress ordering with two lanes). A default assignment of the read address in the RTL
+  would make the script unnecessary.
 - The twin ``nk_np_tracker_formal_chk.a_live_tag_timeout_bound`` leaves out the cycles in
   which the expiry candidate is held back for room, as the specification's bound and the
   progress property do.

@@ -12,7 +12,7 @@ credit: mode bmc
 credit: depth 8
 reach: mode cover
 reach: depth 8
-timeout 900
+timeout 600
 
 [engines]
 order: abc bmc3

@@ -328,7 +328,7 @@ module nk_egress_x16_formal
             half_last[f][l] = eop || state.left == '0;
             half_nullify[f][l] = (eop && bad) || (!eop && state.left == '0);
           end
-          state.open = !eop;
+          state.open  = !eop;
           state.given = state.given + 2'd1;
         end
       end
@@ -439,14 +439,16 @@ module nk_egress_x16_formal
       for (int f = 0; f < 2; f++) begin
         for (int l = 0; l < LANES; l++) begin
           int unsigned s;
+          int unsigned queue;
           s = 2 * f + l;
+          queue = slot_queue(s);
           if (marked_entry[w][s]) begin
             watch_in[w] = watch_entry(s);
-          end else if (watch_in[w].writing && watch_in[w].queue == 3'(slot_queue(s)) &&
+          end else if (watch_in[w].writing && watch_in[w].queue == 3'(queue) &&
                        half_stored[f][l]) begin
-            watch_in[w].stored = watch_in[w].stored + 3'd1;
+            watch_in[w].stored  = watch_in[w].stored + 3'd1;
             watch_in[w].writing = !half_last[f][l];
-            watch_in[w].closed = half_last[f][l];
+            watch_in[w].closed  = half_last[f][l];
             watch_in[w].nullify = half_nullify[f][l];
           end
         end
@@ -455,9 +457,9 @@ module nk_egress_x16_formal
         if (marked_entry[w][s]) watch_in[w] = watch_entry(s);
       end
       if (watch[w].writing && watch[w].queue == 3'(Q_LP) && log_take && !log_sop) begin
-        watch_in[w].stored = watch[w].stored + 3'd1;
+        watch_in[w].stored  = watch[w].stored + 3'd1;
         watch_in[w].writing = !log_eop;
-        watch_in[w].closed = log_eop;
+        watch_in[w].closed  = log_eop;
         watch_in[w].nullify = log_eop && log_bad;
       end
     end
@@ -534,9 +536,8 @@ module nk_egress_x16_formal
           count = 3'd1;
           watched_ok[h][w] = seen.entered && !seen.started && !seen.dropped &&
               tx_queue[h] == seen.queue && tx.cr_type[h] == queue_type(seen.queue) &&
-              tx.cr_data[h] == seen.need && count <= seen.stored &&
-              eop == (seen.closed && count == seen.stored) &&
-              (!eop || tx.nullify[h] == seen.nullify);
+              tx.cr_data[h] == seen.need && count <= seen.stored && eop ==
+              (seen.closed && count == seen.stored) && (!eop || tx.nullify[h] == seen.nullify);
           watch_tx[h+1][w].started = 1'b1;
           watch_tx[h+1][w].sending = !eop;
           watch_tx[h+1][w].sent = count;
@@ -544,9 +545,8 @@ module nk_egress_x16_formal
           // later halves: marked, as many as were stored, eop and nullify on the last
           count = seen.sent + 3'd1;
           watched_ok[h][w] = valid && !sop && marks[mark_bit(w)] &&
-              tx.cr_type[h] == queue_type(seen.queue) && count <= seen.stored &&
-              eop == (seen.closed && count == seen.stored) &&
-              (!eop || tx.nullify[h] == seen.nullify);
+              tx.cr_type[h] == queue_type(seen.queue) && count <= seen.stored && eop ==
+              (seen.closed && count == seen.stored) && (!eop || tx.nullify[h] == seen.nullify);
           watch_tx[h+1][w].sending = valid && !eop;
           watch_tx[h+1][w].sent = count;
         end else if (valid && marks[mark_bit(w)]) begin
@@ -615,7 +615,7 @@ module nk_egress_x16_formal
   always_comb begin
     for (int t = 0; t < 3; t++) begin
       sop_count[t] = '0;
-      sop_data[t] = '0;
+      sop_data[t]  = '0;
       for (int h = 0; h < LANES; h++) begin
         if (tx_start[h] && tx.cr_type[h] == 2'(t)) begin
           sop_count[t] += 2'd1;
@@ -666,9 +666,9 @@ module nk_egress_x16_formal
         logic eop;
         logic [2:0] data;
         valid = (f == 0) ? fp_valid[l] : fc_valid[l];
-        sop = (f == 0) ? fp_sop[l] : fc_sop[l];
-        eop = (f == 0) ? fp_eop[l] : fc_eop[l];
-        data = (f == 0) ? fp_data[l] : fc_data[l];
+        sop   = (f == 0) ? fp_sop[l] : fc_sop[l];
+        eop   = (f == 0) ? fp_eop[l] : fc_eop[l];
+        data  = (f == 0) ? fp_data[l] : fc_data[l];
         frames_ok &= half_open_before[f][l] ? valid && !sop && data == half_data_before[f][l] &&
             (32'(half_given_before[f][l]) < MAX_HALVES - 1 || eop) : !valid || sop;
       end
@@ -679,7 +679,7 @@ module nk_egress_x16_formal
     frames_ok &= LP_RAM || !log_valid;
 
     // one TLP per RX half, and forwarded TLPs are not the bridge's own
-    halves_ok = 1'b1;
+    halves_ok  = 1'b1;
     sources_ok = 1'b1;
     lengths_ok = 1'b1;
     for (int l = 0; l < LANES; l++) begin
@@ -691,8 +691,7 @@ module nk_egress_x16_formal
     end
     sources_ok &= (!log_valid || log_data[SRC_BIT]) && (!msg_valid || msg_data[SRC_BIT]) &&
         (!lc_valid || lc_hdr[SRC_BIT]);
-    lengths_ok &= log_payload_dw <= 11'(MAX_PAYLOAD_DW) &&
-        msg_payload_dw <= 11'(MAX_PAYLOAD_DW);
+    lengths_ok &= log_payload_dw <= 11'(MAX_PAYLOAD_DW) && msg_payload_dw <= 11'(MAX_PAYLOAD_DW);
 
     // TX framing: credit for two implies credit for one, and none while the link is down.
     // Data credits fit the field, are lost only by a charge, a link down or an infinite
@@ -744,7 +743,7 @@ module nk_egress_x16_formal
 
   always_comb begin
     header_ok = 1'b1;
-    data_ok = 1'b1;
+    data_ok   = 1'b1;
     charge_ok = 1'b1;
     for (int t = 0; t < 3; t++) begin
       header_ok &= sop_count[t] <= hdr_allowed[t];
@@ -782,8 +781,7 @@ module nk_egress_x16_formal
       assert (!(passed_older != '0 && watch[OLDER].queue == 3'(Q_FC) &&
           watch[YOUNGER].queue == 3'(Q_LC)));
       // each queue in order, the low half's TLP before the high half's
-      queue_order :
-      assert (!(passed_older != '0 && watch[OLDER].queue == watch[YOUNGER].queue));
+      queue_order : assert (!(passed_older != '0 && watch[OLDER].queue == watch[YOUNGER].queue));
 
       // a watched TLP leaves once, whole, back to back, from its own queue with its charge
       watched_whole : assert (watched_ok == '1);

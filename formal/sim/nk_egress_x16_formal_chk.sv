@@ -140,11 +140,11 @@ module nk_egress_x16_formal_chk
 
     always_comb begin
       header_ok = 1'b1;
-      data_ok = 1'b1;
+      data_ok   = 1'b1;
       charge_ok = 1'b1;
       for (int t = 0; t < 3; t++) begin
         sop_count[t] = '0;
-        sop_data[t] = '0;
+        sop_data[t]  = '0;
         for (int h = 0; h < LANES; h++) begin
           if (tx_valid[h] && tx_sop[h] && tx_cr_type[h] == 2'(t)) begin
             sop_count[t] += 2'd1;
@@ -229,19 +229,19 @@ module nk_egress_x16_formal_chk
     function automatic void add_half(input int q, input bit last, input bit nullify);
       if (written_on_tx[q]) begin
         stored++;
-        stored_all = last;
+        stored_all   = last;
         sent_nullify = nullify;
       end else if (held_q[q].size() > 0) begin
         held_q[q][$].halves++;
-        held_q[q][$].closed = last;
+        held_q[q][$].closed  = last;
         held_q[q][$].nullify = nullify;
       end
       writing[q] = !last;
     endfunction
 
     function automatic void enter(input int q, input logic [HDR_W-1:0] hdr, input int halves,
-                                  input bit last, input bit nullify, input int need,
-                                  input int fp, input int lp, input int fc);
+                                  input bit last, input bit nullify, input int need, input int fp,
+                                  input int lp, input int fc);
       entry_t entry;
       entry.hdr = hdr;
       entry.halves = halves;
@@ -258,16 +258,17 @@ module nk_egress_x16_formal_chk
     endfunction
 
     // a forwarded half into FP or FC through the trim
-    function automatic void forwarded_half(input int q, input logic sop, input logic eop,
-                                           input logic [HDR_W-1:0] hdr, input logic bad,
-                                           input logic [10:0] payload_dw, input int fp,
-                                           input int lp);
+    function automatic void forwarded_half(
+        input int q, input logic sop, input logic eop, input logic [HDR_W-1:0] hdr, input logic bad,
+        input logic [10:0] payload_dw, input int fp, input int lp);
       if (sop) begin
         int allowed;
         allowed = halves_allowed(payload_dw);
         allowed_left[q] = allowed - 1;
-        enter(q, hdr, 1, eop || allowed == 1, (eop && bad) || (!eop && allowed == 1),
-              credits_of(payload_dw), fp, lp, 0);
+        int need;
+        need = credits_of(payload_dw);
+        enter(q, hdr, 1, eop || allowed == 1, (eop && bad) || (!eop && allowed == 1), need, fp, lp,
+              0);
       end else if (writing[q] && allowed_left[q] > 0) begin
         allowed_left[q]--;
         add_half(q, eop || allowed_left[q] == 0, (eop && bad) || (!eop && allowed_left[q] == 0));
@@ -297,7 +298,9 @@ module nk_egress_x16_formal_chk
       end else if (recording) begin
         logic order_now;
         logic whole_now;
+        logic [1:0] sending_type;
         int fp_seen;
+        int lp_seen;
         order_now = 1'b1;
         whole_now = 1'b1;
 
@@ -307,7 +310,8 @@ module nk_egress_x16_formal_chk
           seen = tx_data[h*DATA_W+:HDR_W];
           if (sending >= 0) begin
             sent++;
-            whole_now &= tx_valid[h] && !tx_sop[h] && tx_cr_type[h] == queue_type(sending) &&
+            sending_type = queue_type(sending);
+            whole_now &= tx_valid[h] && !tx_sop[h] && tx_cr_type[h] == sending_type &&
                 sent <= stored && tx_eop[h] == (stored_all && sent == stored) &&
                 (!tx_eop[h] || tx_nullify[h] == sent_nullify);
             if (!tx_valid[h] || tx_eop[h]) begin
@@ -320,9 +324,11 @@ module nk_egress_x16_formal_chk
             // the queue by credit type, and by header between forwarded and bridge-made
             q = -1;
             for (int c = 0; c < NUM_QUEUES; c++) begin
-              if (q < 0 && queue_type(c) == tx_cr_type[h] && held_q[c].size() > 0 &&
-                  sent_form(c, held_q[c][0].hdr, seen) == seen)
-                q = c;
+              logic [1:0] type_c;
+              logic [HDR_W-1:0] form;
+              type_c = queue_type(c);
+              form   = (held_q[c].size() > 0) ? sent_form(c, held_q[c][0].hdr, seen) : ~seen;
+              if (q < 0 && type_c == tx_cr_type[h] && form == seen) q = c;
             end
             if (q < 0) begin
               order_now = 1'b0;
@@ -348,6 +354,7 @@ module nk_egress_x16_formal_chk
 
         // entries, lane by lane, then the bridge's own
         fp_seen = entered[Q_FP];
+        lp_seen = entered[Q_LP] + int'(msg_take || (log_take && log_sop));
         for (int l = 0; l < LANES; l++) begin
           if (fp_valid[l]) begin
             forwarded_half(Q_FP, fp_sop[l], fp_eop[l], fp_data[l][HDR_W-1:0], fp_bad[l],
@@ -356,17 +363,14 @@ module nk_egress_x16_formal_chk
           fp_seen = entered[Q_FP];
           if (fc_valid[l]) begin
             forwarded_half(Q_FC, fc_sop[l], fc_eop[l], fc_data[l][HDR_W-1:0], fc_bad[l],
-                           fc_payload_dw[l], fp_seen, entered[Q_LP] + int'(msg_take ||
-                           (log_take && log_sop)));
+                           fc_payload_dw[l], fp_seen, lp_seen);
           end
           if (np_valid[l]) begin
-            enter(Q_NP, np_hdr[l], 1, 1'b1, 1'b0, 0, fp_seen,
-                  entered[Q_LP] + int'(msg_take || (log_take && log_sop)), 0);
+            enter(Q_NP, np_hdr[l], 1, 1'b1, 1'b0, 0, fp_seen, lp_seen, 0);
           end
         end
         if (msg_take) begin
-          enter(Q_LP, msg_hdr, 1, 1'b1, msg_bad, credits_of(msg_payload_dw), entered[Q_FP], 0,
-                0);
+          enter(Q_LP, msg_hdr, 1, 1'b1, msg_bad, credits_of(msg_payload_dw), entered[Q_FP], 0, 0);
         end else if (log_take && log_sop) begin
           enter(Q_LP, log_hdr, 1, log_eop, log_eop && log_bad, credits_of(log_payload_dw),
                 entered[Q_FP], 0, 0);
@@ -374,8 +378,8 @@ module nk_egress_x16_formal_chk
           add_half(Q_LP, log_eop, log_eop && log_bad);
         end
         if (lc_take) begin
-          enter(Q_LC, lc_hdr, 1, 1'b1, 1'b0, int'(lc_data_dw != 2'd0), entered[Q_FP],
-                entered[Q_LP], entered[Q_FC]);
+          enter(Q_LC, lc_hdr, 1, 1'b1, 1'b0, int'(lc_data_dw != 2'd0), entered[Q_FP], entered[Q_LP],
+                entered[Q_FC]);
         end
 
         if (contained || peer_contained) recording = 0;
