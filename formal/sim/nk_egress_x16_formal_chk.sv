@@ -263,10 +263,10 @@ module nk_egress_x16_formal_chk
         input logic [10:0] payload_dw, input int fp, input int lp);
       if (sop) begin
         int allowed;
-        allowed = halves_allowed(payload_dw);
-        allowed_left[q] = allowed - 1;
         int need;
+        allowed = halves_allowed(payload_dw);
         need = credits_of(payload_dw);
+        allowed_left[q] = allowed - 1;
         enter(q, hdr, 1, eop || allowed == 1, (eop && bad) || (!eop && allowed == 1), need, fp, lp,
               0);
       end else if (writing[q] && allowed_left[q] > 0) begin
