@@ -1447,8 +1447,12 @@ Open points, each found while writing the proofs and not yet closed:
   tag a read carries are checked by the unit testbench, not by the proofs.
 - The two-lane egress proof is bounded: the ordering task at 6 cycles and the credit task
   at 8, from reset (see Results). The ordering task did not finish its seventh cycle in
-  four minutes, and k-induction was not tried, because the harness states no
-  invariant on the unit's internal state. Within the bound, FP takes more than its
+  four minutes on ``abc bmc3`` nor in seven on ``smtbmc yices``, and k-induction was not
+  tried, because the harness states no invariant on the unit's internal state. One-off runs
+  of ``order_h`` with fewer properties went further on ``abc bmc3``: the five ordering
+  properties alone passed at depth 7 (about four minutes for the seventh cycle), and
+  ``halves_back_to_back`` and ``one_read_per_beat`` alone at depth 10 (185 seconds of
+  solving). ``make formal`` keeps the depths of Results. Within the bound, FP takes more than its
   six-entry output buffer, so halves go into the banks, but no TLP is read back from a bank
   onto TX. That path is checked in simulation only, by the twin and the queue bench.
 - The two-lane harness gives input TLPs at most two halves. Longer TLPs, in particular one
