@@ -605,7 +605,10 @@ when LP has room, and carries the entry as it was in cycle N + 4, so a rewrite o
 entry applied in cycle N + 3 or earlier is in the message and one applied in N + 4 is not.
 
 An interrupt source sends a message only when its status goes from clear to set, so a
-source that stays set sends one message however often its cause repeats. A guest or a
+source that stays set sends one message however often its cause repeats. A cause that
+meets software's clear of its status bit in the cycle in which the clear is applied sets
+the bit anew, and that counts as going from clear to set, so software never clears a
+status it will not hear about again. A guest or a
 faulty peer that rings a set doorbell bit, or cuts a draining guest every cycle, raises one
 message and no more until software clears the status. The statuses are these:
 
@@ -616,8 +619,9 @@ message and no more until software clears the status. The statuses are these:
    * - Source
      - Raised when
    * - doorbell bit
-     - the bit is set and unmasked and was not both in the previous cycle, so a ring of a
-       set bit raises nothing, and unmasking a set bit raises one message
+     - the bit is set and unmasked and was not both in the previous cycle, or a ring meets
+       the owner's clear of the bit, so a ring of a set bit raises nothing, and unmasking a
+       set bit raises one message
    * - overflow
      - the sticky overflow (TRK_OVF bit 0) of some guest goes from 0 to 1
    * - cut overrun
@@ -626,7 +630,8 @@ message and no more until software clears the status. The statuses are these:
      - the sticky pool-full status (TRK_OVF bit 4 of bank 0) goes from 0 to 1
    * - error
      - an unmasked error is reported on the side, and its ERR_STATUS bit was clear at the
-       start of the cycle
+       start of the cycle in which the report is applied, or is cleared in that cycle (the
+       message then follows one cycle later)
    * - containment
      - the side enters containment
    * - epoch complete

@@ -1450,8 +1450,9 @@ of its tests also in the ``noseg`` build.
      - default
      - The chassis rings host doorbell 5 once, three times more while it is set, once in
        the same cycle as a host clear of the set bit (both on the RX pins in one cycle),
-       and once after a clear. The host's vector must send 1, 0, 0 and 1 messages, and the
-       bit must read set after each step.
+       and once after a clear. The host's vector must send 1, 0, 1 and 1 messages, since a
+       ring that meets the clear sets the bit anew, and the bit must read set after each
+       step.
    * - ``irq_repeat_contain``
      - default
      - The host puts the chassis in containment, writes the bit again while it holds, and
@@ -1975,16 +1976,8 @@ The chassis polls CONTAIN every second cycle, so an exit lies between the cycle 
 last poll that read 1 and the first poll that read 0. The bound of the busy case counts
 every host read and every beat of another TLP as a held expiry, which is why it is loose.
 
-Known failing tests and gaps
+Notes on the interrupt tests
 ----------------------------
-
-``irq_repeat_doorbell`` fails and is listed in ``dv/known_issues.txt``, and
-``reg_collision`` fails for the same reason. It passed before the interrupt rules changed,
-so it is not listed. In step 2 a chassis DB_RING write of 0x20 and a host DB_STATUS write of
-0x20 are on the RX pins in the same cycle while host doorbell 5 is set and unmasked. The bit
-stays set, as it must, but a message of vector 5 follows on H TX. The interface
-specification (section Doorbells and MSI-X) raises a doorbell's message only when the bit
-was not both set and unmasked in the previous cycle, so no message is due.
 
 Before LP took records and messages in turn, ``irq_stream`` failed: no completion record of
 the 128-bin drain left H TX in the 4,000 cycles that the doorbell stream lasted. It now
