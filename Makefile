@@ -32,7 +32,7 @@ noseg_CHECKERS = $(default_CHECKERS)
 x16_LIST = rtl/nk_ntb.f
 x16_PARAMS = X16_EN=1
 # The translation proof's twin follows one lane, so the x16 builds bind the twins of the
-# tracker and of the two-lane proofs (non-posted tracker).
+# tracker and of the two-lane proofs (non-posted tracker and egress queues).
 x16_CHECKERS = rtl/nk_ntb_chk.f rtl/nk_ntb_chk_trk.f formal/sim/formal_chk_trk.f \
   formal/sim/formal_chk_x16.f
 x16_notrk_LIST = rtl/nk_ntb_notrk.f

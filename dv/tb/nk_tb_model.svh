@@ -2988,7 +2988,8 @@ class nk_model;
       side_e peer = other_side(side);
       bit [31:0] ring = value & bytes_mask;
       for (int i = 0; i < NUM_DOORBELL; i++) begin
-        if (!ring[i] || db_status[peer][i]) continue;
+        // a ring that meets the owner's clear of the bit sets it anew
+        if (!ring[i] || (db_status[peer][i] && !clear_now[peer][i])) continue;
         db_status[peer][i] = 1;
         if (!db_mask[peer][i]) vector_trigger(peer, db_vec[peer][i][4:0], edge_now, cause, 1);
       end

@@ -340,7 +340,7 @@ class test_irq_repeat extends nk_irq_test;
       env.reg_read(SIDE_H, R_DB_STATUS, value);
       if (!value[5]) nk_report::error(name, $sformatf("DB_STATUS %08h: bit 5 clear", value));
       expect_count($sformatf("doorbell, step %0d", step), env.sb.messages_seen[SIDE_H][vector] - earlier,
-                   (step == 0 || step == 3) ? 1 : 0);
+                   (step == 0 || step == 2 || step == 3) ? 1 : 0);
     end
   endtask
 

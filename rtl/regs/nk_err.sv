@@ -4,7 +4,9 @@
 // shows up in the registers and on the pulse outputs two cycles after it arrives. Link down is detected here from the
 // configuration sideband and treated as one more source behind the external ones. A side's
 // error interrupt rises only for a report whose ERR_STATUS bit is clear when it is applied,
-// so the sort stage looks at the status as the next cycle will start with it. A software
+// so the sort stage looks at the status as the next cycle will start with it. A report held
+// back that way meets a clear of its bit in the apply cycle now and then, and then it raises
+// the interrupt one cycle late, so that software never clears a bit it will not hear of. A software
 // exit from containment waits until the side's flush is over.
 module nk_err
   import nk_pkg::*;
@@ -131,6 +133,7 @@ module nk_err
   // sort stage
   logic [NUM_ERR_TYPES-1:0][EVENT_CNT_W-1:0] type_count;
   logic [NUM_SIDES-1:0] side_any;
+  logic [NUM_ERR_TYPES-1:0][NUM_SIDES-1:0] side_held;
   logic [NUM_SIDES-1:0][2:0] side_sev;
   logic pick_found;
   logic [PICK_W-1:0] pick_index;
@@ -154,6 +157,7 @@ module nk_err
   always_comb begin
     type_count = '0;
     side_any   = '0;
+    side_held  = '0;
     side_sev   = '0;
     for (int i = 0; i < NUM_IN; i++) begin
       unmasked[i] = inputs[i].valid && !mask_by_code[inputs[i].etype];
@@ -166,6 +170,10 @@ module nk_err
         // the interrupt only for a type whose status was clear
         if (!status_by_code[inputs[i].etype]) begin
           side_any[inputs[i].side] = 1'b1;
+        end else begin
+          for (int t = 0; t < NUM_ERR_TYPES; t++) begin
+            if (inputs[i].etype == err_type_e'(t)) side_held[t][inputs[i].side] = 1'b1;
+          end
         end
         case (severity(
             inputs[i].etype
@@ -182,6 +190,7 @@ module nk_err
     // interrupts both. Only the register block reports it.
     if (unmasked[REGS_IN] && inputs[REGS_IN].etype == ERR_CFG_MISMATCH) begin
       if (!status_ahead[ERR_CFG_MISMATCH]) side_any = '1;
+      else side_held[ERR_CFG_MISMATCH] = '1;
       for (int s = 0; s < NUM_SIDES; s++) side_sev[s][0] = 1'b1;
     end
   end
@@ -196,6 +205,8 @@ module nk_err
 
   logic [NUM_ERR_TYPES-1:0][EVENT_CNT_W-1:0] type_count_q;
   logic [NUM_SIDES-1:0] side_any_q;
+  logic [NUM_ERR_TYPES-1:0][NUM_SIDES-1:0] side_held_q;
+  logic [NUM_SIDES-1:0] side_rearm_q;
   logic [NUM_SIDES-1:0][2:0] side_sev_q;
   logic pick_valid_q;
   err_type_e pick_type_q;
@@ -208,6 +219,7 @@ module nk_err
     if (!rst_n) begin
       type_count_q <= '0;
       side_any_q <= '0;
+      side_held_q <= '0;
       side_sev_q <= '0;
       pick_valid_q <= 1'b0;
       pick_type_q <= ERR_UR_WIN_MISS;
@@ -218,6 +230,7 @@ module nk_err
     end else begin
       type_count_q <= type_count;
       side_any_q   <= side_any;
+      side_held_q  <= side_held;
       side_sev_q   <= side_sev;
       pick_valid_q <= pick_found;
       if (pick_found) begin
@@ -300,6 +313,20 @@ module nk_err
   always_comb begin
     for (int t = 0; t < NUM_ERR_TYPES; t++) begin
       status_ahead[t] = (err_status[t] && !status_clear[t]) || type_count_q[t] != '0;
+    end
+  end
+
+  // held reports whose bit is cleared in the cycle they are applied
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      side_rearm_q <= '0;
+    end else begin
+      for (int s = 0; s < NUM_SIDES; s++) begin
+        side_rearm_q[s] <= 1'b0;
+        for (int t = 0; t < NUM_ERR_TYPES; t++) begin
+          if (side_held_q[t][s] && status_clear[t]) side_rearm_q[s] <= 1'b1;
+        end
+      end
     end
   end
 
@@ -388,8 +415,8 @@ module nk_err
   always_comb begin
     irq_h = '0;
     irq_c = '0;
-    irq_h[int'(IRQ_ERROR)] = side_any_q[SIDE_H];
-    irq_c[int'(IRQ_ERROR)] = side_any_q[SIDE_C];
+    irq_h[int'(IRQ_ERROR)] = side_any_q[SIDE_H] || side_rearm_q[SIDE_H];
+    irq_c[int'(IRQ_ERROR)] = side_any_q[SIDE_C] || side_rearm_q[SIDE_C];
     irq_h[int'(IRQ_CONTAIN)] = contain_rise_q[SIDE_H];
     irq_c[int'(IRQ_CONTAIN)] = contain_rise_q[SIDE_C];
   end

@@ -817,8 +817,8 @@ task automatic test_error_irq();
   expect32(H, nk_hdr("NK_ERR_STATUS"), 32'h1 << ERR_UR_RID | 32'h1 << ERR_POISONED_P |
            32'h1 << ERR_BME_DROP, "status after a clear in the report's own cycle");
 
-  // a clear applied in the cycle in which the report reaches ERR_STATUS comes too late: the
-  // bit was set at the start of that cycle, and stays set
+  // a clear applied in the cycle in which the report reaches ERR_STATUS meets a set bit, and
+  // the report wins, so the bit is set anew and interrupts
   @(negedge clk);
   tb_events[ERR_SRC_RX_H][0] = '{valid: 1'b1, etype: ERR_UR_RID, side: SIDE_H, default: '0};
   @(negedge clk);
@@ -827,7 +827,7 @@ task automatic test_error_irq();
   @(negedge clk);
   reg_c.valid = 1'b0;
   idle(3);
-  check(irq_error_count[H] == 5, "a clear as the report is applied let it interrupt");
+  check(irq_error_count[H] == 6, "a clear as the report is applied did not re-arm it");
   expect32(H, nk_hdr("NK_ERR_STATUS"), 32'h1 << ERR_UR_RID | 32'h1 << ERR_POISONED_P |
            32'h1 << ERR_BME_DROP, "the report wins over the clear of its cycle");
 
