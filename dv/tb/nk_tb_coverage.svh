@@ -210,6 +210,135 @@ class nk_coverage;
     shared: cross half_tx, start_half, beat_shared;
   endgroup
 
+  // x16 build: two starts in one TX beat, by the queues the two TLPs left from. The five
+  // queues are told apart by what the scoreboard matched each TLP to, because forwarded and
+  // bridge-made writes, and forwarded and bridge-made completions, look alike at the pins.
+  typedef enum int {
+    QUEUE_FP,
+    QUEUE_LP,
+    QUEUE_NP,
+    QUEUE_FC,
+    QUEUE_LC
+  } queue_e;
+  int queue_pair;
+  covergroup x16_pair_cg;
+    coverpoint queue_pair {
+      bins fp_fp = {0};
+      bins fp_lp = {1};
+      bins fp_np = {2};
+      bins fp_fc = {3};
+      bins fp_lc = {4};
+      bins lp_lp = {5};
+      bins lp_np = {6};
+      bins lp_fc = {7};
+      bins lp_lc = {8};
+      bins np_fc = {9};
+      bins np_lc = {10};
+      bins fc_fc = {11};
+      bins fc_lc = {12};
+      bins lc_lc = {13};
+    }
+  endgroup
+
+  // x16 build: the half a forwarded TLP started in on RX and on TX
+  int half_move;
+  bit move_several;
+  covergroup x16_move_cg;
+    coverpoint half_move {
+      bins low_low = {0};
+      bins low_high = {1};
+      bins high_low = {2};
+      bins high_high = {3};
+    }
+    coverpoint move_several;
+    move_by_size: cross half_move, move_several;
+  endgroup
+
+  // x16 build: two completions in one RX beat, by what each came to
+  typedef enum int {
+    CPL_OUT_PART,
+    CPL_OUT_LAST,
+    CPL_OUT_STATUS,
+    CPL_OUT_MISMATCH,
+    CPL_OUT_UNEXPECTED,
+    CPL_OUT_LATE,
+    CPL_OUT_OTHER
+  } cpl_outcome_e;
+  typedef enum int {
+    CPL_PAIR_TWO_TAGS,
+    CPL_PAIR_SAME_TAG,
+    CPL_PAIR_SECOND_STALE,
+    CPL_PAIR_SECOND_STATUS,
+    CPL_PAIR_LAST_THEN_UNEXPECTED,
+    CPL_PAIR_STATUS_THEN_UNEXPECTED,
+    CPL_PAIR_LATE_THEN_LATE,
+    CPL_PAIR_OTHER
+  } cpl_pair_e;
+  cpl_pair_e cpl_pair;
+  covergroup x16_cpl_cg;
+    coverpoint cpl_pair {
+      bins two_tags = {CPL_PAIR_TWO_TAGS};
+      bins same_tag = {CPL_PAIR_SAME_TAG};
+      bins second_stale = {CPL_PAIR_SECOND_STALE};
+      bins second_status = {CPL_PAIR_SECOND_STATUS};
+      bins last_then_unexpected = {CPL_PAIR_LAST_THEN_UNEXPECTED};
+      bins status_then_unexpected = {CPL_PAIR_STATUS_THEN_UNEXPECTED};
+      bins late_then_late = {CPL_PAIR_LATE_THEN_LATE};
+    }
+  endgroup
+
+  // x16 build: register accesses applied in one cycle
+  int reg_host;
+  int reg_chassis;
+  covergroup x16_reg_cg;
+    coverpoint reg_host {bins one = {1}; bins two = {2};}
+    coverpoint reg_chassis {bins one = {1}; bins two = {2};}
+    sides: cross reg_host, reg_chassis;
+  endgroup
+
+  // x16 build: a cut against a beat with a tracked write in each half, by the cycles from
+  // the beat's first cycle on the RX pins to the cut
+  int cut_gap;
+  covergroup x16_cut_cg;
+    coverpoint cut_gap {bins at_arrival = {0}; bins in_rx_cycle_1 = {1};}
+  endgroup
+
+  // x16 build: a lone start in the low half that left too little credit for the next TLP,
+  // which was ready by then
+  int credit_kind;
+  covergroup x16_credit_cg;
+    coverpoint credit_kind {bins posted = {0}; bins read = {1}; bins completion = {2};}
+  endgroup
+
+  // x16 build: link down in a TLP on RX, by its first half and the halves sent before it
+  int cut_start_half;
+  int cut_halves_sent;
+  bit cut_completion;
+  covergroup x16_link_cg;
+    coverpoint cut_start_half {bins low = {0}; bins high = {1};}
+    coverpoint cut_halves_sent {bins one = {1}; bins two = {2}; bins three = {3}; bins four = {4};}
+    coverpoint cut_completion;
+    start_by_sent: cross cut_start_half, cut_halves_sent;
+  endgroup
+
+  // x16 build: the half in which a nullified TLP ends on TX
+  int nullify_half;
+  covergroup x16_nullify_cg;
+    coverpoint nullify_half {bins low = {0}; bins high = {1};}
+  endgroup
+
+  // x16 build: beats from a window's CTRL write on the RX pins to a posted write through the
+  // window. The commit governs the write from 7 beats on.
+  int commit_gap;
+  covergroup x16_commit_cg;
+    coverpoint commit_gap {
+      bins same_beat = {0};
+      bins next_beat = {1};
+      bins last_old = {6};
+      bins first_new = {7};
+    }
+  endgroup
+
   function new();
     std::process self = std::process::self();
     string state;
@@ -227,7 +356,18 @@ class nk_coverage;
     guest_record_cg = new();
     guest_event_cg = new();
     guest_write_cg = new();
-    if (nk_build::lanes > 1) halves_cg = new();
+    if (nk_build::lanes > 1) begin
+      halves_cg = new();
+      x16_pair_cg = new();
+      x16_move_cg = new();
+      x16_cpl_cg = new();
+      x16_reg_cg = new();
+      x16_cut_cg = new();
+      x16_credit_cg = new();
+      x16_link_cg = new();
+      x16_nullify_cg = new();
+      x16_commit_cg = new();
+    end
     self.set_randstate(state);
   endfunction
 
@@ -240,6 +380,104 @@ class nk_coverage;
     half_count = halves;
     beat_shared = shared_beat;
     halves_cg.sample();
+  endfunction
+
+  // x16 corners seen by this test, by bin name, for the summary
+  int unsigned x16_seen[string];
+  string pair_names[14] = '{
+      "fp_fp", "fp_lp", "fp_np", "fp_fc", "fp_lc", "lp_lp", "lp_np", "lp_fc", "lp_lc",
+      "np_fc", "np_lc", "fc_fc", "fc_lc", "lc_lc"};
+  string move_names[4] = '{"low_low", "low_high", "high_low", "high_high"};
+  string cpl_pair_names[7] = '{
+      "two_tags", "same_tag", "second_stale", "second_status", "last_then_unexpected",
+      "status_then_unexpected", "late_then_late"};
+  string credit_names[3] = '{"posted", "read", "completion"};
+
+  function void note(string name);
+    x16_seen[name]++;
+  endfunction
+
+  function void sample_two_starts(queue_e low, queue_e high);
+    queue_e first = (low < high) ? low : high;
+    queue_e second = (low < high) ? high : low;
+    // index of the unordered pair in the order of the bins
+    int first_index[5] = '{0, 5, 9, 11, 13};
+    if (x16_pair_cg == null || first == QUEUE_NP && second == QUEUE_NP) return;
+    queue_pair = first_index[first] + (second - first) - (first == QUEUE_NP ? 1 : 0);
+    x16_pair_cg.sample();
+    note({"pair.", pair_names[queue_pair]});
+  endfunction
+
+  function void sample_move(int unsigned rx_half, int unsigned tx_half, int unsigned halves);
+    if (x16_move_cg == null) return;
+    half_move = 2 * rx_half + tx_half;
+    move_several = halves > 1;
+    x16_move_cg.sample();
+    note({"move.", move_names[half_move], move_several ? "_several" : "_one"});
+  endfunction
+
+  function void sample_cpl_pair(cpl_outcome_e low, cpl_outcome_e high, bit same_tag);
+    if (x16_cpl_cg == null) return;
+    if (!same_tag)
+      cpl_pair = (low inside {CPL_OUT_PART, CPL_OUT_LAST} && high inside {CPL_OUT_PART, CPL_OUT_LAST}) ?
+          CPL_PAIR_TWO_TAGS : CPL_PAIR_OTHER;
+    else if (low == CPL_OUT_PART && high inside {CPL_OUT_PART, CPL_OUT_LAST})
+      cpl_pair = CPL_PAIR_SAME_TAG;
+    else if (low == CPL_OUT_PART && high == CPL_OUT_MISMATCH) cpl_pair = CPL_PAIR_SECOND_STALE;
+    else if (low == CPL_OUT_PART && high == CPL_OUT_STATUS) cpl_pair = CPL_PAIR_SECOND_STATUS;
+    else if (low == CPL_OUT_LAST && high == CPL_OUT_UNEXPECTED)
+      cpl_pair = CPL_PAIR_LAST_THEN_UNEXPECTED;
+    else if (low == CPL_OUT_STATUS && high == CPL_OUT_UNEXPECTED)
+      cpl_pair = CPL_PAIR_STATUS_THEN_UNEXPECTED;
+    else if (low == CPL_OUT_LATE && high == CPL_OUT_LATE) cpl_pair = CPL_PAIR_LATE_THEN_LATE;
+    else cpl_pair = CPL_PAIR_OTHER;
+    x16_cpl_cg.sample();
+    if (cpl_pair != CPL_PAIR_OTHER) note({"cpl.", cpl_pair_names[cpl_pair]});
+  endfunction
+
+  function void sample_reg_cycle(int host, int chassis);
+    if (x16_reg_cg == null) return;
+    reg_host = host;
+    reg_chassis = chassis;
+    x16_reg_cg.sample();
+    note($sformatf("reg.%0d_%0d", host, chassis));
+  endfunction
+
+  function void sample_cut_gap(int gap);
+    if (x16_cut_cg == null) return;
+    cut_gap = gap;
+    x16_cut_cg.sample();
+    note($sformatf("cut.gap_%0d", gap));
+  endfunction
+
+  function void sample_credit_one(int kind);
+    if (x16_credit_cg == null) return;
+    credit_kind = kind;
+    x16_credit_cg.sample();
+    note({"credit.", credit_names[kind]});
+  endfunction
+
+  function void sample_link_cut(int unsigned start, int unsigned sent, bit completion);
+    if (x16_link_cg == null) return;
+    cut_start_half = start;
+    cut_halves_sent = sent;
+    cut_completion = completion;
+    x16_link_cg.sample();
+    note($sformatf("link.%s_%0d_%s", start ? "high" : "low", sent, completion ? "cpl" : "other"));
+  endfunction
+
+  function void sample_nullify(int unsigned end_half);
+    if (x16_nullify_cg == null) return;
+    nullify_half = end_half;
+    x16_nullify_cg.sample();
+    note({"nullify.", end_half ? "high" : "low"});
+  endfunction
+
+  function void sample_commit_gap(longint gap);
+    if (x16_commit_cg == null) return;
+    commit_gap = int'(gap);
+    x16_commit_cg.sample();
+    if (gap >= 0 && gap <= 9) note($sformatf("commit.gap_%0d", gap));
   endfunction
 
   function void sample_forwarded(nk_expect entry, nk_tlp seen, bit rid_enabled, bit segment_mode);
@@ -349,6 +587,17 @@ class nk_coverage;
         (guest_cut_cg.get_inst_coverage() + guest_record_cg.get_inst_coverage() +
          guest_event_cg.get_inst_coverage() + guest_write_cg.get_inst_coverage()) / 4.0);
     if (halves_cg != null)
-      $display("coverage: halves %0.1f%%", halves_cg.get_inst_coverage());
+      $display(
+          "coverage: halves %0.1f%%, x16 two starts %0.1f%%, half moves %0.1f%%, completion pairs %0.1f%%, register cycles %0.1f%%, cut beats %0.1f%%, credit for one %0.1f%%, link cuts %0.1f%%, nullify halves %0.1f%%, commit gaps %0.1f%%",
+          halves_cg.get_inst_coverage(), x16_pair_cg.get_inst_coverage(),
+          x16_move_cg.get_inst_coverage(), x16_cpl_cg.get_inst_coverage(),
+          x16_reg_cg.get_inst_coverage(), x16_cut_cg.get_inst_coverage(),
+          x16_credit_cg.get_inst_coverage(), x16_link_cg.get_inst_coverage(),
+          x16_nullify_cg.get_inst_coverage(), x16_commit_cg.get_inst_coverage());
+    if (x16_seen.size() != 0) begin
+      string text;
+      foreach (x16_seen[name]) text = {text, " ", name};
+      $display("coverage: x16 corners seen:%s", text);
+    end
   endfunction
 endclass

@@ -163,6 +163,10 @@ class nk_env;
         model.arrive(tlp);
         last_progress = at_cycle;
       end
+      while (driver[side].cut_short.size() != 0) begin
+        nk_tlp tlp = driver[side].cut_short.pop_front();
+        sb.coverage.sample_link_cut(tlp.rx_half, tlp.sent_beats, tlp.is_cpl());
+      end
     end
     if (!in_reset) model.advance(at_cycle);
     for (int side = 0; side < 2; side++) begin
@@ -173,6 +177,7 @@ class nk_env;
         if (lanes > 1) sample_half(side_e'(side), 1, tlp.tx_time, tlp.tx_half, tlp.halves());
         last_progress = at_cycle;
         sb.observe(side_e'(side), tlp);
+        if (lanes > 1) sample_two_starts(side_e'(side), tlp);
         if (tlp.nullified) continue;
         // A read that ended on the pins as the link fell reaches us after the completer's
         // flush. The controller lost it with the link, so it is not answered.
@@ -209,6 +214,19 @@ class nk_env;
     bit shared_beat = half == 1 && last_start[side][on_tx] == start;
     last_start[side][on_tx] = start;
     sb.coverage.sample_half(side, on_tx, half, halves, shared_beat);
+  endfunction
+
+  // The TLP in the low half of a two-start beat is one half long, so it is the one taken
+  // just before the TLP that starts in the high half.
+  nk_tlp last_taken[2];
+
+  function void sample_two_starts(side_e side, nk_tlp tlp);
+    nk_tlp low = last_taken[side];
+    last_taken[side] = tlp;
+    if (low == null || tlp.tx_half != 1 || low.tx_half != 0) return;
+    if (low.tx_time != tlp.tx_time || low.tx_queue < 0 || tlp.tx_queue < 0) return;
+    sb.coverage.sample_two_starts(nk_coverage::queue_e'(low.tx_queue),
+                                 nk_coverage::queue_e'(tlp.tx_queue));
   endfunction
 
   function void recycle_tags();

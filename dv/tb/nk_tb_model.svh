@@ -62,6 +62,13 @@ typedef struct {
   longint start;
 } nk_commit_t;
 
+// a posted write through a window, kept for a few beats for the x16 cover points
+typedef struct {
+  side_e side;
+  int window;
+  longint rx_time;
+} nk_window_write_t;
+
 // a tracker register read whose value a later decision may change
 typedef struct {
   nk_tlp cpl;
@@ -897,10 +904,31 @@ class nk_model;
       end else refused = 1;
     end
     if (refused) irq_trigger(SIDE_H, IRQ_CUT_OVERRUN, at_cycle, null);
+    if (taken != 0) begin
+      cut_taken_edge = at_cycle;
+      if (tracked_pair_edge == at_cycle - 1) sb.coverage.sample_cut_gap(1);
+    end
     if (taken == 0 || trk.parked.size() == 0) return;
     trk.map.now = at_cycle;
     trk.settle_parked(taken, discarded);
     if (discarded != 0) sb.coverage.sample_guest_event(nk_coverage::GUEST_PARKED_DISCARD);
+  endfunction
+
+  // x16 build: the last beat with a tracked write in the low half, and in both halves, and the
+  // last cycle in which a cut was taken. A beat is decided after the cuts of its first cycle.
+  longint tracked_low_edge = -1;
+  longint tracked_pair_edge = -1;
+  longint cut_taken_edge = -1;
+
+  function void note_tracked_half(nk_tlp tlp);
+    if (nk_build::lanes == 1) return;
+    if (tlp.rx_half == 0) begin
+      tracked_low_edge = tlp.rx_time;
+      return;
+    end
+    if (tracked_low_edge != tlp.rx_time) return;
+    tracked_pair_edge = tlp.rx_time;
+    if (cut_taken_edge == tlp.rx_time) sb.coverage.sample_cut_gap(0);
   endfunction
 
   // a register cut of guest 0 in the cycle that ends now
@@ -1247,6 +1275,7 @@ class nk_model;
 
     if (tlp.is_cpl()) begin
       completion_arrives(tlp);
+      sample_cpl_beat(tlp);
       return;
     end
 
@@ -1377,6 +1406,7 @@ class nk_model;
     if (tlp.is_mem_rd()) form.tag = 0;
     entry = new(tlp.is_posted() ? EXP_FWD_P : EXP_FWD_NP, peer, tlp, form);
     entry.window = window;
+    if (tlp.is_posted()) note_window_write(side, window, tlp.rx_time);
     entry.guest = guest;
     entry.version = xlat_version[side];
     entry.must_nullify = tlp.payload_length_bad();
@@ -1402,6 +1432,7 @@ class nk_model;
         bit [45:0] region = {3'(window), translated[63:21]};
         entry.tracked = 1;
         entry.epoch   = tlp.guest_epoch[guest];
+        note_tracked_half(tlp);
         trk.last_tracked_edge = edge_now;
         log.writes.push_back(entry);
         sb.coverage.sample_guest_write(guest);
@@ -1482,6 +1513,7 @@ class nk_model;
     longint expiry;
     bit catch_open;
 
+    cpl_outcome = nk_coverage::CPL_OUT_OTHER;
     // unexpected whatever the state of the tag, also after an expiry
     if (cpl.tag >= NUM_TAGS || cpl.fmt_type inside {FT_CPLLK, FT_CPLDLK} ||
         tags[side][cpl.tag].fwd_req_id != cpl.req_id) begin
@@ -1533,6 +1565,7 @@ class nk_model;
       error_for(cpl, ERR_CPL_STATUS);
       count(side, CNT_FWD_CPL);
       if (!entry.must_nullify) begin
+        cpl_outcome = nk_coverage::CPL_OUT_STATUS;
         remember(cpl, side, state, 1);
         release_tag(side, cpl.tag, 0);
       end
@@ -1543,6 +1576,7 @@ class nk_model;
     // A successful completion carries data, continues the request in order and covers fewer
     // than four bytes past the last byte owed.
     if (!completion_fits(cpl, state)) begin
+      cpl_outcome = nk_coverage::CPL_OUT_MISMATCH;
       error_for(cpl, ERR_CPL_MISMATCH);
       count(side, CNT_DROP_CPL);
       sb.note_dropped(cpl);
@@ -1563,6 +1597,7 @@ class nk_model;
     if (delivered > state.remaining) delivered = state.remaining;
     entry.delivered_bytes = delivered;
     is_last = (delivered >= state.remaining);
+    cpl_outcome = is_last ? nk_coverage::CPL_OUT_LAST : nk_coverage::CPL_OUT_PART;
     remember(cpl, side, state, is_last);
     state.partial_edge = -1;
     if (!is_last && cpl.rx_beats() == 1) begin
@@ -1636,7 +1671,27 @@ class nk_model;
     return form;
   endfunction
 
+  // x16 build: what the last completion came to, and the low half's completion of the beat,
+  // for the cover point of two completions in one beat
+  nk_coverage::cpl_outcome_e cpl_outcome;
+  nk_tlp low_cpl[2];
+  nk_coverage::cpl_outcome_e low_cpl_outcome[2];
+
+  function void sample_cpl_beat(nk_tlp cpl);
+    side_e side = cpl.rx_side;
+    if (nk_build::lanes == 1) return;
+    if (cpl.rx_half == 0) begin
+      low_cpl[side] = cpl;
+      low_cpl_outcome[side] = cpl_outcome;
+      return;
+    end
+    if (low_cpl[side] == null || low_cpl[side].rx_time != cpl.rx_time) return;
+    sb.coverage.sample_cpl_pair(low_cpl_outcome[side], cpl_outcome,
+                                low_cpl[side].tag == cpl.tag && low_cpl[side].req_id == cpl.req_id);
+  endfunction
+
   function void unexpected_completion(nk_tlp cpl, side_e side);
+    cpl_outcome = nk_coverage::CPL_OUT_UNEXPECTED;
     error_for(cpl, ERR_CPL_UNEXPECTED);
     count(side, CNT_DROP_CPL);
     npt_unexpected[side]++;
@@ -1644,6 +1699,7 @@ class nk_model;
   endfunction
 
   function void late_completion(nk_tlp cpl, side_e side);
+    cpl_outcome = nk_coverage::CPL_OUT_LATE;
     sb.coverage.sample_completion(cpl.status, 0, 1, 0);
     error_for(cpl, ERR_CPL_LATE);
     count(side, CNT_DROP_CPL);
@@ -2200,6 +2256,9 @@ class nk_model;
   function void register_beats(nk_tlp accesses[$], longint at_cycle);
     bit chassis_guest_en;
     bit [15:0] released[$];
+    int per_side[2];
+    foreach (accesses[i]) per_side[accesses[i].rx_side]++;
+    if (accesses.size() != 0) sb.coverage.sample_reg_cycle(per_side[SIDE_H], per_side[SIDE_C]);
     ring_now[SIDE_H]  = 0;
     ring_now[SIDE_C]  = 0;
     clear_now[SIDE_H] = 0;
@@ -2502,6 +2561,25 @@ class nk_model;
 
   function bit [31:0] xlat_read(side_e side, bit [15:0] offset, output bit [31:0] known);
     return xlat_value(side, offset, known);
+  endfunction
+
+  // x16 build: beats from each CTRL write of the window, applied 7 cycles after it arrived,
+  // to a posted write through it. Writes that arrive before the CTRL write is applied are
+  // kept until it is.
+  nk_window_write_t window_writes[$];
+
+  function void note_window_write(side_e side, int window, longint rx_time);
+    nk_window_write_t write;
+    if (nk_build::lanes == 1) return;
+    foreach (commits[side][window][i])
+      if (commits[side][window][i].arrival <= edge_now)
+        sb.coverage.sample_commit_gap(rx_time - (commits[side][window][i].arrival - 7));
+    while (window_writes.size() != 0 && window_writes[0].rx_time + 8 < edge_now)
+      void'(window_writes.pop_front());
+    write.side = side;
+    write.window = window;
+    write.rx_time = rx_time;
+    window_writes.push_back(write);
   endfunction
 
   // commit of the window in progress in this cycle, or -1
@@ -2896,6 +2974,9 @@ class nk_model;
         commit.arrival = edge_now;
         commit.start = (release_edge < 0) ? edge_now : release_edge;
         commits[side][w].push_back(commit);
+        foreach (window_writes[i])
+          if (window_writes[i].side == side && window_writes[i].window == w)
+            sb.coverage.sample_commit_gap(window_writes[i].rx_time - (edge_now - 7));
         if (write_from == SIDE_H) host_ctrl_edge[side][w] = edge_now;
       end
       if (release_edge >= 0) begin

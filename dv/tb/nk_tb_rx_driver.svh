@@ -48,6 +48,8 @@ class nk_rx_driver;
 
   // TLPs whose first beat has been driven, taken by the environment every cycle
   nk_tlp arrivals[$];
+  // x16 build: TLPs cut short by link down, also taken every cycle
+  nk_tlp cut_short[$];
   longint beats_sent;
   longint tlps_sent;
   // first edge after a reset or link up at which a non-posted request could go
@@ -483,6 +485,7 @@ class nk_rx_driver;
       abort_half  = -1;
     end
     if (!link_target) begin
+      if (current != null) cut_short.push_back(current);
       clear_link_state();
       link_state = 0;
       vif.link_up <= 1'b0;

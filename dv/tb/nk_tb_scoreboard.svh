@@ -415,6 +415,13 @@ class nk_scoreboard;
     side_e ingress = entry.src.rx_side;
     coverage.sample_forwarded(entry, seen, model.xctrl[ingress][0],
                               entry.seen_window() == 0 && model.windows[ingress][0].ctrl[2]);
+    coverage.sample_move(entry.src.rx_half, seen.tx_half, entry.src.halves());
+    // A forwarded TLP can be on TX 10 cycles after its first half arrives, so one that
+    // arrived that early was ready for the free half of the lone start and only credit held
+    // it back.
+    if (!seen.nullified && seen.credit_short_edge >= 0 &&
+        entry.src.rx_time + 10 <= seen.credit_short_edge)
+      coverage.sample_credit_one(entry.kind == EXP_FWD_P ? 0 : entry.kind == EXP_FWD_NP ? 1 : 2);
   endfunction
 
   function void note_dropped(nk_tlp tlp);
@@ -599,6 +606,8 @@ class nk_scoreboard;
   function void observe_nullified(side_e side, nk_tlp tlp);
     int kind = tlp.is_cpl() ? 2 : 0;
     nullified_seen[side]++;
+    tlp.tx_queue = tlp.is_cpl() ? nk_coverage::QUEUE_FC : nk_coverage::QUEUE_FP;
+    coverage.sample_nullify(tlp.tx_end_half);
     while (forwarded[side][kind].size() != 0) begin
       nk_expect head = forwarded[side][kind][0];
       void'(forwarded[side][kind].pop_front());
@@ -664,13 +673,16 @@ class nk_scoreboard;
       nk_report::error({"TX ", side_name(side)}, {"bridge-made write with a prefix: ",
                                                  tlp.sprint()});
     if (msix_vector_of(side, tlp, vector)) begin
+      tlp.tx_queue = nk_coverage::QUEUE_LP;
       observe_msix(side, tlp, vector);
       return;
     end
     if (side == SIDE_H && model.trk.guest_of(tlp.addr) >= 0) begin
+      tlp.tx_queue = nk_coverage::QUEUE_LP;
       observe_log_write(tlp, model.trk.guest_of(tlp.addr));
       return;
     end
+    tlp.tx_queue = nk_coverage::QUEUE_FP;
     skip_vanished(side, 0, tlp);
     if (forwarded[side][0].size() == 0) begin
       nk_report::error({"TX ", side_name(side)}, {
@@ -709,6 +721,7 @@ class nk_scoreboard;
   function void observe_request(side_e side, nk_tlp tlp);
     nk_expect head;
     string problem;
+    tlp.tx_queue = nk_coverage::QUEUE_NP;
     skip_vanished(side, 1, tlp);
     if (forwarded[side][1].size() == 0) begin
       nk_report::error({"TX ", side_name(side)}, {"read that no one expected: ", tlp.sprint()});
@@ -764,6 +777,7 @@ class nk_scoreboard;
     // a request lost with a link ends with a timeout completion the model cannot time
     if (request.lost && tlp.status == CPL_CA && !tlp.has_data()) begin
       nk_tlp expected = model.make_local_cpl(request.request, CPL_CA, 0);
+      tlp.tx_queue = nk_coverage::QUEUE_LC;
       expected.cpl_id = model.cfg[side].bdf;
       problem = expected.compare(tlp);
       if (problem != "")
@@ -778,6 +792,7 @@ class nk_scoreboard;
     if (request.local_answer != null && (!request.forwarded || request.timeout_allowed &&
                                          tlp.status == CPL_CA && !tlp.has_data())) begin
       nk_expect answer = request.local_answer;
+      tlp.tx_queue = nk_coverage::QUEUE_LC;
       if (request.timeout_allowed) begin
         // A write that entered FP (cycle 7 of its path) by the expiry's cycle is ahead of the
         // timeout completion, which enters LC after the expiry. A held-back expiry only
@@ -813,6 +828,7 @@ class nk_scoreboard;
       return;
     end
 
+    tlp.tx_queue = nk_coverage::QUEUE_FC;
     skip_vanished(side, 2, tlp);
     if (forwarded[side][2].size() == 0) begin
       nk_report::error({"TX ", side_name(side)}, {

@@ -69,6 +69,12 @@ class nk_tlp;
   // half of the first beat that carried the header, 0 in the default build
   int unsigned rx_half;
   int unsigned tx_half;
+  // x16 build: half of the last beat on TX, the TX queue the scoreboard matched the TLP to
+  // (nk_coverage::queue_e), and the edge of a lone start before it that left too little
+  // credit for it, or -1
+  int unsigned tx_end_half;
+  int tx_queue = -1;
+  longint credit_short_edge = -1;
   bit nullified;
   bit aborted;
   int unsigned sent_beats;

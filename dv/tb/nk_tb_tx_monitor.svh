@@ -364,6 +364,7 @@ class nk_tx_monitor;
     link_was_down = (vif.link_up !== 1'b1);
     if (sys.rst_n !== 1'b1 || vif.link_up !== 1'b1) begin
       cut_beat(valid);
+      lone_start_edge = -1;
       in_tlp = 0;
       beats.delete();
       reset_credits();
@@ -407,6 +408,15 @@ class nk_tx_monitor;
   // non-posted starts in the beat being collected
   int unsigned np_starts;
 
+  // Last beat whose only start was a one-half TLP in the low half, and the credit left after
+  // it, for the cover point of credit for one of two TLPs. The bridge saw no more credit than
+  // we count here, so a TLP that this does not cover could not have taken the high half.
+  longint lone_start_edge = -1;
+  longint lone_spare_hdr[NUM_CR_TYPES];
+  longint lone_spare_data[NUM_CR_TYPES];
+  longint short_since_lone;
+  int unsigned start_half_of_beat;
+
   function void collect_beat(logic [MAX_LANES-1:0] valid);
     bit any_valid;
     bit all_abort = 1;
@@ -432,6 +442,15 @@ class nk_tx_monitor;
     if (np_starts > 1) nk_report::error(name, "two non-posted requests started in one beat");
     beats_seen++;
     if (starts == 2) two_start_beats++;
+    if (starts == 1 && start_half_of_beat == 0 && valid[1] !== 1'b1) begin
+      lone_start_edge = longint'(sys.cycle);
+      foreach (lone_spare_hdr[kind]) begin
+        lone_spare_hdr[kind] = inf_hdr[kind] ? 1 << 30 : granted_hdr[kind] - charged_hdr[kind];
+        lone_spare_data[kind] = inf_data[kind] ? 1 << 30 : granted_data[kind] - charged_data[kind];
+      end
+    end else if (starts != 0) begin
+      lone_start_edge = -1;
+    end
     beat_edge = longint'(sys.cycle);
     beat_of_abort = all_abort;
   endfunction
@@ -454,6 +473,12 @@ class nk_tx_monitor;
       sop_time = longint'(sys.cycle);
       tx_half_of_tlp = half;
       header_only = header_of(data);
+      short_since_lone = -1;
+      if (lone_start_edge >= 0 &&
+          (lone_spare_hdr[header_only.cr_type()] < 1 ||
+           lone_spare_data[header_only.cr_type()] < header_only.data_credits()))
+        short_since_lone = lone_start_edge;
+      start_half_of_beat = half;
       check_credit(header_only);
       if (header_only.cr_type() == CR_NP) np_starts++;
       abort_on_pins = header_only.is_cpl() && header_only.status == CPL_CA;
@@ -483,6 +508,8 @@ class nk_tx_monitor;
     problem = tlp.from_beats(beats, half_dw_count(half));
     tlp.tx_time = sop_time;
     tlp.tx_half = tx_half_of_tlp;
+    tlp.tx_end_half = half;
+    tlp.credit_short_edge = short_since_lone;
     tlp.eop_time = longint'(sys.cycle);
     tlp.nullified = nullify;
     tlp.pfx_valid = sop_pfx_valid;
