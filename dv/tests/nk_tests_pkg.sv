@@ -52,7 +52,7 @@ package nk_tests_pkg;
   `include "test_x16_corners.svh"
   `include "test_x16_reviews.svh"
   `include "test_x16_targets.svh"
-  `include "test_x16_pairs.svh"
+  `include "test_x16_cover.svh"
 
   function automatic nk_test create(string name, nk_env env);
     test_guests guests_test;
@@ -116,7 +116,7 @@ package nk_tests_pkg;
     test_x16_small_tracked x16_small_tracked_test;
     test_x16_drain x16_drain_test;
     test_x16_read_bw x16_read_bw_test;
-    test_x16_pairs x16_pairs_test;
+    test_x16_cover x16_cover_test;
     case (name)
       "smoke": begin
         smoke_test = new(name, env);
@@ -362,9 +362,9 @@ package nk_tests_pkg;
         x16_read_bw_test = new(name, env);
         return x16_read_bw_test;
       end
-      "x16_pairs": begin
-        x16_pairs_test = new(name, env);
-        return x16_pairs_test;
+      "x16_cover": begin
+        x16_cover_test = new(name, env);
+        return x16_cover_test;
       end
       default: return null;
     endcase
