@@ -4,6 +4,8 @@
 //   queues  two TLPs bound for H TX from each pair of its queues, given credit together
 //   reads   a register write in the low half and a read of the same register in the high
 //           half of one beat, for counters, the MSI-X table and the vector maps
+//   held    writes and completions of two to five halves that arrive starting in the high
+//           half and wait for H TX credit behind a one-half write
 
 class test_x16_cover extends nk_x16_test;
   localparam int unsigned TIMEOUT = 300;
@@ -24,6 +26,7 @@ class test_x16_cover extends nk_x16_test;
     case (part)
       "queues": queue_pairs();
       "reads": reads_after_writes();
+      "held": held_high();
       default: nk_report::error(name, {"no part ", part});
     endcase
   endtask
@@ -186,5 +189,42 @@ class test_x16_cover extends nk_x16_test;
     read_behind(SIDE_C, R_MSIX_SRC_VEC + 16'(4 * 2), 20, 20, 32'h1F, "SRC_VEC[2]");
     env.reg_write(SIDE_C, R_MSIX_SRC_VEC + 16'(4 * 2), 26);
     env.wait_idle();
+  endtask
+
+  // ---------------------------------------------------------------------------------------
+  // a TLP of several halves that arrived in the high half, sent from its queue
+
+  // H TX gets credit again with a one-half write queued ahead of the long TLP, so the long
+  // TLP can start in the high half behind it or in the low half of the next beat. Either
+  // way its halves must leave back to back, which the TX monitor checks.
+  task held_high();
+    for (int completion = 0; completion < 2; completion++)
+      for (int halves = 2; halves <= 5; halves++) begin
+        int unsigned dwords = 16 * (halves - 1);
+        nk_tlp first = write_to(SIDE_C, 0, 64'h6_0000 + 64'(next_offset()), 8);
+        nk_tlp long_tlp;
+        env.phase = $sformatf("a %0d-half %s from the high half, held by credit", halves,
+                              completion ? "completion" : "write");
+        if (completion) begin
+          nk_tlp answers[$];
+          env.completer[SIDE_C].split = 0;
+          held_answer(read_from(SIDE_H, 2, 64'h6_8000 + 64'(next_offset()), dwords), answers);
+          long_tlp = answers[0];
+        end else long_tlp = write_to(SIDE_C, 0, 64'h7_0000 + 64'(next_offset()), dwords);
+        if (long_tlp.halves() != halves)
+          nk_report::fatal(name, $sformatf("stimulus: %0d halves, meant %0d", long_tlp.halves(),
+                                           halves));
+        starve_all();
+        beat_at(SIDE_C, first, long_tlp);
+        wait_sent(long_tlp, "the long TLP");
+        env.cycles(100);
+        release_credits(SIDE_H);
+        env.wait_idle();
+        on_time(long_tlp, first.rx_time, 1, "long TLP");
+        if (first.forwarded_as == null || long_tlp.forwarded_as == null)
+          nk_report::error(name, {env.phase, ": a TLP never left H TX"});
+        else if (long_tlp.forwarded_as.tx_order() < first.forwarded_as.tx_order())
+          nk_report::error(name, {env.phase, ": the TLP from the high half passed the low half's write"});
+      end
   endtask
 endclass
