@@ -1579,6 +1579,17 @@ end. The bin map's points are counted by ``make coverage`` alone.
    * - bin map
      - in the bin map's checker: a lookup held back by the DR21 bubble, a DR23 hold discard
        with tracking on, and a bin freed by one guest and allocated by another
+   * - x16
+     - two starts in one TX beat by the pair of queues they left (FP, LP, NP, FC and LC,
+       every pair but two non-posted requests); a forwarded TLP by the half it started in
+       on RX and on TX, one half long or longer; two completions in one RX beat (two tags
+       both good, one tag both good, the second stale, the second with an error status, the
+       first with the last byte or an error status and the second unexpected, both late);
+       register accesses applied in one cycle by side; a cut in the first cycle and in RX
+       cycle 1 of a beat with a tracked write in each half; TX credit for exactly one of two
+       TLPs; link down in a TLP on RX by its first half and the halves already sent, write
+       and completion; the half in which a nullified TLP ends on TX; a posted write through
+       a window 0, 1, 6 and 7 beats after the window's CTRL write
 
 The bin map points are cover properties of ``nk_binmap_chk``, because the ports show
 nothing of them. A gap between writes on H TX, for example, can come from the log writes as
@@ -1710,6 +1721,21 @@ the default build only, to keep ``make test`` near half an hour on 8 cores.
      - Design review DR34: the second completion of a released tag in the same beat and one
        beat later, in each half, after a last byte and after an error status, is
        unexpected every time. A quarantined tag's completion is late both times.
+   * - ``x16_queue_pairs``
+     - Two TLPs bound for H TX from each pair of its queues (FP, LP, NP, FC, LC), put in
+       their queues while H TX has no credit of any class and then given credit together.
+       The later queue of the pair is filled first, because a read or completion behind an
+       earlier posted write, or a bridge-made write behind a forwarded one, waits for the
+       next beat. Every TLP must leave or be answered.
+   * - ``x16_reads_after_writes``
+     - A register write in the low half and a read of the same register in the high half
+       of one beat: RC counters in the low and the high dword of their quadword (FWD_P,
+       FWD_NP, and LATE_CNT after a late completion) read 0, and an MSI-X table address,
+       DB_VEC[6] and SRC_VEC[2] read the new value.
+   * - ``x16_held_high``
+     - Writes and completions of two to five halves that arrive in the high half behind a
+       one-half write while H TX has no credit. Once credit returns, both leave in arrival
+       order with their halves back to back.
 
 The targets of the x16 build print ``TARGET`` lines as in the default build.
 
@@ -1750,6 +1776,100 @@ Each x16 unit has tests of its own in the x16 build, named ``x16_*`` in its suit
 tracker, the register block and the tracker. The proof twins of translation, the
 non-posted tracker and the egress queues follow one lane, so the x16 builds bind only the
 tracker's twins. Those three units' own bound checkers cover both lanes.
+
+x16 cover points
+~~~~~~~~~~~~~~~~
+
+The covergroups ``x16_*_cg`` of ``nk_coverage`` exist only in the x16 builds and are
+sampled from the ports and the reference model, never from the design. Most points read
+directly off the pins or the model: the half a TLP starts in on RX and on TX, the halves
+of a TLP that the driver sent before the link fell, the half in which a nullified TLP ends,
+the register accesses that the model applies in one cycle, the cycle of a cut against the
+first cycle of a beat whose two halves hold tracked writes, and the beats from a window's
+CTRL write on RX to a posted write through that window. A cut in RX cycle 1 of the beat
+puts both writes in the closing epoch, one in the beat's first cycle both in the new one,
+and a write 7 beats after the CTRL write is the first that the new window governs.
+
+Two starts in one beat are named by the TX queues of the two TLPs. The pins tell NP apart
+(a read), but not FP from LP or FC from LC. A forwarded write with the requester-ID table
+off and a log record or MSI-X message both carry the bridge's own requester ID, and
+forwarded and bridge-made completions both carry its completer ID. The scoreboard tells
+them apart by what it matched each TLP to: a write matched to an RX write is FP, one that
+goes to an MSI-X vector's address or into a guest's ring, record or producer index is LP, a
+completion matched to an RX completion is FC, and one matched to the bridge's own answer
+(register data, UR, CA or a timeout) is LC. A beat counts when its low half holds a whole
+TLP and its high half starts the next one.
+
+Two completions in one RX beat are named by what the model made of each: forwarded and
+partial, forwarded with the last byte, forwarded with an error status, dropped as a
+mismatch, unexpected, or late. The pair of one tag where the high half is checked against
+what the low half left (a copy of the first completion, so its byte count is stale) is the
+case of design review DR32, and the pairs where the low half releases the tag, by its
+last byte or by an error status, are those of DR34.
+
+Credit for exactly one of two TLPs is counted on a TX beat whose only start is a one-half
+TLP in the low half, when the credit left after it (granted minus charged, as the TX
+monitor counts it) does not cover the next TLP to leave that port, and that next TLP is a
+forwarded TLP whose first half arrived at least 10 cycles before the beat. It was ready
+for the free high half, and the bridge sees a grant no earlier than the monitor counts it,
+so only credit kept it out.
+
+``cov/cover_points.txt`` names the bins of each point. The tests that hit each x16 point
+in the last run of the x16 builds (``make coverage TEST_BUILDS='x16 x16_notrk'`` with every
+other build's tests left out) are these.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 45 55
+
+   * - Point
+     - Tests
+   * - two starts, FP and FP
+     - ``x16_two_starts``, ``x16_credit_one``, ``x16_order``, ``x16_queue_pairs`` and 37
+       other x16 tests
+   * - two starts, FP and LP
+     - ``x16_queue_pairs``, ``x16_tracked_tput``, ``x16_drain_guests``, the random traffic
+       and random guest tests and four others
+   * - two starts, FP and NP; FP and FC; NP and FC
+     - ``x16_queue_pairs``, ``x16_np_random``, the random traffic tests and the resets
+   * - two starts, FP and LC
+     - ``x16_queue_pairs``, ``x16_guest_stop``, ``x16_reset_link_c`` and the random tests
+   * - two starts, LP and NP; LP and FC; LP and LC
+     - ``x16_queue_pairs``, the random traffic tests, and for LP and LC also
+       ``x16_order_posted_expiry``
+   * - two starts, NP and LC; FC and LC
+     - ``x16_queue_pairs`` and the random traffic tests
+   * - two starts, FC and FC
+     - ``x16_dr32_adjacent``, ``x16_dr32_equal``, ``x16_cpl_pair`` and 16 others
+   * - two starts, LP and LP; LC and LC
+     - not hit (see Known failing tests and gaps)
+   * - TLP of several halves from the high half leaving in the low half
+     - the random traffic, non-posted, tracker and guest tests, ``x16_tracked_tput``,
+       ``x16_order_nullified_credit``, the resets, and ``x16_held_high``
+   * - two completions of two tags, and of one tag, both good (DR32)
+     - ``x16_dr32_adjacent``, ``x16_dr32_equal``, ``x16_cpl_pair`` and the random tests
+   * - the second completion stale (DR32), or with an error status
+     - ``x16_cpl_pair``
+   * - the first completion with the last byte, the second unexpected (DR34)
+     - ``x16_cpl_pair``, ``x16_dr34``
+   * - the first completion with an error status, the second unexpected, and two late
+       completions of a quarantined tag (DR34)
+     - ``x16_dr34``
+   * - four register accesses in one cycle, two from each side (DR33)
+     - every x16 test, in bring-up, where both sides program their MSI-X tables at two
+       writes per beat
+   * - cut in the first cycle and in RX cycle 1 of a beat with a tracked write in each half
+     - ``x16_cut_beat``, ``x16_reg_pair``
+   * - credit for exactly one of two TLPs
+     - ``x16_credit_one`` (both builds), ``x16_order``, ``x16_order_cpl_expiry``, the random
+       traffic tests and the resets
+   * - link down after each half of a TLP, write and completion
+     - ``x16_link_half`` (both builds), ``x16_reset_link_c``
+   * - nullified TLP ending in either half
+     - ``x16_link_half``, ``x16_order_nullified_split``, ``x16_order_nullified_credit``,
+       ``x16_order_busy_expiry``, ``x16_reset_link_c``
+   * - a write through a window 0, 1, 6 and 7 beats after its CTRL write
+     - ``x16_commit_next``, and 6 and 7 beats also ``x16_reg_pair``
 
 Running
 -------
@@ -1911,7 +2031,23 @@ takes error types 17 and 18 as writable in ERR_STATUS and ERR_MASK, so ``errors`
 ``random_traffic`` gained plusargs for their prefix variants, and without them send the
 same stimulus as before.
 
+Two of the x16 cover points are not hit. Two starts in one TX beat from LP and LP, and
+from LC and LC, never happened in any x16 test. ``x16_queue_pairs`` queues two MSI-X
+messages, and in another case two register read answers, for H TX while it has no credit,
+and gives credit back once both are queued. Each pair left in two consecutive beats, where
+every other pair of queues left in one beat. The interface specification allows up to two
+starts per beat without requiring two from one bridge-made queue, and the two-starts
+targets are measured on forwarded writes and completions, so neither is a fault against
+them. The customer's closure rule asks
+for two starts from each pair of queues, so these two stay open as known misses in
+``cov/known_misses.txt`` until the design or the rule is settled.
+
 These cases are not tested, or are tested more loosely than the specification allows:
+
+* The x16 cover point of credit for one of two TLPs takes a forwarded TLP as ready for the
+  free half once its first half arrived 10 cycles before the beat, the fastest path of the
+  specification. A TLP held longer than that by something other than credit (its tag, an
+  ordering rule) would also be counted.
 
 * Link down and containment by software at each beat (design review DR1) are tested with
   one long TLP in flight on an otherwise idle bridge, and only ``cpl_link_down_held`` holds
@@ -1955,7 +2091,8 @@ Coverage
 ``make coverage`` measures which lines and branches of the RTL the tests reach and checks
 that the cover points above are hit. The simulator counts neither, so the run uses
 Verilator 5.052: ``cov/coverage.py`` builds the top-level testbench once per shipped build
-(default, ``TRACKER_EN=0`` and ``SEGMENT_EN=0``) and each unit bench once (with the
+(default, ``TRACKER_EN=0``, ``SEGMENT_EN=0``, ``X16_EN=1`` and ``X16_EN=1`` with
+``TRACKER_EN=0``) and each unit bench once (with the
 parameter overrides of any build its tests name), with ``--coverage-line
 --coverage-user``, runs every test of ``make test`` on ``COV_JOBS`` jobs (``JOBS`` unless
 set), merges their data with ``verilator_coverage`` and reports per unit folder and per
@@ -1969,7 +2106,7 @@ an ``if``, ``case`` or ``?:``. The cover points are read from the same data: the
 the testbench's covergroups and the cover properties of the bound checkers, each summed
 over all tests and instances.
 
-The run fails when a figure of the total or of either build is below 90%, when a cover
+The run fails when a figure of the total or of any build is below 90%, when a cover
 point is not hit, when a test fails or times out (unless ``dv/known_issues.txt`` lists it,
 and then it is reported and not counted), when an exclusion matches nothing, when the RTL
 changes during the run, or when a list, log line or data file cannot be read. A miss listed
@@ -2063,6 +2200,64 @@ jobs of a shared machine and 2,767 CPU seconds, 1,614 of them building the image
 are hit: the 40 of release 1.0, the 13 of tracking per guest and the bin map, and the 11 of
 the prefixes.
 
+x16 builds
+~~~~~~~~~~
+
+The x16 builds were also measured alone, with ``make coverage TEST_BUILDS='x16 x16_notrk'``
+and a ``COV_TESTS`` list that leaves out every top-level test of the other builds. That run
+took the 67 top-level tests of the x16 builds and all 312 unit tests (379 tests), in 1,886 s
+of wall time on 2 jobs of a shared machine and 2,692 CPU seconds, 1,400 of them building.
+
+.. list-table:: Coverage of the x16 builds alone
+   :header-rows: 1
+   :widths: 20 40 40
+
+   * - Unit
+     - Lines
+     - Branches
+   * - common
+     - 100.0% (13/13)
+     - 100.0% (24/24)
+   * - egress
+     - 96.4% (160/166)
+     - 100.0% (206/206)
+   * - front
+     - 100.0% (213/213)
+     - 98.5% (268/272)
+   * - nptrk
+     - 95.3% (141/148)
+     - 99.4% (169/170)
+   * - regs
+     - 93.6% (191/204)
+     - 92.2% (345/374)
+   * - top
+     - 100.0% (6/6)
+     - 100.0% (6/6)
+   * - tracker
+     - 93.6% (278/297)
+     - 99.0% (408/412)
+   * - total
+     - 95.7% (1002/1047)
+     - 97.4% (1426/1464)
+   * - x16 build alone
+     - 95.7% (1000/1045)
+     - 97.4% (1422/1460)
+   * - ``X16_EN=1``, ``TRACKER_EN=0`` build alone
+     - 95.9% (717/748)
+     - 92.5% (968/1046)
+
+Apart from the arms that end in a return, the x16 builds leave ten branches unhit. Three
+need ``SEGMENT_EN=0`` (``nk_xlat.sv`` and ``nk_xlat_regs.sv``), which only the noseg build
+has. Four are reached by the one-lane tests and not by an x16 test: a clear of one dword
+of a containment drop counter (``nk_regs.sv``, two branches), a POOLFULL clear in the cycle
+of a park (``nk_trk_regs.sv``) and the timer read in a guest bank (``nk_trk_regs.sv``).
+The other three are the two gaps of release 1.0 below and the saturation of a non-posted
+tracker counter at 2^32 - 1 (``nk_np_tracker.sv``), which takes that many events with no
+clear. ``x16_reads_after_writes`` was added for the reads that see a write of a lower
+channel in the same cycle, which no x16 test made before: LATE_CNT after its clear, a
+counter in the high dword of its quadword, the address of an MSI-X table entry and an even
+entry of the vector maps.
+
 Exclusions
 ~~~~~~~~~~
 
@@ -2082,6 +2277,9 @@ can do.
        increment fields' maximum, so what is owed never exceeds the clamp.
    * - ``nk_rx_credit.sv``, the two ``if`` of the capped slack
      - ``hdr_capped`` and ``data_capped`` are tied to 0 for the same reason.
+   * - ``nk_egress_half_q.sv``, the two lines of ``ctrl_mask()``
+     - The function only sets the localparam ``CTRL_BITS``, so it runs at elaboration and
+       never in simulation.
 
 Not reached
 ~~~~~~~~~~~
