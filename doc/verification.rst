@@ -1815,8 +1815,7 @@ for the free high half, and the bridge sees a grant no earlier than the monitor 
 so only credit kept it out.
 
 ``cov/cover_points.txt`` names the bins of each point. The tests that hit each x16 point
-in the last run of the x16 builds (``make coverage TEST_BUILDS='x16 x16_notrk'`` with every
-other build's tests left out) are these.
+in the last ``make coverage`` run are these.
 
 .. list-table::
    :header-rows: 1
@@ -1844,8 +1843,8 @@ other build's tests left out) are these.
    * - two starts, LP and LP; LC and LC
      - not hit (see Known failing tests and gaps)
    * - TLP of several halves from the high half leaving in the low half
-     - the random traffic, non-posted, tracker and guest tests, ``x16_tracked_tput``,
-       ``x16_order_nullified_credit``, the resets, and ``x16_held_high``
+     - ``x16_held_high``, the random traffic, non-posted, tracker and guest tests,
+       ``x16_tracked_tput``, ``x16_order_nullified_credit`` and the resets
    * - two completions of two tags, and of one tag, both good (DR32)
      - ``x16_dr32_adjacent``, ``x16_dr32_equal``, ``x16_cpl_pair`` and the random tests
    * - the second completion stale (DR32), or with an error status
@@ -2245,6 +2244,15 @@ of wall time on 2 jobs of a shared machine and 2,692 CPU seconds, 1,400 of them 
    * - ``X16_EN=1``, ``TRACKER_EN=0`` build alone
      - 95.9% (717/748)
      - 92.5% (968/1046)
+
+The full ``make coverage`` run of all five builds on the same RTL took all 560 tests, in
+1,788 s of wall time for builds and tests on 2 jobs of a shared machine (30.4 minutes for
+the whole command) and 3,299 CPU seconds, 1,948 of them building. It gave 95.5% of lines
+(1,092 of 1,143) and 98.0% of branches (1,592 of 1,624) in total, and the same figures as
+above for the two x16 builds alone. Of the one-lane builds the default build reached 90.7%
+and 90.2%, the noseg build 90.7% and 90.0%, and the notrk build 91.1% and 88.1%, its known
+miss. All 64 cover points of releases 1.0 and 1.1 are hit, and 31 of the 33 x16 points,
+the two others being known misses.
 
 Apart from the arms that end in a return, the x16 builds leave ten branches unhit. Three
 need ``SEGMENT_EN=0`` (``nk_xlat.sv`` and ``nk_xlat_regs.sv``), which only the noseg build
