@@ -1480,6 +1480,11 @@ hits or allocates. It may leave in either half. A TLP's halves leave back to bac
 a TLP that arrives starting in the high half and leaves starting in the low half is held
 until its second half can follow it in the same beat.
 
+TX starts up to two TLPs per beat. Two TLPs of one queue start in the same beat only from
+FP or FC, which is what lets one-half writes and completions pass at two per beat. NP, LP
+and LC start at most one TLP each per beat, so two reads, two of the bridge's own writes or
+two of its own completions leave in consecutive beats at the earliest.
+
 Order within a beat
 ~~~~~~~~~~~~~~~~~~~
 

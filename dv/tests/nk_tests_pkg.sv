@@ -53,6 +53,7 @@ package nk_tests_pkg;
   `include "test_x16_corners.svh"
   `include "test_x16_reviews.svh"
   `include "test_x16_targets.svh"
+  `include "test_x16_cover.svh"
 
   function automatic nk_test create(string name, nk_env env);
     test_guests guests_test;
@@ -119,6 +120,7 @@ package nk_tests_pkg;
     test_cut_storm cut_storm_test;
     test_irq_repeat irq_repeat_test;
     test_irq_stream irq_stream_test;
+    test_x16_cover x16_cover_test;
     case (name)
       "smoke": begin
         smoke_test = new(name, env);
@@ -375,6 +377,10 @@ package nk_tests_pkg;
       "irq_stream": begin
         irq_stream_test = new(name, env);
         return irq_stream_test;
+      end
+      "x16_cover": begin
+        x16_cover_test = new(name, env);
+        return x16_cover_test;
       end
       default: return null;
     endcase
