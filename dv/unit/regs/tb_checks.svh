@@ -874,6 +874,20 @@ task automatic test_error_irq();
   @(negedge clk);
   cfg_c.max_payload = 3'd1;
   idle(4);
+
+  // a status clear applied in the first cycle after a reset finds no report held back
+  @(negedge clk);
+  rst_n = 1'b0;
+  repeat (4) @(negedge clk);
+  clear_monitors();
+  rst_n = 1'b1;
+  drive_status_clear(32'hFFFF_FFFF);
+  @(negedge clk);
+  reg_c.valid = 1'b0;
+  reg_c.write = 1'b0;
+  idle(4);
+  check(irq_error_count[H] == 0 && irq_error_count[C] == 0,
+        "a status clear in the first cycle after reset interrupts");
 endtask
 
 // doorbells and MSI-X

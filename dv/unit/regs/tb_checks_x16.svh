@@ -192,6 +192,25 @@ task automatic test_x16_order();
   a[CH_C_HIGH] = dword_access(1'b0, 16'(nk_hdr("NK_DB_STATUS")), 0);
   run_cycle_checked(a, "clear seen by a higher read");
 
+  // a CONTAIN write read back on a higher channel of the same cycle: the fatal enables
+  // without entering containment, then cleared again
+  begin
+    logic [63:0] rd[4];
+    idle4(a);
+    a[CH_C_LOW] = dword_access(1'b1, 16'(nk_hdr("NK_ERR_CONTAIN")), 32'h0000_0030);
+    a[CH_C_HIGH] = dword_access(1'b0, 16'(nk_hdr("NK_ERR_CONTAIN")), 0);
+    apply4(a, rd);
+    check(rd[CH_C_HIGH][31:0] == 32'h0000_0030, $sformatf(
+          "CONTAIN read after a lower channel's write gave 0x%08h", rd[CH_C_HIGH][31:0]));
+    idle4(a);
+    a[CH_H_LOW] = dword_access(1'b1, 16'(nk_hdr("NK_ERR_CONTAIN")), 32'h0000_0000);
+    a[CH_H_HIGH] = dword_access(1'b0, 16'(nk_hdr("NK_ERR_CONTAIN")), 0);
+    apply4(a, rd);
+    check(rd[CH_H_HIGH][31:0] == 32'h0000_0000, $sformatf(
+          "CONTAIN read after a lower channel's clear gave 0x%08h", rd[CH_H_HIGH][31:0]));
+    idle(4);
+  end
+
   // random cycles
   for (int cycle = 0; cycle < 4000; cycle++) begin
     for (int c = 0; c < 4; c++) begin
