@@ -244,8 +244,11 @@ waits or is lost. A report raised in cycle e is seen by a read applied in cycle 
 clear of FIRST_INFO applied in cycle e+1 still leaves that report logged.
 
 An unmasked report pulses the controller's correctable, non-fatal or fatal error output of
-its side by the severity in the table below, and raises that side's IRQ_ERROR interrupt.
-Reports of one side in one cycle give one pulse per severity and one interrupt. The
+its side by the severity in the table below. It raises that side's IRQ_ERROR interrupt
+when its ERR_STATUS bit is clear at the start of the cycle in which the report is applied,
+or is cleared by software in that cycle (the interrupt then follows one cycle later), so
+repeated reports of a type whose bit is set raise no further message until software clears
+the bit. Reports of one side in one cycle give one pulse per severity and one interrupt. The
 configuration mismatch is the one report that acts on both sides: it is counted once and
 logged with side 0, and it pulses the correctable output and raises IRQ_ERROR of both
 sides, each interrupt through that side's own vector map and MSI-X table.

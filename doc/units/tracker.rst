@@ -290,7 +290,10 @@ by ``host_contained`` (every guest's current parity, and the old parity of every
 is draining, every cycle it is high). Each of these also sets the guest's sticky overflow,
 which drives its bit of ``trk.ovf_sticky``. A hardware set wins over a write-1-to-clear in
 the same cycle. ``irq[IRQ_OVERFLOW]`` pulses when any guest's sticky bit goes from 0 to 1,
-and ``irq[IRQ_POOL_FULL]`` on each ``trk.park_start``. GUEST_OVF and GUEST_OVERRUN show the
+and ``irq[IRQ_POOL_FULL]`` when the sticky pool-full bit (TRK_OVF bit 4 of bank 0), which
+``trk.park_start`` sets, goes from 0 to 1. The cut-overrun source follows the guests'
+sticky overrun bits in the same way. A write-1-to-clear that meets a set in the same cycle
+counts as a new set. GUEST_OVF and GUEST_OVERRUN show the
 sticky bits of all guests.
 
 Registers
