@@ -363,7 +363,11 @@ covers less than the case, the gap is stated in the row.
        table would need six 256-entry banks.
      - ``make test``: top/x16_dr32_adjacent and top/x16_dr32_equal (256 completions of 32
        bytes released at two per beat to adjacent and to equal tags, with the two-starts
-       target), np_tracker/x16_pairs and np_tracker/x16_same_tag.
+       target), np_tracker/x16_pairs and np_tracker/x16_same_tag. ``make formal``:
+       np_tracker.match_x16 (``release_once``), np_tracker.lanes_x16
+       (``high_continues_advance``), both proved. ``make coverage``: the x16 cover points of
+       two completions of two tags and of one tag in one RX beat, and of the second checked
+       against what the first left.
    * - DR33
      - From the review of the x16 plan. The plan queued a second register access of a beat in
        a FIFO. After 32 register writes at two per beat, the chassis writes scratchpad 0 in
@@ -375,7 +379,8 @@ covers less than the case, the gap is stated in the row.
        up to four in a cycle, in the order host low, host high, chassis low, chassis high.
      - ``make test``: top/x16_dr33 (register writes at two per beat, then a scratchpad write
        and a flag write in one beat while the host polls the scratchpad), regs/x16_spad_ring
-       and regs/x16_order.
+       and regs/x16_order. ``make coverage``: the x16 cover point of four register accesses
+       applied in one cycle.
    * - DR34
      - From the review of the x16 plan. A completion in the low half carries the last byte of
        tag 9 and a second completion of tag 9 is in the high half. The plan called it late,
@@ -385,7 +390,10 @@ covers less than the case, the gap is stated in the row.
      - The high half finds the tag as the low half left it. A released tag is not live, so
        its completion is unexpected, and a tag quarantined by the low half makes it late.
      - ``make test``: top/x16_dr34 and np_tracker/x16_dr34 (both cases in one beat and one
-       beat apart, with the same error type).
+       beat apart, with the same error type). ``make formal``: np_tracker.lanes_x16
+       (``high_unexpected_after_release``), proved. ``make coverage``: the x16 cover points
+       of a last byte or an error status followed by an unexpected completion of the tag,
+       and of two late completions of a quarantined tag.
    * - DR35
      - Found by a top-level test of the x16 build. The plan's RAM table gives H TX's LP two
        banks of 128 halves, and the x16 egress queue was built with 64 TLPs and 256 halves,
