@@ -2464,7 +2464,28 @@ because their lines are gone (the local request queue's data select and the trac
 register block's compare update were rewritten per channel), so it now has 41 rows. The
 lines of M006 and M015 only gained a lane index or a width-neutral literal, and those of
 M043 a renamed loop index, and those rows follow the new text. No row has been drawn over
-the x16 lines yet.
+the x16 lines then.
+
+M051 to M060 were drawn over the lines that release 1.2 added or changed, with
+``python3 dv/mutants/draw.py --count 10 --since 7dad3e8`` (7dad3e8 is the release 1.1
+commit) and tests named per unit. It had 1,705 control and 158 other candidates and drew
+five of each, so the table now has 51 rows. Before the draw, the subtraction swap of
+``operators.tsv`` was kept off casts and field selects, where a first trial draw had made
+two lines that do not build. Three of the new rows survived their first run:
+
+* M051 inverts the CONTAIN case of the x16 forwarding of a lower channel's write to a read
+  of the same cycle in the error unit. regs/x16_order had no CONTAIN access, and it now
+  writes CONTAIN on a low channel and reads it on the channel above in the same cycle,
+  once setting and once clearing the fatal enables.
+* M057 ties off ``table_write`` in the MSI-X unit, which only its bound checker reads. The
+  checker's rule that a held message's beat changes only two cycles after a table write
+  then never allows the change. regs/x16_order holds no message, so the row now names
+  regs/msix, which rewrites the entry of a message held by LP backpressure and kills it.
+* M059 resets the error unit's held reports (``side_held_q``) to ones. The register is
+  loaded in every cycle and read only with a status clear, and at the top a register write
+  cannot be applied in the first cycle after reset, because RX framing's register valid is
+  a reset flop. The unit can see a clear in that cycle, so regs/error_irq now applies an
+  ERR_STATUS clear in the first cycle after a reset and requires no error interrupt.
 
 M012, M021 and M023 left the table with M010 as rows whose lines were gone, but only M010's
 line was rewritten: the RID enable is now taken from the table write. The other three lines
@@ -2498,7 +2519,7 @@ register reference.
    * - Result
      - Rows
    * - killed
-     - 41
+     - 49
    * - survived, waived
      - M014 and M032
 
@@ -2725,6 +2746,56 @@ register reference.
      - ``nk_trk_regs.sv``
      - force_ones
      - tracker/reset_values
+     - killed
+   * - M051
+     - ``nk_err.sv``
+     - invert_if
+     - regs/x16_order
+     - killed by the CONTAIN read added to the test
+   * - M052
+     - ``nk_egress_stamps.sv``
+     - one_to_zero
+     - egress_q/stamps
+     - killed
+   * - M053
+     - ``nk_err.sv``
+     - eq_to_ne
+     - regs/x16_order
+     - killed
+   * - M054
+     - ``nk_xlat.sv``
+     - swap_ternary
+     - xlat/x16_random
+     - killed
+   * - M055
+     - ``nk_trk_regs.sv``
+     - and_to_or
+     - tracker/x16_regs
+     - killed
+   * - M056
+     - ``nk_xlat_regs.sv``
+     - zero_to_one
+     - xlat/x16_csr
+     - killed
+   * - M057
+     - ``nk_msix.sv``
+     - one_to_zero
+     - regs/msix
+     - killed by the bound checker
+   * - M058
+     - ``nk_egress_ram_q.sv``
+     - plus_to_minus
+     - egress_q/x16_random_a
+     - killed
+   * - M059
+     - ``nk_err.sv``
+     - force_ones
+     - regs/error_irq
+     - killed by the clear after reset added to the test
+   * - M060
+     - ``nk_npt_alloc.sv``
+     - zero_to_one
+     - np_tracker/random_long
      - killed
 
 Two rows survive. M014 and M032 are waived with reasons and are not shown equivalent:

@@ -4,8 +4,8 @@ Nikko-NTB is a PCIe 5.0 x8 non-transparent bridge for a live-migration card, wri
 SystemVerilog for one 533 MHz clock on ASAP7. It joins a host port and a chassis port, each a
 512-bit transaction-layer interface with one TLP start per beat, and logs every inbound write
 into tracked windows at 4 KiB granularity so that the hypervisor learns, epoch by epoch, which
-guest pages the chassis devices dirtied. An x16 build with 1,024-bit ports and two TLP starts
-per beat is being added beside it (see Release).
+guest pages the chassis devices dirtied. The same RTL builds an x16 version with 1,024-bit
+ports and two TLP starts per beat (see Release).
 
 ```
           host controller                                   chassis controller
@@ -46,11 +46,22 @@ builds: the default, the build without the tracker (`TRACKER_EN=0`) and the buil
 the segment table (`SEGMENT_EN=0`). The specification's own limits stay, such as the rule
 that a completer must answer within two timeout periods of its request.
 
-The x16 build (`X16_EN=1`, release 1.2 when it is done) is built end to end and runs its
-tests, with and without the tracker, but it is not a release: its egress queues and TX
-framing are still a second implementation beside the default build's, its clock is not met
-in synthesis, and it has not been laid out (see Known issues). The default build behaves as
-in release 1.1, cycle for cycle, and the ID register still reads minor version 1.
+The RTL on this branch carries the changes of release 1.2, which is not yet made. The ID
+register reads 0x4E4B0102 (minor version 2). Release 1.2 adds the x16 build (`X16_EN=1`)
+from the same RTL, with and without the tracker, and makes every interrupt source send a
+message only when its status goes from clear to set, with LP serving the tracker's records
+and MSI-X messages in turn. It is not a release yet because the x16 build misses the clock
+in synthesis and neither build of this RTL has been laid out, proved equal at gate level or
+run at gate level (see Known issues).
+
+The default build keeps release 1.1's behaviour, cycle for cycle at the pins, apart from
+the three changes that release 1.2 makes on purpose: the ID value, the interrupt rule and
+LP's turn between records and messages. Before those three changes, 166 of the 167
+top-level tests of release 1.1 printed the same signature of every output in every cycle
+on release 1.1's RTL and on this RTL (`make test` with the testbench's output signature);
+the one left, top/reset_global, starts from random register values, which fall differently
+when the register set changes. Making the egress queues and TX framing one set of units for
+both widths left all 167 signatures unchanged.
 
 ## Features
 
@@ -78,14 +89,18 @@ in release 1.1, cycle for cycle, and the ID register still reads minor version 1
   behaves as in release 1.0.
 - Register BAR on each side, 32 doorbells, eight scratchpads and a 32-vector MSI-X table per
   side, error status with a first-error header log, containment state per side, and per-side
-  counters of the bridge's own writes that containment drops.
+  counters of the bridge's own writes that containment drops. Every interrupt source sends a
+  message only when its status goes from clear to set, so a peer that rings a set doorbell or
+  cuts a draining guest in every cycle raises one message, and LP on H TX serves the
+  tracker's records and MSI-X messages in turn.
 - Build parameters `TRACKER_EN` and `SEGMENT_EN`. Three builds are checked: the default, the
   build without the tracker (`notrk`) and the build without the segment table (`noseg`).
 - x16 build (`X16_EN=1`, not yet released): 1,024-bit ports of two 512-bit halves with up to
   two TLP starts per beat, twice the RX credits, two header decodes and lookups per beat,
   two completions matched per beat, up to four register accesses in a cycle, and egress
-  queues that store halves in two banks and start two TLPs per beat. It is checked with
-  and without the tracker (`x16`, `x16_notrk`).
+  queues that store halves in two banks and start two TLPs per beat. Every unit is the
+  default build's with `LANES = 2`, and one-lane builds elaborate none of the second lane's
+  logic. It is checked with and without the tracker (`x16`, `x16_notrk`).
 
 The specification is [doc/interface.rst](doc/interface.rst), the register map
 [doc/registers.rst](doc/registers.rst) and the C header [sw/nk_ntb_regs.h](sw/nk_ntb_regs.h).
@@ -199,14 +214,15 @@ Each line is a weakness of the checks or a step left open, with its reason. No t
   LANES=2'`), the second implementation had +111.9 ps worst slack and the one set of units
   has -92.8 ps, on the path from the FC write input through the grant to FP's pop. Layout,
   equivalence of the x16 netlists and gate-level runs of the x16 build have not been run.
-- x16 build: the proofs run at one lane, and the proof twins of translation, the non-posted
-  tracker and the egress queues follow one lane, so the x16 builds bind only the tracker's
-  twins in simulation. No mutant has been drawn over the x16 lines yet.
-- Coverage: the second lane's logic, above all the forwarding of lower register channels,
-  sits under constant conditions inside always blocks, so the one-lane builds carry its
-  branches unreached. The notrk build alone reaches 88.1% of branches, listed as a known
-  miss of `make coverage`, and the default and noseg builds 90.2% and 90.0%, where release
-  1.1 had 96.7% or more. Moving that logic into generate blocks is the fix.
+- Formal at two lanes: the non-posted tracker's tag proof is proved in full at two
+  completion lanes but for its progress bound (bounded at 52 cycles, as at one lane), and a
+  cover of all 16 tags taken at two lanes was left out after it passed no step beyond 31 in
+  10 minutes. The egress ordering proof at two grants per beat is bounded, at 6 cycles for
+  ordering and 8 for credits, with every cover of the harness reached by step 5. It drives
+  the unit only at its ports, gives input TLPs at most two halves, and within the bound no
+  TLP is read back from a bank onto TX, which simulation and the twin check. Order across a
+  containment is checked only for older FP and NP TLPs. Translation is proved at one lane
+  only.
 - x16 build: two register writes of one beat combine as one cycle apart, with exceptions that
   the specification states: a doorbell unmask and mask in one beat raise no interrupt, and
   of two CONTAIN writes in one beat the later wins, so 1 then 0 never contains the side. A
@@ -288,9 +304,20 @@ Each line is a weakness of the checks or a step left open, with its reason. No t
   are tested with one TLP in flight on an otherwise idle bridge. Log addresses written from
   the chassis side during a drain, and 32-bit halves of RING_BASE written apart, are not
   tested.
-- A chassis that writes a guest's cut register every cycle while that guest drains raises a
-  cut-overrun MSI-X message per cycle. LP takes a waiting message before a record at each
-  TLP boundary, so the drain waits while the stream lasts and completes when it stops.
+- Interrupt tests: in a cut storm the ports do not show which refused cut the bridge took
+  when a completion record waited in LP, so the model accepts a cut time naming any refused
+  cut after the previous one with no chassis write between. An error within 16 cycles of a
+  clear of its status bit, or of a report of its type on the other side, may or may not
+  send a message in the model. top/irq_repeat_overflow and top/irq_repeat_contain passed on
+  the design before the rule too, so they have not been seen to catch a fault. LP's turn is
+  checked only where top/irq_stream keeps messages waiting, and the test counts the
+  producer index and completion record as record writes.
+- x16 tests: top/random_guest_park assumes that a write at the head of the descriptor queue
+  shows TRK_STATUS bit 3 within 8 cycles, which the specification does not give.
+  top/x16_reset_link_c_split reaches its two-part race with its seed and the present
+  testbench, so a change of the random stream can lose it. The x16 cover point of TX credit
+  for one of two TLPs takes a forwarded TLP as ready once its first half arrived 10 cycles
+  before the beat, so a TLP held for another reason can count.
 - The specification does not give the depth of LC, which is no meeting case, or the order
   in the cycle in which a held shadow write and a held CTRL write behind it both take
   effect. The model applies held writes in arrival order.
