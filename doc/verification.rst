@@ -2403,7 +2403,7 @@ can do.
        increment fields' maximum, so what is owed never exceeds the clamp.
    * - ``nk_rx_credit.sv``, the two ``if`` of the capped slack
      - ``hdr_capped`` and ``data_capped`` are tied to 0 for the same reason.
-   * - ``nk_egress_half_q.sv``, the two lines of ``ctrl_mask()``
+   * - ``nk_egress_ram_q.sv``, the two lines of ``ctrl_mask()``
      - The function only sets the localparam ``CTRL_BITS``, so it runs at elaboration and
        never in simulation.
 
