@@ -505,19 +505,32 @@ module nk_egress_q
     count_t fc_eops_out;
     logic [CNT_W-1:0] fp_eops_write;
     logic [CNT_W-1:0] fc_eops_write;
-    logic [CNT_W-1:0] fp_eops_pop;
-    logic [CNT_W-1:0] fc_eops_pop;
 
     always_comb begin
       fp_eops_write = '0;
       fc_eops_write = '0;
-      fp_eops_pop   = '0;
-      fc_eops_pop   = '0;
       for (int k = 0; k < LANES; k++) begin
         fp_eops_write += CNT_W'(fp_write[k] && fp_beat[k].eop);
         fc_eops_write += CNT_W'(fc_write[k] && fc_beat[k].eop);
-        fp_eops_pop += CNT_W'(32'(pop[Q_FP]) > k && fp_heads[k].eop);
-        fc_eops_pop += CNT_W'(32'(pop[Q_FC]) > k && fc_heads[k].eop);
+      end
+    end
+
+    // the popped count after each possible pop, which the late pop only selects
+    count_t [LANES:0] fp_eops_after;
+    count_t [LANES:0] fc_eops_after;
+
+    always_comb begin
+      count_t fp_count;
+      count_t fc_count;
+      fp_count = fp_eops_out;
+      fc_count = fc_eops_out;
+      for (int k = 0; k <= LANES; k++) begin
+        fp_eops_after[k] = fp_count;
+        fc_eops_after[k] = fc_count;
+        if (k < LANES) begin
+          fp_count += count_t'(fp_heads[k].eop);
+          fc_count += count_t'(fc_heads[k].eop);
+        end
       end
     end
 
@@ -529,9 +542,9 @@ module nk_egress_q
         fc_eops_out <= '0;
       end else begin
         fp_eops_in  <= fp_eops_in + count_t'(fp_eops_write);
-        fp_eops_out <= fp_eops_out + count_t'(fp_eops_pop);
+        fp_eops_out <= fp_eops_after[pop[Q_FP]];
         fc_eops_in  <= fc_eops_in + count_t'(fc_eops_write);
-        fc_eops_out <= fc_eops_out + count_t'(fc_eops_pop);
+        fc_eops_out <= fc_eops_after[pop[Q_FC]];
       end
     end
 

@@ -209,12 +209,22 @@ module nk_egress_ram_q #(
     end
   end
 
+  // The buffer count after each possible pop is formed from the fill, and the late pop only
+  // selects among them.
+  logic [LANES:0][SLOT_W-1:0] slot_count_after;
+
+  always_comb begin
+    for (int n = 0; n <= LANES; n++) begin
+      slot_count_after[n] = slot_count + SLOT_W'(fill_count) - SLOT_W'(n);
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       slot_count <= '0;
       slot_wr <= '0;
     end else begin
-      slot_count <= slot_count + SLOT_W'(fill_count) - SLOT_W'(pop);
+      slot_count <= slot_count_after[pop];
       slot_wr <= ring_add(slot_wr, fill_count);
     end
   end
@@ -275,7 +285,7 @@ module nk_egress_ram_q #(
       if (!rst_n) begin
         ahead <= '0;
       end else begin
-        ahead <= slot_count + SLOT_W'(fill_count) + SLOT_W'(read_count) - SLOT_W'(pop);
+        ahead <= slot_count_after[pop] + SLOT_W'(read_count);
       end
     end
 
