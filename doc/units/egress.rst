@@ -319,8 +319,10 @@ and TX stays idle until the first beat of the next TLP after the link is up. The
 grants its credits again at link up. During reset TX is idle.
 
 The counters are cleared at the end of the first cycle with ``link_up`` low, so in that cycle
-they still show the credit held before. ``hdr_ok`` is therefore ANDed with ``link_up`` itself,
-and nothing is granted in any cycle with the link down. Otherwise a header credit or an
+they still show the credit held before. The arbiter therefore takes ``link_up`` itself and
+grants nothing but drops in any cycle with the link down. It picks the winners for both
+states of the link from the same heads and lets ``link_up`` select, because the input
+arrives late and ANDed into ``hdr_ok`` it ran through the whole pick. Otherwise a header credit or an
 infinite flag that arrives in the cycle the link falls would let a waiting read be granted,
 leave NP with its tag and be dropped before the pins. The unit tests
 ``egress_q/link_down_grant`` and ``link_down_grant_c`` build that case. A TLP granted in the

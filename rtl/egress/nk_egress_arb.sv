@@ -7,7 +7,9 @@
 // winner that ends in the low half, takes a second start, picked for every possible first
 // winner in parallel and then selected. The data credits free for a grant are kept in a
 // register, formed a cycle ahead from TX framing's next count less the charges granted in that
-// cycle, so the credit check starts from registers and compares only.
+// cycle, so the credit check starts from registers and compares only. The link input arrives
+// late, so the winners are picked both for the link up and for the link down, where only drops
+// compete, and link_up selects between them.
 module nk_egress_arb
   import nk_pkg::*;
   import nk_egress_pkg::*;
@@ -17,6 +19,7 @@ module nk_egress_arb
 ) (
     input logic clk,
     input logic rst_n,
+    input logic link_up,
     input logic [NUM_QUEUES-1:0][LANES-1:0] head_valid,
     input beat_t [NUM_QUEUES-1:0][LANES-1:0] head,
     input pfx_t [NUM_QUEUES-1:0][LANES-1:0] head_pfx,
@@ -157,18 +160,32 @@ module nk_egress_arb
   end
 
   // first winner of a free beat, at position 0 in either half
+  /* verilator lint_off UNUSEDSIGNAL */
+  /* slang lint_off unused-but-set-variable */
+  // the requests as the link state makes them, which the proofs read
   logic [NUM_QUEUES-1:0] request;
+  /* slang lint_on unused-but-set-variable */
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [NUM_QUEUES-1:0] request_up;
+  logic [NUM_QUEUES-1:0] request_down;
+  logic [NUM_QUEUES-1:0] first_up;
+  logic [NUM_QUEUES-1:0] first_down;
   logic [NUM_QUEUES-1:0] first;
   logic first_low;
 
   always_comb begin
     for (int q = 0; q < NUM_QUEUES; q++) begin
-      request[q] = head_valid[q][0] && (LANES == 1 || (head[q][0].sop && can_start[q][0] != '0))
-          && ((eligible[q][0] && credit_one[q][0]) || drop_ok[q]);
+      logic ready;
+      ready = head_valid[q][0] && (LANES == 1 || (head[q][0].sop && can_start[q][0] != '0));
+      request_up[q] = ready && ((eligible[q][0] && credit_one[q][0]) || drop_ok[q]);
+      request_down[q] = ready && drop_ok[q];
     end
   end
 
-  assign first = busy ? '0 : pick(request, turn);
+  assign request = link_up ? request_up : request_down;
+  assign first_up = busy ? '0 : pick(request_up, turn);
+  assign first_down = busy ? '0 : pick(request_down, turn);
+  assign first = link_up ? first_up : first_down;
   assign first_low = LANES == 1 || (first & low_ready) != '0;
 
   // second start, from the two-lane part below
@@ -409,13 +426,17 @@ module nk_egress_arb
     // Second winner for the high half behind queue x, whose TLP ends in the low half: either
     // the TLP in progress (credit for the second alone, turn unchanged) or a first winner
     // (credit for both, turn moved past it). x's own candidate is its next TLP, at position 1.
+    // With the link down only drops compete, alone or paired alike.
     logic [NUM_QUEUES-1:0][NUM_QUEUES-1:0] second_after_end;
     logic [NUM_QUEUES-1:0][NUM_QUEUES-1:0] second_after_first;
+    logic [NUM_QUEUES-1:0][NUM_QUEUES-1:0] drop_after_end;
+    logic [NUM_QUEUES-1:0][NUM_QUEUES-1:0] drop_after_first;
 
     always_comb begin
       for (int x = 0; x < NUM_QUEUES; x++) begin
         logic [NUM_QUEUES-1:0] alone;
         logic [NUM_QUEUES-1:0] paired;
+        logic [NUM_QUEUES-1:0] dropped;
         for (int q = 0; q < NUM_QUEUES; q++) begin
           int unsigned position;
           logic ready;
@@ -424,19 +445,36 @@ module nk_egress_arb
               can_start[q][position][1] && (q != x || two_starts(q));
           alone[q] = ready && ((eligible[q][position] && credit_one[q][position]) || drop_ok[q]);
           paired[q] = ready && ((eligible[q][position] && credit_pair[x][q]) || drop_ok[q]);
+          dropped[q] = ready && drop_ok[q];
         end
         second_after_end[x]   = pick(alone, turn);
         second_after_first[x] = pick(paired, after(turn, NUM_QUEUES'(1 << x)));
+        drop_after_end[x]     = pick(dropped, turn);
+        drop_after_first[x]   = pick(dropped, after(turn, NUM_QUEUES'(1 << x)));
       end
     end
 
+    logic [NUM_QUEUES-1:0] second_up;
+    logic [NUM_QUEUES-1:0] second_down;
+
     always_comb begin
-      second = '0;
+      logic low_up;
+      logic low_down;
+      low_up = (first_up & low_ready) != '0;
+      low_down = (first_down & low_ready) != '0;
+      second_up = '0;
+      second_down = '0;
       for (int x = 0; x < NUM_QUEUES; x++) begin
-        if (busy && current_eop && current[x]) second = second_after_end[x];
-        if (first_low && first[x] && head[x][0].eop) second = second_after_first[x];
+        if (busy && current_eop && current[x]) begin
+          second_up   = second_after_end[x];
+          second_down = drop_after_end[x];
+        end
+        if (low_up && first_up[x] && head[x][0].eop) second_up = second_after_first[x];
+        if (low_down && first_down[x] && head[x][0].eop) second_down = drop_after_first[x];
       end
     end
+
+    assign second = link_up ? second_up : second_down;
 
     // the second is at position 1 when its queue also fills the low half
     assign second_position = (second & (busy ? current : first)) != '0;

@@ -641,6 +641,7 @@ module nk_egress_q
   ) u_arb (
       .clk(clk),
       .rst_n(rst_n),
+      .link_up(link_up),
       .head_valid(head_valid),
       .head(head),
       .head_pfx(head_pfx),

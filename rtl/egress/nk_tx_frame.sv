@@ -188,13 +188,14 @@ module nk_tx_frame
 
   // Header credits left for one (or, in the x16 build, two) grants after the charges on tx in
   // this cycle. The counters clear only at the end of the first cycle with the link down, so
-  // hdr_ok takes link_up directly to keep a TLP from being granted in that cycle and lost
-  // before the pins. The data credits of the next cycle go to the arbiter, which subtracts its
-  // grant of this cycle and applies the clear itself.
+  // hdr_ok can still be set in that cycle. The arbiter takes link_up itself and grants only
+  // drops while it is low, so no TLP is granted then and lost before the pins. The data
+  // credits of the next cycle go to the arbiter, which subtracts its grant of this cycle and
+  // applies the clear itself.
   always_comb begin
     for (int t = 0; t < TYPES; t++) begin
       for (int k = 0; k < LANES; k++) begin
-        tx.hdr_ok[t][k] = link_up && (hdr_inf[t] || hdr_at_least[t][k+1+int'(tx.charge[t])]);
+        tx.hdr_ok[t][k] = hdr_inf[t] || hdr_at_least[t][k+1+int'(tx.charge[t])];
       end
     end
   end

@@ -24,7 +24,6 @@ module nk_tx_frame_chk
     input logic [TYPES-1:0][DATA_CNT_W-1:0] data_count,
     input logic [TYPES-1:0][CR_HDR_W-1:0] hdr_grant,
     input logic [TYPES-1:0][CR_DATA_W-1:0] data_grant,
-    input logic [TYPES-1:0][LANES-1:0] hdr_ok,
     input logic [TYPES-1:0][DATA_CNT_W-1:0] data_avail,
     input logic [TYPES-1:0][DATA_CNT_W-1:0] data_in,
     input logic [LANES-1:0] half_valid,
@@ -100,10 +99,6 @@ module nk_tx_frame_chk
   end
 
   // no grant in a cycle with the link down, so no TLP starts toward the pins after one
-  a_no_credit_link_down :
-  assert property (@(posedge clk) disable iff (!rst_n) !link_up |-> hdr_ok == '0)
-  else $error("credit offered while the link is down");
-
   a_no_start_after_link_down :
   assert property (@(posedge clk) disable iff (!rst_n) !$past(
       link_up
@@ -195,7 +190,6 @@ bind nk_tx_frame nk_tx_frame_chk #(
     .data_count(data_count),
     .hdr_grant(hdr_grant),
     .data_grant(data_grant),
-    .hdr_ok(tx.hdr_ok),
     .data_avail(tx.data_avail),
     .data_in(data_in),
     .half_valid(tx.valid),
