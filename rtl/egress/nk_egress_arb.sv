@@ -26,7 +26,9 @@ module nk_egress_arb
     // [queue][position][output half], two lanes only
     input logic [NUM_QUEUES-1:0][LANES-1:0][LANES-1:0] can_start,
     input logic [NUM_QUEUES-1:0][LANES-1:0] eligible,
+    // heads that may be dropped with the link up and with it down
     input logic [NUM_QUEUES-1:0] drop_ok,
+    input logic [NUM_QUEUES-1:0] drop_ok_down,
     output logic [NUM_QUEUES-1:0][CNT_W-1:0] pop,
     output logic [NUM_QUEUES-1:0][CNT_W-1:0] start,
     // the TLP that starts in each half, and the queue and position that fill each half
@@ -171,6 +173,7 @@ module nk_egress_arb
   logic [NUM_QUEUES-1:0] first_up;
   logic [NUM_QUEUES-1:0] first_down;
   logic [NUM_QUEUES-1:0] first;
+  logic [NUM_QUEUES-1:0] drop_now;
   logic first_low;
 
   always_comb begin
@@ -178,11 +181,12 @@ module nk_egress_arb
       logic ready;
       ready = head_valid[q][0] && (LANES == 1 || (head[q][0].sop && can_start[q][0] != '0));
       request_up[q] = ready && ((eligible[q][0] && credit_one[q][0]) || drop_ok[q]);
-      request_down[q] = ready && drop_ok[q];
+      request_down[q] = ready && drop_ok_down[q];
     end
   end
 
   assign request = link_up ? request_up : request_down;
+  assign drop_now = link_up ? drop_ok : drop_ok_down;
   assign first_up = busy ? '0 : pick(request_up, turn);
   assign first_down = busy ? '0 : pick(request_down, turn);
   assign first = link_up ? first_up : first_down;
@@ -222,7 +226,7 @@ module nk_egress_arb
       if (first_low) begin
         half_used[0]  = 1'b1;
         half_queue[0] = first;
-        half_drop[0]  = (first & drop_ok) != '0;
+        half_drop[0]  = (first & drop_now) != '0;
         slot_start[0] = 1'b1;
         slot_queue[0] = first;
         slot_drop[0]  = half_drop[0];
@@ -238,7 +242,7 @@ module nk_egress_arb
         for (int h = 1; h < LANES; h++) begin
           half_used[h]  = 1'b1;
           half_queue[h] = first;
-          half_drop[h]  = (first & drop_ok) != '0;
+          half_drop[h]  = (first & drop_now) != '0;
           slot_start[h] = 1'b1;
           slot_queue[h] = first;
           slot_drop[h]  = half_drop[h];
@@ -250,7 +254,7 @@ module nk_egress_arb
         half_used[h] = 1'b1;
         half_queue[h] = second;
         half_position[h] = second_position;
-        half_drop[h] = (second & drop_ok) != '0;
+        half_drop[h] = (second & drop_now) != '0;
         slot_start[h] = 1'b1;
         slot_queue[h] = second;
         slot_position[h] = second_position;
@@ -361,13 +365,13 @@ module nk_egress_arb
 
     // Charge of each queue, taken from the grant itself and not from the beat select, whose
     // select drives the whole data path. A TLP that holds the port never shows sop, and the
-    // winner is dropping exactly when its own drop_ok is set.
+    // winner is dropping exactly when its own drop flag is set.
     logic [NUM_QUEUES-1:0] charge_by;
 
     always_comb begin
       for (int q = 0; q < NUM_QUEUES; q++) begin
         charge_by[q] = head[q][0].sop && (busy ? current[q] && head_valid[q][0] && !current_drop :
-            first[q] && !drop_ok[q]);
+            first[q] && !drop_now[q]);
       end
       for (int t = 0; t < NUM_CR_TYPES; t++) begin
         logic charged;
@@ -445,7 +449,7 @@ module nk_egress_arb
               can_start[q][position][1] && (q != x || two_starts(q));
           alone[q] = ready && ((eligible[q][position] && credit_one[q][position]) || drop_ok[q]);
           paired[q] = ready && ((eligible[q][position] && credit_pair[x][q]) || drop_ok[q]);
-          dropped[q] = ready && drop_ok[q];
+          dropped[q] = ready && drop_ok_down[q];
         end
         second_after_end[x]   = pick(alone, turn);
         second_after_first[x] = pick(paired, after(turn, NUM_QUEUES'(1 << x)));

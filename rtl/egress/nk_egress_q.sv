@@ -74,6 +74,7 @@ module nk_egress_q
   logic [NUM_QUEUES-1:0][LANES-1:0] eligible;
   logic [NUM_QUEUES-1:0] flush;
   logic [NUM_QUEUES-1:0] drop_ok;
+  logic [NUM_QUEUES-1:0] drop_ok_down;
   logic [NUM_QUEUES-1:0][CNT_W-1:0] pop;
   logic [NUM_QUEUES-1:0][CNT_W-1:0] start;
   logic [LANES-1:0] slot_start;
@@ -583,7 +584,7 @@ module nk_egress_q
   logic lp_flush;
 
   assign contain_start = contained && !contained_q;
-  assign lc_flush = contained && (lc_drop_count != '0 || contain_start || !link_up);
+  assign lc_flush = contained && (lc_drop_count != '0 || contain_start);
   assign lp_flush = contained && (lp_drop_count != '0 || contain_start);
 
   always_ff @(posedge clk) begin
@@ -610,6 +611,8 @@ module nk_egress_q
     end
   end
 
+  // LC's flush and drop flag as above with the link up. With the link down the arbiter takes
+  // drop_ok_down, where LC drops while the side is contained, so link_up enters only there.
   assign flush[Q_FP] = contained;
   assign flush[Q_LP] = lp_flush;
   assign flush[Q_NP] = contained || peer_contained;
@@ -621,6 +624,11 @@ module nk_egress_q
   assign drop_ok[Q_NP] = peer_contained || (contained && refuse.ready);
   assign drop_ok[Q_FC] = contained;
   assign drop_ok[Q_LC] = lc_flush;
+
+  always_comb begin
+    drop_ok_down = drop_ok;
+    drop_ok_down[Q_LC] = contained;
+  end
 
   // a refused read goes to the requester's local request unit
   assign refuse.valid = drop_start[Q_NP] && !peer_contained;
@@ -648,6 +656,7 @@ module nk_egress_q
       .can_start(can_start),
       .eligible(send_ok),
       .drop_ok(drop_ok),
+      .drop_ok_down(drop_ok_down),
       .pop(pop),
       .start(start),
       .slot_start(slot_start),
