@@ -139,8 +139,11 @@ module nk_egress_ram_q #(
         bank_wr_en[0]   = bank_write_count != '0;
         bank_wr_addr[0] = row_of(wr_at);
         bank_wr_data[0] = push_data[0];
-      end else if (32'(bank_write_count) > k) begin
-        bank_wr_en[bank_of(wr_at[0])] = 1'b1;
+      end else begin
+        // Address and data go to the banks in every cycle and only the enables wait for the
+        // write count. The count is late, and the whole word and address behind it made the
+        // bank inputs the x16 build's slowest path.
+        bank_wr_en[bank_of(wr_at[0])] = 32'(bank_write_count) > k;
         bank_wr_addr[bank_of(wr_at[0])] = row_of(wr_at);
         bank_wr_data[bank_of(wr_at[0])] = (k == 0 && bypass_count == CNT_W'(1)) ?
             packed_data[LANES-1] : packed_data[k];
