@@ -74,6 +74,7 @@ module nk_egress_q
   logic [NUM_QUEUES-1:0][LANES-1:0] eligible;
   logic [NUM_QUEUES-1:0] flush;
   logic [NUM_QUEUES-1:0] drop_ok;
+  logic [NUM_QUEUES-1:0] drop_ok_down;
   logic [NUM_QUEUES-1:0][CNT_W-1:0] pop;
   logic [NUM_QUEUES-1:0][CNT_W-1:0] start;
   logic [LANES-1:0] slot_start;
@@ -505,19 +506,32 @@ module nk_egress_q
     count_t fc_eops_out;
     logic [CNT_W-1:0] fp_eops_write;
     logic [CNT_W-1:0] fc_eops_write;
-    logic [CNT_W-1:0] fp_eops_pop;
-    logic [CNT_W-1:0] fc_eops_pop;
 
     always_comb begin
       fp_eops_write = '0;
       fc_eops_write = '0;
-      fp_eops_pop   = '0;
-      fc_eops_pop   = '0;
       for (int k = 0; k < LANES; k++) begin
         fp_eops_write += CNT_W'(fp_write[k] && fp_beat[k].eop);
         fc_eops_write += CNT_W'(fc_write[k] && fc_beat[k].eop);
-        fp_eops_pop += CNT_W'(32'(pop[Q_FP]) > k && fp_heads[k].eop);
-        fc_eops_pop += CNT_W'(32'(pop[Q_FC]) > k && fc_heads[k].eop);
+      end
+    end
+
+    // the popped count after each possible pop, which the late pop only selects
+    count_t [LANES:0] fp_eops_after;
+    count_t [LANES:0] fc_eops_after;
+
+    always_comb begin
+      count_t fp_count;
+      count_t fc_count;
+      fp_count = fp_eops_out;
+      fc_count = fc_eops_out;
+      for (int k = 0; k <= LANES; k++) begin
+        fp_eops_after[k] = fp_count;
+        fc_eops_after[k] = fc_count;
+        if (k < LANES) begin
+          fp_count += count_t'(fp_heads[k].eop);
+          fc_count += count_t'(fc_heads[k].eop);
+        end
       end
     end
 
@@ -529,9 +543,9 @@ module nk_egress_q
         fc_eops_out <= '0;
       end else begin
         fp_eops_in  <= fp_eops_in + count_t'(fp_eops_write);
-        fp_eops_out <= fp_eops_out + count_t'(fp_eops_pop);
+        fp_eops_out <= fp_eops_after[pop[Q_FP]];
         fc_eops_in  <= fc_eops_in + count_t'(fc_eops_write);
-        fc_eops_out <= fc_eops_out + count_t'(fc_eops_pop);
+        fc_eops_out <= fc_eops_after[pop[Q_FC]];
       end
     end
 
@@ -570,7 +584,7 @@ module nk_egress_q
   logic lp_flush;
 
   assign contain_start = contained && !contained_q;
-  assign lc_flush = contained && (lc_drop_count != '0 || contain_start || !link_up);
+  assign lc_flush = contained && (lc_drop_count != '0 || contain_start);
   assign lp_flush = contained && (lp_drop_count != '0 || contain_start);
 
   always_ff @(posedge clk) begin
@@ -597,6 +611,8 @@ module nk_egress_q
     end
   end
 
+  // LC's flush and drop flag as above with the link up. With the link down the arbiter takes
+  // drop_ok_down, where LC drops while the side is contained, so link_up enters only there.
   assign flush[Q_FP] = contained;
   assign flush[Q_LP] = lp_flush;
   assign flush[Q_NP] = contained || peer_contained;
@@ -608,6 +624,11 @@ module nk_egress_q
   assign drop_ok[Q_NP] = peer_contained || (contained && refuse.ready);
   assign drop_ok[Q_FC] = contained;
   assign drop_ok[Q_LC] = lc_flush;
+
+  always_comb begin
+    drop_ok_down = drop_ok;
+    drop_ok_down[Q_LC] = contained;
+  end
 
   // a refused read goes to the requester's local request unit
   assign refuse.valid = drop_start[Q_NP] && !peer_contained;
@@ -628,12 +649,14 @@ module nk_egress_q
   ) u_arb (
       .clk(clk),
       .rst_n(rst_n),
+      .link_up(link_up),
       .head_valid(head_valid),
       .head(head),
       .head_pfx(head_pfx),
       .can_start(can_start),
       .eligible(send_ok),
       .drop_ok(drop_ok),
+      .drop_ok_down(drop_ok_down),
       .pop(pop),
       .start(start),
       .slot_start(slot_start),

@@ -139,8 +139,11 @@ module nk_egress_ram_q #(
         bank_wr_en[0]   = bank_write_count != '0;
         bank_wr_addr[0] = row_of(wr_at);
         bank_wr_data[0] = push_data[0];
-      end else if (32'(bank_write_count) > k) begin
-        bank_wr_en[bank_of(wr_at[0])] = 1'b1;
+      end else begin
+        // Address and data go to the banks in every cycle and only the enables wait for the
+        // write count. The count is late, and the whole word and address behind it made the
+        // bank inputs the x16 build's slowest path.
+        bank_wr_en[bank_of(wr_at[0])] = 32'(bank_write_count) > k;
         bank_wr_addr[bank_of(wr_at[0])] = row_of(wr_at);
         bank_wr_data[bank_of(wr_at[0])] = (k == 0 && bypass_count == CNT_W'(1)) ?
             packed_data[LANES-1] : packed_data[k];
@@ -209,12 +212,22 @@ module nk_egress_ram_q #(
     end
   end
 
+  // The buffer count after each possible pop is formed from the fill, and the late pop only
+  // selects among them.
+  logic [LANES:0][SLOT_W-1:0] slot_count_after;
+
+  always_comb begin
+    for (int n = 0; n <= LANES; n++) begin
+      slot_count_after[n] = slot_count + SLOT_W'(fill_count) - SLOT_W'(n);
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       slot_count <= '0;
       slot_wr <= '0;
     end else begin
-      slot_count <= slot_count + SLOT_W'(fill_count) - SLOT_W'(pop);
+      slot_count <= slot_count_after[pop];
       slot_wr <= ring_add(slot_wr, fill_count);
     end
   end
@@ -275,7 +288,7 @@ module nk_egress_ram_q #(
       if (!rst_n) begin
         ahead <= '0;
       end else begin
-        ahead <= slot_count + SLOT_W'(fill_count) + SLOT_W'(read_count) - SLOT_W'(pop);
+        ahead <= slot_count_after[pop] + SLOT_W'(read_count);
       end
     end
 
