@@ -2463,7 +2463,10 @@ When the units took a lane parameter for the x16 build, M004 and M042 left the t
 because their lines are gone (the local request queue's data select and the tracker
 register block's compare update were rewritten per channel), so it now has 41 rows. The
 lines of M006 and M015 only gained a lane index or a width-neutral literal, and those of
-M043 a renamed loop index, and those rows follow the new text. No row has been drawn over
+M043 a renamed loop index, and those rows follow the new text. When TX framing became one
+unit for both widths, the end of an open TLP that M002 inverts moved into the loop over the
+halves with a lane index (``else if (tx.valid[h] && tx.eop[h]) open = 1'b0;``), and M002
+follows that text with its operator, as M006 does. No row has been drawn over
 the x16 lines then.
 
 M051 to M060 were drawn over the lines that release 1.2 added or changed, with
