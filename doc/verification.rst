@@ -1879,9 +1879,10 @@ The targets of the x16 build print ``TARGET`` lines as in the default build.
 
 Each x16 unit has tests of its own in the x16 build, named ``x16_*`` in its suite's
 ``tests.txt``: RX framing, translation, the egress queues with TX framing, the non-posted
-tracker, the register block and the tracker. The proof twins of translation, the
-non-posted tracker and the egress queues follow one lane, so the x16 builds bind only the
-tracker's twins. Those three units' own bound checkers cover both lanes.
+tracker, the register block and the tracker. The x16 builds bind the tracker's proof
+twins and the two-lane twins of the non-posted tracker and the egress queues. The twin of
+translation follows one lane and is bound only in the one-lane builds, and translation's own
+bound checker covers both lanes.
 
 x16 cover points
 ~~~~~~~~~~~~~~~~
