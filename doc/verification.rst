@@ -2370,8 +2370,40 @@ the whole command) and 3,299 CPU seconds, 1,948 of them building. It gave 95.5% 
 (1,092 of 1,143) and 98.0% of branches (1,592 of 1,624) in total, and the same figures as
 above for the two x16 builds alone. Of the one-lane builds the default build reached 90.7%
 and 90.2%, the noseg build 90.7% and 90.0%, and the notrk build 91.1% and 88.1%, its known
-miss. All 64 cover points of releases 1.0 and 1.1 are hit, and 31 of the 33 x16 points,
-the two others being known misses.
+miss. All 64 cover points of releases 1.0 and 1.1 are hit, and 31 of the 33 x16 points.
+The two others, two starts of LP and LP or of LC and LC in one beat, were later taken out
+of the list, because LP and LC start one TLP of their own per beat.
+
+On the integrated RTL, with the x16-only logic of the one-lane builds moved into generate
+blocks and the egress queues and TX framing one set of units, the ``make coverage`` of a
+``.ci/run`` on a clean clone counted all 579 tests in 688 s of wall time on 8 jobs (4,241
+CPU seconds, 2,411 of them building). It gave 95.7% of lines and 97.9% of branches in
+total, and each build alone reached at least 94.7% of lines and 94.2% of branches:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Build
+     - Lines
+     - Branches
+   * - default
+     - 94.7% (934/986)
+     - 96.4% (1272/1320)
+   * - notrk
+     - 95.4% (692/725)
+     - 95.0% (895/942)
+   * - noseg
+     - 94.7% (934/986)
+     - 96.2% (1270/1320)
+   * - x16
+     - 95.6% (1053/1101)
+     - 97.4% (1442/1480)
+   * - x16_notrk
+     - 96.5% (776/804)
+     - 94.2% (1004/1066)
+
+All 95 cover points of the list are hit, so ``cov/known_misses.txt`` lists none.
 
 Apart from the arms that end in a return, the x16 builds leave ten branches unhit. Three
 need ``SEGMENT_EN=0`` (``nk_xlat.sv`` and ``nk_xlat_regs.sv``), which only the noseg build
