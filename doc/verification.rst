@@ -679,6 +679,28 @@ finds the design otherwise reports it.
   that cut near the end of a drain keep H TX free of other traffic.
 * A GUEST_EN write counts as a write from both sides only when each write enables byte 0.
 
+Output signature
+~~~~~~~~~~~~~~~~
+
+At the end of every top-level test the testbench prints ``output signature <hex> over N
+cycles``, a hash of every output of the bridge in every cycle after reset (credit returns,
+error pulses and the TX pins, with data, dword count and prefix only in valid halves). It
+checks nothing by itself. Two revisions that print the same signature for a test behaved
+the same at the pins in every cycle of it, which is how the default build is compared with
+release 1.1. The monitor's own process shifted the random stream of the testbench's other
+processes when it was added, so every test's stimulus changed once then. Two x16 tests
+failed with the new stimulus, and both were faults of the testbench
+(``x16_random_guest_park`` read TRK_STATUS before its parked write reached the bin map, and
+the model did not accept a completion that the specification makes late at a retirement).
+
+With the monitor added to release 1.1's testbench as well, 166 of the 167 top-level tests
+of release 1.1 printed the same signature on release 1.1's RTL and on the RTL with the x16
+build, before the changes of release 1.2 to the interrupts, LP and the ID. The one left,
+``reset_global``, starts from random register values, which fall differently when the set
+of registers changes. Making the egress queues and TX framing one set of units for both
+widths, and moving the x16-only logic of the one-lane builds into generate blocks, left
+every signature of the one-lane builds unchanged.
+
 Tests
 -----
 
