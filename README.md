@@ -46,7 +46,7 @@ builds: the default, the build without the tracker (`TRACKER_EN=0`) and the buil
 the segment table (`SEGMENT_EN=0`). The specification's own limits stay, such as the rule
 that a completer must answer within two timeout periods of its request.
 
-The RTL on this branch carries the changes of release 1.2, which is not yet made. The ID
+The present RTL carries the changes of release 1.2, which is not yet made. The ID
 register reads 0x4E4B0102 (minor version 2). Release 1.2 adds the x16 build (`X16_EN=1`)
 from the same RTL, with and without the tracker, and makes every interrupt source send a
 message only when its status goes from clear to set, with LP serving the tracker's records
@@ -136,8 +136,8 @@ build/test/targets.txt.
 
 ## Measured results
 
-The first table gives the figures of release 1.1, the second those of the x16 build as it
-stands. Every figure in the first table is printed by the make target named beside it, in one
+The first table gives the figures of release 1.1, the second those of the present RTL,
+which carries release 1.2's changes. Every figure in the first table is printed by the make target named beside it, in one
 run of each target on a clean clone with the released design RTL. `make synth`, `make pnr`, `make equiv-units`
 and `make gls` ran on a clone made before the last changes to bound checkers, formal twins
 and tests, which synthesis does not read. `make model` and `make test-bugs` ran one revision
@@ -174,21 +174,26 @@ and the layout in [doc/layout.rst](doc/layout.rst). `make test` runs every unit 
 top-level suite in the three builds on fixed seeds with assertions on, and with the proofs'
 simulation twins bound in.
 
-### x16 build
+### Release 1.2 RTL
 
-Figures of the x16 build, from one run of each target named. `make test`, `make coverage`,
-`make mutants-ci` and `make formal` ran on the revision before the changed RTL was last
-formatted with Verible, and lint, synthesis lint, 23 tests across the suites, the deliberate
-test bugs and the comparison with release 1.1 ran again after it. The limits are the
-requirements' figures for release 1.2.
+Figures of the present RTL, the default and the x16 build, from one run of each target
+named. Lint, tests, synthesis lint, mutants, coverage and formal are one `.ci/run` on a
+clean clone of the revision before the last changes to this README and the test plan (33
+minutes on 8 cores), and
+`make synth` ran in both builds on the same RTL. `make pnr`, `make equiv-units` and
+`make gls` have not been run on this RTL. The limits are the requirements' figures.
 
 | Target | Limit | Measured | Make target (tests) |
 |---|---|---|---|
-| Lint and synthesis lint, `x16` and `x16_notrk` | clean | clean | `make lint`, `make elab` |
-| Tests, unit and top level, five builds | all pass | 557 of 557 pass, none listed as known failures; the default build's logs of 14 top-level tests, among them random traffic, tracker, guest, expiry and drain tests, are the same line for line as release 1.1's | `make test` |
-| RTL line and branch coverage over every test of the five builds | at least 90% each, every exclusion with a reason, the test plan's cover points | 95.3% of lines and 97.7% of branches, 64 of 64 cover points; the x16 build alone 95.4% and 97.1%; the notrk build alone misses with 88.1% of branches (see Known issues) | `make coverage` |
-| Mutants | every row killed, at most two waived | 39 of 41 killed, M014 and M032 waived as before | `make mutants-ci` |
-| Formal proofs, at one lane | every property proved, or bounded at its stated depth | 139 proved, 1 bounded at its stated depth (52 cycles), 32 covers reached, none failed; 24 minutes for the whole of `.ci/run` on 8 cores | `make formal` |
+| Lint, five builds | clean | clean | `make lint` |
+| Synthesis lint, five builds | no latch, loop, undriven or multiply driven net | clean | `make elab` |
+| Tests, unit and top level, five builds | all pass | 579 of 579 pass, none listed as known failures | `make test` |
+| Every release 1.1 target, default build | as in release 1.1 | all hold: latency 10 cycles (also with a PASID prefix); 50.22 against 51.20 bytes per cycle tracked (98.1%), 50.15 with eight guests (98.0%); drain 828 dense, 668 sparse, 869 for eight guests; reads 56.9 bytes per cycle | `make test` (the tests of the first table) |
+| RTL line and branch coverage over every test of the five builds | at least 90% each, every exclusion with a reason, the test plan's cover points | 95.7% of lines and 97.9% of branches over all 579 tests; each build alone at least 94.7% of lines and 94.2% of branches (default 94.7% and 96.4%, notrk 95.4% and 95.0%, noseg 94.7% and 96.2%, x16 95.6% and 97.4%, x16_notrk 96.5% and 94.2%); 95 of 95 cover points hit, the 31 x16 points among them | `make coverage` |
+| Mutants, with ten rows drawn over the lines of release 1.2 | every row killed, at most two waived | 49 of 51 killed, M014 and M032 waived as before; M051 to M060 all killed | `make mutants-ci` |
+| Formal proofs, at one lane and at two | every property proved, or bounded at its stated depth | 159 properties proved, 24 bounded at their stated depths and 52 covers reached, none failed. The non-posted tracker's tag proof runs at one and at two completion lanes, proved in full but for the timeout progress, bounded at 52 cycles in both. The egress ordering proof runs at one lane as before and at two grants per beat, bounded at 6 cycles for ordering and 8 for credits, with every cover of that harness reached by step 5 `make formal` |
+| A cut register written from the chassis in every cycle for 5,000 cycles while the guest drains | one cut-overrun message; completion record and epoch message within the drain bound | one message in both builds; completion 428 cycles (default) and 430 (x16) after the cut, against 1,501 | `make test` (top/cut_storm, top/x16_cut_storm) |
+| A drain under a stream of doorbell messages | records and messages in turn, drain within its bound | 42 log writes with 45 messages between them, never two records in a row while a message waits; drain 268 cycles against 1,542 | `make test` (top/irq_stream) |
 | Posted-write latency, first half at C RX to first half at H TX, idle bridge with credit | fixed, at most 12 cycles, equal with and without the tracker, for untracked, hit, allocate, PASID prefix, either half | 10 cycles in every case, both builds | `make test` (top/x16_latency, top/x16_latency_notrk) |
 | Two starts per beat, 10,000 32-byte posted writes offered at two per beat | at least 99% of the offered rate (1.98 TLPs per beat) | 2.000 TLPs per beat in both builds | `make test` (top/x16_two_starts, top/x16_two_starts_notrk) |
 | Two starts per beat, 256 32-byte completions released at two per beat, adjacent and equal tags | at least 99% of the offered rate | 2.000 TLPs per beat for both | `make test` (top/x16_dr32_adjacent, top/x16_dr32_equal) |
@@ -196,24 +201,24 @@ requirements' figures for release 1.2.
 | Small tracked writes, 32 bytes at two per beat over 200 regions | at least 0.97 writes per cycle | 1.000 | `make test` (top/x16_small_tracked) |
 | Drain, 256 dirty bins, host data at 64 bytes per cycle | at most 1,500 cycles | 477 (one guest), 513 (one cut of eight guests) | `make test` (top/x16_drain, top/x16_drain_guests) |
 | Reads, 512 bytes, completer latency 800 cycles | at least 106.4 bytes of read data per cycle | 113.8 | `make test` (top/x16_read_bw) |
-| Clock, 533 MHz, slow corner, synthesis | no negative slack | not met: -120.5 ps worst slack, -3,968.7 ps in all below zero (842,593 cells, 157,146 registers), on the one set of egress queue units | `make synth SYNTH_BUILD=x16` |
-| Protocol model of ordering at two starts per beat | no error | 8,496,677 states at two sizes, no error found | `make model` |
+| Clock, 533 MHz (1.876 ns), slow corner, synthesis, default build | no negative slack | met: +36.2 ps worst slack (523,763 cells, 107,937 registers) | `make synth` |
+| Clock, 533 MHz, slow corner, synthesis, x16 build | no negative slack | not met: -139.0 ps worst slack (843,771 cells, 157,674 registers); +35.7 ps on the revision before the last change to the error unit | `make synth SYNTH_BUILD=x16` |
+| Protocol model of ordering at two starts per beat | no error | 8,496,677 states at two sizes, no error found (the model is unchanged since that run) | `make model` |
 
 ## Known issues
 
 Each line is a weakness of the checks or a step left open, with its reason. No test in
 `make test` fails, and `dv/known_issues.txt` lists none.
 
-- x16 build: `make synth SYNTH_BUILD=x16` misses the clock by 120.5 ps. The failing paths
-  run from the `c_link_up` input through C TX's egress grant into the high half of its output
-  register and into the NP stamp flags. With the egress queues as a second implementation
-  the run missed by 18.9 ps, four of its five failing endpoints being the data credit sums
-  of C TX. Those sums are now registered per half and no longer fail, but the grant of the
-  one set of units, which is cycle for cycle the same as before, synthesizes slower at two
-  lanes. Synthesized alone as C TX (`make equiv`, with `EQUIV_PARAMS='SIDE=1 LP_RAM=0
-  LANES=2'`), the second implementation had +111.9 ps worst slack and the one set of units
-  has -92.8 ps, on the path from the FC write input through the grant to FP's pop. Layout,
-  equivalence of the x16 netlists and gate-level runs of the x16 build have not been run.
+- x16 build: `make synth SYNTH_BUILD=x16` misses the clock by 139.0 ps on the present RTL
+  (843,771 cells, 157,674 registers), on paths from H TX's FC read count through the
+  eligibility of the queue heads and the grant into the stamp tables' flags. With the egress
+  queues restructured for timing (every count behind the late pop precomputed, `link_up`
+  taken out of the pick and of LC's flush, the two-lane bank address and data driven in
+  every cycle), the run met with +35.7 ps one revision earlier, whose RTL differs only in
+  the error unit, so the path sits at the edge and moves with unrelated changes. The
+  default build meets with +36.2 ps. Layout, equivalence of the x16 netlists and
+  gate-level runs of either build of this RTL have not been run.
 - Formal at two lanes: the non-posted tracker's tag proof is proved in full at two
   completion lanes but for its progress bound (bounded at 52 cycles, as at one lane), and a
   cover of all 16 tags taken at two lanes was left out after it passed no step beyond 31 in
