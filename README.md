@@ -219,11 +219,13 @@ Each line is a weakness of the checks or a step left open, with its reason. No t
   the error unit, so the path sits at the edge and moves with unrelated changes. The
   default build meets with +36.2 ps. Layout, equivalence of the x16 netlists and
   gate-level runs of either build of this RTL have not been run.
-- The egress arbiter takes the TX credit counts as falling only by its own charges, and a
-  type's infinite-credit flag as changing only while the link comes up. The specification
-  does not state the second for the controller, and a controller that switched a type to
-  finite credits while the link is up would make the arbiter's count of free data credits
-  wrap and grant without credit. The two-lane egress proof assumes both.
+- The two-lane egress proof needed two assumptions about TX framing's credit state: the
+  free data credits fall only by the arbiter's own charges, and a type's infinite-credit
+  flag changes only while the link comes up. Without them its solver found the arbiter's
+  count of free data credits wrapping and a grant without credit. TX framing keeps the
+  first, but the specification does not require the second of the controller, and a
+  controller that switched a type to finite credits while its link is up has not been
+  simulated.
 - Formal at two lanes: the non-posted tracker's tag proof is proved in full at two
   completion lanes but for its progress bound (bounded at 52 cycles, as at one lane), and a
   cover of all 16 tags taken at two lanes was left out after it passed no step beyond 31 in
