@@ -455,7 +455,8 @@ the other does not or would lose timing with it:
      - ``LANES = 2``
    * - ``nk_egress_stamps``
      - stamps reached on equal read counts, and a registered copy of the head entry
-     - stamps reached at or past the read count, flags of the first two entries read directly
+     - stamps reached at or past the read count, flags a cycle behind the counts, and a
+       registered correction for the four entries from the head
    * - ``nk_egress_ram_q``
      - one RAM, its count the pointers' difference, the head read through a read index
      - two banks, a bank count register, four head entries read through one-hot selects
@@ -613,7 +614,28 @@ from lane 1 is stamped with the FP writes of lane 0 and lane 1 of its beat, and 
 FC write, as in the 512-bit queues. The read counts now move by up to two per cycle, so
 ``nk_egress_stamps`` with two lanes tests whether a read count is at or past a stamp (the difference
 is below half the counter range) rather than equal to it, and keeps a sticky flag per entry
-as before. The step of the current cycle only selects among precomputed compares.
+as before.
+
+The step of the read counts is the grant, which arrives late in the cycle, so the per-entry
+flags do not use it. Each flag is set from the registered read count alone and therefore
+lags the old flag by one cycle: it misses exactly those stamps that the last step carried the
+count onto (one or two ahead of the count before the step). Only the two heads need that
+cycle, and the heads of the next cycle are always among the four entries from the current
+head, because a pop moves the head by at most two. For those four entries we compute the
+full compare with the step (taking the stamp from the input where the entry is written in
+this cycle) and register it as a correction, along with the pop. In the next cycle the
+registered pop selects the two corrections that belong to the new heads, and a head's stamp
+counts as reached when its flag or its correction is set. For example, with the FP read count
+at 9 and two FP TLPs granted, the count reads 11 in the next cycle, and an entry stamped 10
+gets its flag one cycle after that. In the cycle in which the count reads 11, its correction
+supplies the reached bit if the entry is a head by then.
+
+This gives the same head eligibility as a flag that takes the step. The read count of the
+next cycle is the count plus the step, so a stamp reached through the step alone is at or
+past the next count and sets the flag one cycle later, and the correction covers that one
+cycle. Reset clears the flags, the corrections and the registered pop together. With two
+lanes ``nk_egress_stamps_chk.a_head_reached`` keeps flags set by the full step as a reference
+and checks both heads against them in every cycle.
 
 TX framing
 ~~~~~~~~~~

@@ -4,8 +4,9 @@
 // counter wrap. With one lane the read counts move by at most one per cycle, equality
 // compares find the moment, and the head entry is copied into registers so that its
 // eligibility is a register. With two lanes up to two TLPs are pushed and popped per cycle,
-// the counts move by up to two, a stamp counts as reached once the count is at or past it,
-// and the flags of the first two entries are read directly.
+// the counts move by up to two and a stamp counts as reached once the count is at or past it.
+// There the flags leave out this cycle's step, which arrives late, and a registered correction
+// for the four entries from the head adds it back.
 module nk_egress_stamps
   import nk_pkg::*;
   import nk_egress_pkg::*;
@@ -44,9 +45,8 @@ module nk_egress_stamps
         (32'(step) == 2 && distance == count_t'(-2));
   endfunction
 
-  function automatic logic met(input count_t count, input count_t stamp_value,
-                               input logic [CNT_W-1:0] step);
-    return (LANES == 1) ? stamp_value == count : at_or_past(count, stamp_value, step);
+  function automatic logic met(input count_t count, input count_t stamp_value);
+    return (LANES == 1) ? stamp_value == count : at_or_past(count, stamp_value, '0);
   endfunction
 
   always_comb begin
@@ -73,7 +73,7 @@ module nk_egress_stamps
   always_comb begin
     for (int e = 0; e < ENTRIES; e++) begin
       for (int s = 0; s < SOURCES; s++) begin
-        at_count[e][s] = met(rd_count[s], stamp[e][s], rd_step[s]);
+        at_count[e][s] = met(rd_count[s], stamp[e][s]);
       end
     end
   end
@@ -92,7 +92,7 @@ module nk_egress_stamps
             if (!pushed && push[l] && push_idx[l] == IDX_W'(e)) begin
               pushed = 1'b1;
               stamp[e][s]   <= push_stamp[l][s];
-              reached[e][s] <= met(rd_count[s], push_stamp[l][s], rd_step[s]);
+              reached[e][s] <= met(rd_count[s], push_stamp[l][s]);
             end
           end
           if (!pushed && at_count[e][s]) reached[e][s] <= 1'b1;
@@ -173,8 +173,46 @@ module nk_egress_stamps
     /* slang lint_on unused-but-set-variable */
     /* verilator lint_on UNUSEDSIGNAL */
 
+    // Head correction. A pop moves the head by at most LANES, so the heads of the next cycle
+    // lie among the 2 * LANES entries from rd_idx. For those we register whether the count
+    // after this cycle's step reaches the stamp, taking the stamp from the push where the
+    // entry is written now, and the registered pop picks the two that became the heads.
+    localparam int unsigned NEAR = 2 * LANES;
+    localparam int unsigned NEAR_W = $clog2(NEAR);
+
+    logic [NEAR-1:0][SOURCES-1:0] near_met;
+    logic [NEAR-1:0][SOURCES-1:0] step_met;
+    logic [CNT_W-1:0] last_pop;
+
     always_comb begin
-      for (int l = 0; l < LANES; l++) head_reached[l] = &reached[rd_idx+IDX_W'(l)];
+      for (int k = 0; k < NEAR; k++) begin
+        logic [IDX_W-1:0] entry;
+        entry = rd_idx + IDX_W'(k);
+        for (int s = 0; s < SOURCES; s++) begin
+          near_met[k][s] = at_or_past(rd_count[s], stamp[entry][s], rd_step[s]);
+          for (int l = 0; l < LANES; l++) begin
+            if (push[l] && push_idx[l] == entry) begin
+              near_met[k][s] = at_or_past(rd_count[s], push_stamp[l][s], rd_step[s]);
+            end
+          end
+        end
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        step_met <= '0;
+        last_pop <= '0;
+      end else begin
+        step_met <= near_met;
+        last_pop <= pop;
+      end
+    end
+
+    always_comb begin
+      for (int l = 0; l < LANES; l++) begin
+        head_reached[l] = &(reached[rd_idx+IDX_W'(l)] | step_met[NEAR_W'(last_pop)+NEAR_W'(l)]);
+      end
     end
   end
 
