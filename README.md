@@ -202,7 +202,7 @@ minutes on 8 cores), and
 | Drain, 256 dirty bins, host data at 64 bytes per cycle | at most 1,500 cycles | 477 (one guest), 513 (one cut of eight guests) | `make test` (top/x16_drain, top/x16_drain_guests) |
 | Reads, 512 bytes, completer latency 800 cycles | at least 106.4 bytes of read data per cycle | 113.8 | `make test` (top/x16_read_bw) |
 | Clock, 533 MHz (1.876 ns), slow corner, synthesis, default build | no negative slack | met: +36.2 ps worst slack (523,763 cells, 107,937 registers) | `make synth` |
-| Clock, 533 MHz, slow corner, synthesis, x16 build | no negative slack | not met: -139.0 ps worst slack (843,771 cells, 157,674 registers); +35.7 ps on the revision before the last change to the error unit | `make synth SYNTH_BUILD=x16` |
+| Clock, 533 MHz, slow corner, synthesis, x16 build | no negative slack | not met: -70.7 ps worst slack (839,495 cells, 157,599 registers); +35.7 ps on an earlier revision of the egress queues, before the last change to the error unit | `make synth SYNTH_BUILD=x16` |
 | Protocol model of ordering at two starts per beat | no error | 8,496,677 states at two sizes, no error found (the model is unchanged since that run) | `make model` |
 
 ## Known issues
@@ -210,14 +210,16 @@ minutes on 8 cores), and
 Each line is a weakness of the checks or a step left open, with its reason. No test in
 `make test` fails, and `dv/known_issues.txt` lists none.
 
-- x16 build: `make synth SYNTH_BUILD=x16` misses the clock by 139.0 ps on the present RTL
-  (843,771 cells, 157,674 registers), on paths from H TX's FC read count through the
-  eligibility of the queue heads and the grant into the stamp tables' flags. With the egress
-  queues restructured for timing (every count behind the late pop precomputed, `link_up`
-  taken out of the pick and of LC's flush, the two-lane bank address and data driven in
-  every cycle), the run met with +35.7 ps one revision earlier, whose RTL differs only in
-  the error unit, so the path sits at the edge and moves with unrelated changes. The
-  default build meets with +36.2 ps. Layout, equivalence of the x16 netlists and
+- x16 build: `make synth SYNTH_BUILD=x16` misses the clock by 70.7 ps on the present RTL
+  (839,495 cells, 157,599 registers, -463.3 ps in all below zero). The failing endpoints are
+  spread over the non-posted tracker's expiry pick and live count, an MSI-X register read
+  from the chassis side and the H TX arbiter's free data credits. Three rounds of work on
+  the egress queues went before it: the per-half credit sums, every count behind the late
+  pop precomputed with `link_up` taken out of the pick, and the stamp flags kept off the
+  late read count step. The second round met with +35.7 ps on its own revision, and the
+  same RTL with one more change in the error unit missed by 139.0 ps on the stamp flags,
+  which the third round took off the worst paths. The figure moves by tens of picoseconds
+  with unrelated changes (see Synthesis below). Layout, equivalence of the x16 netlists and
   gate-level runs of either build of this RTL have not been run.
 - The two-lane egress proof needed two assumptions about TX framing's credit state: the
   free data credits fall only by the arbiter's own charges, and a type's infinite-credit
