@@ -1168,6 +1168,12 @@ two lanes, and are not in the counts above. That run gave 46 results and no fail
 properties proved, 2 bounded at depth 52 and 11 cover statements reached. Its tasks took
 667 seconds of CPU, and the run took 608 seconds, timed around ``make``.
 
+The full ``make formal`` of a ``.ci/run`` on a clean clone of the integrated RTL, with
+both two-lane harnesses and four jobs, gave 235 results and no failure: 159 properties
+proved, 24 bounded at their stated depths (the timeout progress at 52 cycles at one and at
+two lanes, and the 22 properties of the two-lane egress proof at 6 and 8 cycles) and 52
+cover statements reached, in 2,267 seconds of CPU.
+
 .. list-table::
    :header-rows: 1
    :widths: 28 24 14 16 9 9
