@@ -2398,9 +2398,9 @@ of the list, because LP and LC start one TLP of their own per beat.
 
 On the integrated RTL, with the x16-only logic of the one-lane builds moved into generate
 blocks and the egress queues and TX framing one set of units, the ``make coverage`` of a
-``.ci/run`` on a clean clone counted all 579 tests in 688 s of wall time on 8 jobs (4,241
-CPU seconds, 2,411 of them building). It gave 95.7% of lines and 97.9% of branches in
-total, and each build alone reached at least 94.7% of lines and 94.2% of branches:
+``.ci/run`` on a clean clone counted all 579 tests in 649 s of wall time on 8 jobs (4,171
+CPU seconds, 2,477 of them building). It gave 95.7% of lines (1,081 of 1,129) and 97.9% of
+branches (1,488 of 1,520) in total, and each build alone reached at least 94.7% of lines and 94.2% of branches:
 
 .. list-table::
    :header-rows: 1
@@ -2419,11 +2419,11 @@ total, and each build alone reached at least 94.7% of lines and 94.2% of branche
      - 94.7% (934/986)
      - 96.2% (1270/1320)
    * - x16
-     - 95.6% (1053/1101)
-     - 97.4% (1442/1480)
+     - 95.7% (1058/1106)
+     - 97.4% (1446/1484)
    * - x16_notrk
-     - 96.5% (776/804)
-     - 94.2% (1004/1066)
+     - 96.5% (781/809)
+     - 94.2% (1008/1070)
 
 All 95 cover points of the list are hit, so ``cov/known_misses.txt`` lists none.
 

@@ -189,7 +189,7 @@ minutes on 8 cores), and
 | Synthesis lint, five builds | no latch, loop, undriven or multiply driven net | clean | `make elab` |
 | Tests, unit and top level, five builds | all pass | 579 of 579 pass, none listed as known failures | `make test` |
 | Every release 1.1 target, default build | as in release 1.1 | all hold: latency 10 cycles (also with a PASID prefix); 50.22 against 51.20 bytes per cycle tracked (98.1%), 50.15 with eight guests (98.0%); drain 828 dense, 668 sparse, 869 for eight guests; reads 56.9 bytes per cycle | `make test` (the tests of the first table) |
-| RTL line and branch coverage over every test of the five builds | at least 90% each, every exclusion with a reason, the test plan's cover points | 95.7% of lines and 97.9% of branches over all 579 tests; each build alone at least 94.7% of lines and 94.2% of branches (default 94.7% and 96.4%, notrk 95.4% and 95.0%, noseg 94.7% and 96.2%, x16 95.6% and 97.4%, x16_notrk 96.5% and 94.2%); 95 of 95 cover points hit, the 31 x16 points among them | `make coverage` |
+| RTL line and branch coverage over every test of the five builds | at least 90% each, every exclusion with a reason, the test plan's cover points | 95.7% of lines and 97.9% of branches over all 579 tests; each build alone at least 94.7% of lines and 94.2% of branches (default 94.7% and 96.4%, notrk 95.4% and 95.0%, noseg 94.7% and 96.2%, x16 95.7% and 97.4%, x16_notrk 96.5% and 94.2%); 95 of 95 cover points hit, the 31 x16 points among them | `make coverage` |
 | Mutants, with ten rows drawn over the lines of release 1.2 | every row killed, at most two waived | 49 of 51 killed, M014 and M032 waived as before; M051 to M060 all killed | `make mutants-ci` |
 | Formal proofs, at one lane and at two | every property proved, or bounded at its stated depth | 159 properties proved, 24 bounded at their stated depths and 52 covers reached, none failed. The non-posted tracker's tag proof runs at one and at two completion lanes, proved in full but for the timeout progress, bounded at 52 cycles in both. The egress ordering proof runs at one lane as before and at two grants per beat, bounded at 6 cycles for ordering and 8 for credits, with every cover of that harness reached by step 5 `make formal` |
 | A cut register written from the chassis in every cycle for 5,000 cycles while the guest drains | one cut-overrun message; completion record and epoch message within the drain bound | one message in both builds; completion 428 cycles (default) and 430 (x16) after the cut, against 1,501 | `make test` (top/cut_storm, top/x16_cut_storm) |
