@@ -1172,7 +1172,7 @@ The full ``make formal`` of a ``.ci/run`` on a clean clone of the integrated RTL
 both two-lane harnesses and four jobs, gave 235 results and no failure: 159 properties
 proved, 24 bounded at their stated depths (the timeout progress at 52 cycles at one and at
 two lanes, and the 22 properties of the two-lane egress proof at 6 and 8 cycles) and 52
-cover statements reached, in 2,267 seconds of CPU.
+cover statements reached, in 2,130 seconds of CPU.
 
 .. list-table::
    :header-rows: 1

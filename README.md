@@ -178,7 +178,7 @@ simulation twins bound in.
 
 Figures of the present RTL, the default and the x16 build, from one run of each target
 named. Lint, tests, synthesis lint, mutants, coverage and formal are one `.ci/run` on a
-clean clone of the revision before the last changes to this README and the test plan (33
+clean clone of the revision before the last changes to this README and the test plan (28
 minutes on 8 cores), and
 `make synth` ran in both builds on the same RTL. `make pnr`, `make equiv-units` and
 `make gls` have not been run on this RTL. The limits are the requirements' figures.
