@@ -128,12 +128,15 @@ synth:
 
 # Layout of each block in PNR_BLOCKS: synthesis with the block's top and parameters, the
 # flow with syn/config.mk and the design's SDC, the layout check and equivalence of the
-# routed netlist. A block's name is its top unless pnr_NAME_TOP gives one.
+# routed netlist. A block's name is its top unless pnr_NAME_TOP gives one; block x16 is the
+# full design of the x16 build.
 PNR_BLOCKS ?= full
 PNR_CONFIG = syn/config.mk
 PNR_CORES ?= 4
 pnr_full_TOP = $(TOP)
 pnr_full_PARAMS = $(default_PARAMS)
+pnr_x16_TOP = $(TOP)
+pnr_x16_PARAMS = $(x16_PARAMS)
 
 pnr:
 	@failed=0; \
