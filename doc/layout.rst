@@ -103,6 +103,44 @@ failure.
 Results
 -------
 
+The present RTL, with release 1.2's changes, was laid out in its default build by one run
+of ``make pnr`` (block ``full``) on the RTL of the README's second table, with 8 cores. It passed every item of the check, and the routed netlist was proved equal
+to its RTL in the same run:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Figure (``make pnr``, block ``full``, present RTL)
+     - WC (SS)
+     - BC (FF)
+   * - Worst setup slack at 1.876 ns
+     - 10.93 ps
+     - 757.54 ps
+   * - Worst hold slack
+     - 35.90 ps
+     - 6.97 ps
+   * - Faults left by detailed routing, unrouted nets
+     - 0, 0
+     -
+   * - Ports with a minimum and a maximum delay
+     - 1,421 inputs but ``clk``, 1,234 outputs, all of them, no false path
+     -
+   * - XOR2 and XNOR2 cells
+     - 0
+     -
+   * - Cells after layout, macros
+     - 627,580 without taps and fillers; 99 ``fakeregfile_128x64``, 8 ``fakeregfile_32x46``
+     -
+   * - Run time
+     - 5 min 35 s for the flow after synthesis
+     -
+   * - Routed netlist equal to its RTL
+     - proved in one piece, 125 s
+     -
+
+The rest of this section gives the layout of release 1.1.
+
 One run of ``make pnr`` on a clean clone laid out the full design of release 1.1 (block
 ``full``, top ``nk_ntb_top`` with the tracker) and passed every item of the check.
 The equivalence step that ``make pnr`` ends with was cut off when the disk of the machine
@@ -206,5 +244,5 @@ Known limits
 - Units laid out alone fail hold at their inputs under the chip's port delays (see above).
 - BC hold meets by 0.48 ps after routing, although hold was repaired to a 10 ps margin.
 - The 128x64 register file routes only from the LEF copy with its straps cut back.
-- The flow takes 40 to 90 minutes for the full design on a shared machine, so CI does not
-  run ``make pnr``.
+- The flow has taken from 5 minutes (the present RTL on 8 cores) to 90 minutes (release 1.1
+  on a shared machine) for the full design, so CI does not run ``make pnr``.
