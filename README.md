@@ -51,9 +51,9 @@ register reads 0x4E4B0102 (minor version 2). Release 1.2 adds the x16 build (`X1
 from the same RTL, with and without the tracker, and makes every interrupt source send a
 message only when its status goes from clear to set, with LP serving the tracker's records
 and MSI-X messages in turn. It is not a release yet because the x16 build misses the clock
-in synthesis and has not been laid out or run at gate level (see Known issues). The default
+in synthesis and has no unit equivalence or gate-level run (see Known issues). The default
 build of this RTL meets the clock, is laid out with its routed netlist proved equal to the
-RTL, and passes its gate-level run.
+RTL, has its units proved equal to their netlists, and passes its gate-level run.
 
 The default build keeps release 1.1's behaviour, cycle for cycle at the pins, apart from
 the three changes that release 1.2 makes on purpose: the ID value, the interrupt rule and
@@ -181,8 +181,8 @@ Figures of the present RTL, the default and the x16 build, from one run of each 
 named. Lint, tests, synthesis lint, mutants, coverage and formal are one `.ci/run` on a
 clean clone of the revision before the last changes to this README and the test plan (28
 minutes on 8 cores), and
-`make synth` ran in both builds, and `make pnr` and `make gls` in the default build, on the
-same RTL. The limits are the requirements' figures.
+`make synth` ran in both builds, and `make pnr`, `make equiv-units` and `make gls` in the
+default build, on the same RTL. The limits are the requirements' figures.
 
 | Target | Limit | Measured | Make target (tests) |
 |---|---|---|---|
@@ -205,6 +205,7 @@ same RTL. The limits are the requirements' figures.
 | Clock, 533 MHz (1.876 ns), slow corner, synthesis, default build | no negative slack | met: +36.2 ps worst slack (523,763 cells, 107,937 registers) | `make synth` |
 | Layout, default build, WC and BC at 1.876 ns | every net routed, no router DRC fault, no negative setup or hold slack, minimum and maximum delay on every port, every path timed at both corners | met: setup 10.93 ps (WC) and 757.54 ps (BC), hold 35.90 ps (WC) and 6.97 ps (BC), no fault, no unrouted net, both delays on all 2,655 ports, no XOR2 or XNOR2 cell; 627,580 cells, 99 `fakeregfile_128x64` and 8 `fakeregfile_32x46` | `make pnr` |
 | Routed netlist of the default build equal to its RTL | proved | in one piece, 627,580 cells, 125 s | `make pnr` |
+| Synthesized units of the default build equal to their RTL | proved | all 18 unit netlists and the top with the units as boxes, 534,444 cells in the design | `make equiv-units` |
 | Gate-level run from unknown values, default build | top/smoke passes, every control output known after reset | passes on the synthesized netlist (523,763 cells), 1,573 cycles a side checked, none unknown | `make gls` |
 | Clock, 533 MHz, slow corner, synthesis, x16 build | no negative slack | not met: -70.7 ps worst slack (839,495 cells, 157,599 registers); +35.7 ps on an earlier revision of the egress queues, before the last change to the error unit | `make synth SYNTH_BUILD=x16` |
 | Protocol model of ordering at two starts per beat | no error | 8,496,677 states at two sizes, no error found (the model is unchanged since that run) | `make model` |
@@ -224,9 +225,10 @@ Each line is a weakness of the checks or a step left open, with its reason. No t
   same RTL with one more change in the error unit missed by 139.0 ps on the stamp flags,
   which the third round took off the worst paths. The figure moves by tens of picoseconds
   with unrelated changes (see Synthesis below). The default build of this RTL was laid out,
-  its routed netlist proved equal to the RTL, and its synthesized netlist run at gate level.
-  The x16 build has no gate-level run, because the gate-level shell takes the default
-  build's netlist only.
+  its routed netlist proved equal to the RTL, its units proved equal to their netlists
+  (`make equiv-units`), and its synthesized netlist run at gate level. The x16 build has no
+  unit equivalence and no gate-level run, because `make equiv-units` lists the default
+  build's units and the gate-level shell takes the default build's netlist only.
 - The two-lane egress proof needed two assumptions about TX framing's credit state: the
   free data credits fall only by the arbiter's own charges, and a type's infinite-credit
   flag changes only while the link comes up. Without them its solver found the arbiter's
