@@ -139,6 +139,14 @@ to its RTL in the same run:
      - proved in one piece, 125 s
      -
 
+The x16 build of the same RTL was laid out whole once, as block ``x16`` (``make pnr
+PNR_BLOCKS=x16``, 8 cores), in about 10 GB. It passed every item of the check but WC
+setup, whose worst slack is -37.89 ps, so the layout fails. BC setup is 726.66 ps, hold
+10.11 ps (WC) and 2.41 ps (BC), with no routing fault and no unrouted net, both delays on
+all 2,527 inputs but ``clk`` and 2,342 outputs, and no XOR2 or XNOR2 cell. It has 1,018,306
+cells without taps and fillers, 122 ``fakeregfile_128x64``, 18 ``fakeregfile_64x64`` and
+16 ``fakeregfile_32x46``, and the flow took 14 min 7 s after synthesis.
+
 The rest of this section gives the layout of release 1.1.
 
 One run of ``make pnr`` on a clean clone laid out the full design of release 1.1 (block
