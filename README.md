@@ -51,7 +51,8 @@ register reads 0x4E4B0102 (minor version 2). Release 1.2 adds the x16 build (`X1
 from the same RTL, with and without the tracker, and makes every interrupt source send a
 message only when its status goes from clear to set, with LP serving the tracker's records
 and MSI-X messages in turn. It is not a release yet because the x16 build misses the clock
-in synthesis and has no unit equivalence or gate-level run (see Known issues). The default
+in synthesis and in its layout's WC setup, and has no unit equivalence or gate-level run
+(see Known issues). The default
 build of this RTL meets the clock, is laid out with its routed netlist proved equal to the
 RTL, has its units proved equal to their netlists, and passes its gate-level run.
 
