@@ -228,7 +228,9 @@ Each line is a weakness of the checks or a step left open, with its reason. No t
   which the third round took off the worst paths. The figure moves by tens of picoseconds
   with unrelated changes (see Synthesis below). The x16 build was laid out whole once
   (`make pnr PNR_BLOCKS=x16`, 1,018,306 cells) and passed every check item but WC setup,
-  which it misses by 37.89 ps. The default build of this RTL was laid out,
+  which it misses by 37.89 ps. The equivalence of its routed netlist to the RTL, which
+  `make pnr` runs after the layout, had not finished when this README was last written, so
+  it is unproved. The default build of this RTL was laid out,
   its routed netlist proved equal to the RTL, its units proved equal to their netlists
   (`make equiv-units`), and its synthesized netlist run at gate level. The x16 build has no
   unit equivalence and no gate-level run, because `make equiv-units` lists the default
