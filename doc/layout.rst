@@ -145,7 +145,8 @@ setup, whose worst slack is -37.89 ps, so the layout fails. BC setup is 726.66 p
 10.11 ps (WC) and 2.41 ps (BC), with no routing fault and no unrouted net, both delays on
 all 2,527 inputs but ``clk`` and 2,342 outputs, and no XOR2 or XNOR2 cell. It has 1,018,306
 cells without taps and fillers, 122 ``fakeregfile_128x64``, 18 ``fakeregfile_64x64`` and
-16 ``fakeregfile_32x46``, and the flow took 14 min 7 s after synthesis.
+16 ``fakeregfile_32x46``, and the flow took 14 min 7 s after synthesis. Its routed netlist
+was proved equal to its RTL in one piece in 195 s.
 
 The rest of this section gives the layout of release 1.1.
 

@@ -209,6 +209,7 @@ default build, on the same RTL. The limits are the requirements' figures.
 | Synthesized units of the default build equal to their RTL | proved | all 18 unit netlists and the top with the units as boxes, 534,444 cells in the design | `make equiv-units` |
 | Gate-level run from unknown values, default build | top/smoke passes, every control output known after reset | passes on the synthesized netlist (523,763 cells), 1,573 cycles a side checked, none unknown | `make gls` |
 | Layout, x16 build, WC and BC at 1.876 ns | as for the default build | not met: setup -37.89 ps (WC) and 726.66 ps (BC), hold 10.11 ps (WC) and 2.41 ps (BC); every other item passes: no fault, no unrouted net, both delays on all 4,869 ports, no XOR2 or XNOR2 cell; 1,018,306 cells, 122 `fakeregfile_128x64`, 18 `fakeregfile_64x64` and 16 `fakeregfile_32x46`, flow 14 min 7 s | `make pnr PNR_BLOCKS=x16` |
+| Routed netlist of the x16 build equal to its RTL | proved | in one piece, 1,018,306 cells, 195 s | `make pnr PNR_BLOCKS=x16` |
 | Clock, 533 MHz, slow corner, synthesis, x16 build | no negative slack | not met: -70.7 ps worst slack (839,495 cells, 157,599 registers); +35.7 ps on an earlier revision of the egress queues, before the last change to the error unit | `make synth SYNTH_BUILD=x16` |
 | Protocol model of ordering at two starts per beat | no error | 8,496,677 states at two sizes, no error found (the model is unchanged since that run) | `make model` |
 
@@ -228,9 +229,8 @@ Each line is a weakness of the checks or a step left open, with its reason. No t
   which the third round took off the worst paths. The figure moves by tens of picoseconds
   with unrelated changes (see Synthesis below). The x16 build was laid out whole once
   (`make pnr PNR_BLOCKS=x16`, 1,018,306 cells) and passed every check item but WC setup,
-  which it misses by 37.89 ps. The equivalence of its routed netlist to the RTL, which
-  `make pnr` runs after the layout, had not finished when this README was last written, so
-  it is unproved. The default build of this RTL was laid out,
+  which it misses by 37.89 ps, and its routed netlist was proved equal to the RTL in 195 s.
+  The default build of this RTL was laid out,
   its routed netlist proved equal to the RTL, its units proved equal to their netlists
   (`make equiv-units`), and its synthesized netlist run at gate level. The x16 build has no
   unit equivalence and no gate-level run, because `make equiv-units` lists the default
