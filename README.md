@@ -34,7 +34,7 @@ ports and two TLP starts per beat (see Release).
 
 ## Release
 
-The last release is 1.1, and the ID register reads 0x4E4B0101: "NK" in bits 31:16, major
+The last release is 1.1, whose ID register read 0x4E4B0101: "NK" in bits 31:16, major
 version 1 in bits 15:8 and minor version 1 in bits 7:0. Release 1.0 contains the whole
 block described below except the two features of release 1.1: both ports, translation,
 the egress queues with their stamps, TX and RX framing, local requests, the registers,
@@ -52,8 +52,7 @@ from the same RTL, with and without the tracker, and makes every interrupt sourc
 message only when its status goes from clear to set, with LP serving the tracker's records
 and MSI-X messages in turn. It is not a release yet because the x16 build misses the clock
 in synthesis and in its layout's WC setup, and has no unit equivalence or gate-level run
-(see Known issues). The default
-build of this RTL meets the clock, is laid out with its routed netlist proved equal to the
+(see Known issues). The default build of this RTL meets the clock, is laid out with its routed netlist proved equal to the
 RTL, has its units proved equal to their netlists, and passes its gate-level run.
 
 The default build keeps release 1.1's behaviour, cycle for cycle at the pins, apart from
