@@ -303,8 +303,8 @@ Dirty-page tracker
    "0x2004", "TRK_STATUS", "RO", "0", "bit0 initialization done, bit1 draining, bit2 current parity, bit3 pool full"
    "0x2008", "RING_BASE_LO", "RW", "0", "log ring base bits 31:4; [3:0] read 0"
    "0x200C", "RING_BASE_HI", "RW", "0", "log ring base bits 63:32"
-   "0x2010", "RING_SIZE", "RW", "16", "ring size in 16-byte slots; software writes a power of two from 16 to 2^20, and the log ring is not defined for other values"
-   "0x2014", "RING_CONS", "RW", "0", "consumer slot index, written by software"
+   "0x2010", "RING_SIZE", "RW", "16", "[20:0] ring size in 16-byte slots, [31:21] read 0; software writes a power of two from 16 to 2^20, and the log ring is not defined for other values"
+   "0x2014", "RING_CONS", "RW", "0", "[19:0] consumer slot index, written by software, [31:20] read 0"
    "0x2018", "RING_PROD", "RO", "0", "producer slot index"
    "0x2020", "CREC_ADDR_LO", "RW", "0", "completion record address bits 31:5; [4:0] read 0"
    "0x2024", "CREC_ADDR_HI", "RW", "0", "completion record address bits 63:32"
