@@ -47,7 +47,9 @@ side; the chassis side has the same ports.
    * - ``h_rx_dw_count``
      - in
      - 5
-     - Valid dwords of the last beat, counted from bit 0 (1 to 16). Ignored on other beats.
+     - Valid dwords of the last beat, counted from bit 0 (1 to 16). The header slot counts
+       as four dwords, so a TLP of one beat has 4 plus its payload dwords, also with a 3-DW
+       header. Ignored on other beats.
    * - ``h_rx_prefix_valid``
      - in
      - 1
@@ -76,7 +78,7 @@ side; the chassis side has the same ports.
    * - ``h_tx_dw_count``
      - out
      - 5
-     - Valid dwords of the last TX beat (1 to 16).
+     - Valid dwords of the last TX beat, counted as on RX (1 to 16).
    * - ``h_tx_nullify``
      - out
      - 1
@@ -1413,7 +1415,8 @@ meaning.
      - half ``l`` in bits ``[512*l +: 512]``
    * - ``h_rx_dw_count``
      - 10
-     - half ``l`` in bits ``[5*l +: 5]``, valid dwords of the half at its eop
+     - half ``l`` in bits ``[5*l +: 5]``, valid dwords of the half at its eop, counted as
+       in the default build
    * - ``h_rx_prefix``
      - 64
      - half ``l`` in bits ``[32*l +: 32]``, with its sop and prefix valid
