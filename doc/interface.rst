@@ -497,10 +497,13 @@ completer that sends a bad or unexpected completion in every cycle delays no tim
 every report of either kind is logged and counted.
 
 The prescaler ticks every TMO_PRESCALE cycles and restarts after reset and after every
-write to TMO_PRESCALE. A tag's age counts ticks from the cycle in which the tag goes live.
-That is two cycles after its request leaves NP, the cycle in which the request's first beat
-is on the TX pins. For a tag that expires alone, the expiry is applied three cycles after
-the tick that brings its age to TMO_LIMIT. The boundary is stated at the RX port:
+write to TMO_PRESCALE. A write applied in cycle N makes it tick in cycles N + P, N + 2P and
+so on (P the new value, 0 counting as 1), and after reset it ticks in cycles P - 1, 2P - 1
+and so on, counting cycles as in Resets, link down and containment. A tag's age counts
+ticks from the cycle in which the tag goes live. That is two cycles after its request
+leaves NP, the cycle in which the request's first beat is on the TX pins. For a tag that
+expires alone, the expiry is applied three cycles after the tick that brings its age to
+TMO_LIMIT. The boundary is stated at the RX port:
 
    A completion whose first beat is on the RX pins in cycle t is late if the expiry of its
    tag is applied in or before cycle t + 5, and is checked as usual otherwise.
