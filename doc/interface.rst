@@ -1086,7 +1086,8 @@ unmasked error is logged with its type and side until software clears the log, a
 its prefix dword when the TLP carried one. An error found at RX framing or translation logs
 the prefix as it arrived, and a forwarded TLP that the egress side drops logs the prefix it
 was to be sent with. The error
-pulse goes to the controller of the side on which the offending TLP arrived. The
+pulse goes to the controller of the side on which the offending TLP arrived. A timeout is
+reported on the side of the requester, which receives the CA completion. The
 configuration mismatch concerns both sides, so its one report pulses both controllers and
 raises the error interrupt of both sides, each through that side's own MSI-X vector, and
 is counted once and logged with the host side. A masked type
