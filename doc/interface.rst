@@ -567,7 +567,9 @@ aligned to 8 bytes. Any other size or alignment is an error: a read gets a Compl
 completion and a write is dropped and logged. A poisoned register write is dropped and
 logged as ERR_POISONED_P, and a register write found short or long at its last beat is
 dropped and logged as ERR_MALFORMED. Neither is applied. A register write that is applied
-is counted in none of the ingress counters, and a register read counts in LOCAL_CPL.
+is counted in none of the ingress counters, and a register read counts in LOCAL_CPL. A
+register write that is dropped, for its size or alignment, poison or length, counts in
+DROP_P of its side.
 
 A register access is applied in cycle 7, the cycle in which a posted write from the same
 port enters FP. So a register write takes effect no earlier than the data writes that came
