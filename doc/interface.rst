@@ -222,7 +222,7 @@ bridge does with a TLP that carries a prefix depends on its type.
    * - TLP
      - Action
    * - memory request with a PASID prefix, PASID table of the arriving side disabled
-     - forwarded with the prefix unchanged
+     - forwarded with the prefix unchanged but for bits [21:20], which are zero
    * - memory request with a PASID prefix, table enabled, entry hit
      - forwarded with the entry's translated PASID, with the Execute Requested and
        Privileged Mode Requested bits kept
