@@ -1134,10 +1134,14 @@ through the CONTAIN register, and a fatal error of a side enters it when enabled
 write of 1 applied in cycle W puts the side in containment in cycle W + 1, and every TLP
 whose first beat is on its RX pins in cycle W or later is handled as arriving from a
 contained side. While a side is contained, its own register BAR accesses are still
-served, with their completions, as long as its link is up. Everything else that arrives from it is dropped with its
-credits returned. Requests toward it are dropped if posted and answered with UR if
-non-posted. Containment of the host side also declares tracker overflow (see Dirty-page
-tracker, Overflow).
+served, with their completions, as long as its link is up. Everything else that arrives
+from it is dropped with its credits returned. Requests toward it are dropped if posted and
+answered with UR if non-posted. A request toward the side whose first beat is on the RX
+pins in cycle C - 6 or later, C being the first contained cycle, is refused as toward a
+contained side. An earlier one is queued and counts as forwarded, and is then sent or
+flushed as described below. So with a CONTAIN write applied in cycle W, requests toward
+the side are refused from cycle W - 5 on. Containment of the host side also declares
+tracker overflow (see Dirty-page tracker, Overflow).
 
 Containment also flushes what already waits toward the contained side. Its queued posted
 writes, the bridge's own included, are dropped, queued reads are answered with UR to their
