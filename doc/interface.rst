@@ -1205,7 +1205,9 @@ These points follow from the rules above but are stated here because a model has
 one outcome.
 
 * Byte enables follow the PCIe rules. They must be contiguous, except in one-dword requests
-  and in two-dword requests aligned to 8 bytes.
+  and in two-dword requests aligned to 8 bytes. Byte enables are checked on memory requests
+  only (locked reads included), so an I/O or configuration request of Length 1 is answered
+  with UR (ERR_UNSUP_TYPE) whatever its byte enables.
 * Length follows the PCIe rules for the types the bridge refuses, too. An I/O or
   configuration request with a Length other than 1, a FetchAdd or Swap with a Length other
   than 1 or 2, and a CAS with a Length other than 2, 4 or 8 are malformed and are dropped
