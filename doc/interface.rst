@@ -1167,8 +1167,9 @@ Every live tag of a read that the contained side made is quarantined without an 
 Reads that the contained side made and that wait, in the other port's NP queue or in its
 own local request queue when containment begins, are dropped with their credits returned
 and get no answer. So a read queued before a link drop is never answered after the link
-returns, when a new read may carry its tag. With TMO_LIMIT at zero a quarantine ends at
-once.
+returns, when a new read may carry its tag. Each read dropped from the other port's NP
+queue is reported as ERR_CONTAINED_DROP on the contained side. With TMO_LIMIT at zero a
+quarantine ends at once.
 
 A CONTAIN write of 0 leaves containment only when the side has been contained for at
 least 15 cycles and its flush is complete, that is when nothing that the flush drops or
