@@ -379,7 +379,10 @@ progress in ``W``, which is 7 cycles after the first beat of the CTRL write is o
 pins. A commit is in progress from the cycle after its CTRL write is applied to cycle
 ``S + 4``, and WSTATUS bit 0 reads 1 meanwhile. While it is in progress, every write to the
 window is held, and a held CTRL write starts its own commit in cycle ``S + 5``, when the
-commit before it has passed. A held write reaches the shadow in that cycle ``S + 5``.
+commit before it has passed. A held write reaches the shadow in that cycle ``S + 5``. A
+held CTRL write counts as applied in the cycle in which it is held, so WSTATUS bit 0 reads
+1, and writes to the window are held, from the next cycle to cycle ``S + 4`` of its own
+commit.
 
 A read of a window register returns the shadow as it was at the start of the cycle in which
 the read is applied. So it returns a write applied directly from the next cycle on, and a
@@ -390,7 +393,8 @@ RX pins in cycle 101 or later returns the new CTRL, and one in cycle 100 returns
 WSTATUS bit 0 reads 1 for reads whose first beat arrives in cycles 101 to 104 and 0 from
 cycle 105 on. Every TLP whose first beat is on the RX pins in cycle 107 or later is
 translated with the new window. A second CTRL write to that window applied in cycle 109 is
-held and starts its commit in cycle 112.
+held and starts its commit in cycle 112. With it, WSTATUS bit 0 reads 1 for reads applied
+in cycles 108 to 116 without a break.
 
 The segment, requester-ID and PASID tables and their enables are written directly. A write
 applied in cycle ``W`` governs every TLP whose first beat reaches the RX pins in cycle ``W``

@@ -143,11 +143,10 @@ Each side has a block at B = 0x0400 (host) or 0x0800 (chassis). Window w (0 to 7
 B + 0x20 * w. The base, limit and translated base are shadow registers at 4 KiB
 granularity, and a write to CTRL commits the whole shadow set of the window. While a
 commit is in progress (WSTATUS bit0) further shadow writes of that window are held and
-applied after it. A held write is not seen by reads until it has been applied, so a read
-returns the shadow as it was before the held writes while WSTATUS bit0 reads 1. A CTRL
-write that is held starts its own commit once it is applied. A commit that starts in cycle
-S keeps WSTATUS bit0 at 1 up to cycle S + 4 and applies the writes it held in cycle S + 5,
-as the interface specification, section Translation, describes.
+reach the shadow after it. A held write is not seen by reads until it has reached the
+shadow, and a held CTRL write starts its own commit in that cycle. A commit that starts in
+cycle S keeps WSTATUS bit0 at 1 up to cycle S + 4 and moves the writes it held into the
+shadow in cycle S + 5, as the interface specification, section Translation, describes.
 
 .. csv-table::
    :header: "Offset", "Name", "Type", "Reset", "Fields"
