@@ -542,7 +542,8 @@ Tag reuse
 A tag is freed either by the completion that ends its read or by the end of its
 quarantine, and the earliest reuse is fixed for each. Freed tags are handed out in the
 order they were freed, so a tag comes back at the earliest cycle only when no other tag is
-free and a read waits at the head of NP with credit.
+free and a read waits at the head of NP with credit. After reset the free list holds tags
+0 to 255 in that order.
 
 * Freed by a completion: when the last beat of the completion that releases the tag is on
   the RX pins in cycle e, the tag can be carried by a new request whose first beat is on the
