@@ -154,8 +154,10 @@ never shifted.
 
 The header rewrite replaces the completer ID with ``cfg_req.bdf`` (the bridge's ID on the
 requester's side), the requester ID with the original one, and the tag with the original
-10-bit tag (T9 and T8 in dword 0, the low byte in dword 2). All other bits are forwarded
-as received, including EP.
+10-bit tag (T9 and T8 in dword 0, the low byte in dword 2). It also clears TD and drives
+dword 3 to zero, because a completion header has three dwords and dword 3 of the slot is
+padding. A completer that generates ECRC sends TD set, and we forward no digest, so the bit
+must not leave set. All other bits are forwarded as received, including EP.
 
 Because the arithmetic in t0 + 1 uses the completion's own byte count and lower address,
 and they must equal the entry's for the completion to be used, the entry compare can wait
@@ -511,9 +513,11 @@ count matches the flags, and that no queue overflows. For each lane it checks th
 advanced or released only while live and never at its expiry, and with two lanes that a
 tag is released at most once in a beat, that nothing follows a low-half release of the tag
 in the high half, that two advances of one tag in a beat leave the byte count falling, and
-that the halves of a TLP arrive back to back. At the end of every test the model's
-own record is checked against the bounds of the round-robin picks: no tag waited more than
-256 cycles for its expiry, not counting held cycles, or for its quarantine release.
+that the halves of a TLP arrive back to back. On ``fc`` it checks that the first beat of
+every forwarded completion has TD clear and a zero dword 3. At the end of every test the
+model's own record is checked against the bounds of the round-robin picks: no tag waited
+more than 256 cycles for its expiry, not counting held cycles, or for its quarantine
+release.
 
 The bench takes the parameter ``X16_EN`` and derives ``LANES`` from it. A test line in
 ``tests.txt`` that names the build ``x16`` after its seed runs with two lanes. The driver
@@ -548,6 +552,12 @@ whose order the tag offers show.
      - completions bad at the last beat, single and split, then the good ones
    * - status
      - UR and CA completions, alone and after partial completions, with and without data
+   * - cpl_header, cpl_header_c, x16_cpl_header
+     - 24 reads each answered by one completion with TD set in most and a nonzero dword 3 in
+       all, some poisoned and some CA without data. The first is a 16-byte read answered by
+       a CplD of Length 4 with dword 3 0xCBC1F348, which must leave with dword 0 0x4A000004.
+       The test builds every expected header from the read and the completion it sent and
+       compares it with the header on ``fc``, apart from the model's own check
    * - b2b
      - one-beat completions at full rate to one tag and alternating between two tags, takes
        in every cycle while updates come in every cycle, and completions from two cycles

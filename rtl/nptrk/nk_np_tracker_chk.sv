@@ -68,6 +68,7 @@ module nk_np_tracker_chk
     input logic [LANES-1:0] fc_valid,
     input logic [LANES-1:0] fc_sop,
     input logic [LANES-1:0] fc_eop,
+    input logic [LANES-1:0][DATA_W-1:0] fc_data,
     input logic tmo_valid,
     input logic tmo_ready,
     input logic [15:0] tmo_req_id,
@@ -325,6 +326,10 @@ module nk_np_tracker_chk
     assert property (@(posedge clk) disable iff (!rst_n)
         fc_valid[lane] |-> fc_sop[lane] == !fc_open_before[lane]);
 
+    a_fc_header_clean :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        fc_valid[lane] && fc_sop[lane] |-> !fc_data[lane][15] && fc_data[lane][127:96] == '0);
+
     a_match_err_type :
     assert property (@(posedge clk) disable iff (!rst_n)
         err[lane].valid |-> err[lane].etype != ERR_CPL_TIMEOUT);
@@ -454,6 +459,7 @@ bind nk_np_tracker nk_np_tracker_chk #(
     .fc_valid(fc.valid),
     .fc_sop(fc.sop),
     .fc_eop(fc.eop),
+    .fc_data(fc.data),
     .tmo_valid(tmo.valid),
     .tmo_ready(tmo.ready),
     .tmo_req_id(tmo.req_id),

@@ -623,18 +623,22 @@ module nk_npt_match
     end
   end
 
-  // header rewrite: completer ID, requester ID and tag
+  // header rewrite
   logic [LANES-1:0][DATA_W-1:0] s4_data;
 
+  // Besides the IDs and the tag, TD is cleared because no digest is forwarded, and dword 3
+  // is zeroed because it is padding in every completion header.
   always_comb begin
     for (int lane = 0; lane < LANES; lane++) begin
       s4_data[lane] = s4_beat[lane].data;
       if (s4_beat[lane].sop) begin
+        s4_data[lane][15] = 1'b0;
         s4_data[lane][63:48] = cpl_id;
         s4_data[lane][95:80] = s4_orig_rid[lane];
         s4_data[lane][79:72] = s4_orig_tag[lane][7:0];
         s4_data[lane][23] = s4_orig_tag[lane][9];
         s4_data[lane][19] = s4_orig_tag[lane][8];
+        s4_data[lane][127:96] = 32'h0;
       end
     end
   end
