@@ -192,6 +192,10 @@ package npt_tb_pkg;
     bit [2:0] tc;
     bit [2:0] attr;
     bit ep;
+    bit td;
+    // padding dword of the header slot, random unless given
+    bit pad_given;
+    bit [31:0] pad_dw3;
     int unsigned byte_count;
     bit [6:0] lower_addr;
     int unsigned payload_dw;
@@ -212,12 +216,13 @@ package npt_tb_pkg;
       dw[0][22:20] = tc;
       dw[0][19] = tag[8];
       dw[0][18] = attr[2];
+      dw[0][15] = td;
       dw[0][14] = ep;
       dw[0][13:12] = attr[1:0];
       dw[0][9:0] = has_data ? 10'(payload_dw) : 10'd0;
       dw[1] = {cpl_id, status, 1'b0, 12'(byte_count)};
       dw[2] = {req_id, tag[7:0], 1'b0, lower_addr};
-      dw[3] = $urandom;
+      dw[3] = pad_given ? pad_dw3 : $urandom;
       return {dw[3], dw[2], dw[1], dw[0]};
     endfunction
 
@@ -251,6 +256,7 @@ package npt_tb_pkg;
           beat.hdr.tc = tc;
           beat.hdr.attr = attr;
           beat.hdr.ep = ep;
+          beat.hdr.td = td;
           beat.hdr.length = has_data ? 10'(payload_dw) : 10'd0;
           beat.hdr.req_id = req_id;
           beat.hdr.tag = tag;
@@ -599,7 +605,10 @@ package npt_tb_pkg;
         f.dw_count = b.dw_count;
         f.payload_dw = cur_payload_dw;
         f.bad = b.bad;
+        // TD cleared and the padding dword zero on TX
         if (b.sop) begin
+          f.data[15] = 1'b0;
+          f.data[127:96] = 32'h0;
           f.data[63:48] = cpl_id;
           f.data[95:80] = entry[cur_tag].orig_rid;
           f.data[79:72] = entry[cur_tag].orig_tag[7:0];

@@ -322,6 +322,94 @@ module tb #(
     read_all_registers();
   endtask
 
+  // The forwarded completion header, built from the read and the completion as sent. Only
+  // the IDs, the tag, TD and the padding dword differ from the completion's own header.
+  function automatic logic [HDR_W-1:0] forwarded_header(npt_read r, npt_cpl c);
+    logic [31:0] dw[4];
+    logic [15:0] bdf = (dut == 1) ? BDF_C : BDF_H;
+    dw[0] = {c.has_data ? 8'h4a : 8'h0a, r.orig_tag[9], r.tc, r.orig_tag[8], r.attr[2], 2'b00,
+             1'b0, c.ep, r.attr[1:0], 2'b00, c.has_data ? 10'(c.payload_dw) : 10'd0};
+    dw[1] = {bdf, c.status, 1'b0, 12'(c.byte_count)};
+    dw[2] = {r.orig_rid, r.orig_tag[7:0], 1'b0, c.lower_addr};
+    dw[3] = 32'h0;
+    return {dw[3], dw[2], dw[1], dw[0]};
+  endfunction
+
+  // Completions that arrive with TD set or a nonzero padding dword. The first is a 16-byte
+  // read answered by one CplD of Length 4, which must leave with dword 0 0x4A000004.
+  task automatic test_cpl_header();
+    npt_read reads[$];
+    npt_cpl sent[$];
+    logic [HDR_W-1:0] seen[$];
+    bit watching = 1'b1;
+
+    set_timeout(100, 0);
+    for (int i = 0; i < 24; i++) begin
+      npt_read r = new_read(12);
+      if (i == 0) begin
+        r.length = 10'd4;
+        r.first_be = 4'hf;
+        r.last_be = 4'hf;
+        r.addr = 64'h0000_0000_8000_0100;
+        r.is_4dw = 1'b0;
+        r.tc = 3'd0;
+        r.attr = 3'd0;
+        r.orig_tag = 10'h025;
+      end
+      reads.push_back(r);
+      env.np_q.push_back(r);
+    end
+    wait_taken();
+
+    fork
+      while (watching) begin
+        @(negedge clk);
+        for (int lane = 0; lane < LANES; lane++) begin
+          if (env.fc.valid[lane] && env.fc.sop[lane]) seen.push_back(env.fc.data[lane][HDR_W-1:0]);
+        end
+      end
+    join_none
+
+    foreach (reads[i]) begin
+      int found = -1;
+      npt_cpl c;
+      foreach (env.issued[t]) if (env.outstanding[t] && env.issued[t] == reads[i]) found = t;
+      if (found < 0) nk_report::fatal("tb", $sformatf("read %0d was not taken", i));
+      c = env.next_cpl(found, 1'b0, 1024, 1'b0);
+      c.td = (i % 4 != 3);
+      c.pad_given = 1'b1;
+      c.pad_dw3 = (i == 0) ? 32'hcbc1f348 : ($urandom | 32'h1);
+      c.ep = (i % 5 == 2);
+      c.start_lane = (i % 2 == 1) ? LANES - 1 : -1;
+      if (i % 6 == 5) begin
+        c.status = CPL_CA;
+        c.has_data = 1'b0;
+      end
+      env.consume(c);
+      env.send(c, cycle + $urandom_range(2));
+      sent.push_back(c);
+    end
+    wait_quiet();
+    watching = 1'b0;
+    wait_cycles(2);
+
+    if (seen.size() != sent.size()) begin
+      nk_report::error("tb", $sformatf("%0d completions forwarded, %0d sent", seen.size(),
+                                       sent.size()));
+    end else begin
+      foreach (sent[i]) begin
+        logic [HDR_W-1:0] want = forwarded_header(reads[i], sent[i]);
+        if (seen[i] !== want)
+          nk_report::error("tb", $sformatf("completion %0d left with header %h, expected %h", i,
+                                           seen[i], want));
+      end
+      if (seen[0][31:0] !== 32'h4a000004 || seen[0][127:96] !== 32'h0)
+        nk_report::error("tb", $sformatf("16-byte read answered with dword 0 %h, dword 3 %h",
+                                         seen[0][31:0], seen[0][127:96]));
+    end
+    read_all_registers();
+  endtask
+
   // one-beat completions at full rate to one tag, to adjacent tags, and to tags taken a
   // cycle before, while reads take tags every cycle
   task automatic test_b2b();
@@ -2127,6 +2215,7 @@ module tb #(
       "bad_fields": test_bad_fields();
       "short_long": test_short_long();
       "status": test_status();
+      "cpl_header": test_cpl_header();
       "b2b": test_b2b();
       "expiry": test_expiry();
       "wbuf_hold": test_wbuf_hold();
