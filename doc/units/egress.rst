@@ -175,6 +175,12 @@ messages waiting, LP takes message, record, message, record, message, record, an
 last two messages. ``lp_log.ready`` and ``lp_msg.ready`` are low while LP holds 128
 beats or 32 TLPs. An LP TLP becomes eligible only when its last beat is in.
 
+The turns read ``lp_log_request`` rather than ``lp_log.valid``. The log writer holds its
+completion record's valid low until ``lp_log.ready`` is high, so that the record's overflow
+flag can still change while it waits, and the request tells LP that the record waits all
+the same. ``lp_log.ready`` does not depend on either signal. Without the request, a message
+in every cycle would keep the record out. C TX ties the request low.
+
 That is not quite enough when the last beat goes into LP's RAM rather than straight into the
 ring. A beat written into the RAM in cycle n is read in n + 1 at the earliest and is at the
 head in n + 3. Take a two-beat record written in cycles 7 and 8 behind a full ring. Counted

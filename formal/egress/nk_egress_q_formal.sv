@@ -152,6 +152,7 @@ module nk_egress_q_formal
       .np(np),
       .fc(fc),
       .lp_log(lp_log),
+      .lp_log_request(lp_log.valid[0]),
       .lp_msg(lp_msg),
       .lc(lc),
       .tag(tag),

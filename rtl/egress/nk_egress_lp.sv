@@ -16,6 +16,7 @@ module nk_egress_lp
     input logic clk,
     input logic rst_n,
     nk_qwr_if.dst lp_log,
+    input logic log_request,
     nk_qwr_if.dst lp_msg,
     input logic [CNT_W-1:0] pop,
     output logic [LANES-1:0] head_valid,
@@ -54,12 +55,14 @@ module nk_egress_lp
     assign tlp_room  = tlps < $bits(tlps)'(LP_TLPS);
 
     // Merge at TLP boundaries. Where a record and a message both wait, LP takes the kind it did
-    // not take at the last such boundary, a message first after reset.
+    // not take at the last such boundary, a message first after reset. The log writer holds
+    // its completion record's valid low until lp_log.ready is high, so the turns read
+    // log_request, which is high for every beat that waits.
     logic message_turn;
     logic both_wait;
 
-    assign both_wait = !log_busy && lp_log.valid[0] && lp_msg.valid[0];
-    assign lp_msg.ready = !log_busy && beat_room && tlp_room && (message_turn || !lp_log.valid[0]);
+    assign both_wait = !log_busy && log_request && lp_msg.valid[0];
+    assign lp_msg.ready = !log_busy && beat_room && tlp_room && (message_turn || !log_request);
     assign lp_log.ready = beat_room &&
         (log_busy || (tlp_room && (!lp_msg.valid[0] || !message_turn)));
     assign msg_take = lp_msg.valid[0] && lp_msg.ready;
@@ -282,7 +285,7 @@ module nk_egress_lp
     /* verilator lint_off UNUSEDSIGNAL */
     /* slang lint_off unused-but-set-variable */
     logic unused_log;
-    assign unused_log = lp_log.valid[0] ^ lp_log.sop[0] ^ lp_log.eop[0] ^ (^lp_log.data[0]) ^
+    assign unused_log = lp_log.valid[0] ^ log_request ^ lp_log.sop[0] ^ lp_log.eop[0] ^ (^lp_log.data[0]) ^
         (^lp_log.dw_count[0]) ^ (^lp_log.payload_dw[0]) ^ lp_log.bad[0] ^ lp_log.tracked[0] ^
         lp_msg.sop[0] ^ lp_msg.eop[0] ^ lp_msg.tracked[0] ^ (^lp_msg.data[0][DATA_W-1:KEEP_W]) ^
         (^lp_log.pfx[0]) ^ (^lp_msg.pfx[0]);

@@ -17,6 +17,9 @@ module nk_egress_q_chk
     input logic lc_write,
     input logic lp_write_sop,
     input logic lp_write_eop,
+    input logic lp_log_valid,
+    input logic lp_log_ready,
+    input logic lp_log_request,
     input logic [NUM_QUEUES-1:0][CNT_W-1:0] start,
     input logic [NUM_QUEUES-1:0] drop_start,
     input logic dropping,
@@ -47,6 +50,14 @@ module nk_egress_q_chk
     input cr_rel_t cr_rel,
     input logic [LANES-1:0] trk_fp_left
 );
+
+  // a log beat is offered only while requested, and stays requested until LP takes it
+  a_lp_log_requested :
+  assert property (@(posedge clk) disable iff (!rst_n) lp_log_valid |-> lp_log_request);
+
+  a_lp_log_request_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rst_n && lp_log_request && !(lp_log_valid && lp_log_ready) |=> lp_log_request);
 
   if (LANES == 1) begin : g_one_lane
     beat_t [NUM_QUEUES-1:0] head;
@@ -631,6 +642,9 @@ bind nk_egress_q nk_egress_q_chk #(
     .lc_write(lc.valid && lc.ready),
     .lp_write_sop(lp_wr_sop),
     .lp_write_eop((lp_msg.valid[0] && lp_msg.ready) || (lp_log.valid[0] && lp_log.ready && lp_log.eop[0])),
+    .lp_log_valid(lp_log.valid[0]),
+    .lp_log_ready(lp_log.ready),
+    .lp_log_request(lp_log_request),
     .start(start),
     .drop_start(drop_start),
     .dropping(dropping),

@@ -177,6 +177,7 @@ module egq_wide_bench
         .np(np_port[s]),
         .fc(fc_port[s]),
         .lp_log(log_port[s]),
+        .lp_log_request(log_port[s].valid[0]),
         .lp_msg(msg_port[s]),
         .lc(lc_port[s]),
         .tag(tag_port[s]),

@@ -73,6 +73,7 @@ module tb #(
         .np(np[s]),
         .fc(fc[s]),
         .lp_log(lp_log[s]),
+        .lp_log_request(lp_log[s].valid[0]),
         .lp_msg(lp_msg[s]),
         .lc(lc[s]),
         .tag(tag[s]),
