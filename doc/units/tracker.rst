@@ -71,6 +71,9 @@ same ``LANES``, and ``lp`` always has one lane.
    * - ``lp``
      - out
      - log writes into H TX's LP queue, valid and ready
+   * - ``lp_request``
+     - out
+     - a log beat waits for LP, also while the completion record's valid is held low
    * - ``irq``
      - out
      - one-cycle pulses indexed by ``irq_src_e`` (epoch of guest 0, overflow, pool full,
@@ -276,7 +279,17 @@ boundary the writer sends its producer index (one dword, last byte enable 0 as P
 for a one-dword write) and then its completion record (eight dwords, guest number in flags
 bits [10:8]). A close goes ahead of the next record TLP, so each guest closes as soon as its
 own drain ends, also while other guests' records stream. The cycle after LP takes the
-record, ``epoch_done[g]`` pulses. It clears the guest's drain state in ``nk_epoch`` and its
+record, ``epoch_done[g]`` pulses.
+
+The record's overflow flag must be the epoch's state in the cycle in which LP takes it. The
+record is built when LP takes the producer index and may then wait while LP is full, and a
+host containment in that time still declares overflow for the draining epoch. So the record
+drives ``lp.valid`` only in a cycle in which ``lp.ready`` is high, and its flag is the
+flag it was built with ORed with ``host_contained`` of every cycle from the build to the
+take. No other overflow can reach the epoch then, because its guest has no record or
+pending write of that epoch left. ``lp_request`` stays high while the record waits, so LP's
+turns between records and messages are those of an ungated valid. A record that waits with
+valid low cannot break the rule that a refused beat is held. It clears the guest's drain state in ``nk_epoch`` and its
 old parity's overflow bit, and one cycle later the guest's epoch interrupt pulses. The MSI-X
 message that follows it enters LP after the record. One guest closes at a time, and a close
 takes two beats, so eight guests that finish together close within about 20 cycles.
@@ -575,6 +588,9 @@ tested by the bin map's unit bench and in the top-level tests.
      - timer cuts of the TIMER_GUESTS set, with a GUEST_CUT write in the compare cycle
    * - guests_contained
      - host containment while half of the guests drain, GUEST_OVF
+   * - crec_contained, guests_crec_contained, x16_crec_contained
+     - LP held from a producer index on, so that the completion record waits while the host
+       side is contained for three cycles, and the record must carry the overflow flag
    * - guests_small_ring, guests_random_init
      - the random guest test with a 32-slot ring and 96 bins, and from a random initial
        state of every flop in ``nk_tracker``

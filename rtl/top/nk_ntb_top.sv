@@ -181,6 +181,7 @@ module nk_ntb_top
   nk_qwr_if lp_log_to_h ();
   nk_qwr_if lp_msg_to_h ();
   nk_qwr_if lp_log_to_c ();
+  logic lp_log_request_h;
   nk_qwr_if lp_msg_to_c ();
   nk_npwr_if #(.LANES(LANES)) np_to_h ();
   nk_npwr_if #(.LANES(LANES)) np_to_c ();
@@ -483,7 +484,7 @@ module nk_ntb_top
       .np(np_to_h),
       .fc(fc_to_h),
       .lp_log(lp_log_to_h),
-      .lp_log_request(lp_log_to_h.valid[0]),
+      .lp_log_request(lp_log_request_h),
       .lp_msg(lp_msg_to_h),
       .lc(lc_h),
       .tag(tag_h),
@@ -712,6 +713,7 @@ module nk_ntb_top
         .cfg_h(cfg_h),
         .host_contained(contained[SIDE_H]),
         .lp(lp_log_to_h),
+        .lp_request(lp_log_request_h),
         .irq(irq_trk),
         .init_done(credits_open)
     );
@@ -744,6 +746,7 @@ module nk_ntb_top
     assign lp_log_to_h.bad[0] = 1'b0;
     assign lp_log_to_h.tracked[0] = 1'b0;
     assign lp_log_to_h.pfx[0] = '0;
+    assign lp_log_request_h = 1'b0;
   end
 
 endmodule

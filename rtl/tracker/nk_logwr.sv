@@ -49,6 +49,7 @@ module nk_logwr
     input logic host_contained,
 
     nk_qwr_if.src lp,
+    output logic lp_request,
 
     output logic [MAX_GUESTS-1:0][RING_IDX_W-1:0] ring_prod,
     output logic [MAX_GUESTS-1:0][1:0] ovf_parity,
@@ -76,6 +77,7 @@ module nk_logwr
   localparam int unsigned SLOTS_PER_PAGE = 256;
   localparam logic [3:0] LAST_BE_NONE = 4'h0;
   localparam logic [3:0] BE_ALL = 4'hF;
+  localparam int unsigned CREC_OVF_BIT = HDR_W + EPOCH_W;
 
   // MWr header in the 128-bit slot, 3-DW below 4 GiB
   function automatic logic [HDR_W-1:0] mwr_header(
@@ -451,10 +453,21 @@ module nk_logwr
   logic [LIM_W-1:0] beat_slots;
   logic [RING_IDX_W-1:0] tlp_end;
 
-  assign lp.valid[0] = out_valid;
+  // The completion record's overflow flag must be the epoch's state in the cycle in which
+  // LP takes the record, and a host containment can declare overflow for the epoch while the
+  // record waits. So the record is shown to LP only in a cycle in which LP is ready, and
+  // lp_request tells LP's turn logic that it waits. lp.ready does not depend on lp.valid.
+  logic crec_contained;
+
+  assign lp_request = out_valid;
+  assign lp.valid[0] = out_valid && (!out_crec || lp.ready);
   assign lp.sop[0] = out_sop;
   assign lp.eop[0] = out_eop;
-  assign lp.data[0] = out_data;
+  assign lp.data[0] = {
+    out_data[DATA_W-1:CREC_OVF_BIT+1],
+    out_data[CREC_OVF_BIT] || (out_crec && (crec_contained || host_contained)),
+    out_data[CREC_OVF_BIT-1:0]
+  };
   assign lp.dw_count[0] = out_dw_count;
   assign lp.payload_dw[0] = out_payload_dw;
   assign lp.bad[0] = 1'b0;
@@ -550,6 +563,19 @@ module nk_logwr
       end else if (close_state == CLOSE_CREC) begin
         close_state <= CLOSE_IDLE;
       end
+    end
+  end
+
+  // Containment seen since the completion record was built. While the record waits, its guest
+  // has no record or pending write of the closing epoch left, so a host containment is the
+  // only overflow that can still reach that epoch.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      crec_contained <= 1'b0;
+    end else if (out_load) begin
+      crec_contained <= host_contained;
+    end else begin
+      crec_contained <= crec_contained || host_contained;
     end
   end
 

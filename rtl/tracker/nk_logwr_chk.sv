@@ -33,8 +33,17 @@ module nk_logwr_chk
     input logic [MAX_GUESTS-1:0][5:0] guest_slots,
     input logic out_record,
     input logic out_crec,
-    input logic [GUEST_W-1:0] out_guest
+    input logic [GUEST_W-1:0] out_guest,
+    input logic out_valid,
+    input logic lp_request,
+    input logic [GUEST_W-1:0] close_guest,
+    input logic [MAX_GUESTS-1:0] draining,
+    input logic [MAX_GUESTS-1:0] old_parity,
+    input logic [MAX_GUESTS-1:0][1:0] ovf_parity,
+    input logic [MAX_GUESTS-1:0][1:0] ovf_mark
 );
+
+  localparam int unsigned CREC_OVF_BIT = HDR_W + EPOCH_W;
 
   logic in_tlp;
   logic [5:0] slots_total;
@@ -66,6 +75,31 @@ module nk_logwr_chk
   ) && $stable(
       lp.dw_count[0]
   ));
+
+  // LP's turn logic reads the request, so a beat that LP has not taken stays requested
+  a_request_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rst_n && lp_request && !(lp.valid[0] && lp.ready) |=> lp_request);
+
+  a_valid_requested :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      lp.valid[0] == (lp_request && (!out_crec || lp.ready)));
+
+  // the completion record is never refused, so its flag can follow the epoch while it waits
+  a_crec_not_refused :
+  assert property (@(posedge clk) disable iff (!rst_n) lp.valid[0] && out_crec |-> lp.ready);
+
+  a_crec_guest_draining :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      out_valid && out_crec |-> draining[close_guest] && !epoch_done[close_guest]
+      && out_guest == close_guest);
+
+  // the flag is the epoch's overflow state, with the marks of the cycle, when LP takes it
+  a_crec_flag :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      lp.valid[0] && lp.ready && out_crec |-> lp.data[0][CREC_OVF_BIT] == (
+      ovf_parity[close_guest][old_parity[close_guest]]
+      || ovf_mark[close_guest][old_parity[close_guest]]));
 
   a_lp_framing :
   assert property (@(posedge clk) disable iff (!rst_n) lp.valid[0] |-> lp.sop[0] == !in_tlp);
@@ -186,5 +220,12 @@ bind nk_logwr nk_logwr_chk #(
     .guest_slots(guest_slots),
     .out_record(out_record),
     .out_crec(out_crec),
-    .out_guest(out_guest)
+    .out_guest(out_guest),
+    .out_valid(out_valid),
+    .lp_request(lp_request),
+    .close_guest(close_guest),
+    .draining(draining),
+    .old_parity(old_parity),
+    .ovf_parity(ovf_parity),
+    .ovf_mark(ovf_mark)
 );

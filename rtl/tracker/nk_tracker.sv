@@ -23,6 +23,7 @@ module nk_tracker
     input logic host_contained,
 
     nk_qwr_if.src lp,
+    output logic lp_request,
     output logic [NUM_IRQ_SRC-1:0] irq,
     // the initialization sweep is over; RX credits wait for it
     output logic init_done
@@ -348,6 +349,7 @@ module nk_tracker
       .discard_parity(trk.discard_parity),
       .host_contained(host_contained),
       .lp(lp),
+      .lp_request(lp_request),
       .ring_prod(ring_prod),
       .ovf_parity(ovf_parity),
       .ovf_set(ovf_set),

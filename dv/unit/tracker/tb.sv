@@ -72,6 +72,7 @@ module tb #(
   nk_desc_if #(.LANES(LANES)) desc ();
   nk_csr_if #(.LANES(LANES)) csr ();
   nk_qwr_if lp ();
+  logic lp_request;
 
   nk_tracker #(
       .LANES(LANES)
@@ -86,6 +87,7 @@ module tb #(
       .cfg_h(cfg_h),
       .host_contained(host_contained),
       .lp(lp),
+      .lp_request(lp_request),
       .irq(irq),
       .init_done(init_done)
   );
@@ -1115,6 +1117,8 @@ module tb #(
   bit [MAX_GUESTS-1:0] arm_crec;
   int unsigned address_sets[MAX_GUESTS];
   int unsigned lp_hold_until;
+  bit [MAX_GUESTS-1:0] hold_after_pidx;
+  int held_guest;
 
   typedef enum {
     POINT_IDLE,
@@ -1236,6 +1240,11 @@ module tb #(
       pidx_seen[g]   = mem.dword(addr);
       close_state[g] = WAIT_CREC;
       pidx_cycle[g]  = cycle;
+      if (hold_after_pidx[g]) begin
+        hold_after_pidx = '0;
+        held_guest = g;
+        lp_hold_until = '1;
+      end
       if (arm_crec[g]) begin
         arm_crec[g] = 0;
         post_addresses(g, SIDE_C, 0);
@@ -2111,6 +2120,32 @@ module tb #(
     wait_closed();
   endtask
 
+  // LP is held from a producer index on, so that guest's completion record waits at the port
+  // while the host side is contained. Its epoch is still draining, so the record must carry
+  // the overflow flag, which check_epoch asks of every epoch that the model marks lost.
+  task automatic test_crec_contained();
+    bit [MAX_GUESTS-1:0] set;
+    int unsigned seen;
+    set = '0;
+    foreach (test_guests[i]) set[test_guests[i]] = 1;
+    make_regions(10 * test_guests.size());
+    traffic_on = 1;
+    wait_cycles(400);
+    held_guest = -1;
+    hold_after_pidx = set;
+    cut_guests(set);
+    while (held_guest < 0) @(posedge clk);
+    wait_cycles(8);
+    if (close_state[held_guest] != WAIT_CREC || !model.guests[held_guest].draining)
+      fail("the completion record is not waiting at the port");
+    seen = crecs_seen[held_guest];
+    contain_host(3);
+    if (close_state[held_guest] != WAIT_CREC) fail("LP took the completion record while held");
+    lp_hold_until = cycle;
+    wait_closed();
+    if (crecs_seen[held_guest] != seen + 1) fail("no completion record after the hold");
+  endtask
+
   task automatic test_random();
     make_regions($urandom_range(200, 4));
     traffic_on = 1;
@@ -2733,6 +2768,7 @@ module tb #(
       "timer": test_timer();
       "pool": test_pool();
       "contained": test_contained();
+      "crec_contained": test_crec_contained();
       "random": test_random();
       "guests_basic": test_guests_basic();
       "guests_overrun": test_guests_overrun();
