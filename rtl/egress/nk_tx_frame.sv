@@ -1,8 +1,8 @@
 // TX framing of one port. We keep the P, NP and CPL credits that the controller grants, charge
 // each TLP at its first half and tell the egress arbiter what is left after every charge so
 // far, for one grant per beat or, in the x16 build, two. A nullified TLP gets its charge back,
-// because the controller returns nothing for it. Link down clears the credits, and TX stays
-// idle until the link is up and a TLP starts.
+// because the controller returns nothing for it. Link down clears the credits, and TX is idle
+// from the first cycle with the link down until the link is up and a TLP starts.
 module nk_tx_frame
   import nk_pkg::*;
 #(
@@ -227,25 +227,35 @@ module nk_tx_frame
     end
   end
 
+  logic [LANES-1:0] pin_valid;
+  logic [LANES-1:0] pin_prefix_valid;
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      tx_valid <= '0;
+      pin_valid <= '0;
       tx_sop <= '0;
       tx_eop <= '0;
       tx_nullify <= '0;
       tx_dw_count <= '0;
-      tx_prefix_valid <= '0;
+      pin_prefix_valid <= '0;
     end else begin
-      tx_valid <= send;
+      pin_valid <= send;
       tx_sop <= tx.sop;
       tx_eop <= tx.eop;
       tx_nullify <= tx.nullify;
       tx_dw_count <= tx.dw_count;
       for (int h = 0; h < LANES; h++) begin
-        tx_prefix_valid[h] <= link_up && tx.valid[h] && tx.sop[h] && tx.pfx[h].present;
+        pin_prefix_valid[h] <= link_up && tx.valid[h] && tx.sop[h] && tx.pfx[h].present;
       end
     end
   end
+
+  // We gate the registered valids with the present link_up to keep a half registered in the
+  // last cycle with the link up off the pins. That half has left the queue and been charged,
+  // and it is lost like the rest of a TLP cut off by link down. The gate is on a path from
+  // the link_up pin to the TX pins and must stay one level deep.
+  assign tx_valid = pin_valid & {LANES{link_up}};
+  assign tx_prefix_valid = pin_prefix_valid & {LANES{link_up}};
 
   always_ff @(posedge clk) begin
     tx_data <= tx.data;

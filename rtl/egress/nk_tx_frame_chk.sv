@@ -123,6 +123,11 @@ module nk_tx_frame_chk
   assert property (@(posedge clk) disable iff (!rst_n) !$past(link_up) |-> tx_valid == '0)
   else $error("TX half while the link was down");
 
+  // also the first cycle with the link down, whose half was registered with the link up
+  a_idle_link_low :
+  assert property (@(posedge clk) disable iff (!rst_n) !link_up |-> tx_valid == '0)
+  else $error("TX half while the link is down");
+
   // Checked from the second reset cycle on, because the first edge is what clears a random
   // start state.
   a_idle_reset :
@@ -136,6 +141,10 @@ module nk_tx_frame_chk
   a_prefix_idle_link_down :
   assert property (@(posedge clk) disable iff (!rst_n) !$past(link_up) |-> tx_prefix_valid == '0)
   else $error("TX prefix valid while the link was down");
+
+  a_prefix_idle_link_low :
+  assert property (@(posedge clk) disable iff (!rst_n) !link_up |-> tx_prefix_valid == '0)
+  else $error("TX prefix valid while the link is down");
 
   for (genvar h = 0; h < LANES; h++) begin : g_half
     a_pin_no_gap :

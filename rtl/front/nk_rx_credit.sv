@@ -1,7 +1,8 @@
 // RX credit return for one credit type. We track the buffer space held by received TLPs and
 // the credit the controller still holds, and advertise the difference as increments. Link
-// down clears only what the controller holds, so at link up just the free space goes out.
-// Each lane can take one TLP's credit per cycle.
+// down clears only what the controller holds, so at link up just the free space goes out,
+// and the outputs are zero in every cycle with the link down. Each lane can take one TLP's
+// credit per cycle.
 module nk_rx_credit #(
     parameter  int unsigned LANES      = 1,
     parameter  int unsigned HDR_TOTAL  = 32,
@@ -246,6 +247,10 @@ module nk_rx_credit #(
     end
   end
 
+  // increments registered for the pins
+  logic [HDR_INC_W-1:0] offer_hdr;
+  logic [DATA_INC_W-1:0] offer_data;
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       held_hdr <= '0;
@@ -256,8 +261,8 @@ module nk_rx_credit #(
       slack_data <= DATA_FULL;
       ctrl_hdr <= '0;
       ctrl_data <= '0;
-      inc_hdr <= '0;
-      inc_data <= '0;
+      offer_hdr <= '0;
+      offer_data <= '0;
     end else begin
       held_hdr  <= held_hdr + take_hdr - HDR_CNT_W'(release_hdr);
       held_data <= held_data + take_data - DATA_CNT_W'(release_data);
@@ -274,9 +279,16 @@ module nk_rx_credit #(
         slack_hdr  <= slack_hdr_next;
         slack_data <= slack_data_next;
       end
-      inc_hdr  <= give_hdr[HDR_INC_W-1:0];
-      inc_data <= give_data[DATA_INC_W-1:0];
+      offer_hdr  <= give_hdr[HDR_INC_W-1:0];
+      offer_data <= give_data[DATA_INC_W-1:0];
     end
   end
+
+  // The offer was made while the link was still up. We gate it with the present link_up to
+  // keep it off the pins in the first cycle with the link down, and ctrl clears at the end of
+  // that cycle, which drops the held-back offer from the count. The gate is on a path from the
+  // link_up pin to the credit pins and must stay one level deep.
+  assign inc_hdr  = offer_hdr & {HDR_INC_W{link_up}};
+  assign inc_data = offer_data & {DATA_INC_W{link_up}};
 
 endmodule

@@ -5,6 +5,7 @@ module nk_rx_credit_chk #(
     parameter int unsigned DATA_TOTAL = 256,
     parameter int unsigned HDR_CNT_W  = 8,
     parameter int unsigned DATA_CNT_W = 12,
+    parameter int unsigned HDR_INC_W  = 8,
     parameter int unsigned DATA_INC_W = 12,
     parameter int unsigned HDR_REL_W  = 4,
     parameter int unsigned DATA_REL_W = 10
@@ -23,7 +24,9 @@ module nk_rx_credit_chk #(
     input logic [HDR_CNT_W-1:0] room_hdr,
     input logic [DATA_CNT_W-1:0] room_data,
     input logic [HDR_CNT_W-1:0] slack_hdr,
-    input logic [DATA_CNT_W-1:0] slack_data
+    input logic [DATA_CNT_W-1:0] slack_data,
+    input logic [HDR_INC_W-1:0] inc_hdr,
+    input logic [DATA_INC_W-1:0] inc_data
 );
 
   // headers and data taken this cycle, all lanes together
@@ -92,6 +95,17 @@ module nk_rx_credit_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) slack_data == room_data - ctrl_data)
   else $error("data slack out of step with room and credit");
 
+  // nothing on the credit outputs with the link down, its first cycle included
+  a_zero_link_down :
+  assert property (@(posedge clk) disable iff (!rst_n) !link_up |-> inc_hdr == '0 && inc_data == '0)
+  else $error("RX credit returned while the link is down");
+
+  // an offer held back from the pins is no longer counted as the controller's
+  a_ctrl_clear_link_down :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !link_up |=> ctrl_hdr == '0 && ctrl_data == '0)
+  else $error("controller credit still counted after a cycle with the link down");
+
 endmodule
 
 bind nk_rx_credit nk_rx_credit_chk #(
@@ -100,6 +114,7 @@ bind nk_rx_credit nk_rx_credit_chk #(
     .DATA_TOTAL(DATA_TOTAL),
     .HDR_CNT_W (HDR_CNT_W),
     .DATA_CNT_W(DATA_CNT_W),
+    .HDR_INC_W (HDR_INC_W),
     .DATA_INC_W(DATA_INC_W),
     .HDR_REL_W (HDR_REL_W),
     .DATA_REL_W(DATA_REL_W)
