@@ -609,6 +609,37 @@ task automatic test_link_down();
   wait_sent();
 endtask
 
+// The link falls in the cycle in which a write's first beat is due on the pins. The beat stays
+// off the pins, and the write leaves its queue and releases its credits as one cut off later.
+task automatic test_link_down_sop();
+  egq_tlp lost;
+  egq_tlp oldest;
+  egq_tlp after[$];
+  give_all(100, 3000);
+  wait_cycles(10);
+  lost = new_tlp(K_FP, 64);
+  send(lost);
+  while (!(vtx.valid[0] && vtx.sop[0])) @(posedge clk);
+  link_up[side] <= 1'b0;
+  wait_cycles(1);
+  if (first_sop_cycle.exists(lost.id) || current != null)
+    nk_report::error("tb", "the write reached the pins");
+  oldest = written_order[K_FP].pop_front();
+  if (oldest != lost) nk_report::error("tb", "the lost write was not the oldest FP write");
+  fp_seen++;
+  current = lost;
+  cut_at_link_down();
+  expected.delete(lost.id);
+  wait_cycles(20);
+  link_up[side] <= 1'b1;
+  wait_cycles(2);
+  give_all(50, 1000);
+  for (int i = 0; i < 4; i++) after.push_back(new_tlp(i % 2 ? K_FC : K_FP, 64));
+  foreach (after[i]) send(after[i]);
+  wait_sent();
+  if (cut_count != 1) nk_report::error("tb", $sformatf("%0d TLPs cut off", cut_count));
+endtask
+
 // A TLP flushed on containment never reaches TX. It leaves the bench's expectations and
 // gives back the RX credits it would have given back on leaving.
 function automatic void flushed(egq_tlp tlp);
@@ -977,6 +1008,7 @@ task automatic run_test(string name);
     "lp_alternate": test_lp_alternate();
     "tracked": test_tracked();
     "link_down": test_link_down();
+    "link_down_sop": test_link_down_sop();
     "random": test_random();
     "containment": test_containment();
     "containment_cut": test_containment_cut();

@@ -752,6 +752,8 @@ module egq_wide_bench
     kind_e start_kind[2];
     if (cycle > 1 && (tx_prefix_valid[side] & ~(tx_valid[side] & tx_sop[side])) !== '0)
       nk_report::error("tb", "TX prefix valid off a first half");
+    if (rst_n && !link_up[side] && (tx_valid[side] !== '0 || tx_prefix_valid[side] !== '0))
+      nk_report::error("tb", "TX half or prefix valid while the link is down");
     if (rst_n && !link_up[side] && current != null) cut_at_link_down();
     if (!(rst_n && link_up[side])) return;
     fp_beat = fp_seen;

@@ -584,6 +584,8 @@ module tb #(
     // from the second cycle on, also in reset and with the link down
     if (cycle > 1 && tx_prefix_valid[side] !== 1'b0 && !(tx_valid[side] && tx_sop[side]))
       nk_report::error("tb", "TX prefix valid off a first beat");
+    if (rst_n && !link_up[side] && (tx_valid[side] !== 1'b0 || tx_prefix_valid[side] !== 1'b0))
+      nk_report::error("tb", "TX beat or prefix valid while the link is down");
     if (rst_n && !link_up[side] && current != null) cut_at_link_down();
     if (rst_n && link_up[side] && tx_valid[side]) begin
       if (tx_sop[side]) begin

@@ -181,6 +181,14 @@ module tb #(
     end
   end
 
+  // credit outputs zero in every cycle with the link down, sampled as the controller does
+  logic returning;
+
+  always @(posedge clk) begin
+    returning = {cr_p_hdr, cr_p_data, cr_np_hdr, cr_np_data, cr_cpl_hdr, cr_cpl_data} != '0;
+    if (rst_n && !cfg_own.link_up) check(!returning, "credit returned while the link is down");
+  end
+
   // reference model
   function automatic tlp_kind_e kind_of(logic [7:0] ft);
     if (ft == 8'h40 || ft == 8'h60) return TK_MWR;
@@ -1022,6 +1030,76 @@ module tb #(
     end
   endtask
 
+  // one posted header and one data credit back per cycle, so the bridge returns in every cycle
+  task automatic trickle();
+    clear_release();
+    if (spent[0][0] > released[0][0]) begin
+      rel_xlat.p_hdr = 2'd1;
+      released[0][0]++;
+    end
+    if (spent[0][1] > released[0][1]) begin
+      rel_xlat.p_data = 7'd1;
+      released[0][1]++;
+    end
+    @(negedge clk);
+    clear_release();
+  endtask
+
+  // The link drops while credit goes back in every cycle, so the return made in the last cycle
+  // with the link up is due on the pins in the first cycle with it down. Then the link comes
+  // back in a cycle U, whose return is due in U + 1, and falls again in U + 1.
+  task automatic test_link_return();
+    tlp_t t;
+    t = '{
+        ft: 8'h40,
+        addr: 64'h4000,
+        length: 10'd16,
+        first_be: 4'hF,
+        last_be: 4'hF,
+        ep: 0,
+        extra_dw: 0,
+        pfx_valid: 0,
+        pfx: 0
+    };
+    settle_credits();
+    for (int drop = 3; drop < 7; drop++) begin
+      repeat (10) begin
+        wait_credit(t);
+        send(t);
+      end
+      for (int step = 0; step < drop; step++) trickle();
+      check(returning, $sformatf("no return on the pins before the drop at step %0d", drop));
+      cfg_own.link_up = 1'b0;
+      repeat (30) trickle();
+      cfg_own.link_up = 1'b1;
+      for (int k = 0; k < 3; k++) given[k] = spent[k];
+      settle_credits();
+      check_full_credit($sformatf("after the drop at step %0d", drop));
+    end
+
+    for (int flap = 0; flap < 2; flap++) begin
+      repeat (4) begin
+        wait_credit(t);
+        send(t);
+      end
+      cfg_own.link_up = 1'b0;
+      repeat (20) @(negedge clk);
+      cfg_own.link_up = 1'b1;
+      for (int k = 0; k < 3; k++) given[k] = spent[k];
+      @(negedge clk);
+      if (flap == 1) cfg_own.link_up = 1'b0;
+      @(negedge clk);
+      if (flap == 0) begin
+        check(returning, "no return in the cycle after the link came up");
+      end else begin
+        cfg_own.link_up = 1'b1;
+        for (int k = 0; k < 3; k++) given[k] = spent[k];
+      end
+      settle_credits();
+      check_full_credit($sformatf("after flap %0d", flap));
+    end
+  endtask
+
   // a tracked write frees its P header only when both the FP entry and the descriptor left
   task automatic pulse(logic [LANES-1:0] fp_left, logic [LANES-1:0] descriptor_left);
     trk_fp_left = fp_left;
@@ -1136,6 +1214,7 @@ module tb #(
       "pairs": test_pairs();
       "credit_rate": test_credit_rate();
       "link": test_link();
+      "link_return": test_link_return();
       "tracked": test_tracked();
       default: check(0, $sformatf("unknown test %s", name));
     endcase
