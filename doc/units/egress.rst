@@ -318,6 +318,15 @@ leave the queue, and its RX credits are still released, but they do not reach th
 and TX stays idle until the first beat of the next TLP after the link is up. The controller
 grants its credits again at link up. During reset TX is idle.
 
+``tx_valid`` and ``tx_prefix_valid`` are registered and then gated with the present
+``link_up``. A half registered in the last cycle with the link up would otherwise be on the
+pins in the first cycle with the link down. The gate keeps it off, and we treat it like the
+halves after it. It has left its queue, and its charge goes with the counters, which clear at
+the end of that cycle. If it was the first half of a TLP, the whole TLP is lost, as one granted
+in the last cycle with the link up is. The AND gate is the only logic between the register and
+the pins, because the path from the ``link_up`` pin to ``tx_valid`` has only the half of the
+clock period that the port delays leave.
+
 The counters are cleared at the end of the first cycle with ``link_up`` low, so in that cycle
 they still show the credit held before. The arbiter therefore takes ``link_up`` itself and
 grants nothing but drops in any cycle with the link down. It picks the winners for both
@@ -756,21 +765,24 @@ for LC, forwarded completion) TLPs written before it, computed independently of 
 no LP TLP before its last beat is in, nor before every beat can follow the one before it
 in the next cycle; one sop per grant; no gap inside a TLP on
 ``nk_tx_if`` or on the pins; no grant while a TLP holds the port; credits never charged
-beyond those free and counters never wrapping; TX idle in reset and while the link is down;
+beyond those free and counters never wrapping; TX idle in reset and in every cycle with the
+link down;
 no flushed beat on ``nk_tx_if``; no grant of a forwarded TLP toward a contained side; no read of a contained peer sent or refused; no tag for a flushed read; and
 every TLP that leaves FP, NP or FC, sent or flushed, releasing its header credit exactly
 once in the next cycle. For prefixes they assert that ``nk_tx_if.pfx`` is set only on the
 first beat of a sent FP or NP TLP and equals what its head held, that a flushed write or
 read is reported with its prefix, and, on the pins, that ``tx_prefix_valid`` comes only
 with a first beat, follows the TLP's present bit, holds a PASID prefix dword, and stays low
-in reset and with the link down. The simulation twin of the proofs also records the prefix
-of every FP and NP TLP as it enters and checks it when the TLP leaves, sent or flushed.
+in reset and in every cycle with the link down. The simulation twin of the proofs also
+records the prefix of every FP and NP TLP as it enters and checks it when the TLP leaves,
+sent or flushed.
 
 The unit testbench in ``dv/unit/egress_q`` drives one port (``+side=c`` selects the C TX
 build, with LP in flops) and checks every TLP on the pins against its own record of what
 was written: beats, dword counts, nullify, prefix, queue order, order against older posted
-writes, the NP tag, the controller's credit count, and every credit release. The bench
-gives forwarded writes and reads no prefix, PASID 0 and a random PASID in turn, with random
+writes, the NP tag, the controller's credit count, and every credit release. Both benches
+also check that ``tx_valid`` and ``tx_prefix_valid`` are low in every cycle with the link
+down. The bench gives forwarded writes and reads no prefix, PASID 0 and a random PASID in turn, with random
 mode bits, in every test. It drives stray prefix state on the later beats of FP writes and
 on FC and LP, and expects none of it on TX. Its tests are listed
 in ``tests.txt``:
@@ -816,6 +828,9 @@ in ``tests.txt``:
    * - link_down_grant, link_down_grant_c
      - a header credit or infinite flag that arrives in the cycle the link goes down lets no
        waiting read go
+   * - link_down_sop, link_down_sop_c
+     - the link falls in the cycle in which a 256-byte write's first beat is due on the pins:
+       nothing reaches the pins, and the write's RX credits are still released
    * - infinite
      - infinite credits while the controller still sends increments
    * - random_a, random_b, random_c

@@ -111,6 +111,16 @@ holds low for the 256 cycles of the initialization sweeps after reset. After res
 gives the full ``RX_*_CREDITS`` in the first cycle with the link up and the sweeps done
 (cycle 257 counting the first cycle out of reset as 0), and nothing before.
 
+The increments are registered and then gated with the present ``link_up``, so the credit
+outputs are zero in every cycle with the link down, the first one included. An increment
+registered in the last cycle with the link up is therefore held back in that first cycle. It
+is not missed, because the controller's part clears at the end of the same cycle and the free
+space is advertised again at link up. For example, if the link comes back in cycle *U*, the
+first return is on the pins in *U+1*. If the link falls again in *U+1*, the pins stay zero
+and the same space goes out after the next rise. The AND gate is the only logic between the
+register and the pins, because the path from the ``link_up`` pin to the credit pins has only
+the half of the clock period that the port delays leave.
+
 The buffer size less the occupancy is also kept in a register of its own (``room``). The
 controller's next count is then picked from values that are ready early in the cycle, instead
 of being added after the advertised amount, which is what keeps this counter within the clock.
@@ -550,7 +560,8 @@ Unit tests
 ----------
 
 ``dv/unit/rx_frame`` drives the RX pins and checks every ingress beat, the decode, the errors
-and the credit totals against a model in the testbench. Its ``link`` test drops the link
+and the credit totals against a model in the testbench, and that the credit outputs are zero
+in every cycle with the link down. Its ``link`` test drops the link
 before each beat of a six-beat write and in the cycle after its last beat, which must leave
 the write whole. ``dv/unit/xlat`` drives the ingress
 interface and checks every output beat and event of ``nk_xlat`` at its exact cycle against a
@@ -575,6 +586,10 @@ and compares the counter events with totals written into the test (7 ``drop_np``
    * - rx_frame/link
      - the link dropped before each beat of a six-beat write and right after it, the credit
        given at link up, then traffic again
+   * - rx_frame/link_return
+     - the link dropped at four points of a steady credit return, then raised and dropped
+       again in the cycle after, with the credit outputs checked for zero in every cycle with
+       the link down
    * - rx_frame/tracked
      - a tracked write's posted header returned only once both its FP entry and its
        descriptor have left
