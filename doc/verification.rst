@@ -30,7 +30,9 @@ Environment
        that the bridge has returned. A request or completion never passes an older posted
        write. It also drives ``link_up`` and can drop the link at a chosen beat of a chosen
        TLP. Link down and reset clear the TLP on the pins, the idle gap still owed and the
-       credits, so the first TLP after the link returns goes as soon as it has credit.
+       credits, so the first TLP after the link returns goes as soon as it has credit. It
+       counts no credit return in a cycle with ``link_up`` low and reports any it sees there
+       as an error, because the bridge no longer counts that return either.
    * - TX monitor
      - The controller's receive side. It collects TLPs from the TX pins, checks the beat
        protocol and that the bridge never starts a TLP without credit, drops nullified
@@ -541,8 +543,9 @@ Checks
        credit of nullified TLPs itself, never returns more RX credit than its buffers hold,
        and holds no RX credit back once the bridge is idle.
    * - pins
-     - ``nk_port_checker``: TX idle and no RX credit in reset, no unknown controls, nullify
-       only with EOP, dword count 1 to 16. The TX monitor checks contiguous beats.
+     - ``nk_port_checker``: TX idle and no RX credit in reset and in every cycle with
+       ``link_up`` low (the first cycle of link down included), no unknown controls,
+       nullify only with EOP, dword count 1 to 16. The TX monitor checks contiguous beats.
    * - errors
      - ERR_STATUS, FIRST_INFO, FIRST_HDR, ERR_CNT, the ingress counters and the containment
        drop counters read back against the model; the number of error pulses per side and
@@ -594,7 +597,10 @@ finds the design otherwise reports it.
   unsupported posted request.
 * The reserved prefix bits [21:20] are ignored by the PASID lookup and sent as zero, also
   when the table is disabled, and FIRST_PFX keeps them as they arrived.
-* A TLP that is on the TX pins, or starts there, in the cycle its link goes down is lost.
+* A TLP that is on the TX pins, or is due to start there, in the cycle its link goes down
+  is lost. The pins show no beat in that cycle, so the TX monitor takes a TLP that had only
+  its last beat (x16 build: its last one or two halves) still to come as cut at its last
+  beat, as it did when the pins still showed that beat.
 * A TLP toward a side that enters containment may still start on its TX up to 3 cycles
   after the model's entry cycle, because the state takes effect one cycle after its cause
   and a grant reaches the pins two cycles later.
@@ -2014,6 +2020,14 @@ Results
 released RTL, on eight jobs, with the simulation twins of the formal proofs bound in the
 top-level builds, and every one passed. The figures below are from that run, and
 ``dv/known_issues.txt`` lists no test.
+
+The link-down rule of ``nk_port_checker`` and the controller's check of credit returns
+came later. On the present RTL the bridge still puts the RX credit return or the TX beat
+that is due in the first cycle of link down on its pins, so ``link_down_cut``,
+``reset_link_h``, ``reset_link_c``, ``x16_reset_link_h``, ``x16_reset_link_c`` and
+``x16_reset_link_c_split``, whose link drops meet such a cycle, fail.
+``dv/known_issues.txt`` lists them until the outputs are gated with the present
+``link_up``.
 
 As a probe of the bin map model's checks, one bit of the first row hash in the testbench
 was changed, and the change was not kept. ``random_guest_park_2`` then failed with ``the

@@ -19,6 +19,26 @@ module nk_port_checker
       (port.rx_cr_p_hdr == 0 && port.rx_cr_p_data == 0 && port.rx_cr_np_hdr == 0 &&
        port.rx_cr_np_data == 0 && port.rx_cr_cpl_hdr == 0 && port.rx_cr_cpl_data == 0));
 
+  // link down: no RX credit and TX idle from its first cycle on
+  a_no_credit_link_down :
+  assert property (@(posedge sys.clk) (sys.rst_n && !port.link_up) |->
+      (port.rx_cr_p_hdr == 0 && port.rx_cr_p_data == 0 && port.rx_cr_np_hdr == 0 &&
+       port.rx_cr_np_data == 0 && port.rx_cr_cpl_hdr == 0 && port.rx_cr_cpl_data == 0))
+  else
+    nk_tb_pkg::nk_report::error(
+        $sformatf("%m"), $sformatf(
+        "RX credit returned with link_up low at edge %0d (P %0d/%0d NP %0d/%0d CPL %0d/%0d)",
+        sys.cycle, $sampled(port.rx_cr_p_hdr), $sampled(port.rx_cr_p_data), $sampled(port.rx_cr_np_hdr),
+        $sampled(port.rx_cr_np_data), $sampled(port.rx_cr_cpl_hdr),
+        $sampled(port.rx_cr_cpl_data)));
+  a_tx_idle_link_down :
+  assert property (@(posedge sys.clk) (sys.rst_n && !port.link_up) |->
+      port.tx_valid[LANES-1:0] == '0)
+  else
+    nk_tb_pkg::nk_report::error($sformatf("%m"), $sformatf(
+                                "tx_valid %b with link_up low at edge %0d",
+                                $sampled(port.tx_valid[LANES-1:0]), sys.cycle));
+
   // TX stream, half by half
   for (genvar half = 0; half < LANES; half++) begin : g_half
     a_tx_known :

@@ -249,6 +249,25 @@ class nk_rx_driver;
     end
   endfunction
 
+  // A return with link_up low is not counted, because the bridge no longer counts it
+  // either, so it would leave the controller holding credit for space it does not have.
+  function void refuse_credits();
+    logic [CR_HDR_W-1:0] hdr[NUM_CR_TYPES];
+    logic [CR_DATA_W-1:0] data[NUM_CR_TYPES];
+    hdr[CR_P]   = vif.rx_cr_p_hdr;
+    data[CR_P]  = vif.rx_cr_p_data;
+    hdr[CR_NP]  = vif.rx_cr_np_hdr;
+    data[CR_NP] = vif.rx_cr_np_data;
+    hdr[CR_CPL] = vif.rx_cr_cpl_hdr;
+    data[CR_CPL] = vif.rx_cr_cpl_data;
+    foreach (hdr[kind]) begin
+      if (hdr[kind] === '0 && data[kind] === '0) continue;
+      nk_report::error(name, $sformatf("%s credit return %0d/%0d with link_up low",
+                                       kind == CR_P ? "P" : kind == CR_NP ? "NP" : "CPL",
+                                       hdr[kind], data[kind]));
+    end
+  endfunction
+
   // Idle cycles and the dword count of beats other than the last carry random values,
   // which the bridge must ignore; +QUIET_IDLE makes them zero.
   bit quiet_idle = $test$plusargs("QUIET_IDLE");
@@ -325,6 +344,7 @@ class nk_rx_driver;
     end
 
     if (link_state) collect_credits();
+    else refuse_credits();
     if (first_np_credit_edge < 0 && avail_hdr[CR_NP] >= 1)
       first_np_credit_edge = longint'(sys.cycle) + 1;
 
@@ -474,6 +494,7 @@ class nk_rx_driver;
     end
 
     if (link_state) collect_credits();
+    else refuse_credits();
     if (first_np_credit_edge < 0 && avail_hdr[CR_NP] >= 1)
       first_np_credit_edge = longint'(sys.cycle) + 1;
 

@@ -239,9 +239,11 @@ class nk_tx_monitor;
         for (int i = 0; i < 4; i++) dw[i] = beats[0][32*i+:32];
         partial.set_from_header(dw);
         partial.tx_time = sop_time;
-        // The pins still show the beat that was granted before the link fell. When it is the
-        // last one, the arbiter was free in that cycle and may have granted the next TLP.
-        partial.cut_at_last_beat = (valid === 1'b1 && vif.tx_eop === 1'b1);
+        // The beat granted before the link fell is not on the pins. When it is the last one,
+        // the arbiter was free in that cycle and may have granted the next TLP. A bridge that
+        // still drives that beat fails the port checker, and its end flag counts here too.
+        partial.cut_at_last_beat = (valid === 1'b1 && vif.tx_eop === 1'b1) ||
+            (valid !== 1'b1 && beats.size() + 1 == units_by_length(partial));
         cut_off.push_back(partial);
       end
       in_tlp = 0;
@@ -253,6 +255,14 @@ class nk_tx_monitor;
     up_cycles++;
     collect(valid);
     grant();
+  endfunction
+
+  // beats (x16 build: halves) of a TLP from its header's Length
+  static function int unsigned units_by_length(nk_tlp header_only);
+    int unsigned tail_dw;
+    if (!header_only.has_data()) return 1;
+    tail_dw = (header_only.length_dw() > 12) ? header_only.length_dw() - 12 : 0;
+    return 1 + (tail_dw + 15) / 16;
   endfunction
 
   function void collect(bit valid);
@@ -379,7 +389,9 @@ class nk_tx_monitor;
   // The beat on the pins as the link falls is lost. Every TLP that it carries a half of,
   // or that was in progress before it, is cut off.
   function void cut_beat(logic [MAX_LANES-1:0] valid);
+    bit pins_idle = 1;
     for (int half = 0; half < lanes; half++) begin
+      if (valid[half] !== 1'b0) pins_idle = 0;
       if (valid[half] !== 1'b1) continue;
       if (vif.tx_sop[half] === 1'b1) begin
         if (in_tlp) cut_partial(0);
@@ -394,7 +406,10 @@ class nk_tx_monitor;
         in_tlp = 0;
       end
     end
-    if (in_tlp) cut_partial(0);
+    // With the pins idle, a TLP whose last halves were due in this beat counts as cut at
+    // its last beat, as it does when they are driven.
+    if (in_tlp)
+      cut_partial(pins_idle && beats.size() + lanes >= units_by_length(header_of(beats[0])));
   endfunction
 
   function void cut_partial(bit at_last);
