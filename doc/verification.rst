@@ -872,6 +872,26 @@ of its tests also in the ``noseg`` build.
      - default
      - Design review case DR2: chassis link down and up with full host-bound queues and
        host credits withheld, then saturating traffic.
+   * - ``link_first_credit``, ``link_first_credit_host``
+     - default, x16
+     - The chassis link (host link in the host variant) falls, rises 20 cycles later in
+       cycle U, and the full credit amounts must be on the RX credit outputs in U + 1. After a
+       second fall the link is up in one cycle U2 alone, so it falls again in U2 + 1, the
+       cycle in which the first return is due. The credit outputs must read zero in every
+       cycle with ``link_up`` low and carry the full amounts once in the cycle after the
+       last rise. What they carry from U2 + 1 on must add up to exactly the full amounts.
+       Then containment is left and a write and a read from each side must get through.
+       The x16 variants are ``x16_link_first_credit`` and ``x16_link_first_credit_host``.
+   * - ``link_first_tx``, ``link_first_tx_host``
+     - default, x16
+     - A 256-byte write from the host (from the chassis in the host variant) is first sent
+       with the link up and must leave 10 cycles after it arrives, in five beats (three in
+       the x16 build). Then, for each beat k of the same write, the egress side's link falls
+       in the cycle in which beat k is due. The beats before k must be on the pins, TX must
+       be idle from that cycle on, and the write must never leave whole or nullified, even
+       after the link returns. ERR_CONTAINED_DROP must not move, because the write no
+       longer waits in a queue, and the sender's RX credits must all come back. The x16
+       variants are ``x16_link_first_tx`` and ``x16_link_first_tx_host``.
    * - ``reset_global``, ``reset_link_h``, ``reset_link_c``
      - default
      - Each reset alone in the middle of traffic, three times, and the first access in the
@@ -2023,11 +2043,11 @@ top-level builds, and every one passed. The figures below are from that run, and
 
 The link-down rule of ``nk_port_checker`` and the controller's check of credit returns
 came later. On the present RTL the bridge still puts the RX credit return or the TX beat
-that is due in the first cycle of link down on its pins, so ``link_down_cut``,
-``reset_link_h``, ``reset_link_c``, ``x16_reset_link_h``, ``x16_reset_link_c`` and
-``x16_reset_link_c_split``, whose link drops meet such a cycle, fail.
-``dv/known_issues.txt`` lists them until the outputs are gated with the present
-``link_up``.
+that is due in the first cycle of link down on its pins. So the ``link_first`` tests in
+both builds fail, and so do ``link_down_cut``, ``reset_link_h``, ``reset_link_c``,
+``x16_reset_link_h``, ``x16_reset_link_c`` and ``x16_reset_link_c_split``, whose link
+drops meet such a cycle. ``dv/known_issues.txt`` lists these 14 tests until the outputs
+are gated with the present ``link_up``.
 
 As a probe of the bin map model's checks, one bit of the first row hash in the testbench
 was changed, and the change was not kept. ``random_guest_park_2`` then failed with ``the

@@ -47,6 +47,7 @@ package nk_tests_pkg;
   `include "test_table_boundary.svh"
   `include "test_meeting_cases.svh"
   `include "test_dr1_beats.svh"
+  `include "test_link_first_cycle.svh"
   `include "test_cov_guests.svh"
   `include "test_irq_edges.svh"
   `include "test_x16_lib.svh"
@@ -108,6 +109,7 @@ package nk_tests_pkg;
     test_prefix prefix_test;
     test_table_boundary table_boundary_test;
     test_dr1_beats dr1_beats_test;
+    test_link_first_cycle link_first_cycle_test;
     test_tracked_link_cut tracked_link_cut_test;
     test_x16_corners x16_corners_test;
     test_x16_reviews x16_reviews_test;
@@ -165,6 +167,10 @@ package nk_tests_pkg;
       "dr1_beats": begin
         dr1_beats_test = new(name, env);
         return dr1_beats_test;
+      end
+      "link_first_cycle": begin
+        link_first_cycle_test = new(name, env);
+        return link_first_cycle_test;
       end
       "tracked_link_cut": begin
         tracked_link_cut_test = new(name, env);
