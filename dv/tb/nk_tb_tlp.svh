@@ -448,16 +448,13 @@ class nk_tlp;
     return pfx_valid ? $sformatf("%08h", pfx) : "none";
   endfunction
 
-  // Compare the header fields and payload that the bridge must carry; empty when equal.
+  // Compare the header and payload that the bridge must carry; empty when equal. The whole
+  // header slot is compared, so the padding dword of a 3-DW header and TD count as well.
   function string compare(nk_tlp other, bit check_tag = 1);
     bit [31:0] mine  [4];
     bit [31:0] theirs[4];
     header_dwords(mine);
     other.header_dwords(theirs);
-    if (!is_4dw()) begin
-      mine[3]   = 0;
-      theirs[3] = 0;
-    end
     if (!check_tag) begin
       mine[0][23]   = 0;
       mine[0][19]   = 0;

@@ -309,6 +309,8 @@ class nk_tx_monitor;
       if (!tlp.is_4dw() && beats[0][127:96] != 0)
         nk_report::error(name, $sformatf("padding dword of a 3-DW header is %08h", beats[0][127:96]
                          ));
+      // The bridge never sends a digest, so TD set on TX is malformed at the link partner.
+      if (tlp.td) nk_report::error(name, {"TD set: ", tlp.sprint()});
       if (tlp.payload_length_bad())
         nk_report::error(name, {"payload does not match Length: ", tlp.sprint()});
     end
@@ -520,6 +522,8 @@ class nk_tx_monitor;
       if (!tlp.is_4dw() && beats[0][127:96] != 0)
         nk_report::error(name, $sformatf("padding dword of a 3-DW header is %08h", beats[0][127:96]
                          ));
+      // The bridge never sends a digest, so TD set on TX is malformed at the link partner.
+      if (tlp.td) nk_report::error(name, {"TD set: ", tlp.sprint()});
       if (tlp.payload_length_bad())
         nk_report::error(name, {"payload does not match Length: ", tlp.sprint()});
     end
