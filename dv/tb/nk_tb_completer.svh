@@ -51,6 +51,11 @@ class nk_completer;
   bit hold;
   nk_tlp held[$];
 
+  // +HEADER_NOISE: a random padding dword and TD on every completion made here, drawn from
+  // a generator of their own so that the latency and split draws stay as they were
+  bit header_noise = $test$plusargs("HEADER_NOISE");
+  bit [31:0] noise_state;
+
   nk_pending_cpl pending[$];
   longint requests_seen;
   longint completions_sent;
@@ -62,6 +67,14 @@ class nk_completer;
     this.mem = mem;
     this.driver = driver;
     this.completer_id = completer_id;
+    noise_state = (side == SIDE_H) ? 32'h2F6B_1D35 : 32'h7ED5_5D2B;
+  endfunction
+
+  function bit [31:0] noise();
+    noise_state ^= noise_state << 13;
+    noise_state ^= noise_state >> 17;
+    noise_state ^= noise_state << 5;
+    return noise_state;
   endfunction
 
   function nk_fault_e next_fault();
@@ -88,6 +101,10 @@ class nk_completer;
     cpl.lower_addr = start[6:0];
     cpl.length = 10'(dwords);
     for (int k = 0; k < 4 * dwords; k++) cpl.payload.push_back(mem.read_byte(first_dword + k));
+    if (header_noise) begin
+      cpl.pad_dw3 = noise();
+      cpl.td = 1'(noise() >> 31);
+    end
     return cpl;
   endfunction
 

@@ -60,6 +60,7 @@ class nk_rx_driver;
     this.side = side;
     this.vif  = vif;
     this.sys  = sys;
+    noise_state = (side == SIDE_H) ? 32'h6C07_8965 : 32'h3B9A_CA07;
   endfunction
 
   // the bridge advertises the package's credits once per half
@@ -277,6 +278,27 @@ class nk_rx_driver;
     return junk_state;
   endfunction
 
+  // +HEADER_NOISE fills the padding dword of every 3-DW header and sets TD at random, both
+  // of which the bridge must clear on what it forwards. The draws come from a generator of
+  // their own, so a test keeps its traffic with the knob on or off.
+  bit header_noise = $test$plusargs("HEADER_NOISE");
+  bit [31:0] noise_state;
+
+  function bit [31:0] noise();
+    noise_state ^= noise_state << 13;
+    noise_state ^= noise_state >> 17;
+    noise_state ^= noise_state << 5;
+    return noise_state;
+  endfunction
+
+  function void add_header_noise(nk_tlp tlp);
+    bit [31:0] value;
+    if (!header_noise || tlp.raw_header) return;
+    value = noise();
+    tlp.td = value[31];
+    if (!tlp.is_4dw()) tlp.pad_dw3 = noise();
+  endfunction
+
   function void drive_beat();
     bit last;
     bit first;
@@ -360,6 +382,7 @@ class nk_rx_driver;
     avail_hdr[next.cr_type()] -= 1;
     avail_data[next.cr_type()] -= next.data_credits();
     current = next;
+    add_header_noise(current);
     void'(current.to_beats(beats, last_dw_count));
     beat_index = 0;
     current.rx_time = longint'(sys.cycle) + 1;
@@ -506,6 +529,7 @@ class nk_rx_driver;
         nk_tlp next = place(half);
         if (next == null) continue;
         current = next;
+        add_header_noise(current);
         void'(current.to_beats(beats, last_dw_count));
         beat_index = 0;
         current_cycles = 1;
