@@ -139,6 +139,15 @@ to each TLP it collects and reports ``tx_prefix_valid`` on any later beat. The s
 compares the prefix of every TLP, so an untagged TLP and one tagged with PASID 0 differ,
 and a completion, an MSI-X message or a log write with a prefix is an error.
 
+The model forwards every request and completion with TD clear and a zero padding dword,
+and the scoreboard compares the whole header slot of every TLP the model predicts, dword 3
+of a 3-DW header included. The TX monitor also checks every TLP that leaves, predicted or
+not: a 3-DW header must have a zero padding dword, and TD must be clear because the bridge
+sends no digest. With ``+HEADER_NOISE`` the RX driver puts a random padding dword on every
+3-DW header it sends and sets TD at random, and each completer does the same on the
+completions it makes. Both draw from generators of their own, so a test sends the same
+traffic with the plusarg as without it.
+
 For a memory request with a PASID prefix, the model looks up the PASID table of the
 arriving side when its enable (XCTRL bit 1) is set, after the window and the requester-ID
 table. The key is the original requester ID and the PASID, and the lowest valid entry that
@@ -746,6 +755,19 @@ of its tests also in the ``noseg`` build.
        random (about three entries in four valid, chassis entries with random guests), so
        that tagged requests hit, miss and meet duplicate keys. The PASID tables are
        enabled with the requester-ID table and disabled with it.
+   * - ``random_traffic_noise``
+     - default
+     - ``random_traffic`` with its seed and ``+HEADER_NOISE``, so every 3-DW header on RX,
+       request or completion, has a random padding dword and TD is set at random.
+   * - ``fwd_headers``
+     - default
+     - A 16-byte read of each side (3-DW MRd) answered by one CplD whose padding dword is
+       0xCBC1F348, one with TD set and no digest, and one with both. Besides the
+       scoreboard's check, the test works out the forwarded header by hand (dword 0
+       0x4A000004, the requester side's own ID and byte count 16, the original requester
+       ID, tag and lower address, dword 3 zero). Then 2-dword writes and reads of each side
+       with the same padding dword or TD, 3-DW to 3-DW (window 0) and 3-DW to 4-DW (window
+       2), which must leave with TD clear and, as 3-DW headers, a zero padding dword.
    * - ``errors``
      - default
      - Each error of the forwarding path from each side: window miss (posted, read),
@@ -1864,6 +1886,11 @@ the default build only, to keep ``make test`` near half an hour on 8 cores.
      - Writes and completions of two to five halves that arrive in the high half behind a
        one-half write while H TX has no credit. Once credit returns, both leave in arrival
        order with their halves back to back.
+   * - ``x16_fwd_headers``
+     - The cases of ``fwd_headers``, each completion or request alone in the low half of a
+       beat and then in the high half.
+   * - ``x16_random_traffic_noise``
+     - ``x16_random_traffic`` with ``+HEADER_NOISE``.
 
 The targets of the x16 build print ``TARGET`` lines as in the default build.
 
@@ -2012,8 +2039,16 @@ Results
 
 ``make test`` ran all 362 tests of the nine suites in ``.ci/run`` on a clean clone of the
 released RTL, on eight jobs, with the simulation twins of the formal proofs bound in the
-top-level builds, and every one passed. The figures below are from that run, and
-``dv/known_issues.txt`` lists no test.
+top-level builds, and every one passed. The figures below are from that run.
+
+The tests of forwarded headers came later. ``fwd_headers``, ``x16_fwd_headers``,
+``random_traffic_noise`` and ``x16_random_traffic_noise`` fail on the present RTL, because a
+forwarded completion leaves with the padding dword and TD that it arrived with, and
+``dv/known_issues.txt`` lists them. In ``make test TESTS=top/fwd_headers`` the first error is
+``H TX: padding dword of a 3-DW header is cbc1f348``. Every error of the two directed
+tests is on a forwarded completion, and their forwarded requests pass. Both random tests
+passed in a trial run with the noise on requests only (completer and completions left
+clean), which was not kept.
 
 As a probe of the bin map model's checks, one bit of the first row hash in the testbench
 was changed, and the change was not kept. ``random_guest_park_2`` then failed with ``the

@@ -54,6 +54,7 @@ package nk_tests_pkg;
   `include "test_x16_reviews.svh"
   `include "test_x16_targets.svh"
   `include "test_x16_cover.svh"
+  `include "test_fwd_headers.svh"
 
   function automatic nk_test create(string name, nk_env env);
     test_guests guests_test;
@@ -121,6 +122,7 @@ package nk_tests_pkg;
     test_irq_repeat irq_repeat_test;
     test_irq_stream irq_stream_test;
     test_x16_cover x16_cover_test;
+    test_fwd_headers fwd_headers_test;
     case (name)
       "smoke": begin
         smoke_test = new(name, env);
@@ -381,6 +383,10 @@ package nk_tests_pkg;
       "x16_cover": begin
         x16_cover_test = new(name, env);
         return x16_cover_test;
+      end
+      "fwd_headers": begin
+        fwd_headers_test = new(name, env);
+        return fwd_headers_test;
       end
       default: return null;
     endcase

@@ -215,7 +215,12 @@ default build, on the same RTL. The limits are the requirements' figures.
 ## Known issues
 
 Each line is a weakness of the checks or a step left open, with its reason. No test in
-`make test` fails, and `dv/known_issues.txt` lists none.
+`make test` fails apart from the four that `dv/known_issues.txt` lists.
+
+- Forwarded completions leave with the padding dword and TD that they arrived with, where
+  the interface specification asks for a zero padding dword and TD clear on every
+  forwarded header. `fwd_headers`, `x16_fwd_headers`, `random_traffic_noise` and
+  `x16_random_traffic_noise` fail on this and are listed in `dv/known_issues.txt`.
 
 - x16 build: `make synth SYNTH_BUILD=x16` misses the clock by 70.7 ps on the present RTL
   (839,495 cells, 157,599 registers, -463.3 ps in all below zero). The failing endpoints are
