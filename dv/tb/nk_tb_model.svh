@@ -75,6 +75,14 @@ typedef struct {
   longint applied;
 } nk_trk_probe_t;
 
+// an EPOCHS_CNT read whose answer bounds the LP entry of a drain that a containment met
+typedef struct {
+  int dword;
+  longint applied;
+  bit [31:0] uncounted;
+  nk_epoch_log log;
+} nk_epochs_watch_t;
+
 typedef struct {
   side_e side;
   bit [15:0] offset;
@@ -138,6 +146,7 @@ class nk_model;
   nk_commit_t commits[2][NUM_WIN][$];
   nk_held_write_t held_writes[$];
   nk_trk_probe_t trk_probes[$];
+  nk_epochs_watch_t epochs_watch[int unsigned][$];
   longint host_ctrl_edge[2][NUM_WIN];
   side_e write_from;
 
@@ -239,6 +248,7 @@ class nk_model;
     uncommitted.delete();
     held_writes.delete();
     trk_probes.delete();
+    epochs_watch.delete();
     zero_window.base  = 0;
     zero_window.limit = 64'hFFF;
     zero_window.xlat  = 0;
@@ -796,8 +806,45 @@ class nk_model;
     exit_ready[side] = -1;
   endfunction
 
+  // An EPOCHS_CNT read while a host containment has met the guest's drain. The answer
+  // counts the epoch or not, and so bounds E: a read applied in N that counts it has
+  // E <= N - 2, and one that does not has E >= N - 1.
+  function void watch_epochs_read(nk_trk_probe_t probe);
+    nk_epochs_watch_t watch;
+    watch.log = trk.guests[probe.guest].contained_drain();
+    if (watch.log == null) return;
+    watch.dword = probe.dword;
+    watch.applied = probe.applied;
+    watch.uncounted = trk.guests[probe.guest].epochs_count;
+    epochs_watch[probe.cpl.id].push_back(watch);
+  endfunction
+
+  function void epochs_read_seen(int unsigned id, nk_tlp seen);
+    foreach (epochs_watch[id][i]) begin
+      nk_epochs_watch_t watch = epochs_watch[id][i];
+      nk_epoch_log log = watch.log;
+      bit [31:0] value;
+      if (4 * watch.dword + 4 > seen.payload.size()) continue;
+      for (int b = 0; b < 4; b++) value[8*b+:8] = seen.payload[4*watch.dword+b];
+      if (value == watch.uncounted) begin
+        if (log.entry_lowest < watch.applied - 1) log.entry_lowest = watch.applied - 1;
+      end else if (value == watch.uncounted + 1) begin
+        if (log.entry_highest < 0 || log.entry_highest > watch.applied - 2)
+          log.entry_highest = watch.applied - 2;
+      end else begin
+        nk_report::error("tracker", $sformatf(
+                         "EPOCHS_CNT of guest %0d applied in %0d reads %0d, expected %0d or %0d",
+                         log.guest, watch.applied, value, watch.uncounted, watch.uncounted + 1));
+        continue;
+      end
+      if (log.seen_crec) sb.revisit_contained_drain(log);
+    end
+    epochs_watch.delete(id);
+  endfunction
+
   // a read of CONTAIN or STATUS whose contained bit was open: a 0 seen takes the exit
   function void register_read_seen(int unsigned id, nk_tlp seen);
+    if (epochs_watch.exists(id)) epochs_read_seen(id, seen);
     if (!exit_probes.exists(id)) return;
     for (int i = 0; i < exit_probes[id].size(); i++) begin
       nk_exit_probe_t probe = exit_probes[id][i];
@@ -2226,7 +2273,13 @@ class nk_model;
         nk_report::debug("model", $sformatf(
                          "host contained while guest %0d epoch %0d drains", g, log.number));
         log.host_contained = edge_now;
+        log.possible_before_contain = log.overflow_possible;
         log.overflow_possible = 1;
+        // If the flush drops the record, its epoch interrupt is the only trace of its end.
+        if (log.optional_irq_edge < 0) begin
+          sb.optional_trigger(SIDE_H, src_vec[SIDE_H][epoch_source(g)][4:0]);
+          log.optional_irq_edge = edge_now;
+        end
         own.overflow_pending[log.number%2] = 1;
       end
     end
@@ -2540,6 +2593,7 @@ class nk_model;
     probe.cpl = cpl;
     probe.dword = dword;
     probe.applied = edge_now;
+    if (probe.field == R_EPOCHS_CNT) watch_epochs_read(probe);
     trk_probes.push_back(probe);
     while (trk_probes.size() != 0 && trk_probes[0].applied < edge_now - 16)
       void'(trk_probes.pop_front());
@@ -2923,7 +2977,11 @@ class nk_model;
           own.overflow_sticky
         };
       end
-      R_EPOCHS_CNT: return own.epochs_count;
+      // After a host containment the record's LP entry is known only from the reads.
+      R_EPOCHS_CNT: begin
+        if (own.contained_drain() != null) known = 0;
+        return own.epochs_count;
+      end
       // counted when the records leave, so known only once the guest's drains are over
       R_RECORDS_CNT: begin
         if (own.records_open || own.draining()) known = 0;

@@ -1251,7 +1251,16 @@ class nk_scoreboard;
     end
     log = draining_log(trk, "completion record", tlp);
     if (log == null) return;
-    if (!log.seen_pidx)
+    // A host flush can drop the producer index while the record, made after the flush,
+    // is kept. The record's own index then stands for the dropped write.
+    if (!log.seen_pidx && drained_through_containment(log, tlp.tx_time) &&
+        tlp.payload.size() == CREC_BYTES) begin
+      nk_report::debug("tracker", $sformatf(
+                       "guest %0d epoch %0d: producer index dropped by the flush", guest,
+                       log.number));
+      read_records(trk, log, {tlp.payload[19], tlp.payload[18], tlp.payload[17], tlp.payload[16]},
+                   tlp.tx_time);
+    end else if (!log.seen_pidx)
       nk_report::error("tracker", $sformatf(
                        "completion record of guest %0d before its producer index", guest));
     if (log.first_lp_time < 0) begin
@@ -1262,6 +1271,10 @@ class nk_scoreboard;
       nk_report::error("tracker", {"completion record is not one 32-byte write: ", tlp.sprint()});
       return;
     end
+    if (log.seen_msix)
+      nk_report::error("tracker", $sformatf(
+                       "epoch interrupt of guest %0d epoch %0d before its completion record",
+                       guest, log.number));
     log.crec_time = tlp.tx_time;
     log.crec_order = tlp.tx_order();
     log.seen_crec = 1;
@@ -1276,6 +1289,48 @@ class nk_scoreboard;
   // after the flush, so the epoch was still draining when the containment began.
   function bit drained_through_containment(nk_epoch_log log, longint tx_time);
     return log.host_contained >= 0 && tx_time > log.host_contained + CONTAIN_START_BAND;
+  endfunction
+
+  // Flag of a record after a host containment entered in W. The epoch drained when the
+  // containment began exactly when the record entered LP in some E >= W. A record on H TX
+  // after the start band, or an EPOCHS_CNT read from W + 1 on that does not count the epoch,
+  // puts E at W or later. A record on H TX by W + 2, or a read by W + 1 that counts it, puts
+  // E before W. Only a record in W + 3 with no deciding read stays open, because it entered
+  // LP in W if it waited for nothing there and earlier if it waited.
+  function nk_contain_verdict_e contain_verdict(nk_epoch_log log, longint tx_time);
+    longint entry = log.host_contained;
+    if (drained_through_containment(log, tx_time) || log.entry_lowest >= entry)
+      return VERDICT_REQUIRED;
+    if (tx_time <= entry + 2 || log.entry_highest >= 0 && log.entry_highest <= entry - 1)
+      return VERDICT_EXCLUDED;
+    return VERDICT_OPEN;
+  endfunction
+
+  function void settle_contained_drain(nk_trk_model trk, nk_epoch_log log, longint tx_time);
+    if (log.host_contained < 0) return;
+    log.contain_verdict = contain_verdict(log, tx_time);
+    nk_report::debug("tracker", $sformatf(
+                     "guest %0d epoch %0d record on H TX at %0d, host contained at %0d: %s",
+                     trk.guest, log.number, tx_time, log.host_contained,
+                     log.contain_verdict.name()));
+    if (log.contain_verdict == VERDICT_REQUIRED) log.overflow_certain = 1;
+    if (log.contain_verdict == VERDICT_EXCLUDED)
+      log.overflow_possible = log.possible_before_contain || log.overflow_certain;
+  endfunction
+
+  // an open flag settled by a read answered after the record
+  function void revisit_contained_drain(nk_epoch_log log);
+    if (log.contain_verdict != VERDICT_OPEN) return;
+    log.contain_verdict = contain_verdict(log, log.crec_time);
+    if (log.contain_verdict == VERDICT_REQUIRED && !log.declared_overflow)
+      nk_report::error("tracker", $sformatf(
+                       {"epoch %0d of guest %0d drained when the host was contained but ",
+                        "declares no overflow"}, log.number, log.guest));
+    if (log.contain_verdict == VERDICT_EXCLUDED && log.declared_overflow &&
+        !log.possible_before_contain && !log.overflow_certain)
+      nk_report::error("tracker", $sformatf(
+                       "epoch %0d of guest %0d declares an overflow the model cannot see",
+                       log.number, log.guest));
   endfunction
 
   function void read_records(nk_trk_model trk, nk_epoch_log log, bit [31:0] new_producer,
@@ -1515,6 +1570,7 @@ class nk_scoreboard;
     if (dw[1][10:8] != trk.guest)
       nk_report::error("tracker", $sformatf(
                        "completion record of guest %0d names guest %0d", trk.guest, dw[1][10:8]));
+    settle_contained_drain(trk, log, tlp.tx_time);
     overflow = dw[1][0];
     log.declared_overflow = overflow;
     // Declaring overflow sets the sticky status, which the model cannot time for a full ring.
@@ -1531,7 +1587,6 @@ class nk_scoreboard;
     coverage.sample_guest_record(trk.guest, overflow, ring_full, alone);
     trk.expected_pages(log, expected, possible, lost);
     ring_fit(trk, log, expected);
-    if (drained_through_containment(log, tlp.tx_time)) log.overflow_certain = 1;
     discarded = check_parked_writes(trk, log, expected, overflow, tlp.tx_time);
     // an overflow that the model cannot explain may come with a discard it did not predict
     if (overflow && !log.overflow_certain && !discarded) trk.discards_open = 1;
@@ -1572,6 +1627,9 @@ class nk_scoreboard;
     end
     trk.overflow_pending[log.number%2] = 0;
     completed_logs.push_back(log);
+    if (log.optional_irq_edge >= 0)
+      withdraw_trigger(SIDE_H, model.src_vec[SIDE_H][epoch_source(trk.guest)][4:0],
+                       log.optional_irq_edge);
     model.source_trigger(SIDE_H, epoch_source(trk.guest), tlp.tx_time, null);
     if (auto_consume) begin
       consume_requests++;
@@ -1661,6 +1719,12 @@ class nk_scoreboard;
       epoch_vector = 1;
       foreach (trk.logs[number]) begin
         nk_epoch_log owed = trk.logs[number];
+        // a record that the flush of a host containment may have dropped
+        if (!owed.seen_crec && owed.optional_irq_edge >= 0 && !owed.seen_msix) begin
+          owed.seen_msix = 1;
+          if (log == null) log = owed;
+          continue;
+        end
         if (!owed.seen_crec || owed.seen_msix || owed.crec_order >= tlp.tx_order()) continue;
         owed.msix_time = tlp.tx_time;
         owed.seen_msix = 1;

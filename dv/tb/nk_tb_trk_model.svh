@@ -1,6 +1,13 @@
 // Dirty-page tracker as software sees it: per guest the epochs, cuts and the pages that each
 // epoch must report, and the cycle timer and enables that the guests share
 
+typedef enum int {
+  VERDICT_NONE,
+  VERDICT_REQUIRED,
+  VERDICT_EXCLUDED,
+  VERDICT_OPEN
+} nk_contain_verdict_e;
+
 class nk_epoch_log;
   int unsigned number;
   int unsigned guest;
@@ -39,6 +46,14 @@ class nk_epoch_log;
   bit lost_in_flush;
   // entry edge of a host containment that began while the epoch drained
   longint host_contained = -1;
+  bit possible_before_contain;
+  // an epoch interrupt allowed at that containment, for a record the flush may drop
+  longint optional_irq_edge = -1;
+  // bounds on the cycle E in which the record entered LP, from EPOCHS_CNT reads
+  longint entry_lowest = -1;
+  longint entry_highest = -1;
+  // how the scoreboard settled the flag after that containment
+  nk_contain_verdict_e contain_verdict = VERDICT_NONE;
   int unsigned writes_seen;
   // ring slots that a log write of this epoch reached
   bit landed[bit [31:0]];
@@ -272,6 +287,14 @@ class nk_trk_model;
     overflow_pending[log.number%2] = 1;
     log.overflow_certain  = 1;
     log.overflow_possible = 1;
+  endfunction
+
+  // a drain that a host containment met and whose completion record has not been seen
+  function nk_epoch_log contained_drain();
+    foreach (logs[number])
+      if (logs[number].closed && !logs[number].completed && logs[number].host_contained >= 0)
+        return logs[number];
+    return null;
   endfunction
 
   // oldest closed epoch whose completion record has not been seen
