@@ -39,6 +39,7 @@ package nk_tests_pkg;
   `include "test_err_ranking.svh"
   `include "test_contain_race.svh"
   `include "test_contain_drain_ovf.svh"
+  `include "test_contain_crec.svh"
   `include "test_prefix.svh"
   `include "test_guests.svh"
   `include "test_guest_park.svh"
@@ -105,6 +106,7 @@ package nk_tests_pkg;
     test_contain_drops contain_drops_test;
     test_err_ranking err_ranking_test;
     test_contain_drain_ovf contain_drain_ovf_test;
+    test_contain_crec_ovf contain_crec_ovf_test;
     test_prefix prefix_test;
     test_table_boundary table_boundary_test;
     test_dr1_beats dr1_beats_test;
@@ -293,6 +295,10 @@ package nk_tests_pkg;
       "contain_drain_ovf": begin
         contain_drain_ovf_test = new(name, env);
         return contain_drain_ovf_test;
+      end
+      "contain_crec_ovf": begin
+        contain_crec_ovf_test = new(name, env);
+        return contain_crec_ovf_test;
       end
       "prefix": begin
         prefix_test = new(name, env);
