@@ -448,9 +448,36 @@ vector triggered twice or a drain still running, leaves the counter of that side
 until software clears it. An entry of the host declares overflow for the epoch being
 recorded, whose completion record must carry the flag. It also opens the flag of an epoch
 that still drains by the model's reckoning, which ends only when the completion record is
-seen on H TX. When that epoch's producer index or completion record starts on H TX after
-the start band of the entry, it was made after the flush, so the epoch was draining when
-the containment began. The completion record must then carry the flag, and only the ring
+seen on H TX. That epoch drained when the containment began exactly when its record entered
+LP in the entry cycle W or later (the drain lasts to E + 1, and the side is contained from
+W + 1). The model never sees E, but the pins bound it. A record on H TX in T gives E <= T - 3.
+An EPOCHS_CNT read of the guest applied in N gives E <= N - 2 if it counts the epoch and
+E >= N - 1 if it does not. While a containment has met the drain, such a read is not
+compared with a predicted count but must return one of the two values, and its answer
+narrows E. The flag is then settled as follows.
+
+.. list-table::
+   :header-rows: 1
+
+   * - What the pins show
+     - Flag
+   * - producer index or record on H TX after the start band (T > W + 3), so made after the
+       flush
+     - required
+   * - a read applied in W + 1 or later that does not count the epoch
+     - required
+   * - record on H TX by W + 2, or a read applied by W + 1 that counts the epoch
+     - not declared by the containment
+   * - record on H TX in W + 3 with no read that decides
+     - either
+
+The last case is open because such a record entered LP in W if it waited for nothing there,
+and earlier if it waited. A read answered after the record was seen settles the flag then.
+A producer index that the flush dropped while the record, made after the flush, was kept is
+accepted, and the record's own index stands for it. A record that the flush drops leaves
+no trace but its epoch interrupt, which the model allows from the entry on. The model then
+keeps that drain open, so a test that meets this case resets before it cuts the guest
+again. When the record is made after the flush, only the ring
 slots that a kept log write of the epoch reached are read, because the slots of dropped
 record writes hold stale data. These slots form runs between the dropped ones. A run that
 starts at the epoch's first slot is read like a whole log. Any other run may start inside a
@@ -955,6 +982,29 @@ of its tests also in the ``noseg`` build.
        test fails if none were read. The test also fails if no record write was dropped or
        the model does not require the flag. Both failed on the RTL before the fix of DR25
        with ``tracker: epoch 0 lost records but declares no overflow``.
+   * - ``contain_crec_ovf``
+     - default
+     - Guest 0 writes one page in each bitmap word of 49 regions of chassis window 1 (49
+       full records, 31 record writes of 128 bytes), H TX has 8 posted headers and 400 data
+       credits and loses them to forwarded writes, and a GUEST_CUT write cuts the guest.
+       Once RING_PROD stands at 245 and the drain still runs, the chassis contains the host
+       while the host reads EPOCHS_CNT in the four cycles from W on. Chassis reads applied in
+       W + 1 to W + 4 place E, and posted credit returns 100 cycles later. The record, made
+       after the flush, must carry the overflow flag, and LOG_DROP must count every log write
+       of the epoch that did not leave (32). The host's own reads are not compared, because
+       the containment orphans them.
+   * - ``contain_crec_sweep``
+     - default
+     - A drain of four short records with nothing else on H TX places E from its record's
+       TX cycle. Then, each from reset, the host contains itself with the CONTAIN write
+       applied from E - 4 to E + 4, while chassis reads of EPOCHS_CNT are applied in every
+       cycle around E. The flag must be set when the reads and T give E >= W and clear when
+       they give E <= W - 1. A record that does not leave must leave LOG_DROP at the count of
+       the epoch's log writes not seen and EPOCHS_CNT counting the epoch. Both sides of the
+       boundary must be decided. Both tests fail on the present RTL with ``tracker: epoch 0
+       lost records but declares no overflow`` (the sweep at W = E - 2 and E - 1), and
+       ``dv/known_issues.txt`` lists them until the RTL is mended. ``x16_contain_crec_ovf``
+       and ``x16_contain_crec_sweep`` run the same cases in the x16 build.
    * - ``prefix_table``, ``prefix_table_notrk``, ``prefix_table_noseg``
      - all three
      - Each row of the prefix table of the interface specification, from each side: a
@@ -2013,7 +2063,8 @@ Results
 ``make test`` ran all 362 tests of the nine suites in ``.ci/run`` on a clean clone of the
 released RTL, on eight jobs, with the simulation twins of the formal proofs bound in the
 top-level builds, and every one passed. The figures below are from that run, and
-``dv/known_issues.txt`` lists no test.
+``dv/known_issues.txt`` listed no test then. It now lists ``contain_crec_ovf`` and
+``contain_crec_sweep``, added later, which fail on that RTL.
 
 As a probe of the bin map model's checks, one bit of the first row hash in the testbench
 was changed, and the change was not kept. ``random_guest_park_2`` then failed with ``the
