@@ -461,8 +461,7 @@ narrows E. The flag is then settled as follows.
 
    * - What the pins show
      - Flag
-   * - producer index or record on H TX after the start band (T > W + 3), so made after the
-       flush
+   * - record on H TX after the start band (T > W + 3), so made after the flush
      - required
    * - a read applied in W + 1 or later that does not count the epoch
      - required
@@ -477,9 +476,9 @@ A producer index that the flush dropped while the record, made after the flush, 
 accepted, and the record's own index stands for it. A record that the flush drops leaves
 no trace but its epoch interrupt, which the model allows from the entry on. The model then
 keeps that drain open, so a test that meets this case resets before it cuts the guest
-again. When the record is made after the flush, only the ring
-slots that a kept log write of the epoch reached are read, because the slots of dropped
-record writes hold stale data. These slots form runs between the dropped ones. A run that
+again. When the producer index or the record is made after the flush, only the ring slots
+that a kept log write of the epoch reached are read, because the slots of dropped record
+writes hold stale data. These slots form runs between the dropped ones. A run that
 starts at the epoch's first slot is read like a whole log. Any other run may start inside a
 full record whose header was dropped, so it is read from each of its first five slots in
 turn, and one of these readings must give well-formed records of the epoch that name only
