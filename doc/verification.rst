@@ -1048,9 +1048,9 @@ of its tests also in the ``noseg`` build.
        cycle around E. The flag must be set when the reads and T give E >= W and clear when
        they give E <= W - 1. A record that does not leave must leave LOG_DROP at the count of
        the epoch's log writes not seen and EPOCHS_CNT counting the epoch. Both sides of the
-       boundary must be decided. Both tests fail on the present RTL with ``tracker: epoch 0
-       lost records but declares no overflow`` (the sweep at W = E - 2 and E - 1), and
-       ``dv/known_issues.txt`` lists them until the RTL is mended. ``x16_contain_crec_ovf``
+       boundary must be decided. A record whose flag is taken when it is built, before LP
+       takes it, fails both with ``tracker: epoch 0 lost records but declares no overflow``
+       (the sweep at W = E - 2 and E - 1). ``x16_contain_crec_ovf``
        and ``x16_contain_crec_sweep`` run the same cases in the x16 build.
    * - ``prefix_table``, ``prefix_table_notrk``, ``prefix_table_noseg``
      - all three
