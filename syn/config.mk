@@ -42,9 +42,9 @@ export PLACE_DENSITY ?= 0.55
 # The reset is timed from clock tree synthesis on, once placement has buffered it.
 export PRE_CTS_TCL = $(LAYOUT_DIR)time_reset.tcl
 
-# Hold is repaired to 10 ps beyond zero, so that the fast corner keeps some margin after
-# routing.
-export HOLD_SLACK_MARGIN ?= 10
+# Hold is repaired to 20 ps beyond zero, so that the fast corner keeps some margin after
+# routing. With 10 ps, a path into a register-file write port ended 1 ps short at BC.
+export HOLD_SLACK_MARGIN ?= 20
 
 # per-corner timing and unrouted nets for the layout check
 export POST_FINAL_REPORT_TCL = $(LAYOUT_DIR)final_checks.tcl
