@@ -45,8 +45,9 @@ Settings
      - ``syn/time_reset.tcl``, run before clock tree synthesis, sets ``nk_time_reset`` and
        reads the SDC again, so ``rst_n`` is timed from there on
    * - Hold margin
-     - ``HOLD_SLACK_MARGIN = 10``: hold is repaired to +10 ps, because an earlier layout met
-       hold at BC by 0.38 ps only
+     - ``HOLD_SLACK_MARGIN = 20``: hold is repaired to +20 ps, because routing takes some of
+       the margin at BC, and with 10 ps a path into a register-file write port ended 0.97 ps
+       short there
    * - Final figures
      - ``syn/final_checks.tcl``, run after the flow's final report, writes the worst setup and
        hold paths of each corner and the count of unrouted signal nets
@@ -104,8 +105,10 @@ Results
 -------
 
 The present RTL, with release 1.2's changes, was laid out in its default build by one run
-of ``make pnr`` (block ``full``) on the RTL of the README's second table, with 8 cores. It passed every item of the check, and the routed netlist was proved equal
-to its RTL in the same run:
+of ``make pnr`` (block ``full``) with 8 cores, while the x16 layout ran beside it. It
+passed every item of the check. The equivalence step of that run was stopped by the
+machine running out of memory, and ``make equiv`` with ``EQUIV_NETLIST`` naming the routed
+netlist then ran alone:
 
 .. list-table::
    :header-rows: 1
@@ -115,11 +118,11 @@ to its RTL in the same run:
      - WC (SS)
      - BC (FF)
    * - Worst setup slack at 1.876 ns
-     - 10.93 ps
-     - 757.54 ps
+     - 25.41 ps (input ``rst_n`` to ``cfg_h_q``)
+     - 514.79 ps
    * - Worst hold slack
-     - 35.90 ps
-     - 6.97 ps
+     - 26.38 ps
+     - 4.69 ps (``u_npt_h.u_match`` to a register file of ``u_egq_c``'s FP queue)
    * - Faults left by detailed routing, unrouted nets
      - 0, 0
      -
@@ -130,23 +133,27 @@ to its RTL in the same run:
      - 0
      -
    * - Cells after layout, macros
-     - 627,580 without taps and fillers; 99 ``fakeregfile_128x64``, 8 ``fakeregfile_32x46``
+     - 632,710 without taps and fillers; 99 ``fakeregfile_128x64``, 8 ``fakeregfile_32x46``
      -
    * - Run time
-     - 5 min 35 s for the flow after synthesis
+     - 11 min 5 s for the flow after synthesis
      -
    * - Routed netlist equal to its RTL
-     - proved in one piece, 125 s
+     - proved in one piece, 564 s (``make equiv`` with ``EQUIV_NETLIST``, run alone)
      -
 
-The x16 build of the same RTL was laid out whole once, as block ``x16`` (``make pnr
-PNR_BLOCKS=x16``, 8 cores), in about 10 GB. It passed every item of the check but WC
-setup, whose worst slack is -37.89 ps, so the layout fails. BC setup is 726.66 ps, hold
-10.11 ps (WC) and 2.41 ps (BC), with no routing fault and no unrouted net, both delays on
-all 2,527 inputs but ``clk`` and 2,342 outputs, and no XOR2 or XNOR2 cell. It has 1,018,306
-cells without taps and fillers, 122 ``fakeregfile_128x64``, 18 ``fakeregfile_64x64`` and
-16 ``fakeregfile_32x46``, and the flow took 14 min 7 s after synthesis. Its routed netlist
-was proved equal to its RTL in one piece in 195 s.
+The x16 build of the same RTL was laid out whole, as block ``x16`` (``make pnr
+PNR_BLOCKS=x16``, 8 cores). It passed every item of the check but WC setup, whose worst
+slack is -81.03 ps, so the layout fails. The worst path runs from the ``c_link_up`` pin
+through about 60 hold buffers to TX framing's header credit count (``u_txf_c.hdr_count``).
+Hold repair puts such buffers on every input, because the port delays are given against
+the ideal clock and the registers behind the inputs are clocked about 300 ps later. BC
+setup is 440.31 ps, hold 27.10 ps (WC) and 5.88 ps (BC), with no routing fault and no
+unrouted net, both delays on all 2,527 inputs but ``clk`` and 2,342 outputs, and no XOR2 or
+XNOR2 cell. It has 1,087,917 cells without taps and fillers, 122 ``fakeregfile_128x64``, 18
+``fakeregfile_64x64`` and 16 ``fakeregfile_32x46``, and the flow took 28 min 37 s after
+synthesis beside the default build's layout. Its routed netlist was proved equal to its RTL
+in one piece in 237 s.
 
 The rest of this section gives the layout of release 1.1.
 
@@ -251,7 +258,7 @@ Known limits
 ------------
 
 - Units laid out alone fail hold at their inputs under the chip's port delays (see above).
-- BC hold meets by 0.48 ps after routing, although hold was repaired to a 10 ps margin.
+- BC hold meets by 4.69 ps after routing, although hold was repaired to a 20 ps margin.
 - The 128x64 register file routes only from the LEF copy with its straps cut back.
 - The flow has taken from 5 minutes (the present RTL on 8 cores) to 90 minutes (release 1.1
   on a shared machine) for the full design, so CI does not run ``make pnr``.

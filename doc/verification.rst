@@ -2497,11 +2497,10 @@ miss. All 64 cover points of releases 1.0 and 1.1 are hit, and 31 of the 33 x16 
 The two others, two starts of LP and LP or of LC and LC in one beat, were later taken out
 of the list, because LP and LC start one TLP of their own per beat.
 
-On the integrated RTL, with the x16-only logic of the one-lane builds moved into generate
-blocks and the egress queues and TX framing one set of units, the ``make coverage`` of a
-``.ci/run`` on a clean clone counted all 579 tests in 649 s of wall time on 8 jobs (4,171
-CPU seconds, 2,477 of them building). It gave 95.7% of lines (1,081 of 1,129) and 97.9% of
-branches (1,488 of 1,520) in total, and each build alone reached at least 94.7% of lines and 94.2% of branches:
+On the present RTL, the ``make coverage`` of a ``.ci/run`` on a clean clone counted all 605
+tests in 808 s of wall time on 8 jobs (5,113 CPU seconds, 3,249 of them building). It gave
+95.8% of lines (1,085 of 1,133) and 97.9% of branches (1,488 of 1,520) in total, and each
+build alone reached at least 94.7% of lines and 94.2% of branches:
 
 .. list-table::
    :header-rows: 1
@@ -2511,16 +2510,16 @@ branches (1,488 of 1,520) in total, and each build alone reached at least 94.7% 
      - Lines
      - Branches
    * - default
-     - 94.7% (934/986)
+     - 94.7% (938/990)
      - 96.4% (1272/1320)
    * - notrk
      - 95.4% (692/725)
      - 95.0% (895/942)
    * - noseg
-     - 94.7% (934/986)
+     - 94.7% (938/990)
      - 96.2% (1270/1320)
    * - x16
-     - 95.7% (1058/1106)
+     - 95.7% (1062/1110)
      - 97.4% (1446/1484)
    * - x16_notrk
      - 96.5% (781/809)
@@ -3048,11 +3047,11 @@ only while valid).
    * - Item
      - Result
    * - Netlist
-     - 436,262 cells from ``make synth``
+     - 529,358 cells from ``make synth`` of the present RTL
    * - top/smoke
-     - pass, 13 s of simulation
+     - pass, 8 s of simulation
    * - Control outputs after reset
-     - 1,550 cycles checked on each side, none unknown
+     - 1,573 cycles checked on each side, none unknown
 
 Times were taken on a shared machine and vary by a factor of about three with its load.
 
@@ -3097,132 +3096,131 @@ segment table are not proved.
      - Unknowns
    * - ``nk_rx_frame``
      - ``SIDE=0``
-     - 5,313
-     - equivalent
-     - 4
-     - must agree
-   * - ``nk_rx_frame``
-     - ``SIDE=1``
-     - 5,304
-     - equivalent
-     - 7
-     - must agree
-   * - ``nk_xlat``
-     - ``SIDE=0 TRACK_EN=0``
-     - 45,898
-     - equivalent
-     - 28
-     - must agree
-   * - ``nk_xlat``
-     - ``SIDE=1 TRACK_EN=1``
-     - 47,237
-     - equivalent
-     - 64
-     - must agree
-   * - ``nk_np_tracker``
-     - ``REQ_SIDE=0``
-     - 57,741
-     - equivalent
-     - 63
-     - must agree
-   * - ``nk_np_tracker``
-     - ``REQ_SIDE=1``
-     - 57,825
-     - equivalent
-     - 49
-     - must agree
-   * - ``nk_local_req``
-     - (defaults)
-     - 14,988
-     - equivalent
-     - 7
-     - any value
-   * - ``nk_egress_q``
-     - ``SIDE=0 LP_RAM=1``
-     - 36,346
-     - equivalent
-     - 22
-     - any value
-   * - ``nk_egress_q``
-     - ``SIDE=1 LP_RAM=0``
-     - 32,110
-     - equivalent
-     - 19
-     - any value
-   * - ``nk_tx_frame``
-     - (defaults)
-     - 1,772
+     - 5,733
      - equivalent
      - 3
      - must agree
+   * - ``nk_rx_frame``
+     - ``SIDE=1``
+     - 5,742
+     - equivalent
+     - 1
+     - must agree
+   * - ``nk_xlat``
+     - ``SIDE=0 TRACK_EN=0``
+     - 64,491
+     - equivalent
+     - 14
+     - must agree
+   * - ``nk_xlat``
+     - ``SIDE=1 TRACK_EN=1``
+     - 65,776
+     - equivalent
+     - 21
+     - must agree
+   * - ``nk_np_tracker``
+     - ``REQ_SIDE=0``
+     - 57,389
+     - equivalent
+     - 13
+     - any value
+   * - ``nk_np_tracker``
+     - ``REQ_SIDE=1``
+     - 57,377
+     - equivalent
+     - 13
+     - any value
+   * - ``nk_local_req``
+     - (defaults)
+     - 14,997
+     - equivalent
+     - 3
+     - any value
+   * - ``nk_egress_q``
+     - ``SIDE=0 LP_RAM=1``
+     - 37,421
+     - equivalent
+     - 7
+     - must agree
+   * - ``nk_egress_q``
+     - ``SIDE=1 LP_RAM=0``
+     - 33,129
+     - equivalent
+     - 6
+     - must agree
+   * - ``nk_tx_frame``
+     - (defaults)
+     - 1,838
+     - equivalent
+     - 1
+     - must agree
    * - ``nk_regs``
      - (defaults)
-     - 6,592
+     - 6,521
      - equivalent
-     - 8
+     - 3
      - must agree
    * - ``nk_doorbell``
      - ``SIDE=0``
      - 2,038
      - equivalent
-     - 5
+     - 2
      - must agree
    * - ``nk_doorbell``
      - ``SIDE=1``
      - 2,084
      - equivalent
-     - 6
+     - 1
      - must agree
    * - ``nk_msix``
      - ``SIDE=0``
-     - 17,178
+     - 17,550
      - equivalent
-     - 18
+     - 6
      - must agree
    * - ``nk_msix``
      - ``SIDE=1``
-     - 17,185
+     - 17,454
      - equivalent
-     - 22
+     - 6
      - must agree
    * - ``nk_err``
      - (defaults)
-     - 6,327
+     - 7,587
      - equivalent
-     - 12
+     - 4
      - must agree
    * - ``nk_tracker``
      - (defaults)
-     - 76,845
+     - 118,619
      - equivalent
-     - 80
+     - 102
      - any value
    * - ``nk_ntb_top``
      - units as boxes
-     - 459
+     - 466
      - equivalent
-     - 5
+     - 3
      - must agree
 
-The check times are those of the checker alone, with two threads on a shared machine (a
-load average between 15 and 25). ``nk_rx_frame`` and ``nk_tracker`` were proved again alone
-with ``make equiv`` after their last RTL change, and the rows give those runs. The 18
-netlists hold 450,002 cells with the two doubled units counted twice, against 436,262 in the
-flat netlist of ``make synth``, because flat synthesis also simplifies across the units'
-ports (constant inputs and unread outputs, for example).
+The table is one run of ``make equiv-units`` on the present RTL, with the checker on two
+threads while other jobs shared the machine. The 18 netlists hold 533,047 cells with the two
+doubled units counted twice, against 529,358 in the flat netlist of ``make synth``, because
+flat synthesis also simplifies across the units' ports (constant inputs and unread outputs,
+for example).
 
-The flat netlist of the whole design can also be proved in one piece, with a longer budget:
-``make equiv EQUIV_TOP=nk_ntb_top EQUIV_WALL=3600``. On the design before its latest timing
-changes (412,011 cells) the check took 1,666 s of wall time and 650 s of processor time on
-two threads, and up to 10.2 GB of memory, and proved the netlist equal. It has not been run
-on the present design, and at the default budget of 1,800 s it would have little margin.
+The flat netlist of the whole design can also be proved in one piece, as ``make pnr`` does
+for each routed netlist (``make equiv EQUIV_TOP=nk_ntb_top EQUIV_NETLIST=<netlist>``). On
+the present RTL that took minutes for either build, and more than 14 GB of memory for the
+default build, so it must not share the machine with a layout run. The layout document
+gives the figures.
 
 "Unknowns" tells how an x of the RTL is treated. Where synthesis's reference writer reports
 an x, the job lets the netlist take any value there, and the proof then says less for those
-bits. In ``nk_local_req``, ``nk_egress_q`` and ``nk_tracker`` the reference writer puts an x
-on the arm of an ``if``/``else if`` chain that no condition selects, for registers that
-hold their value in that case (``timeout_turn`` and ``refuse_held`` in ``nk_local_req``, for
-example).
+bits. The reference writer reports such an x in ``nk_np_tracker``, ``nk_local_req`` and
+``nk_tracker``, for example on the arm of an ``if``/``else if`` chain that no condition
+selects, for registers that hold their value in that case (``timeout_turn`` and
+``refuse_held`` in ``nk_local_req``).
 
 Routed netlists are proved with ``make equiv EQUIV_NETLIST=<routed netlist>``, which leaves
 out the pinless fill, tap and decap cells and gives their count. ``make pnr`` calls it on the
