@@ -52,17 +52,27 @@ from the same RTL, with and without the tracker, and makes every interrupt sourc
 message only when its status goes from clear to set, with LP serving the tracker's records
 and MSI-X messages in turn. It is not a release yet because the x16 build misses the clock
 in synthesis and in its layout's WC setup, and has no unit equivalence or gate-level run
-(see Known issues). The default build of this RTL meets the clock, is laid out with its routed netlist proved equal to the
-RTL, has its units proved equal to their netlists, and passes its gate-level run.
+(see Known issues). The default build of this RTL meets the clock, is laid out with its
+routed netlist proved equal to the RTL, has its units proved equal to their netlists, and
+passes its gate-level run.
 
 The default build keeps release 1.1's behaviour, cycle for cycle at the pins, apart from
-the three changes that release 1.2 makes on purpose: the ID value, the interrupt rule and
-LP's turn between records and messages. Before those three changes, 166 of the 167
+the three changes that release 1.2 makes on purpose (the ID value, the interrupt rule and
+LP's turn between records and messages) and the three mends below. Before those changes, 166 of the 167
 top-level tests of release 1.1 printed the same signature of every output in every cycle
 on release 1.1's RTL and on this RTL (`make test` with the testbench's output signature);
 the one left, top/reset_global, starts from random register values, which fall differently
 when the register set changes. Making the egress queues and TX framing one set of units for
 both widths left all 167 signatures unchanged.
+
+Three mends of rules of the specification change what the pins show, in both builds. A
+completion record that waits for LP while the host side enters containment carries the
+overflow flag. Forwarded completions leave with TD clear and a zero padding dword. In every
+cycle with a side's `link_up` low, the first one included, its RX credit outputs are zero
+and its TX is idle. Against the RTL before the mends, every top-level test printed the same
+signature except six that drop a link in a cycle in which a credit return or a TX beat was
+due, and the three that start from random register values, whose random TX valid before
+reset is now held low while the link is down.
 
 ## Features
 
@@ -137,103 +147,99 @@ build/test/targets.txt.
 
 ## Measured results
 
-The first table gives the figures of release 1.1, the second those of the present RTL,
-which carries release 1.2's changes. Every figure in the first table is printed by the make target named beside it, in one
-run of each target on a clean clone with the released design RTL. `make synth`, `make pnr`, `make equiv-units`
-and `make gls` ran on a clone made before the last changes to bound checkers, formal twins
-and tests, which synthesis does not read. `make model` and `make test-bugs` ran one revision
-before the last change to a formal twin, and the other targets on the released revision.
-The limits are the requirements' figures.
+Every figure below was measured on the present RTL, in the default and the x16 build, by
+one run of the make target named beside it. Lint, tests, synthesis lint, mutants, coverage
+and formal are one `.ci/run` on a clean clone (40 minutes on 8 cores, the first 9 of them beside an equivalence run). `make synth`,
+`make gls`, `make equiv-units`, `make model`, `make test-bugs` and `make pnr` in both
+builds ran on a clone with the same RTL and the layout settings given in
+[doc/layout.rst](doc/layout.rst). The limits are the requirements' figures.
 
 | Target | Limit | Measured | Make target (tests) |
 |---|---|---|---|
-| Lint, three builds | clean | clean | `make lint` |
-| Synthesis lint, three builds | no latch, loop, undriven or multiply driven net | clean | `make elab` |
-| Tests, unit and top level, three builds | all pass | 362 of 362 pass, none listed as known failures | `make test` |
-| Posted-write latency, C RX pins to H TX pins, idle bridge with credit | at most 12 cycles, equal in both builds, for tracker hit and allocate | 10 cycles in both builds, untracked, tracked new region, tracked same region, and with a PASID prefix (table off and hit) | `make test` (top/latency, top/latency_notrk, top/latency_pasid, top/latency_pasid_notrk) |
-| Inbound 256-byte writes over 200 regions, cut every 16,384 cycles | at least 97% of the build without the tracker | 50.21 against 51.20 bytes per cycle, 98.1% | `make test` (top/tracked_tput, top/tracked_tput_notrk) |
+| Lint, five builds | clean | clean | `make lint` |
+| Synthesis lint, five builds | no latch, loop, undriven or multiply driven net | clean | `make elab` |
+| Tests, unit and top level, five builds | all pass | 605 of 605 pass, none listed as known failures | `make test` |
+| Posted-write latency, C RX pins to H TX pins, idle bridge with credit | at most 12 cycles, equal with and without the tracker, for tracker hit and allocate | 10 cycles in both builds, untracked, tracked new region, tracked same region, and with a PASID prefix (table off and hit) | `make test` (top/latency, top/latency_notrk, top/latency_pasid, top/latency_pasid_notrk) |
+| Inbound 256-byte writes over 200 regions, cut every 16,384 cycles | at least 97% of the build without the tracker | 50.22 against 51.20 bytes per cycle, 98.1% | `make test` (top/tracked_tput, top/tracked_tput_notrk) |
 | Cut to completion record and MSI-X at H TX, 256 dirty bins, host data at half load | at most 1,500 cycles | 828 (all dense), 668 (sparse mix) | `make test` (top/drain_dense, top/drain_sparse) |
 | Inbound 256-byte writes over 200 regions spread over eight guests by PASID, cut every 16,384 cycles | at least 97% of the build without the tracker | 50.15 against 51.20 bytes per cycle, 98.0% | `make test` (top/guest_tput, top/guest_tput_notrk) |
 | One cut of all eight guests, 256 dirty bins among them, host data at half load: last completion record and MSI-X at H TX | at most 1,500 cycles | 869 | `make test` (top/guest_drain) |
 | 512-byte reads from the host, completer latency 800 cycles | at least 53.2 bytes of read data per cycle | 56.9 | `make test` (top/read_bw) |
 | Containment exit, 256 live tags, idle H TX | by C + 261, the specification's bound | C + 258 to C + 259 | `make test` (top/contain_exit_idle) |
 | Expiry and release order of the non-posted trackers | every expiry and release at the cycle and tag of the pick rule | exact by cycle in 13 unit tests; at the top level the order is exact and each timeout completion is on H TX exactly 6 cycles after its expiry | `make test` (np_tracker/pick_*, top/expiry_order_*, top/err_flood) |
-| Mutants, one-line faults drawn across the units | every one killed, at most two waived | 41 of 43 killed; M014 and M032 waived with reasons, not shown equivalent. M036 replaced M026, whose line is gone, and M037 to M040 were drawn when M010's line was rewritten; M012, M021 and M023 stand at their present lines, and M041 to M050 were drawn over the lines that release 1.1 added or changed | `make mutants-ci` |
-| RTL line and branch coverage, three builds | at least 90% each, every exclusion with a reason, the test plan's cover points | 94.2% of lines and 97.6% of branches over all 362 tests of `make test`; each build alone at least 94.2% and 96.7%; 64 of 64 cover points hit | `make coverage` |
-| Formal proofs | every property proved, or bounded at its stated depth | 139 properties proved, 1 bounded at its stated depth (timeout progress, 52 cycles), 32 cover statements reached, none failed; the bin map and epoch proofs run at two guests, and a cover reaches a full pool of both guests' bins at step 22 |  `make formal` |
-| Protocol models | no error | ordering model 1,842,038 states, tracker pipeline model 506,720 states, two-guest tracker pipeline model 395,472 states, no error found | `make model` |
+| A cut register written from the chassis in every cycle for 5,000 cycles while the guest drains | one cut-overrun message; completion record and epoch message within the drain bound | one message in both builds; completion 428 cycles (default) and 430 (x16) after the cut, against 1,501 | `make test` (top/cut_storm, top/x16_cut_storm) |
+| A drain under a stream of doorbell messages | records and messages in turn, drain within its bound | 42 log writes with 45 messages between them, never two records in a row while a message waits; drain 268 cycles against 1,542 | `make test` (top/irq_stream) |
+| x16: posted-write latency, first half at C RX to first half at H TX, idle bridge with credit | fixed, at most 12 cycles, equal with and without the tracker, for untracked, hit, allocate, PASID prefix, either half | 10 cycles in every case, both builds | `make test` (top/x16_latency, top/x16_latency_notrk) |
+| x16: two starts per beat, 10,000 32-byte posted writes offered at two per beat | at least 99% of the offered rate (1.98 TLPs per beat) | 2.000 TLPs per beat in both builds | `make test` (top/x16_two_starts, top/x16_two_starts_notrk) |
+| x16: two starts per beat, 256 32-byte completions released at two per beat, adjacent and equal tags | at least 99% of the offered rate | 2.000 TLPs per beat for both | `make test` (top/x16_dr32_adjacent, top/x16_dr32_equal) |
+| x16: tracked throughput, 256-byte writes over 200 regions, cut every 16,384 cycles | at least 97% of `x16_notrk` (99.33 bytes per cycle) | 101.41 (one guest) and 101.35 (eight guests) against 102.40 without the tracker, 99.0% and 99.0% | `make test` (top/x16_tracked_tput, top/x16_tracked_tput_guests and their `_notrk` runs) |
+| x16: small tracked writes, 32 bytes at two per beat over 200 regions | at least 0.97 writes per cycle | 1.000 | `make test` (top/x16_small_tracked) |
+| x16: drain, 256 dirty bins, host data at 64 bytes per cycle | at most 1,500 cycles | 477 (one guest), 513 (one cut of eight guests) | `make test` (top/x16_drain, top/x16_drain_guests) |
+| x16: reads, 512 bytes, completer latency 800 cycles | at least 106.4 bytes of read data per cycle | 113.8 | `make test` (top/x16_read_bw) |
+| Mutants, one-line faults drawn across the units | every row killed, at most two waived | 49 of 51 killed; M014 and M032 waived with reasons, not shown equivalent. M036 replaced M026, whose line is gone, M037 to M040 were drawn when M010's line was rewritten, M041 to M050 over the lines that release 1.1 added or changed, and M051 to M060 over the lines of release 1.2 | `make mutants-ci` |
+| RTL line and branch coverage over every test of the five builds | at least 90% each, every exclusion with a reason, the test plan's cover points | 95.8% of lines and 97.9% of branches over all 605 tests; each build alone at least 94.7% of lines and 94.2% of branches (default 94.7% and 96.4%, notrk 95.4% and 95.0%, noseg 94.7% and 96.2%, x16 95.7% and 97.4%, x16_notrk 96.5% and 94.2%); 95 of 95 cover points hit, the 31 x16 points among them | `make coverage` |
+| Formal proofs, at one lane and at two | every property proved, or bounded at its stated depth | 159 properties proved, 24 bounded at their stated depths and 52 covers reached, none failed. The non-posted tracker's tag proof runs at one and at two completion lanes, proved in full but for the timeout progress, bounded at 52 cycles in both. The egress ordering proof runs at one lane and at two grants per beat, bounded at 6 cycles for ordering and 8 for credits at two, with every cover of that harness reached by step 5 | `make formal` |
+| Protocol models | no error | ordering model at two starts per beat 8,496,677 states, tracker pipeline model 506,720 states, two-guest tracker pipeline model 395,472 states, no error found | `make model` |
 | Deliberate test bugs | each reported by its named checker | TB1 and TB2 both reported | `make test-bugs` |
-| Clock, 533 MHz (1.876 ns), slow corner, synthesis | no negative slack | met: +38.5 ps worst slack (529,327 cells, 108,126 registers) | `make synth` |
-| Layout, full design, WC and BC at 1.876 ns | every net routed, no router DRC fault, no negative setup or hold slack, minimum and maximum delay on every port, every path timed at both corners | met: setup 17.51 ps (WC) and 782.59 ps (BC), hold 16.57 ps (WC) and 5.69 ps (BC), no fault, no unrouted net, both delays on all 2,655 ports, no XOR2 or XNOR2 cell; 619,465 cells, 99 `fakeregfile_128x64` and 8 `fakeregfile_32x46` | `make pnr` |
-| Routed netlist equal to its RTL | proved | the full design's routed netlist above, in one piece (619,465 cells, 522 s) | `make pnr` (its `make equiv` step, run again alone with `EQUIV_NETLIST` after a full disk cut it off) |
-| Synthesized units equal to their RTL | proved | all 18 unit netlists (533,614 cells) and the top with the units as boxes | `make equiv-units` |
-| Gate-level run from unknown values | top/smoke passes, every control output known after reset | passes on the synthesized netlist (529,327 cells) and on the routed netlist above (619,465 cells, with `GLS_NETLIST`), 1,538 cycles a side checked in each, none unknown | `make gls` |
+| Clock, 533 MHz (1.876 ns), slow corner, synthesis, default build | no negative slack | met: +88.1 ps worst slack (529,358 cells, 107,940 registers) | `make synth` |
+| Layout, default build, WC and BC at 1.876 ns | every net routed, no router DRC fault, no negative setup or hold slack, minimum and maximum delay on every port, every path timed at both corners | met: setup 25.41 ps (WC) and 514.79 ps (BC), hold 26.38 ps (WC) and 4.69 ps (BC), no fault, no unrouted net, both delays on all 2,655 ports, no XOR2 or XNOR2 cell; 632,710 cells, 99 `fakeregfile_128x64` and 8 `fakeregfile_32x46` | `make pnr` |
+| Routed netlist of the default build equal to its RTL | proved | in one piece, 632,710 cells, 564 s | `make pnr` (its `make equiv` step, run again alone with `EQUIV_NETLIST` after the machine ran out of memory during the x16 layout) |
+| Synthesized units of the default build equal to their RTL | proved | all 17 unit netlists and the top with the units as boxes, 533,047 cells in the design | `make equiv-units` |
+| Gate-level run from unknown values, default build | top/smoke passes, every control output known after reset | passes on the synthesized netlist (529,358 cells), 1,573 cycles a side checked, none unknown | `make gls` |
+| Clock, 533 MHz, slow corner, synthesis, x16 build | no negative slack | not met: -143.5 ps worst slack (847,298 cells, 157,636 registers) | `make synth SYNTH_BUILD=x16` |
+| Layout, x16 build, WC and BC at 1.876 ns | as for the default build | not met: setup -81.03 ps (WC) and 440.31 ps (BC), hold 27.10 ps (WC) and 5.88 ps (BC); every other item passes: no fault, no unrouted net, both delays on all 4,869 ports, no XOR2 or XNOR2 cell; 1,087,917 cells, 122 `fakeregfile_128x64`, 18 `fakeregfile_64x64` and 16 `fakeregfile_32x46` | `make pnr PNR_BLOCKS=x16` |
+| Routed netlist of the x16 build equal to its RTL | proved | in one piece, 1,087,917 cells, 237 s | `make pnr PNR_BLOCKS=x16` |
 
 The tests, their checks and cover points are described in the test plan
 ([doc/verification.rst](doc/verification.rst)), the proofs in [doc/formal.rst](doc/formal.rst)
 and the layout in [doc/layout.rst](doc/layout.rst). `make test` runs every unit suite and the
-top-level suite in the three builds on fixed seeds with assertions on, and with the proofs'
+top-level suite in the five builds on fixed seeds with assertions on, and with the proofs'
 simulation twins bound in.
-
-### Release 1.2 RTL
-
-Figures of the present RTL, the default and the x16 build, from one run of each target
-named. Lint, tests, synthesis lint, mutants, coverage and formal are one `.ci/run` on a
-clean clone of the revision before the last changes to this README and the test plan (28
-minutes on 8 cores), and
-`make synth` ran in both builds, and `make pnr`, `make equiv-units` and `make gls` in the
-default build, on the same RTL. The limits are the requirements' figures.
-
-| Target | Limit | Measured | Make target (tests) |
-|---|---|---|---|
-| Lint, five builds | clean | clean | `make lint` |
-| Synthesis lint, five builds | no latch, loop, undriven or multiply driven net | clean | `make elab` |
-| Tests, unit and top level, five builds | all pass | 579 of 579 pass, none listed as known failures | `make test` |
-| Every release 1.1 target, default build | as in release 1.1 | all hold: latency 10 cycles (also with a PASID prefix); 50.22 against 51.20 bytes per cycle tracked (98.1%), 50.15 with eight guests (98.0%); drain 828 dense, 668 sparse, 869 for eight guests; reads 56.9 bytes per cycle | `make test` (the tests of the first table) |
-| RTL line and branch coverage over every test of the five builds | at least 90% each, every exclusion with a reason, the test plan's cover points | 95.7% of lines and 97.9% of branches over all 579 tests; each build alone at least 94.7% of lines and 94.2% of branches (default 94.7% and 96.4%, notrk 95.4% and 95.0%, noseg 94.7% and 96.2%, x16 95.7% and 97.4%, x16_notrk 96.5% and 94.2%); 95 of 95 cover points hit, the 31 x16 points among them | `make coverage` |
-| Mutants, with ten rows drawn over the lines of release 1.2 | every row killed, at most two waived | 49 of 51 killed, M014 and M032 waived as before; M051 to M060 all killed | `make mutants-ci` |
-| Formal proofs, at one lane and at two | every property proved, or bounded at its stated depth | 159 properties proved, 24 bounded at their stated depths and 52 covers reached, none failed. The non-posted tracker's tag proof runs at one and at two completion lanes, proved in full but for the timeout progress, bounded at 52 cycles in both. The egress ordering proof runs at one lane as before and at two grants per beat, bounded at 6 cycles for ordering and 8 for credits, with every cover of that harness reached by step 5 `make formal` |
-| A cut register written from the chassis in every cycle for 5,000 cycles while the guest drains | one cut-overrun message; completion record and epoch message within the drain bound | one message in both builds; completion 428 cycles (default) and 430 (x16) after the cut, against 1,501 | `make test` (top/cut_storm, top/x16_cut_storm) |
-| A drain under a stream of doorbell messages | records and messages in turn, drain within its bound | 42 log writes with 45 messages between them, never two records in a row while a message waits; drain 268 cycles against 1,542 | `make test` (top/irq_stream) |
-| Posted-write latency, first half at C RX to first half at H TX, idle bridge with credit | fixed, at most 12 cycles, equal with and without the tracker, for untracked, hit, allocate, PASID prefix, either half | 10 cycles in every case, both builds | `make test` (top/x16_latency, top/x16_latency_notrk) |
-| Two starts per beat, 10,000 32-byte posted writes offered at two per beat | at least 99% of the offered rate (1.98 TLPs per beat) | 2.000 TLPs per beat in both builds | `make test` (top/x16_two_starts, top/x16_two_starts_notrk) |
-| Two starts per beat, 256 32-byte completions released at two per beat, adjacent and equal tags | at least 99% of the offered rate | 2.000 TLPs per beat for both | `make test` (top/x16_dr32_adjacent, top/x16_dr32_equal) |
-| Tracked throughput, 256-byte writes over 200 regions, cut every 16,384 cycles | at least 97% of `x16_notrk` (99.33 bytes per cycle) | 101.41 (one guest) and 101.35 (eight guests) against 102.40 without the tracker, 99.0% and 99.0% | `make test` (top/x16_tracked_tput, top/x16_tracked_tput_guests and their `_notrk` runs) |
-| Small tracked writes, 32 bytes at two per beat over 200 regions | at least 0.97 writes per cycle | 1.000 | `make test` (top/x16_small_tracked) |
-| Drain, 256 dirty bins, host data at 64 bytes per cycle | at most 1,500 cycles | 477 (one guest), 513 (one cut of eight guests) | `make test` (top/x16_drain, top/x16_drain_guests) |
-| Reads, 512 bytes, completer latency 800 cycles | at least 106.4 bytes of read data per cycle | 113.8 | `make test` (top/x16_read_bw) |
-| Clock, 533 MHz (1.876 ns), slow corner, synthesis, default build | no negative slack | met: +36.2 ps worst slack (523,763 cells, 107,937 registers) | `make synth` |
-| Layout, default build, WC and BC at 1.876 ns | every net routed, no router DRC fault, no negative setup or hold slack, minimum and maximum delay on every port, every path timed at both corners | met: setup 10.93 ps (WC) and 757.54 ps (BC), hold 35.90 ps (WC) and 6.97 ps (BC), no fault, no unrouted net, both delays on all 2,655 ports, no XOR2 or XNOR2 cell; 627,580 cells, 99 `fakeregfile_128x64` and 8 `fakeregfile_32x46` | `make pnr` |
-| Routed netlist of the default build equal to its RTL | proved | in one piece, 627,580 cells, 125 s | `make pnr` |
-| Synthesized units of the default build equal to their RTL | proved | all 18 unit netlists and the top with the units as boxes, 534,444 cells in the design | `make equiv-units` |
-| Gate-level run from unknown values, default build | top/smoke passes, every control output known after reset | passes on the synthesized netlist (523,763 cells), 1,573 cycles a side checked, none unknown | `make gls` |
-| Layout, x16 build, WC and BC at 1.876 ns | as for the default build | not met: setup -37.89 ps (WC) and 726.66 ps (BC), hold 10.11 ps (WC) and 2.41 ps (BC); every other item passes: no fault, no unrouted net, both delays on all 4,869 ports, no XOR2 or XNOR2 cell; 1,018,306 cells, 122 `fakeregfile_128x64`, 18 `fakeregfile_64x64` and 16 `fakeregfile_32x46`, flow 14 min 7 s | `make pnr PNR_BLOCKS=x16` |
-| Routed netlist of the x16 build equal to its RTL | proved | in one piece, 1,018,306 cells, 195 s | `make pnr PNR_BLOCKS=x16` |
-| Clock, 533 MHz, slow corner, synthesis, x16 build | no negative slack | not met: -70.7 ps worst slack (839,495 cells, 157,599 registers); +35.7 ps on an earlier revision of the egress queues, before the last change to the error unit | `make synth SYNTH_BUILD=x16` |
-| Protocol model of ordering at two starts per beat | no error | 8,496,677 states at two sizes, no error found (the model is unchanged since that run) | `make model` |
 
 ## Known issues
 
 Each line is a weakness of the checks or a step left open, with its reason. No test in
 `make test` fails, and `dv/known_issues.txt` lists none.
 
-- x16 build: `make synth SYNTH_BUILD=x16` misses the clock by 70.7 ps on the present RTL
-  (839,495 cells, 157,599 registers, -463.3 ps in all below zero). The failing endpoints are
-  spread over the non-posted tracker's expiry pick and live count, an MSI-X register read
-  from the chassis side and the H TX arbiter's free data credits. Three rounds of work on
-  the egress queues went before it: the per-half credit sums, every count behind the late
-  pop precomputed with `link_up` taken out of the pick, and the stamp flags kept off the
-  late read count step. The second round met with +35.7 ps on its own revision, and the
-  same RTL with one more change in the error unit missed by 139.0 ps on the stamp flags,
-  which the third round took off the worst paths. The figure moves by tens of picoseconds
-  with unrelated changes (see Synthesis below). The x16 build was laid out whole once
-  (`make pnr PNR_BLOCKS=x16`, 1,018,306 cells) and passed every check item but WC setup,
-  which it misses by 37.89 ps, and its routed netlist was proved equal to the RTL in 195 s.
-  The default build of this RTL was laid out,
-  its routed netlist proved equal to the RTL, its units proved equal to their netlists
-  (`make equiv-units`), and its synthesized netlist run at gate level. The x16 build has no
-  unit equivalence and no gate-level run, because `make equiv-units` lists the default
-  build's units and the gate-level shell takes the default build's netlist only.
+- x16 build: `make synth SYNTH_BUILD=x16` misses the clock by 143.5 ps on the present RTL
+  (847,298 cells, 157,636 registers, -10,963.7 ps in all below zero), with the latest path
+  from a chassis-side translation register address to an MSI-X register read. The figure
+  moves by up to about 200 ps between runs of nearly the same RTL (see Synthesis below).
+  Its layout
+  (`make pnr PNR_BLOCKS=x16`, 1,087,917 cells) passes every check item but WC setup, which
+  it misses by 81.03 ps on a path from the `c_link_up` pin through a chain of hold buffers
+  to TX framing's header credit count. Every input of the design takes such buffers,
+  because the port delays are given against the ideal clock and the registers behind the
+  inputs are clocked about 300 ps later, and the hold margin of 20 ps lengthens them. Its
+  routed netlist was proved equal to the RTL in 237 s. The x16 build has no unit
+  equivalence and no gate-level run, because `make equiv-units` lists the default build's
+  units and the gate-level shell takes the default build's netlist only.
+- Reset's first cycle: the reset is synchronous, so in the first cycle with `rst_n` low the
+  RX credit outputs and TX valid still show their registered values, and they are zero and
+  low from the next cycle on. The specification says that during reset no credit is
+  returned and TX is idle. The testbench checks these port rules from the second reset
+  cycle on.
+- Link down: when the link falls in the cycle in which a TLP's first beat is due on TX,
+  nothing of the TLP shows on the pins, so the scoreboard cannot tell it from a TLP that
+  the flush dropped and lets one ERR_CONTAINED_DROP report be missing (top/link_first_tx
+  checks that count itself). The TX monitor takes the last beat of a TLP cut in that cycle
+  from its Length, which would miscount a nullified TLP with a short payload.
+- Headers: nullified TLPs and TLPs cut by link down are compared on header dwords 0 to 2
+  only. The headers of the log writer's record, producer index and completion record
+  writes are not compared with a prediction, and the TX monitor checks only their padding
+  dword and TD. Random padding dwords and TD bits on RX (`+HEADER_NOISE`) run only in
+  top/random_traffic_noise and top/x16_random_traffic_noise.
+- Completion record and LP: the log writer shows a completion record to LP only in a cycle
+  in which LP takes it, and LP's turns between records and messages read the writer's
+  request. No unit test holds a record's request while messages arrive, so the turn order
+  in that case rests on the egress checker's assertions and on top/irq_stream.
+- Reference model and containment: without a containment the model takes a completion
+  record's LP entry as T - 3, so an EPOCHS_CNT read applied between E + 2 and T - 2 of a
+  record that waited in LP would fail wrongly (no test has one). When the model decides
+  that a containment's flush dropped a whole epoch, it counts no epoch in EPOCHS_CNT for it
+  and leaves that drain open, so top/contain_crec_sweep starts each case from reset. The
+  model lets a queued TLP start on the contained side's TX up to W + 3, where the
+  specification allows W + 4.
 - The two-lane egress proof needed two assumptions about TX framing's credit state: the
   free data credits fall only by the arbiter's own charges, and a type's infinite-credit
   flag changes only while the link comes up. Without them its solver found the arbiter's
@@ -262,20 +268,18 @@ Each line is a weakness of the checks or a step left open, with its reason. No t
   the egress unit tests cover.
 - Synthesis: the worst slack of `make synth` moves by up to about 200 ps between runs of
   nearly the same RTL, because synthesis trades spare time for area and times wires by
-  fan-out alone before any repair. With a layout estimate 5% slower than the constraints,
-  runs of this release's RTL and the revisions just before it ranged from -208 ps to
-  -18 ps. The script now builds against an estimate 10% slower, and the log writer's record
-  address was registered ahead of its guest select, which gave the +38.5 ps of the table.
-  The layout at the slow corner remains the sign-off.
+  fan-out alone before any repair. The script builds against a layout estimate 10% slower
+  than the constraints, to keep the default build clear of that spread. The layout at the
+  slow corner remains the sign-off.
 - Layout: the 128x64 register file routes only from a copy of its LEF with its M4 power
   straps moved off the pins, because the platform's straps sit 0.024 um from them, inside
   the end-of-line spacing. A unit laid out alone (the egress queue) misses hold at its
   inputs by 224 ps under the chip's port delays. XOR2 and XNOR2 cells are kept out of
   synthesis and layout, because the fast library times them under other groups than the
   slow one and BC would not time them.
-- Equivalence lets the netlist take any value where the RTL leaves an x, in `nk_local_req`,
-  `nk_egress_q` and `nk_tracker` (an unselected arm of an if/else-if chain for registers that
-  hold their value). The builds without the tracker or the segment table are neither proved
+- Equivalence lets the netlist take any value where the RTL leaves an x, in
+  `nk_np_tracker`, `nk_local_req` and `nk_tracker` and in the proofs of the whole design (an
+  unselected arm of an if/else-if chain for registers that hold their value, for example). The builds without the tracker or the segment table are neither proved
   nor run at gate level, and the gate-level run has no delays.
 - Formal: the timeout progress proof is bounded at 52 cycles and assumes that no request
   takes a tag once completions stop; with takes free, bmc reached 46 of 52 cycles and pdr
