@@ -250,12 +250,17 @@ module nk_tx_frame
     end
   end
 
-  // We gate the registered valids with the present link_up to keep a half registered in the
-  // last cycle with the link up off the pins. That half has left the queue and been charged,
-  // and it is lost like the rest of a TLP cut off by link down. The gate is on a path from
-  // the link_up pin to the TX pins and must stay one level deep.
-  assign tx_valid = pin_valid & {LANES{link_up}};
-  assign tx_prefix_valid = pin_prefix_valid & {LANES{link_up}};
+  // We gate the registered valids with the present link_up and rst_n, so that TX is idle in
+  // every cycle with the link down or the reset low, the first one included, when the
+  // registers still hold a half taken in the cycle before. That half has left the queue and
+  // been charged, and it is lost like the rest of a TLP cut off by link down or reset. The
+  // gate is on paths from the link_up and rst_n pins to the TX pins and must stay one level
+  // deep.
+  logic pins_on;
+
+  assign pins_on = link_up && rst_n;
+  assign tx_valid = pin_valid & {LANES{pins_on}};
+  assign tx_prefix_valid = pin_prefix_valid & {LANES{pins_on}};
 
   always_ff @(posedge clk) begin
     tx_data <= tx.data;

@@ -128,15 +128,14 @@ module nk_tx_frame_chk
   assert property (@(posedge clk) disable iff (!rst_n) !link_up |-> tx_valid == '0)
   else $error("TX half while the link is down");
 
-  // Checked from the second reset cycle on, because the first edge is what clears a random
-  // start state.
+  // every cycle with the reset low, the first one included, whatever the registers hold
   a_idle_reset :
-  assert property (@(posedge clk) !rst_n ##1 !rst_n |-> tx_valid == '0)
-  else $error("TX half out of reset");
+  assert property (@(posedge clk) !rst_n |-> tx_valid == '0)
+  else $error("TX half in reset");
 
   a_prefix_idle_reset :
-  assert property (@(posedge clk) !rst_n ##1 !rst_n |-> tx_prefix_valid == '0)
-  else $error("TX prefix valid out of reset");
+  assert property (@(posedge clk) !rst_n |-> tx_prefix_valid == '0)
+  else $error("TX prefix valid in reset");
 
   a_prefix_idle_link_down :
   assert property (@(posedge clk) disable iff (!rst_n) !$past(link_up) |-> tx_prefix_valid == '0)

@@ -284,11 +284,15 @@ module nk_rx_credit #(
     end
   end
 
-  // The offer was made while the link was still up. We gate it with the present link_up to
-  // keep it off the pins in the first cycle with the link down, and ctrl clears at the end of
-  // that cycle, which drops the held-back offer from the count. The gate is on a path from the
-  // link_up pin to the credit pins and must stay one level deep.
-  assign inc_hdr  = offer_hdr & {HDR_INC_W{link_up}};
-  assign inc_data = offer_data & {DATA_INC_W{link_up}};
+  // The offer was made while the link was up and the reset high. We gate it with the present
+  // link_up and rst_n to keep it off the pins in the first cycle with the link down or the
+  // reset low, and ctrl clears at the end of that cycle, which drops the held-back offer from
+  // the count. The gate is on paths from the link_up and rst_n pins to the credit pins and
+  // must stay one level deep.
+  logic pins_on;
+
+  assign pins_on  = link_up && rst_n;
+  assign inc_hdr  = offer_hdr & {HDR_INC_W{pins_on}};
+  assign inc_data = offer_data & {DATA_INC_W{pins_on}};
 
 endmodule

@@ -100,6 +100,12 @@ module nk_rx_credit_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) !link_up |-> inc_hdr == '0 && inc_data == '0)
   else $error("RX credit returned while the link is down");
 
+  // nothing on the credit outputs in reset, its first cycle included, whatever the registers
+  // hold
+  a_zero_reset :
+  assert property (@(posedge clk) !rst_n |-> inc_hdr == '0 && inc_data == '0)
+  else $error("RX credit returned in reset");
+
   // an offer held back from the pins is no longer counted as the controller's
   a_ctrl_clear_link_down :
   assert property (@(posedge clk) disable iff (!rst_n)
