@@ -561,7 +561,8 @@ Unit tests
 
 ``dv/unit/rx_frame`` drives the RX pins and checks every ingress beat, the decode, the errors
 and the credit totals against a model in the testbench, and that the credit outputs are zero
-in every cycle with the link down. Its ``link`` test drops the link
+in every cycle with the link down and in every cycle with the reset low, the first one
+included. Its ``link`` test drops the link
 before each beat of a six-beat write and in the cycle after its last beat, which must leave
 the write whole. ``dv/unit/xlat`` drives the ingress
 interface and checks every output beat and event of ``nk_xlat`` at its exact cycle against a
@@ -590,6 +591,10 @@ and compares the counter events with totals written into the test (7 ``drop_np``
      - the link dropped at four points of a steady credit return, then raised and dropped
        again in the cycle after, with the credit outputs checked for zero in every cycle with
        the link down
+   * - rx_frame/reset_return, reset_return_x16
+     - the reset low for one to four cycles, with the link up, from a cycle in which a
+       return is due in a steady credit return, with the credit outputs checked for zero in
+       every reset cycle and the full credit given after each reset
    * - rx_frame/tracked
      - a tracked write's posted header returned only once both its FP entry and its
        descriptor have left

@@ -181,12 +181,18 @@ module tb #(
     end
   end
 
-  // credit outputs zero in every cycle with the link down, sampled as the controller does
+  // credit outputs zero in every cycle with the link down or the reset low, sampled as the
+  // controller does
   logic returning;
+  int reset_cycles = 0;
 
   always @(posedge clk) begin
     returning = {cr_p_hdr, cr_p_data, cr_np_hdr, cr_np_data, cr_cpl_hdr, cr_cpl_data} != '0;
     if (rst_n && !cfg_own.link_up) check(!returning, "credit returned while the link is down");
+    if (!rst_n) begin
+      check(returning === 1'b0, "credit returned in reset");
+      reset_cycles++;
+    end
   end
 
   // reference model
@@ -1100,6 +1106,51 @@ module tb #(
     end
   endtask
 
+  // The reset falls while credit goes back in every cycle, so a return is due on the pins in
+  // the first reset cycle. The link stays up throughout, and the controller model starts
+  // again from nothing, as the bridge does.
+  task automatic test_reset_return();
+    tlp_t t;
+    int cycles_before;
+    t = '{
+        ft: 8'h40,
+        addr: 64'h5000,
+        length: 10'd16,
+        first_be: 4'hF,
+        last_be: 4'hF,
+        ep: 0,
+        extra_dw: 0,
+        pfx_valid: 0,
+        pfx: 0
+    };
+    settle_credits();
+    for (int length = 1; length <= 4; length++) begin
+      repeat (10) begin
+        wait_credit(t);
+        send(t);
+      end
+      for (int step = 0; step < length + 2; step++) trickle();
+      check(returning, $sformatf("no return on the pins before the reset of %0d cycles", length));
+
+      // A nonblocking assignment, so that the falling-edge monitor sees the reset only from
+      // the next falling edge. It would otherwise race the update of the credit outputs.
+      cycles_before = reset_cycles;
+      rst_n <= 1'b0;
+      repeat (length) @(negedge clk);
+      check(reset_cycles - cycles_before == length, $sformatf(
+            "%0d reset cycles checked, expected %0d", reset_cycles - cycles_before, length));
+      given = '{default: '{default: 0}};
+      spent = '{default: '{default: 0}};
+      released = '{default: '{default: 0}};
+      rst_n <= 1'b1;
+
+      settle_credits();
+      check_full_credit($sformatf("after a reset of %0d cycles", length));
+      wait_credit(t);
+      send(t);
+    end
+  endtask
+
   // a tracked write frees its P header only when both the FP entry and the descriptor left
   task automatic pulse(logic [LANES-1:0] fp_left, logic [LANES-1:0] descriptor_left);
     trk_fp_left = fp_left;
@@ -1215,6 +1266,7 @@ module tb #(
       "credit_rate": test_credit_rate();
       "link": test_link();
       "link_return": test_link_return();
+      "reset_return": test_reset_return();
       "tracked": test_tracked();
       default: check(0, $sformatf("unknown test %s", name));
     endcase
