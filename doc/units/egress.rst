@@ -726,6 +726,9 @@ the controller's credits and every release. The two-lane properties of ``nk_egre
        ``lp_drop_log`` and ``lp_drop_msg``), and those made afterwards leave with credit
    * - x16_link_down, x16_link_down_c
      - link down in a TLP that started in either half
+   * - x16_reset_sop, x16_reset_sop_c
+     - as reset_sop, with the write's first half due in the low half alone or in the high
+       half behind a one-half write that is lost with it
    * - x16_length_mismatch, x16_length_mismatch_c
      - overlong TLPs closed at the last half their Length allows, starting in either half
    * - x16_random_a, _b, _c, x16_random_init, _init_c
@@ -788,7 +791,8 @@ build, with LP in flops) and checks every TLP on the pins against its own record
 was written: beats, dword counts, nullify, prefix, queue order, order against older posted
 writes, the NP tag, the controller's credit count, and every credit release. Both benches
 also check that ``tx_valid`` and ``tx_prefix_valid`` are low in every cycle with the link
-down. The bench gives forwarded writes and reads no prefix, PASID 0 and a random PASID in turn, with random
+down and in every cycle with the reset low, the first one included. The bench gives
+forwarded writes and reads no prefix, PASID 0 and a random PASID in turn, with random
 mode bits, in every test. It drives stray prefix state on the later beats of FP writes and
 on FC and LP, and expects none of it on TX. Its tests are listed
 in ``tests.txt``:
@@ -837,6 +841,11 @@ in ``tests.txt``:
    * - link_down_sop, link_down_sop_c
      - the link falls in the cycle in which a 256-byte write's first beat is due on the pins:
        nothing reaches the pins, and the write's RX credits are still released
+   * - reset_sop, reset_sop_c
+     - the reset falls, with the link up, in the cycle in which a 256-byte write's first
+       beat and its prefix are due on the pins, for resets of one to four cycles: nothing
+       reaches the pins in any reset cycle, and the traffic after the reset starts with a
+       first beat
    * - infinite
      - infinite credits while the controller still sends increments
    * - random_a, random_b, random_c

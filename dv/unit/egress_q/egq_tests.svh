@@ -640,6 +640,83 @@ task automatic test_link_down_sop();
   if (cut_count != 1) nk_report::error("tb", $sformatf("%0d TLPs cut off", cut_count));
 endtask
 
+// The reset falls in the cycle in which a write's first beat, with a prefix, is due on the
+// pins, while the link stays up, for resets of one to four cycles. Nothing shows on the pins
+// in reset, the write is gone with the queues, and the traffic after the reset starts with a
+// sop.
+task automatic test_reset_sop();
+  egq_tlp lost;
+  egq_tlp after[$];
+  int unsigned cycles_before;
+  int unsigned p_data;
+  int unsigned cpl_data;
+  for (int unsigned length = 1; length <= 4; length++) begin
+    // No TX credit is left at this point. It comes only once the whole write is in its queue,
+    // so that the reset finds no input in the middle of a TLP.
+    lost = new_tlp(K_FP, 64);
+    lost.pfx = pick_pfx(K_FP, 2);
+    send(lost);
+    while (lost.write_cycle == 0) @(posedge clk);
+    wait_cycles(8);
+    give_all(1, 100);
+    while (!(vtx.valid[0] && vtx.sop[0])) @(posedge clk);
+
+    // The beat is due on the pins in the cycle now running. The reset changes at the falling
+    // edge, as every input does. Changed at the rising edge, it would reach the checkers'
+    // disable conditions at that edge, a cycle before the registers take it.
+    @(negedge clk);
+    cycles_before = reset_cycles;
+    rst_n <= 1'b0;
+    repeat (length) @(negedge clk);
+    if (reset_cycles - cycles_before != length)
+      nk_report::error("tb", $sformatf("%0d reset cycles seen, expected %0d",
+                                       reset_cycles - cycles_before, length));
+    // the bench forgets the write and its credits with the bridge
+    flushed(lost);
+    restart_credits();
+    rst_n <= 1'b1;
+    wait_cycles(2);
+    if (first_sop_cycle.exists(lost.id) || current != null)
+      nk_report::error("tb", "the write reached the pins");
+
+    // exactly the credit the writes and completions after the reset take
+    after.delete();
+    p_data = 0;
+    cpl_data = 0;
+    for (int i = 0; i < 4; i++) begin
+      after.push_back(new_tlp(i % 2 ? K_FC : K_FP, 20 + 30 * i));
+      if (i % 2) cpl_data += after[i].cr_data();
+      else p_data += after[i].cr_data();
+    end
+    give(0, 2, p_data);
+    give(2, 2, cpl_data);
+    foreach (after[i]) send(after[i]);
+    wait_sent();
+  end
+  if (cut_count != 0) nk_report::error("tb", $sformatf("%0d TLPs cut off", cut_count));
+endtask
+
+// After a reset the peer's RX credits are whole again and no release is outstanding.
+function automatic void restart_credits();
+  p_hdr_cr = RX_P_HDR_CREDITS;
+  p_data_cr = RX_P_DATA_CREDITS;
+  np_hdr_cr = RX_NP_HDR_CREDITS;
+  cpl_hdr_cr = RX_CPL_HDR_CREDITS;
+  cpl_data_cr = RX_CPL_DATA_CREDITS;
+  exp_p_hdr = 0;
+  exp_p_data = 0;
+  exp_np_hdr = 0;
+  exp_cpl_hdr = 0;
+  exp_cpl_data = 0;
+  exp_trk = 0;
+  got_p_hdr = 0;
+  got_p_data = 0;
+  got_np_hdr = 0;
+  got_cpl_hdr = 0;
+  got_cpl_data = 0;
+  got_trk = 0;
+endfunction
+
 // A TLP flushed on containment never reaches TX. It leaves the bench's expectations and
 // gives back the RX credits it would have given back on leaving.
 function automatic void flushed(egq_tlp tlp);
@@ -1009,6 +1086,7 @@ task automatic run_test(string name);
     "tracked": test_tracked();
     "link_down": test_link_down();
     "link_down_sop": test_link_down_sop();
+    "reset_sop": test_reset_sop();
     "random": test_random();
     "containment": test_containment();
     "containment_cut": test_containment_cut();

@@ -235,6 +235,11 @@ module egq_wide_bench
   assign refuse_valid = side ? refuse_port[1].valid : refuse_port[0].valid;
   assign refuse_hdr = side ? refuse_port[1].hdr : refuse_port[0].hdr;
 
+  // halves that the queues start toward TX framing, on the pins in the next cycle
+  logic [LANES-1:0] granted_sop;
+
+  assign granted_sop = side ? tx_port[1].valid & tx_port[1].sop : tx_port[0].valid & tx_port[0].sop;
+
   // ---------------------------------------------------------------- expectations
   egq_tlp expected[int unsigned];
   egq_tlp order[KINDS][$];
@@ -745,6 +750,9 @@ module egq_wide_bench
     current = null;
   endtask
 
+  // cycles seen with the reset low
+  int unsigned reset_cycles;
+
   task automatic watch_pins();
     int unsigned fp_beat;
     int unsigned lp_beat;
@@ -753,6 +761,13 @@ module egq_wide_bench
     kind_e start_kind[2];
     if (cycle > 1 && (tx_prefix_valid[side] & ~(tx_valid[side] & tx_sop[side])) !== '0)
       nk_report::error("tb", "TX prefix valid off a first half");
+    if (!rst_n) begin
+      reset_cycles++;
+      if (tx_valid[side] !== '0)
+        nk_report::error("tb", $sformatf("TX half valid in reset, cycle %0d", cycle));
+      if (tx_prefix_valid[side] !== '0)
+        nk_report::error("tb", $sformatf("TX prefix valid in reset, cycle %0d", cycle));
+    end
     if (rst_n && !link_up[side] && (tx_valid[side] !== '0 || tx_prefix_valid[side] !== '0))
       nk_report::error("tb", "TX half or prefix valid while the link is down");
     if (rst_n && !link_up[side] && current != null) cut_at_link_down();
@@ -848,7 +863,7 @@ module egq_wide_bench
   endfunction
 
   function automatic void credit_update();
-    if (!link_up[side]) begin
+    if (!rst_n || !link_up[side]) begin
       for (int t = 0; t < 3; t++) begin
         avail_hdr[t]  = 0;
         avail_data[t] = 0;

@@ -527,6 +527,96 @@ task automatic test_link_down();
   if (cut_count != LANES) nk_report::error("tb", $sformatf("%0d TLPs cut off at link down", cut_count));
 endtask
 
+// The reset falls in the cycle in which a write's first half, with a prefix, is due on the
+// pins, in the low half alone or in the high half behind a one-half write, while the link
+// stays up, for resets of one to four cycles. Nothing shows on the pins in reset, the writes
+// are gone with the queues, and the traffic after the reset starts with a sop.
+task automatic test_reset_sop();
+  egq_tlp lost[$];
+  egq_tlp after[$];
+  logic [LANES-1:0] starts;
+  int unsigned cycles_before;
+  int unsigned p_data;
+  int unsigned cpl_data;
+  for (int unsigned length = 1; length <= 4; length++) begin
+    for (int unsigned high = 0; high < LANES; high++) begin
+      // No TX credit is left at this point. It comes only once the writes are whole in their
+      // queue, so that the reset finds no input in the middle of a TLP, and both start in one
+      // beat.
+      lost.delete();
+      if (high) lost.push_back(new_tlp(K_FP, 4));
+      lost.push_back(new_tlp(K_FP, 64));
+      lost[$].pfx = pick_pfx(K_FP, 2);
+      foreach (lost[i]) send(lost[i]);
+      while (ingress.size() > 0 || stream_tlp != null) @(posedge clk);
+      wait_cycles(8);
+      give_all(2, 100);
+      while (granted_sop == '0) @(posedge clk);
+      starts = granted_sop;
+      if (starts != (high ? 2'b11 : 2'b01))
+        nk_report::error("tb", $sformatf("starts %b in the beat due at the reset, expected %b",
+                                         starts, high ? 2'b11 : 2'b01));
+
+      // The beat is due on the pins in the cycle now running. The reset changes at the falling
+      // edge, as every input does. Changed at the rising edge, it would reach the checkers'
+      // disable conditions at that edge, a cycle before the registers take it.
+      @(negedge clk);
+      cycles_before = reset_cycles;
+      rst_n <= 1'b0;
+      repeat (length) @(negedge clk);
+      if (reset_cycles - cycles_before != length)
+        nk_report::error("tb", $sformatf("%0d reset cycles seen, expected %0d",
+                                         reset_cycles - cycles_before, length));
+      // the bench forgets the writes and their credits with the bridge
+      foreach (lost[i]) flushed(lost[i]);
+      restart_credits();
+      rst_n <= 1'b1;
+      wait_cycles(2);
+      foreach (lost[i]) begin
+        if (first_sop_cycle.exists(lost[i].id))
+          nk_report::error("tb", $sformatf("%h reached the pins", lost[i].id));
+      end
+      if (current != null) nk_report::error("tb", "a TLP open on TX after the reset");
+
+      // exactly the credit the writes and completions after the reset take
+      after.delete();
+      p_data = 0;
+      cpl_data = 0;
+      for (int i = 0; i < 4; i++) begin
+        after.push_back(new_tlp(i % 2 ? K_FC : K_FP, 20 + 30 * i));
+        if (i % 2) cpl_data += after[i].cr_data();
+        else p_data += after[i].cr_data();
+      end
+      give(0, 2, p_data);
+      give(2, 2, cpl_data);
+      foreach (after[i]) send(after[i], i % 2);
+      wait_sent();
+    end
+  end
+  if (cut_count != 0) nk_report::error("tb", $sformatf("%0d TLPs cut off", cut_count));
+endtask
+
+// After a reset the peer's RX credits are whole again and no release is outstanding.
+function automatic void restart_credits();
+  p_hdr_cr = P_HDR;
+  p_data_cr = P_DATA;
+  np_hdr_cr = NP_HDR;
+  cpl_hdr_cr = CPL_HDR;
+  cpl_data_cr = CPL_DATA;
+  exp_p_hdr = 0;
+  exp_p_data = 0;
+  exp_np_hdr = 0;
+  exp_cpl_hdr = 0;
+  exp_cpl_data = 0;
+  exp_trk = 0;
+  got_p_hdr = 0;
+  got_p_data = 0;
+  got_np_hdr = 0;
+  got_cpl_hdr = 0;
+  got_cpl_data = 0;
+  got_trk = 0;
+endfunction
+
 // Reads of a contained peer waiting here are dropped without an answer or a tag, two of them
 // written in one beat, and the port goes on serving everything else.
 task automatic test_containment_peer();
@@ -678,6 +768,7 @@ task automatic run_test(string name);
     "containment": test_containment();
     "random": test_random();
     "link_down": test_link_down();
+    "reset_sop": test_reset_sop();
     "containment_peer": test_containment_peer();
     "length_mismatch": test_length_mismatch();
     "backlog": test_backlog();

@@ -581,10 +581,20 @@ module tb #(
     current = null;
   endtask
 
+  // cycles seen with the reset low
+  int unsigned reset_cycles;
+
   task automatic watch_pins();
     // from the second cycle on, also in reset and with the link down
     if (cycle > 1 && tx_prefix_valid[side] !== 1'b0 && !(tx_valid[side] && tx_sop[side]))
       nk_report::error("tb", "TX prefix valid off a first beat");
+    if (!rst_n) begin
+      reset_cycles++;
+      if (tx_valid[side] !== 1'b0)
+        nk_report::error("tb", $sformatf("TX beat valid in reset, cycle %0d", cycle));
+      if (tx_prefix_valid[side] !== 1'b0)
+        nk_report::error("tb", $sformatf("TX prefix valid in reset, cycle %0d", cycle));
+    end
     if (rst_n && !link_up[side] && (tx_valid[side] !== 1'b0 || tx_prefix_valid[side] !== 1'b0))
       nk_report::error("tb", "TX beat or prefix valid while the link is down");
     if (rst_n && !link_up[side] && current != null) cut_at_link_down();
@@ -676,7 +686,7 @@ module tb #(
 
   // after the pins of the same cycle, so a grant reaches a TLP on the pins GRANT_DELAY cycles on
   function automatic void credit_update();
-    if (!link_up[side]) begin
+    if (!rst_n || !link_up[side]) begin
       for (int t = 0; t < 3; t++) begin
         avail_hdr[t]  = 0;
         avail_data[t] = 0;
