@@ -19,6 +19,8 @@ module nk_rx_credit #(
     input logic clk,
     input logic rst_n,
     input logic link_up,
+    // the link_up and rst_n pins alone, for the output gate
+    input logic pins_on,
     input logic [LANES-1:0] consume,
     input logic [LANES-1:0][DATA_INC_W-1:0] consume_data,
     input logic [HDR_REL_W-1:0] release_hdr,
@@ -285,13 +287,11 @@ module nk_rx_credit #(
   end
 
   // The offer was made while the link was up and the reset high. We gate it with the present
-  // link_up and rst_n to keep it off the pins in the first cycle with the link down or the
-  // reset low, and ctrl clears at the end of that cycle, which drops the held-back offer from
-  // the count. The gate is on paths from the link_up and rst_n pins to the credit pins and
-  // must stay one level deep.
-  logic pins_on;
-
-  assign pins_on  = link_up && rst_n;
+  // link_up and rst_n pins to keep it off the pins in the first cycle with the link down or
+  // the reset low, and ctrl clears at the end of that cycle, which drops the held-back offer
+  // from the count. The gate is on paths from those two pins to the credit pins and must stay
+  // one level deep, so it takes the pins alone. The link_up input also carries the opening of
+  // the credits after the initialization sweep, which closes again only in reset.
   assign inc_hdr  = offer_hdr & {HDR_INC_W{pins_on}};
   assign inc_data = offer_data & {DATA_INC_W{pins_on}};
 
