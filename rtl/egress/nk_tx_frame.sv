@@ -57,6 +57,29 @@ module nk_tx_frame
   // header count at least 1, 2, .. HDR_LEVELS
   logic [TYPES-1:0][HDR_LEVELS:1] hdr_at_least;
 
+  // The credit registers hold their values without the clear of link down and reset, and the
+  // clear is registered on its own and zeroes them as they are read in the next cycle. The
+  // link_up and rst_n pins then reach only that register, and the grant pins only theirs.
+  // Every input pin takes a chain of hold buffers before the registers behind it, because
+  // those are clocked long after the port delay, and a cone that two pins share can take both
+  // chains in series, which at WC is longer than the cycle allows.
+  logic [TYPES-1:0][HDR_CNT_W-1:0] hdr_held;
+  logic [TYPES-1:0][DATA_CNT_W-1:0] data_held;
+  logic [TYPES-1:0][HDR_LEVELS:1] at_least_held;
+  logic [TYPES-1:0] hdr_inf_held;
+  logic [TYPES-1:0] data_inf_held;
+  logic cleared;
+
+  always_comb begin
+    for (int t = 0; t < TYPES; t++) begin
+      hdr_count[t]    = cleared ? '0 : hdr_held[t];
+      data_count[t]   = cleared ? '0 : data_held[t];
+      hdr_at_least[t] = cleared ? '0 : at_least_held[t];
+    end
+    hdr_inf     = cleared ? '0 : hdr_inf_held;
+    tx.data_inf = cleared ? '0 : data_inf_held;
+  end
+
   // charge of the TLP in progress across beats, kept for a nullify at its last half
   logic [1:0] open_type;
   logic open_hdr;
@@ -134,21 +157,19 @@ module nk_tx_frame
   // count feeds the arbiter's credit register through two subtractions, and with the grant
   // pins and the restore decode in front of them that path would not fit in one cycle.
   logic [TYPES-1:0][DATA_CNT_W-1:0] data_in;
+  logic [TYPES-1:0][DATA_CNT_W-1:0] data_in_held;
 
   always_ff @(posedge clk) begin
-    if (!rst_n || !link_up) begin
-      data_in <= '0;
-    end else begin
-      for (int t = 0; t < TYPES; t++) begin
-        data_in[t] <= DATA_CNT_W'(data_grant[t]) + restore_sum[t];
-      end
+    for (int t = 0; t < TYPES; t++) begin
+      data_in_held[t] <= DATA_CNT_W'(data_grant[t]) + restore_sum[t];
     end
   end
 
-  // next credit counts, zero in reset and while the link is down
+  assign data_in = cleared ? '0 : data_in_held;
+
+  // next credit counts, zero after reset and while the link is down
   logic [TYPES-1:0][HDR_CNT_W-1:0] hdr_next;
   logic [TYPES-1:0][DATA_CNT_W-1:0] data_sum;
-  logic [TYPES-1:0][DATA_CNT_W-1:0] data_next;
   logic credit_clear;
 
   assign credit_clear = !rst_n || !link_up;
@@ -162,27 +183,18 @@ module nk_tx_frame
       // an infinite type keeps no count, so grants sent with it cannot pile up
       if (hdr_inf[t]) hdr_next[t] = '0;
       if (tx.data_inf[t]) data_sum[t] = '0;
-      data_next[t] = data_sum[t];
-      if (credit_clear) begin
-        hdr_next[t]  = '0;
-        data_next[t] = '0;
-      end
     end
   end
 
   // credit counters
   always_ff @(posedge clk) begin
-    if (!rst_n || !link_up) begin
-      hdr_inf <= '0;
-      tx.data_inf <= '0;
-    end else begin
-      hdr_inf <= hdr_inf_in;
-      tx.data_inf <= data_inf_in;
-    end
+    hdr_inf_held <= hdr_inf_in;
+    data_inf_held <= data_inf_in;
+    cleared <= credit_clear;
     for (int t = 0; t < TYPES; t++) begin
-      hdr_count[t]  <= hdr_next[t];
-      data_count[t] <= data_next[t];
-      for (int k = 1; k <= HDR_LEVELS; k++) hdr_at_least[t][k] <= hdr_next[t] >= HDR_CNT_W'(k);
+      hdr_held[t]  <= hdr_next[t];
+      data_held[t] <= data_sum[t];
+      for (int k = 1; k <= HDR_LEVELS; k++) at_least_held[t][k] <= hdr_next[t] >= HDR_CNT_W'(k);
     end
   end
 
