@@ -642,15 +642,19 @@ module nk_xlat_regs
       end
     end
 
+    // The read data are not reset, because the register block reads them only in the cycle
+    // after a read and its read route is reset. A reset would bring the rst_n pin into the
+    // read multiplexer, where synthesis merges it deep and layout adds hold buffers in front.
+    always_ff @(posedge clk) begin
+      stored_q  <= read_value;
+      written_q <= written;
+    end
+
     always_ff @(posedge clk) begin
       if (!rst_n) begin
-        stored_q <= '0;
-        written_q <= '0;
         replaced_q <= '0;
         write_q <= '0;
       end else begin
-        stored_q <= read_value;
-        written_q <= written;
         replaced_q <= replaced;
         write_q <= csr.write;
       end
