@@ -8,16 +8,27 @@ module nk_port_checker
     nk_port_if port
 );
 
-  logic was_reset;
-  always @(posedge sys.clk) was_reset <= !sys.rst_n;
-
-  // reset: TX idle and no RX credits once reset has been seen for a cycle
+  // reset: TX idle and no RX credit in every cycle with rst_n low, the first one and the
+  // power-up cycles included
   a_tx_idle_in_reset :
-  assert property (@(posedge sys.clk) (was_reset && !sys.rst_n) |-> port.tx_valid[LANES-1:0] == '0);
+  assert property (@(posedge sys.clk) sys.rst_n !== 1'b1 |->
+      (port.tx_valid[LANES-1:0] === '0 && port.tx_prefix_valid[LANES-1:0] === '0))
+  else
+    nk_tb_pkg::nk_report::error($sformatf("%m"), $sformatf(
+                                "tx_valid %b tx_prefix_valid %b with rst_n low at edge %0d",
+                                $sampled(port.tx_valid[LANES-1:0]),
+                                $sampled(port.tx_prefix_valid[LANES-1:0]), sys.cycle));
   a_no_credit_in_reset :
-  assert property (@(posedge sys.clk) (was_reset && !sys.rst_n) |->
-      (port.rx_cr_p_hdr == 0 && port.rx_cr_p_data == 0 && port.rx_cr_np_hdr == 0 &&
-       port.rx_cr_np_data == 0 && port.rx_cr_cpl_hdr == 0 && port.rx_cr_cpl_data == 0));
+  assert property (@(posedge sys.clk) sys.rst_n !== 1'b1 |->
+      (port.rx_cr_p_hdr === '0 && port.rx_cr_p_data === '0 && port.rx_cr_np_hdr === '0 &&
+       port.rx_cr_np_data === '0 && port.rx_cr_cpl_hdr === '0 && port.rx_cr_cpl_data === '0))
+  else
+    nk_tb_pkg::nk_report::error(
+        $sformatf("%m"), $sformatf(
+        "RX credit returned with rst_n low at edge %0d (P %0d/%0d NP %0d/%0d CPL %0d/%0d)",
+        sys.cycle, $sampled(port.rx_cr_p_hdr), $sampled(port.rx_cr_p_data), $sampled(port.rx_cr_np_hdr),
+        $sampled(port.rx_cr_np_data), $sampled(port.rx_cr_cpl_hdr),
+        $sampled(port.rx_cr_cpl_data)));
 
   // link down: no RX credit and TX idle from its first cycle on
   a_no_credit_link_down :

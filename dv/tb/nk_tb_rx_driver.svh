@@ -250,9 +250,9 @@ class nk_rx_driver;
     end
   endfunction
 
-  // A return with link_up low is not counted, because the bridge no longer counts it
-  // either, so it would leave the controller holding credit for space it does not have.
-  function void refuse_credits();
+  // A return with link_up or rst_n low is not counted, because the bridge no longer counts
+  // it either, so it would leave the controller holding credit for space it does not have.
+  function void refuse_credits(string condition = "link_up low");
     logic [CR_HDR_W-1:0] hdr[NUM_CR_TYPES];
     logic [CR_DATA_W-1:0] data[NUM_CR_TYPES];
     hdr[CR_P]   = vif.rx_cr_p_hdr;
@@ -263,9 +263,9 @@ class nk_rx_driver;
     data[CR_CPL] = vif.rx_cr_cpl_data;
     foreach (hdr[kind]) begin
       if (hdr[kind] === '0 && data[kind] === '0) continue;
-      nk_report::error(name, $sformatf("%s credit return %0d/%0d with link_up low",
+      nk_report::error(name, $sformatf("%s credit return %0d/%0d with %s at edge %0d",
                                        kind == CR_P ? "P" : kind == CR_NP ? "NP" : "CPL",
-                                       hdr[kind], data[kind]));
+                                       hdr[kind], data[kind], condition, sys.cycle));
     end
   endfunction
 
@@ -358,6 +358,7 @@ class nk_rx_driver;
       return;
     end
     if (sys.rst_n !== 1'b1) begin
+      refuse_credits("rst_n low");
       clear_link_state();
       vif.link_up <= link_target;
       link_state = link_target;
@@ -509,6 +510,7 @@ class nk_rx_driver;
     bit [PFX_W-1:0] pfx[MAX_LANES];
 
     if (sys.rst_n !== 1'b1) begin
+      refuse_credits("rst_n low");
       clear_link_state();
       vif.link_up <= link_target;
       link_state = link_target;
