@@ -31,8 +31,8 @@ Environment
        write. It also drives ``link_up`` and can drop the link at a chosen beat of a chosen
        TLP. Link down and reset clear the TLP on the pins, the idle gap still owed and the
        credits, so the first TLP after the link returns goes as soon as it has credit. It
-       counts no credit return in a cycle with ``link_up`` low and reports any it sees there
-       as an error, because the bridge no longer counts that return either.
+       counts no credit return in a cycle with ``link_up`` or ``rst_n`` low and reports any
+       it sees there as an error, because the bridge no longer counts that return either.
    * - TX monitor
      - The controller's receive side. It collects TLPs from the TX pins, checks the beat
        protocol and that the bridge never starts a TLP without credit, drops nullified
@@ -578,7 +578,9 @@ Checks
        credit of nullified TLPs itself, never returns more RX credit than its buffers hold,
        and holds no RX credit back once the bridge is idle.
    * - pins
-     - ``nk_port_checker``: TX idle and no RX credit in reset and in every cycle with
+     - ``nk_port_checker``: in every cycle with ``rst_n`` low, from power-up and from the
+       first cycle of every reset, ``tx_valid`` and ``tx_prefix_valid`` low and every RX
+       credit output zero (not unknown). TX idle and no RX credit in every cycle with
        ``link_up`` low (the first cycle of link down included), no unknown controls,
        nullify only with EOP, dword count 1 to 16. The TX monitor checks contiguous beats.
    * - errors
@@ -940,6 +942,24 @@ of its tests also in the ``noseg`` build.
        after the link returns. ERR_CONTAINED_DROP must not move, because the write no
        longer waits in a queue, and the sender's RX credits must all come back. The x16
        variants are ``x16_link_first_tx`` and ``x16_link_first_tx_host``.
+   * - ``reset_first_tx``, ``reset_first_credit``, ``reset_first_both`` and their ``_host``
+       and ``x16_`` variants
+     - default, x16
+     - A global reset falls in a cycle in which something is due on the pins, and rst_n
+       stays low for 1, 2, 3 and 4 cycles in turn. In ``reset_first_tx`` that is the first
+       beat, with its PASID prefix, of a 256-byte write from the host on C TX (from the
+       chassis on H TX in the host variant, in the low half in the x16 build). In
+       ``reset_first_credit`` it is the posted header credit return of a 256-byte write
+       from the chassis (from the host) on its own RX. In ``reset_first_both`` it is a cycle
+       in which both ports return credit and send a beat while 24 writes of 4 to 256 bytes,
+       one in three with a PASID prefix, stream each way. The cycle is taken from a
+       reference run of the same stimulus after the same reset and setup, and the replay
+       must show the reference's pins up to the reset. In every reset cycle both ports must
+       show ``tx_valid`` and ``tx_prefix_valid`` low and every RX credit output at zero.
+       After the reset the first RX credits must be on both ports in cycle 257, and a write
+       and a read from each side must get through. A tx write must never leave. The rows
+       ending in ``_from2`` run the same from resets of 2 cycles on, and
+       ``x16_reset_first_both_from3`` from resets of 3 cycles on.
    * - ``reset_global``, ``reset_link_h``, ``reset_link_c``
      - default
      - Each reset alone in the middle of traffic, three times, and the first access in the
