@@ -198,8 +198,8 @@ simulation twins bound in.
 
 ## Known issues
 
-Each line is a weakness of the checks or a step left open, with its reason. No test in
-`make test` fails, and `dv/known_issues.txt` lists none.
+Each line is a weakness of the checks or a step left open, with its reason. The tests of
+`make test` that fail are listed in `dv/known_issues.txt` (see Short resets below).
 
 - x16 build: `make synth SYNTH_BUILD=x16` misses the clock by 143.5 ps on the present RTL
   (847,298 cells, 157,636 registers, -10,963.7 ps in all below zero), with the latest path
@@ -214,11 +214,17 @@ Each line is a weakness of the checks or a step left open, with its reason. No t
   routed netlist was proved equal to the RTL in 237 s. The x16 build has no unit
   equivalence and no gate-level run, because `make equiv-units` lists the default build's
   units and the gate-level shell takes the default build's netlist only.
-- Reset's first cycle: the reset is synchronous, so in the first cycle with `rst_n` low the
-  RX credit outputs and TX valid still show their registered values, and they are zero and
-  low from the next cycle on. The specification says that during reset no credit is
-  returned and TX is idle. The testbench checks these port rules from the second reset
-  cycle on.
+- Short resets: the specification sets no shortest reset, and the pins keep the reset rule
+  in every reset cycle, but a reset of one cycle trips bound assertions of the RTL. The
+  tracker core's `a_init_rises_once` fires after every one-cycle reset, TX framing's
+  `a_pin_no_gap` when the reset cycle falls inside a TLP on TX, and in the x16 build the
+  egress queue's `a_tx_valid` and `a_fp_credit` when a TX beat was due. A two-cycle reset
+  during a stream of writes with PASID prefixes can trip translation's `a_fp_pfx_sop`: it
+  did with the seed of top/x16_reset_first_both_from2 and with 7 of 8 other seeds tried in
+  the x16 build, and with 1 of 8 seeds tried in the default build, though not with the seed
+  of top/reset_first_both_from2. The eleven reset_first tests that meet these are listed in
+  `dv/known_issues.txt`, and the rows ending in `_from2` and `_from3` run the same cases from
+  longer resets.
 - Link down: when the link falls in the cycle in which a TLP's first beat is due on TX,
   nothing of the TLP shows on the pins, so the scoreboard cannot tell it from a TLP that
   the flush dropped and lets one ERR_CONTAINED_DROP report be missing (top/link_first_tx
