@@ -23,7 +23,10 @@ Environment
    * - ``tb_top``
      - Clock, reset, one ``nk_port_if`` per port, the bridge (``TRACKER_EN`` and
        ``SEGMENT_EN`` passed down) and a ``nk_port_checker`` per port. The test is chosen
-       with ``+TEST=<name>``.
+       with ``+TEST=<name>``. A global reset changes ``rst_n`` at the falling edge, so that
+       the disable conditions of the bound assertions take it at the same rising edges as
+       the registers. Changed just after a rising edge, it would disable them an edge early
+       and enable them an edge before the registers leave reset.
    * - RX driver
      - The controller's transmit side. It sends TLPs from per-type queues, one start per
        beat, beats back to back, with optional idle gaps, and only within the RX credits

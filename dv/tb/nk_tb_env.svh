@@ -38,6 +38,9 @@ class nk_env;
   int unsigned hang_limit = 20000;
   longint last_progress;
   bit in_reset;
+  // rst_n as the bridge samples it at the next rising edge, for processes woken by a falling
+  // edge, at which rst_n itself changes
+  bit reset_held = 1;
   longint release_edge;
   string phase = "start";
 
@@ -275,23 +278,31 @@ class nk_env;
   // reset and links
 
   // Global reset for some cycles; everything in flight is forgotten.
+  // rst_n changes at the falling edge, so that the bound assertions' disable conditions take
+  // it at the same rising edges as the registers. Changed just after a rising edge, it would
+  // disable them an edge early and enable them an edge before the registers leave reset.
+  // The change is scheduled inside the assignment, so that this process waits on rising
+  // edges alone. The order of the processes woken by an edge decides whether a TLP queued at
+  // that edge goes in the same cycle, and the tests' timing rests on it.
   task reset(int unsigned cycles = 10);
     @(posedge sys.clk);
-    sys.rst_n <= 1'b0;
     in_reset = 1;
+    reset_held = 1;
     for (int side = 0; side < 2; side++) begin
       drive_cfg(side_e'(side));
       completer[side].max_payload = size_code_bytes(cfg[side].max_payload);
     end
+    sys.rst_n <= @(negedge sys.clk) 1'b0;
     repeat (cycles) @(posedge sys.clk);
     flush_all();
-    sys.rst_n <= 1'b1;
+    reset_held = 0;
     release_edge = now() + 1;
     model.reset(release_edge);
     // the model counts error reports from the reset on
     foreach (pulses_seen[side, level]) pulses_seen[side][level] = 0;
     for (int side = 0; side < 2; side++) model.set_cfg(side_e'(side), cfg[side], release_edge);
     in_reset = 0;
+    sys.rst_n <= @(negedge sys.clk) 1'b1;
     @(posedge sys.clk);
   endtask
 
@@ -348,7 +359,7 @@ class nk_env;
     forever begin
       @(negedge sys.clk);
       for (int side = 0; side < 2; side++) begin
-        if (driver[side].link_state != link_seen[side] && sys.rst_n === 1'b1) begin
+        if (driver[side].link_state != link_seen[side] && !reset_held) begin
           link_seen[side] = driver[side].link_state;
           link_changed(side_e'(side), link_seen[side]);
         end

@@ -199,7 +199,7 @@ simulation twins bound in.
 ## Known issues
 
 Each line is a weakness of the checks or a step left open, with its reason. The tests of
-`make test` that fail are listed in `dv/known_issues.txt` (see Short resets below).
+`make test` that fail are listed in `dv/known_issues.txt`.
 
 - x16 build: `make synth SYNTH_BUILD=x16` misses the clock by 143.5 ps on the present RTL
   (847,298 cells, 157,636 registers, -10,963.7 ps in all below zero), with the latest path
@@ -214,17 +214,9 @@ Each line is a weakness of the checks or a step left open, with its reason. The 
   routed netlist was proved equal to the RTL in 237 s. The x16 build has no unit
   equivalence and no gate-level run, because `make equiv-units` lists the default build's
   units and the gate-level shell takes the default build's netlist only.
-- Short resets: the specification sets no shortest reset, and the pins keep the reset rule
-  in every reset cycle, but a reset of one cycle trips bound assertions of the RTL. The
-  tracker core's `a_init_rises_once` fires after every one-cycle reset, TX framing's
-  `a_pin_no_gap` when the reset cycle falls inside a TLP on TX, and in the x16 build the
-  egress queue's `a_tx_valid` and `a_fp_credit` when a TX beat was due. A two-cycle reset
-  during a stream of writes with PASID prefixes can trip translation's `a_fp_pfx_sop`: it
-  did with the seed of top/x16_reset_first_both_from2 and with 7 of 8 other seeds tried in
-  the x16 build, and with 1 of 8 seeds tried in the default build, though not with the seed
-  of top/reset_first_both_from2. The eleven reset_first tests that meet these are listed in
-  `dv/known_issues.txt`, and the rows ending in `_from2` and `_from3` run the same cases from
-  longer resets.
+- Short resets: the specification sets no shortest reset. The pins keep the reset rule in
+  every reset cycle, and no bound assertion fires in the reset_first tests, which reset the
+  bridge for 1 to 4 cycles.
 - Link down: when the link falls in the cycle in which a TLP's first beat is due on TX,
   nothing of the TLP shows on the pins, so the scoreboard cannot tell it from a TLP that
   the flush dropped and lets one ERR_CONTAINED_DROP report be missing (top/link_first_tx
