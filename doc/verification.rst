@@ -962,7 +962,9 @@ of its tests also in the ``noseg`` build.
        After the reset the first RX credits must be on both ports in cycle 257, and a write
        and a read from each side must get through. A tx write must never leave. The rows
        ending in ``_from2`` run the same from resets of 2 cycles on, and
-       ``x16_reset_first_both_from3`` from resets of 3 cycles on.
+       ``x16_reset_first_both_from3`` from resets of 3 cycles on. ``reset_first_both_pfx``
+       and ``x16_reset_first_both_pfx`` run the stream with seeds whose one-cycle reset
+       trips translation's ``a_fp_pfx_sop`` (see the known issues in the README).
    * - ``reset_global``, ``reset_link_h``, ``reset_link_c``
      - default
      - Each reset alone in the middle of traffic, three times, and the first access in the

@@ -199,7 +199,7 @@ simulation twins bound in.
 ## Known issues
 
 Each line is a weakness of the checks or a step left open, with its reason. The tests of
-`make test` that fail are listed in `dv/known_issues.txt`.
+`make test` that fail are listed in `dv/known_issues.txt` (see Short resets below).
 
 - x16 build: `make synth SYNTH_BUILD=x16` misses the clock by 143.5 ps on the present RTL
   (847,298 cells, 157,636 registers, -10,963.7 ps in all below zero), with the latest path
@@ -215,8 +215,14 @@ Each line is a weakness of the checks or a step left open, with its reason. The 
   equivalence and no gate-level run, because `make equiv-units` lists the default build's
   units and the gate-level shell takes the default build's netlist only.
 - Short resets: the specification sets no shortest reset. The pins keep the reset rule in
-  every reset cycle, and no bound assertion fires in the reset_first tests, which reset the
-  bridge for 1 to 4 cycles.
+  every reset cycle, and of the bound assertions only translation's `a_fp_pfx_sop` fired in
+  the reset_first tests and in the seed runs below. After a one-cycle reset during a stream
+  of writes with PASID prefixes, translation's FP output can carry a prefix, with its
+  present bit set, in the first cycle after the reset while its valid is low. Of the seeds
+  401 to 412 of the reset_first_cycle stream, each run with resets of 1, 2, 3 and 4
+  cycles, 4 tripped it in the default build and 5 in the x16 build, always after the
+  one-cycle reset. top/reset_first_both_pfx and top/x16_reset_first_both_pfx run two of
+  those seeds and are listed in `dv/known_issues.txt`.
 - Link down: when the link falls in the cycle in which a TLP's first beat is due on TX,
   nothing of the TLP shows on the pins, so the scoreboard cannot tell it from a TLP that
   the flush dropped and lets one ERR_CONTAINED_DROP report be missing (top/link_first_tx
