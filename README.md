@@ -223,6 +223,16 @@ Each line is a weakness of the checks or a step left open, with its reason. The 
   cycles, 4 tripped it in the default build and 5 in the x16 build, always after the
   one-cycle reset. top/reset_first_both_pfx and top/x16_reset_first_both_pfx run two of
   those seeds and are listed in `dv/known_issues.txt`.
+- Link changes in the assertions: the RX driver changes `link_up` just after a rising edge,
+  while `rst_n` changes at the falling edge. TX framing's assertions that are disabled
+  while the link is down (`disable iff (!rst_n || !link_up)`) therefore skip the last edge
+  at which the registers still see the link up, and are enabled an edge before the
+  registers see it return. No test fails on this, but a fault in that edge's check would go
+  unseen.
+- Edge order in the testbench: the tests' cycle timing depends on the order in which the
+  simulator wakes the processes waiting on a rising edge. A reset task that waits on a
+  falling edge before its last rising edge makes every register read of top/smoke take one
+  cycle more, so another simulator can run the same seed with other timing.
 - Link down: when the link falls in the cycle in which a TLP's first beat is due on TX,
   nothing of the TLP shows on the pins, so the scoreboard cannot tell it from a TLP that
   the flush dropped and lets one ERR_CONTAINED_DROP report be missing (top/link_first_tx
