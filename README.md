@@ -198,8 +198,8 @@ simulation twins bound in.
 
 ## Known issues
 
-Each line is a weakness of the checks or a step left open, with its reason. No test in
-`make test` fails, and `dv/known_issues.txt` lists none.
+Each line is a weakness of the checks or a step left open, with its reason. The tests of
+`make test` that fail are listed in `dv/known_issues.txt` (see Short resets below).
 
 - x16 build: `make synth SYNTH_BUILD=x16` misses the clock by 143.5 ps on the present RTL
   (847,298 cells, 157,636 registers, -10,963.7 ps in all below zero), with the latest path
@@ -214,11 +214,25 @@ Each line is a weakness of the checks or a step left open, with its reason. No t
   routed netlist was proved equal to the RTL in 237 s. The x16 build has no unit
   equivalence and no gate-level run, because `make equiv-units` lists the default build's
   units and the gate-level shell takes the default build's netlist only.
-- Reset's first cycle: the reset is synchronous, so in the first cycle with `rst_n` low the
-  RX credit outputs and TX valid still show their registered values, and they are zero and
-  low from the next cycle on. The specification says that during reset no credit is
-  returned and TX is idle. The testbench checks these port rules from the second reset
-  cycle on.
+- Short resets: the specification sets no shortest reset. The pins keep the reset rule in
+  every reset cycle, and of the bound assertions only translation's `a_fp_pfx_sop` fired in
+  the reset_first tests and in the seed runs below. After a one-cycle reset during a stream
+  of writes with PASID prefixes, translation's FP output can carry a prefix, with its
+  present bit set, in the first cycle after the reset while its valid is low. Of the seeds
+  401 to 412 of the reset_first_cycle stream, each run with resets of 1, 2, 3 and 4
+  cycles, 4 tripped it in the default build and 5 in the x16 build, always after the
+  one-cycle reset. top/reset_first_both_pfx and top/x16_reset_first_both_pfx run two of
+  those seeds and are listed in `dv/known_issues.txt`.
+- Link changes in the assertions: the RX driver changes `link_up` just after a rising edge,
+  while `rst_n` changes at the falling edge. TX framing's assertions that are disabled
+  while the link is down (`disable iff (!rst_n || !link_up)`) therefore skip the last edge
+  at which the registers still see the link up, and are enabled an edge before the
+  registers see it return. No test fails on this, but a fault in that edge's check would go
+  unseen.
+- Edge order in the testbench: the tests' cycle timing depends on the order in which the
+  simulator wakes the processes waiting on a rising edge. A reset task that waits on a
+  falling edge before its last rising edge makes every register read of top/smoke take one
+  cycle more, so another simulator can run the same seed with other timing.
 - Link down: when the link falls in the cycle in which a TLP's first beat is due on TX,
   nothing of the TLP shows on the pins, so the scoreboard cannot tell it from a TLP that
   the flush dropped and lets one ERR_CONTAINED_DROP report be missing (top/link_first_tx
