@@ -3121,61 +3121,61 @@ segment table are not proved.
      - Unknowns
    * - ``nk_rx_frame``
      - ``SIDE=0``
-     - 5,733
+     - 5,744
      - equivalent
-     - 3
+     - 5
      - must agree
    * - ``nk_rx_frame``
      - ``SIDE=1``
-     - 5,742
+     - 5,737
      - equivalent
-     - 1
+     - 4
      - must agree
    * - ``nk_xlat``
      - ``SIDE=0 TRACK_EN=0``
      - 64,491
      - equivalent
-     - 14
+     - 39
      - must agree
    * - ``nk_xlat``
      - ``SIDE=1 TRACK_EN=1``
      - 65,776
      - equivalent
-     - 21
+     - 39
      - must agree
    * - ``nk_np_tracker``
      - ``REQ_SIDE=0``
      - 57,389
      - equivalent
-     - 13
+     - 38
      - any value
    * - ``nk_np_tracker``
      - ``REQ_SIDE=1``
      - 57,377
      - equivalent
-     - 13
+     - 42
      - any value
    * - ``nk_local_req``
      - (defaults)
      - 14,997
      - equivalent
-     - 3
+     - 9
      - any value
    * - ``nk_egress_q``
      - ``SIDE=0 LP_RAM=1``
      - 37,421
      - equivalent
-     - 7
+     - 24
      - must agree
    * - ``nk_egress_q``
      - ``SIDE=1 LP_RAM=0``
      - 33,129
      - equivalent
-     - 6
+     - 11
      - must agree
    * - ``nk_tx_frame``
      - (defaults)
-     - 1,838
+     - 1,857
      - equivalent
      - 1
      - must agree
@@ -3183,54 +3183,54 @@ segment table are not proved.
      - (defaults)
      - 6,521
      - equivalent
-     - 3
+     - 5
      - must agree
    * - ``nk_doorbell``
      - ``SIDE=0``
      - 2,038
      - equivalent
-     - 2
+     - 1
      - must agree
    * - ``nk_doorbell``
      - ``SIDE=1``
      - 2,084
      - equivalent
-     - 1
+     - 2
      - must agree
    * - ``nk_msix``
      - ``SIDE=0``
      - 17,550
      - equivalent
-     - 6
+     - 11
      - must agree
    * - ``nk_msix``
      - ``SIDE=1``
      - 17,454
      - equivalent
-     - 6
+     - 10
      - must agree
    * - ``nk_err``
      - (defaults)
      - 7,587
      - equivalent
-     - 4
+     - 8
      - must agree
    * - ``nk_tracker``
      - (defaults)
      - 118,619
      - equivalent
-     - 102
+     - 61
      - any value
    * - ``nk_ntb_top``
      - units as boxes
      - 466
      - equivalent
-     - 3
+     - 2
      - must agree
 
-The table is one run of ``make equiv-units`` on the present RTL, with the checker on two
-threads while other jobs shared the machine. The 18 netlists hold 533,047 cells with the two
-doubled units counted twice, against 529,358 in the flat netlist of ``make synth``, because
+The table is one run of ``make equiv-units`` on the present RTL, with the checker on three
+threads while other jobs shared the machine. The 18 netlists hold 533,091 cells with the two
+doubled units counted twice, against 523,720 in the flat netlist of ``make synth``, because
 flat synthesis also simplifies across the units' ports (constant inputs and unread outputs,
 for example).
 

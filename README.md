@@ -56,94 +56,18 @@ in synthesis and in its layout's WC setup, and has no unit equivalence or gate-l
 routed netlist proved equal to the RTL, has its units proved equal to their netlists, and
 passes its gate-level run.
 
-The default build keeps release 1.1's behaviour, cycle for cycle at the pins, apart from
-the three changes that release 1.2 makes on purpose (the ID value, the interrupt rule and
-LP's turn between records and messages) and the three mends below. Before those changes, 166 of the 167
-top-level tests of release 1.1 printed the same signature of every output in every cycle
-on release 1.1's RTL and on this RTL (`make test` with the testbench's output signature);
-the one left, top/reset_global, starts from random register values, which fall differently
-when the register set changes. Making the egress queues and TX framing one set of units for
-both widths left all 167 signatures unchanged.
+The default build keeps release 1.1's behaviour at the pins, cycle for cycle, apart from
+the changes that release 1.2 makes on purpose (the ID value, the interrupt rule and LP's
+turn between records and messages) and from four rules of the specification that the
+present RTL keeps in both builds:
 
-Three mends of rules of the specification change what the pins show, in both builds. A
-completion record that waits for LP while the host side enters containment carries the
-overflow flag. Forwarded completions leave with TD clear and a zero padding dword. In every
-cycle with a side's `link_up` low, the first one included, its RX credit outputs are zero
-and its TX is idle. Against the RTL before the mends, every top-level test printed the same
-signature except six that drop a link in a cycle in which a credit return or a TX beat was
-due, and the three that start from random register values, whose random TX valid before
-reset is now held low while the link is down.
-
-## Features
-
-- Two 512-bit ports, cut-through forwarding with a fixed 10-cycle posted-write latency in every
-  build, credit-based flow control with infinite credits and nullify.
-- Eight 64-bit windows per side with shadowed registers committed between TLPs, a 32-entry
-  segment table on window 0, and a 32-entry requester-ID table.
-- PASID TLP prefixes on a sideband of each port, carried through the bridge beside the
-  header: a 32-entry PASID table per side translates the PASID and gives each chassis write
-  its guest, other prefixes are refused as unsupported requests, and the first-error log
-  keeps the prefix.
-- Ordering by stamps across five egress queues per port: no read or completion passes an
-  earlier posted write, and posted writes pass blocked reads.
-- 256 tags per direction with tag and requester remapping, split completions checked in order,
-  a programmable completion timeout and quarantine of expired tags. Timeouts are reported on
-  their own path, so no error traffic can hold them back.
-- Dirty-page tracker: a bin map of four hashed sub-tables of 128 entries and an eight-entry
-  stash over 256 bins, two page bitmaps per bin, cuts at exactly one TLP boundary from a
-  register or a 64-bit timer compare, and a log ring in host memory with a completion record
-  and an interrupt per epoch, all behind the epoch's data.
-- Tracking per guest: up to eight guests, each with its own epochs, cuts (alone, as a set
-  or by the timer with a guest mask), own enable, log ring, completion record, overflow and
-  epoch interrupt, sharing the bin pool. A guest's bins are owned by it while allocated,
-  and guests drain at once and complete in any order. With guest 0 alone the tracker
-  behaves as in release 1.0.
-- Register BAR on each side, 32 doorbells, eight scratchpads and a 32-vector MSI-X table per
-  side, error status with a first-error header log, containment state per side, and per-side
-  counters of the bridge's own writes that containment drops. Every interrupt source sends a
-  message only when its status goes from clear to set, so a peer that rings a set doorbell or
-  cuts a draining guest in every cycle raises one message, and LP on H TX serves the
-  tracker's records and MSI-X messages in turn.
-- Build parameters `TRACKER_EN` and `SEGMENT_EN`. Three builds are checked: the default, the
-  build without the tracker (`notrk`) and the build without the segment table (`noseg`).
-- x16 build (`X16_EN=1`, not yet released): 1,024-bit ports of two 512-bit halves with up to
-  two TLP starts per beat, twice the RX credits, two header decodes and lookups per beat,
-  two completions matched per beat, up to four register accesses in a cycle, and egress
-  queues that store halves in two banks and start two TLPs per beat. Every unit is the
-  default build's with `LANES = 2`, and one-lane builds elaborate none of the second lane's
-  logic. It is checked with and without the tracker (`x16`, `x16_notrk`).
-
-The specification is [doc/interface.rst](doc/interface.rst), the register map
-[doc/registers.rst](doc/registers.rst) and the C header [sw/nk_ntb_regs.h](sw/nk_ntb_regs.h).
-The plan's review and its tests are in [doc/design_review.rst](doc/design_review.rst), the
-test plan in [doc/verification.rst](doc/verification.rst), the proofs in
-[doc/formal.rst](doc/formal.rst), the layout in [doc/layout.rst](doc/layout.rst) and the unit
-notes in doc/units/.
-
-## Running
-
-The tools and the step each one runs are listed in [tools/README.rst](tools/README.rst).
-
-| Command | What it does |
-|---|---|
-| `bash .ci/run` | what CI runs: installs what is missing, then `make lint test elab mutants-ci coverage formal` |
-| `make lint` | Verilator -Wall and slang on the five builds |
-| `make test` | every unit and top-level test on fixed seeds with assertions on, and the targets |
-| `make test TESTS='top/smoke np_tracker/b2b'` | chosen tests |
-| `make elab` | synthesis lint of the five builds: no latch, loop, undriven or multiply driven net |
-| `make mutants`, `make mutants-ci` | the mutant table, all rows or the rows of units in CI (every unit's rows are in CI); `MUTANTS='M012 M041'` runs chosen rows |
-| `make coverage` | line and branch coverage of the RTL under Verilator over every test, with the test plan's cover points |
-| `make formal` | the formal proofs, one line per property |
-| `make formal-twins` | unit tests with the proofs' simulation twins bound in |
-| `make model` | the two protocol models (outside CI) |
-| `make test-bugs` | deliberate test bugs, each of which a named checker must report (outside CI) |
-| `make synth` | synthesis and timing of the full design at the slow corner (outside CI); `SYNTH_BUILD=x16` takes the x16 build |
-| `make pnr` | synthesis, layout, the layout check and routed-netlist equivalence of the full design, or of the blocks in `PNR_BLOCKS` (outside CI) |
-| `make equiv`, `make equiv-units` | equivalence of one unit's netlist, or of every unit of the default build, to the RTL (outside CI) |
-| `make gls` | the synthesized netlist with top/smoke from unknown register values, checking every control output after reset (outside CI) |
-
-Logs are written to build/test/<suite>/<test>.log and the measured targets to
-build/test/targets.txt.
+- A completion record that waits for LP while the host side enters containment carries the
+  overflow flag.
+- Forwarded completions leave with TD clear and a zero padding dword.
+- In every cycle with a side's `link_up` low, the first one included, that side's RX credit
+  outputs are zero and its TX is idle.
+- In every cycle with `rst_n` low, the first one included, every RX credit output is zero
+  and both TX ports are idle.
 
 ## Measured results
 
@@ -215,14 +139,17 @@ Each line is a weakness of the checks or a step left open, with its reason. The 
   equivalence and no gate-level run, because `make equiv-units` lists the default build's
   units and the gate-level shell takes the default build's netlist only.
 - Short resets: the specification sets no shortest reset. The pins keep the reset rule in
-  every reset cycle, and of the bound assertions only translation's `a_fp_pfx_sop` fired in
-  the reset_first tests and in the seed runs below. After a one-cycle reset during a stream
-  of writes with PASID prefixes, translation's FP output can carry a prefix, with its
-  present bit set, in the first cycle after the reset while its valid is low. Of the seeds
-  401 to 412 of the reset_first_cycle stream, each run with resets of 1, 2, 3 and 4
-  cycles, 4 tripped it in the default build and 5 in the x16 build, always after the
-  one-cycle reset. top/reset_first_both_pfx and top/x16_reset_first_both_pfx run two of
-  those seeds and are listed in `dv/known_issues.txt`.
+  every reset cycle, but after a one-cycle reset translation's assertion `a_fp_pfx_sop`
+  can fire. The prefix register of translation's FP output has no reset and takes the
+  prefix whenever the stage before it holds a valid first half, and that stage is cleared
+  by the same edge as the output's valid. So after a reset edge that met a prefixed write
+  the output holds the prefix for one more cycle beside a low valid, which in a reset of
+  two cycles or more passes while the assertion is still disabled. FP's queue takes the
+  prefix only with valid, so nothing of it reaches the pins, and the RTL that was laid out
+  keeps it. top/reset_first_both_pfx and top/x16_reset_first_both_pfx reach the case with
+  their seeds and are listed in `dv/known_issues.txt`. Of the seeds 401 to 412 of that
+  stream, each run with resets of 1, 2, 3 and 4 cycles, 4 tripped it in the default build
+  and 5 in the x16 build, always after the one-cycle reset.
 - Link changes in the assertions: the RX driver changes `link_up` just after a rising edge,
   while `rst_n` changes at the falling edge. TX framing's assertions that are disabled
   while the link is down (`disable iff (!rst_n || !link_up)`) therefore skip the last edge
