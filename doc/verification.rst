@@ -2137,9 +2137,10 @@ a window or table change use either state.
 Results
 -------
 
-``make test`` ran all 362 tests of the nine suites in ``.ci/run`` on a clean clone of the
-released RTL, on eight jobs, with the simulation twins of the formal proofs bound in the
-top-level builds, and every one passed. The figures below are from that run.
+``make test`` ran all 634 tests of the nine suites in ``.ci/run`` on a clean clone of the
+present RTL, on eight jobs, with the simulation twins of the formal proofs bound in the
+top-level builds. 632 passed, and the two that ``dv/known_issues.txt`` lists
+(``reset_first_both_pfx`` and ``x16_reset_first_both_pfx``) failed as listed.
 
 As a probe of the bin map model's checks, one bit of the first row hash in the testbench
 was changed, and the change was not kept. ``random_guest_park_2`` then failed with ``the
@@ -2522,10 +2523,12 @@ miss. All 64 cover points of releases 1.0 and 1.1 are hit, and 31 of the 33 x16 
 The two others, two starts of LP and LP or of LC and LC in one beat, were later taken out
 of the list, because LP and LC start one TLP of their own per beat.
 
-On the present RTL, the ``make coverage`` of a ``.ci/run`` on a clean clone counted all 605
-tests in 808 s of wall time on 8 jobs (5,113 CPU seconds, 3,249 of them building). It gave
-95.8% of lines (1,085 of 1,133) and 97.9% of branches (1,488 of 1,520) in total, and each
-build alone reached at least 94.7% of lines and 94.2% of branches:
+On the present RTL, the ``make coverage`` of a ``.ci/run`` on a clean clone counted 633 of
+the 634 tests in 1,417 s of wall time on 8 jobs beside other runs (8,217 CPU seconds, 4,944
+of them building). ``reset_first_both_pfx`` failed in Verilator as it does in the simulator
+and, being a listed known issue, was not counted. It gave 95.8% of lines (1,088 of 1,136)
+and 97.9% of branches (1,494 of 1,526) in total, and each build alone reached at least
+94.8% of lines and 94.2% of branches:
 
 .. list-table::
    :header-rows: 1
@@ -2535,20 +2538,20 @@ build alone reached at least 94.7% of lines and 94.2% of branches:
      - Lines
      - Branches
    * - default
-     - 94.7% (938/990)
-     - 96.4% (1272/1320)
+     - 94.8% (940/992)
+     - 96.4% (1278/1326)
    * - notrk
-     - 95.4% (692/725)
-     - 95.0% (895/942)
+     - 95.5% (694/727)
+     - 95.0% (901/948)
    * - noseg
-     - 94.7% (938/990)
-     - 96.2% (1270/1320)
+     - 94.8% (940/992)
+     - 96.2% (1276/1326)
    * - x16
-     - 95.7% (1062/1110)
-     - 97.4% (1446/1484)
+     - 95.7% (1065/1113)
+     - 97.4% (1452/1490)
    * - x16_notrk
-     - 96.5% (781/809)
-     - 94.2% (1008/1070)
+     - 96.6% (784/812)
+     - 94.2% (1014/1076)
 
 All 95 cover points of the list are hit, so ``cov/known_misses.txt`` lists none.
 
@@ -3072,9 +3075,9 @@ only while valid).
    * - Item
      - Result
    * - Netlist
-     - 529,358 cells from ``make synth`` of the present RTL
+     - 523,720 cells from ``make synth`` of the present RTL
    * - top/smoke
-     - pass, 8 s of simulation
+     - pass, 14 s
    * - Control outputs after reset
      - 1,573 cycles checked on each side, none unknown
 
@@ -3092,8 +3095,8 @@ holds none of the units that they bind to.
 Equivalence
 -----------
 
-The design is proved unit by unit, which takes minutes per unit, where the whole design in
-one piece takes close to half an hour and 10 GB (see below).
+The design is proved unit by unit, which takes seconds to a minute per unit, where the whole
+design in one piece takes minutes and more than 14 GB of memory (see below).
 ``make equiv EQUIV_TOP=<module> EQUIV_PARAMS='<name>=<value> ..'`` synthesizes one unit
 with the same libraries and constraints as ``make synth`` and proves that netlist equal to
 the unit's RTL. With ``EQUIV_NETLIST=<file>`` it proves a given netlist instead,
@@ -3249,31 +3252,6 @@ selects, for registers that hold their value in that case (``timeout_turn`` and
 
 Routed netlists are proved with ``make equiv EQUIV_NETLIST=<routed netlist>``, which leaves
 out the pinless fill, tap and decap cells and gives their count. ``make pnr`` calls it on the
-netlist of each block it lays out. The release's full layout was proved against the RTL it
-was synthesized from, and an early trial of one queue before it:
-
-.. list-table:: Equivalence of routed netlists, measured by ``make pnr`` and ``make equiv``
-   :header-rows: 1
-   :widths: 30 20 14 12 24
-
-   * - Netlist
-     - Parameters
-     - Cells
-     - Result
-     - Check
-   * - full design of the release, every net routed and no router fault
-     - (defaults)
-     - 510,482
-     - equivalent
-     - 251 s, ``EQUIV_WALL=3600`` (``make pnr``)
-   * - ``nk_egress_ram_q``, an early layout trial whose flow failed its own checks
-     - ``WIDTH=576``
-     - 13,924
-     - equivalent
-     - 11 s (``make equiv``)
-
-The full layout holds 99 ``fakeregfile_128x64`` and 8 ``fakeregfile_32x46`` macros, and its
-netlist names no fill, tap or decap cell. The ``nk_egress_ram_q`` netlist with a tap, a fill
-and a decap cell added to a copy of it was also proved, with the three cells left out. The
-release's routed netlist also passes ``make gls GLS_NETLIST=<routed netlist>`` (top/smoke,
-1,550 cycles a side with no unknown control output).
+netlist of each block it lays out, and the layout document gives the figures of both
+builds. The synthesized netlist of the default build passes ``make gls`` (top/smoke, 1,573
+cycles a side with no unknown control output).

@@ -51,7 +51,7 @@ register reads 0x4E4B0102 (minor version 2). Release 1.2 adds the x16 build (`X1
 from the same RTL, with and without the tracker, and makes every interrupt source send a
 message only when its status goes from clear to set, with LP serving the tracker's records
 and MSI-X messages in turn. It is not a release yet because the x16 build misses the clock
-in synthesis and in its layout's WC setup, and has no unit equivalence or gate-level run
+in synthesis and BC hold in its layout, and has no unit equivalence or gate-level run
 (see Known issues). The default build of this RTL meets the clock, is laid out with its
 routed netlist proved equal to the RTL, has its units proved equal to their netlists, and
 passes its gate-level run.
@@ -73,16 +73,17 @@ present RTL keeps in both builds:
 
 Every figure below was measured on the present RTL, in the default and the x16 build, by
 one run of the make target named beside it. Lint, tests, synthesis lint, mutants, coverage
-and formal are one `.ci/run` on a clean clone (40 minutes on 8 cores, the first 9 of them beside an equivalence run). `make synth`,
-`make gls`, `make equiv-units`, `make model`, `make test-bugs` and `make pnr` in both
-builds ran on a clone with the same RTL and the layout settings given in
-[doc/layout.rst](doc/layout.rst). The limits are the requirements' figures.
+and formal are one `.ci/run` on a clean clone (@CI_TIME@ on 8 cores, beside the layout and
+equivalence runs). `make synth`, `make gls`, `make equiv-units`, `make model`,
+`make test-bugs` and `make pnr` in both builds ran on a clone with the same RTL and the
+layout settings given in [doc/layout.rst](doc/layout.rst). The limits are the
+requirements' figures.
 
 | Target | Limit | Measured | Make target (tests) |
 |---|---|---|---|
 | Lint, five builds | clean | clean | `make lint` |
 | Synthesis lint, five builds | no latch, loop, undriven or multiply driven net | clean | `make elab` |
-| Tests, unit and top level, five builds | all pass | 605 of 605 pass, none listed as known failures | `make test` |
+| Tests, unit and top level, five builds | all pass | 632 of 634 pass; top/reset_first_both_pfx and top/x16_reset_first_both_pfx fail as listed in `dv/known_issues.txt` (see Short resets) | `make test` |
 | Posted-write latency, C RX pins to H TX pins, idle bridge with credit | at most 12 cycles, equal with and without the tracker, for tracker hit and allocate | 10 cycles in both builds, untracked, tracked new region, tracked same region, and with a PASID prefix (table off and hit) | `make test` (top/latency, top/latency_notrk, top/latency_pasid, top/latency_pasid_notrk) |
 | Inbound 256-byte writes over 200 regions, cut every 16,384 cycles | at least 97% of the build without the tracker | 50.22 against 51.20 bytes per cycle, 98.1% | `make test` (top/tracked_tput, top/tracked_tput_notrk) |
 | Cut to completion record and MSI-X at H TX, 256 dirty bins, host data at half load | at most 1,500 cycles | 828 (all dense), 668 (sparse mix) | `make test` (top/drain_dense, top/drain_sparse) |
@@ -101,18 +102,18 @@ builds ran on a clone with the same RTL and the layout settings given in
 | x16: drain, 256 dirty bins, host data at 64 bytes per cycle | at most 1,500 cycles | 477 (one guest), 513 (one cut of eight guests) | `make test` (top/x16_drain, top/x16_drain_guests) |
 | x16: reads, 512 bytes, completer latency 800 cycles | at least 106.4 bytes of read data per cycle | 113.8 | `make test` (top/x16_read_bw) |
 | Mutants, one-line faults drawn across the units | every row killed, at most two waived | 49 of 51 killed; M014 and M032 waived with reasons, not shown equivalent. M036 replaced M026, whose line is gone, M037 to M040 were drawn when M010's line was rewritten, M041 to M050 over the lines that release 1.1 added or changed, and M051 to M060 over the lines of release 1.2 | `make mutants-ci` |
-| RTL line and branch coverage over every test of the five builds | at least 90% each, every exclusion with a reason, the test plan's cover points | 95.8% of lines and 97.9% of branches over all 605 tests; each build alone at least 94.7% of lines and 94.2% of branches (default 94.7% and 96.4%, notrk 95.4% and 95.0%, noseg 94.7% and 96.2%, x16 95.7% and 97.4%, x16_notrk 96.5% and 94.2%); 95 of 95 cover points hit, the 31 x16 points among them | `make coverage` |
+| RTL line and branch coverage over every test of the five builds | at least 90% each, every exclusion with a reason, the test plan's cover points | 95.8% of lines and 97.9% of branches over 633 of the 634 tests (top/reset_first_both_pfx, a listed known issue, not counted); each build alone at least 94.8% of lines and 94.2% of branches (default 94.8% and 96.4%, notrk 95.5% and 95.0%, noseg 94.8% and 96.2%, x16 95.7% and 97.4%, x16_notrk 96.6% and 94.2%); 95 of 95 cover points hit, the 31 x16 points among them | `make coverage` |
 | Formal proofs, at one lane and at two | every property proved, or bounded at its stated depth | 159 properties proved, 24 bounded at their stated depths and 52 covers reached, none failed. The non-posted tracker's tag proof runs at one and at two completion lanes, proved in full but for the timeout progress, bounded at 52 cycles in both. The egress ordering proof runs at one lane and at two grants per beat, bounded at 6 cycles for ordering and 8 for credits at two, with every cover of that harness reached by step 5 | `make formal` |
 | Protocol models | no error | ordering model at two starts per beat 8,496,677 states, tracker pipeline model 506,720 states, two-guest tracker pipeline model 395,472 states, no error found | `make model` |
 | Deliberate test bugs | each reported by its named checker | TB1 and TB2 both reported | `make test-bugs` |
-| Clock, 533 MHz (1.876 ns), slow corner, synthesis, default build | no negative slack | met: +88.1 ps worst slack (529,358 cells, 107,940 registers) | `make synth` |
-| Layout, default build, WC and BC at 1.876 ns | every net routed, no router DRC fault, no negative setup or hold slack, minimum and maximum delay on every port, every path timed at both corners | met: setup 25.41 ps (WC) and 514.79 ps (BC), hold 26.38 ps (WC) and 4.69 ps (BC), no fault, no unrouted net, both delays on all 2,655 ports, no XOR2 or XNOR2 cell; 632,710 cells, 99 `fakeregfile_128x64` and 8 `fakeregfile_32x46` | `make pnr` |
-| Routed netlist of the default build equal to its RTL | proved | in one piece, 632,710 cells, 564 s | `make pnr` (its `make equiv` step, run again alone with `EQUIV_NETLIST` after the machine ran out of memory during the x16 layout) |
-| Synthesized units of the default build equal to their RTL | proved | all 17 unit netlists and the top with the units as boxes, 533,047 cells in the design | `make equiv-units` |
-| Gate-level run from unknown values, default build | top/smoke passes, every control output known after reset | passes on the synthesized netlist (529,358 cells), 1,573 cycles a side checked, none unknown | `make gls` |
-| Clock, 533 MHz, slow corner, synthesis, x16 build | no negative slack | not met: -143.5 ps worst slack (847,298 cells, 157,636 registers) | `make synth SYNTH_BUILD=x16` |
-| Layout, x16 build, WC and BC at 1.876 ns | as for the default build | not met: setup -81.03 ps (WC) and 440.31 ps (BC), hold 27.10 ps (WC) and 5.88 ps (BC); every other item passes: no fault, no unrouted net, both delays on all 4,869 ports, no XOR2 or XNOR2 cell; 1,087,917 cells, 122 `fakeregfile_128x64`, 18 `fakeregfile_64x64` and 16 `fakeregfile_32x46` | `make pnr PNR_BLOCKS=x16` |
-| Routed netlist of the x16 build equal to its RTL | proved | in one piece, 1,087,917 cells, 237 s | `make pnr PNR_BLOCKS=x16` |
+| Clock, 533 MHz (1.876 ns), slow corner, synthesis, default build | no negative slack | met: +76.5 ps worst slack (523,720 cells, 107,939 registers) | `make synth` |
+| Layout, default build, WC and BC at 1.876 ns | every net routed, no router DRC fault, no negative setup or hold slack, minimum and maximum delay on every port, every path timed at both corners | met: setup 49.48 ps (WC) and 505.12 ps (BC), hold 35.54 ps (WC) and 6.58 ps (BC), no fault, no unrouted net, both delays on all 2,655 ports, no XOR2 or XNOR2 cell; 626,628 cells, 99 `fakeregfile_128x64` and 8 `fakeregfile_32x46` | `make pnr` |
+| Routed netlist of the default build equal to its RTL | proved | in one piece, 626,628 cells, 356 s | `make pnr` (its `make equiv` step) |
+| Synthesized units of the default build equal to their RTL | proved | all 17 unit netlists and the top with the units as boxes, 533,091 cells in the design | `make equiv-units` |
+| Gate-level run from unknown values, default build | top/smoke passes, every control output known after reset | passes on the synthesized netlist (523,720 cells), 1,573 cycles a side checked, none unknown | `make gls` |
+| Clock, 533 MHz, slow corner, synthesis, x16 build | no negative slack | not met: -127.0 ps worst slack (844,941 cells, 157,728 registers) | the synthesis step of `make pnr PNR_BLOCKS=x16`, which runs the script of `make synth` on the x16 build |
+| Layout, x16 build, WC and BC at 1.876 ns | as for the default build | not met: BC hold -2.97 ps on one register-to-register path; setup 9.34 ps (WC) and 479.59 ps (BC), hold 25.77 ps (WC), no fault, no unrouted net, both delays on all 4,869 ports, no XOR2 or XNOR2 cell; 1,054,100 cells, 122 `fakeregfile_128x64`, 18 `fakeregfile_64x64` and 16 `fakeregfile_32x46` | `make pnr PNR_BLOCKS=x16` |
+| Routed netlist of the x16 build equal to its RTL | proved | @X16_EQUIV_README@ | `make pnr PNR_BLOCKS=x16` (its `make equiv` step) |
 
 The tests, their checks and cover points are described in the test plan
 ([doc/verification.rst](doc/verification.rst)), the proofs in [doc/formal.rst](doc/formal.rst)
@@ -125,19 +126,20 @@ simulation twins bound in.
 Each line is a weakness of the checks or a step left open, with its reason. The tests of
 `make test` that fail are listed in `dv/known_issues.txt` (see Short resets below).
 
-- x16 build: `make synth SYNTH_BUILD=x16` misses the clock by 143.5 ps on the present RTL
-  (847,298 cells, 157,636 registers, -10,963.7 ps in all below zero), with the latest path
-  from a chassis-side translation register address to an MSI-X register read. The figure
-  moves by up to about 200 ps between runs of nearly the same RTL (see Synthesis below).
-  Its layout
-  (`make pnr PNR_BLOCKS=x16`, 1,087,917 cells) passes every check item but WC setup, which
-  it misses by 81.03 ps on a path from the `c_link_up` pin through a chain of hold buffers
-  to TX framing's header credit count. Every input of the design takes such buffers,
-  because the port delays are given against the ideal clock and the registers behind the
-  inputs are clocked about 300 ps later, and the hold margin of 20 ps lengthens them. Its
-  routed netlist was proved equal to the RTL in 237 s. The x16 build has no unit
-  equivalence and no gate-level run, because `make equiv-units` lists the default build's
-  units and the gate-level shell takes the default build's netlist only.
+- x16 build: synthesis misses the clock by 127.0 ps (844,941 cells, 157,728 registers,
+  -1,678.5 ps in all below zero), on the egress arbiter's register of free data credits
+  (`u_egq_c.u_arb.avail`) from the FC stamp table's read index. The figure comes from the
+  synthesis step of `make pnr PNR_BLOCKS=x16`, which runs the script of `make synth`, and
+  it moves by up to about 200 ps between runs of nearly the same RTL (see Synthesis below).
+  The layout repairs such paths: `make pnr PNR_BLOCKS=x16` meets setup at both corners
+  (9.34 ps at WC) and passes every check item but BC hold, which one register-to-register
+  path of the chassis-side non-posted tracker's completion pipeline misses by 2.97 ps
+  after detailed routing. Hold was repaired to a 20 ps margin on global-route estimates,
+  and the routed clock reaches that path's capture register 31 ps after its launch
+  register. A hold repair after detailed routing was tried on the same global route and
+  left the path at -3.00 ps, because it timed the wires by their placement. The x16 build
+  has no unit equivalence and no gate-level run, because `make equiv-units` lists the
+  default build's units and the gate-level shell takes the default build's netlist only.
 - Short resets: the specification sets no shortest reset. The pins keep the reset rule in
   every reset cycle, but after a one-cycle reset translation's assertion `a_fp_pfx_sop`
   can fire. The prefix register of translation's FP output has no reset and takes the
