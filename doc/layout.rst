@@ -114,8 +114,9 @@ detailed routing. A second hold repair after detailed routing, run once from the
 global route, left the path at -3.00 ps, because that repair timed the wires by their
 placement, and it is not part of the flow. Each routed netlist was proved equal to its RTL by ``make equiv`` with ``EQUIV_NETLIST``,
 the step that ``make pnr`` ends with. The default build's step was held stopped until the
-x16 layout had ended, because the two would not fit in memory together, and the x16
-build's step was run again alone after the first was stopped.
+x16 layout had ended, and the x16 build's step, cut off during the trial of a second hold
+repair, was run again with the same command and held stopped while the default build's
+step finished, because two of them would not fit in memory together.
 
 .. list-table::
    :header-rows: 1
@@ -153,7 +154,7 @@ build's step was run again alone after the first was stopped.
      - 64 min 27 s on 5 cores
    * - Routed netlist equal to its RTL
      - proved in one piece, 356 s
-     - @X16_EQUIV@
+     - proved in one piece, 702 s, of which about 80 s held stopped
    * - Check
      - pass
      - fail, on BC hold alone

@@ -113,7 +113,7 @@ requirements' figures.
 | Gate-level run from unknown values, default build | top/smoke passes, every control output known after reset | passes on the synthesized netlist (523,720 cells), 1,573 cycles a side checked, none unknown | `make gls` |
 | Clock, 533 MHz, slow corner, synthesis, x16 build | no negative slack | not met: -127.0 ps worst slack (844,941 cells, 157,728 registers) | the synthesis step of `make pnr PNR_BLOCKS=x16`, which runs the script of `make synth` on the x16 build |
 | Layout, x16 build, WC and BC at 1.876 ns | as for the default build | not met: BC hold -2.97 ps on one register-to-register path; setup 9.34 ps (WC) and 479.59 ps (BC), hold 25.77 ps (WC), no fault, no unrouted net, both delays on all 4,869 ports, no XOR2 or XNOR2 cell; 1,054,100 cells, 122 `fakeregfile_128x64`, 18 `fakeregfile_64x64` and 16 `fakeregfile_32x46` | `make pnr PNR_BLOCKS=x16` |
-| Routed netlist of the x16 build equal to its RTL | proved | @X16_EQUIV_README@ | `make pnr PNR_BLOCKS=x16` (its `make equiv` step) |
+| Routed netlist of the x16 build equal to its RTL | proved | in one piece, 1,054,100 cells, 702 s (about 80 s of it held stopped while the other build's step ran) | `make pnr PNR_BLOCKS=x16` (its `make equiv` step) |
 
 The tests, their checks and cover points are described in the test plan
 ([doc/verification.rst](doc/verification.rst)), the proofs in [doc/formal.rst](doc/formal.rst)
