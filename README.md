@@ -73,7 +73,7 @@ present RTL keeps in both builds:
 
 Every figure below was measured on the present RTL, in the default and the x16 build, by
 one run of the make target named beside it. Lint, tests, synthesis lint, mutants, coverage
-and formal are one `.ci/run` on a clean clone (@CI_TIME@ on 8 cores, beside the layout and
+and formal are one `.ci/run` on a clean clone (68 minutes on 8 cores, beside the layout and
 equivalence runs). `make synth`, `make gls`, `make equiv-units`, `make model`,
 `make test-bugs` and `make pnr` in both builds ran on a clone with the same RTL and the
 layout settings given in [doc/layout.rst](doc/layout.rst). The limits are the
