@@ -12,6 +12,7 @@ credit: mode bmc
 credit: depth 8
 reach: mode cover
 reach: depth 8
+reach: vcd off
 timeout 600
 
 [engines]
