@@ -41,11 +41,13 @@ SIM_GATE_OPTIONS = -nospecify
 
 # Layout for make pnr: $(call pnr_command,config,top,work folder,netlist,cores)
 # The stock flow runs under laypnr from synthesis's netlist. The -o options keep make from
-# redoing the flow's own synthesis, whose outputs make pnr copies in before the run.
+# redoing the flow's own synthesis, whose outputs make pnr copies in before the run. After
+# detailed routing, route_repair.tcl repairs hold and setup on extracted parasitics.
 PNR_EXE = $(shell command -v laypnr)
 pnr_results = $(abspath $(3))/results/asap7/$(2)/base
 pnr_command = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
   DESIGN_CONFIG=$(abspath $(1)) DESIGN_NAME=$(2) WORK_HOME=$(abspath $(3)) \
   FLOW_HOME=$(FLOW_HOME) OPENROAD_EXE=$(PNR_EXE) SYNTH_NETLIST_FILES=$(abspath $(4)) \
+  POST_DETAIL_ROUTE_TCL=$(abspath tools/route_repair.tcl) \
   NUM_CORES=$(5) -o $(call pnr_results,$(1),$(2),$(3))/1_2_yosys.v \
   -o $(call pnr_results,$(1),$(2),$(3))/1_2_yosys.sdc
