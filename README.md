@@ -69,6 +69,79 @@ present RTL keeps in both builds:
 - In every cycle with `rst_n` low, the first one included, every RX credit output is zero
   and both TX ports are idle.
 
+## Features
+
+- Two 512-bit ports, cut-through forwarding with a fixed 10-cycle posted-write latency in every
+  build, credit-based flow control with infinite credits and nullify.
+- Eight 64-bit windows per side with shadowed registers committed between TLPs, a 32-entry
+  segment table on window 0, and a 32-entry requester-ID table.
+- PASID TLP prefixes on a sideband of each port, carried through the bridge beside the
+  header: a 32-entry PASID table per side translates the PASID and gives each chassis write
+  its guest, other prefixes are refused as unsupported requests, and the first-error log
+  keeps the prefix.
+- Ordering by stamps across five egress queues per port: no read or completion passes an
+  earlier posted write, and posted writes pass blocked reads.
+- 256 tags per direction with tag and requester remapping, split completions checked in order,
+  a programmable completion timeout and quarantine of expired tags. Timeouts are reported on
+  their own path, so no error traffic can hold them back.
+- Dirty-page tracker: a bin map of four hashed sub-tables of 128 entries and an eight-entry
+  stash over 256 bins, two page bitmaps per bin, cuts at exactly one TLP boundary from a
+  register or a 64-bit timer compare, and a log ring in host memory with a completion record
+  and an interrupt per epoch, all behind the epoch's data.
+- Tracking per guest: up to eight guests, each with its own epochs, cuts (alone, as a set
+  or by the timer with a guest mask), own enable, log ring, completion record, overflow and
+  epoch interrupt, sharing the bin pool. A guest's bins are owned by it while allocated,
+  and guests drain at once and complete in any order. With guest 0 alone the tracker
+  behaves as in release 1.0.
+- Register BAR on each side, 32 doorbells, eight scratchpads and a 32-vector MSI-X table per
+  side, error status with a first-error header log, containment state per side, and per-side
+  counters of the bridge's own writes that containment drops. Every interrupt source sends a
+  message only when its status goes from clear to set, so a peer that rings a set doorbell or
+  cuts a draining guest in every cycle raises one message, and LP on H TX serves the
+  tracker's records and MSI-X messages in turn.
+- Build parameters `TRACKER_EN`, `SEGMENT_EN` and `X16_EN`. Five builds are checked: the
+  default, the build without the tracker (`notrk`), the build without the segment table
+  (`noseg`), and the x16 build with and without the tracker (`x16`, `x16_notrk`).
+- x16 build (`X16_EN=1`, not yet released): 1,024-bit ports of two 512-bit halves with up to
+  two TLP starts per beat, twice the RX credits, two header decodes and lookups per beat,
+  two completions matched per beat, up to four register accesses in a cycle, and egress
+  queues that store halves in two banks and start two TLPs per beat. Every unit is the
+  default build's with `LANES = 2`, and one-lane builds elaborate none of the second lane's
+  logic.
+
+The specification is the [Nikko-NTB interface specification](doc/interface.rst), with the
+[Nikko-NTB register reference](doc/registers.rst) and its C header
+[sw/nk_ntb_regs.h](sw/nk_ntb_regs.h). The plan's review and the test of each finding are in
+the [Design review](doc/design_review.rst), the tests, their checks and cover points in the
+[Nikko-NTB top-level verification](doc/verification.rst) plan, the proofs in
+[Formal proofs](doc/formal.rst), the layout flow and its check in
+[Nikko-NTB layout](doc/layout.rst), and the notes on each unit in doc/units/.
+
+## Running
+
+The tools and the step each one runs are listed in [tools/README.rst](tools/README.rst).
+
+| Command | What it does |
+|---|---|
+| `bash .ci/run` | what CI runs: installs what is missing, then `make lint test elab mutants-ci coverage formal` |
+| `make lint` | Verilator -Wall and slang on the five builds |
+| `make test` | every unit and top-level test on fixed seeds with assertions on, and the targets |
+| `make test TESTS='top/smoke np_tracker/b2b'` | chosen tests |
+| `make elab` | synthesis lint of the five builds: no latch, loop, undriven or multiply driven net |
+| `make mutants`, `make mutants-ci` | the mutant table, all rows or the rows of units in CI (every unit's rows are in CI); `MUTANTS='M012 M041'` runs chosen rows |
+| `make coverage` | line and branch coverage of the RTL under Verilator over every test, with the test plan's cover points |
+| `make formal` | the formal proofs, one line per property |
+| `make formal-twins` | unit tests with the proofs' simulation twins bound in |
+| `make model` | the protocol models (outside CI) |
+| `make test-bugs` | deliberate test bugs, each of which a named checker must report (outside CI) |
+| `make synth` | synthesis and timing of the full design at the slow corner (outside CI); `SYNTH_BUILD=x16` takes the x16 build |
+| `make pnr` | synthesis, layout, the layout check and routed-netlist equivalence of the full design, or of the blocks in `PNR_BLOCKS` (outside CI); `PNR_BLOCKS=x16` takes the x16 build |
+| `make equiv`, `make equiv-units` | equivalence of one unit's netlist, or of every unit of the default build, to the RTL (outside CI) |
+| `make gls` | the synthesized netlist with top/smoke from unknown register values, checking every control output after reset (outside CI) |
+
+Logs are written to build/test/<suite>/<test>.log and the measured targets to
+build/test/targets.txt.
+
 ## Measured results
 
 Every figure below was measured on the present RTL, in the default and the x16 build, by
@@ -76,7 +149,7 @@ one run of the make target named beside it. Lint, tests, synthesis lint, mutants
 and formal are one `.ci/run` on a clean clone (68 minutes on 8 cores, beside the layout and
 equivalence runs). `make synth`, `make gls`, `make equiv-units`, `make model`,
 `make test-bugs` and `make pnr` in both builds ran on a clone with the same RTL and the
-layout settings given in [doc/layout.rst](doc/layout.rst). The limits are the
+layout settings given in the layout document. The limits are the
 requirements' figures.
 
 | Target | Limit | Measured | Make target (tests) |
@@ -115,9 +188,7 @@ requirements' figures.
 | Layout, x16 build, WC and BC at 1.876 ns | as for the default build | not met: BC hold -2.97 ps on one register-to-register path; setup 9.34 ps (WC) and 479.59 ps (BC), hold 25.77 ps (WC), no fault, no unrouted net, both delays on all 4,869 ports, no XOR2 or XNOR2 cell; 1,054,100 cells, 122 `fakeregfile_128x64`, 18 `fakeregfile_64x64` and 16 `fakeregfile_32x46` | `make pnr PNR_BLOCKS=x16` |
 | Routed netlist of the x16 build equal to its RTL | proved | in one piece, 1,054,100 cells, 702 s (about 80 s of it held stopped while the other build's step ran) | `make pnr PNR_BLOCKS=x16` (its `make equiv` step) |
 
-The tests, their checks and cover points are described in the test plan
-([doc/verification.rst](doc/verification.rst)), the proofs in [doc/formal.rst](doc/formal.rst)
-and the layout in [doc/layout.rst](doc/layout.rst). `make test` runs every unit suite and the
+`make test` runs every unit suite and the
 top-level suite in the five builds on fixed seeds with assertions on, and with the proofs'
 simulation twins bound in.
 
