@@ -46,5 +46,10 @@ export PRE_CTS_TCL = $(LAYOUT_DIR)time_reset.tcl
 # routing. With 10 ps, a path into a register-file write port ended 1 ps short at BC.
 export HOLD_SLACK_MARGIN ?= 20
 
+# Hold and setup are repaired once more after detailed routing, timed on extracted
+# parasitics, to the same hold margin. The route stage drops HOLD_SLACK_MARGIN from its
+# environment, so its hook takes the margin under a name of its own.
+export ROUTED_HOLD_MARGIN = $(HOLD_SLACK_MARGIN)
+
 # per-corner timing and unrouted nets for the layout check
 export POST_FINAL_REPORT_TCL = $(LAYOUT_DIR)final_checks.tcl
