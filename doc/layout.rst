@@ -48,6 +48,13 @@ Settings
      - ``HOLD_SLACK_MARGIN = 20``: hold is repaired to +20 ps, because routing takes some of
        the margin at BC, and with 10 ps a path into a register-file write port ended 0.97 ps
        short there
+   * - Repair after routing
+     - after detailed routing, the route stage's hook times the routed design on parasitics
+       extracted with the platform's rules, repairs hold to the same margin
+       (``ROUTED_HOLD_MARGIN``) and setup where it misses, on every path, routes the changed
+       nets and extracts again. Global routing's repair times the wires by estimates, and
+       the routed clock tree can reach a capture register tens of picoseconds after its
+       launch register, which a repair before detailed routing cannot see
    * - Final figures
      - ``syn/final_checks.tcl``, run after the flow's final report, writes the worst setup and
        hold paths of each corner and the count of unrouted signal nets
