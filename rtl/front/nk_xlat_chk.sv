@@ -161,10 +161,12 @@ module nk_xlat_chk
         (desc_valid[lane] || pend_drop[lane] || pend_inc[lane]) |-> pipe_busy != 2'b00)
     else $error("tracked write outside pipe_busy, lane %0d", lane);
 
-    // prefix state: only on the first FP half, and all zero without a prefix
+    // prefix state: only on the first FP half, and all zero without a prefix. The prefix
+    // register has no reset, and the FP queue takes it only with valid, so a one-cycle reset
+    // may leave a prefix beside a cleared valid.
     a_fp_pfx_sop :
     assert property (@(posedge clk) disable iff (!rst_n)
-        fp_pfx[lane].present |-> fp_valid[lane] && fp_sop[lane])
+        fp_valid[lane] && fp_pfx[lane].present |-> fp_sop[lane])
     else $error("FP prefix off a first half, lane %0d", lane);
 
     a_fp_pfx_clean :
