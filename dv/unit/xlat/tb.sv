@@ -2279,6 +2279,79 @@ module tb
     reset_commit();
   endtask
 
+  // One-cycle resets, each in a cycle in which a first FP half with a PASID prefix is at the
+  // route stage. The reset drops it, and traffic after the reset must translate normally.
+  logic [LANES-1:0] route_pfx_sop;
+
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_route_peek
+    assign route_pfx_sop[lane] = dut.g_lane[lane].st4_valid && dut.g_lane[lane].st4.sop &&
+        dut.g_lane[lane].st4.pfx_valid;
+  end
+
+  task automatic forget_expectations();
+    fp_expect.delete();
+    sop_expect.delete();
+    desc_expect.delete();
+    desc_drop_expect.delete();
+    desc_info.delete();
+    busy_in.delete();
+  endtask
+
+  function automatic tlp_t mk_short_pfx_write();
+    win_t w;
+    logic [63:0] addr;
+    tlp_t t;
+    w = windows_at(cycle + 1, $urandom_range(0, NUM_WIN - 1));
+    addr = rand_addr_in(w);
+    t = mk_write(addr, fit_dwords(addr, $urandom_range(1, 12)));
+    t.pfx_valid = 1;
+    t.pfx = pasid_dword(PASID_W'($urandom));
+    return t;
+  endfunction
+
+  task automatic test_reset_pfx();
+    int hits[LANES];
+    int waited;
+    foreach (hits[lane]) hits[lane] = 0;
+    for (int round = 0; round < 8; round++) begin
+      // two short writes back to back, which share a beat in the x16 build
+      send(mk_short_pfx_write());
+      send(mk_short_pfx_write());
+      waited = 0;
+      while (route_pfx_sop == '0 && waited < 4 * LATENCY) begin
+        @(negedge clk);
+        waited++;
+      end
+      check(route_pfx_sop != '0, "no prefixed first half reached the route stage");
+      foreach (hits[lane]) hits[lane] += int'(route_pfx_sop[lane]);
+
+      // reset sampled low at exactly one edge
+      rst_n = 1'b0;
+      forget_expectations();
+      model_reset();
+      @(negedge clk);
+      rst_n = 1'b1;
+      forget_expectations();
+      exp_p_hdr = 0;
+      exp_p_data = 0;
+      exp_np_hdr = 0;
+      exp_np_data = 0;
+      got_p_hdr = 0;
+      got_p_data = 0;
+      got_np_hdr = 0;
+      got_np_data = 0;
+
+      setup_defaults();
+      for (int k = 0; k < 6; k++) send(mk_short_pfx_write());
+      wait_drain();
+    end
+    foreach (hits[lane]) begin
+      $display("one-cycle resets with a prefixed first half at the route, lane %0d: %0d", lane,
+               hits[lane]);
+      require(hits[lane], 1, $sformatf("one-cycle resets with lane %0d", lane));
+    end
+  endtask
+
   // x16 build: tests of two TLPs per beat
 
   // A single-half request of a random kind into window w or its segment table
@@ -2825,6 +2898,7 @@ module tb
         "pasid_boundary": test_pasid_boundary();
         "segment_boundary": test_segment_boundary();
         "reset": test_reset();
+        "reset_pfx": test_reset_pfx();
         "x16_tables": test_x16_tables();
         "x16_commit": test_x16_commit();
         "x16_regs": test_x16_regs();
