@@ -964,7 +964,9 @@ of its tests also in the ``noseg`` build.
        ending in ``_from2`` run the same from resets of 2 cycles on, and
        ``x16_reset_first_both_from3`` from resets of 3 cycles on. ``reset_first_both_pfx``
        and ``x16_reset_first_both_pfx`` run the stream with seeds whose one-cycle reset
-       trips translation's ``a_fp_pfx_sop`` (see the known issues in the README).
+       meets a prefixed first half at translation's route stage, whose FP prefix register
+       has no reset and keeps the prefix beside the cleared valid. No bound assertion may
+       fire.
    * - ``reset_global``, ``reset_link_h``, ``reset_link_c``
      - default
      - Each reset alone in the middle of traffic, three times, and the first access in the
