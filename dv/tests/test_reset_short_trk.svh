@@ -163,7 +163,7 @@ class test_reset_short_trk extends test_reset_first_cycle;
           write.at = cut_at + 20 + 8 * i;
           planned.push_back(write);
         end
-        contain_at = cut_at + 12 + $urandom_range(40);
+        contain_at = cut_at + 4 + $urandom_range(20);
       end
       "pool": begin
         // more regions than bins, one dword each at full rate
