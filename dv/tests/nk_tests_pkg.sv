@@ -50,6 +50,7 @@ package nk_tests_pkg;
   `include "test_dr1_beats.svh"
   `include "test_link_first_cycle.svh"
   `include "test_reset_first_cycle.svh"
+  `include "test_reset_short_np.svh"
   `include "test_cov_guests.svh"
   `include "test_irq_edges.svh"
   `include "test_x16_lib.svh"
@@ -115,6 +116,7 @@ package nk_tests_pkg;
     test_dr1_beats dr1_beats_test;
     test_link_first_cycle link_first_cycle_test;
     test_reset_first_cycle reset_first_cycle_test;
+    test_reset_short_np reset_short_np_test;
     test_tracked_link_cut tracked_link_cut_test;
     test_x16_corners x16_corners_test;
     test_x16_reviews x16_reviews_test;
@@ -181,6 +183,10 @@ package nk_tests_pkg;
       "reset_first_cycle": begin
         reset_first_cycle_test = new(name, env);
         return reset_first_cycle_test;
+      end
+      "reset_short_np": begin
+        reset_short_np_test = new(name, env);
+        return reset_short_np_test;
       end
       "tracked_link_cut": begin
         tracked_link_cut_test = new(name, env);
