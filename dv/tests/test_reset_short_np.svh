@@ -235,15 +235,35 @@ class test_reset_short_np extends test_reset_first_cycle;
     end
   endtask
 
+  // Each branch of the mix keeps its handle in workers, so that stop_mix can end it. Verilator
+  // ends only the process that is killed and leaves its forked branches running.
+  std::process workers[$];
+
   task mix(int unsigned writes, int unsigned registers);
     silent_read(SIDE_H);
     silent_read(SIDE_C);
     fork
-      window_traffic(writes);
-      register_traffic(SIDE_H, registers);
-      register_traffic(SIDE_C, registers);
+      begin
+        workers.push_back(std::process::self());
+        window_traffic(writes);
+      end
+      begin
+        workers.push_back(std::process::self());
+        register_traffic(SIDE_H, registers);
+      end
+      begin
+        workers.push_back(std::process::self());
+        register_traffic(SIDE_C, registers);
+      end
     join
+    workers.delete();
   endtask
+
+  function void stop_mix(std::process traffic);
+    foreach (workers[i]) workers[i].kill();
+    workers.delete();
+    traffic.kill();
+  endfunction
 
   // ---------------------------------------------------------------------------------------
   // one round
@@ -301,7 +321,7 @@ class test_reset_short_np extends test_reset_first_cycle;
     join_none
     wait_kind(kind, on_pins, begin_cycle, found);
     if (found < 0) begin
-      traffic.kill();
+      stop_mix(traffic);
       nk_report::error(name, {"stimulus: no ", kind_name(kind), " in the mix"});
       env.reset(length);
       set_up_again();
@@ -310,7 +330,7 @@ class test_reset_short_np extends test_reset_first_cycle;
     end
     repeat (delay) @(negedge env.sys.clk);
     if ($test$plusargs("NO_RESET")) begin
-      traffic.kill();
+      stop_mix(traffic);
       env.wait_idle();
       mix(60, 12);
       env.wait_idle();
@@ -321,7 +341,7 @@ class test_reset_short_np extends test_reset_first_cycle;
 
     // a reset asked in this cycle has rst_n low from the next one
     first = env.now() + 1;
-    traffic.kill();
+    stop_mix(traffic);
     nk_report::info(name, $sformatf(
                     "%s: %s in cycle %0d, rst_n low from cycle %0d with open requests H %0d C %0d",
                     what, kind_name(kind), found, first, env.sb.open_requests(SIDE_H),
