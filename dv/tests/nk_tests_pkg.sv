@@ -51,6 +51,7 @@ package nk_tests_pkg;
   `include "test_link_first_cycle.svh"
   `include "test_reset_first_cycle.svh"
   `include "test_reset_short_trk.svh"
+  `include "test_reset_short_np.svh"
   `include "test_cov_guests.svh"
   `include "test_irq_edges.svh"
   `include "test_x16_lib.svh"
@@ -117,6 +118,7 @@ package nk_tests_pkg;
     test_link_first_cycle link_first_cycle_test;
     test_reset_first_cycle reset_first_cycle_test;
     test_reset_short_trk reset_short_trk_test;
+    test_reset_short_np reset_short_np_test;
     test_tracked_link_cut tracked_link_cut_test;
     test_x16_corners x16_corners_test;
     test_x16_reviews x16_reviews_test;
@@ -187,6 +189,10 @@ package nk_tests_pkg;
       "reset_short_trk": begin
         reset_short_trk_test = new(name, env);
         return reset_short_trk_test;
+      end
+      "reset_short_np": begin
+        reset_short_np_test = new(name, env);
+        return reset_short_np_test;
       end
       "tracked_link_cut": begin
         tracked_link_cut_test = new(name, env);
