@@ -112,18 +112,14 @@ Results
 -------
 
 The present RTL was laid out in both builds, by ``make pnr`` (block ``full``) and ``make pnr
-PNR_BLOCKS=x16``, run side by side on an 8-core machine with 3 and 5 cores. The default
-build passes every item of the check. The x16 build passes every item but BC hold, which
-one register-to-register path in the chassis-side non-posted tracker's completion pipeline
-misses by 2.97 ps. The routed clock reaches its capture register 31 ps after its launch
-register, and hold was repaired to the 20 ps margin on global-route estimates, before
-detailed routing. A second hold repair after detailed routing, run once from the same
-global route, left the path at -3.00 ps, because that repair timed the wires by their
-placement, and it is not part of the flow. Each routed netlist was proved equal to its RTL by ``make equiv`` with ``EQUIV_NETLIST``,
-the step that ``make pnr`` ends with. The default build's step was held stopped until the
-x16 layout had ended, and the x16 build's step, cut off during the trial of a second hold
-repair, was run again with the same command and held stopped while the default build's
-step finished, because two of them would not fit in memory together.
+PNR_BLOCKS=x16``, run side by side on an 8-core machine with 3 and 5 cores while tests ran
+beside them. Both builds pass every item of the check. The repair after detailed routing
+found the routed design short of the 20 ps hold margin at 420 endpoints in the default
+build and 896 in the x16 build, and put in 8,919 and 12,252 hold buffers over two rounds.
+The worst routed hold slack before it, 6.57 ps and -2.90 ps, is the lower of the two
+corners. Each routed netlist was proved equal to its RTL by ``make equiv`` with ``EQUIV_NETLIST``,
+the step that ``make pnr`` ends with. The default build's step ran alone as the same
+``make equiv`` call, because beside the x16 build's it ran out of memory.
 
 .. list-table::
    :header-rows: 1
@@ -133,14 +129,17 @@ step finished, because two of them would not fit in memory together.
      - Default build (``make pnr``)
      - x16 build (``make pnr PNR_BLOCKS=x16``)
    * - Worst setup slack at 1.876 ns, WC
-     - 49.48 ps (input ``rst_n`` to ``cfg_h_q``)
-     - 9.34 ps (input ``rst_n`` to ``cfg_c_q``)
+     - 49.49 ps
+     - 9.49 ps
    * - Worst setup slack, BC
-     - 505.12 ps
-     - 479.59 ps
+     - 505.16 ps
+     - 479.01 ps
    * - Worst hold slack, WC and BC
-     - 35.54 ps and 6.58 ps
-     - 25.77 ps and -2.97 ps (``u_npt_c.u_match.s2_beat`` to ``s3_beat``)
+     - 52.72 ps and 20.13 ps
+     - 55.93 ps and 20.10 ps
+   * - Worst hold slack after detailed routing, before its repair
+     - 6.57 ps
+     - -2.90 ps
    * - Faults left by detailed routing, unrouted nets
      - 0, 0
      - 0, 0
@@ -151,20 +150,20 @@ step finished, because two of them would not fit in memory together.
      - 0
      - 0
    * - Cells without taps and fillers
-     - 626,628
-     - 1,054,100
+     - 635,547
+     - 1,066,352
    * - Macros
      - 99 ``fakeregfile_128x64``, 8 ``fakeregfile_32x46``
      - 122 ``fakeregfile_128x64``, 18 ``fakeregfile_64x64``, 16 ``fakeregfile_32x46``
    * - Flow time after synthesis
-     - 39 min 29 s on 3 cores
-     - 64 min 27 s on 5 cores
+     - 51 min 56 s on 3 cores
+     - 108 min 52 s on 5 cores
    * - Routed netlist equal to its RTL
-     - proved in one piece, 356 s
-     - proved in one piece, 702 s, of which about 80 s held stopped
+     - proved in one piece, 238 s
+     - proved in one piece, 750 s
    * - Check
      - pass
-     - fail, on BC hold alone
+     - pass
 
 Input paths
 -----------
@@ -194,12 +193,7 @@ Known limits
 ------------
 
 - Units laid out alone fail hold at their inputs under the chip's port delays, because the
-  unit's own clock tree makes every input late against them. The host-side egress queue,
-  laid out alone on an earlier RTL (``make pnr PNR_BLOCKS=nk_egress_q``), missed hold by
-  223.87 ps at WC on the input ``fc.data[109]``, with hold repair stopped at its buffer
-  limit.
-- The default build meets BC hold by 6.58 ps after routing, although hold was repaired to
-  a 20 ps margin on global-route estimates.
+  unit's own clock tree makes every input late against them.
 - The 128x64 register file routes only from the LEF copy with its straps cut back.
-- The flow has taken from 5 minutes to 90 minutes for the full design, with the load of the
-  machine, so CI does not run ``make pnr``.
+- The flow takes from under an hour to nearly two hours for the full design, with the build
+  and the load of the machine, so CI does not run ``make pnr``.

@@ -2139,10 +2139,10 @@ a window or table change use either state.
 Results
 -------
 
-``make test`` ran all 634 tests of the nine suites in ``.ci/run`` on a clean clone of the
+``make test`` ran all 650 tests of the nine suites in ``.ci/run`` on a clean clone of the
 present RTL, on eight jobs, with the simulation twins of the formal proofs bound in the
-top-level builds. 632 passed, and the two that ``dv/known_issues.txt`` lists
-(``reset_first_both_pfx`` and ``x16_reset_first_both_pfx``) failed as listed.
+top-level builds, and all 650 passed. The twelve ``reset_short_np`` tests were added after
+that run and passed in ``make test TESTS=...`` of those twelve.
 
 As a probe of the bin map model's checks, one bit of the first row hash in the testbench
 was changed, and the change was not kept. ``random_guest_park_2`` then failed with ``the
@@ -2525,10 +2525,10 @@ miss. All 64 cover points of releases 1.0 and 1.1 are hit, and 31 of the 33 x16 
 The two others, two starts of LP and LP or of LC and LC in one beat, were later taken out
 of the list, because LP and LC start one TLP of their own per beat.
 
-On the present RTL, the ``make coverage`` of a ``.ci/run`` on a clean clone counted 633 of
-the 634 tests in 1,417 s of wall time on 8 jobs beside other runs (8,217 CPU seconds, 4,944
-of them building). ``reset_first_both_pfx`` failed in Verilator as it does in the simulator
-and, being a listed known issue, was not counted. It gave 95.8% of lines (1,088 of 1,136)
+On the present RTL, the ``make coverage`` of a ``.ci/run`` on a clean clone counted all 650
+tests of that clone in 1,731 s of wall time on 8 jobs beside other runs (9,803 CPU seconds,
+5,882 of them building). The twelve ``reset_short_np`` tests were added after that run, and
+passed in Verilator alone. It gave 95.8% of lines (1,088 of 1,136)
 and 97.9% of branches (1,494 of 1,526) in total, and each build alone reached at least
 94.8% of lines and 94.2% of branches:
 
@@ -3077,11 +3077,12 @@ only while valid).
    * - Item
      - Result
    * - Netlist
-     - 523,720 cells from ``make synth`` of the present RTL
+     - 523,720 cells from ``make synth`` of the present RTL, and the routed netlist of
+       ``make pnr`` (635,547 cells) with ``GLS_NETLIST``
    * - top/smoke
-     - pass, 14 s
+     - pass on both, 63 s and 65 s
    * - Control outputs after reset
-     - 1,573 cycles checked on each side, none unknown
+     - 1,573 cycles checked on each side of each netlist, none unknown
 
 Times were taken on a shared machine and vary by a factor of about three with its load.
 

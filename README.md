@@ -51,7 +51,7 @@ register reads 0x4E4B0102 (minor version 2). Release 1.2 adds the x16 build (`X1
 from the same RTL, with and without the tracker, and makes every interrupt source send a
 message only when its status goes from clear to set, with LP serving the tracker's records
 and MSI-X messages in turn. It is not a release yet because the x16 build misses the clock
-in synthesis and BC hold in its layout, and has no unit equivalence or gate-level run
+in synthesis, though not in its layout, and has no unit equivalence or gate-level run
 (see Known issues). The default build of this RTL meets the clock, is laid out with its
 routed netlist proved equal to the RTL, has its units proved equal to their netlists, and
 passes its gate-level run.
@@ -146,17 +146,21 @@ build/test/targets.txt.
 
 Every figure below was measured on the present RTL, in the default and the x16 build, by
 one run of the make target named beside it. Lint, tests, synthesis lint, mutants, coverage
-and formal are one `.ci/run` on a clean clone (68 minutes on 8 cores, beside the layout and
-equivalence runs). `make synth`, `make gls`, `make equiv-units`, `make model`,
-`make test-bugs` and `make pnr` in both builds ran on a clone with the same RTL and the
-layout settings given in the layout document. The limits are the
+and formal are one `.ci/run` on a clean clone (90 minutes on 8 cores, beside the layout
+and equivalence runs), in which the load of those runs put mutant M005 past its 900 s time
+limit, and M005 was then killed by `make mutants MUTANTS=M005` run alone. `make pnr` in
+both builds, `make gls` and `make test-bugs` ran on the same RTL, with the layout settings given in the layout document. `make synth`,
+`make equiv-units` and `make model` were not run again after the last change of the
+checkers and the layout flow, which no file that synthesis or the models read took part
+in; a run of `make model` beside the layouts ended the ordering model at its 300 s limit,
+and the row gives its earlier run on the same model file. The limits are the
 requirements' figures.
 
 | Target | Limit | Measured | Make target (tests) |
 |---|---|---|---|
 | Lint, five builds | clean | clean | `make lint` |
 | Synthesis lint, five builds | no latch, loop, undriven or multiply driven net | clean | `make elab` |
-| Tests, unit and top level, five builds | all pass | 632 of 634 pass; top/reset_first_both_pfx and top/x16_reset_first_both_pfx fail as listed in `dv/known_issues.txt` (see Short resets) | `make test` |
+| Tests, unit and top level, five builds | all pass | 662 of 662 pass: 650 in the `.ci/run` below, and the twelve top/reset_short_np tests, added after it, in a run of those twelve; none listed as known | `make test` |
 | Posted-write latency, C RX pins to H TX pins, idle bridge with credit | at most 12 cycles, equal with and without the tracker, for tracker hit and allocate | 10 cycles in both builds, untracked, tracked new region, tracked same region, and with a PASID prefix (table off and hit) | `make test` (top/latency, top/latency_notrk, top/latency_pasid, top/latency_pasid_notrk) |
 | Inbound 256-byte writes over 200 regions, cut every 16,384 cycles | at least 97% of the build without the tracker | 50.22 against 51.20 bytes per cycle, 98.1% | `make test` (top/tracked_tput, top/tracked_tput_notrk) |
 | Cut to completion record and MSI-X at H TX, 256 dirty bins, host data at half load | at most 1,500 cycles | 828 (all dense), 668 (sparse mix) | `make test` (top/drain_dense, top/drain_sparse) |
@@ -174,19 +178,19 @@ requirements' figures.
 | x16: small tracked writes, 32 bytes at two per beat over 200 regions | at least 0.97 writes per cycle | 1.000 | `make test` (top/x16_small_tracked) |
 | x16: drain, 256 dirty bins, host data at 64 bytes per cycle | at most 1,500 cycles | 477 (one guest), 513 (one cut of eight guests) | `make test` (top/x16_drain, top/x16_drain_guests) |
 | x16: reads, 512 bytes, completer latency 800 cycles | at least 106.4 bytes of read data per cycle | 113.8 | `make test` (top/x16_read_bw) |
-| Mutants, one-line faults drawn across the units | every row killed, at most two waived | 49 of 51 killed; M014 and M032 waived with reasons, not shown equivalent. M036 replaced M026, whose line is gone, M037 to M040 were drawn when M010's line was rewritten, M041 to M050 over the lines that release 1.1 added or changed, and M051 to M060 over the lines of release 1.2 | `make mutants-ci` |
-| RTL line and branch coverage over every test of the five builds | at least 90% each, every exclusion with a reason, the test plan's cover points | 95.8% of lines and 97.9% of branches over 633 of the 634 tests (top/reset_first_both_pfx, a listed known issue, not counted); each build alone at least 94.8% of lines and 94.2% of branches (default 94.8% and 96.4%, notrk 95.5% and 95.0%, noseg 94.8% and 96.2%, x16 95.7% and 97.4%, x16_notrk 96.6% and 94.2%); 95 of 95 cover points hit, the 31 x16 points among them | `make coverage` |
+| Mutants, one-line faults drawn across the units | every row killed, at most two waived | 49 of 51 killed; M014 and M032 waived with reasons, not shown equivalent. M041 to M050 are drawn over the lines that release 1.1 added or changed, and M051 to M060 over those of release 1.2 | `make mutants-ci` |
+| RTL line and branch coverage over every test of the five builds | at least 90% each, every exclusion with a reason, the test plan's cover points | 95.8% of lines and 97.9% of branches over the 650 tests of the `.ci/run` below (the twelve top/reset_short_np tests, added after it, pass in Verilator and are not counted); each build alone at least 94.8% of lines and 94.2% of branches (default 94.8% and 96.4%, notrk 95.5% and 95.0%, noseg 94.8% and 96.2%, x16 95.7% and 97.4%, x16_notrk 96.6% and 94.2%); 95 of 95 cover points hit, the 31 x16 points among them | `make coverage` |
 | Formal proofs, at one lane and at two | every property proved, or bounded at its stated depth | 159 properties proved, 24 bounded at their stated depths and 52 covers reached, none failed. The non-posted tracker's tag proof runs at one and at two completion lanes, proved in full but for the timeout progress, bounded at 52 cycles in both. The egress ordering proof runs at one lane and at two grants per beat, bounded at 6 cycles for ordering and 8 for credits at two, with every cover of that harness reached by step 5 | `make formal` |
 | Protocol models | no error | ordering model at two starts per beat 8,496,677 states, tracker pipeline model 506,720 states, two-guest tracker pipeline model 395,472 states, no error found | `make model` |
 | Deliberate test bugs | each reported by its named checker | TB1 and TB2 both reported | `make test-bugs` |
 | Clock, 533 MHz (1.876 ns), slow corner, synthesis, default build | no negative slack | met: +76.5 ps worst slack (523,720 cells, 107,939 registers) | `make synth` |
-| Layout, default build, WC and BC at 1.876 ns | every net routed, no router DRC fault, no negative setup or hold slack, minimum and maximum delay on every port, every path timed at both corners | met: setup 49.48 ps (WC) and 505.12 ps (BC), hold 35.54 ps (WC) and 6.58 ps (BC), no fault, no unrouted net, both delays on all 2,655 ports, no XOR2 or XNOR2 cell; 626,628 cells, 99 `fakeregfile_128x64` and 8 `fakeregfile_32x46` | `make pnr` |
-| Routed netlist of the default build equal to its RTL | proved | in one piece, 626,628 cells, 356 s | `make pnr` (its `make equiv` step) |
+| Layout, default build, WC and BC at 1.876 ns | every net routed, no router DRC fault, no negative setup or hold slack, minimum and maximum delay on every port, every path timed at both corners | met: setup 49.49 ps (WC) and 505.16 ps (BC), hold 52.72 ps (WC) and 20.13 ps (BC), no fault, no unrouted net, both delays on all 2,655 ports, no XOR2 or XNOR2 cell; 635,547 cells, 99 `fakeregfile_128x64` and 8 `fakeregfile_32x46` | `make pnr` |
+| Routed netlist of the default build equal to its RTL | proved | in one piece, 635,547 cells, 238 s | `make equiv EQUIV_TOP=nk_ntb_top EQUIV_NETLIST=<routed netlist>`, the step of `make pnr`, run alone |
 | Synthesized units of the default build equal to their RTL | proved | all 17 unit netlists and the top with the units as boxes, 533,091 cells in the design | `make equiv-units` |
-| Gate-level run from unknown values, default build | top/smoke passes, every control output known after reset | passes on the synthesized netlist (523,720 cells), 1,573 cycles a side checked, none unknown | `make gls` |
+| Gate-level run from unknown values, default build | top/smoke passes, every control output known after reset | passes on the synthesized netlist (523,720 cells) and on the routed netlist of `make pnr` (635,547 cells), 1,573 cycles a side checked in each, none unknown | `make gls`, and `make gls GLS_NETLIST=<routed netlist>` |
 | Clock, 533 MHz, slow corner, synthesis, x16 build | no negative slack | not met: -127.0 ps worst slack (844,941 cells, 157,728 registers) | the synthesis step of `make pnr PNR_BLOCKS=x16`, which runs the script of `make synth` on the x16 build |
-| Layout, x16 build, WC and BC at 1.876 ns | as for the default build | not met: BC hold -2.97 ps on one register-to-register path; setup 9.34 ps (WC) and 479.59 ps (BC), hold 25.77 ps (WC), no fault, no unrouted net, both delays on all 4,869 ports, no XOR2 or XNOR2 cell; 1,054,100 cells, 122 `fakeregfile_128x64`, 18 `fakeregfile_64x64` and 16 `fakeregfile_32x46` | `make pnr PNR_BLOCKS=x16` |
-| Routed netlist of the x16 build equal to its RTL | proved | in one piece, 1,054,100 cells, 702 s (about 80 s of it held stopped while the other build's step ran) | `make pnr PNR_BLOCKS=x16` (its `make equiv` step) |
+| Layout, x16 build, WC and BC at 1.876 ns | as for the default build | met: setup 9.49 ps (WC) and 479.01 ps (BC), hold 55.93 ps (WC) and 20.10 ps (BC), no fault, no unrouted net, both delays on all 4,869 ports, no XOR2 or XNOR2 cell; 1,066,352 cells, 122 `fakeregfile_128x64`, 18 `fakeregfile_64x64` and 16 `fakeregfile_32x46` | `make pnr PNR_BLOCKS=x16` |
+| Routed netlist of the x16 build equal to its RTL | proved | in one piece, 1,066,352 cells, 750 s | `make pnr PNR_BLOCKS=x16` (its `make equiv` step) |
 
 `make test` runs every unit suite and the
 top-level suite in the five builds on fixed seeds with assertions on, and with the proofs'
@@ -195,34 +199,23 @@ simulation twins bound in.
 ## Known issues
 
 Each line is a weakness of the checks or a step left open, with its reason. The tests of
-`make test` that fail are listed in `dv/known_issues.txt` (see Short resets below).
+`make test` that fail are listed in `dv/known_issues.txt`.
 
 - x16 build: synthesis misses the clock by 127.0 ps (844,941 cells, 157,728 registers,
   -1,678.5 ps in all below zero), on the egress arbiter's register of free data credits
   (`u_egq_c.u_arb.avail`) from the FC stamp table's read index. The figure comes from the
   synthesis step of `make pnr PNR_BLOCKS=x16`, which runs the script of `make synth`, and
   it moves by up to about 200 ps between runs of nearly the same RTL (see Synthesis below).
-  The layout repairs such paths: `make pnr PNR_BLOCKS=x16` meets setup at both corners
-  (9.34 ps at WC) and passes every check item but BC hold, which one register-to-register
-  path of the chassis-side non-posted tracker's completion pipeline misses by 2.97 ps
-  after detailed routing. Hold was repaired to a 20 ps margin on global-route estimates,
-  and the routed clock reaches that path's capture register 31 ps after its launch
-  register. A hold repair after detailed routing was tried on the same global route and
-  left the path at -3.00 ps, because it timed the wires by their placement. The x16 build
-  has no unit equivalence and no gate-level run, because `make equiv-units` lists the
-  default build's units and the gate-level shell takes the default build's netlist only.
-- Short resets: the specification sets no shortest reset. The pins keep the reset rule in
-  every reset cycle, but after a one-cycle reset translation's assertion `a_fp_pfx_sop`
-  can fire. The prefix register of translation's FP output has no reset and takes the
-  prefix whenever the stage before it holds a valid first half, and that stage is cleared
-  by the same edge as the output's valid. So after a reset edge that met a prefixed write
-  the output holds the prefix for one more cycle beside a low valid, which in a reset of
-  two cycles or more passes while the assertion is still disabled. FP's queue takes the
-  prefix only with valid, so nothing of it reaches the pins, and the RTL that was laid out
-  keeps it. top/reset_first_both_pfx and top/x16_reset_first_both_pfx reach the case with
-  their seeds and are listed in `dv/known_issues.txt`. Of the seeds 401 to 412 of that
-  stream, each run with resets of 1, 2, 3 and 4 cycles, 4 tripped it in the default build
-  and 5 in the x16 build, always after the one-cycle reset.
+  The layout repairs such paths: `make pnr PNR_BLOCKS=x16` meets setup and hold at both
+  corners and passes every check item. The x16 build has no unit equivalence and no
+  gate-level run, because `make equiv-units` lists the default build's units and the
+  gate-level shell takes the default build's netlist only.
+- Short resets: the specification sets no shortest reset, and the bound assertions hold
+  after resets of one cycle and more in the runs of `make test`. RX framing's
+  `a_rx_sop_order` checks the controller's stream, and it fires if a controller goes on
+  with the halves of a TLP after a global reset of the bridge. The RTL drops such halves,
+  and the specification does not say whether a controller may send them. The RX driver
+  ends its TLP at the reset.
 - Link changes in the assertions: the RX driver changes `link_up` just after a rising edge,
   while `rst_n` changes at the falling edge. TX framing's assertions that are disabled
   while the link is down (`disable iff (!rst_n || !link_up)`) therefore skip the last edge
@@ -287,9 +280,9 @@ Each line is a weakness of the checks or a step left open, with its reason. The 
   slow corner remains the sign-off.
 - Layout: the 128x64 register file routes only from a copy of its LEF with its M4 power
   straps moved off the pins, because the platform's straps sit 0.024 um from them, inside
-  the end-of-line spacing. A unit laid out alone (the egress queue) misses hold at its
-  inputs by 224 ps under the chip's port delays. XOR2 and XNOR2 cells are kept out of
-  synthesis and layout, because the fast library times them under other groups than the
+  the end-of-line spacing. A unit laid out alone misses hold at its inputs under the
+  chip's port delays, because its own clock tree makes every input late against them.
+  XOR2 and XNOR2 cells are kept out of synthesis and layout, because the fast library times them under other groups than the
   slow one and BC would not time them.
 - Equivalence lets the netlist take any value where the RTL leaves an x, in
   `nk_np_tracker`, `nk_local_req` and `nk_tracker` and in the proofs of the whole design (an
@@ -363,6 +356,13 @@ Each line is a weakness of the checks or a step left open, with its reason. The 
   testbench, so a change of the random stream can lose it. The x16 cover point of TX credit
   for one of two TLPs takes a forwarded TLP as ready once its first half arrived 10 cycles
   before the beat, so a TLP held for another reason can count.
+- Tests of short resets: a non-posted tracker's LIVE register read while reads are in
+  flight came 1 to 3 higher than the reference model predicted, also without a reset (default build,
+  seed 501 of top/reset_short_np with `+NO_RESET`), and it is not known whether the model
+  or the RTL is off. top/reset_short_np therefore reads LIVE only on an idle bridge. It
+  rings doorbells 0 to 23 only, because after the testbench's MSI-X programming doorbells
+  24 to 31 share their vectors with other interrupt sources and the scoreboard takes their
+  messages for epoch interrupts.
 - The specification does not give the depth of LC, which is no meeting case, or the order
   in the cycle in which a held shadow write and a held CTRL write behind it both take
   effect. The model applies held writes in arrival order.
